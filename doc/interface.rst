@@ -1,0 +1,266 @@
+..
+   ===========================================================================
+   interface.rst
+   Ports, registers, memory layouts and ordering rules
+   ===========================================================================
+
+3. Interface
+============
+
+The engine is seen through four AXI ports and one interrupt. Software writes
+descriptors into rings in memory and rings a doorbell through the CSR port. The
+engine reads descriptors, block tables, queries, keys and values through two
+read managers, and writes outputs, log-sum-exp values and completion records
+through one write manager.
+
+3.1 Ports
+---------
+
+All ports are synchronous to ``clk_i``. The top-level ports are listed below.
+
+==========================  =====  =======================================================
+port                        dir    description
+==========================  =====  =======================================================
+``clk_i``                   in     clock, 333 MHz
+``rst_ni``                  in     active-low asynchronous reset, released through a synchronizer
+``s_axil_*``                       AXI4-Lite subordinate, 12-bit address, 32-bit data
+``m_axi_rd0_*``                    AXI4 read manager 0 (AR and R), 48-bit address, 512-bit data, 6-bit ID
+``m_axi_rd1_*``                    AXI4 read manager 1, as read manager 0
+``m_axi_wr_*``                     AXI4 write manager (AW, W and B), 48-bit address, 512-bit data, 6-bit ID
+``irq_o``                   out    level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` ORed
+==========================  =====  =======================================================
+
+The AXI4 managers use the signal names of the AXI4 specification with the port
+prefix and an ``_o`` or ``_i`` suffix (for example ``m_axi_rd0_arvalid_o``).
+Every burst is INCR with 64-byte beats (``ARSIZE`` and ``AWSIZE`` 6). Read
+bursts are four beats for keys, values and query rows, two for descriptors and
+one for block-table lines. A read goes to the manager selected by bit 8 of its
+address. Each outstanding read on a manager has its own ARID, so bursts may
+return in any order and beats of different IDs may interleave. ``RREADY`` is
+high whenever the engine is out of reset. Writes use AWID 0 and bursts of at
+most four beats that never cross a 256-byte boundary. ``BREADY`` is high
+whenever the engine is out of reset.
+
+The AXI4-Lite port takes one read and one write at a time. AW and W may arrive
+in either order. Byte lanes whose ``WSTRB`` bit is clear are not written. A read
+of an unmapped address returns 0, a write to one is ignored, and both answer
+OKAY.
+
+3.2 Registers
+-------------
+
+The registers are listed below. Addresses are byte offsets on the CSR port. RW
+registers read back what was written, RO registers ignore writes, and W1C bits
+are cleared by writing 1.
+
+=======  ==================  ====  ============  =====================================================
+offset   name                type  reset         description
+=======  ==================  ====  ============  =====================================================
+0x000    ``ID``              RO    0x45575041    block identifier
+0x004    ``VERSION``         RO    0x00010000    major in [31:16], minor in [15:0]
+0x008    ``BUILD``           RO    build         [0] FP8 path, [1] append writer, [2] tree masks
+0x010    ``CTRL``            RW    0             [0] enable: descriptors are fetched only while set
+0x014    ``STATUS``          RO    0             [0] busy, [1] normal ring halted, [2] high ring halted
+0x018    ``RESUME``          WO    0             writing 1 to bit 1 or bit 2 restarts that halted ring
+0x020    ``NRING_BASE_LO``   RW    0             normal ring base [31:7], 128-byte aligned
+0x024    ``NRING_BASE_HI``   RW    0             normal ring base [47:32]
+0x028    ``NRING_SIZE``      RW    1             log2 of the ring's entries, 1 to 16
+0x02C    ``NRING_HEAD``      RO    0             index of the next descriptor the engine fetches
+0x030    ``NRING_TAIL``      RW    0             index after the last descriptor software wrote
+0x040    ``HRING_BASE_LO``   RW    0             high ring, as the normal ring
+0x044    ``HRING_BASE_HI``   RW    0
+0x048    ``HRING_SIZE``      RW    1
+0x04C    ``HRING_HEAD``      RO    0
+0x050    ``HRING_TAIL``      RW    0
+0x060    ``CRING_BASE_LO``   RW    0             completion ring base [31:5], 32-byte aligned
+0x064    ``CRING_BASE_HI``   RW    0             completion ring base [47:32]
+0x068    ``CRING_SIZE``      RW    1             log2 of the ring's records, 1 to 16
+0x06C    ``CRING_HEAD``      RW    0             index of the next record software reads
+0x070    ``CRING_TAIL``      RO    0             index after the last record the engine wrote
+0x080    ``IRQ_STATUS``      W1C   0             [0] record written, [1] ring halted, [2] record write failed
+0x084    ``IRQ_ENABLE``      RW    0             enables for ``IRQ_STATUS`` bits
+0x090    ``ERR_CODE``        RO    0             [3:0] last error (1 normal ring read, 2 high ring read, 3 record write), [9:8] response
+0x094    ``ERR_ADDR_LO``     RO    0             address of the failed access [31:0]
+0x098    ``ERR_ADDR_HI``     RO    0             address of the failed access [47:32]
+0x0A0    ``PART_DEFAULT``    RW    64            split-K partition size in pages when a descriptor gives 0
+0x0A4    ``STARVE_LIMIT``    RW    10000         cycles a suspended task may wait before it resumes first
+0x0A8    ``STARVE_PAGES``    RW    16            pages a resumed task completes before it can be suspended
+0x0C0    ``STAT_DONE``       RO    0             completion records written
+0x0C4    ``STAT_ERR``        RO    0             completion records with a status other than 0
+0x0C8    ``STAT_SAT``        RO    0             append saturations
+=======  ==================  ====  ============  =====================================================
+
+A ring holds ``2^SIZE`` entries. It is empty when head equals tail, so software
+can fill at most ``2^SIZE - 1`` entries. Head and tail are indices from 0 to
+``2^SIZE - 1``, and only their low ``SIZE`` bits are kept. The base and size
+registers of a ring can be written only while ``CTRL.enable`` is clear. Writes
+while it is set are ignored. Writing a size register sets that ring's head and
+tail to 0.
+
+``STATUS.busy`` is set while any command is queued, running or waiting for its
+completion record. ``PART_DEFAULT`` is sampled when a descriptor is accepted.
+
+3.3 Descriptor
+--------------
+
+A descriptor is 128 bytes (32 little-endian words) at ``base + 128 x index`` of
+its ring. Its words are listed below. 64-bit addresses are two words, low word
+first, and must have bits 63 to 48 clear.
+
+=====  ==========================  ===========================================================
+word   field                       description
+=====  ==========================  ===========================================================
+0      ``tag[15:0]``               returned in the completion record
+0      ``flags[23:16]``            [0] FP8 cache, [2:1] mask mode (0 none, 1 causal, 2 tree), [3] window, [4] append
+0      ``opcode[31:24]``           0x01 attend
+1      ``G[3:0]``                  query heads per KV head, 1 to 8
+1      ``T[7:4]``                  query tokens, 1 to 8
+1      ``dcode[9:8]``              head dimension 64 << dcode (0, 1, 2)
+1      ``page_shift[21:16]``       log2 of the page stride of the K and V caches
+1      ``scale_shift[29:24]``      log2 of the scale-table stride
+2      ``L``                       context length in tokens, 1 to 131,072, including the new tokens
+3      ``first_page[15:0]``        logical index of the first page fetched
+3      ``part_pages[31:16]``       split-K partition size in pages, 0 for ``PART_DEFAULT``
+4-7    ``inline_page[0..3]``       physical indices of the first four pages fetched
+8-9    ``bt_base``                 block table, 64-byte aligned
+10-11  ``k_base``                  key cache of this KV head, 256-byte aligned
+12-13  ``v_base``                  value cache of this KV head, 256-byte aligned
+14-15  ``scale_base``              scale table of this KV head, 8-byte aligned
+16-17  ``q_addr``                  queries, 256-byte aligned
+18-19  ``o_addr``                  outputs, 256-byte aligned
+20-21  ``lse_addr``                log-sum-exp values, 64-byte aligned
+22-23  ``app_addr``                append source, 64-byte aligned
+24     ``scale_c``                 softmax scale c as FP32, already multiplied by log2 e
+25     ``window``                  sliding-window size W in tokens, used when flag [3] is set
+26-27  ``tree``                    byte i is row i of the tree mask, bit j set when token i sees new token j
+28-29  ``k_inv[0]``, ``v_inv[0]``  FP32 inverse scales of the append for the page of position L - T
+30-31  ``k_inv[1]``, ``v_inv[1]``  FP32 inverse scales of the append for the next page
+=====  ==========================  ===========================================================
+
+A descriptor is accepted in the cycle its last read beat is taken. It is then
+checked, and each failed rule sets one bit of the completion record's detail
+word. A descriptor that fails any rule completes with status 1, and nothing else
+is read or written for it. The rules are listed below.
+
+====  ===============================================================================================
+bit   rule
+====  ===============================================================================================
+0     opcode is 0x01
+1     dcode is 0, 1 or 2
+2     G is 1 to 8
+3     T is 1 to 8
+4     L is 1 to 131,072 and T <= L
+5     mask mode is 0, 1 or 2, and mode 2 only with the tree-mask build option
+6     the FP8 and append flags only with their build options
+7     W is at least 1 when the window is enabled
+8     ``first_page`` is ``floor(max(0, L - T - W + 1) / 16)`` with a window and 0 without
+9     alignments as in the table above, and ``page_shift`` at least log2 of the block size (16 x D x element bytes)
+10    bits 63 to 48 of every address are clear
+====  ===============================================================================================
+
+3.4 Completion record
+---------------------
+
+The engine writes one 32-byte record per command at ``base + 32 x tail`` of the
+completion ring. The record's words are listed below.
+
+=====  ======================  ================================================
+word   field                   description
+=====  ======================  ================================================
+0      ``tag[15:0]``           the descriptor's tag
+0      ``status[23:16]``       status code (section 3.5)
+0      ``flags[31:24]``        [0] an output or LSE is NaN, [1] the append saturated
+1      ``detail``              page index, response code or failed-rule mask
+2      ``sat_count``           elements saturated by the append
+3-7    reserved                0
+=====  ======================  ================================================
+
+The record is written as one beat with the strobes of its 32 bytes. It is
+written only after the B responses of all the command's output, LSE and append
+writes have returned. Records are written in the order commands finish. The tail
+advances and ``IRQ_STATUS[0]`` is set when the record's B response returns. When
+the ring is full (``tail + 1`` equals head), records wait in the engine and the
+other writes go on. A record whose write fails sets ``IRQ_STATUS[2]`` and
+``ERR_CODE`` and is counted as written, so the ring does not stall.
+
+3.5 Status codes
+----------------
+
+The status codes are listed below. Only the command concerned is affected. The
+first error in processing order is reported: passes in order, and within a pass
+the query read, then the pages in order, and within a page its translation, then
+its key block, then its value block.
+
+====  ===============  ===========================================  ========================================
+code  name             cause                                        effect
+====  ===============  ===========================================  ========================================
+0     OK
+1     invalid          a descriptor rule failed                     nothing is read or written
+2     page fault       an all-ones block-table entry                detail is the logical page, the pass stops
+3     read error       SLVERR or DECERR on a read of the command    detail is the response code, the pass stops
+4     write error      SLVERR or DECERR on a write of the command   detail is the response code, writes go on
+====  ===============  ===========================================  ========================================
+
+When a pass stops, its in-flight reads land and are dropped, nothing more of the
+command is written, and rows of passes already finished stay in memory. A write
+error is reported only when the command has no earlier read-side error. A read
+error on a descriptor halts its ring (``STATUS`` bit 1 or 2, ``IRQ_STATUS[1]``,
+``ERR_CODE``, ``ERR_ADDR``) at that descriptor, and writing ``RESUME`` fetches
+it again.
+
+3.6 Memory layouts
+------------------
+
+All addresses are byte addresses. The structures in memory are listed below.
+
+=================  =================================================================================
+structure          layout
+=================  =================================================================================
+block table        32-bit physical page indices, logical page n at ``bt_base + 4n``, all ones invalid
+key block          ``k_base + (P << page_shift)`` for physical page P, 16 tokens x D elements, token-major
+value block        ``v_base + (P << page_shift)``, as the key block
+scale entry        ``scale_base + (P << scale_shift)``, FP32 K scale then FP32 V scale (FP8 only)
+queries            R = G x T rows of D BF16, row r at ``q_addr + 2rD``, row r is token r / G, head r mod G
+outputs            R rows of D BF16, row r at ``o_addr + 2rD``
+log-sum-exp        FP32 natural-log value of row r at ``lse_addr + 4r``
+append source      T key rows then T value rows of D BF16 at ``app_addr``
+=================  =================================================================================
+
+3.7 Ordering rules
+------------------
+
+The outcome where requests meet on one address or resource is listed below.
+
+=========================================  =====================================================================
+case                                       outcome
+=========================================  =====================================================================
+both command rings hold descriptors        the high ring is fetched first; within a ring, in ring order
+completion ring full                       records wait in the engine; outputs of running commands still write
+records waiting and slots exhausted        no new descriptor is fetched until a record is written
+tracker entries or staging units exhausted reads wait; no error and no reordering of pages
+two commands write the same bytes          writes land in command order (one AWID, issue order)
+a command reads bytes an earlier one wrote the order is free; software waits for the earlier completion
+block table changed while in use           the order is free; software may change a table once no accepted command uses it
+table reused by the next command           the walker's cache is cleared at every command's first page, so new entries are seen
+append rows and page reads of those bytes  the quantized rows are patched into staging; memory reads of them are dropped
+preemption in mid-page                     the page whose values are being accumulated completes; later pages are refetched
+error in mid-command                       section 3.5
+``CTRL.enable`` cleared while busy         commands already fetched complete; no new descriptor is fetched
+base or size written while enabled         ignored
+``PART_DEFAULT`` written while busy        commands accepted later use the new value
+=========================================  =====================================================================
+
+3.8 Reset
+---------
+
+``rst_ni`` resets every control register, clears queues, trackers, staging and
+credit counters, and returns the CSRs to their reset values. Datapath registers
+and RAM contents are not reset. While ``rst_ni`` is low, every VALID and READY
+output of the engine is low, so no port accepts a transfer. The reset is
+released through a two-flop synchronizer, and a CSR access in the first cycle
+after the synchronized release completes normally.
+
+The AXI interconnect and the memory subordinates attached to the engine must be
+reset together with it. After a reset the engine reuses ARID and AWID values
+from 0, so a response to a request issued before the reset would be taken as
+the answer to a new request.

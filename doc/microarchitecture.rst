@@ -1,0 +1,181 @@
+..
+   ===========================================================================
+   microarchitecture.rst
+   Units, internal streams and their ordering rules
+   ===========================================================================
+
+5. Microarchitecture
+====================
+
+The top level, ``ew_top``, instances eleven units. Every internal stream is a
+valid and ready handshake carrying one of the structs of ``ew_pkg``, and every
+stream is in page-job order. A page job travels with its data, so no unit keeps
+a side table of another unit's position. The stream types and their producers
+are listed below.
+
+===================  ==================  ==================  =====================
+stream               type                producer            consumer
+===================  ==================  ==================  =====================
+command              ``ew_cmd_t``        command processor   scheduler
+pass                 ``ew_pass_t``       scheduler           query loader
+page job             ``ew_job_t``        scheduler           block-table walker
+translated job       ``ew_job_t``        block-table walker  KV fetch engine
+staging page         ``ew_stage_page_t`` KV fetch engine     KV staging buffer
+key chunk            ``ew_kchunk_t``     KV staging buffer   score array
+value chunk          ``ew_vchunk_t``     KV staging buffer   output array
+score                ``ew_score_t``      score array         online softmax
+probability          ``ew_prob_t``       online softmax      output array
+row state            ``ew_rowstate_t``   online softmax      merge and finalize
+drain                ``ew_drain_t``      output array        merge and finalize
+write request        ``ew_wr_req_t``     merge and finalize  write path
+done                 ``ew_done_t``       write path          command processor
+record               ``ew_rec_t``        command processor   write path
+===================  ==================  ==================  =====================
+
+5.1 Command slots
+-----------------
+
+The command processor gives each accepted command one of four command slots
+(``EW_CMD_W`` bits) and keeps the slot's tag. Every job, pass and write request
+names its slot. The slot is freed when the completion record's B response
+returns. A descriptor that fails validation takes no slot. Its record is queued
+directly.
+
+5.2 Scheduler
+-------------
+
+The scheduler takes one command at a time. For each pass of up to eight rows it
+first emits a pass request to the query loader, then one page job per page from
+the first fetched page to the last, then moves to the next pass. The first four
+jobs of every pass carry the descriptor's inline physical pages with
+``ppage_ok`` set. The first job of a command has ``cmd_first`` set, the last job
+of a pass ``pass_last``, and the last job of the command ``cmd_last``. The
+job's ``o_addr`` and ``lse_addr`` are already offset to the pass's first row
+(``o_addr + 2 x 8p x D`` and ``lse_addr + 32p``). The row's query token and head
+are stepped by counters across passes.
+
+In this release a pass is one partition: ``part`` is 0, and ``part_first`` and
+``part_last`` mark the first and last page of the pass.
+
+When ``abort_i`` names a command slot, the scheduler stops emitting that
+command's pages. It still emits one job with ``pass_last`` (and ``cmd_last``
+where due) for every pass whose pass request was already sent, so that every
+pass request is matched by a pass end downstream.
+
+5.3 Block-table walker
+----------------------
+
+The walker passes jobs with ``ppage_ok`` unchanged, one per cycle. For other
+jobs it reads entry ``lpage`` of the table at ``bt_base + 4 x lpage`` from an
+8-line cache of 16 entries (one 64-byte line each). A miss reads the line
+through the fetch engine and holds the stream until the line lands, so order is
+kept. When the first job of a command arrives, every line is invalidated and
+fills still in flight are dropped when they land (they carry a generation
+number in their tag). At that point the walker reads the line that holds the
+first non-inline page, and as translation enters line n it reads lines n + 1
+and n + 2 when they lie within the pass (``lpage_end``).
+
+An all-ones entry, or an error response on the line read, makes the job a
+fault: ``err`` is set to page fault (detail: the logical page) or read error
+(detail: the response code), ``ppage_ok`` stays clear, and the walker pulses
+``abort_o`` for the slot. Every later job of the same command up to its
+``cmd_last`` is forwarded with the same error and no translation. The walker
+does the same for a slot named by ``abort_i`` from the fetch engine.
+
+5.4 KV fetch engine
+-------------------
+
+For each translated job without an error, the fetch engine reads the page's key
+block from ``k_base + (ppage << page_shift)`` and its value block from
+``v_base + (ppage << page_shift)``. A block is ``16 x D x 2`` bytes at BF16,
+read as INCR bursts of four 64-byte beats. Key blocks run one page ahead of
+value blocks (K0, K1, V0, K2, V1, ...). When no next job is waiting, the value
+block of the current page is issued without waiting.
+
+Each burst goes to the read port selected by bit 8 of its address, so a port
+writes only its own half of the staging banks. A burst issues only when its port
+has a free tracker entry (at most ``trk_normal`` held by the normal class) and
+its block has staging space. Staging space is a ring of 256-byte units per side,
+allocated in fetch order when a block's first burst issues and freed in
+consumption order by ``stage_free`` pulses from the staging buffer. Each port
+issues at most one AR per cycle. ARID is the tracker entry index.
+
+Client reads (descriptors, block-table lines, query rows) win over page data at
+the port their address selects. A client response is delivered on the port it
+returned on (``cl_rsp_valid[client][port]``). A client must accept every beat
+in the cycle it is presented, since RREADY is never low outside reset.
+
+A staging page record goes to the staging buffer, in job order, when the key
+block's first burst has issued, naming the key and value units. A job with an
+error produces a staging page record with ``units = 0`` and issues nothing. An
+error response on a page burst is reported with its ``stage_done`` record, and
+the fetch engine pulses ``abort_o`` for the command.
+
+5.5 KV staging buffer
+---------------------
+
+Each side holds 32 KB in 16 banks of 2 KB (``ew_sram_1p``, one
+``fakeram7_64x256`` each). Byte offset ``o`` of a side lies in bank
+``{o[8], o[7:5]}`` at word ``o[14:9]``, so bit 8 of the offset (which equals bit
+8 of the memory address) selects the half of the banks written by one port, and
+two beats landing in one cycle never meet in a bank. A landed beat is written at
+once. A read that meets a write in its bank retries the next cycle.
+
+Tokens are delivered in page order and token order. A token's key chunks go to
+the score array once every burst covering the token has finished and every
+earlier token has been delivered. Value chunks go to the output array the same
+way, independently of the keys. A token is ``D x 2`` bytes and is delivered as
+``D / 64`` chunks of 128 bytes (``chunk`` 0 first, ``tok_end`` on the last). The
+key chunk carries the token's largest key exponent field, formed from the beats
+as they land. A page record with ``units = 0``, or a page whose bursts returned
+an error, is delivered as 16 tokens with ``nodata`` set, zero data and the job's
+``err`` filled in. A block's units are freed when its last chunk has been read.
+
+5.6 Query loader and score array
+--------------------------------
+
+The query loader holds two query buffers. For each pass request it reads the
+pass's rows (``rows x D x 2`` bytes from ``q_addr``), scales them (section 4.2),
+and records each row's exponent bound, nonfinite flag, and mask parameters. The
+buffer becomes current (``q_valid``) when complete. The score array selects one
+64-element chunk of all eight rows with ``q_chunk_sel`` and reads the page's
+mask bits by presenting ``mask_lpage``. Both are combinational reads of the
+current buffer. The score array pulses ``q_release`` after it has read the
+query for the last chunk of a job with ``pass_last``. Rows beyond ``rows`` are
+masked for every token.
+
+The score array takes one key chunk per cycle, forms the eight rows' partial
+sums (section 4.3), and emits one ``ew_score_t`` per token after its last chunk.
+It ORs the query buffer's error into the job's ``err`` when the job has none.
+
+5.7 Online softmax, output array, merge and finalize
+----------------------------------------------------
+
+The softmax unit collects a page's 16 scores per row into one half of a
+ping-pong buffer, then updates ``m``, emits one ``ew_prob_t`` per token of the
+page (``rescale`` set on every token, taken from the page) and updates ``l``.
+After the last page of a pass it emits one ``ew_rowstate_t``.
+
+The output array pairs each probability with the value chunks of the same token
+of the same page and accumulates (section 4.5). After the last token of a job
+with ``pass_last`` it drains the pass: for each row 0 to 7 and each accumulator
+0 to 3, one ``ew_drain_t`` of 64 FP32 values, with ``last`` on the final beat.
+It clears its accumulators as they drain.
+
+Merge and finalize pairs each drain with the pass's row state, forms the outputs
+(section 4.7), and sends write requests: each row's outputs as bursts of at most
+four beats aligned to 256 bytes, then the pass's LSE as one beat with a byte
+strobe for each valid row. When the pass's job has an error it writes nothing.
+After the last pass of a command it sends one ``EW_WR_END`` request with the
+command's first error.
+
+5.8 Write path
+--------------
+
+The write path issues AW and W for each write request (AWID 0, INCR, 64-byte
+beats) and counts outstanding bursts per command slot. B responses return in AW
+order. When a command's ``EW_WR_END`` has arrived and its last B has returned,
+it sends ``ew_done_t``, with write error status and the response code when any B
+of the command was SLVERR or DECERR and the command had no earlier error. It
+writes completion records from the command processor as one beat with the
+record's 32 strobes and pulses ``rec_done`` when its B returns.

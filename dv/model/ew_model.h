@@ -1,0 +1,103 @@
+// =============================================================================
+// ew_model.h
+// Bit-accurate reference model, C interface
+// =============================================================================
+
+#ifndef EW_MODEL_H
+#define EW_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// =============================================================================
+// Numeric kernels (raw bit patterns in and out)
+// =============================================================================
+
+// q' = rnd32(q * c)
+uint32_t ew_k_qscale(uint16_t q_bf16, uint32_t c_fp32);
+
+// Largest biased exponent field of n FP32 or BF16 values
+uint32_t ew_k_max_exp32(const uint32_t *x, int n);
+uint32_t ew_k_max_exp16(const uint16_t *x, int n);
+
+// Score of one row and one token, 16.32 fixed point, sign-extended
+int64_t ew_k_score(const uint32_t *qp, const uint16_t *k, int d);
+
+// FP8 K scale applied to a score
+int64_t ew_k_score_scale(int64_t s, uint32_t ks_fp32);
+
+// ceil(s / 2^32)
+int32_t ew_k_ceil(int64_t s);
+
+// p = 2^(x / 2^32) for x <= 0, FP32 bits, 0 below the flush floor
+uint32_t ew_k_exp2(int64_t x);
+
+// rnd32(a + b) with the flush and NaN rules
+uint32_t ew_k_add32(uint32_t a, uint32_t b);
+
+// rnd32(a * b)
+uint32_t ew_k_mul32(uint32_t a, uint32_t b);
+
+// ftz(x * 2^-k), k >= 0
+uint32_t ew_k_rescale(uint32_t x, int k);
+
+// rnd32(acc + p * v), exact product, one rounding
+uint32_t ew_k_fma_pv(uint32_t acc, uint32_t p, uint16_t v_bf16);
+
+// 16-entry page sum in the fixed tree order
+uint32_t ew_k_page_sum(const uint32_t *p16);
+
+// rc for l (24-bit integer, 2^23 < rc <= 2^24) and the BF16 output rnd16(o * rc * 2^(-24-e))
+uint32_t ew_k_recip(uint32_t l_fp32);
+uint16_t ew_k_normalize(uint32_t o_fp32, uint32_t l_fp32);
+
+// lse = rnd32(rnd32((m + e) + lg) * ln2)
+uint32_t ew_k_lse(int32_t m, uint32_t l_fp32);
+
+// E4M3 to BF16 (exact) and BF16 to E4M3 append quantization with saturation
+uint16_t ew_k_fp8_to_bf16(uint8_t x);
+uint8_t  ew_k_bf16_to_fp8(uint16_t x, uint32_t inv_scale_fp32, int *saturated);
+
+// Table entries T[j], R[j], G[j] for j = 0..1024
+uint32_t ew_k_table_exp2(int j);
+uint32_t ew_k_table_recip(int j);
+uint32_t ew_k_table_log2(int j);
+
+// =============================================================================
+// Command-level model
+// =============================================================================
+
+// Clears the memory image, error ranges and CSR settings
+void ew_model_reset(void);
+
+// Sparse byte-addressed memory image shared by the engine's reads and writes
+void     ew_model_mem_write32(uint64_t addr, uint32_t data);
+uint32_t ew_model_mem_read32(uint64_t addr);
+void     ew_model_mem_write_block(uint64_t addr, const void *data, uint64_t bytes);
+void     ew_model_mem_read_block(uint64_t addr, void *data, uint64_t bytes);
+
+// Reads (or writes) of any byte in [lo, hi) answer with resp (2 SLVERR, 3 DECERR)
+void ew_model_read_error(uint64_t lo, uint64_t hi, int resp);
+void ew_model_write_error(uint64_t lo, uint64_t hi, int resp);
+
+// CSR default partition size in pages (reset value 64)
+void ew_model_set_part_default(uint32_t pages);
+
+// Build options the validation checks against (all present after reset)
+void ew_model_set_build(int fp8_en, int append_en, int tree_en);
+
+// Runs the command whose 128-byte descriptor is at desc_addr. Outputs, LSE and
+// appended rows are written into the memory image. Returns the status code.
+int ew_model_run(uint64_t desc_addr);
+
+// The 32-byte completion record of the last run, word 0 to 7
+uint32_t ew_model_record(int word);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
