@@ -1,0 +1,133 @@
+# =============================================================================
+# Makefile
+# Lint, test, elaboration, model checking and implementation
+# =============================================================================
+
+SHELL      := /bin/bash
+BUILD      := build
+JOBS       ?= 4
+SEED       ?= 1
+
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+CXX        ?= g++
+
+RTL_F      := rtl/ew_default.f
+BUILDS     := default minimal small
+SIM_MODELS := dv/sim/fakeram7_64x256.sv
+MODEL_SRC  := dv/model/ew_numerics.cpp dv/model/ew_model.cpp
+VLT_WAIVE  := lint/waivers.vlt
+
+VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
+              --x-initial unique -O2 --threads 1 -j $(JOBS) \
+              -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
+
+UNITS      := score_array softmax kv_fetch kv_stage sched_walker cmd_write
+
+.PHONY: all ci lint test elab model accuracy mutants synth pnr clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) -f rtl/ew_$*.f --top-module ew_top
+	$(SLANG) -q -f rtl/ew_$*.f --top ew_top \
+	  -Wno-unused-but-set -Wno-unused-param
+	@echo "lint $*: clean"
+
+# =============================================================================
+# Reference model
+# =============================================================================
+
+$(BUILD)/model/libewmodel.so: $(MODEL_SRC) dv/model/ew_model.h
+	@mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -fPIC -shared -Idv/model $(MODEL_SRC) -o $@
+
+$(BUILD)/model/test_model: dv/model/test_model.cpp $(MODEL_SRC) dv/model/ew_model.h
+	@mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -Idv/model dv/model/test_model.cpp $(MODEL_SRC) -o $@
+
+# =============================================================================
+# Unit testbenches
+# =============================================================================
+
+define UNIT_RULE
+$(BUILD)/unit/$(1)/Vtb_$(1): $(wildcard rtl/*.sv) $(wildcard dv/unit/$(1)/*) $(MODEL_SRC)
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(VFLAGS) -Mdir $$(@D) -o Vtb_$(1) --top-module tb_$(1) \
+	  -f $(RTL_F) $(SIM_MODELS) dv/unit/$(1)/tb_$(1).sv \
+	  $(wildcard dv/unit/$(1)/*.cpp) $(addprefix $(CURDIR)/,$(MODEL_SRC)) > $$(@D)/build.txt 2>&1 \
+	  || (tail -40 $$(@D)/build.txt; exit 1)
+endef
+$(foreach u,$(UNITS),$(eval $(call UNIT_RULE,$(u))))
+
+# =============================================================================
+# Top-level testbench
+# =============================================================================
+
+TB_SV   := $(sort $(wildcard dv/tb/*_pkg.sv)) $(filter-out %_pkg.sv,$(wildcard dv/tb/*.sv))
+TB_CPP  := $(wildcard dv/tb/*.cpp)
+
+$(BUILD)/tb/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	  -f $(RTL_F) $(SIM_MODELS) $(TB_SV) $(addprefix $(CURDIR)/,$(TB_CPP) $(MODEL_SRC)) \
+	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
+
+# =============================================================================
+# Test suite
+# =============================================================================
+
+TEST_BINS := $(BUILD)/model/test_model $(BUILD)/model/libewmodel.so \
+             $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) $(BUILD)/tb/Vtb_top
+
+test: $(TEST_BINS)
+	tools/run_suite.sh dv/tests/suite.txt doc/known_issues.rst $(BUILD)/suite
+
+accuracy: $(BUILD)/model/libewmodel.so
+	$(PYTHON) dv/ref/accuracy.py --sweep full
+
+# =============================================================================
+# Elaboration checks
+# =============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+# check -assert fails on undriven or multiply driven nets and logic loops, and
+# the select fails on any latch left after proc.
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
+	  read_slang -DSYNTHESIS -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top; \
+	  hierarchy -check -top ew_top; proc; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# =============================================================================
+# Model checking, mutants and implementation (outside CI except mutants)
+# =============================================================================
+
+model:
+	$(MAKE) -C dv/murphi BUILD=$(CURDIR)/$(BUILD)/murphi
+
+mutants:
+	$(PYTHON) tools/mutants.py run --table dv/mutants/table.csv --suite dv/tests/suite.txt \
+	  --known doc/known_issues.rst --build $(BUILD)/mutants --jobs $(JOBS)
+
+synth:
+	$(MAKE) -C syn synth EW_BUILD=default BUILD=$(CURDIR)/$(BUILD)/synth
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(CURDIR)/$(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,796 @@
+// =============================================================================
+// ew_model.cpp
+// Command-level reference model of the attention engine
+// =============================================================================
+
+#include "ew_model.h"
+
+#include <stdint.h>
+
+#include <cstring>
+#include <memory>
+#include <unordered_map>
+#include <vector>
+
+namespace {
+
+// =============================================================================
+// Constants
+// =============================================================================
+
+const int      kPageTokens   = 16;
+const int      kRowsPerPass  = 8;
+const int      kLanes        = 64;
+const int      kAccs         = 4;
+const uint32_t kMaxLen       = 131072;
+const uint32_t kPartReset    = 64;
+const uint64_t kAddrMask     = (uint64_t(1) << 48) - 1;
+const uint64_t kChunkShift   = 16;
+const uint64_t kChunkBytes   = uint64_t(1) << kChunkShift;
+const uint32_t kNan32        = 0x7FC00000u;
+const uint16_t kNan16        = 0x7FC0u;
+const uint32_t kNegInf32     = 0xFF800000u;
+
+// Descriptor words
+const int kDwHdr     = 0;
+const int kDwShape   = 1;
+const int kDwLen     = 2;
+const int kDwPages   = 3;
+const int kDwInline  = 4;
+const int kDwBt      = 8;
+const int kDwKbase   = 10;
+const int kDwVbase   = 12;
+const int kDwSbase   = 14;
+const int kDwQaddr   = 16;
+const int kDwOaddr   = 18;
+const int kDwLseaddr = 20;
+const int kDwAppaddr = 22;
+const int kDwScale   = 24;
+const int kDwWindow  = 25;
+const int kDwTree    = 26;
+const int kDwKinv0   = 28;
+const int kDwVinv0   = 29;
+const int kDwKinv1   = 30;
+const int kDwVinv1   = 31;
+
+// Header flag bits
+const int kFlFp8    = 0;
+const int kFlMask   = 1;
+const int kFlWindow = 3;
+const int kFlAppend = 4;
+
+const int kMaskNone   = 0;
+const int kMaskCausal = 1;
+const int kMaskTree   = 2;
+
+// Status codes
+const int kStOk        = 0;
+const int kStInvalid   = 1;
+const int kStPageFault = 2;
+const int kStReadErr   = 3;
+const int kStWriteErr  = 4;
+
+// =============================================================================
+// Model state
+// =============================================================================
+
+struct ErrorRange {
+  uint64_t lo;
+  uint64_t hi;
+  int      resp;
+};
+
+struct State {
+  std::unordered_map<uint64_t, std::unique_ptr<uint8_t[]>> mem;
+  std::vector<ErrorRange> read_errors;
+  std::vector<ErrorRange> write_errors;
+  uint32_t part_default = kPartReset;
+  bool     fp8_en = true;
+  bool     append_en = true;
+  bool     tree_en = true;
+  uint32_t record[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+};
+
+// Built on first use, so loading the library runs no constructor
+State &state() {
+  static State *s = new State;
+  return *s;
+}
+
+// =============================================================================
+// Memory image
+// =============================================================================
+
+void mem_write(uint64_t addr, const uint8_t *data, uint64_t bytes) {
+  State &s = state();
+  while (bytes) {
+    uint64_t chunk = addr >> kChunkShift;
+    uint64_t offset = addr & (kChunkBytes - 1);
+    uint64_t n = kChunkBytes - offset;
+    if (n > bytes) n = bytes;
+    std::unique_ptr<uint8_t[]> &page = s.mem[chunk];
+    if (!page) {
+      page.reset(new uint8_t[kChunkBytes]);
+      memset(page.get(), 0, kChunkBytes);
+    }
+    memcpy(page.get() + offset, data, n);
+    addr += n;
+    data += n;
+    bytes -= n;
+  }
+}
+
+void mem_read(uint64_t addr, uint8_t *data, uint64_t bytes) {
+  State &s = state();
+  while (bytes) {
+    uint64_t chunk = addr >> kChunkShift;
+    uint64_t offset = addr & (kChunkBytes - 1);
+    uint64_t n = kChunkBytes - offset;
+    if (n > bytes) n = bytes;
+    auto it = s.mem.find(chunk);
+    if (it == s.mem.end()) {
+      memset(data, 0, n);
+    } else {
+      memcpy(data, it->second.get() + offset, n);
+    }
+    addr += n;
+    data += n;
+    bytes -= n;
+  }
+}
+
+uint32_t load32(uint64_t addr) {
+  uint8_t b[4];
+  mem_read(addr, b, 4);
+  return uint32_t(b[0]) | (uint32_t(b[1]) << 8) | (uint32_t(b[2]) << 16) |
+         (uint32_t(b[3]) << 24);
+}
+
+// Response of an access to [addr, addr + bytes), 0 when no range matches
+int range_resp(const std::vector<ErrorRange> &ranges, uint64_t addr, uint64_t bytes) {
+  for (const ErrorRange &r : ranges) {
+    if (addr < r.hi && addr + bytes > r.lo) return r.resp;
+  }
+  return 0;
+}
+
+// =============================================================================
+// Descriptor
+// =============================================================================
+
+struct Desc {
+  uint32_t word[32];
+  uint32_t tag;
+  uint32_t opcode;
+  bool     fp8;
+  int      mask_mode;
+  bool     window_en;
+  bool     append;
+  uint32_t dcode;
+  uint32_t groups;
+  uint32_t tokens;
+  uint32_t page_shift;
+  uint32_t scale_shift;
+  uint32_t len;
+  uint32_t first_page;
+  uint32_t part_pages;
+  uint32_t inline_page[4];
+  uint64_t bt_base;
+  uint64_t k_base;
+  uint64_t v_base;
+  uint64_t scale_base;
+  uint64_t q_addr;
+  uint64_t o_addr;
+  uint64_t lse_addr;
+  uint64_t app_addr;
+  uint32_t scale_c;
+  uint32_t window;
+  uint8_t  tree[8];
+  uint32_t k_inv[2];
+  uint32_t v_inv[2];
+};
+
+uint64_t word64(const uint32_t *w, int i) { return uint64_t(w[i]) | (uint64_t(w[i + 1]) << 32); }
+
+void decode_desc(uint64_t desc_addr, Desc *d) {
+  for (int i = 0; i < 32; i++) d->word[i] = load32(desc_addr + 4 * uint64_t(i));
+  const uint32_t *w = d->word;
+  uint32_t flags = (w[kDwHdr] >> 16) & 0xFFu;
+  d->tag = w[kDwHdr] & 0xFFFFu;
+  d->opcode = w[kDwHdr] >> 24;
+  d->fp8 = (flags >> kFlFp8) & 1;
+  d->mask_mode = int((flags >> kFlMask) & 3);
+  d->window_en = (flags >> kFlWindow) & 1;
+  d->append = (flags >> kFlAppend) & 1;
+  d->groups = w[kDwShape] & 0xFu;
+  d->tokens = (w[kDwShape] >> 4) & 0xFu;
+  d->dcode = (w[kDwShape] >> 8) & 0x3u;
+  d->page_shift = (w[kDwShape] >> 16) & 0x3Fu;
+  d->scale_shift = (w[kDwShape] >> 24) & 0x3Fu;
+  d->len = w[kDwLen];
+  d->first_page = w[kDwPages] & 0xFFFFu;
+  d->part_pages = w[kDwPages] >> 16;
+  for (int i = 0; i < 4; i++) d->inline_page[i] = w[kDwInline + i];
+  d->bt_base = word64(w, kDwBt);
+  d->k_base = word64(w, kDwKbase);
+  d->v_base = word64(w, kDwVbase);
+  d->scale_base = word64(w, kDwSbase);
+  d->q_addr = word64(w, kDwQaddr);
+  d->o_addr = word64(w, kDwOaddr);
+  d->lse_addr = word64(w, kDwLseaddr);
+  d->app_addr = word64(w, kDwAppaddr);
+  d->scale_c = w[kDwScale];
+  d->window = w[kDwWindow];
+  for (int i = 0; i < 8; i++) d->tree[i] = uint8_t(w[kDwTree + i / 4] >> (8 * (i % 4)));
+  d->k_inv[0] = w[kDwKinv0];
+  d->v_inv[0] = w[kDwVinv0];
+  d->k_inv[1] = w[kDwKinv1];
+  d->v_inv[1] = w[kDwVinv1];
+}
+
+int64_t first_page_of(const Desc &d) {
+  if (!d.window_en) return 0;
+  int64_t start = int64_t(d.len) - int64_t(d.tokens) - int64_t(d.window) + 1;
+  if (start < 0) start = 0;
+  return start / kPageTokens;
+}
+
+uint32_t validate(const Desc &d) {
+  const State &s = state();
+  uint32_t fail = 0;
+  uint64_t dim = uint64_t(64) << d.dcode;
+  uint64_t block = kPageTokens * dim * (d.fp8 ? 1 : 2);
+  uint32_t block_log2 = uint32_t(63 - __builtin_clzll(block));
+
+  if (d.opcode != 0x01) fail |= 1u << 0;
+  if (d.dcode > 2) fail |= 1u << 1;
+  if (d.groups < 1 || d.groups > 8) fail |= 1u << 2;
+  if (d.tokens < 1 || d.tokens > 8) fail |= 1u << 3;
+  if (d.len < 1 || d.len > kMaxLen || d.tokens > d.len) fail |= 1u << 4;
+  if (d.mask_mode == 3 || (d.mask_mode == kMaskTree && !s.tree_en)) fail |= 1u << 5;
+  if ((d.fp8 && !s.fp8_en) || (d.append && !s.append_en)) fail |= 1u << 6;
+  if (d.window_en && d.window == 0) fail |= 1u << 7;
+  if (int64_t(d.first_page) != first_page_of(d)) fail |= 1u << 8;
+
+  bool misaligned = (d.q_addr & 0xFF) || (d.o_addr & 0xFF) || (d.lse_addr & 0x3F) ||
+                    (d.bt_base & 0x3F) || (d.app_addr & 0x3F) || (d.k_base & 0xFF) ||
+                    (d.v_base & 0xFF) || (d.page_shift < block_log2) ||
+                    (d.scale_base & 0x7);
+  if (misaligned) fail |= 1u << 9;
+
+  const uint64_t addrs[8] = {d.bt_base, d.k_base, d.v_base, d.scale_base,
+                             d.q_addr,  d.o_addr, d.lse_addr, d.app_addr};
+  for (uint64_t a : addrs) {
+    if (a & ~kAddrMask) fail |= 1u << 10;
+  }
+  return fail;
+}
+
+// =============================================================================
+// Command run
+// =============================================================================
+
+struct AppendRow {
+  uint64_t addr;
+  std::vector<uint8_t> bytes;
+};
+
+struct RowState {
+  bool     nonfinite = false;
+  // Running partition
+  bool     seen = false;
+  int32_t  m = 0;
+  uint32_t l = 0;
+  uint32_t acc[kAccs * kLanes];
+  // Merge bank
+  bool     bank_seen = false;
+  int32_t  bank_m = 0;
+  uint32_t bank_l = 0;
+  uint32_t bank[kAccs * kLanes];
+};
+
+class Run {
+ public:
+  explicit Run(const Desc &d) : d_(d) {
+    dim_ = 64 << d.dcode;
+    elem_bytes_ = d.fp8 ? 1 : 2;
+    block_bytes_ = uint64_t(kPageTokens) * dim_ * elem_bytes_;
+    rows_ = int(d.groups * d.tokens);
+    first_ = d.first_page;
+    last_ = (d.len - 1) / kPageTokens;
+    part_ = d.part_pages ? d.part_pages : state().part_default;
+  }
+
+  void execute();
+  bool write_error(uint32_t *resp) const {
+    if (write_failed_) *resp = uint32_t(write_resp_);
+    return write_failed_;
+  }
+
+  int      status = kStOk;
+  uint32_t detail = 0;
+  uint32_t saturations = 0;
+  bool     nan_seen = false;
+
+ private:
+  bool read_ok(uint64_t addr, uint64_t bytes);
+  void write(uint64_t addr, const uint8_t *data, uint64_t bytes);
+  bool translate(uint32_t lpage, uint32_t *ppage);
+  bool do_append();
+  bool do_pass(int pass);
+  void load_block(uint64_t addr, uint16_t *out);
+  bool visible(int row, int64_t pos) const;
+  void page_update(RowState &rs, int row, uint32_t lpage, const uint32_t *qp,
+                   const uint16_t *keys, const uint16_t *values, const bool *key_nonfinite,
+                   uint32_t ks, uint32_t vs);
+  void merge(RowState &rs);
+  void finalize(const RowState &rs, uint16_t *out, uint32_t *lse);
+
+  const Desc &d_;
+  int      dim_;
+  int      elem_bytes_;
+  uint64_t block_bytes_;
+  int      rows_;
+  uint32_t first_;
+  uint32_t last_;
+  uint32_t part_;
+  bool     write_failed_ = false;
+  int      write_resp_ = 0;
+  std::vector<AppendRow> patches_;
+};
+
+bool Run::read_ok(uint64_t addr, uint64_t bytes) {
+  int resp = range_resp(state().read_errors, addr, bytes);
+  if (!resp) return true;
+  status = kStReadErr;
+  detail = uint32_t(resp);
+  return false;
+}
+
+// A write answered with an error leaves memory unchanged
+void Run::write(uint64_t addr, const uint8_t *data, uint64_t bytes) {
+  int resp = range_resp(state().write_errors, addr, bytes);
+  if (resp) {
+    if (!write_failed_) {
+      write_failed_ = true;
+      write_resp_ = resp;
+    }
+    return;
+  }
+  mem_write(addr, data, bytes);
+}
+
+bool Run::translate(uint32_t lpage, uint32_t *ppage) {
+  uint32_t index = lpage - first_;
+  if (index < 4) {
+    *ppage = d_.inline_page[index];
+    return true;
+  }
+  uint64_t entry = d_.bt_base + 4 * uint64_t(lpage);
+  if (!read_ok(entry & ~uint64_t(63), 64)) return false;
+  *ppage = load32(entry);
+  if (*ppage == 0xFFFFFFFFu) {
+    status = kStPageFault;
+    detail = lpage;
+    return false;
+  }
+  return true;
+}
+
+void Run::execute() {
+  if (d_.append && !do_append()) return;
+  int passes = (rows_ + kRowsPerPass - 1) / kRowsPerPass;
+  for (int p = 0; p < passes; p++) {
+    if (!do_pass(p)) return;
+  }
+}
+
+// =============================================================================
+// Append
+// =============================================================================
+
+bool Run::do_append() {
+  int t_new = int(d_.tokens);
+  uint64_t row_src = 2 * uint64_t(dim_);
+
+  // Source rows, keys then values
+  std::vector<uint16_t> src(2 * t_new * dim_);
+  for (int j = 0; j < 2 * t_new; j++) {
+    uint64_t addr = d_.app_addr + row_src * uint64_t(j);
+    if (!read_ok(addr, row_src)) return false;
+    std::vector<uint8_t> raw(row_src);
+    mem_read(addr, raw.data(), row_src);
+    for (int e = 0; e < dim_; e++) {
+      src[j * dim_ + e] = uint16_t(raw[2 * e] | (raw[2 * e + 1] << 8));
+    }
+  }
+
+  // Every page is translated before the first cache write
+  uint32_t pos0 = d_.len - d_.tokens;
+  uint32_t page0 = pos0 / kPageTokens;
+  std::vector<uint32_t> ppage(t_new);
+  for (int j = 0; j < t_new; j++) {
+    uint32_t lpage = (pos0 + j) / kPageTokens;
+    if (j > 0 && lpage == (pos0 + j - 1) / kPageTokens) {
+      ppage[j] = ppage[j - 1];
+    } else if (!translate(lpage, &ppage[j])) {
+      return false;
+    }
+  }
+
+  // Quantize and write, keys first
+  uint64_t row_dst = uint64_t(dim_) * elem_bytes_;
+  for (int side = 0; side < 2; side++) {
+    uint64_t base = side ? d_.v_base : d_.k_base;
+    for (int j = 0; j < t_new; j++) {
+      uint32_t pos = pos0 + j;
+      int pair = (pos / kPageTokens == page0) ? 0 : 1;
+      uint32_t inv = side ? d_.v_inv[pair] : d_.k_inv[pair];
+      const uint16_t *x = &src[(side * t_new + j) * dim_];
+      AppendRow row;
+      row.addr = base + (uint64_t(ppage[j]) << d_.page_shift) +
+                 uint64_t(pos % kPageTokens) * row_dst;
+      row.bytes.resize(row_dst);
+      for (int e = 0; e < dim_; e++) {
+        if (d_.fp8) {
+          int sat = 0;
+          row.bytes[e] = ew_k_bf16_to_fp8(x[e], inv, &sat);
+          saturations += uint32_t(sat);
+        } else {
+          row.bytes[2 * e] = uint8_t(x[e]);
+          row.bytes[2 * e + 1] = uint8_t(x[e] >> 8);
+        }
+      }
+      write(row.addr, row.bytes.data(), row_dst);
+      patches_.push_back(row);
+    }
+  }
+  return true;
+}
+
+// =============================================================================
+// Attention pass
+// =============================================================================
+
+// Appended rows are patched in, so a failed cache write does not change the
+// data that attention sees.
+void Run::load_block(uint64_t addr, uint16_t *out) {
+  std::vector<uint8_t> raw(block_bytes_);
+  mem_read(addr, raw.data(), block_bytes_);
+  for (const AppendRow &row : patches_) {
+    if (row.addr >= addr && row.addr + row.bytes.size() <= addr + block_bytes_) {
+      memcpy(&raw[row.addr - addr], row.bytes.data(), row.bytes.size());
+    }
+  }
+  int n = kPageTokens * dim_;
+  for (int i = 0; i < n; i++) {
+    out[i] = d_.fp8 ? ew_k_fp8_to_bf16(raw[i]) : uint16_t(raw[2 * i] | (raw[2 * i + 1] << 8));
+  }
+}
+
+bool Run::visible(int row, int64_t pos) const {
+  int64_t len = d_.len;
+  int64_t t_new = d_.tokens;
+  int64_t i = row / int64_t(d_.groups);
+  int64_t query_pos = len - t_new + i;
+  if (pos >= len) return false;
+  if (d_.window_en && pos < query_pos - int64_t(d_.window) + 1) return false;
+  if (pos < len - t_new || d_.mask_mode == kMaskNone) return true;
+  int64_t j = pos - (len - t_new);
+  if (d_.mask_mode == kMaskCausal) return j <= i;
+  return (d_.tree[i] >> j) & 1;
+}
+
+// Accumulator of element e of token t
+inline int acc_index(int dim, int t, int e) {
+  int lane = e % kLanes;
+  int a;
+  if (dim == 256) {
+    a = e / kLanes;
+  } else if (dim == 128) {
+    a = e / kLanes + 2 * (t % 2);
+  } else {
+    a = t % 4;
+  }
+  return a * kLanes + lane;
+}
+
+void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint32_t *qp,
+                      const uint16_t *keys, const uint16_t *values,
+                      const bool *key_nonfinite, uint32_t ks, uint32_t vs) {
+  bool vis[kPageTokens];
+  int64_t score[kPageTokens];
+  bool any = false;
+  bool ks_bad = d_.fp8 && ((ks >> 23) & 0xFFu) == 0xFFu;
+  bool vs_bad = d_.fp8 && ((vs >> 23) & 0xFFu) == 0xFFu;
+
+  // Scores of visible tokens
+  int64_t mx = 0;
+  for (int t = 0; t < kPageTokens; t++) {
+    vis[t] = visible(row, int64_t(lpage) * kPageTokens + t);
+    score[t] = 0;
+    if (!vis[t]) continue;
+    if (key_nonfinite[t] || ks_bad) rs.nonfinite = true;
+    int64_t s = ew_k_score(qp, &keys[t * dim_], dim_);
+    if (d_.fp8) s = ew_k_score_scale(s, ks);
+    score[t] = s;
+    if (!any || s > mx) mx = s;
+    any = true;
+  }
+
+  // Running maximum
+  int32_t m_new = rs.m;
+  int shift = 0;
+  if (any) {
+    int32_t mc = ew_k_ceil(mx);
+    if (!rs.seen) {
+      m_new = mc;
+    } else {
+      m_new = mc > rs.m ? mc : rs.m;
+      shift = m_new - rs.m;
+    }
+  }
+
+  // Probabilities and running sum
+  uint32_t p[kPageTokens];
+  uint32_t pv[kPageTokens];
+  for (int t = 0; t < kPageTokens; t++) {
+    p[t] = vis[t] ? ew_k_exp2(score[t] - (int64_t(m_new) << 32)) : 0u;
+    pv[t] = d_.fp8 ? ew_k_mul32(p[t], vs) : p[t];
+  }
+  uint32_t ps = ew_k_page_sum(p);
+  uint32_t l_old = rs.seen ? rs.l : 0u;
+  rs.l = ew_k_add32(ew_k_rescale(l_old, shift), ps);
+  if (any) {
+    rs.m = m_new;
+    rs.seen = true;
+  }
+
+  // Output accumulation
+  if (shift) {
+    for (int i = 0; i < kAccs * kLanes; i++) rs.acc[i] = ew_k_rescale(rs.acc[i], shift);
+  }
+  for (int t = 0; t < kPageTokens; t++) {
+    if (!vis[t]) continue;
+    const uint16_t *v = &values[t * dim_];
+    for (int e = 0; e < dim_; e++) {
+      uint32_t &a = rs.acc[acc_index(dim_, t, e)];
+      a = vs_bad ? kNan32 : ew_k_fma_pv(a, pv[t], v[e]);
+    }
+  }
+}
+
+void Run::merge(RowState &rs) {
+  if (rs.seen) {
+    if (!rs.bank_seen) {
+      rs.bank_seen = true;
+      rs.bank_m = rs.m;
+      rs.bank_l = rs.l;
+      memcpy(rs.bank, rs.acc, sizeof(rs.bank));
+    } else {
+      int32_t m_new = rs.m > rs.bank_m ? rs.m : rs.bank_m;
+      int kb = m_new - rs.bank_m;
+      int kp = m_new - rs.m;
+      for (int i = 0; i < kAccs * kLanes; i++) {
+        rs.bank[i] = ew_k_add32(ew_k_rescale(rs.bank[i], kb), ew_k_rescale(rs.acc[i], kp));
+      }
+      rs.bank_l = ew_k_add32(ew_k_rescale(rs.bank_l, kb), ew_k_rescale(rs.l, kp));
+      rs.bank_m = m_new;
+    }
+  }
+
+  // Fresh partition state
+  rs.seen = false;
+  rs.m = 0;
+  rs.l = 0;
+  for (int i = 0; i < kAccs * kLanes; i++) rs.acc[i] = 0;
+}
+
+void Run::finalize(const RowState &rs, uint16_t *out, uint32_t *lse) {
+  if (rs.nonfinite) {
+    for (int e = 0; e < dim_; e++) out[e] = kNan16;
+    *lse = kNan32;
+    return;
+  }
+  if (!rs.bank_seen) {
+    for (int e = 0; e < dim_; e++) out[e] = 0;
+    *lse = kNegInf32;
+    return;
+  }
+  for (int e = 0; e < dim_; e++) {
+    int c = e / kLanes;
+    int n = e % kLanes;
+    uint32_t o;
+    if (dim_ == 256) {
+      o = rs.bank[c * kLanes + n];
+    } else if (dim_ == 128) {
+      o = ew_k_add32(rs.bank[c * kLanes + n], rs.bank[(c + 2) * kLanes + n]);
+    } else {
+      o = ew_k_add32(ew_k_add32(rs.bank[0 * kLanes + e], rs.bank[1 * kLanes + e]),
+                     ew_k_add32(rs.bank[2 * kLanes + e], rs.bank[3 * kLanes + e]));
+    }
+    out[e] = ew_k_normalize(o, rs.bank_l);
+  }
+  *lse = ew_k_lse(rs.bank_m, rs.bank_l);
+}
+
+bool Run::do_pass(int pass) {
+  int row0 = pass * kRowsPerPass;
+  int nrows = rows_ - row0 < kRowsPerPass ? rows_ - row0 : kRowsPerPass;
+  uint64_t row_bytes = 2 * uint64_t(dim_);
+
+  // Query rows
+  uint64_t q0 = d_.q_addr + uint64_t(row0) * row_bytes;
+  if (!read_ok(q0, uint64_t(nrows) * row_bytes)) return false;
+  std::vector<uint32_t> qp(nrows * dim_);
+  std::vector<RowState> rs(nrows);
+  std::vector<uint8_t> raw(row_bytes);
+  for (int r = 0; r < nrows; r++) {
+    mem_read(q0 + uint64_t(r) * row_bytes, raw.data(), row_bytes);
+    for (int e = 0; e < dim_; e++) {
+      uint16_t q = uint16_t(raw[2 * e] | (raw[2 * e + 1] << 8));
+      uint32_t x = ew_k_qscale(q, d_.scale_c);
+      qp[r * dim_ + e] = x;
+      if (((x >> 23) & 0xFFu) == 0xFFu) rs[r].nonfinite = true;
+    }
+    for (int i = 0; i < kAccs * kLanes; i++) {
+      rs[r].acc[i] = 0;
+      rs[r].bank[i] = 0;
+    }
+  }
+
+  // Pages in order, partition by partition
+  std::vector<uint16_t> keys(kPageTokens * dim_);
+  std::vector<uint16_t> values(kPageTokens * dim_);
+  uint32_t npages = last_ - first_ + 1;
+  for (uint32_t n = 0; n < npages; n++) {
+    uint32_t lpage = first_ + n;
+    uint32_t ppage;
+    if (!translate(lpage, &ppage)) return false;
+
+    uint32_t ks = 0;
+    uint32_t vs = 0;
+    if (d_.fp8) {
+      uint64_t entry = d_.scale_base + (uint64_t(ppage) << d_.scale_shift);
+      if (!read_ok(entry, 8)) return false;
+      ks = load32(entry);
+      vs = load32(entry + 4);
+    }
+    uint64_t k_addr = d_.k_base + (uint64_t(ppage) << d_.page_shift);
+    uint64_t v_addr = d_.v_base + (uint64_t(ppage) << d_.page_shift);
+    if (!read_ok(k_addr, block_bytes_)) return false;
+    if (!read_ok(v_addr, block_bytes_)) return false;
+    load_block(k_addr, keys.data());
+    load_block(v_addr, values.data());
+
+    bool key_nonfinite[kPageTokens];
+    for (int t = 0; t < kPageTokens; t++) {
+      key_nonfinite[t] = ew_k_max_exp16(&keys[t * dim_], dim_) == 0xFFu;
+    }
+
+    for (int r = 0; r < nrows; r++) {
+      page_update(rs[r], row0 + r, lpage, &qp[r * dim_], keys.data(), values.data(),
+                  key_nonfinite, ks, vs);
+    }
+
+    bool part_end = (part_ != 0 && (n + 1) % part_ == 0) || n + 1 == npages;
+    if (part_end) {
+      for (int r = 0; r < nrows; r++) merge(rs[r]);
+    }
+  }
+
+  // Finalize and write, each row then the LSE beat
+  std::vector<uint16_t> out(dim_);
+  std::vector<uint8_t> lse_bytes(4 * nrows);
+  for (int r = 0; r < nrows; r++) {
+    uint32_t lse;
+    finalize(rs[r], out.data(), &lse);
+    std::vector<uint8_t> bytes(row_bytes);
+    for (int e = 0; e < dim_; e++) {
+      if ((out[e] & 0x7FFFu) > 0x7F80u) nan_seen = true;
+      bytes[2 * e] = uint8_t(out[e]);
+      bytes[2 * e + 1] = uint8_t(out[e] >> 8);
+    }
+    if ((lse & 0x7FFFFFFFu) > 0x7F800000u) nan_seen = true;
+    for (int b = 0; b < 4; b++) lse_bytes[4 * r + b] = uint8_t(lse >> (8 * b));
+
+    // Bursts of at most 256 bytes, aligned to 256 bytes
+    uint64_t addr = d_.o_addr + uint64_t(row0 + r) * row_bytes;
+    uint64_t done = 0;
+    while (done < row_bytes) {
+      uint64_t a = addr + done;
+      uint64_t n = 256 - (a & 0xFF);
+      if (n > row_bytes - done) n = row_bytes - done;
+      write(a, &bytes[done], n);
+      done += n;
+    }
+  }
+  write(d_.lse_addr + 4 * uint64_t(row0), lse_bytes.data(), lse_bytes.size());
+  return true;
+}
+
+void set_record(uint32_t tag, int status, uint32_t flags, uint32_t detail, uint32_t sat) {
+  State &s = state();
+  s.record[0] = (tag & 0xFFFFu) | (uint32_t(status) << 16) | (flags << 24);
+  s.record[1] = detail;
+  s.record[2] = sat;
+  for (int i = 3; i < 8; i++) s.record[i] = 0;
+}
+
+}  // namespace
+
+// =============================================================================
+// C interface
+// =============================================================================
+
+extern "C" {
+
+void ew_model_reset(void) {
+  State &s = state();
+  s.mem.clear();
+  s.read_errors.clear();
+  s.write_errors.clear();
+  s.part_default = kPartReset;
+  s.fp8_en = true;
+  s.append_en = true;
+  s.tree_en = true;
+  for (int i = 0; i < 8; i++) s.record[i] = 0;
+}
+
+void ew_model_set_build(int fp8_en, int append_en, int tree_en) {
+  State &s = state();
+  s.fp8_en = fp8_en != 0;
+  s.append_en = append_en != 0;
+  s.tree_en = tree_en != 0;
+}
+
+void ew_model_mem_write32(uint64_t addr, uint32_t data) {
+  uint8_t b[4] = {uint8_t(data), uint8_t(data >> 8), uint8_t(data >> 16), uint8_t(data >> 24)};
+  mem_write(addr, b, 4);
+}
+
+uint32_t ew_model_mem_read32(uint64_t addr) { return load32(addr); }
+
+void ew_model_mem_write_block(uint64_t addr, const void *data, uint64_t bytes) {
+  mem_write(addr, static_cast<const uint8_t *>(data), bytes);
+}
+
+void ew_model_mem_read_block(uint64_t addr, void *data, uint64_t bytes) {
+  mem_read(addr, static_cast<uint8_t *>(data), bytes);
+}
+
+void ew_model_read_error(uint64_t lo, uint64_t hi, int resp) {
+  state().read_errors.push_back(ErrorRange{lo, hi, resp});
+}
+
+void ew_model_write_error(uint64_t lo, uint64_t hi, int resp) {
+  state().write_errors.push_back(ErrorRange{lo, hi, resp});
+}
+
+void ew_model_set_part_default(uint32_t pages) { state().part_default = pages; }
+
+int ew_model_run(uint64_t desc_addr) {
+  Desc d;
+  decode_desc(desc_addr, &d);
+  uint32_t fail = validate(d);
+  if (fail) {
+    set_record(d.tag, kStInvalid, 0, fail, 0);
+    return kStInvalid;
+  }
+
+  Run run(d);
+  run.execute();
+  int status = run.status;
+  uint32_t detail = run.detail;
+  if (status == kStOk && run.write_error(&detail)) status = kStWriteErr;
+  uint32_t flags = (run.nan_seen ? 1u : 0u) | (run.saturations ? 2u : 0u);
+  set_record(d.tag, status, flags, detail, run.saturations);
+  return status;
+}
+
+uint32_t ew_model_record(int word) {
+  if (word < 0 || word > 7) return 0;
+  return state().record[word];
+}
+
+}  // extern "C"

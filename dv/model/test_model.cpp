@@ -1,0 +1,1285 @@
+// =============================================================================
+// test_model.cpp
+// Directed unit tests of the reference model
+// =============================================================================
+
+#include <stdint.h>
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "ew_model.h"
+
+namespace {
+
+// =============================================================================
+// Checks
+// =============================================================================
+
+int g_failures = 0;
+int g_checks = 0;
+
+void check(bool ok, const std::string &what) {
+  g_checks++;
+  if (!ok) {
+    g_failures++;
+    printf("FAIL %s\n", what.c_str());
+  }
+}
+
+std::string hex(uint64_t x) {
+  char buf[32];
+  snprintf(buf, sizeof(buf), "0x%llx", static_cast<unsigned long long>(x));
+  return buf;
+}
+
+// =============================================================================
+// Independent number helpers (host float conversions, no model code)
+// =============================================================================
+
+double bf16_value(uint16_t b) {
+  uint32_t w = uint32_t(b) << 16;
+  float f;
+  memcpy(&f, &w, 4);
+  return f;
+}
+
+float fp32_value(uint32_t b) {
+  float f;
+  memcpy(&f, &b, 4);
+  return f;
+}
+
+uint32_t fp32_bits(float f) {
+  uint32_t b;
+  memcpy(&b, &f, 4);
+  return b;
+}
+
+// Nearest even BF16 of a double that is exact in float
+uint16_t bf16_of(double x) {
+  uint32_t b = fp32_bits(float(x));
+  return uint16_t((b + 0x7FFFu + ((b >> 16) & 1u)) >> 16);
+}
+
+double fp8_value(uint8_t x) {
+  int s = x >> 7;
+  int e = (x >> 3) & 0xF;
+  int m = x & 7;
+  if (e == 15 && m == 7) return NAN;
+  double v = (e == 0) ? std::ldexp(m / 8.0, -6) : std::ldexp(1.0 + m / 8.0, e - 7);
+  return s ? -v : v;
+}
+
+// Nearest E4M3 by search over every finite code, ties to the even code
+uint8_t fp8_nearest(double x) {
+  int best = 0;
+  double best_err = INFINITY;
+  for (int code = 0; code < 0x7F; code++) {
+    double err = std::fabs(std::fabs(x) - fp8_value(uint8_t(code)));
+    if (err < best_err || (err == best_err && (code & 1) == 0)) {
+      best = code;
+      best_err = err;
+    }
+  }
+  return uint8_t(best | (std::signbit(x) ? 0x80 : 0));
+}
+
+double bf16_ulp(double ref) {
+  double a = std::fabs(ref);
+  if (a < std::ldexp(1.0, -126)) return std::ldexp(1.0, -133);
+  return std::ldexp(1.0, int(std::floor(std::log2(a))) - 7);
+}
+
+bool is_nan16(uint16_t b) { return (b & 0x7FFFu) > 0x7F80u; }
+bool is_nan32(uint32_t b) { return (b & 0x7FFFFFFFu) > 0x7F800000u; }
+
+// =============================================================================
+// Command scene: descriptor, cache image and float64 reference
+// =============================================================================
+
+const uint64_t kDescAddr  = 0x1000;
+const uint64_t kQAddr     = 0x10000;
+const uint64_t kOAddr     = 0x20000;
+const uint64_t kLseAddr   = 0x30000;
+const uint64_t kBtBase    = 0x40000;
+const uint64_t kAppAddr   = 0x80000;
+const uint64_t kScaleBase = 0x100000;
+const uint64_t kKBase     = 0x1000000;
+const uint64_t kVBase     = 0x2000000;
+const int      kTokens    = 16;
+const uint16_t kSentinel  = 0xDEAD;
+
+struct Scene {
+  // Descriptor fields
+  uint32_t tag = 0x1234;
+  uint32_t opcode = 1;
+  int      fp8 = 0;
+  int      mask = 0;
+  int      window_en = 0;
+  int      append = 0;
+  int      dcode = 0;
+  int      groups = 1;
+  int      tokens = 1;
+  uint32_t len = 1;
+  uint32_t window = 0;
+  uint32_t part = 0;
+  uint32_t scale_c = 0x3F800000u;
+  uint8_t  tree[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  uint32_t k_inv[2] = {0x3F800000u, 0x3F800000u};
+  uint32_t v_inv[2] = {0x3F800000u, 0x3F800000u};
+  int      scale_shift = 3;
+  int      page_shift = -1;  // -1 selects the block size
+  int      first_page = -1;  // -1 selects the value of the mask rules
+  uint64_t addr_override[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  bool     use_override = false;
+
+  // Data, positions 0 to (last page + 1) x 16 - 1, raw element bits
+  std::vector<uint16_t> q;
+  std::vector<uint16_t> k;  // BF16 bits, or E4M3 in the low byte
+  std::vector<uint16_t> v;
+  std::vector<uint32_t> ks;  // per logical page
+  std::vector<uint32_t> vs;
+  std::vector<uint32_t> phys;
+  std::vector<uint16_t> app;  // T key rows then T value rows
+
+  int dim() const { return 64 << dcode; }
+  int rows() const { return groups * tokens; }
+  int last() const { return int((len - 1) / kTokens); }
+  int padded() const { return (last() + 1) * kTokens; }
+  int first() const {
+    if (first_page >= 0) return first_page;
+    if (!window_en) return 0;
+    long start = long(len) - tokens - long(window) + 1;
+    return int((start < 0 ? 0 : start) / kTokens);
+  }
+
+  // Fills every array with random zero-mean data
+  void randomize(uint64_t seed) {
+    std::mt19937_64 rng(seed);
+    std::normal_distribution<double> normal(0.0, 1.0);
+    std::uniform_real_distribution<double> uni(0.1, 0.5);
+    int d = dim();
+    q.assign(rows() * d, 0);
+    for (auto &x : q) x = bf16_of(normal(rng));
+    k.assign(padded() * d, 0);
+    v.assign(padded() * d, 0);
+    for (size_t i = 0; i < k.size(); i++) {
+      if (fp8) {
+        k[i] = fp8_nearest(normal(rng) * 4.0);
+        v[i] = fp8_nearest(normal(rng) * 4.0);
+      } else {
+        k[i] = bf16_of(normal(rng));
+        v[i] = bf16_of(normal(rng));
+      }
+    }
+    ks.assign(last() + 1, 0x3F800000u);
+    vs.assign(last() + 1, 0x3F800000u);
+    if (fp8) {
+      for (auto &x : ks) x = fp32_bits(float(uni(rng)));
+      for (auto &x : vs) x = fp32_bits(float(uni(rng)));
+    }
+    phys.resize(last() + 1);
+    for (int n = 0; n <= last(); n++) phys[n] = uint32_t(3 * (last() - n) + 7);
+    app.assign(2 * tokens * d, 0);
+    for (auto &x : app) x = bf16_of(normal(rng));
+    scale_c = fp32_bits(float(1.4426950408889634 / std::sqrt(double(d))));
+  }
+
+  uint64_t block_bytes() const { return uint64_t(kTokens) * dim() * (fp8 ? 1 : 2); }
+  int shift() const {
+    if (page_shift >= 0) return page_shift;
+    int s = 0;
+    while ((uint64_t(1) << s) < block_bytes()) s++;
+    return s;
+  }
+
+  uint64_t k_row_addr(int pos) const {
+    return kKBase + (uint64_t(phys[pos / kTokens]) << shift()) +
+           uint64_t(pos % kTokens) * dim() * (fp8 ? 1 : 2);
+  }
+  uint64_t v_row_addr(int pos) const {
+    return kVBase + (uint64_t(phys[pos / kTokens]) << shift()) +
+           uint64_t(pos % kTokens) * dim() * (fp8 ? 1 : 2);
+  }
+
+  void install_desc() const {
+    uint32_t w[32];
+    memset(w, 0, sizeof(w));
+    uint32_t flags = uint32_t(fp8) | (uint32_t(mask) << 1) | (uint32_t(window_en) << 3) |
+                     (uint32_t(append) << 4);
+    w[0] = (tag & 0xFFFFu) | (flags << 16) | (opcode << 24);
+    w[1] = uint32_t(groups & 0xF) | (uint32_t(tokens & 0xF) << 4) | (uint32_t(dcode) << 8) |
+           (uint32_t(shift()) << 16) | (uint32_t(scale_shift) << 24);
+    w[2] = len;
+    w[3] = uint32_t(first() & 0xFFFF) | (part << 16);
+    for (int i = 0; i < 4; i++) {
+      int n = first() + i;
+      w[4 + i] = (n <= last() && n < int(phys.size())) ? phys[n] : 0;
+    }
+    uint64_t addrs[8] = {kBtBase, kKBase, kVBase, kScaleBase, kQAddr, kOAddr, kLseAddr, kAppAddr};
+    if (use_override) memcpy(addrs, addr_override, sizeof(addrs));
+    for (int i = 0; i < 8; i++) {
+      w[8 + 2 * i] = uint32_t(addrs[i]);
+      w[9 + 2 * i] = uint32_t(addrs[i] >> 32);
+    }
+    w[24] = scale_c;
+    w[25] = window;
+    for (int i = 0; i < 8; i++) w[26 + i / 4] |= uint32_t(tree[i]) << (8 * (i % 4));
+    w[28] = k_inv[0];
+    w[29] = v_inv[0];
+    w[30] = k_inv[1];
+    w[31] = v_inv[1];
+    ew_model_mem_write_block(kDescAddr, w, sizeof(w));
+  }
+
+  // Cache image, block table, scales, queries, append source and sentinels
+  void install() const {
+    int d = dim();
+    int eb = fp8 ? 1 : 2;
+    for (int pos = 0; pos < padded(); pos++) {
+      std::vector<uint8_t> kr(d * eb);
+      std::vector<uint8_t> vr(d * eb);
+      for (int e = 0; e < d; e++) {
+        uint16_t kx = k[pos * d + e];
+        uint16_t vx = v[pos * d + e];
+        if (fp8) {
+          kr[e] = uint8_t(kx);
+          vr[e] = uint8_t(vx);
+        } else {
+          kr[2 * e] = uint8_t(kx);
+          kr[2 * e + 1] = uint8_t(kx >> 8);
+          vr[2 * e] = uint8_t(vx);
+          vr[2 * e + 1] = uint8_t(vx >> 8);
+        }
+      }
+      ew_model_mem_write_block(k_row_addr(pos), kr.data(), kr.size());
+      ew_model_mem_write_block(v_row_addr(pos), vr.data(), vr.size());
+    }
+    for (int n = 0; n <= last(); n++) {
+      ew_model_mem_write32(kBtBase + 4 * uint64_t(n), phys[n]);
+      uint64_t entry = kScaleBase + (uint64_t(phys[n]) << scale_shift);
+      ew_model_mem_write32(entry, ks[n]);
+      ew_model_mem_write32(entry + 4, vs[n]);
+    }
+    ew_model_mem_write_block(kQAddr, q.data(), q.size() * 2);
+    ew_model_mem_write_block(kAppAddr, app.data(), app.size() * 2);
+    std::vector<uint16_t> fill(64 * 256 + 64, kSentinel);
+    ew_model_mem_write_block(kOAddr, fill.data(), fill.size() * 2);
+    ew_model_mem_write_block(kLseAddr, fill.data(), 64 * 4 + 64);
+    install_desc();
+  }
+
+  bool visible(int row, long pos) const {
+    long i = row / groups;
+    long qpos = long(len) - tokens + i;
+    if (pos >= long(len)) return false;
+    if (window_en && pos < qpos - long(window) + 1) return false;
+    if (pos < long(len) - tokens || mask == 0) return true;
+    long j = pos - (long(len) - tokens);
+    if (mask == 1) return j <= i;
+    return (tree[i] >> j) & 1;
+  }
+
+  double kval(int pos, int e) const {
+    uint16_t x = k[pos * dim() + e];
+    return fp8 ? fp8_value(uint8_t(x)) : bf16_value(x);
+  }
+  double vval(int pos, int e) const {
+    uint16_t x = v[pos * dim() + e];
+    return fp8 ? fp8_value(uint8_t(x)) : bf16_value(x);
+  }
+
+  // Float64 attention; seen[r] is false for a row that sees nothing
+  void reference(std::vector<double> &out, std::vector<double> &lse, std::vector<bool> &seen) const {
+    int d = dim();
+    double c = fp32_value(scale_c);
+    out.assign(rows() * d, 0.0);
+    lse.assign(rows(), -INFINITY);
+    seen.assign(rows(), false);
+    for (int r = 0; r < rows(); r++) {
+      std::vector<double> s(len, -INFINITY);
+      double mx = -INFINITY;
+      for (long pos = 0; pos < long(len); pos++) {
+        if (!visible(r, pos)) continue;
+        double acc = 0.0;
+        for (int e = 0; e < d; e++) acc += bf16_value(q[r * d + e]) * kval(int(pos), e);
+        acc *= c;
+        if (fp8) acc *= fp32_value(ks[pos / kTokens]);
+        s[pos] = acc;
+        if (acc > mx) mx = acc;
+        seen[r] = true;
+      }
+      if (!seen[r]) continue;
+      double l = 0.0;
+      std::vector<double> num(d, 0.0);
+      for (long pos = 0; pos < long(len); pos++) {
+        if (!visible(r, pos)) continue;
+        double p = std::exp2(s[pos] - mx);
+        l += p;
+        double pv = fp8 ? p * fp32_value(vs[pos / kTokens]) : p;
+        for (int e = 0; e < d; e++) num[e] += pv * vval(int(pos), e);
+      }
+      for (int e = 0; e < d; e++) out[r * d + e] = num[e] / l;
+      lse[r] = std::log(2.0) * (mx + std::log2(l));
+    }
+  }
+
+  uint16_t out_bits(int row, int e) const {
+    uint16_t b[1];
+    ew_model_mem_read_block(kOAddr + 2 * uint64_t(row * dim() + e), b, 2);
+    return b[0];
+  }
+  uint32_t lse_bits(int row) const { return ew_model_mem_read32(kLseAddr + 4 * uint64_t(row)); }
+};
+
+// Compares every output against float64 within max_ulp, LSE within rel
+int compare(const Scene &sc, const std::string &name, double max_ulp = 1.0,
+            double lse_rel = 1e-6) {
+  std::vector<double> out;
+  std::vector<double> lse;
+  std::vector<bool> seen;
+  sc.reference(out, lse, seen);
+  int d = sc.dim();
+  int bad = 0;
+  double worst = 0.0;
+  for (int r = 0; r < sc.rows(); r++) {
+    for (int e = 0; e < d; e++) {
+      double got = bf16_value(sc.out_bits(r, e));
+      double want = out[r * d + e];
+      double dist = std::fabs(got - want) / bf16_ulp(want);
+      if (std::isnan(dist)) dist = INFINITY;
+      if (dist > worst) worst = dist;
+      if (dist > max_ulp) {
+        if (bad < 8) {
+          printf("  %s row %d col %d model %.9g ref %.9g ulp %.3f\n", name.c_str(), r, e, got,
+                 want, dist);
+        }
+        bad++;
+      }
+    }
+    float l = fp32_value(sc.lse_bits(r));
+    if (seen[r]) {
+      double rel = std::fabs(l - lse[r]) / std::fmax(std::fabs(lse[r]), 1e-3);
+      if (!(rel <= lse_rel)) {
+        printf("  %s row %d LSE model %.9g ref %.9g\n", name.c_str(), r, double(l), lse[r]);
+        bad++;
+      }
+    }
+  }
+  check(bad == 0, name + " against float64 (worst " + std::to_string(worst) + " ULP)");
+  return bad;
+}
+
+int run(const Scene &sc) {
+  sc.install_desc();
+  return ew_model_run(kDescAddr);
+}
+
+void setup(Scene &sc, uint64_t seed) {
+  ew_model_reset();
+  sc.randomize(seed);
+  sc.install();
+}
+
+bool outputs_untouched(const Scene &sc, int row_from) {
+  for (int r = row_from; r < 64; r++) {
+    if (sc.dim() <= 256 && sc.out_bits(r, 0) != kSentinel) return false;
+    if (sc.lse_bits(r) != 0xDEADDEADu) return false;
+  }
+  return true;
+}
+
+// =============================================================================
+// Kernel tests
+// =============================================================================
+
+void test_tables() {
+  double worst_t = 0;
+  double worst_r = 0;
+  double worst_g = 0;
+  for (int j = 0; j <= 1024; j++) {
+    double t = std::exp2(j / 1024.0) * 1073741824.0;
+    double r = 16777216.0 / (1.0 + j / 1024.0);
+    double g = std::log2(1.0 + j / 1024.0) * 1073741824.0;
+    worst_t = std::fmax(worst_t, std::fabs(ew_k_table_exp2(j) - t));
+    worst_r = std::fmax(worst_r, std::fabs(ew_k_table_recip(j) - r));
+    worst_g = std::fmax(worst_g, std::fabs(ew_k_table_log2(j) - g));
+  }
+  printf("tables: max |T - 2^x 2^30| %.4f, |R - 2^24/x| %.4f, |G - log2 x 2^30| %.4f\n", worst_t,
+         worst_r, worst_g);
+  check(worst_t <= 0.5 && worst_r <= 0.5 && worst_g <= 0.5, "tables within half an LSB");
+  check(ew_k_table_exp2(0) == (1u << 30) && ew_k_table_exp2(1024) == (1u << 31), "T ends");
+  check(ew_k_table_recip(0) == (1u << 24) && ew_k_table_recip(1024) == (1u << 23), "R ends");
+  check(ew_k_table_log2(0) == 0 && ew_k_table_log2(1024) == (1u << 30), "G ends");
+
+  // Reciprocal and log2 over every l mantissa step of 2^-13
+  double worst_rc = 0;
+  for (uint32_t f = 0; f < (1u << 23); f += 97) {
+    uint32_t l = 0x3F800000u | f;
+    double x = fp32_value(l);
+    double rc = ew_k_recip(l) / 16777216.0;
+    worst_rc = std::fmax(worst_rc, std::fabs(rc * x - 1.0));
+  }
+  printf("reciprocal: max relative error %.3e (2^%.2f)\n", worst_rc, std::log2(worst_rc));
+  // Chord error 2^-22, entry rounding 2^-25 and the floored interpolation 2^-23
+  double rc_bound = std::ldexp(1.0, -22) + std::ldexp(1.0, -23) + std::ldexp(1.0, -25);
+  check(worst_rc < rc_bound, "reciprocal relative error within the table bound");
+}
+
+void test_exp2() {
+  // Sweep x over [-64, 0] with a fixed generator and structured points
+  std::mt19937_64 rng(7);
+  double worst = 0;
+  int64_t worst_x = 0;
+  int n = 0;
+  auto probe = [&](int64_t x) {
+    uint32_t p = ew_k_exp2(x);
+    double want = std::exp2(double(x) / 4294967296.0);
+    double rel = std::fabs(fp32_value(p) - want) / want;
+    if (rel > worst) {
+      worst = rel;
+      worst_x = x;
+    }
+    n++;
+  };
+  for (int i = 0; i < 2000000; i++) {
+    probe(-int64_t(rng() % (uint64_t(64) << 32)));
+  }
+  for (int64_t j = 0; j < 4096; j++) {
+    for (int64_t off = -2; off <= 2; off++) probe(-(j << 20) + off - 3);
+  }
+  printf("exp2: %d points, max relative error %.3e (2^%.2f) at x = %lld\n", n, worst,
+         std::log2(worst), static_cast<long long>(worst_x));
+  check(worst < std::ldexp(1.0, -21), "exp2 relative error below 2^-21");
+
+  // Exact points and the flush floor
+  check(ew_k_exp2(0) == 0x3F800000u, "exp2(0) = 1");
+  check(ew_k_exp2(-(int64_t(1) << 32)) == 0x3F000000u, "exp2(-1) = 0.5");
+  check(ew_k_exp2(-(int64_t(64) << 32)) == 0x1F800000u, "exp2(-64) = 2^-64");
+  check(ew_k_exp2(-(int64_t(64) << 32) - 1) == 0, "exp2 below -64 flushes");
+  check(ew_k_exp2(-(int64_t(1) << 48)) == 0, "exp2 of the most negative score flushes");
+  // Interpolation gives y = 2^31 - 89, and y / 2^7 rounds down to 2^24 - 1
+  check(ew_k_exp2(-1) == 0x3F7FFFFFu, "exp2(-2^-32) one below 1");
+}
+
+void test_rounding() {
+  const uint32_t one = 0x3F800000u;
+  const uint32_t ulp24 = 0x33800000u;  // 2^-24
+  const uint32_t ulp24x3 = 0x34400000u;  // 3 x 2^-24
+  check(ew_k_add32(one, ulp24) == one, "rnd32 tie to even, down");
+  check(ew_k_add32(one, ulp24x3) == 0x3F800002u, "rnd32 tie to even, up");
+  check(ew_k_add32(0x3F800001u, ulp24) == 0x3F800002u, "rnd32 tie from odd rounds up");
+  check(ew_k_add32(0x3FFFFFFFu, ulp24) == 0x40000000u, "rnd32 carry into the exponent");
+  check(ew_k_add32(one, 0x33800001u) == 0x3F800001u, "rnd32 above the tie rounds up");
+  check(ew_k_add32(one, 0x00400000u) == one, "subnormal operand is zero");
+  check(ew_k_add32(0x3F800000u, 0xBF800000u) == 0u, "x + -x = +0");
+  check(ew_k_add32(0x80000000u, 0x80000000u) == 0x80000000u, "-0 + -0 = -0");
+  check(ew_k_add32(0x80000000u, 0x00000000u) == 0u, "-0 + +0 = +0");
+  check(ew_k_add32(0x7F800000u, 0xFF800000u) == 0x7FC00000u, "inf - inf is the canonical NaN");
+  check(ew_k_add32(0x7FA00001u, one) == 0x7FC00000u, "NaN operand gives the canonical NaN");
+  check(ew_k_add32(0x7F7FFFFFu, 0x73000000u) == 0x7F800000u, "max + half ULP overflows");
+  check(ew_k_add32(0x7F7FFFFFu, 0x72FFFFFFu) == 0x7F7FFFFFu, "max + under half ULP stays");
+  // 2^-126 - 2^-150 rounds up to 2^-126 and is kept, 2^-126 - 2^-149 is not
+  check(ew_k_add32(0x00800000u, 0x80000000u) == 0x00800000u, "2^-126 kept");
+  check(ew_k_add32(0x00800001u, 0x80800000u) == 0u, "difference below 2^-126 flushes");
+  check(ew_k_mul32(0x00800000u, 0x3F000000u) == 0u, "2^-127 flushes to +0");
+  check(ew_k_mul32(0x80800000u, 0x3F000000u) == 0x80000000u, "flush keeps the sign");
+  check(ew_k_mul32(0x00FFFFFFu, 0x3F7FFFFFu) == 0x00FFFFFEu, "near 2^-125 stays normal");
+  // (2^-126)(2 - 2^-23)(1 - 2^-24) = 2^-126(2 - 2^-23 - 2^-23 + ...) just below the tie
+  check(ew_k_mul32(0x00800001u, 0x3F7FFFFFu) == 0x00800000u, "rounds down to 2^-126, kept");
+  check(ew_k_mul32(0x00800001u, 0x3F7FFFFEu) == 0x00800000u, "rounds up to 2^-126, kept");
+  check(ew_k_mul32(0x00800000u, 0x3F7FFFFFu) == 0u, "exact below 2^-126 flushes");
+  check(ew_k_mul32(0x7F000000u, 0x40000000u) == 0x7F800000u, "2^127 x 2 overflows");
+  check(ew_k_mul32(0x7F800000u, 0u) == 0x7FC00000u, "inf x 0 is NaN");
+  check(ew_k_mul32(0xBF800000u, 0u) == 0x80000000u, "-1 x +0 = -0");
+
+  // rnd16 through the normalizer with l = 1 (rc = 2^24, e = 0)
+  check(ew_k_recip(one) == (1u << 24), "recip(1) = 2^24");
+  check(ew_k_normalize(0x3F808000u, one) == 0x3F80, "rnd16 tie to even, down");
+  check(ew_k_normalize(0x3F818000u, one) == 0x3F82, "rnd16 tie to even, up");
+  check(ew_k_normalize(0x3F808001u, one) == 0x3F81, "rnd16 above the tie");
+  check(ew_k_normalize(0x3FFFFFFFu, one) == 0x4000, "rnd16 carry into the exponent");
+  check(ew_k_normalize(0x7F7FFFFFu, one) == 0x7F80, "rnd16 overflow to infinity");
+  check(ew_k_normalize(0xFF7F0000u, one) == 0xFF7F, "rnd16 largest finite kept");
+  check(ew_k_normalize(0x00800000u, 0x40000000u) == 0x0000, "rnd16 flush below 2^-126");
+  check(ew_k_normalize(0x80800000u, 0x40000000u) == 0x8000, "rnd16 flush keeps the sign");
+  check(ew_k_normalize(0x7FC00000u, one) == 0x7FC0, "rnd16 NaN");
+  check(ew_k_normalize(0x40400000u, 0x40400000u) == 0x3F80, "3 / 3 = 1");
+  check(ew_k_normalize(0x40A00000u, 0x40000000u) == 0x4020, "5 / 2 = 2.5");
+
+  // Query scaling
+  check(ew_k_qscale(0x3FC0, 0x40000000u) == 0x40400000u, "1.5 x 2 = 3");
+  check(ew_k_qscale(0x0040, 0x40000000u) == 0u, "subnormal query is zero");
+  check(ew_k_qscale(0x7F80, 0u) == 0x7FC00000u, "inf query x 0 is NaN");
+  check(ew_k_qscale(0x7F00, 0x7F000000u) == 0x7F800000u, "query scaling overflows");
+
+  // Rescale
+  check(ew_k_rescale(0x3F800000u, 3) == 0x3E000000u, "1 x 2^-3");
+  check(ew_k_rescale(0x3F800000u, 127) == 0u, "rescale flush");
+  check(ew_k_rescale(0xBF800000u, 127) == 0x80000000u, "rescale flush keeps the sign");
+  check(ew_k_rescale(0x7F000000u, 255) == 0u, "shift of 255 clears");
+  check(ew_k_rescale(0x7FC00000u, 300) == 0x7FC00000u, "NaN stays NaN");
+
+  // Product accumulation, one rounding
+  check(ew_k_fma_pv(0u, 0x3F800000u, 0x3F80) == 0x3F800000u, "0 + 1 x 1");
+  check(ew_k_fma_pv(0x3F800000u, 0x33800001u, 0x3F80) == 0x3F800001u, "single rounding of p x v");
+  check(ew_k_fma_pv(0x3F800000u, 0u, 0x7FC0) == 0x7FC00000u, "NaN value whatever p is");
+  check(ew_k_fma_pv(0x80000000u, 0x3F800000u, 0x0000) == 0u, "-0 + (+0) = +0");
+  check(ew_k_fma_pv(0x3F800000u, 0x3F800000u, 0xBF80) == 0u, "exact cancellation is +0");
+  // (1 + 2^-23) x (1 + 2^-7) + -1: exact 2^-7 + 2^-23 + 2^-30
+  check(ew_k_fma_pv(0xBF800000u, 0x3F800001u, 0x3F81) == 0x3C000081u, "no intermediate rounding");
+
+  // Page sum order: p2 + p3 is formed before it meets p0, a running sum would lose it
+  uint32_t p16[16];
+  for (int i = 0; i < 16; i++) p16[i] = 0;
+  p16[0] = one;
+  p16[2] = ulp24;
+  p16[3] = ulp24;
+  check(ew_k_page_sum(p16) == 0x3F800001u, "page sum tree order");
+  p16[1] = ulp24;
+  check(ew_k_page_sum(p16) == 0x3F800001u, "page sum tie at level 1 rounds to even");
+}
+
+void test_scores() {
+  std::vector<uint32_t> qp(256, 0);
+  std::vector<uint16_t> k(256, 0);
+  qp[0] = 0x40400000u;  // 3.0
+  qp[1] = 0x3F000000u;  // 0.5
+  k[0] = 0x3F80;
+  k[1] = 0xBF80;
+  check(ew_k_score(qp.data(), k.data(), 64) == int64_t(5) << 31, "3 - 0.5 = 2.5");
+  qp[1] = 0x2B800000u;  // 2^-40, aligned shift 41 drops it
+  k[1] = 0x3F80;
+  check(ew_k_score(qp.data(), k.data(), 64) == int64_t(3) << 32, "term below the alignment dropped");
+  qp[1] = 0xBD800000u;  // -2^-4 x 1, truncation of a negative term toward zero
+  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(3) << 32) - (int64_t(1) << 28),
+        "negative term exact");
+  qp[0] = 0x3F800000u;  // 1
+  qp[1] = 0x2F800000u;  // 2^-32, sh = 32 keeps 2^-32 x 2^6 of headroom
+  k[0] = 0x3F80;
+  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32) + 1, "one LSB term kept");
+  qp[1] = 0x2F000000u;  // 2^-33, below one LSB of s, floor drops it
+  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32), "half LSB floored");
+  qp[1] = 0xAF000000u;  // -2^-33, floor toward minus infinity
+  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32) - 1, "negative half LSB floored");
+
+  // Saturation
+  std::fill(qp.begin(), qp.end(), 0);
+  std::fill(k.begin(), k.end(), 0);
+  qp[0] = 0x47000000u;  // 32768
+  k[0] = 0x3F80;
+  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 47) - 1, "positive saturation");
+  k[0] = 0xBF80;
+  check(ew_k_score(qp.data(), k.data(), 64) == -(int64_t(1) << 47), "negative saturation at -2^15");
+  qp[0] = 0x7F000000u;
+  k[0] = 0x7F00;
+  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 47) - 1, "largest exponents saturate");
+
+  // FP8 K scale, truncation toward minus infinity
+  check(ew_k_score_scale(int64_t(5) << 31, 0x3F000000u) == int64_t(5) << 30, "2.5 x 0.5");
+  check(ew_k_score_scale(1, 0x3F000000u) == 0, "+half LSB floors to 0");
+  check(ew_k_score_scale(-1, 0x3F000000u) == -1, "-half LSB floors to -1");
+  check(ew_k_score_scale(int64_t(1) << 46, 0x40800000u) == (int64_t(1) << 47) - 1, "scale saturates");
+
+  // Ceiling
+  check(ew_k_ceil(0) == 0, "ceil 0");
+  check(ew_k_ceil(1) == 1, "ceil 2^-32");
+  check(ew_k_ceil(-1) == 0, "ceil -2^-32");
+  check(ew_k_ceil(-(int64_t(1) << 32)) == -1, "ceil -1");
+  check(ew_k_ceil(-(int64_t(1) << 47)) == -32768, "ceil of the smallest score");
+
+  // LSE: l = 1, m = 3 gives 3 ln 2
+  uint32_t lse = ew_k_lse(3, 0x3F800000u);
+  check(std::fabs(fp32_value(lse) - 3.0 * std::log(2.0)) < 1e-6, "lse(3, 1) = 3 ln 2");
+  lse = ew_k_lse(-5, 0x40400000u);
+  check(std::fabs(fp32_value(lse) - std::log(2.0) * (-5 + std::log2(3.0))) < 1e-6, "lse(-5, 3)");
+  check(ew_k_lse(0, 0x3F800000u) == 0u, "lse(0, 1) = +0");
+}
+
+void test_fp8() {
+  // Every code against the E4M3 formula
+  int bad = 0;
+  for (int x = 0; x < 256; x++) {
+    uint16_t b = ew_k_fp8_to_bf16(uint8_t(x));
+    double want = fp8_value(uint8_t(x));
+    if (std::isnan(want)) {
+      if (b != 0x7FC0) bad++;
+    } else if (bf16_value(b) != want || std::signbit(bf16_value(b)) != std::signbit(want)) {
+      bad++;
+    }
+  }
+  check(bad == 0, "E4M3 to BF16 for all 256 codes");
+
+  // Quantization against a search over every code
+  std::mt19937_64 rng(11);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  bad = 0;
+  int sats = 0;
+  int sats_want = 0;
+  for (int i = 0; i < 20000; i++) {
+    double x = normal(rng) * std::ldexp(1.0, int(rng() % 24) - 12);
+    uint16_t xb = bf16_of(x);
+    float inv = float(std::ldexp(1.0 + double(rng() % 256) / 256.0, int(rng() % 8) - 4));
+    int sat = 0;
+    uint8_t got = ew_k_bf16_to_fp8(xb, fp32_bits(inv), &sat);
+    double y = double(float(bf16_value(xb) * double(inv)));
+    uint8_t want;
+    int want_sat = std::fabs(y) > 448.0;
+    want = want_sat ? uint8_t((y < 0 ? 0x80 : 0) | 0x7E) : fp8_nearest(y);
+    if (got != want || sat != want_sat) {
+      if (bad < 5) printf("  fp8 x %g inv %g got %02x want %02x\n", bf16_value(xb), double(inv), got, want);
+      bad++;
+    }
+    sats += sat;
+    sats_want += want_sat;
+  }
+  check(bad == 0, "BF16 to E4M3 quantization against the nearest code");
+  check(sats == sats_want && sats > 0, "saturation count");
+  int sat = 0;
+  check(ew_k_bf16_to_fp8(0xFFC1, 0x3F800000u, &sat) == 0xFF && sat == 0, "NaN keeps its sign");
+  check(ew_k_bf16_to_fp8(0x7F80, 0x3F800000u, &sat) == 0x7E && sat == 1, "inf saturates");
+  check(ew_k_bf16_to_fp8(0x43E0, 0x3F800000u, &sat) == 0x7E && sat == 0, "448 exact");
+  check(ew_k_bf16_to_fp8(0x43E1, 0x3F800000u, &sat) == 0x7E && sat == 1, "above 448 counts");
+  check(ew_k_bf16_to_fp8(0x3A80, 0x3F800000u, &sat) == 0x00, "2^-10 ties to zero");
+  check(ew_k_bf16_to_fp8(0xBAC0, 0x3F800000u, &sat) == 0x81, "-1.5 x 2^-10 rounds to -2^-9");
+  check(ew_k_bf16_to_fp8(0x3C80, 0x3F800000u, &sat) == 0x08, "2^-6 smallest normal");
+}
+
+// =============================================================================
+// Command tests
+// =============================================================================
+
+void test_one_token() {
+  Scene sc;
+  sc.len = 1;
+  setup(sc, 101);
+  int st = run(sc);
+  check(st == 0, "one-token status");
+  int d = sc.dim();
+  bool same = true;
+  for (int e = 0; e < d; e++) same &= sc.out_bits(0, e) == sc.v[e];
+  check(same, "one-token output equals the value row");
+  double s = 0;
+  for (int e = 0; e < d; e++) s += bf16_value(sc.q[e]) * sc.kval(0, e);
+  s *= fp32_value(sc.scale_c);
+  double lse = fp32_value(sc.lse_bits(0));
+  check(std::fabs(lse - s * std::log(2.0)) <= 1e-6 * std::fmax(1.0, std::fabs(s)), "one-token LSE");
+  check(ew_model_record(0) == 0x1234u && ew_model_record(1) == 0 && ew_model_record(2) == 0,
+        "one-token record");
+  check(outputs_untouched(sc, 1), "nothing written past row 0");
+}
+
+void test_tail_page() {
+  Scene sc;
+  sc.len = 33;
+  sc.groups = 8;
+  sc.dcode = 1;
+  setup(sc, 102);
+  // Positions past L hold NaN in both blocks
+  int d = sc.dim();
+  for (int pos = 33; pos < sc.padded(); pos++) {
+    for (int e = 0; e < d; e++) {
+      sc.k[pos * d + e] = 0x7FC0;
+      sc.v[pos * d + e] = 0xFFC0;
+    }
+  }
+  sc.install();
+  check(run(sc) == 0, "tail status");
+  compare(sc, "tail page with one valid token");
+  check((ew_model_record(0) >> 24) == 0, "tail NaN never seen");
+}
+
+void test_fully_masked() {
+  Scene sc;
+  sc.len = 2;
+  sc.tokens = 2;
+  sc.groups = 2;
+  sc.mask = 2;
+  sc.tree[0] = 0x00;
+  sc.tree[1] = 0x03;
+  setup(sc, 103);
+  check(run(sc) == 0, "masked status");
+  bool zero = true;
+  for (int r = 0; r < 2; r++) {
+    for (int e = 0; e < sc.dim(); e++) zero &= sc.out_bits(r, e) == 0x0000;
+    zero &= sc.lse_bits(r) == 0xFF800000u;
+  }
+  check(zero, "fully masked rows write +0 and LSE 0xFF800000");
+  compare(sc, "rows of token 1");
+}
+
+void test_window() {
+  Scene sc;
+  sc.len = 100;
+  sc.groups = 4;
+  sc.window_en = 1;
+  sc.window = 40;
+  setup(sc, 104);
+  check(sc.first() == 3, "window first page is 3");
+  // Positions 48 to 59 are fetched but lie outside the window
+  int d = sc.dim();
+  for (int pos = 48; pos < 60; pos++) {
+    for (int e = 0; e < d; e++) {
+      sc.k[pos * d + e] = 0x7F80;
+      sc.v[pos * d + e] = 0x7FC0;
+    }
+  }
+  // Pages before the window have no valid block-table entry
+  sc.install();
+  for (int n = 0; n < 3; n++) ew_model_mem_write32(kBtBase + 4 * n, 0xFFFFFFFFu);
+  check(run(sc) == 0, "window status");
+  compare(sc, "sliding window starting mid-page");
+  check((ew_model_record(0) >> 24) == 0, "window NaN never seen");
+}
+
+void test_fp8_nan() {
+  Scene sc;
+  sc.len = 40;
+  sc.groups = 2;
+  sc.tokens = 2;
+  sc.mask = 1;
+  sc.fp8 = 1;
+  setup(sc, 105);
+  int d = sc.dim();
+
+  // Key NaN on position 39, seen only by token 1
+  sc.k[39 * d + 10] = 0xFF;
+  sc.install();
+  check(run(sc) == 0, "fp8 key NaN status");
+  bool rows_nan = true;
+  for (int r = 2; r < 4; r++) {
+    for (int e = 0; e < d; e++) rows_nan &= sc.out_bits(r, e) == 0x7FC0;
+    rows_nan &= sc.lse_bits(r) == 0x7FC00000u;
+  }
+  check(rows_nan, "key NaN makes the row NaN");
+  bool rows_ok = true;
+  for (int r = 0; r < 2; r++) {
+    for (int e = 0; e < d; e++) rows_ok &= !is_nan16(sc.out_bits(r, e));
+  }
+  check(rows_ok, "rows that do not see the key stay finite");
+  check(((ew_model_record(0) >> 24) & 1) == 1, "nonfinite flag set");
+
+  // Value NaN on position 39 column 5
+  sc.k[39 * d + 10] = 0x20;
+  sc.v[39 * d + 5] = 0x7F;
+  sc.install();
+  check(run(sc) == 0, "fp8 value NaN status");
+  bool col = true;
+  for (int r = 0; r < 4; r++) {
+    for (int e = 0; e < d; e++) {
+      bool nan = is_nan16(sc.out_bits(r, e));
+      bool want = r >= 2 && e == 5;
+      col &= nan == want;
+    }
+    col &= !is_nan32(sc.lse_bits(r));
+  }
+  check(col, "value NaN makes one column NaN in rows that see it");
+  check(((ew_model_record(0) >> 24) & 1) == 1, "nonfinite flag set for the column");
+
+  // A NaN K scale on the page of position 39 affects every row seeing that page
+  sc.v[39 * d + 5] = 0x20;
+  sc.ks[2] = 0x7FC00000u;
+  sc.install();
+  check(run(sc) == 0, "fp8 scale NaN status");
+  bool all = true;
+  for (int r = 0; r < 4; r++) all &= sc.lse_bits(r) == 0x7FC00000u;
+  check(all, "nonfinite K scale makes every row NaN");
+}
+
+void test_extremes() {
+  // Scores that saturate: tokens 0 to 3 high, the rest low
+  Scene sc;
+  sc.len = 16;
+  setup(sc, 106);
+  int d = sc.dim();
+  std::fill(sc.q.begin(), sc.q.end(), 0);
+  std::fill(sc.k.begin(), sc.k.end(), 0);
+  sc.q[0] = 0x7F00;  // 2^127
+  sc.scale_c = 0x3F800000u;
+  for (int t = 0; t < 16; t++) sc.k[t * d] = t < 4 ? 0x3F80 : 0xBF80;
+  sc.install();
+  check(run(sc) == 0, "saturation status");
+  bool ok = true;
+  for (int e = 0; e < d; e++) {
+    double want = 0;
+    for (int t = 0; t < 4; t++) want += sc.vval(t, e);
+    want /= 4;
+    double got = bf16_value(sc.out_bits(0, e));
+    ok &= std::fabs(got - want) <= bf16_ulp(want);
+  }
+  check(ok, "saturated scores average the saturated tokens");
+  double lse = fp32_value(sc.lse_bits(0));
+  check(std::fabs(lse - std::log(2.0) * (32768.0 + 2.0)) < 0.01, "saturated LSE near (2^15 + 2) ln 2");
+
+  // Very small q and k: the scores vanish and every token weighs 1
+  std::fill(sc.k.begin(), sc.k.end(), 0);
+  sc.q[0] = 0x2180;  // 2^-60
+  for (int t = 0; t < 16; t++) sc.k[t * d] = 0x2180;
+  sc.install();
+  check(run(sc) == 0, "small score status");
+  compare(sc, "very small q and k");
+
+  // p below the flush floor: token 1 sits 65 below token 0
+  std::fill(sc.q.begin(), sc.q.end(), 0);
+  std::fill(sc.k.begin(), sc.k.end(), 0);
+  sc.q[0] = 0x3F80;
+  sc.k[0] = 0x42C8;             // 100
+  sc.k[1 * d] = 0x420C;         // 35
+  for (int t = 2; t < 16; t++) sc.k[t * d] = 0xC2C8;  // -100
+  sc.install();
+  check(run(sc) == 0, "flush status");
+  ok = true;
+  for (int e = 0; e < d; e++) ok &= sc.out_bits(0, e) == sc.v[e];
+  check(ok, "p below 2^-64 flushes, output is token 0 exactly");
+  const uint32_t lse100 = fp32_bits(100.0f * fp32_value(0x3F317218u));
+  check(sc.lse_bits(0) == lse100, "flushed p adds nothing to l");
+
+  // Token 1 at exactly 64 below keeps p = 2^-64
+  sc.k[1 * d] = 0x4210;  // 36
+  sc.install();
+  check(run(sc) == 0, "floor status");
+  check(sc.lse_bits(0) == lse100, "2^-64 vanishes in l by rounding");
+
+  // Very large values: accumulator overflow gives infinity
+  std::fill(sc.q.begin(), sc.q.end(), 0);
+  for (int t = 0; t < 16; t++) {
+    for (int e = 0; e < d; e++) sc.v[t * d + e] = (t < 2) ? 0x7F40 : 0x0000;
+  }
+  sc.install();
+  check(run(sc) == 0, "overflow status");
+  check(sc.out_bits(0, 0) == 0x7F80, "2^127 x 1.5 twice overflows to +inf");
+  check(((ew_model_record(0) >> 24) & 1) == 0, "infinity is not NaN");
+
+  // Large values that fit: 2^120 scale
+  sc.randomize(107);
+  std::fill(sc.q.begin(), sc.q.end(), 0);
+  for (auto &x : sc.v) x = uint16_t((x & 0x807F) | 0x7B80);  // magnitudes in [2^120, 2^121)
+  sc.install();
+  check(run(sc) == 0, "large value status");
+  compare(sc, "values near 2^120");
+
+  // Values near 2^-100 stay exact, products below 2^-126 flush
+  for (auto &x : sc.v) x = uint16_t((x & 0x807F) | 0x0D80);  // [2^-100, 2^-99)
+  sc.install();
+  check(run(sc) == 0, "small value status");
+  compare(sc, "values near 2^-100");
+  for (auto &x : sc.v) x = 0x0080;  // 2^-126
+  std::fill(sc.k.begin(), sc.k.end(), 0);
+  sc.q[0] = 0x3F80;
+  sc.k[0] = 0x3F80;  // token 0 score 1, others 0, so p = 0.5 for them
+  sc.install();
+  check(run(sc) == 0, "underflow status");
+  // Token 0 adds 2^-126, the others add 0.5 x 2^-126 which flushes
+  check(sc.out_bits(0, 0) == 0x0000, "2^-126 / l flushes to zero");
+}
+
+void test_rows_not_multiple() {
+  Scene sc;
+  sc.len = 70;
+  sc.groups = 3;
+  sc.tokens = 3;
+  sc.mask = 1;
+  setup(sc, 108);
+  check(run(sc) == 0, "G3 T3 status");
+  compare(sc, "G=3 T=3 causal, two passes");
+  check(outputs_untouched(sc, 9), "nothing written for rows past R");
+}
+
+void test_causal_and_tree() {
+  Scene sc;
+  sc.len = 50;
+  sc.groups = 2;
+  sc.tokens = 4;
+  sc.mask = 1;
+  sc.dcode = 2;
+  setup(sc, 109);
+  check(run(sc) == 0, "causal status");
+  compare(sc, "causal G=2 T=4 D=256");
+
+  Scene tr;
+  tr.len = 24;
+  tr.groups = 1;
+  tr.tokens = 8;
+  tr.mask = 2;
+  tr.dcode = 1;
+  const uint8_t tree[8] = {0x01, 0x03, 0x05, 0x09, 0x13, 0x21, 0x45, 0x89};
+  memcpy(tr.tree, tree, 8);
+  setup(tr, 110);
+  check(run(tr) == 0, "tree status");
+  compare(tr, "tree mask T=8");
+}
+
+std::vector<uint16_t> all_outputs(const Scene &sc) {
+  std::vector<uint16_t> o(sc.rows() * sc.dim() + 2 * sc.rows());
+  ew_model_mem_read_block(kOAddr, o.data(), sc.rows() * sc.dim() * 2);
+  ew_model_mem_read_block(kLseAddr, &o[sc.rows() * sc.dim()], sc.rows() * 4);
+  return o;
+}
+
+void test_split() {
+  Scene sc;
+  sc.len = 600;  // 38 pages
+  sc.groups = 8;
+  sc.dcode = 1;
+  setup(sc, 111);
+  check(run(sc) == 0, "unsplit status");
+  std::vector<uint16_t> whole = all_outputs(sc);
+  compare(sc, "unsplit 600 tokens");
+
+  sc.part = 38;
+  check(run(sc) == 0, "single partition status");
+  check(all_outputs(sc) == whole, "one partition of 38 pages equals the unsplit run");
+
+  for (uint32_t part : {1u, 3u, 7u}) {
+    sc.part = part;
+    check(run(sc) == 0, "split status");
+    std::vector<uint16_t> o = all_outputs(sc);
+    int worst = 0;
+    for (int i = 0; i < sc.rows() * sc.dim(); i++) {
+      int diff = std::abs(int(int16_t(o[i])) - int(int16_t(whole[i])));
+      if ((o[i] ^ whole[i]) & 0x8000) diff = (o[i] & 0x7FFF) + (whole[i] & 0x7FFF);
+      worst = std::max(worst, diff);
+    }
+    int lse_diff = 0;
+    for (int r = 0; r < sc.rows(); r++) {
+      int i = sc.rows() * sc.dim() + 2 * r;
+      lse_diff += (o[i] != whole[i] || o[i + 1] != whole[i + 1]) ? 1 : 0;
+    }
+    printf("split %u pages: largest output difference from unsplit %d BF16 ULP, %d LSE words differ\n",
+           part, worst, lse_diff);
+    check(worst <= 2, "split-K differs from unsplit only by rounding");
+    compare(sc, "split " + std::to_string(part));
+  }
+
+  // CSR default and the descriptor field select the same partitions
+  sc.part = 3;
+  run(sc);
+  std::vector<uint16_t> by_desc = all_outputs(sc);
+  sc.part = 0;
+  ew_model_set_part_default(3);
+  run(sc);
+  check(all_outputs(sc) == by_desc, "CSR default partition equals the descriptor's");
+  ew_model_set_part_default(64);
+}
+
+void test_append_bf16() {
+  Scene sc;
+  sc.len = 17;  // new tokens at 15 (page 0) and 16 (page 1)
+  sc.tokens = 2;
+  sc.groups = 4;
+  sc.append = 1;
+  sc.mask = 1;
+  setup(sc, 112);
+  check(run(sc) == 0, "append bf16 status");
+  int d = sc.dim();
+  bool ok = true;
+  for (int j = 0; j < 2; j++) {
+    int pos = 15 + j;
+    std::vector<uint16_t> kr(d);
+    std::vector<uint16_t> vr(d);
+    ew_model_mem_read_block(sc.k_row_addr(pos), kr.data(), 2 * d);
+    ew_model_mem_read_block(sc.v_row_addr(pos), vr.data(), 2 * d);
+    for (int e = 0; e < d; e++) {
+      ok &= kr[e] == sc.app[j * d + e];
+      ok &= vr[e] == sc.app[(2 + j) * d + e];
+      sc.k[pos * d + e] = sc.app[j * d + e];
+      sc.v[pos * d + e] = sc.app[(2 + j) * d + e];
+    }
+  }
+  check(ok, "appended BF16 rows copied into both pages");
+  compare(sc, "attention over appended rows");
+  check(ew_model_record(2) == 0 && ((ew_model_record(0) >> 25) & 1) == 0, "no saturation");
+}
+
+void test_append_fp8() {
+  Scene sc;
+  sc.len = 18;  // new tokens at 15 (page 0), 16 and 17 (page 1)
+  sc.tokens = 3;
+  sc.groups = 2;
+  sc.append = 1;
+  sc.fp8 = 1;
+  setup(sc, 113);
+  int d = sc.dim();
+  sc.k_inv[0] = 0x3F800000u;   // 1
+  sc.k_inv[1] = 0x42000000u;   // 32
+  sc.v_inv[0] = 0x40000000u;   // 2
+  sc.v_inv[1] = 0x3E800000u;   // 0.25
+  sc.app[0] = 0xFFC1;          // NaN key element, not counted
+  sc.app[1] = 0x4400;          // 512, saturates
+  sc.app[2] = 0xC3E8;          // -464, saturates
+  sc.app[3] = 0x43E0;          // 448, exact
+  sc.install();
+  check(run(sc) == 0, "append fp8 status");
+  const uint32_t kinv[2] = {sc.k_inv[0], sc.k_inv[1]};
+  const uint32_t vinv[2] = {sc.v_inv[0], sc.v_inv[1]};
+  bool ok = true;
+  uint32_t sats = 0;
+  for (int side = 0; side < 2; side++) {
+    for (int j = 0; j < 3; j++) {
+      int pos = 15 + j;
+      int pair = pos < 16 ? 0 : 1;
+      float inv = fp32_value(side ? vinv[pair] : kinv[pair]);
+      std::vector<uint8_t> row(d);
+      ew_model_mem_read_block(side ? sc.v_row_addr(pos) : sc.k_row_addr(pos), row.data(), d);
+      for (int e = 0; e < d; e++) {
+        uint16_t x = sc.app[(side * 3 + j) * d + e];
+        uint8_t want;
+        if (is_nan16(x)) {
+          want = uint8_t(((x >> 8) & 0x80) | 0x7F);
+        } else {
+          double y = double(float(bf16_value(x) * double(inv)));
+          if (std::fabs(y) > 448.0) {
+            want = uint8_t((y < 0 ? 0x80 : 0) | 0x7E);
+            sats++;
+          } else {
+            want = fp8_nearest(y);
+          }
+        }
+        ok &= row[e] == want;
+        (side ? sc.v : sc.k)[pos * d + e] = want;
+      }
+    }
+  }
+  check(ok, "appended E4M3 rows with both inverse-scale pairs");
+  check(ew_model_record(2) == sats && sats >= 2, "saturation count " + std::to_string(sats));
+  check(((ew_model_record(0) >> 25) & 1) == 1, "saturation flag");
+  // Key NaN at position 15 makes every row that sees it NaN
+  bool nan = true;
+  for (int r = 0; r < 6; r++) nan &= sc.lse_bits(r) == 0x7FC00000u;
+  check(nan, "appended key NaN seen by every row");
+  sc.app[0] = 0x3F80;
+  sc.install();
+  check(run(sc) == 0, "append fp8 second status");
+  sc.k[15 * d] = fp8_nearest(1.0);
+  compare(sc, "attention over appended E4M3 rows");
+}
+
+void test_validation() {
+  struct Case {
+    const char *name;
+    uint32_t bit;
+    void (*edit)(Scene &);
+  };
+  const Case cases[] = {
+      {"opcode", 0, [](Scene &s) { s.opcode = 2; }},
+      {"dcode", 1, [](Scene &s) { s.dcode = 3; s.page_shift = 20; }},
+      {"G = 0", 2, [](Scene &s) { s.groups = 0; }},
+      {"G = 9", 2, [](Scene &s) { s.groups = 9; }},
+      {"T = 0", 3, [](Scene &s) { s.tokens = 0; }},
+      {"T = 9", 3, [](Scene &s) { s.tokens = 9; s.len = 100; }},
+      {"L = 0", 4, [](Scene &s) { s.len = 0; s.first_page = 0; }},
+      {"L too long", 4, [](Scene &s) { s.len = 131073; s.first_page = 0; }},
+      {"T > L", 4, [](Scene &s) { s.tokens = 3; s.len = 2; }},
+      {"mask mode 3", 5, [](Scene &s) { s.mask = 3; }},
+      {"window W = 0", 7, [](Scene &s) { s.window_en = 1; s.window = 0; }},
+      {"first page", 8, [](Scene &s) { s.first_page = 1; }},
+      {"q_addr", 9, [](Scene &s) { s.addr_override[4] += 0x80; }},
+      {"o_addr", 9, [](Scene &s) { s.addr_override[5] += 0x40; }},
+      {"lse_addr", 9, [](Scene &s) { s.addr_override[6] += 0x20; }},
+      {"bt_base", 9, [](Scene &s) { s.addr_override[0] += 0x4; }},
+      {"app_addr", 9, [](Scene &s) { s.addr_override[7] += 0x10; }},
+      {"k_base", 9, [](Scene &s) { s.addr_override[1] += 0x40; }},
+      {"v_base", 9, [](Scene &s) { s.addr_override[2] += 0x80; }},
+      {"page_shift", 9, [](Scene &s) { s.page_shift = 10; }},
+      {"scale_base", 9, [](Scene &s) { s.addr_override[3] += 0x4; }},
+      {"address bit 48", 10, [](Scene &s) { s.addr_override[5] |= uint64_t(1) << 48; }},
+  };
+  for (const Case &c : cases) {
+    Scene sc;
+    sc.len = 40;
+    sc.groups = 2;
+    setup(sc, 114);
+    uint64_t base[8] = {kBtBase, kKBase, kVBase, kScaleBase, kQAddr, kOAddr, kLseAddr, kAppAddr};
+    memcpy(sc.addr_override, base, sizeof(base));
+    sc.use_override = true;
+    c.edit(sc);
+    int st = run(sc);
+    check(st == 1 && ew_model_record(1) == (1u << c.bit) &&
+              (ew_model_record(0) >> 16) == 1u && (ew_model_record(0) & 0xFFFF) == 0x1234,
+          std::string("validation ") + c.name + " detail " + hex(ew_model_record(1)));
+    check(outputs_untouched(sc, 0), std::string("validation ") + c.name + " writes nothing");
+  }
+
+  // Build options
+  Scene sc;
+  sc.len = 40;
+  sc.fp8 = 1;
+  sc.append = 1;
+  sc.mask = 2;
+  setup(sc, 115);
+  ew_model_set_build(0, 1, 1);
+  run(sc);
+  check(ew_model_record(1) == (1u << 6), "fp8 without its option");
+  ew_model_set_build(1, 0, 1);
+  run(sc);
+  check(ew_model_record(1) == (1u << 6), "append without its option");
+  ew_model_set_build(1, 1, 0);
+  run(sc);
+  check(ew_model_record(1) == (1u << 5), "tree without its option");
+  ew_model_set_build(1, 1, 1);
+
+  // Several failures at once
+  sc.opcode = 0;
+  sc.groups = 0;
+  sc.first_page = 2;
+  run(sc);
+  check(ew_model_record(1) == ((1u << 0) | (1u << 2) | (1u << 8)), "every failing rule is reported");
+}
+
+void test_errors() {
+  // Page fault mid-sequence on page 6 of 13, two passes
+  Scene sc;
+  sc.len = 200;
+  sc.groups = 8;
+  sc.tokens = 2;
+  sc.mask = 1;
+  setup(sc, 116);
+  ew_model_mem_write32(kBtBase + 4 * 6, 0xFFFFFFFFu);
+  check(run(sc) == 2 && ew_model_record(1) == 6, "page fault detail is the logical page");
+  check(outputs_untouched(sc, 0), "page fault writes nothing");
+
+  // Inline pages are never checked for all ones
+  sc.install();
+  for (int n = 0; n < 4; n++) ew_model_mem_write32(kBtBase + 4 * n, 0xFFFFFFFFu);
+  check(run(sc) == 0, "inline pages bypass the block table");
+
+  // Query read error of pass 1 leaves pass 0 written
+  sc.install();
+  ew_model_read_error(kQAddr + 8 * 2 * 64 + 2, kQAddr + 8 * 2 * 64 + 4, 3);
+  check(run(sc) == 3 && ew_model_record(1) == 3, "query read error of pass 1");
+  bool pass0 = true;
+  for (int r = 0; r < 8; r++) pass0 &= sc.out_bits(r, 0) != kSentinel && sc.lse_bits(r) != 0xDEADDEADu;
+  check(pass0 && outputs_untouched(sc, 8), "pass 0 written, pass 1 not");
+
+  // K block and V block of one page: the key read comes first
+  ew_model_reset();
+  sc.install();
+  uint64_t kp = kKBase + (uint64_t(sc.phys[7]) << sc.shift());
+  uint64_t vp = kVBase + (uint64_t(sc.phys[7]) << sc.shift());
+  ew_model_read_error(vp + 100, vp + 101, 3);
+  ew_model_read_error(kp + 2040, kp + 2048, 2);
+  check(run(sc) == 3 && ew_model_record(1) == 2, "key block read error before the value block");
+  check(outputs_untouched(sc, 0), "read error writes nothing in the failing pass");
+
+  // Page order decides before block order
+  ew_model_reset();
+  sc.install();
+  uint64_t vp5 = kVBase + (uint64_t(sc.phys[5]) << sc.shift());
+  ew_model_read_error(vp5, vp5 + 1, 3);
+  ew_model_read_error(kp, kp + 1, 2);
+  check(run(sc) == 3 && ew_model_record(1) == 3, "earlier page's value block wins");
+
+  // Block-table line read error
+  ew_model_reset();
+  sc.install();
+  ew_model_read_error(kBtBase + 4 * 9, kBtBase + 4 * 9 + 1, 2);
+  check(run(sc) == 3 && ew_model_record(1) == 2, "block-table line read error");
+
+  // The line holding only inline pages is not read
+  ew_model_reset();
+  Scene small;
+  small.len = 64;
+  setup(small, 117);
+  ew_model_read_error(kBtBase, kBtBase + 64, 3);
+  check(run(small) == 0, "no block-table read for inline pages");
+
+  // Write error: later writes still land, status 4
+  ew_model_reset();
+  sc.install();
+  ew_model_write_error(kOAddr + 3 * 128 + 2, kOAddr + 3 * 128 + 4, 2);
+  check(run(sc) == 4 && ew_model_record(1) == 2, "write error status and response");
+  bool later = sc.out_bits(4, 0) != kSentinel && sc.out_bits(15, 0) != kSentinel &&
+               sc.lse_bits(15) != 0xDEADDEADu && sc.out_bits(3, 0) == kSentinel;
+  check(later, "writes after a write error still land");
+
+  // A read error wins over a write error of an earlier pass
+  ew_model_read_error(kQAddr + 8 * 128, kQAddr + 8 * 128 + 2, 3);
+  check(run(sc) == 3 && ew_model_record(1) == 3, "read-side error wins over a write error");
+
+  // FP8 scale entry read comes before the key block
+  ew_model_reset();
+  Scene f8;
+  f8.len = 100;
+  f8.fp8 = 1;
+  setup(f8, 118);
+  uint64_t entry = kScaleBase + (uint64_t(f8.phys[2]) << f8.scale_shift);
+  uint64_t k2 = kKBase + (uint64_t(f8.phys[2]) << f8.shift());
+  ew_model_read_error(k2, k2 + 1, 2);
+  ew_model_read_error(entry + 4, entry + 8, 3);
+  check(run(f8) == 3 && ew_model_record(1) == 3, "scale entry read error first");
+
+  // Append source read error writes nothing
+  ew_model_reset();
+  Scene ap;
+  ap.len = 30;
+  ap.tokens = 2;
+  ap.append = 1;
+  setup(ap, 119);
+  uint64_t src_v1 = kAppAddr + 2 * 64 * 3;
+  ew_model_read_error(src_v1, src_v1 + 2, 2);
+  check(run(ap) == 3 && ew_model_record(1) == 2, "append source read error");
+  std::vector<uint16_t> row(64);
+  ew_model_mem_read_block(ap.k_row_addr(28), row.data(), 128);
+  check(row[0] == ap.k[28 * 64] && outputs_untouched(ap, 0), "append read error writes nothing");
+
+  // Page fault on the append's own page stops before any cache write
+  ew_model_reset();
+  Scene af;
+  af.len = 70;
+  af.tokens = 2;
+  af.append = 1;
+  setup(af, 120);
+  ew_model_mem_write32(kBtBase + 4 * 4, 0xFFFFFFFFu);
+  check(run(af) == 2 && ew_model_record(1) == 4, "append page fault detail");
+  check(outputs_untouched(af, 0), "append page fault writes nothing");
+
+  // Append write error is a write error, attention still sees the new rows
+  ew_model_reset();
+  setup(ap, 119);
+  ew_model_write_error(ap.v_row_addr(29), ap.v_row_addr(29) + 1, 3);
+  check(run(ap) == 4 && ew_model_record(1) == 3, "append write error");
+  for (int j = 0; j < 2; j++) {
+    for (int e = 0; e < 64; e++) {
+      ap.k[(28 + j) * 64 + e] = ap.app[j * 64 + e];
+      ap.v[(28 + j) * 64 + e] = ap.app[(2 + j) * 64 + e];
+    }
+  }
+  compare(ap, "attention after an append write error");
+}
+
+}  // namespace
+
+int main() {
+  test_tables();
+  test_exp2();
+  test_rounding();
+  test_scores();
+  test_fp8();
+  test_one_token();
+  test_tail_page();
+  test_fully_masked();
+  test_window();
+  test_fp8_nan();
+  test_extremes();
+  test_rows_not_multiple();
+  test_causal_and_tree();
+  test_split();
+  test_append_bf16();
+  test_append_fp8();
+  test_validation();
+  test_errors();
+
+  printf("%d checks, %d failures\n", g_checks, g_failures);
+  if (g_failures) {
+    printf("TEST FAILED\n");
+    return 1;
+  }
+  printf("TEST PASSED\n");
+  return 0;
+}

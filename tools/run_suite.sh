@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_suite.sh
+# Runs the test list and sorts failures against the known issues
+# =============================================================================
+#
+# Each line of the list is "name timeout-seconds command...". A test passes
+# when it exits 0 and prints "TEST PASSED". A failing test whose name appears
+# as ``name`` in the known-issues list is reported as known and does not fail
+# the suite. A known issue that passes is reported so it can be removed.
+
+set -u
+list=$1
+known=$2
+logdir=$3
+mkdir -p "$logdir"
+
+pass=0; fail=0; knownfail=0; fixed=0
+failed_names=()
+
+while read -r name limit cmd; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  log="$logdir/$name.log"
+  start=$(date +%s)
+  timeout "$limit" bash -c "$cmd" > "$log" 2>&1
+  rc=$?
+  secs=$(( $(date +%s) - start ))
+  grep -q "TEST PASSED" "$log" && ok=1 || ok=0
+  [[ $rc -ne 0 ]] && ok=0
+  listed=0
+  grep -q "\`\`$name\`\`" "$known" && listed=1
+  grep -h "^MEASURE" "$log" | sed "s/^/  /"
+  if [[ $ok -eq 1 ]]; then
+    pass=$((pass + 1))
+    if [[ $listed -eq 1 ]]; then
+      fixed=$((fixed + 1)); echo "PASS  $name (${secs}s, listed as a known issue)"
+    else
+      echo "PASS  $name (${secs}s)"
+    fi
+  elif [[ $listed -eq 1 ]]; then
+    knownfail=$((knownfail + 1)); echo "KNOWN $name (${secs}s, rc $rc, see $log)"
+  else
+    fail=$((fail + 1)); failed_names+=("$name")
+    [[ $rc -eq 124 ]] && why="time-out" || why="rc $rc"
+    echo "FAIL  $name (${secs}s, $why)"; tail -15 "$log" | sed "s/^/      /"
+  fi
+done < "$list"
+
+echo "suite: $pass passed, $knownfail known failures, $fail unexpected failures, $fixed known issues now passing"
+[[ $fail -eq 0 ]]
