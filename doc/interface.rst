@@ -123,8 +123,8 @@ word   field                       description
 3      ``part_pages[31:16]``       split-K partition size in pages, 0 for ``PART_DEFAULT``
 4-7    ``inline_page[0..3]``       physical indices of the first four pages fetched
 8-9    ``bt_base``                 block table, 64-byte aligned
-10-11  ``k_base``                  key cache of this KV head, 256-byte aligned
-12-13  ``v_base``                  value cache of this KV head, 256-byte aligned
+10-11  ``k_base``                  key cache of this KV head, 512-byte aligned
+12-13  ``v_base``                  value cache of this KV head, 512-byte aligned
 14-15  ``scale_base``              scale table of this KV head, 8-byte aligned
 16-17  ``q_addr``                  queries, 256-byte aligned
 18-19  ``o_addr``                  outputs, 256-byte aligned

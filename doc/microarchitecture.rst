@@ -105,9 +105,14 @@ the port their address selects. A client response is delivered on the port it
 returned on (``cl_rsp_valid[client][port]``). A client must accept every beat
 in the cycle it is presented, since RREADY is never low outside reset.
 
-A staging page record goes to the staging buffer, in job order, when the key
-block's first burst has issued, naming the key and value units. A job with an
-error produces a staging page record with ``units = 0`` and issues nothing. An
+Both blocks' staging units are reserved when a job is taken, and its staging
+page record, naming the key and value units, goes to the staging buffer in job
+order at once, ahead of the page's first AR. A value block issues right after
+the next page's key block, or as soon as no key block can issue and both
+managers' block queues are empty. Because every block is an even number of
+units and ``k_base`` and ``v_base`` are 512-byte aligned, a unit's parity equals
+bit 8 of its address, so each manager writes only its own half of the banks. A job with an
+error produces a staging page record with ``unit_count = 0`` and issues nothing. An
 error response on a page burst is reported with its ``stage_done`` record, and
 the fetch engine pulses ``abort_o`` for the command.
 
@@ -127,7 +132,7 @@ earlier token has been delivered. Value chunks go to the output array the same
 way, independently of the keys. A token is ``D x 2`` bytes and is delivered as
 ``D / 64`` chunks of 128 bytes (``chunk`` 0 first, ``tok_end`` on the last). The
 key chunk carries the token's largest key exponent field, formed from the beats
-as they land. A page record with ``units = 0``, or a page whose bursts returned
+as they land. A page record with ``unit_count = 0``, or a page whose bursts returned
 an error, is delivered as 16 tokens with ``nodata`` set, zero data and the job's
 ``err`` filled in. A block's units are freed when its last chunk has been read.
 

@@ -89,7 +89,7 @@ For each page, over the tokens the row sees::
    mx    = largest visible s of the page
    mc    = ceil(mx)                          (integer)
    m_new = max(m_old, mc)                    (m_old when no token is visible)
-   k     = m_old - m_new                     (0 when m_old is minus infinity)
+   k     = m_new - m_old                     (k >= 0, and 0 when m_old is minus infinity)
 
 For a visible token, ``x = s - m_new * 2^32`` is at most 0. Its integer part
 ``i = floor(x / 2^32)`` and fraction ``f = x mod 2^32`` (32 bits) give::
@@ -120,6 +120,8 @@ to zero. With m_old at minus infinity, ``l_old`` is 0.
 
 With FP8 values, the page's V scale ``vs`` is folded into the probability sent
 to the output array, ``pv = rnd32(p * vs)``, while ``l`` sums the unscaled p.
+A nonfinite ``vs`` makes every column NaN in each row that sees a token of the
+page.
 
 4.5 Output accumulation
 -----------------------
@@ -134,8 +136,8 @@ the token go to accumulator ``acc[a][d mod 64]`` with::
 
 The first time a page touches an accumulator, the accumulator is rescaled by
 ``2^-k`` of that page's row state (exact, flushing to a signed zero below
-2\ :sup:`-126`; a shift of 255 or more always gives zero). Then, for every
-token with ``pv > 0``::
+2\ :sup:`-126`; a shift of 255 or more always gives zero, and a NaN stays NaN).
+Then, for every token with ``pv`` other than zero::
 
    acc = rnd32(acc + pv * v[t][d])
 

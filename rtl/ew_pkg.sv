@@ -28,82 +28,82 @@ package ew_pkg;
   } ew_cfg_t;
 
   localparam ew_cfg_t EW_CFG_DEFAULT = '{
-    rows:        8,
-    lanes:       64,
-    page_tokens: 16,
-    cmd_slots:   4,
-    desc_queue:  4,
-    trk_entries: 64,
-    trk_normal:  56,
-    stage_bytes: 32768,
-    bt_lines:    8,
-    susp_slots:  3,
-    job_depth:   8,
-    cpl_queue:   4,
-    fp8_en:      1'b1,
-    append_en:   1'b1,
-    tree_en:     1'b1
+      rows: 8,
+      lanes: 64,
+      page_tokens: 16,
+      cmd_slots: 4,
+      desc_queue: 4,
+      trk_entries: 64,
+      trk_normal: 56,
+      stage_bytes: 32768,
+      bt_lines: 8,
+      susp_slots: 3,
+      job_depth: 8,
+      cpl_queue: 4,
+      fp8_en: 1'b1,
+      append_en: 1'b1,
+      tree_en: 1'b1
   };
 
   localparam ew_cfg_t EW_CFG_MINIMAL = '{
-    rows:        8,
-    lanes:       64,
-    page_tokens: 16,
-    cmd_slots:   4,
-    desc_queue:  4,
-    trk_entries: 64,
-    trk_normal:  56,
-    stage_bytes: 32768,
-    bt_lines:    8,
-    susp_slots:  3,
-    job_depth:   8,
-    cpl_queue:   4,
-    fp8_en:      1'b0,
-    append_en:   1'b0,
-    tree_en:     1'b0
+      rows: 8,
+      lanes: 64,
+      page_tokens: 16,
+      cmd_slots: 4,
+      desc_queue: 4,
+      trk_entries: 64,
+      trk_normal: 56,
+      stage_bytes: 32768,
+      bt_lines: 8,
+      susp_slots: 3,
+      job_depth: 8,
+      cpl_queue: 4,
+      fp8_en: 1'b0,
+      append_en: 1'b0,
+      tree_en: 1'b0
   };
 
   // Reduced size for proofs and layout trials. Lanes stay at 64 because the
   // chunk width is tied to the 512-bit data path.
   localparam ew_cfg_t EW_CFG_SMALL = '{
-    rows:        8,
-    lanes:       64,
-    page_tokens: 16,
-    cmd_slots:   2,
-    desc_queue:  2,
-    trk_entries: 8,
-    trk_normal:  6,
-    stage_bytes: 16384,
-    bt_lines:    2,
-    susp_slots:  3,
-    job_depth:   2,
-    cpl_queue:   2,
-    fp8_en:      1'b0,
-    append_en:   1'b0,
-    tree_en:     1'b0
+      rows: 8,
+      lanes: 64,
+      page_tokens: 16,
+      cmd_slots: 2,
+      desc_queue: 2,
+      trk_entries: 8,
+      trk_normal: 6,
+      stage_bytes: 16384,
+      bt_lines: 2,
+      susp_slots: 3,
+      job_depth: 2,
+      cpl_queue: 2,
+      fp8_en: 1'b0,
+      append_en: 1'b0,
+      tree_en: 1'b0
   };
 
   // ===========================================================================
   // Fixed widths
   // ===========================================================================
 
-  localparam int EW_ADDR_W     = 48;
-  localparam int EW_DATA_W     = 512;
-  localparam int EW_STRB_W     = EW_DATA_W / 8;
-  localparam int EW_ID_W       = 6;
-  localparam int EW_CMD_W      = 2;   // command slot index
-  localparam int EW_PASS_W     = 3;   // up to 8 passes of 8 rows
-  localparam int EW_LPAGE_W    = 13;  // 131,072 tokens in 16-token pages
-  localparam int EW_LEN_W      = 18;  // context length 1 to 131,072
-  localparam int EW_TAG_W      = 8;   // read client tag
-  localparam int EW_ROWS       = 8;   // rows per pass, fixed by the stream types
-  localparam int EW_LANES      = 64;
-  localparam int EW_TOKENS     = 16;
-  localparam int EW_SCORE_W    = 48;  // 16 integer and 32 fraction bits
+  localparam int EW_ADDR_W = 48;
+  localparam int EW_DATA_W = 512;
+  localparam int EW_STRB_W = EW_DATA_W / 8;
+  localparam int EW_ID_W = 6;
+  localparam int EW_CMD_W = 2;  // command slot index
+  localparam int EW_PASS_W = 3;  // up to 8 passes of 8 rows
+  localparam int EW_LPAGE_W = 13;  // 131,072 tokens in 16-token pages
+  localparam int EW_LEN_W = 18;  // context length 1 to 131,072
+  localparam int EW_TAG_W = 8;  // read client tag
+  localparam int EW_ROWS = 8;  // rows per pass, fixed by the stream types
+  localparam int EW_LANES = 64;
+  localparam int EW_TOKENS = 16;
+  localparam int EW_SCORE_W = 48;  // 16 integer and 32 fraction bits
   localparam int EW_SCORE_FRAC = 32;
-  localparam int EW_M_W        = 18;  // integer running maximum
-  localparam int EW_STAGE_OFS_W = 15; // byte offset in one staging side
-  localparam int EW_UNIT_W     = 7;   // 256-byte units in one staging side
+  localparam int EW_M_W = 18;  // integer running maximum
+  localparam int EW_STAGE_OFS_W = 15;  // byte offset in one staging side
+  localparam int EW_UNIT_W = 7;  // 256-byte units in one staging side
 
   // ===========================================================================
   // Codes
@@ -130,14 +130,14 @@ package ew_pkg;
   localparam int EW_CF_SATURATED = 1;
 
   // Read clients of the fetch engine (page data is internal to it)
-  localparam int EW_CL_DESC   = 0;
-  localparam int EW_CL_BT     = 1;
-  localparam int EW_CL_QUERY  = 2;
-  localparam int EW_CL_SCALE  = 3;
+  localparam int EW_CL_DESC = 0;
+  localparam int EW_CL_BT = 1;
+  localparam int EW_CL_QUERY = 2;
+  localparam int EW_CL_SCALE = 3;
   localparam int EW_CL_APPEND = 4;
-  localparam int EW_CLIENTS   = 5;
+  localparam int EW_CLIENTS = 5;
 
-  localparam logic [1:0] EW_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] EW_RESP_OKAY = 2'b00;
   localparam logic [1:0] EW_RESP_SLVERR = 2'b10;
   localparam logic [1:0] EW_RESP_DECERR = 2'b11;
 
@@ -145,44 +145,44 @@ package ew_pkg;
   // CSR map (byte addresses on the 12-bit AXI4-Lite port)
   // ===========================================================================
 
-  localparam logic [11:0] EW_CSR_ID           = 12'h000;
-  localparam logic [11:0] EW_CSR_VERSION      = 12'h004;
-  localparam logic [11:0] EW_CSR_BUILD        = 12'h008;
-  localparam logic [11:0] EW_CSR_CTRL         = 12'h010;
-  localparam logic [11:0] EW_CSR_STATUS       = 12'h014;
-  localparam logic [11:0] EW_CSR_RESUME       = 12'h018;
+  localparam logic [11:0] EW_CSR_ID = 12'h000;
+  localparam logic [11:0] EW_CSR_VERSION = 12'h004;
+  localparam logic [11:0] EW_CSR_BUILD = 12'h008;
+  localparam logic [11:0] EW_CSR_CTRL = 12'h010;
+  localparam logic [11:0] EW_CSR_STATUS = 12'h014;
+  localparam logic [11:0] EW_CSR_RESUME = 12'h018;
   localparam logic [11:0] EW_CSR_NRING_BASE_LO = 12'h020;
   localparam logic [11:0] EW_CSR_NRING_BASE_HI = 12'h024;
-  localparam logic [11:0] EW_CSR_NRING_SIZE   = 12'h028;
-  localparam logic [11:0] EW_CSR_NRING_HEAD   = 12'h02C;
-  localparam logic [11:0] EW_CSR_NRING_TAIL   = 12'h030;
+  localparam logic [11:0] EW_CSR_NRING_SIZE = 12'h028;
+  localparam logic [11:0] EW_CSR_NRING_HEAD = 12'h02C;
+  localparam logic [11:0] EW_CSR_NRING_TAIL = 12'h030;
   localparam logic [11:0] EW_CSR_HRING_BASE_LO = 12'h040;
   localparam logic [11:0] EW_CSR_HRING_BASE_HI = 12'h044;
-  localparam logic [11:0] EW_CSR_HRING_SIZE   = 12'h048;
-  localparam logic [11:0] EW_CSR_HRING_HEAD   = 12'h04C;
-  localparam logic [11:0] EW_CSR_HRING_TAIL   = 12'h050;
+  localparam logic [11:0] EW_CSR_HRING_SIZE = 12'h048;
+  localparam logic [11:0] EW_CSR_HRING_HEAD = 12'h04C;
+  localparam logic [11:0] EW_CSR_HRING_TAIL = 12'h050;
   localparam logic [11:0] EW_CSR_CRING_BASE_LO = 12'h060;
   localparam logic [11:0] EW_CSR_CRING_BASE_HI = 12'h064;
-  localparam logic [11:0] EW_CSR_CRING_SIZE   = 12'h068;
-  localparam logic [11:0] EW_CSR_CRING_HEAD   = 12'h06C;
-  localparam logic [11:0] EW_CSR_CRING_TAIL   = 12'h070;
-  localparam logic [11:0] EW_CSR_IRQ_STATUS   = 12'h080;
-  localparam logic [11:0] EW_CSR_IRQ_ENABLE   = 12'h084;
-  localparam logic [11:0] EW_CSR_ERR_CODE     = 12'h090;
-  localparam logic [11:0] EW_CSR_ERR_ADDR_LO  = 12'h094;
-  localparam logic [11:0] EW_CSR_ERR_ADDR_HI  = 12'h098;
+  localparam logic [11:0] EW_CSR_CRING_SIZE = 12'h068;
+  localparam logic [11:0] EW_CSR_CRING_HEAD = 12'h06C;
+  localparam logic [11:0] EW_CSR_CRING_TAIL = 12'h070;
+  localparam logic [11:0] EW_CSR_IRQ_STATUS = 12'h080;
+  localparam logic [11:0] EW_CSR_IRQ_ENABLE = 12'h084;
+  localparam logic [11:0] EW_CSR_ERR_CODE = 12'h090;
+  localparam logic [11:0] EW_CSR_ERR_ADDR_LO = 12'h094;
+  localparam logic [11:0] EW_CSR_ERR_ADDR_HI = 12'h098;
   localparam logic [11:0] EW_CSR_PART_DEFAULT = 12'h0A0;
   localparam logic [11:0] EW_CSR_STARVE_LIMIT = 12'h0A4;
   localparam logic [11:0] EW_CSR_STARVE_PAGES = 12'h0A8;
-  localparam logic [11:0] EW_CSR_STAT_DONE    = 12'h0C0;
-  localparam logic [11:0] EW_CSR_STAT_ERR     = 12'h0C4;
-  localparam logic [11:0] EW_CSR_STAT_SAT     = 12'h0C8;
+  localparam logic [11:0] EW_CSR_STAT_DONE = 12'h0C0;
+  localparam logic [11:0] EW_CSR_STAT_ERR = 12'h0C4;
+  localparam logic [11:0] EW_CSR_STAT_SAT = 12'h0C8;
 
-  localparam logic [31:0] EW_ID_VALUE      = 32'h4557_5041;
+  localparam logic [31:0] EW_ID_VALUE = 32'h4557_5041;
   localparam logic [31:0] EW_VERSION_VALUE = 32'h0001_0000;
 
-  localparam int EW_IRQ_CPL     = 0;  // a completion record was written
-  localparam int EW_IRQ_HALT    = 1;  // a command ring halted on a read error
+  localparam int EW_IRQ_CPL = 0;  // a completion record was written
+  localparam int EW_IRQ_HALT = 1;  // a command ring halted on a read error
   localparam int EW_IRQ_CPL_ERR = 2;  // a completion write failed
 
   // ===========================================================================
@@ -190,61 +190,61 @@ package ew_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [15:0]               tag;
-    logic [7:0]                opcode;
-    logic                      fp8;
-    ew_mask_mode_e             mask_mode;
-    logic                      window_en;
-    logic                      append;
-    logic [1:0]                dcode;       // head dimension 64 << dcode
-    logic [3:0]                groups;      // G, 1 to 8
-    logic [3:0]                tokens;      // T, 1 to 8
-    logic [31:0]               len;         // L as written, checked to 131,072
-    logic [15:0]               first_page;
-    logic [15:0]               part_pages;  // 0 selects the CSR default
-    logic [3:0][31:0]          inline_page;
-    logic [EW_ADDR_W-1:0]      bt_base;
-    logic [EW_ADDR_W-1:0]      k_base;
-    logic [EW_ADDR_W-1:0]      v_base;
-    logic [EW_ADDR_W-1:0]      scale_base;
-    logic [EW_ADDR_W-1:0]      q_addr;
-    logic [EW_ADDR_W-1:0]      o_addr;
-    logic [EW_ADDR_W-1:0]      lse_addr;
-    logic [EW_ADDR_W-1:0]      app_addr;
-    logic [5:0]                page_shift;
-    logic [5:0]                scale_shift;
-    logic [31:0]               scale_c;     // FP32, already times log2(e)
-    logic [31:0]               window;
-    logic [7:0][7:0]           tree;        // tree[i][j]: token i sees new token j
-    logic [1:0][31:0]          k_inv;       // FP32, [0] first page touched, [1] second
-    logic [1:0][31:0]          v_inv;
+    logic [15:0]          tag;
+    logic [7:0]           opcode;
+    logic                 fp8;
+    ew_mask_mode_e        mask_mode;
+    logic                 window_en;
+    logic                 append;
+    logic [1:0]           dcode;        // head dimension 64 << dcode
+    logic [3:0]           groups;       // G, 1 to 8
+    logic [3:0]           tokens;       // T, 1 to 8
+    logic [31:0]          len;          // L as written, checked to 131,072
+    logic [15:0]          first_page;
+    logic [15:0]          part_pages;   // 0 selects the CSR default
+    logic [3:0][31:0]     inline_page;
+    logic [EW_ADDR_W-1:0] bt_base;
+    logic [EW_ADDR_W-1:0] k_base;
+    logic [EW_ADDR_W-1:0] v_base;
+    logic [EW_ADDR_W-1:0] scale_base;
+    logic [EW_ADDR_W-1:0] q_addr;
+    logic [EW_ADDR_W-1:0] o_addr;
+    logic [EW_ADDR_W-1:0] lse_addr;
+    logic [EW_ADDR_W-1:0] app_addr;
+    logic [5:0]           page_shift;
+    logic [5:0]           scale_shift;
+    logic [31:0]          scale_c;      // FP32, already times log2(e)
+    logic [31:0]          window;
+    logic [7:0][7:0]      tree;         // tree[i][j]: token i sees new token j
+    logic [1:0][31:0]     k_inv;        // FP32, [0] first page touched, [1] second
+    logic [1:0][31:0]     v_inv;
   } ew_desc_t;
 
   // Descriptor word indices in the 128-byte image (32-bit little-endian words)
-  localparam int EW_DW_HDR      = 0;   // tag[15:0] flags[23:16] opcode[31:24]
-  localparam int EW_DW_SHAPE    = 1;   // G[3:0] T[7:4] dcode[9:8] page_shift[21:16] scale_shift[29:24]
-  localparam int EW_DW_LEN      = 2;
-  localparam int EW_DW_PAGES    = 3;   // first_page[15:0] part_pages[31:16]
-  localparam int EW_DW_INLINE   = 4;   // 4 words
-  localparam int EW_DW_BT       = 8;   // 64-bit addresses, low word first
-  localparam int EW_DW_KBASE    = 10;
-  localparam int EW_DW_VBASE    = 12;
-  localparam int EW_DW_SBASE    = 14;
-  localparam int EW_DW_QADDR    = 16;
-  localparam int EW_DW_OADDR    = 18;
-  localparam int EW_DW_LSEADDR  = 20;
-  localparam int EW_DW_APPADDR  = 22;
-  localparam int EW_DW_SCALE    = 24;
-  localparam int EW_DW_WINDOW   = 25;
-  localparam int EW_DW_TREE     = 26;  // 2 words, byte i is row i of the tree mask
-  localparam int EW_DW_KINV0    = 28;
-  localparam int EW_DW_VINV0    = 29;
-  localparam int EW_DW_KINV1    = 30;
-  localparam int EW_DW_VINV1    = 31;
+  localparam int EW_DW_HDR = 0;  // tag[15:0] flags[23:16] opcode[31:24]
+  localparam int EW_DW_SHAPE = 1;  // G[3:0] T[7:4] dcode[9:8] page_shift[21:16] scale_shift[29:24]
+  localparam int EW_DW_LEN = 2;
+  localparam int EW_DW_PAGES = 3;  // first_page[15:0] part_pages[31:16]
+  localparam int EW_DW_INLINE = 4;  // 4 words
+  localparam int EW_DW_BT = 8;  // 64-bit addresses, low word first
+  localparam int EW_DW_KBASE = 10;
+  localparam int EW_DW_VBASE = 12;
+  localparam int EW_DW_SBASE = 14;
+  localparam int EW_DW_QADDR = 16;
+  localparam int EW_DW_OADDR = 18;
+  localparam int EW_DW_LSEADDR = 20;
+  localparam int EW_DW_APPADDR = 22;
+  localparam int EW_DW_SCALE = 24;
+  localparam int EW_DW_WINDOW = 25;
+  localparam int EW_DW_TREE = 26;  // 2 words, byte i is row i of the tree mask
+  localparam int EW_DW_KINV0 = 28;
+  localparam int EW_DW_VINV0 = 29;
+  localparam int EW_DW_KINV1 = 30;
+  localparam int EW_DW_VINV1 = 31;
 
   // Flag bits in header byte 2
-  localparam int EW_FL_FP8    = 0;
-  localparam int EW_FL_MASK   = 1;  // two bits
+  localparam int EW_FL_FP8 = 0;
+  localparam int EW_FL_MASK = 1;  // two bits
   localparam int EW_FL_WINDOW = 3;
   localparam int EW_FL_APPEND = 4;
 
@@ -260,21 +260,21 @@ package ew_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [EW_CMD_W-1:0]   cmd;
-    logic [EW_PASS_W-1:0]  pass;
-    logic [3:0]            rows;        // rows in this pass, 1 to 8
-    logic [2:0]            tok0;        // query token of the pass's first row
-    logic [2:0]            head0;       // head of the pass's first row
-    logic [3:0]            groups;
-    logic [3:0]            tokens;
-    logic [1:0]            dcode;
-    logic [EW_LEN_W-1:0]   len;
-    ew_mask_mode_e         mask_mode;
-    logic                  window_en;
-    logic [EW_LEN_W-1:0]   window;      // clamped to 2^17
-    logic [7:0][7:0]       tree;
-    logic [31:0]           scale_c;
-    logic [EW_ADDR_W-1:0]  q_addr;      // already offset to the pass's first row
+    logic [EW_CMD_W-1:0]  cmd;
+    logic [EW_PASS_W-1:0] pass;
+    logic [3:0]           rows;       // rows in this pass, 1 to 8
+    logic [2:0]           tok0;       // query token of the pass's first row
+    logic [2:0]           head0;      // head of the pass's first row
+    logic [3:0]           groups;
+    logic [3:0]           tokens;
+    logic [1:0]           dcode;
+    logic [EW_LEN_W-1:0]  len;
+    ew_mask_mode_e        mask_mode;
+    logic                 window_en;
+    logic [EW_LEN_W-1:0]  window;     // clamped to 2^17
+    logic [7:0][7:0]      tree;
+    logic [31:0]          scale_c;
+    logic [EW_ADDR_W-1:0] q_addr;     // already offset to the pass's first row
   } ew_pass_t;
 
   // Pass held in the query store (query loader to score array)
@@ -291,34 +291,34 @@ package ew_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [EW_CMD_W-1:0]    cmd;
-    logic [EW_PASS_W-1:0]   pass;
-    logic [EW_LPAGE_W-1:0]  part;
-    logic [EW_LPAGE_W-1:0]  lpage;
-    logic [EW_LPAGE_W-1:0]  lpage_end;   // last page of the pass
-    logic [31:0]            ppage;
-    logic                   ppage_ok;    // translated (inline page or walker)
-    logic [3:0]             tok_lo;      // first token any row can see
-    logic [3:0]             tok_hi;      // last token below L
-    logic                   cmd_first;   // first job of the command
-    logic                   part_first;
-    logic                   part_last;
-    logic                   pass_last;   // last job of the pass
-    logic                   cmd_last;    // last job of the command
-    logic                   high;
-    logic [1:0]             dcode;
-    logic                   fp8;
-    logic [3:0]             rows;        // rows in this pass
-    logic [EW_ADDR_W-1:0]   bt_base;
-    logic [EW_ADDR_W-1:0]   k_base;
-    logic [EW_ADDR_W-1:0]   v_base;
-    logic [EW_ADDR_W-1:0]   scale_base;
-    logic [5:0]             page_shift;
-    logic [5:0]             scale_shift;
-    logic [EW_ADDR_W-1:0]   o_addr;      // already offset to the pass's first row
-    logic [EW_ADDR_W-1:0]   lse_addr;    // already offset to the pass's first row
-    ew_status_e             err;         // first error seen on this command
-    logic [31:0]            err_detail;
+    logic [EW_CMD_W-1:0]   cmd;
+    logic [EW_PASS_W-1:0]  pass;
+    logic [EW_LPAGE_W-1:0] part;
+    logic [EW_LPAGE_W-1:0] lpage;
+    logic [EW_LPAGE_W-1:0] lpage_end;    // last page of the pass
+    logic [31:0]           ppage;
+    logic                  ppage_ok;     // translated (inline page or walker)
+    logic [3:0]            tok_lo;       // first token any row can see
+    logic [3:0]            tok_hi;       // last token below L
+    logic                  cmd_first;    // first job of the command
+    logic                  part_first;
+    logic                  part_last;
+    logic                  pass_last;    // last job of the pass
+    logic                  cmd_last;     // last job of the command
+    logic                  high;
+    logic [1:0]            dcode;
+    logic                  fp8;
+    logic [3:0]            rows;         // rows in this pass
+    logic [EW_ADDR_W-1:0]  bt_base;
+    logic [EW_ADDR_W-1:0]  k_base;
+    logic [EW_ADDR_W-1:0]  v_base;
+    logic [EW_ADDR_W-1:0]  scale_base;
+    logic [5:0]            page_shift;
+    logic [5:0]            scale_shift;
+    logic [EW_ADDR_W-1:0]  o_addr;       // already offset to the pass's first row
+    logic [EW_ADDR_W-1:0]  lse_addr;     // already offset to the pass's first row
+    ew_status_e            err;          // first error seen on this command
+    logic [31:0]           err_detail;
   } ew_job_t;
 
   // ===========================================================================
@@ -361,24 +361,24 @@ package ew_pkg;
   // A page whose reads have been issued, in page-job order
   typedef struct packed {
     ew_job_t              job;
-    logic [EW_UNIT_W-1:0] k_unit;    // first 256-byte unit of the key block
+    logic [EW_UNIT_W-1:0] k_unit;      // first 256-byte unit of the key block
     logic [EW_UNIT_W-1:0] v_unit;
-    logic [5:0]           units;     // 256-byte units per block, 0 when nothing was read
+    logic [5:0]           unit_count;  // 256-byte units per block, 0 when nothing was read
   } ew_stage_page_t;
 
   // ===========================================================================
   // Compute streams
   // ===========================================================================
 
-  typedef logic [EW_LANES-1:0][15:0] ew_chunk_t;   // 64 BF16 elements
+  typedef logic [EW_LANES-1:0][15:0] ew_chunk_t;  // 64 BF16 elements
 
   typedef struct packed {
     ew_job_t    job;
     logic [3:0] tok;
     logic [1:0] chunk;
-    logic       tok_end;   // last chunk of the token
-    logic       nodata;    // data is zero and every row treats the token as masked
-    logic [7:0] kexp;      // largest key exponent field of the token
+    logic       tok_end;  // last chunk of the token
+    logic       nodata;   // data is zero and every row treats the token as masked
+    logic [7:0] kexp;     // largest key exponent field of the token
     ew_chunk_t  data;
   } ew_kchunk_t;
 
@@ -392,11 +392,11 @@ package ew_pkg;
   } ew_vchunk_t;
 
   typedef struct packed {
-    ew_job_t                              job;
-    logic [3:0]                           tok;
-    logic [EW_ROWS-1:0][EW_SCORE_W-1:0]   score;     // signed, 32 fraction bits
-    logic [EW_ROWS-1:0]                   vis;       // row sees this token
-    logic [EW_ROWS-1:0]                   nonfinite; // nonfinite key or query in this row
+    ew_job_t                            job;
+    logic [3:0]                         tok;
+    logic [EW_ROWS-1:0][EW_SCORE_W-1:0] score;      // signed, 32 fraction bits
+    logic [EW_ROWS-1:0]                 vis;        // row sees this token
+    logic [EW_ROWS-1:0]                 nonfinite;  // nonfinite key or query in this row
   } ew_score_t;
 
   typedef struct packed {
@@ -419,8 +419,8 @@ package ew_pkg;
     ew_job_t                   job;
     logic [2:0]                row;
     logic [1:0]                acc;
-    logic                      last;   // last beat of the pass
-    logic [EW_LANES-1:0][31:0] data;   // FP32
+    logic                      last;  // last beat of the pass
+    logic [EW_LANES-1:0][31:0] data;  // FP32
   } ew_drain_t;
 
   // ===========================================================================
@@ -428,22 +428,22 @@ package ew_pkg;
   // ===========================================================================
 
   typedef enum logic [1:0] {
-    EW_WR_DATA = 2'd0,   // one beat of output or LSE data
-    EW_WR_END  = 2'd1    // the command has no further writes
+    EW_WR_DATA = 2'd0,  // one beat of output or LSE data
+    EW_WR_END  = 2'd1   // the command has no further writes
   } ew_wr_kind_e;
 
   typedef struct packed {
-    ew_wr_kind_e           kind;
-    logic [EW_CMD_W-1:0]   cmd;
-    logic [EW_ADDR_W-1:0]  addr;     // address of this beat, 64-byte aligned
-    logic                  first;    // first beat of a burst
-    logic                  last;     // last beat of a burst
-    logic [1:0]            len;      // beats - 1 of the burst
-    logic [EW_STRB_W-1:0]  strb;
-    logic [EW_DATA_W-1:0]  data;
-    ew_status_e            status;   // on EW_WR_END
-    logic [31:0]           detail;
-    logic [7:0]            flags;
+    ew_wr_kind_e          kind;
+    logic [EW_CMD_W-1:0]  cmd;
+    logic [EW_ADDR_W-1:0] addr;    // address of this beat, 64-byte aligned
+    logic                 first;   // first beat of a burst
+    logic                 last;    // last beat of a burst
+    logic [1:0]           len;     // beats - 1 of the burst
+    logic [EW_STRB_W-1:0] strb;
+    logic [EW_DATA_W-1:0] data;
+    ew_status_e           status;  // on EW_WR_END
+    logic [31:0]          detail;
+    logic [7:0]           flags;
   } ew_wr_req_t;
 
   // Command finished, all B responses in (write path to command processor)
@@ -465,6 +465,8 @@ package ew_pkg;
   // FP helpers
   // ===========================================================================
 
+  // These look at the exponent field only, so the other bits are unused
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic bf16_nonfinite(input logic [15:0] x);
     return &x[14:7];
   endfunction
@@ -472,6 +474,7 @@ package ew_pkg;
   function automatic logic fp32_nonfinite(input logic [31:0] x);
     return &x[30:23];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Head dimension in elements and in 64-element chunks
   function automatic int unsigned dim_of(input logic [1:0] dcode);

@@ -253,8 +253,8 @@ uint32_t validate(const Desc &d) {
   if (int64_t(d.first_page) != first_page_of(d)) fail |= 1u << 8;
 
   bool misaligned = (d.q_addr & 0xFF) || (d.o_addr & 0xFF) || (d.lse_addr & 0x3F) ||
-                    (d.bt_base & 0x3F) || (d.app_addr & 0x3F) || (d.k_base & 0xFF) ||
-                    (d.v_base & 0xFF) || (d.page_shift < block_log2) ||
+                    (d.bt_base & 0x3F) || (d.app_addr & 0x3F) || (d.k_base & 0x1FF) ||
+                    (d.v_base & 0x1FF) || (d.page_shift < block_log2) ||
                     (d.scale_base & 0x7);
   if (misaligned) fail |= 1u << 9;
 

@@ -1,0 +1,984 @@
+// =============================================================================
+// tb_kv_fetch.sv
+// KV fetch engine unit testbench
+// =============================================================================
+
+`ifndef TB_CFG
+`define TB_CFG EW_CFG_DEFAULT
+`endif
+
+module tb_kv_fetch;
+
+  import ew_pkg::*;
+  import tb_kv_pkg::*;
+
+  localparam ew_cfg_t CFG = `TB_CFG;
+  localparam int unsigned RING = CFG.stage_bytes / 256;
+  localparam int unsigned SLOTS = 1 << EW_CMD_W;
+  localparam int unsigned CLIENT_OUT = 4;
+
+  // ===========================================================================
+  // Clock, reset and run settings
+  // ===========================================================================
+
+  logic        clk;
+  logic        rst_n;
+  longint      cycle;
+
+  string       test_name;
+  int unsigned seed;
+  int unsigned n_jobs;
+  int unsigned max_cycles;
+  int unsigned gap_pct;
+  int unsigned err_job_pct;
+  int unsigned client_pct;
+  int unsigned rec_ready_pct;
+  int unsigned free_delay_max;
+  int          dcode_fixed;
+  int unsigned cmd_jobs_max;
+  bit          strict_order;
+  bit          reset_mid;
+  longint      reset_at;
+  longint      reset_release;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "main";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    n_jobs         = 200;
+    gap_pct        = 0;
+    err_job_pct    = 0;
+    client_pct     = 0;
+    rec_ready_pct  = 100;
+    free_delay_max = 2;
+    dcode_fixed    = 1;
+    cmd_jobs_max   = 0;
+    strict_order   = 1'b1;
+    reset_mid      = 1'b0;
+    max_cycles     = 1000000;
+    case (test_name)
+      "main": begin
+        lat_min = 200;
+        lat_max = 200;
+      end
+      "random", "error", "reset": begin
+        lat_min        = 1;
+        lat_max        = 60;
+        ar_ready_pct   = 70;
+        r_valid_pct    = 80;
+        n_jobs         = 400;
+        gap_pct        = 30;
+        err_job_pct    = 8;
+        client_pct     = 30;
+        rec_ready_pct  = 70;
+        free_delay_max = 40;
+        dcode_fixed    = -1;
+        cmd_jobs_max   = 12;
+        strict_order   = 1'b0;
+        if (test_name == "error") begin
+          err_permille = 10;
+          err_salt     = seed;
+        end
+        if (test_name == "reset") begin
+          err_permille = 20;
+          err_salt     = seed;
+          reset_mid    = 1'b1;
+          n_jobs       = 300;
+        end
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    $display("test %s seed %0d trk_entries %0d trk_normal %0d ring %0d units", test_name, seed,
+             CFG.trk_entries, CFG.trk_normal, RING);
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                                           job_valid;
+  logic                                           job_ready;
+  ew_job_t                                        job;
+  logic           [EW_CLIENTS-1:0]                cl_req_valid;
+  logic           [EW_CLIENTS-1:0]                cl_req_ready;
+  ew_rd_req_t     [EW_CLIENTS-1:0]                cl_req;
+  logic           [EW_CLIENTS-1:0][          1:0] cl_rsp_valid;
+  ew_rd_rsp_t     [           1:0]                cl_rsp;
+  logic           [           1:0][  EW_ID_W-1:0] arid;
+  logic           [           1:0][EW_ADDR_W-1:0] araddr;
+  logic           [           1:0][          7:0] arlen;
+  logic           [           1:0][          2:0] arsize;
+  logic           [           1:0][          1:0] arburst;
+  logic           [           1:0]                arvalid;
+  logic           [           1:0]                arready;
+  logic           [           1:0][  EW_ID_W-1:0] rid;
+  logic           [           1:0][EW_DATA_W-1:0] rdata;
+  logic           [           1:0][          1:0] rresp;
+  logic           [           1:0]                rlast;
+  logic           [           1:0]                rvalid;
+  logic           [           1:0]                rready;
+  logic           [           1:0]                stage_wr_valid;
+  ew_stage_wr_t   [           1:0]                stage_wr;
+  logic           [           1:0]                stage_done_valid;
+  ew_stage_done_t [           1:0]                stage_done;
+  logic                                           stage_page_valid;
+  logic                                           stage_page_ready;
+  ew_stage_page_t                                 stage_page;
+  logic           [           1:0]                stage_free_valid;
+  logic           [           1:0][          5:0] stage_free_units;
+  logic           [     SLOTS-1:0]                abort;
+  int unsigned                                    mem_outstanding  [2];
+  longint                                         mem_beats        [2];
+
+  ew_kv_fetch #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .job_valid_i       (job_valid),
+      .job_ready_o       (job_ready),
+      .job_i             (job),
+      .cl_req_valid_i    (cl_req_valid),
+      .cl_req_ready_o    (cl_req_ready),
+      .cl_req_i          (cl_req),
+      .cl_rsp_valid_o    (cl_rsp_valid),
+      .cl_rsp_o          (cl_rsp),
+      .arid_o            (arid),
+      .araddr_o          (araddr),
+      .arlen_o           (arlen),
+      .arsize_o          (arsize),
+      .arburst_o         (arburst),
+      .arvalid_o         (arvalid),
+      .arready_i         (arready),
+      .rid_i             (rid),
+      .rdata_i           (rdata),
+      .rresp_i           (rresp),
+      .rlast_i           (rlast),
+      .rvalid_i          (rvalid),
+      .rready_o          (rready),
+      .stage_wr_valid_o  (stage_wr_valid),
+      .stage_wr_o        (stage_wr),
+      .stage_done_valid_o(stage_done_valid),
+      .stage_done_o      (stage_done),
+      .stage_page_valid_o(stage_page_valid),
+      .stage_page_ready_i(stage_page_ready),
+      .stage_page_o      (stage_page),
+      .stage_free_valid_i(stage_free_valid),
+      .stage_free_units_i(stage_free_units),
+      .abort_o           (abort)
+  );
+
+  for (genvar p = 0; p < 2; p++) begin : g_mem
+    tb_axi_mem #(
+        .PORT   (p),
+        .ENTRIES(CFG.trk_entries),
+        .NORMAL (CFG.trk_normal)
+    ) u_mem (
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .cycle_i      (cycle),
+        .arid_i       (arid[p]),
+        .araddr_i     (araddr[p]),
+        .arlen_i      (arlen[p]),
+        .arsize_i     (arsize[p]),
+        .arburst_i    (arburst[p]),
+        .arvalid_i    (arvalid[p]),
+        .arready_o    (arready[p]),
+        .rid_o        (rid[p]),
+        .rdata_o      (rdata[p]),
+        .rresp_o      (rresp[p]),
+        .rlast_o      (rlast[p]),
+        .rvalid_o     (rvalid[p]),
+        .rready_i     (rready[p]),
+        .outstanding_o(mem_outstanding[p]),
+        .beats_o      (mem_beats[p])
+    );
+  end
+
+  function automatic void fail(input string msg);
+    $display("[%0d] FAIL: %s", cycle, msg);
+    $fatal(1, "check failed");
+  endfunction
+
+  // ===========================================================================
+  // Scoreboard state
+  // ===========================================================================
+
+  typedef struct {
+    ew_job_t     job;
+    int          cmd_seq;
+    longint      taken;
+    int unsigned unit_count;   // units of each block if issued
+    logic [47:0] kaddr;
+    logic [47:0] vaddr;
+    bit          recorded;
+    bit          issued;       // record carried units
+    int          sides_freed;
+    bit          complete;
+  } tjob_t;
+
+  typedef struct {
+    int     slot;
+    int     first_job;
+    int     n_jobs;
+    longint abort_cycle;
+    bit     seen_aborted;
+  } tcmd_t;
+
+  typedef struct {
+    int          job_idx;
+    int unsigned unit;
+    int unsigned unit_count;
+  } tblk_t;
+
+  typedef struct {
+    longint     cycle;
+    int         slot;
+    logic [3:0] resps;    // response codes of error dones in that cycle
+    bit         matched;
+  } tabort_t;
+
+  tjob_t           jobs                  [    $];
+  tcmd_t           cmds                  [    $];
+  tblk_t           blocks                [    2] [   $];
+  tabort_t         aborts                [    $];
+  int              slot_cmd              [SLOTS];
+
+  // Landed beats and dones per staging unit, since the unit was last freed
+  int              w_count               [    2] [RING] [4];
+  longint          w_cycle               [    2] [RING] [4];
+  logic    [511:0] w_data                [    2] [RING] [4];
+  int              d_count               [    2] [RING];
+  longint          d_cycle               [    2] [RING];
+  logic    [  1:0] d_resp                [    2] [RING];
+  bit              d_stale               [    2] [RING];
+
+  // First AR of each block per port, for the order checks
+  longint          first_ar              [int]   [   2] [2];
+
+  int              rec_idx;
+  int              k_head;
+  int              v_head;
+  longint          beats_window          [    2];
+  longint          window_start;
+  longint          window_end;
+  longint          first_ar_latency;
+  int              epoch_jobs;
+  int              total_jobs_done;
+  bit              reset_done;
+  int              n_stale;
+  int              n_rec_aborted;
+  int              n_err_done;
+  longint          first_cl_after_reset;
+  longint          first_job_after_reset;
+
+  // ===========================================================================
+  // Reset and cycle count
+  // ===========================================================================
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Mid-traffic reset, released at a clock edge's far side
+  initial begin
+    reset_done = 1'b0;
+    #1;
+    reset_at = 0;
+    wait (cycle > 10);
+    if (reset_mid) begin
+      reset_at = 3000 + $urandom_range(3000);
+      wait (cycle == reset_at);
+      @(negedge clk);
+      #2 rst_n = 1'b0;
+      $display("[%0d] reset asserted with %0d + %0d bursts outstanding", cycle, mem_outstanding[0],
+               mem_outstanding[1]);
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      reset_release = cycle;
+      reset_done = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs in reset
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 0) begin
+      if (arvalid != '0 || rready != '0 || stage_wr_valid != '0 || stage_done_valid != '0 ||
+          stage_page_valid || job_ready || cl_req_ready != '0 || cl_rsp_valid != '0 ||
+          abort != '0) begin
+        fail("valid or ready output high in reset");
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Job driver
+  // ===========================================================================
+
+  int          drv_idx;
+  int          drv_cmd_left;
+  int          drv_dcode;
+  int          drv_shift;
+  logic [47:0] drv_kbase;
+  logic [47:0] drv_vbase;
+  int          jobs_presented;
+
+  function automatic bit slot_idle(input int slot);
+    int c;
+    c = slot_cmd[slot];
+    if (c < 0) return 1'b1;
+    for (int j = cmds[c].first_job; j < cmds[c].first_job + cmds[c].n_jobs; j++) begin
+      if (j >= jobs.size() || !jobs[j].complete) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void new_job();
+    tjob_t t;
+    ew_job_t j;
+    int c;
+    if (drv_cmd_left == 0) begin
+      tcmd_t nc;
+      nc.slot         = cmds.size() % SLOTS;
+      nc.first_job    = jobs.size();
+      nc.n_jobs       = (cmd_jobs_max == 0) ? int'(n_jobs) : 1 + $urandom_range(cmd_jobs_max - 1);
+      nc.abort_cycle  = -1;
+      nc.seen_aborted = 1'b0;
+      if (nc.n_jobs > int'(n_jobs) - int'(jobs.size())) nc.n_jobs = int'(n_jobs) - jobs.size();
+      cmds.push_back(nc);
+      slot_cmd[nc.slot] = cmds.size() - 1;
+      drv_cmd_left = nc.n_jobs;
+      drv_dcode = (dcode_fixed >= 0) ? dcode_fixed : $urandom_range(2);
+      drv_shift = 13 + $urandom_range(1);
+      drv_kbase = K_REGION + (48'(cmds.size() % 16) << 36) + (48'($urandom_range(24'hffffff)) << 9);
+      drv_vbase = V_REGION + (48'(cmds.size() % 16) << 36) + (48'($urandom_range(24'hffffff)) << 9);
+    end
+    c             = cmds.size() - 1;
+    j             = '0;
+    j.cmd         = EW_CMD_W'(cmds[c].slot);
+    j.lpage       = EW_LPAGE_W'(cmds[c].n_jobs - drv_cmd_left);
+    j.lpage_end   = EW_LPAGE_W'(cmds[c].n_jobs - 1);
+    // Odd multiplier keeps physical pages unique within the run
+    j.ppage       = ((32'(jobs.size()) * 32'd40503) + 32'(seed) * 32'd7) & 32'hf_ffff;
+    j.ppage_ok    = 1'b1;
+    j.tok_lo      = 4'($urandom_range(15));
+    j.tok_hi      = 4'($urandom_range(15));
+    j.cmd_first   = (drv_cmd_left == cmds[c].n_jobs);
+    j.part_first  = j.cmd_first;
+    j.cmd_last    = (drv_cmd_left == 1);
+    j.part_last   = j.cmd_last;
+    j.pass_last   = j.cmd_last;
+    j.dcode       = 2'(drv_dcode);
+    j.rows        = 4'(1 + $urandom_range(7));
+    j.bt_base     = 48'($urandom());
+    j.k_base      = drv_kbase;
+    j.v_base      = drv_vbase;
+    j.scale_base  = 48'($urandom());
+    j.page_shift  = 6'(drv_shift);
+    j.scale_shift = 6'($urandom_range(63));
+    j.o_addr      = 48'($urandom());
+    j.lse_addr    = 48'($urandom());
+    j.err         = EW_ST_OK;
+    if ($urandom_range(99) < err_job_pct) begin
+      case ($urandom_range(
+          2
+      ))
+        0: begin
+          j.err        = EW_ST_PAGEFAULT;
+          j.err_detail = 32'(j.lpage);
+        end
+        1: begin
+          j.err        = EW_ST_RDERR;
+          j.err_detail = 32'd2;
+        end
+        default: j.ppage_ok = 1'b0;
+      endcase
+    end
+    t.job         = j;
+    t.cmd_seq     = c;
+    t.taken       = -1;
+    t.unit_count  = 8 << drv_dcode;
+    t.kaddr       = j.k_base + (48'(j.ppage) << j.page_shift);
+    t.vaddr       = j.v_base + (48'(j.ppage) << j.page_shift);
+    t.recorded    = 1'b0;
+    t.issued      = 1'b0;
+    t.sides_freed = 0;
+    t.complete    = 1'b0;
+    jobs.push_back(t);
+    drv_cmd_left--;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      // A fresh sequence starts with every reset, its first job shown in reset
+      jobs.delete();
+      cmds.delete();
+      for (int s = 0; s < SLOTS; s++) slot_cmd[s] = -1;
+      drv_idx        = 0;
+      drv_cmd_left   = 0;
+      jobs_presented = 0;
+      new_job();
+      job       <= jobs[0].job;
+      job_valid <= 1'b1;
+    end else begin
+      if (job_valid && job_ready) begin
+        if (reset_done && first_job_after_reset < 0 && drv_idx == 0) begin
+          first_job_after_reset = cycle - reset_release;
+        end
+        jobs[drv_idx].taken = cycle;
+        drv_idx++;
+        job_valid <= 1'b0;
+      end
+      if ((!job_valid || job_ready) && drv_idx == jobs.size() && jobs.size() < n_jobs &&
+          $urandom_range(
+              99
+          ) >= gap_pct) begin
+        if (drv_cmd_left > 0 || slot_idle(cmds.size() % SLOTS)) begin
+          new_job();
+        end
+      end
+      if ((!job_valid || job_ready) && drv_idx < jobs.size()) begin
+        job       <= jobs[drv_idx].job;
+        job_valid <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Client drivers
+  // ===========================================================================
+
+  typedef struct {
+    logic [47:0] addr;
+    int unsigned len;
+    int unsigned next_beat;
+    bit          busy;
+  } tcl_t;
+
+  tcl_t         cl_out    [EW_CLIENTS] [256];
+  int           cl_count  [EW_CLIENTS];
+  logic   [7:0] cl_tag    [EW_CLIENTS];
+  longint       cl_done;
+  longint       cl_issued;
+
+  function automatic ew_rd_req_t new_client_req(input int c);
+    ew_rd_req_t  r;
+    int unsigned len;
+    len    = $urandom_range(3);
+    r.len  = 2'(len);
+    r.tag  = cl_tag[c];
+    r.addr = CL_REGION + (48'(c) << 32) + (48'($urandom()) << 8);
+    case (len)
+      0: r.addr[7:6] = 2'($urandom_range(3));
+      1: r.addr[7:6] = {1'($urandom_range(1)), 1'b0};
+      default: r.addr[7:6] = 2'b00;
+    endcase
+    return r;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < EW_CLIENTS; c++) begin
+        cl_count[c] = 0;
+        cl_tag[c]   = 8'(c * 40);
+        for (int t = 0; t < 256; t++) cl_out[c][t].busy = 1'b0;
+      end
+      cl_done   = 0;
+      cl_issued = 0;
+      // The reset test shows a read to client 0 in reset and after it
+      cl_req_valid <= '0;
+      cl_req       <= '0;
+      if (reset_mid) begin
+        cl_req_valid[0] <= 1'b1;
+        cl_req[0]       <= new_client_req(0);
+      end
+    end else begin
+      // Responses
+      for (int c = 0; c < EW_CLIENTS; c++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (cl_rsp_valid[c][p]) begin
+            ew_rd_rsp_t r;
+            logic [47:0] a;
+            r = cl_rsp[p];
+            if (!cl_out[c][r.tag].busy) fail($sformatf("client %0d: unknown tag %0d", c, r.tag));
+            a = cl_out[c][r.tag].addr;
+            if (a[8] != p[0]) fail($sformatf("client %0d: response on wrong port", c));
+            if (r.beat != 2'(cl_out[c][r.tag].next_beat))
+              fail($sformatf("client %0d: beat order", c));
+            if (r.last != (cl_out[c][r.tag].next_beat == cl_out[c][r.tag].len)) begin
+              fail($sformatf("client %0d: last flag", c));
+            end
+            if (r.data != beat_data(a + 48'(r.beat) * 64)) fail($sformatf("client %0d: data", c));
+            if (r.resp != beat_resp(a, cl_out[c][r.tag].len, r.beat)) begin
+              fail($sformatf("client %0d: response code", c));
+            end
+            cl_out[c][r.tag].next_beat++;
+            if (r.last) begin
+              cl_out[c][r.tag].busy = 1'b0;
+              cl_count[c]--;
+              cl_done++;
+            end
+          end
+        end
+      end
+
+      // Fixed priority among waiting clients of one port
+      for (int c = 0; c < EW_CLIENTS; c++) begin
+        if (cl_req_valid[c] && cl_req_ready[c]) begin
+          for (int d = 0; d < c; d++) begin
+            if (cl_req_valid[d] && !cl_req_ready[d] && cl_req[d].addr[8] == cl_req[c].addr[8]) begin
+              fail($sformatf("client %0d taken ahead of client %0d", c, d));
+            end
+          end
+        end
+      end
+
+      // Requests
+      for (int c = 0; c < EW_CLIENTS; c++) begin
+        if (cl_req_valid[c] && cl_req_ready[c]) begin
+          if (reset_done && c == 0 && first_cl_after_reset < 0) begin
+            first_cl_after_reset = cycle - reset_release;
+          end
+          cl_out[c][cl_req[c].tag].addr      = cl_req[c].addr;
+          cl_out[c][cl_req[c].tag].len       = cl_req[c].len;
+          cl_out[c][cl_req[c].tag].next_beat = 0;
+          cl_out[c][cl_req[c].tag].busy      = 1'b1;
+          cl_count[c]++;
+          cl_issued++;
+          cl_tag[c] = cl_tag[c] + 8'd1;
+          cl_req_valid[c] <= 1'b0;
+        end
+        if ((!cl_req_valid[c] || cl_req_ready[c]) && cl_count[c] < int'(CLIENT_OUT) &&
+            !cl_out[c][cl_tag[c]].busy && $urandom_range(
+                99
+            ) < client_pct && rec_idx < int'(n_jobs)) begin
+          cl_req_valid[c] <= 1'b1;
+          cl_req[c]       <= new_client_req(c);
+        end
+      end
+    end
+  end
+
+  // Client wins over page data: a waiting client's port loads no page AR
+  logic [1:0] cl_wait_q;
+  logic [1:0] ar_free_q;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (rst_n && cycle > 2 && cl_wait_q[p] && ar_free_q[p] && arvalid[p] &&
+          ((araddr[p] & CL_REGION) == 0)) begin
+        fail($sformatf("port %0d loaded a page AR while a client waited", p));
+      end
+      ar_free_q[p] <= !arvalid[p] || arready[p];
+      cl_wait_q[p] <= 1'b0;
+      for (int c = 0; c < EW_CLIENTS; c++) begin
+        if (cl_req_valid[c] && !cl_req_ready[c] && cl_req[c].addr[8] == p[0]) cl_wait_q[p] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // AR monitor
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        if (arvalid[p] && arready[p] && ((araddr[p] & CL_REGION) == 0)) begin
+          int side;
+          int hit;
+          side = ((araddr[p] & V_REGION) != 0) ? 1 : 0;
+          hit  = -1;
+          for (int j = drv_idx - 1; j >= 0 && j >= drv_idx - 64; j--) begin
+            logic [47:0] base;
+            base = side ? jobs[j].vaddr : jobs[j].kaddr;
+            if (araddr[p] >= base && araddr[p] < base + 48'(jobs[j].unit_count * 256)) begin
+              hit = j;
+              break;
+            end
+          end
+          if (hit < 0) fail($sformatf("AR %h matches no recent job", araddr[p]));
+          if (!first_ar.exists(hit)) begin
+            first_ar[hit][0][0] = -1;
+            first_ar[hit][0][1] = -1;
+            first_ar[hit][1][0] = -1;
+            first_ar[hit][1][1] = -1;
+          end
+          if (first_ar[hit][side][p] < 0) first_ar[hit][side][p] = cycle;
+          if (first_ar_latency < 0) first_ar_latency = cycle - jobs[hit].taken;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Staging sink
+  // ===========================================================================
+
+  int free_wait[2];
+  int free_pending[2];
+
+  function automatic void clear_unit(input int s, input int u);
+    for (int b = 0; b < 4; b++) w_count[s][u][b] = 0;
+    d_count[s][u] = 0;
+  endfunction
+
+  function automatic bit abort_between(input int slot, input longint lo, input longint hi);
+    foreach (aborts[i]) begin
+      if (aborts[i].slot == slot && aborts[i].cycle > lo && aborts[i].cycle < hi) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_record(input ew_stage_page_t r);
+    tjob_t   t;
+    ew_job_t e;
+    bit      aborted_ok;
+    bit      aborted_must;
+    tcmd_t   c;
+    if (rec_idx >= jobs.size()) fail("record with no job");
+    t = jobs[rec_idx];
+    c = cmds[t.cmd_seq];
+    e = t.job;
+    aborted_must = (t.job.err == EW_ST_OK) &&
+                   ((c.abort_cycle >= 0 && c.abort_cycle < t.taken) || c.seen_aborted);
+    aborted_ok = (t.job.err == EW_ST_OK) && (c.abort_cycle >= 0);
+    if (r.job.err == EW_ST_RDERR && t.job.err == EW_ST_OK && aborted_ok) begin
+      e.err        = EW_ST_RDERR;
+      e.err_detail = r.job.err_detail;
+      if (r.job.err_detail != 32'd2 && r.job.err_detail != 32'd3)
+        fail("abort detail not SLVERR or DECERR");
+      foreach (aborts[i]) begin
+        if (aborts[i].cycle == c.abort_cycle && aborts[i].slot == c.slot &&
+            !aborts[i].resps[r.job.err_detail[1:0]]) begin
+          fail("abort detail differs from the burst response");
+        end
+      end
+      if (r.unit_count != 0) fail("aborted job with units");
+      cmds[t.cmd_seq].seen_aborted = 1'b1;
+      n_rec_aborted++;
+    end else begin
+      if (aborted_must) fail($sformatf("job %0d after abort was not discarded", rec_idx));
+      if (t.job.err != EW_ST_OK || !t.job.ppage_ok) begin
+        if (r.unit_count != 0) fail("error job with units");
+      end else begin
+        if (32'(r.unit_count) != t.unit_count)
+          fail($sformatf("units %0d, expected %0d", r.unit_count, t.unit_count));
+        if (32'(r.k_unit) != k_head || 32'(r.v_unit) != v_head) begin
+          fail($sformatf("units at %0d/%0d, expected %0d/%0d", r.k_unit, r.v_unit, k_head, v_head));
+        end
+        blocks[0].push_back('{job_idx: rec_idx, unit: k_head, unit_count: t.unit_count});
+        blocks[1].push_back('{job_idx: rec_idx, unit: v_head, unit_count: t.unit_count});
+        k_head = (k_head + t.unit_count) % RING;
+        v_head = (v_head + t.unit_count) % RING;
+        jobs[rec_idx].issued = 1'b1;
+      end
+    end
+    if (r.job != e) fail($sformatf("record %0d job fields differ", rec_idx));
+    jobs[rec_idx].recorded = 1'b1;
+    if (!jobs[rec_idx].issued) jobs[rec_idx].complete = 1'b1;
+    rec_idx++;
+  endfunction
+
+  function automatic void check_block(input int s, input tblk_t b);
+    tjob_t t;
+    t = jobs[b.job_idx];
+    for (int i = 0; i < int'(b.unit_count); i++) begin
+      int            u;
+      logic   [47:0] a;
+      longint        last_w;
+      u = (b.unit + i) % RING;
+      a = (s ? t.vaddr : t.kaddr) + 48'(i * 256);
+      last_w = -1;
+      for (int bt = 0; bt < 4; bt++) begin
+        if (w_count[s][u][bt] == 1) begin
+          if (w_data[s][u][bt] != beat_data(a + 48'(bt * 64))) begin
+            fail($sformatf("job %0d side %0d unit %0d beat %0d data", b.job_idx, s, u, bt));
+          end
+          if (w_cycle[s][u][bt] > last_w) last_w = w_cycle[s][u][bt];
+          if (abort_between(t.job.cmd, t.taken, w_cycle[s][u][bt])) begin
+            fail($sformatf("job %0d beat written after its command's abort", b.job_idx));
+          end
+        end
+      end
+      if (d_stale[s][u]) begin
+        n_stale++;
+        if (!abort_between(t.job.cmd, t.taken, d_cycle[s][u] + 1)) begin
+          fail($sformatf("job %0d side %0d unit %0d stale without abort", b.job_idx, s, u));
+        end
+      end else begin
+        for (int bt = 0; bt < 4; bt++) begin
+          if (w_count[s][u][bt] != 1)
+            fail($sformatf("job %0d side %0d unit %0d beat %0d lost", b.job_idx, s, u, bt));
+        end
+        if (last_w != d_cycle[s][u]) fail("stage_done not with the last beat");
+        if (d_resp[s][u] != burst_resp(a, 3)) begin
+          fail($sformatf(
+               "job %0d side %0d unit %0d resp %0d expected %0d",
+               b.job_idx,
+               s,
+               u,
+               d_resp[s][u],
+               burst_resp(
+                   a, 3
+               )
+               ));
+        end
+        if (d_resp[s][u][1]) begin
+          bit found;
+          n_err_done++;
+          found = 1'b0;
+          foreach (aborts[k]) begin
+            if (aborts[k].cycle == d_cycle[s][u] && aborts[k].slot == int'(t.job.cmd)) begin
+              aborts[k].matched = 1'b1;
+              found = 1'b1;
+            end
+          end
+          if (!found) fail("error burst without abort pulse");
+        end
+      end
+      clear_unit(s, u);
+    end
+    jobs[b.job_idx].sides_freed++;
+    if (jobs[b.job_idx].sides_freed == 2) begin
+      jobs[b.job_idx].complete = 1'b1;
+      total_jobs_done++;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocks[0].delete();
+      blocks[1].delete();
+      aborts.delete();
+      first_ar.delete();
+      for (int s = 0; s < 2; s++) begin
+        for (int u = 0; u < int'(RING); u++) clear_unit(s, u);
+        free_wait[s]    = -1;
+        free_pending[s] = 0;
+      end
+      rec_idx = 0;
+      k_head  = 0;
+      v_head  = 0;
+      stage_page_ready <= 1'b0;
+      stage_free_valid <= '0;
+      stage_free_units <= '0;
+      first_ar_latency = -1;
+      total_jobs_done  = 0;
+      n_stale          = 0;
+      n_rec_aborted    = 0;
+      n_err_done       = 0;
+    end else begin
+      // Aborts, with the error dones of the same cycle
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        if (abort[s]) begin
+          tabort_t a;
+          int c;
+          a.cycle   = cycle;
+          a.slot    = s;
+          a.resps   = '0;
+          a.matched = 1'b0;
+          for (int p = 0; p < 2; p++) begin
+            if (stage_done_valid[p] && !stage_done[p].stale && stage_done[p].resp[1]) begin
+              a.resps[stage_done[p].resp] = 1'b1;
+            end
+          end
+          aborts.push_back(a);
+          c = slot_cmd[s];
+          if (c >= 0 && cmds[c].abort_cycle < 0) cmds[c].abort_cycle = cycle;
+        end
+      end
+
+      // Landed beats
+      for (int p = 0; p < 2; p++) begin
+        if (stage_wr_valid[p]) begin
+          int s;
+          int u;
+          int bt;
+          s  = stage_wr[p].side;
+          u  = 32'(stage_wr[p].offset) >> 8;
+          bt = 32'(stage_wr[p].offset[7:6]);
+          if (stage_wr[p].offset[5:0] != 0) fail("unaligned landing offset");
+          if (u >= int'(RING)) fail("landing offset past the ring");
+          if (stage_wr[p].offset[8] != p[0]) fail("beat landed on the other port's half");
+          if (w_count[s][u][bt] != 0)
+            fail($sformatf("side %0d unit %0d beat %0d written twice", s, u, bt));
+          w_count[s][u][bt]++;
+          w_cycle[s][u][bt] = cycle;
+          w_data[s][u][bt]  = stage_wr[p].data;
+          if (window_end < 0) beats_window[p]++;
+        end
+        if (stage_done_valid[p]) begin
+          int s;
+          int u;
+          s = stage_done[p].side;
+          u = stage_done[p].unit;
+          if (u >= int'(RING)) fail("done unit past the ring");
+          if (stage_done[p].unit[0] != p[0]) fail("done on the other port");
+          if (d_count[s][u] != 0) fail($sformatf("side %0d unit %0d done twice", s, u));
+          if (stage_done[p].stale && stage_wr_valid[p] && (32'(stage_wr[p].offset) >> 8) == u) begin
+            fail("stale done with a written beat");
+          end
+          d_count[s][u]++;
+          d_cycle[s][u] = cycle;
+          d_resp[s][u]  = stage_done[p].resp;
+          d_stale[s][u] = stage_done[p].stale;
+        end
+      end
+
+      // Records
+      if (stage_page_valid && stage_page_ready) check_record(stage_page);
+      stage_page_ready <= ($urandom_range(99) < rec_ready_pct);
+
+      // Frees, in allocation order, after a random delay
+      stage_free_valid <= '0;
+      for (int s = 0; s < 2; s++) begin
+        if (blocks[s].size() > 0) begin
+          bit all_done;
+          tblk_t b;
+          b = blocks[s][0];
+          all_done = 1'b1;
+          for (int i = 0; i < int'(b.unit_count); i++) begin
+            if (d_count[s][(b.unit+i)%RING] == 0) all_done = 1'b0;
+          end
+          if (all_done && free_wait[s] < 0) free_wait[s] = $urandom_range(free_delay_max);
+          if (all_done && free_wait[s] == 0) begin
+            check_block(s, b);
+            void'(blocks[s].pop_front());
+            stage_free_valid[s] <= 1'b1;
+            stage_free_units[s] <= 6'(b.unit_count);
+            free_wait[s] = -1;
+          end else if (free_wait[s] > 0) begin
+            free_wait[s]--;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // End of run
+  // ===========================================================================
+
+  function automatic void check_order();
+    int need[$];
+    for (int j = 0; j < rec_idx; j++) begin
+      if (jobs[j].issued && first_ar.exists(j)) need.push_back(j);
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < need.size(); i++) begin
+        longint k0;
+        longint v0;
+        k0 = first_ar[need[i]][0][p];
+        v0 = first_ar[need[i]][1][p];
+        if (k0 >= 0 && v0 >= 0 && v0 < k0) fail($sformatf("job %0d: V before K", need[i]));
+        if (i + 1 < need.size()) begin
+          longint k1;
+          longint v1;
+          k1 = first_ar[need[i+1]][0][p];
+          v1 = first_ar[need[i+1]][1][p];
+          if (k0 >= 0 && k1 >= 0 && k1 < k0) fail("K blocks out of job order");
+          if (v0 >= 0 && v1 >= 0 && v1 < v0) fail("V blocks out of job order");
+          if (strict_order && k1 >= 0 && v0 >= 0 && v0 < k1) begin
+            fail($sformatf("job %0d: V issued before the next page's K", need[i]));
+          end
+        end
+        if (i + 2 < need.size()) begin
+          longint k2;
+          k2 = first_ar[need[i+2]][0][p];
+          if (v0 >= 0 && k2 >= 0 && k2 < v0)
+            fail($sformatf("job %0d: K ran two pages ahead", need[i]));
+        end
+      end
+    end
+  endfunction
+
+  longint last_progress;
+  int     last_rec;
+  longint last_freed;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle > 0) begin
+      if (rec_idx != last_rec || total_jobs_done != last_freed) begin
+        last_progress = cycle;
+        last_rec      = rec_idx;
+        last_freed    = total_jobs_done;
+      end
+      if (cycle - last_progress > 20000) fail("no progress for 20000 cycles");
+      if (cycle > max_cycles) fail("cycle limit");
+
+      // Throughput window, page 8 to page n - 8 of the main run
+      if (test_name == "main") begin
+        if (window_start < 0 && rec_idx > 8 && jobs[8].taken >= 0 && first_ar.exists(8)) begin
+          window_start    = cycle;
+          beats_window[0] = 0;
+          beats_window[1] = 0;
+        end
+        if (window_end < 0 && total_jobs_done >= int'(n_jobs) - 8) window_end = cycle;
+      end
+
+      if (drv_idx == int'(n_jobs) && rec_idx == int'(n_jobs) && blocks[0].size() == 0 &&
+          blocks[1].size() == 0 && cl_issued == cl_done && (!reset_mid || reset_done) &&
+          mem_outstanding[0] == 0 && mem_outstanding[1] == 0) begin
+        for (int s = 0; s < 2; s++) begin
+          for (int u = 0; u < int'(RING); u++) begin
+            if (d_count[s][u] != 0) fail("stray stage_done");
+            for (int bt = 0; bt < 4; bt++) if (w_count[s][u][bt] != 0) fail("stray beat");
+          end
+        end
+        foreach (aborts[i]) if (!aborts[i].matched) fail("abort pulse without an error burst");
+        check_order();
+        if (test_name == "main") begin
+          $display("throughput: port 0 %.3f, port 1 %.3f beats per cycle over %0d cycles",
+                   real'(beats_window[0]) / real'(window_end - window_start),
+                   real'(beats_window[1]) / real'(window_end - window_start),
+                   window_end - window_start);
+        end
+        $display("first job to first AR: %0d cycles", first_ar_latency);
+        $display("jobs %0d, commands %0d, aborts %0d, client reads %0d, cycles %0d", rec_idx,
+                 cmds.size(), aborts.size(), cl_done, cycle);
+        $display("error bursts %0d, stale bursts %0d, jobs discarded after abort %0d", n_err_done,
+                 n_stale, n_rec_aborted);
+        if (reset_mid) begin
+          $display(
+              "after reset: first job taken %0d, first client read taken %0d cycles after release",
+              first_job_after_reset, first_cl_after_reset);
+          if (first_job_after_reset < 0 || first_cl_after_reset < 0)
+            fail("no access right after reset");
+        end
+        $display("TEST PASSED");
+        $finish;
+      end
+    end
+  end
+
+  initial begin
+    first_cl_after_reset  = -1;
+    first_job_after_reset = -1;
+    window_start          = -1;
+    window_end            = -1;
+    last_progress         = 0;
+    last_rec              = 0;
+    last_freed            = 0;
+    total_jobs_done       = 0;
+    beats_window[0]       = 0;
+    beats_window[1]       = 0;
+  end
+
+endmodule

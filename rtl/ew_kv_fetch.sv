@@ -1,0 +1,194 @@
+// =============================================================================
+// ew_kv_fetch.sv
+// KV fetch engine with two AXI4 read managers
+// =============================================================================
+
+module ew_kv_fetch
+  import ew_pkg::*;
+  import ew_kv_fetch_pkg::*;
+#(
+    parameter ew_cfg_t CFG          = EW_CFG_DEFAULT,
+    parameter type     job_t        = ew_job_t,
+    parameter type     rd_req_t     = ew_rd_req_t,
+    parameter type     rd_rsp_t     = ew_rd_rsp_t,
+    parameter type     stage_wr_t   = ew_stage_wr_t,
+    parameter type     stage_done_t = ew_stage_done_t,
+    parameter type     stage_page_t = ew_stage_page_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Translated page jobs
+    input  logic job_valid_i,
+    output logic job_ready_o,
+    input  job_t job_i,
+
+    // Read clients
+    input  logic    [EW_CLIENTS-1:0]      cl_req_valid_i,
+    output logic    [EW_CLIENTS-1:0]      cl_req_ready_o,
+    input  rd_req_t [EW_CLIENTS-1:0]      cl_req_i,
+    output logic    [EW_CLIENTS-1:0][1:0] cl_rsp_valid_o,
+    output rd_rsp_t [           1:0]      cl_rsp_o,
+
+    // AXI4 read ports, [0] is m_axi_rd0
+    output logic [1:0][  EW_ID_W-1:0] arid_o,
+    output logic [1:0][EW_ADDR_W-1:0] araddr_o,
+    output logic [1:0][          7:0] arlen_o,
+    output logic [1:0][          2:0] arsize_o,
+    output logic [1:0][          1:0] arburst_o,
+    output logic [1:0]                arvalid_o,
+    input  logic [1:0]                arready_i,
+    input  logic [1:0][  EW_ID_W-1:0] rid_i,
+    input  logic [1:0][EW_DATA_W-1:0] rdata_i,
+    input  logic [1:0][          1:0] rresp_i,
+    input  logic [1:0]                rlast_i,
+    input  logic [1:0]                rvalid_i,
+    output logic [1:0]                rready_o,
+
+    // Staging buffer
+    output logic        [1:0]      stage_wr_valid_o,
+    output stage_wr_t   [1:0]      stage_wr_o,
+    output logic        [1:0]      stage_done_valid_o,
+    output stage_done_t [1:0]      stage_done_o,
+    output logic                   stage_page_valid_o,
+    input  logic                   stage_page_ready_i,
+    output stage_page_t            stage_page_o,
+    input  logic        [1:0]      stage_free_valid_i,
+    input  logic        [1:0][5:0] stage_free_units_i,
+
+    output logic [EW_SLOTS-1:0] abort_o
+);
+
+  // ===========================================================================
+  // Intake and allocation
+  // ===========================================================================
+
+  logic                              blk_valid;
+  ew_fetch_blk_t                     blk;
+  logic          [1:0]               blk_ready;
+  logic          [1:0]               blk_empty;
+  logic                              blk_push;
+  logic          [1:0][EW_SLOTS-1:0] kill;
+  logic          [1:0][         1:0] kill_resp;
+  logic          [1:0]               abort_resp;
+
+  assign blk_push   = blk_valid && (&blk_ready);
+  assign abort_o    = kill[0] | kill[1];
+  assign abort_resp = (kill[0] != '0) ? kill_resp[0] : kill_resp[1];
+
+  ew_kv_fetch_plan #(
+      .CFG         (CFG),
+      .job_t       (job_t),
+      .stage_page_t(stage_page_t)
+  ) u_plan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_valid_i (job_valid_i),
+      .job_ready_o (job_ready_o),
+      .job_i       (job_i),
+      .page_valid_o(stage_page_valid_o),
+      .page_ready_i(stage_page_ready_i),
+      .page_o      (stage_page_o),
+      .free_valid_i(stage_free_valid_i),
+      .free_units_i(stage_free_units_i),
+      .blk_valid_o (blk_valid),
+      .blk_o       (blk),
+      .blk_ready_i (&blk_ready),
+      .blk_idle_i  (&blk_empty),
+      .abort_i     (abort_o),
+      .abort_resp_i(abort_resp)
+  );
+
+  // ===========================================================================
+  // Client arbitration
+  // ===========================================================================
+
+  logic    [1:0]              port_cl_valid;
+  rd_req_t [1:0]              port_cl_req;
+  logic    [1:0][EW_CL_W-1:0] port_cl_client;
+  logic    [1:0]              port_cl_ready;
+
+  ew_rd_arb #(
+      .rd_req_t(rd_req_t)
+  ) u_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (cl_req_valid_i),
+      .req_ready_o  (cl_req_ready_o),
+      .req_i        (cl_req_i),
+      .port_ready_i (port_cl_ready),
+      .port_valid_o (port_cl_valid),
+      .port_req_o   (port_cl_req),
+      .port_client_o(port_cl_client)
+  );
+
+  // ===========================================================================
+  // Read managers
+  // ===========================================================================
+
+  logic [1:0][EW_CLIENTS-1:0] rsp_valid;
+
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    ew_rd_mgr #(
+        .CFG         (CFG),
+        .PORT        (p),
+        .rd_req_t    (rd_req_t),
+        .rd_rsp_t    (rd_rsp_t),
+        .stage_wr_t  (stage_wr_t),
+        .stage_done_t(stage_done_t)
+    ) u_mgr (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .blk_valid_i       (blk_push),
+        .blk_i             (blk),
+        .blk_ready_o       (blk_ready[p]),
+        .blk_empty_o       (blk_empty[p]),
+        .cl_valid_i        (port_cl_valid[p]),
+        .cl_req_i          (port_cl_req[p]),
+        .cl_client_i       (port_cl_client[p]),
+        .cl_ready_o        (port_cl_ready[p]),
+        .abort_i           (abort_o),
+        .arid_o            (arid_o[p]),
+        .araddr_o          (araddr_o[p]),
+        .arlen_o           (arlen_o[p]),
+        .arsize_o          (arsize_o[p]),
+        .arburst_o         (arburst_o[p]),
+        .arvalid_o         (arvalid_o[p]),
+        .arready_i         (arready_i[p]),
+        .rid_i             (rid_i[p]),
+        .rdata_i           (rdata_i[p]),
+        .rresp_i           (rresp_i[p]),
+        .rlast_i           (rlast_i[p]),
+        .rvalid_i          (rvalid_i[p]),
+        .rready_o          (rready_o[p]),
+        .stage_wr_valid_o  (stage_wr_valid_o[p]),
+        .stage_wr_o        (stage_wr_o[p]),
+        .stage_done_valid_o(stage_done_valid_o[p]),
+        .stage_done_o      (stage_done_o[p]),
+        .cl_rsp_valid_o    (rsp_valid[p]),
+        .cl_rsp_o          (cl_rsp_o[p]),
+        .kill_o            (kill[p]),
+        .kill_resp_o       (kill_resp[p])
+    );
+  end
+
+  always_comb begin
+    for (int c = 0; c < EW_CLIENTS; c++) begin
+      for (int p = 0; p < 2; p++) begin
+        cl_rsp_valid_o[c][p] = rsp_valid[p][c];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_abort_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (abort_o != '0) |=> (abort_o & $past(
+      abort_o
+  )) == '0);
+`endif
+
+endmodule

@@ -1,0 +1,380 @@
+// =============================================================================
+// ew_rd_mgr.sv
+// AXI4 read manager of one port
+// =============================================================================
+
+module ew_rd_mgr
+  import ew_pkg::*;
+  import ew_kv_fetch_pkg::*;
+#(
+    parameter ew_cfg_t     CFG          = EW_CFG_DEFAULT,
+    parameter int unsigned PORT         = 0,
+    parameter type         rd_req_t     = ew_rd_req_t,
+    parameter type         rd_rsp_t     = ew_rd_rsp_t,
+    parameter type         stage_wr_t   = ew_stage_wr_t,
+    parameter type         stage_done_t = ew_stage_done_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Page blocks
+    input  logic          blk_valid_i,
+    input  ew_fetch_blk_t blk_i,
+    output logic          blk_ready_o,
+    output logic          blk_empty_o,
+
+    // Winning client at this port
+    input  logic                  cl_valid_i,
+    input  rd_req_t               cl_req_i,
+    input  logic    [EW_CL_W-1:0] cl_client_i,
+    output logic                  cl_ready_o,
+
+    input logic [EW_SLOTS-1:0] abort_i,
+
+    // AR channel
+    output logic [  EW_ID_W-1:0] arid_o,
+    output logic [EW_ADDR_W-1:0] araddr_o,
+    output logic [          7:0] arlen_o,
+    output logic [          2:0] arsize_o,
+    output logic [          1:0] arburst_o,
+    output logic                 arvalid_o,
+    input  logic                 arready_i,
+
+    // R channel
+    input  logic [  EW_ID_W-1:0] rid_i,
+    input  logic [EW_DATA_W-1:0] rdata_i,
+    input  logic [          1:0] rresp_i,
+    input  logic                 rlast_i,
+    input  logic                 rvalid_i,
+    output logic                 rready_o,
+
+    // Landing
+    output logic                         stage_wr_valid_o,
+    output stage_wr_t                    stage_wr_o,
+    output logic                         stage_done_valid_o,
+    output stage_done_t                  stage_done_o,
+    output logic        [EW_CLIENTS-1:0] cl_rsp_valid_o,
+    output rd_rsp_t                      cl_rsp_o,
+
+    // Error on a page burst
+    output logic [EW_SLOTS-1:0] kill_o,
+    output logic [         1:0] kill_resp_o
+);
+
+  localparam int unsigned QDEPTH = 2;
+  localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
+  localparam logic [EW_UNIT_W-1:0] RING_MASK = EW_UNIT_W'(RING_UNITS - 1);
+  localparam logic [2:0] SIZE_64B = 3'd6;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] PAGE_LEN = 2'd3;
+  localparam int unsigned STEP_B = 2 * EW_BURST_B;
+
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Block queue
+  // ===========================================================================
+
+  // Entries stay markable, so an abort reaches blocks that have not issued yet
+  ew_fetch_blk_t       queue_q       [QDEPTH];
+  logic                queue_rd_q;
+  logic                queue_wr_q;
+  logic          [1:0] queue_count_q;
+  ew_fetch_blk_t       queue_head;
+  logic                queue_push;
+  logic                queue_pop;
+
+  assign blk_ready_o = run_q && (queue_count_q != 2'(QDEPTH));
+  assign blk_empty_o = (queue_count_q == '0);
+  assign queue_push  = blk_valid_i && blk_ready_o;
+  assign queue_head  = queue_q[queue_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_rd_q    <= 1'b0;
+      queue_wr_q    <= 1'b0;
+      queue_count_q <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_wr_q <= !queue_wr_q;
+      end
+      if (queue_pop) begin
+        queue_rd_q <= !queue_rd_q;
+      end
+      queue_count_q <= queue_count_q + 2'(queue_push) - 2'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < int'(QDEPTH); i++) begin
+      if (queue_push && (queue_wr_q == i[0])) begin
+        queue_q[i]       <= blk_i;
+        queue_q[i].stale <= blk_i.stale || abort_i[blk_i.cmd];
+      end else if (abort_i[queue_q[i].cmd]) begin
+        queue_q[i].stale <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Page burst generator
+  // ===========================================================================
+
+  logic                 gen_valid_q;
+  logic [EW_ADDR_W-1:0] gen_addr_q;
+  logic [EW_UNIT_W-1:0] gen_unit_q;
+  logic [          4:0] gen_left_q;
+  logic                 gen_side_q;
+  logic [ EW_CMD_W-1:0] gen_cmd_q;
+  logic                 gen_high_q;
+  logic                 gen_stale_q;
+  logic                 gen_load;
+  logic                 page_go;
+  logic                 client_go;
+
+  // This port takes every other burst of a block, starting at unit PORT
+  assign gen_load  = (queue_count_q != '0) && (!gen_valid_q || (page_go && (gen_left_q == 5'd1)));
+  assign queue_pop = gen_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_valid_q <= 1'b0;
+    end else if (gen_load) begin
+      gen_valid_q <= 1'b1;
+    end else if (page_go && (gen_left_q == 5'd1)) begin
+      gen_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gen_load) begin
+      gen_addr_q  <= queue_head.addr | EW_ADDR_W'(PORT * EW_BURST_B);
+      gen_unit_q  <= (queue_head.unit + EW_UNIT_W'(PORT)) & RING_MASK;
+      gen_left_q  <= queue_head.unit_count[5:1];
+      gen_side_q  <= queue_head.side;
+      gen_cmd_q   <= queue_head.cmd;
+      gen_high_q  <= queue_head.high;
+      gen_stale_q <= queue_head.stale || abort_i[queue_head.cmd];
+    end else begin
+      if (page_go) begin
+        gen_addr_q <= gen_addr_q + EW_ADDR_W'(STEP_B);
+        gen_unit_q <= (gen_unit_q + EW_UNIT_W'(2)) & RING_MASK;
+        gen_left_q <= gen_left_q - 5'd1;
+      end
+      if (abort_i[gen_cmd_q]) begin
+        gen_stale_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+
+  logic                        ar_free;
+  logic                        trk_free_ok;
+  logic          [EW_ID_W-1:0] trk_free_idx;
+  logic                        trk_normal_ok;
+  ew_trk_entry_t               alloc_entry;
+  logic                        ar_valid_q;
+
+  // Clients are normal class and win over page data at this port
+  assign ar_free = !ar_valid_q || arready_i;
+  assign cl_ready_o = ar_free && trk_normal_ok;
+  assign client_go = cl_valid_i && cl_ready_o;
+  assign page_go    = gen_valid_q && ar_free && !client_go &&
+                      (gen_high_q ? trk_free_ok : trk_normal_ok);
+
+  always_comb begin
+    alloc_entry        = '0;
+    alloc_entry.page   = !client_go;
+    alloc_entry.client = cl_client_i;
+    alloc_entry.tag    = cl_req_i.tag;
+    alloc_entry.high   = !client_go && gen_high_q;
+    alloc_entry.side   = gen_side_q;
+    alloc_entry.unit   = gen_unit_q;
+    alloc_entry.cmd    = gen_cmd_q;
+    alloc_entry.stale  = !client_go && gen_stale_q;
+    alloc_entry.len    = client_go ? cl_req_i.len : PAGE_LEN;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_free) begin
+      ar_valid_q <= client_go || page_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (client_go || page_go) begin
+      arid_o   <= trk_free_idx;
+      araddr_o <= client_go ? cl_req_i.addr : gen_addr_q;
+      arlen_o  <= 8'(alloc_entry.len);
+    end
+  end
+
+  assign arvalid_o = ar_valid_q;
+  assign arsize_o  = SIZE_64B;
+  assign arburst_o = BURST_INCR;
+
+  // ===========================================================================
+  // Tracker
+  // ===========================================================================
+
+  ew_trk_entry_t       rd_entry;
+  logic                rd_held;
+  logic                beat;
+  logic          [1:0] resp_all;
+  logic                stale_now;
+
+  assign rready_o = run_q;
+  assign beat     = rvalid_i && run_q;
+
+  ew_rd_tracker #(
+      .CFG(CFG)
+  ) u_tracker (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (client_go || page_go),
+      .alloc_entry_i(alloc_entry),
+      .free_ok_o    (trk_free_ok),
+      .free_idx_o   (trk_free_idx),
+      .normal_ok_o  (trk_normal_ok),
+      .rd_idx_i     (rid_i),
+      .rd_entry_o   (rd_entry),
+      .rd_held_o    (rd_held),
+      .beat_i       (beat),
+      .last_i       (rlast_i),
+      .resp_i       (resp_all),
+      .abort_i      (abort_i)
+  );
+
+  // ===========================================================================
+  // Landing
+  // ===========================================================================
+
+  logic                  wr_valid_q;
+  logic                  done_valid_q;
+  logic [EW_CLIENTS-1:0] rsp_valid_q;
+  logic [  EW_SLOTS-1:0] kill_q;
+  logic [ EW_DATA_W-1:0] data_q;
+  logic                  side_q;
+  logic [ EW_UNIT_W-1:0] unit_q;
+  logic [           1:0] beat_q;
+  logic [           1:0] resp_q;
+  logic [           1:0] beat_resp_q;
+  logic                  stale_q;
+  logic                  last_q;
+  logic [  EW_TAG_W-1:0] tag_q;
+
+  // DECERR outranks SLVERR, which outranks OKAY
+  assign resp_all  = (rresp_i > rd_entry.resp) ? rresp_i : rd_entry.resp;
+  assign stale_now = rd_entry.page && (rd_entry.stale || abort_i[rd_entry.cmd]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q   <= 1'b0;
+      done_valid_q <= 1'b0;
+      rsp_valid_q  <= '0;
+      kill_q       <= '0;
+    end else begin
+      wr_valid_q   <= beat && rd_entry.page && !stale_now;
+      done_valid_q <= beat && rd_entry.page && rlast_i;
+      rsp_valid_q  <= '0;
+      kill_q       <= '0;
+      if (beat && !rd_entry.page) begin
+        rsp_valid_q[rd_entry.client] <= 1'b1;
+      end
+      if (beat && rd_entry.page && rlast_i && !stale_now && resp_all[1]) begin
+        kill_q[rd_entry.cmd] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat) begin
+      data_q      <= rdata_i;
+      side_q      <= rd_entry.side;
+      unit_q      <= rd_entry.unit;
+      beat_q      <= rd_entry.beat;
+      resp_q      <= resp_all;
+      beat_resp_q <= rresp_i;
+      stale_q     <= stale_now;
+      last_q      <= rlast_i;
+      tag_q       <= rd_entry.tag;
+    end
+  end
+
+  always_comb begin
+    stage_wr_o         = '0;
+    stage_wr_o.side    = side_q;
+    stage_wr_o.offset  = {unit_q, beat_q, 6'd0};
+    stage_wr_o.data    = data_q;
+
+    stage_done_o       = '0;
+    stage_done_o.side  = side_q;
+    stage_done_o.unit  = unit_q;
+    stage_done_o.resp  = resp_q;
+    stage_done_o.stale = stale_q;
+
+    cl_rsp_o           = '0;
+    cl_rsp_o.tag       = tag_q;
+    cl_rsp_o.beat      = beat_q;
+    cl_rsp_o.last      = last_q;
+    cl_rsp_o.resp      = beat_resp_q;
+    cl_rsp_o.data      = data_q;
+  end
+
+  assign stage_wr_valid_o   = wr_valid_q;
+  assign stage_done_valid_o = done_valid_q;
+  assign cl_rsp_valid_o     = rsp_valid_q;
+  assign kill_o             = kill_q;
+  assign kill_resp_o        = resp_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (arvalid_o && !arready_i) |=> arvalid_o && $stable(
+      arid_o
+  ) && $stable(
+      araddr_o
+  ) && $stable(
+      arlen_o
+  ));
+  a_ar_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arvalid_o |-> (araddr_o[8] == PORT[0]));
+  a_r_known_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat |-> rd_held);
+  a_r_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat |-> (rlast_i == (rd_entry.beat == rd_entry.len)));
+  a_done_with_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_done_valid_o && !stage_done_o.stale) |-> stage_wr_valid_o);
+  a_queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_q <= 2'(QDEPTH));
+  a_block_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_push |-> (blk_i.unit_count[0] == 1'b0) && (blk_i.unit_count != '0) &&
+                   (blk_i.unit[0] == 1'b0) && (blk_i.addr[8:0] == '0));
+  a_client_normal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (beat && !rd_entry.page) |-> !rd_entry.high);
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(client_go && page_go));
+`endif
+
+endmodule
