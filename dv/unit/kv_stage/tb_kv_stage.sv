@@ -1,0 +1,900 @@
+// =============================================================================
+// tb_kv_stage.sv
+// KV staging buffer unit testbench
+// =============================================================================
+
+`ifndef TB_CFG
+`define TB_CFG EW_CFG_DEFAULT
+`endif
+
+module tb_kv_stage;
+  import ew_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam ew_cfg_t CFG = `TB_CFG;
+  localparam int UNITS = CFG.stage_bytes / 256;
+  localparam int WATCHDOG = 20000;
+  localparam int MAX_CYCLES = 3000000;
+  localparam int MAX_UNITS = 32;
+
+  localparam int F_GOOD = 0;
+  localparam int F_SLVERR = 1;
+  localparam int F_DECERR = 2;
+  localparam int F_STALE = 3;
+  localparam int F_STALE_ERROR = 4;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic           [1:0]      stage_wr_valid;
+  ew_stage_wr_t   [1:0]      stage_wr;
+  logic           [1:0]      stage_done_valid;
+  ew_stage_done_t [1:0]      stage_done;
+  logic                      stage_page_valid;
+  logic                      stage_page_ready;
+  ew_stage_page_t            stage_page;
+  logic           [1:0]      stage_free_valid;
+  logic           [1:0][5:0] stage_free_units;
+  logic                      key_valid;
+  logic                      key_ready;
+  ew_kchunk_t                key;
+  logic                      val_valid;
+  logic                      val_ready;
+  ew_vchunk_t                val;
+
+  ew_kv_stage #(
+      .CFG         (CFG),
+      .stage_wr_t  (ew_stage_wr_t),
+      .stage_done_t(ew_stage_done_t),
+      .stage_page_t(ew_stage_page_t),
+      .kchunk_t    (ew_kchunk_t),
+      .vchunk_t    (ew_vchunk_t)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .stage_wr_valid_i  (stage_wr_valid),
+      .stage_wr_i        (stage_wr),
+      .stage_done_valid_i(stage_done_valid),
+      .stage_done_i      (stage_done),
+      .stage_page_valid_i(stage_page_valid),
+      .stage_page_ready_o(stage_page_ready),
+      .stage_page_i      (stage_page),
+      .stage_free_valid_o(stage_free_valid),
+      .stage_free_units_o(stage_free_units),
+      .key_valid_o       (key_valid),
+      .key_ready_i       (key_ready),
+      .key_o             (key),
+      .val_valid_o       (val_valid),
+      .val_ready_i       (val_ready),
+      .val_o             (val)
+  );
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+
+  typedef int unsigned uint_t;
+
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rnd_below(int n);
+    return int'(rnd() % uint_t'(n));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rnd_below(100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Memory pattern and reference conversions
+  // ===========================================================================
+
+  function automatic int unsigned mix(int unsigned a, int unsigned b, int unsigned c);
+    int unsigned h;
+    h = (a * 32'h9E37_79B1) ^ ((b + 32'h7F4A_7C15) * 32'h85EB_CA77) ^ (c * 32'hC2B2_AE3D);
+    h ^= h >> 15;
+    h *= 32'h2C1B_3C6D;
+    h ^= h >> 12;
+    h *= 32'h297A_2D39;
+    h ^= h >> 15;
+    return h;
+  endfunction
+
+  // Each token draws a ceiling for its exponents (sometimes 0 or all ones) so
+  // that the token maximum varies.
+  function automatic int token_ceiling(int id, int side, int tok, int top);
+    int unsigned c;
+    c = mix(id, side, 1000 + tok);
+    case (c % 8)
+      0: return top;
+      1: return 0;
+      default: return int'((c >> 8) % uint_t'(top + 1));
+    endcase
+  endfunction
+
+  function automatic logic [15:0] bf16_elem(int id, int side, int dcode, int e);
+    int unsigned h;
+    int          ceiling;
+    int          exponent;
+    h        = mix(id, side, e);
+    ceiling  = token_ceiling(id, side, e / (64 << dcode), 255);
+    exponent = int'(((h >> 8) & 255) % uint_t'(ceiling + 1));
+    if ((h >> 28) == 0) exponent = ceiling;
+    return {h[0], 8'(exponent), h[7:1]};
+  endfunction
+
+  function automatic logic [7:0] fp8_elem(int id, int side, int dcode, int e);
+    int unsigned h;
+    int          ceiling;
+    int          magnitude;
+    h         = mix(id, side, e);
+    ceiling   = token_ceiling(id, side, e / (64 << dcode), 127);
+    magnitude = int'(((h >> 8) & 127) % uint_t'(ceiling + 1));
+    if ((h >> 28) == 0) magnitude = ceiling;
+    return {h[0], 7'(magnitude)};
+  endfunction
+
+  // E4M3 to BF16 through the real value
+  function automatic logic [15:0] ref_e4m3(logic [7:0] x);
+    int          e;
+    int          m;
+    real         v;
+    logic [63:0] b;
+    e = int'(x[6:3]);
+    m = int'(x[2:0]);
+    if (e == 15 && m == 7) return {x[7], 15'h7FC0};
+    if (e == 0 && m == 0) return {x[7], 15'h0000};
+    if (e == 0) v = real'(m) / 512.0;
+    else v = (1.0 + real'(m) / 8.0) * (2.0 ** (e - 7));
+    b = $realtobits(v);
+    return {x[7], 8'(int'(b[62:52]) - 1023 + 127), b[51:45]};
+  endfunction
+
+  // ===========================================================================
+  // Pages
+  // ===========================================================================
+
+  class page_c;
+    int      id;
+    ew_job_t job;
+    int      dcode;
+    bit      fp8;
+    int      unit_count;
+    int      base       [2];
+    int      fault      [2] [MAX_UNITS];
+    int      done_at    [2] [MAX_UNITS];
+    bit      all_out    [2];
+    bit      nodata_on  [2];
+    bit      tok_nodata [2];
+  endclass
+
+  page_c pages[$];
+
+  function automatic int dim_of_page(page_c p);
+    return 64 << p.dcode;
+  endfunction
+
+  function automatic int token_bytes(page_c p);
+    return p.fp8 ? dim_of_page(p) : 2 * dim_of_page(p);
+  endfunction
+
+  function automatic logic [7:0] block_byte(page_c p, int side, int b);
+    logic [15:0] v;
+    if (p.fp8) return fp8_elem(p.id, side, p.dcode, b);
+    v = bf16_elem(p.id, side, p.dcode, b / 2);
+    return (b % 2 == 1) ? v[15:8] : v[7:0];
+  endfunction
+
+  function automatic logic [15:0] expect_elem(page_c p, int side, int e);
+    if (p.fp8) return ref_e4m3(fp8_elem(p.id, side, p.dcode, e));
+    return bf16_elem(p.id, side, p.dcode, e);
+  endfunction
+
+  function automatic logic [7:0] expect_kexp(page_c p, int tok);
+    logic [ 7:0] top;
+    logic [15:0] v;
+    top = 8'h00;
+    for (int i = 0; i < dim_of_page(p); i++) begin
+      v = expect_elem(p, 0, tok * dim_of_page(p) + i);
+      if (v[14:7] > top) top = v[14:7];
+    end
+    return top;
+  endfunction
+
+  // ===========================================================================
+  // Phase settings
+  // ===========================================================================
+
+  int land_pct;
+  int done_delay;
+  int alloc_pct;
+  int record_pct;
+  int ready_pct   [2];
+  int latency_min;
+  int latency_max;
+  bit hold_ready;
+  bit single_land;
+  bit late_fault;
+  int fault_delay;
+  bit driving;
+
+  // ===========================================================================
+  // Fetch engine model
+  // ===========================================================================
+
+  typedef struct {
+    int page;
+    int side;
+    int rel;
+    int unit;
+    int beat;
+    int due;
+  } burst_t;
+
+  burst_t burst_q       [$];
+  burst_t done_q        [$];
+
+  int     cycle;
+  int     last_progress;
+  int     next_alloc;
+  int     next_record;
+  bit     record_taken;
+  int     head          [2];
+  int     used          [2];
+  int     dones_driven;
+  int     dones_total;
+
+  // Delivery tracking
+  int     out_page      [2];
+  int     out_tok       [2];
+  int     out_chunk     [2];
+  int     free_page     [2];
+  int     fires         [2];
+  int     first_fire    [2];
+  int     last_fire     [2];
+  int     lat_min;
+  int     lat_max;
+  int     lat_count;
+  int     key_ready_run;
+  int     errors;
+
+  function automatic void clear_model();
+    pages.delete();
+    burst_q.delete();
+    done_q.delete();
+    next_alloc   = 0;
+    next_record  = 0;
+    record_taken = 1'b0;
+    dones_driven = 0;
+    dones_total  = 0;
+    for (int s = 0; s < 2; s++) begin
+      head[s]       = 0;
+      used[s]       = 0;
+      out_page[s]   = 0;
+      out_tok[s]    = 0;
+      out_chunk[s]  = 0;
+      free_page[s]  = 0;
+      fires[s]      = 0;
+      first_fire[s] = -1;
+      last_fire[s]  = -1;
+    end
+  endfunction
+
+  function automatic void add_page(int dcode, bit fp8, bit empty, int fault_pct, int job_err_pct);
+    page_c p;
+    logic [$bits(ew_job_t)-1:0] raw;
+    p = new();
+    p.id = pages.size() + 1000 * rnd_below(1000);
+    for (int i = 0; i < $bits(ew_job_t); i += 32) begin
+      raw[i+:32] = rnd();
+    end
+    p.job       = ew_job_t'(raw);
+    p.dcode     = dcode;
+    p.fp8       = fp8;
+    p.job.dcode = 2'(dcode);
+    p.job.fp8   = fp8;
+    p.job.err   = EW_ST_OK;
+    if (chance(job_err_pct)) begin
+      p.job.err = chance(50) ? EW_ST_PAGEFAULT : EW_ST_RDERR;
+    end
+    p.unit_count = empty ? 0 : token_bytes(p) * 16 / 256;
+    for (int s = 0; s < 2; s++) begin
+      p.base[s]       = 0;
+      p.all_out[s]    = 1'b0;
+      p.nodata_on[s]  = 1'b0;
+      p.tok_nodata[s] = 1'b0;
+      for (int u = 0; u < MAX_UNITS; u++) begin
+        p.fault[s][u]   = F_GOOD;
+        p.done_at[s][u] = -1;
+      end
+      if (p.unit_count > 0 && late_fault && chance(fault_pct)) begin
+        p.fault[s][p.unit_count-1-rnd_below(2)] = 1 + rnd_below(4);
+      end else if (p.unit_count > 0 && chance(fault_pct)) begin
+        int n;
+        n = 1 + rnd_below(2);
+        for (int k = 0; k < n; k++) begin
+          p.fault[s][rnd_below(p.unit_count)] = 1 + rnd_below(4);
+        end
+      end
+    end
+    pages.push_back(p);
+  endfunction
+
+  function automatic void add_random_pages(int n, int empty_pct, int fault_pct);
+    for (int i = 0; i < n; i++) begin
+      bit fp8;
+      fp8 = CFG.fp8_en && chance(40);
+      add_page(rnd_below(3), fp8, chance(empty_pct), fault_pct, 5);
+    end
+  endfunction
+
+  function automatic void allocate();
+    page_c p;
+    if (next_alloc >= pages.size() || !chance(alloc_pct)) return;
+    p = pages[next_alloc];
+    if (p.unit_count > UNITS - used[0] || p.unit_count > UNITS - used[1]) return;
+    for (int s = 0; s < 2; s++) begin
+      p.base[s] = head[s];
+      head[s]   = (head[s] + p.unit_count) % UNITS;
+      used[s] += p.unit_count;
+      for (int u = 0; u < p.unit_count; u++) begin
+        burst_t b;
+        b.page = next_alloc;
+        b.side = s;
+        b.rel  = u;
+        b.unit = (p.base[s] + u) % UNITS;
+        b.beat = 0;
+        b.due  = cycle + latency_min + rnd_below(latency_max - latency_min + 1);
+        burst_q.push_back(b);
+        dones_total++;
+      end
+    end
+    next_alloc++;
+  endfunction
+
+  function automatic ew_stage_page_t record_of(int index);
+    ew_stage_page_t r;
+    page_c          p;
+    p        = pages[index];
+    r.job    = p.job;
+    r.k_unit = EW_UNIT_W'(p.base[0]);
+    r.v_unit = EW_UNIT_W'(p.base[1]);
+    r.unit_count = 6'(p.unit_count);
+    return r;
+  endfunction
+
+  function automatic void drive_record();
+    if (record_taken) begin
+      record_taken     = 1'b0;
+      stage_page_valid = 1'b0;
+      next_record++;
+    end
+    if (!stage_page_valid && next_record < next_alloc && chance(record_pct)) begin
+      stage_page_valid = 1'b1;
+      stage_page       = record_of(next_record);
+    end
+  endfunction
+
+  function automatic ew_stage_wr_t junk_beat();
+    logic [$bits(ew_stage_wr_t)-1:0] raw;
+    for (int i = 0; i < $bits(ew_stage_wr_t); i += 32) raw[i+:32] = rnd();
+    return ew_stage_wr_t'(raw);
+  endfunction
+
+  function automatic void drive_beats();
+    bit landed;
+    landed = 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      int eligible[$];
+      stage_wr_valid[port] = 1'b0;
+      stage_wr[port]       = junk_beat();
+      if (!chance(land_pct) || (single_land && landed)) continue;
+      for (int i = 0; i < burst_q.size(); i++) begin
+        if ((burst_q[i].unit % 2) == port && burst_q[i].due <= cycle) eligible.push_back(i);
+      end
+      if (eligible.size() == 0) continue;
+      begin
+        int                     index;
+        burst_t                 b;
+        page_c                  p;
+        int                     f;
+        logic   [EW_DATA_W-1:0] data;
+        index = single_land ? eligible[0] : eligible[rnd_below(eligible.size())];
+        b     = burst_q[index];
+        p     = pages[b.page];
+        f     = p.fault[b.side][b.rel];
+        for (int k = 0; k < 64; k++) begin
+          data[8*k+:8] = block_byte(p, b.side, b.rel * 256 + b.beat * 64 + k);
+        end
+        if (f == F_SLVERR || f == F_DECERR) data = {16{rnd()}};
+        if (!((f == F_STALE || f == F_STALE_ERROR) && chance(50))) begin
+          stage_wr_valid[port]  = 1'b1;
+          stage_wr[port].side   = 1'(b.side);
+          stage_wr[port].offset = EW_STAGE_OFS_W'(b.unit * 256 + b.beat * 64);
+          stage_wr[port].data   = data;
+        end
+        last_progress = cycle;
+        landed        = 1'b1;
+        b.beat++;
+        if (b.beat == 4) begin
+          burst_q.delete(index);
+          b.due = cycle + rnd_below(done_delay + 1);
+          if (f != F_GOOD) b.due += rnd_below(fault_delay + 1);
+          done_q.push_back(b);
+        end else begin
+          burst_q[index] = b;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void drive_dones();
+    for (int port = 0; port < 2; port++) begin
+      stage_done_valid[port] = 1'b0;
+      stage_done[port]       = ew_stage_done_t'(rnd());
+      for (int i = 0; i < done_q.size(); i++) begin
+        if ((done_q[i].unit % 2) == port && done_q[i].due <= cycle) begin
+          burst_t b;
+          page_c  p;
+          int     f;
+          b = done_q[i];
+          p = pages[b.page];
+          f = p.fault[b.side][b.rel];
+          stage_done_valid[port] = 1'b1;
+          stage_done[port].side = 1'(b.side);
+          stage_done[port].unit = EW_UNIT_W'(b.unit);
+          stage_done[port].stale = (f == F_STALE || f == F_STALE_ERROR);
+          stage_done[port].resp   = (f == F_SLVERR || f == F_STALE_ERROR) ? EW_RESP_SLVERR :
+                                    (f == F_DECERR) ? EW_RESP_DECERR : EW_RESP_OKAY;
+          p.done_at[b.side][b.rel] = cycle;
+          dones_driven++;
+          done_q.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void drive_ready();
+    if (hold_ready && dones_driven < dones_total) begin
+      key_ready = 1'b0;
+      val_ready = 1'b0;
+    end else begin
+      key_ready = chance(ready_pct[0]);
+      val_ready = chance(ready_pct[1]);
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && driving) begin
+      allocate();
+      drive_record();
+      drive_beats();
+      drive_dones();
+      drive_ready();
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  function automatic void fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic void check_chunk(int side, ew_job_t job, logic [3:0] tok, logic [1:0] chunk,
+                                      logic tok_end, logic nodata, logic [7:0] kexp,
+                                      ew_chunk_t data);
+    page_c         p;
+    ew_job_t       masked;
+    int            nchunks;
+    int            first_unit;
+    int            last_unit;
+    bit            token_fault;
+    bit            page_fault;
+    logic    [1:0] token_resp;
+    logic    [1:0] page_resp;
+    string         tag;
+
+    if (out_page[side] >= next_record) begin
+      fail($sformatf("side %0d delivered a chunk of no accepted page", side));
+      return;
+    end
+    p = pages[out_page[side]];
+    nchunks = 1 << p.dcode;
+    tag = $sformatf("side %0d page %0d tok %0d chunk %0d", side, out_page[side], out_tok[side],
+                    out_chunk[side]);
+
+    if (int'(tok) != out_tok[side] || int'(chunk) != out_chunk[side])
+      fail($sformatf("%s: got tok %0d chunk %0d", tag, tok, chunk));
+    if (tok_end != (out_chunk[side] == nchunks - 1))
+      fail($sformatf("%s: tok_end %0d", tag, tok_end));
+
+    masked            = job;
+    masked.err        = p.job.err;
+    masked.err_detail = p.job.err_detail;
+    if (masked != p.job) fail($sformatf("%s: job fields differ", tag));
+
+    // Units under the token and the page's faults on this side
+    first_unit  = out_tok[side] * token_bytes(p) / 256;
+    last_unit   = (out_tok[side] * token_bytes(p) + token_bytes(p) - 1) / 256;
+    token_fault = 1'b0;
+    page_fault  = 1'b0;
+    token_resp  = 2'b00;
+    page_resp   = 2'b00;
+    for (int u = 0; u < p.unit_count; u++) begin
+      int f;
+      logic [1:0] r;
+      f = p.fault[side][u];
+      r = (f == F_SLVERR || f == F_STALE_ERROR) ? EW_RESP_SLVERR : (f == F_DECERR) ? EW_RESP_DECERR : 2'b00;
+      if (f != F_GOOD) begin
+        page_fault = 1'b1;
+        page_resp |= r;
+        if (u >= first_unit && u <= last_unit) begin
+          token_fault = 1'b1;
+          token_resp |= r;
+        end
+      end
+    end
+    if (p.unit_count > 0) begin
+      for (int u = first_unit; u <= last_unit; u++) begin
+        if (p.done_at[side][u] < 0 || p.done_at[side][u] >= cycle - 1)
+          fail($sformatf("%s: delivered before unit %0d was done", tag, u));
+      end
+    end
+
+    // Nodata rules
+    if (p.unit_count == 0 && !nodata) fail($sformatf("%s: empty page without nodata", tag));
+    if (token_fault && !nodata) fail($sformatf("%s: faulted unit delivered as data", tag));
+    if (p.nodata_on[side] && !nodata) fail($sformatf("%s: data after nodata in a page", tag));
+    if (p.unit_count > 0 && !page_fault && nodata)
+      fail($sformatf("%s: nodata on a clean page", tag));
+    if (out_chunk[side] != 0 && nodata != p.tok_nodata[side])
+      fail($sformatf("%s: nodata changes within a token", tag));
+    p.tok_nodata[side] = nodata;
+    if (nodata) p.nodata_on[side] = 1'b1;
+
+    if (nodata) begin
+      if (data != '0) fail($sformatf("%s: nodata chunk carries data", tag));
+      if (side == 0 && kexp != 8'h00) fail($sformatf("%s: nodata kexp %0h", tag, kexp));
+      if (p.job.err == EW_ST_OK) begin
+        if (job.err != EW_ST_RDERR)
+          fail($sformatf("%s: err %0d, expected read error", tag, job.err));
+        if (p.unit_count == 0 && job.err_detail != 0)
+          fail($sformatf("%s: detail %0h", tag, job.err_detail));
+        if ((job.err_detail & ~32'(page_resp)) != 0 || (32'(token_resp) & ~job.err_detail) != 0)
+          fail($sformatf(
+               "%s: detail %0h, page codes %0h, token codes %0h",
+               tag,
+               job.err_detail,
+               page_resp,
+               token_resp
+               ));
+      end else if (job.err != p.job.err || job.err_detail != p.job.err_detail) begin
+        fail($sformatf("%s: earlier error overwritten", tag));
+      end
+    end else begin
+      if (job.err != p.job.err || job.err_detail != p.job.err_detail)
+        fail($sformatf("%s: err changed on a data chunk", tag));
+      for (int i = 0; i < EW_LANES; i++) begin
+        logic [15:0] want;
+        want = expect_elem(p, side, out_tok[side] * dim_of_page(p) + out_chunk[side] * 64 + i);
+        if (data[i] != want) begin
+          fail($sformatf("%s: element %0d is %04h, expected %04h", tag, i, data[i], want));
+          break;
+        end
+      end
+      if (side == 0 && out_chunk[side] == 0 && kexp != expect_kexp(p, out_tok[side]))
+        fail($sformatf("%s: kexp %0h, expected %0h", tag, kexp, expect_kexp(p, out_tok[side])));
+      if (side == 0 && out_chunk[side] != 0 && kexp != expect_kexp(p, out_tok[side]))
+        fail($sformatf("%s: kexp %0h changes within the token", tag, kexp));
+    end
+
+    // Latency from the token's last stage_done to its first key chunk
+    if (side == 0 && out_chunk[side] == 0 && p.unit_count > 0) begin
+      int last_done;
+      last_done = 0;
+      for (int u = first_unit; u <= last_unit; u++) begin
+        if (p.done_at[side][u] > last_done) last_done = p.done_at[side][u];
+      end
+      // Count only tokens that waited for their own data, not for order or
+      // backpressure
+      if (last_fire[0] <= last_done && key_ready_run >= cycle - 1 - last_done) begin
+        if (cycle - 1 - last_done < lat_min) lat_min = cycle - 1 - last_done;
+        if (cycle - 1 - last_done > lat_max) lat_max = cycle - 1 - last_done;
+        lat_count++;
+      end
+    end
+
+    // Advance
+    if (out_chunk[side] == nchunks - 1) begin
+      out_chunk[side] = 0;
+      if (out_tok[side] == 15) begin
+        out_tok[side]   = 0;
+        p.all_out[side] = 1'b1;
+        out_page[side]++;
+      end else begin
+        out_tok[side]++;
+      end
+    end else begin
+      out_chunk[side]++;
+    end
+  endfunction
+
+  function automatic void check_free(int side, int freed);
+    while (free_page[side] < pages.size() && pages[free_page[side]].unit_count == 0)
+    free_page[side]++;
+    if (free_page[side] >= pages.size()) begin
+      fail($sformatf("side %0d freed %0d units with no block held", side, freed));
+      return;
+    end
+    if (!pages[free_page[side]].all_out[side])
+      fail($sformatf("side %0d freed page %0d before its last chunk", side, free_page[side]));
+    if (freed != pages[free_page[side]].unit_count)
+      fail($sformatf(
+           "side %0d freed %0d units, expected %0d", side, freed, pages[free_page[side]].unit_count
+           ));
+    used[side] -= freed;
+    free_page[side]++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    key_ready_run = key_ready ? key_ready_run + 1 : 0;
+    if (!rst_n) begin
+      if (key_valid || val_valid || stage_free_valid != '0 || stage_page_ready)
+        fail("output valid or ready while in reset");
+    end else if (driving) begin
+      if (stage_page_valid && stage_page_ready) begin
+        record_taken  = 1'b1;
+        last_progress = cycle;
+      end
+      if (key_valid && key_ready) begin
+        check_chunk(0, key.job, key.tok, key.chunk, key.tok_end, key.nodata, key.kexp, key.data);
+        fires[0]++;
+        if (first_fire[0] < 0) first_fire[0] = cycle;
+        last_fire[0]  = cycle;
+        last_progress = cycle;
+      end
+      if (val_valid && val_ready) begin
+        check_chunk(1, val.job, val.tok, val.chunk, val.tok_end, val.nodata, 8'h00, val.data);
+        fires[1]++;
+        if (first_fire[1] < 0) first_fire[1] = cycle;
+        last_fire[1]  = cycle;
+        last_progress = cycle;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (stage_free_valid[s]) check_free(s, int'(stage_free_units[s]));
+      end
+      if (cycle - last_progress > WATCHDOG)
+        $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG);
+    end
+    if (cycle > MAX_CYCLES) $fatal(1, "cycle limit reached");
+  end
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+
+  function automatic void default_settings();
+    land_pct     = 80;
+    done_delay   = 4;
+    alloc_pct    = 60;
+    record_pct   = 60;
+    ready_pct[0] = 100;
+    ready_pct[1] = 100;
+    latency_min  = 2;
+    latency_max  = 60;
+    hold_ready   = 1'b0;
+    single_land  = 1'b0;
+    late_fault   = 1'b0;
+    fault_delay  = 0;
+  endfunction
+
+  function automatic bit finished();
+    return next_alloc == pages.size() && out_page[0] == pages.size() && out_page[1] == pages.size() &&
+           used[0] == 0 && used[1] == 0 && burst_q.size() == 0 && done_q.size() == 0;
+  endfunction
+
+  task automatic run_until_done(string name);
+    last_progress = cycle;
+    driving       = 1'b1;
+    while (!finished()) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (key_valid || val_valid) fail($sformatf("%s: output valid after the last page", name));
+    $display("phase %-28s %5d pages, cycle %0d", name, pages.size(), cycle);
+  endtask
+
+  task automatic idle_inputs();
+    @(negedge clk);
+    driving          = 1'b0;
+    stage_wr_valid   = '0;
+    stage_done_valid = '0;
+    stage_page_valid = 1'b0;
+    key_ready        = 1'b0;
+    val_ready        = 1'b0;
+  endtask
+
+  task automatic measure_throughput(string name, int dcode, bit fp8, int count);
+    real rate[2];
+    idle_inputs();
+    clear_model();
+    default_settings();
+    hold_ready = 1'b1;
+    alloc_pct  = 100;
+    record_pct = 100;
+    land_pct   = 100;
+    for (int i = 0; i < count; i++) add_page(dcode, fp8, 1'b0, 0, 0);
+    run_until_done(name);
+    for (int s = 0; s < 2; s++) begin
+      rate[s] = real'(fires[s]) / real'(last_fire[s] - first_fire[s] + 1);
+    end
+    $display("MEASURE kv_stage throughput %s: key %0.3f value %0.3f chunks per cycle (%0d chunks)",
+             name, rate[0], rate[1], fires[0]);
+    if (rate[0] < 0.999 || rate[1] < 0.999) fail($sformatf("%s: below one chunk per cycle", name));
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    if (key_valid || val_valid || stage_free_valid != '0 || stage_page_ready)
+      fail("output valid or ready right after reset assertion");
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    string       mode;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9E37_79B9 ^ (seed * 32'h0101_0101);
+    if (rng_state == 0) rng_state = 1;
+    $display("tb_kv_stage: seed %0d, %0d units per side, fp8 %0d", seed, UNITS, CFG.fp8_en);
+
+    cycle = 0;
+    errors = 0;
+    driving = 1'b0;
+    lat_min = 1 << 30;
+    lat_max = 0;
+    lat_count = 0;
+    clear_model();
+    default_settings();
+    stage_wr_valid   = '0;
+    stage_done_valid = '0;
+    stage_page_valid = 1'b0;
+    key_ready        = 1'b0;
+    val_ready        = 1'b0;
+    // Start high so that the reset has an edge
+    rst_n            = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Latency: units land one at a time with both outputs ready
+    clear_model();
+    default_settings();
+    single_land = 1'b1;
+    land_pct    = 15;
+    done_delay  = 0;
+    alloc_pct   = 100;
+    record_pct  = 100;
+    latency_min = 1;
+    latency_max = 1;
+    add_page(1, 1'b0, 1'b0, 0, 0);
+    add_page(2, 1'b0, 1'b0, 0, 0);
+    run_until_done("latency");
+    $display(
+        "MEASURE kv_stage latency last stage_done to first key chunk: %0d cycles (min), %0d (max), %0d tokens",
+        lat_min, lat_max, lat_count);
+
+    // Throughput with the data already landed
+    measure_throughput("bf16 d64", 0, 1'b0, UNITS / 8);
+    measure_throughput("bf16 d128", 1, 1'b0, UNITS / 16);
+    measure_throughput("bf16 d256", 2, 1'b0, UNITS / 32);
+    if (CFG.fp8_en) begin
+      measure_throughput("fp8 d64", 0, 1'b1, UNITS / 4);
+      measure_throughput("fp8 d256", 2, 1'b1, UNITS / 16);
+    end
+
+    // Random traffic, errors and backpressure
+    idle_inputs();
+    clear_model();
+    default_settings();
+    add_random_pages(150, 10, 12);
+    run_until_done("random, no backpressure");
+
+    idle_inputs();
+    clear_model();
+    default_settings();
+    ready_pct[0] = 70;
+    ready_pct[1] = 40;
+    land_pct     = 95;
+    done_delay   = 12;
+    add_random_pages(150, 10, 12);
+    run_until_done("random, backpressure");
+
+    idle_inputs();
+    clear_model();
+    default_settings();
+    ready_pct[0] = 20;
+    ready_pct[1] = 90;
+    record_pct   = 5;
+    latency_min  = 0;
+    latency_max  = 4;
+    add_random_pages(100, 30, 20);
+    run_until_done("random, late records");
+
+    // Errors in the last units of a page, known only while earlier tokens go out
+    idle_inputs();
+    clear_model();
+    default_settings();
+    ready_pct[0] = 50;
+    ready_pct[1] = 50;
+    late_fault   = 1'b1;
+    fault_delay  = 80;
+    add_random_pages(100, 5, 60);
+    run_until_done("random, late errors");
+
+    // One side far behind the other, mostly empty pages, so the record store
+    // fills from either side
+    for (int s = 0; s < 2; s++) begin
+      idle_inputs();
+      clear_model();
+      default_settings();
+      ready_pct[s]   = 2;
+      ready_pct[1-s] = 100;
+      record_pct     = 100;
+      alloc_pct      = 100;
+      add_random_pages(120, 80, 5);
+      run_until_done(s == 0 ? "keys far behind" : "values far behind");
+    end
+
+    // Reset in mid traffic, then a clean run
+    idle_inputs();
+    clear_model();
+    default_settings();
+    ready_pct[0] = 60;
+    ready_pct[1] = 60;
+    add_random_pages(60, 10, 10);
+    driving = 1'b1;
+    repeat (300 + rnd_below(200)) @(posedge clk);
+    driving = 1'b0;
+    apply_reset(3);
+    stage_wr_valid   = '0;
+    stage_done_valid = '0;
+    stage_page_valid = 1'b0;
+    clear_model();
+    default_settings();
+    record_pct = 100;
+    add_random_pages(60, 10, 10);
+    run_until_done("after reset");
+
+    idle_inputs();
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,243 @@
+// =============================================================================
+// ew_kv_stage.sv
+// KV staging buffer
+// =============================================================================
+
+module ew_kv_stage
+  import ew_pkg::*;
+#(
+    parameter ew_cfg_t CFG          = EW_CFG_DEFAULT,
+    parameter type     stage_wr_t   = ew_stage_wr_t,
+    parameter type     stage_done_t = ew_stage_done_t,
+    parameter type     stage_page_t = ew_stage_page_t,
+    parameter type     kchunk_t     = ew_kchunk_t,
+    parameter type     vchunk_t     = ew_vchunk_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Fetch engine
+    input  logic        [1:0]      stage_wr_valid_i,
+    input  stage_wr_t   [1:0]      stage_wr_i,
+    input  logic        [1:0]      stage_done_valid_i,
+    input  stage_done_t [1:0]      stage_done_i,
+    input  logic                   stage_page_valid_i,
+    output logic                   stage_page_ready_o,
+    input  stage_page_t            stage_page_i,
+    output logic        [1:0]      stage_free_valid_o,
+    output logic        [1:0][5:0] stage_free_units_o,
+
+    // Key chunks
+    output logic    key_valid_o,
+    input  logic    key_ready_i,
+    output kchunk_t key_o,
+
+    // Value chunks
+    output logic    val_valid_o,
+    input  logic    val_ready_i,
+    output vchunk_t val_o
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  // One record per page until both sides have handed out its last chunk. 32
+  // records cover a full side of 1 KB blocks.
+  localparam int unsigned PAGE_DEPTH = 32;
+  localparam int unsigned INDEX_W = $clog2(PAGE_DEPTH);
+  localparam int unsigned PTR_W = INDEX_W + 1;
+  localparam int unsigned KEYS = 0;
+  localparam int unsigned VALUES = 1;
+
+  // ===========================================================================
+  // Page records
+  // ===========================================================================
+
+  stage_page_t                        page_q     [PAGE_DEPTH];
+  logic        [PTR_W-1:0]            wr_ptr_q;
+  logic                               run_q;
+
+  logic        [      1:0][PTR_W-1:0] issue_ptr;
+  logic        [      1:0][PTR_W-1:0] retire_ptr;
+  logic        [      1:0][PTR_W-1:0] held;
+  logic                               page_push;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      held[s] = wr_ptr_q - retire_ptr[s];
+    end
+  end
+
+  assign stage_page_ready_o = run_q && !held[KEYS][INDEX_W] && !held[VALUES][INDEX_W];
+  assign page_push          = stage_page_valid_i && stage_page_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q    <= 1'b0;
+      wr_ptr_q <= '0;
+    end else begin
+      run_q <= 1'b1;
+      if (page_push) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (page_push) begin
+      page_q[wr_ptr_q[INDEX_W-1:0]] <= stage_page_i;
+    end
+  end
+
+  // ===========================================================================
+  // Sides
+  // ===========================================================================
+
+  logic      [1:0]      out_valid;
+  logic      [1:0]      out_ready;
+  logic      [1:0][3:0] out_tok;
+  logic      [1:0][1:0] out_chunk;
+  logic      [1:0]      out_tok_end;
+  logic      [1:0]      out_nodata;
+  logic      [1:0]      out_err;
+  logic      [1:0][1:0] out_err_detail;
+  logic      [1:0][7:0] out_kexp;
+  ew_chunk_t [1:0]      out_data;
+  ew_job_t   [1:0]      out_job;
+
+  assign out_ready[KEYS]   = key_ready_i;
+  assign out_ready[VALUES] = val_ready_i;
+
+  for (genvar s = 0; s < 2; s++) begin : g_side
+    stage_page_t                 rec;
+    logic        [EW_UNIT_W-1:0] rec_unit;
+
+    assign rec      = page_q[issue_ptr[s][INDEX_W-1:0]];
+    assign rec_unit = (s == KEYS) ? rec.k_unit : rec.v_unit;
+
+    ew_kv_stage_side #(
+        .CFG         (CFG),
+        .SIDE        (1'(s)),
+        .PTR_W       (PTR_W),
+        .stage_wr_t  (stage_wr_t),
+        .stage_done_t(stage_done_t)
+    ) u_side (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .wr_valid_i      (stage_wr_valid_i),
+        .wr_i            (stage_wr_i),
+        .done_valid_i    (stage_done_valid_i),
+        .done_i          (stage_done_i),
+        .wr_ptr_i        (wr_ptr_q),
+        .issue_ptr_o     (issue_ptr[s]),
+        .retire_ptr_o    (retire_ptr[s]),
+        .rec_unit_i      (rec_unit),
+        .rec_units_i     (rec.unit_count),
+        .rec_dcode_i     (rec.job.dcode),
+        .rec_fp8_i       (rec.job.fp8),
+        .rec_err_ok_i    (rec.job.err == EW_ST_OK),
+        .out_valid_o     (out_valid[s]),
+        .out_ready_i     (out_ready[s]),
+        .out_tok_o       (out_tok[s]),
+        .out_chunk_o     (out_chunk[s]),
+        .out_tok_end_o   (out_tok_end[s]),
+        .out_nodata_o    (out_nodata[s]),
+        .out_err_o       (out_err[s]),
+        .out_err_detail_o(out_err_detail[s]),
+        .out_kexp_o      (out_kexp[s]),
+        .out_data_o      (out_data[s]),
+        .free_valid_o    (stage_free_valid_o[s]),
+        .free_units_o    (stage_free_units_o[s])
+    );
+
+    // The record stays in place until this side's last chunk of the page is
+    // taken, so the job is read straight from it.
+    always_comb begin
+      out_job[s] = page_q[retire_ptr[s][INDEX_W-1:0]].job;
+      if (out_err[s]) begin
+        out_job[s].err        = EW_ST_RDERR;
+        out_job[s].err_detail = 32'(out_err_detail[s]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Chunk streams
+  // ===========================================================================
+
+  always_comb begin
+    key_o         = '0;
+    key_o.job     = out_job[KEYS];
+    key_o.tok     = out_tok[KEYS];
+    key_o.chunk   = out_chunk[KEYS];
+    key_o.tok_end = out_tok_end[KEYS];
+    key_o.nodata  = out_nodata[KEYS];
+    key_o.kexp    = out_kexp[KEYS];
+    key_o.data    = out_data[KEYS];
+  end
+
+  always_comb begin
+    val_o         = '0;
+    val_o.job     = out_job[VALUES];
+    val_o.tok     = out_tok[VALUES];
+    val_o.chunk   = out_chunk[VALUES];
+    val_o.tok_end = out_tok_end[VALUES];
+    val_o.nodata  = out_nodata[VALUES];
+    val_o.data    = out_data[VALUES];
+  end
+
+  assign key_valid_o = out_valid[KEYS];
+  assign val_valid_o = out_valid[VALUES];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic unused_value_kexp;
+  assign unused_value_kexp = ^out_kexp[VALUES];
+
+  a_beats_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (&stage_wr_valid_i && stage_wr_i[0].side == stage_wr_i[1].side) |->
+    (stage_wr_i[0].offset[8] != stage_wr_i[1].offset[8]));
+
+  for (genvar p = 0; p < 2; p++) begin : g_port_checks
+    a_beat_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_wr_valid_i[p] |-> (stage_wr_i[p].offset[5:0] == '0));
+  end
+
+  a_records_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (held[KEYS] <= PTR_W'(PAGE_DEPTH)) && (held[VALUES] <= PTR_W'(PAGE_DEPTH)));
+
+  a_page_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_page_valid_i && !stage_page_ready_o) |=> stage_page_valid_i);
+
+  a_key_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (key_valid_o && !key_ready_i) |=> (key_valid_o && $stable(
+      key_o
+  )));
+
+  a_val_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (val_valid_o && !val_ready_i) |=> (val_valid_o && $stable(
+      val_o
+  )));
+
+  // A free names the block of the page just retired on its side
+  for (genvar s = 0; s < 2; s++) begin : g_free_checks
+    logic [INDEX_W-1:0] freed_index;
+    assign freed_index = retire_ptr[s][INDEX_W-1:0] - 1'b1;
+
+    a_free_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_free_valid_o[s] |-> (stage_free_units_o[s] == page_q[freed_index].unit_count));
+  end
+`endif
+
+endmodule

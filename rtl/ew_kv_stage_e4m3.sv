@@ -1,0 +1,40 @@
+// =============================================================================
+// ew_kv_stage_e4m3.sv
+// E4M3 to BF16 conversion of one chunk
+// =============================================================================
+
+module ew_kv_stage_e4m3 #(
+    parameter int unsigned LANES = 64
+) (
+    input  logic [LANES-1:0][ 7:0] fp8_i,
+    output logic [LANES-1:0][15:0] bf16_o
+);
+
+  // Every E4M3 value is exact in BF16. Subnormals become normals with biased
+  // exponent 118 to 120, and S.1111.111 becomes the canonical NaN with its sign.
+  function automatic logic [15:0] to_bf16(input logic [7:0] x);
+    logic       sign;
+    logic [3:0] exponent;
+    logic [2:0] mantissa;
+    {sign, exponent, mantissa} = x;
+    if (exponent == 4'hF && mantissa == 3'h7) begin
+      return {sign, 15'h7FC0};
+    end else if (exponent != 4'h0) begin
+      return {sign, 8'(exponent) + 8'd120, mantissa, 4'b0};
+    end else if (mantissa[2]) begin
+      return {sign, 8'd120, mantissa[1:0], 5'b0};
+    end else if (mantissa[1]) begin
+      return {sign, 8'd119, mantissa[0], 6'b0};
+    end else if (mantissa[0]) begin
+      return {sign, 8'd118, 7'b0};
+    end
+    return {sign, 15'b0};
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      bf16_o[i] = to_bf16(fp8_i[i]);
+    end
+  end
+
+endmodule

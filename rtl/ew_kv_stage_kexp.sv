@@ -1,0 +1,211 @@
+// =============================================================================
+// ew_kv_stage_kexp.sv
+// Largest key exponent per landed beat
+// =============================================================================
+
+module ew_kv_stage_kexp
+  import ew_pkg::*;
+#(
+    parameter  ew_cfg_t     CFG        = EW_CFG_DEFAULT,
+    parameter  type         stage_wr_t = ew_stage_wr_t,
+    localparam int unsigned BEAT_W     = $clog2(CFG.stage_bytes / 64)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Key beats landing
+    input logic      [1:0] land_i,
+    input stage_wr_t [1:0] wr_i,
+
+    // Token lookup
+    input  logic [BEAT_W-1:0] tok_beat_i,
+    input  logic [       1:0] tok_beats_i,
+    input  logic              fp8_i,
+    output logic [       7:0] kexp_o
+);
+
+  // ===========================================================================
+  // Parameters and types
+  // ===========================================================================
+
+  localparam int unsigned COLUMNS = 8;
+  localparam int unsigned ROWS = (CFG.stage_bytes / 64) / COLUMNS;
+  localparam int unsigned ROW_W = BEAT_W - 3;
+  localparam int unsigned CODE_W = 5;
+
+  // FP8 exponents are kept as a 5-bit code that orders like the BF16 exponent
+  // it converts to: 0 zero, 1 to 3 subnormal, 4 to 18 normal, 31 NaN.
+  localparam logic [CODE_W-1:0] CODE_NAN = 5'd31;
+
+  function automatic logic [7:0] max8(input logic [7:0] a, input logic [7:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic [CODE_W-1:0] fp8_code(input logic [6:0] x);
+    logic [3:0] exponent;
+    logic [2:0] mantissa;
+    exponent = x[6:3];
+    mantissa = x[2:0];
+    if (exponent == 4'hF && mantissa == 3'h7) begin
+      return CODE_NAN;
+    end else if (exponent != 4'h0) begin
+      return CODE_W'(exponent) + 5'd3;
+    end else if (mantissa[2]) begin
+      return 5'd3;
+    end else if (mantissa[1]) begin
+      return 5'd2;
+    end else if (mantissa[0]) begin
+      return 5'd1;
+    end
+    return 5'd0;
+  endfunction
+
+  function automatic logic [7:0] code_to_exp(input logic [CODE_W-1:0] code);
+    if (code == CODE_NAN) begin
+      return 8'hFF;
+    end else if (code == '0) begin
+      return 8'h00;
+    end
+    return 8'(code) + 8'd117;
+  endfunction
+
+  // ===========================================================================
+  // Beat maximum
+  // ===========================================================================
+
+  logic [1:0][       7:0] beat_bf16;
+  logic [1:0][CODE_W-1:0] beat_fp8;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [31:0][       7:0] level_bf16;
+      logic [63:0][CODE_W-1:0] level_fp8;
+      for (int i = 0; i < 32; i++) begin
+        level_bf16[i] = wr_i[p].data[16*i+7+:8];
+      end
+      for (int i = 0; i < 64; i++) begin
+        level_fp8[i] = fp8_code(wr_i[p].data[8*i+:7]);
+      end
+      for (int n = 16; n >= 1; n = n / 2) begin
+        for (int i = 0; i < n; i++) begin
+          level_bf16[i] = max8(level_bf16[2*i], level_bf16[2*i+1]);
+        end
+      end
+      for (int n = 32; n >= 1; n = n / 2) begin
+        for (int i = 0; i < n; i++) begin
+          level_fp8[i] = (level_fp8[2*i] > level_fp8[2*i+1]) ? level_fp8[2*i] : level_fp8[2*i+1];
+        end
+      end
+      beat_bf16[p] = level_bf16[0];
+      beat_fp8[p]  = level_fp8[0];
+    end
+  end
+
+  // ===========================================================================
+  // Landing register
+  // ===========================================================================
+
+  logic [1:0]             land_q;
+  logic [1:0][BEAT_W-1:0] land_beat_q;
+  logic [1:0][       7:0] land_bf16_q;
+  logic [1:0][CODE_W-1:0] land_fp8_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_q <= '0;
+    end else begin
+      land_q <= land_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      if (land_i[p]) begin
+        land_beat_q[p] <= wr_i[p].offset[6+:BEAT_W];
+        land_bf16_q[p] <= beat_bf16[p];
+        land_fp8_q[p]  <= beat_fp8[p];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Table
+  // ===========================================================================
+
+  // Columns hold beat positions modulo 8, so every token reads each column at
+  // most once.
+  logic [7:0] bf16_q[COLUMNS][ROWS];
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      if (land_q[p]) begin
+        bf16_q[land_beat_q[p][2:0]][land_beat_q[p][BEAT_W-1:3]] <= land_bf16_q[p];
+      end
+    end
+  end
+
+  logic [COLUMNS-1:0][ROW_W-1:0] read_row;
+  logic [COLUMNS-1:0]            read_in_token;
+  logic [COLUMNS-1:0][      7:0] read_bf16;
+  logic [COLUMNS-1:0][      7:0] read_fp8;
+
+  always_comb begin
+    for (int j = 0; j < COLUMNS; j++) begin
+      logic [2:0] distance;
+      distance         = 3'(j) - tok_beat_i[2:0];
+      read_in_token[j] = ({1'b0, distance} < (4'd1 << tok_beats_i));
+      read_row[j]      = tok_beat_i[BEAT_W-1:3] + ROW_W'(3'(j) < tok_beat_i[2:0]);
+      read_bf16[j]     = bf16_q[j][read_row[j]];
+    end
+  end
+
+  if (CFG.fp8_en) begin : g_fp8
+    logic [CODE_W-1:0] fp8_q[COLUMNS][ROWS];
+
+    always_ff @(posedge clk_i) begin
+      for (int p = 0; p < 2; p++) begin
+        if (land_q[p]) begin
+          fp8_q[land_beat_q[p][2:0]][land_beat_q[p][BEAT_W-1:3]] <= land_fp8_q[p];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int j = 0; j < COLUMNS; j++) begin
+        read_fp8[j] = code_to_exp(fp8_q[j][read_row[j]]);
+      end
+    end
+  end else begin : g_no_fp8
+    logic unused_fp8;
+    assign unused_fp8 = ^{land_fp8_q, fp8_i};
+    assign read_fp8   = '0;
+  end
+
+  // ===========================================================================
+  // Token maximum
+  // ===========================================================================
+
+  always_comb begin
+    logic [COLUMNS-1:0][7:0] level;
+    for (int j = 0; j < COLUMNS; j++) begin
+      level[j] = !read_in_token[j] ? 8'h00 : (CFG.fp8_en && fp8_i) ? read_fp8[j] : read_bf16[j];
+    end
+    for (int n = COLUMNS / 2; n >= 1; n = n / 2) begin
+      for (int i = 0; i < n; i++) begin
+        level[i] = max8(level[2*i], level[2*i+1]);
+      end
+    end
+    kexp_o = level[0];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_land_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (&land_i) |-> (wr_i[0].offset[8] != wr_i[1].offset[8]));
+`endif
+
+endmodule

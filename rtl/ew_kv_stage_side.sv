@@ -1,0 +1,530 @@
+// =============================================================================
+// ew_kv_stage_side.sv
+// One side of the staging buffer: banks, readiness, chunk reads
+// =============================================================================
+
+module ew_kv_stage_side
+  import ew_pkg::*;
+#(
+    parameter ew_cfg_t     CFG          = EW_CFG_DEFAULT,
+    parameter bit          SIDE         = 1'b0,
+    parameter int unsigned PTR_W        = 6,
+    parameter type         stage_wr_t   = ew_stage_wr_t,
+    parameter type         stage_done_t = ew_stage_done_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Landed beats and finished bursts
+    input logic        [1:0] wr_valid_i,
+    input stage_wr_t   [1:0] wr_i,
+    input logic        [1:0] done_valid_i,
+    input stage_done_t [1:0] done_i,
+
+    // Page record at the issue pointer
+    input  logic [    PTR_W-1:0] wr_ptr_i,
+    output logic [    PTR_W-1:0] issue_ptr_o,
+    output logic [    PTR_W-1:0] retire_ptr_o,
+    input  logic [EW_UNIT_W-1:0] rec_unit_i,
+    input  logic [          5:0] rec_units_i,
+    input  logic [          1:0] rec_dcode_i,
+    input  logic                 rec_fp8_i,
+    input  logic                 rec_err_ok_i,
+
+    // Chunk stream
+    output logic            out_valid_o,
+    input  logic            out_ready_i,
+    output logic      [3:0] out_tok_o,
+    output logic      [1:0] out_chunk_o,
+    output logic            out_tok_end_o,
+    output logic            out_nodata_o,
+    output logic            out_err_o,
+    output logic      [1:0] out_err_detail_o,
+    output logic      [7:0] out_kexp_o,
+    output ew_chunk_t       out_data_o,
+
+    // Block freed
+    output logic       free_valid_o,
+    output logic [5:0] free_units_o
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned UNITS = CFG.stage_bytes / 256;
+  localparam int unsigned UNIT_W = $clog2(UNITS);
+  localparam int unsigned BEAT_W = UNIT_W + 2;
+  localparam int unsigned BANKS = 16;
+  localparam int unsigned WORDS = 64;
+  localparam int unsigned WORD_W = $clog2(WORDS);
+  localparam int unsigned BANK_BITS = 256;
+  localparam logic [3:0] LAST_TOK = 4'd15;
+
+  // ===========================================================================
+  // Landing
+  // ===========================================================================
+
+  logic [1:0]             land;
+  logic [1:0][BEAT_W-1:0] land_beat;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      land[p]      = wr_valid_i[p] && (wr_i[p].side == SIDE);
+      land_beat[p] = wr_i[p].offset[6+:BEAT_W];
+    end
+  end
+
+  // ===========================================================================
+  // Unit readiness
+  // ===========================================================================
+
+  logic [UNITS-1:0] done_q;
+  logic [UNITS-1:0] bad_q;
+  logic [UNITS-1:0] resp_hi_q;
+  logic [UNITS-1:0] resp_lo_q;
+  logic [UNITS-1:0] page_units;
+  logic             release_page;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q    <= '0;
+      bad_q     <= '0;
+      resp_hi_q <= '0;
+      resp_lo_q <= '0;
+    end else begin
+      if (release_page) begin
+        done_q    <= done_q & ~page_units;
+        bad_q     <= bad_q & ~page_units;
+        resp_hi_q <= resp_hi_q & ~page_units;
+        resp_lo_q <= resp_lo_q & ~page_units;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (done_valid_i[p] && done_i[p].side == SIDE) begin
+          done_q[done_i[p].unit[UNIT_W-1:0]] <= 1'b1;
+          bad_q[done_i[p].unit[UNIT_W-1:0]] <= done_i[p].stale || (done_i[p].resp != EW_RESP_OKAY);
+          resp_hi_q[done_i[p].unit[UNIT_W-1:0]] <= done_i[p].resp[1];
+          resp_lo_q[done_i[p].unit[UNIT_W-1:0]] <= done_i[p].resp[0];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Issue sequencer
+  // ===========================================================================
+
+  logic [ PTR_W-1:0] issue_ptr_q;
+  logic [       3:0] tok_q;
+  logic [       1:0] chunk_q;
+  logic              tok_bad_q;
+  logic [       1:0] tok_resp_q;
+
+  logic              rec_valid;
+  logic              fp8;
+  logic [UNIT_W-1:0] base;
+  logic              empty_page;
+  logic [       3:0] tok_shift;
+  logic [UNIT_W-1:0] unit_first;
+  logic [UNIT_W-1:0] unit_last;
+  logic              tok_ready;
+  logic [       5:0] chunk_index;
+  logic [BEAT_W-1:0] read_beat;
+  logic [BEAT_W-1:0] tok_beat;
+  logic [       1:0] tok_beats;
+  logic              last_chunk;
+  logic              last_tok;
+  logic              page_bad;
+  logic [       1:0] page_resp;
+  logic              chunk_bad;
+  logic [       1:0] chunk_resp;
+  logic              nodata;
+  logic [       1:0] conflict;
+  logic              s1_ready;
+  logic              issue;
+
+  // Reduced builds use fewer unit bits
+  logic              unused_unit;
+  assign unused_unit = ^rec_unit_i;
+
+  assign rec_valid   = (issue_ptr_q != wr_ptr_i);
+  assign fp8         = CFG.fp8_en && rec_fp8_i;
+  assign base        = rec_unit_i[UNIT_W-1:0];
+  assign empty_page  = (rec_units_i == '0);
+
+  // Token size is 2^tok_shift bytes (64 to 512)
+  assign tok_shift   = 4'd7 + 4'(rec_dcode_i) - 4'(fp8);
+
+  always_comb begin
+    unit_first = base;
+    unit_last  = base;
+    case (tok_shift)
+      4'd6: unit_first = base + UNIT_W'(tok_q[3:2]);
+      4'd7: unit_first = base + UNIT_W'(tok_q[3:1]);
+      4'd8: unit_first = base + UNIT_W'(tok_q);
+      default: unit_first = base + UNIT_W'({tok_q, 1'b0});
+    endcase
+    unit_last = unit_first + UNIT_W'(tok_shift == 4'd9);
+  end
+
+  assign tok_ready = empty_page || (done_q[unit_first] && done_q[unit_last]);
+
+  // Chunk and token positions in beats
+  assign chunk_index = (6'(tok_q) << rec_dcode_i) | 6'(chunk_q);
+  assign read_beat   = {base, 2'b00} + (BEAT_W'(chunk_index) << !fp8);
+  assign tok_beats   = 2'(tok_shift - 4'd6);
+  assign tok_beat    = {base, 2'b00} + (BEAT_W'(tok_q) << tok_beats);
+  assign last_chunk  = (chunk_q == 2'((3'd1 << rec_dcode_i) - 3'd1));
+  assign last_tok    = (tok_q == LAST_TOK);
+
+  // Units of the current block
+  always_comb begin
+    for (int i = 0; i < UNITS; i++) begin
+      logic [UNIT_W-1:0] distance;
+      distance      = UNIT_W'(i) - base;
+      page_units[i] = (7'(distance) < 7'(rec_units_i));
+    end
+  end
+
+  // A unit that finished with an error or stale marks the rest of the page
+  // nodata. The decision is taken at chunk 0 and held for the token.
+  assign page_bad   = |(bad_q & page_units);
+  assign page_resp  = {|(resp_hi_q & page_units), |(resp_lo_q & page_units)};
+  assign chunk_bad  = (chunk_q == '0) ? page_bad : tok_bad_q;
+  assign chunk_resp = (chunk_q == '0) ? page_resp : tok_resp_q;
+  assign nodata     = empty_page || chunk_bad;
+
+  // Writes win the bank
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      conflict[p] = land[p] && (land_beat[p][2:1] == read_beat[2:1]) &&
+                    (!fp8 || (land_beat[p][0] == read_beat[0]));
+    end
+  end
+
+  assign issue        = rec_valid && tok_ready && (nodata || !(|conflict)) && s1_ready;
+  assign release_page = issue && last_chunk && last_tok && !empty_page;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_ptr_q <= '0;
+      tok_q       <= '0;
+      chunk_q     <= '0;
+      tok_bad_q   <= 1'b0;
+      tok_resp_q  <= '0;
+    end else if (issue) begin
+      tok_bad_q  <= chunk_bad;
+      tok_resp_q <= chunk_resp;
+      if (!last_chunk) begin
+        chunk_q <= chunk_q + 2'd1;
+      end else begin
+        chunk_q <= '0;
+        tok_q   <= tok_q + 4'd1;
+        if (last_tok) begin
+          issue_ptr_q <= issue_ptr_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign issue_ptr_o = issue_ptr_q;
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  logic [BANKS-1:0]                bank_write;
+  logic [BANKS-1:0]                bank_read;
+  logic [BANKS-1:0][   WORD_W-1:0] bank_addr;
+  logic [BANKS-1:0][BANK_BITS-1:0] bank_wdata;
+  logic [BANKS-1:0][BANK_BITS-1:0] bank_rdata;
+
+  always_comb begin
+    for (int k = 0; k < BANKS; k++) begin
+      logic [3:0] bank;
+      bank = 4'(k);
+      bank_write[k] = 1'b0;
+      bank_addr[k] = WORD_W'(read_beat[BEAT_W-1:3]);
+      bank_wdata[k] = wr_i[0].data[bank[0]*BANK_BITS+:BANK_BITS];
+      bank_read[k]  = issue && !nodata && (bank[3:2] == read_beat[2:1]) &&
+                      (!fp8 || (bank[1] == read_beat[0]));
+      for (int p = 0; p < 2; p++) begin
+        if (land[p] && (land_beat[p][2:0] == bank[3:1])) begin
+          bank_write[k] = 1'b1;
+          bank_addr[k]  = WORD_W'(land_beat[p][BEAT_W-1:3]);
+          bank_wdata[k] = wr_i[p].data[bank[0]*BANK_BITS+:BANK_BITS];
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < BANKS; k++) begin : g_bank
+    ew_sram_1p #(
+        .WORDS(WORDS),
+        .WIDTH(BANK_BITS)
+    ) u_sram (
+        .clk_i  (clk_i),
+        .en_i   (bank_write[k] || bank_read[k]),
+        .we_i   (bank_write[k]),
+        .addr_i (bank_addr[k]),
+        .wdata_i(bank_wdata[k]),
+        .rdata_o(bank_rdata[k])
+    );
+  end
+
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+
+  // Read data is held in the macros while this stage waits, because no read
+  // issues until it moves on.
+  logic              s1_valid_q;
+  logic [       3:0] s1_tok_q;
+  logic [       1:0] s1_chunk_q;
+  logic              s1_tok_end_q;
+  logic              s1_page_end_q;
+  logic              s1_nodata_q;
+  logic              s1_err_q;
+  logic [       1:0] s1_detail_q;
+  logic              s1_fp8_q;
+  logic [       2:0] s1_select_q;
+  logic [BEAT_W-1:0] s1_tok_beat_q;
+  logic [       1:0] s1_tok_beats_q;
+  logic [       5:0] s1_units_q;
+  logic              s2_ready;
+
+  assign s1_ready = !s1_valid_q || s2_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_ready) begin
+      s1_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && s1_ready) begin
+      s1_tok_q       <= tok_q;
+      s1_chunk_q     <= chunk_q;
+      s1_tok_end_q   <= last_chunk;
+      s1_page_end_q  <= last_chunk && last_tok;
+      s1_nodata_q    <= nodata;
+      s1_err_q       <= nodata && rec_err_ok_i;
+      s1_detail_q    <= empty_page ? 2'b00 : chunk_resp;
+      s1_fp8_q       <= fp8;
+      s1_select_q    <= read_beat[2:0];
+      s1_tok_beat_q  <= tok_beat;
+      s1_tok_beats_q <= tok_beats;
+      s1_units_q     <= rec_units_i;
+    end
+  end
+
+  // Chunk data
+  ew_chunk_t       bf16_chunk;
+  ew_chunk_t       fp8_chunk;
+  ew_chunk_t       s1_data;
+  logic      [7:0] s1_kexp;
+
+  assign bf16_chunk = {
+    bank_rdata[{s1_select_q[2:1], 2'd3}],
+    bank_rdata[{s1_select_q[2:1], 2'd2}],
+    bank_rdata[{s1_select_q[2:1], 2'd1}],
+    bank_rdata[{s1_select_q[2:1], 2'd0}]
+  };
+
+  if (CFG.fp8_en) begin : g_fp8
+    logic [63:0][7:0] fp8_bytes;
+
+    assign fp8_bytes = {bank_rdata[{s1_select_q, 1'b1}], bank_rdata[{s1_select_q, 1'b0}]};
+
+    ew_kv_stage_e4m3 #(
+        .LANES(EW_LANES)
+    ) u_e4m3 (
+        .fp8_i (fp8_bytes),
+        .bf16_o(fp8_chunk)
+    );
+  end else begin : g_no_fp8
+    logic unused_select;
+    assign unused_select = s1_select_q[0];
+    assign fp8_chunk     = '0;
+  end
+
+  always_comb begin
+    if (s1_nodata_q) begin
+      s1_data = '0;
+    end else if (CFG.fp8_en && s1_fp8_q) begin
+      s1_data = fp8_chunk;
+    end else begin
+      s1_data = bf16_chunk;
+    end
+  end
+
+  // Key exponent
+  if (SIDE == 1'b0) begin : g_kexp
+    logic [7:0] token_kexp;
+
+    ew_kv_stage_kexp #(
+        .CFG       (CFG),
+        .stage_wr_t(stage_wr_t)
+    ) u_kexp (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .land_i     (land),
+        .wr_i       (wr_i),
+        .tok_beat_i (s1_tok_beat_q),
+        .tok_beats_i(s1_tok_beats_q),
+        .fp8_i      (s1_fp8_q),
+        .kexp_o     (token_kexp)
+    );
+
+    assign s1_kexp = s1_nodata_q ? 8'h00 : token_kexp;
+  end else begin : g_no_kexp
+    logic unused_kexp;
+    assign unused_kexp = ^{s1_tok_beat_q, s1_tok_beats_q};
+    assign s1_kexp     = 8'h00;
+  end
+
+  // ===========================================================================
+  // Output stage
+  // ===========================================================================
+
+  logic                  s2_valid_q;
+  logic      [      3:0] s2_tok_q;
+  logic      [      1:0] s2_chunk_q;
+  logic                  s2_tok_end_q;
+  logic                  s2_page_end_q;
+  logic                  s2_nodata_q;
+  logic                  s2_err_q;
+  logic      [      1:0] s2_detail_q;
+  logic      [      7:0] s2_kexp_q;
+  logic      [      5:0] s2_units_q;
+  ew_chunk_t             s2_data_q;
+  logic                  out_fire;
+  logic      [PTR_W-1:0] retire_ptr_q;
+  logic                  free_valid_q;
+  logic      [      5:0] free_units_q;
+
+  assign s2_ready = !s2_valid_q || out_ready_i;
+  assign out_fire = s2_valid_q && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (s2_ready) begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q && s2_ready) begin
+      s2_tok_q      <= s1_tok_q;
+      s2_chunk_q    <= s1_chunk_q;
+      s2_tok_end_q  <= s1_tok_end_q;
+      s2_page_end_q <= s1_page_end_q;
+      s2_nodata_q   <= s1_nodata_q;
+      s2_err_q      <= s1_err_q;
+      s2_detail_q   <= s1_detail_q;
+      s2_kexp_q     <= s1_kexp;
+      s2_units_q    <= s1_units_q;
+      s2_data_q     <= s1_data;
+    end
+  end
+
+  // Blocks are freed once their last chunk is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_ptr_q <= '0;
+      free_valid_q <= 1'b0;
+      free_units_q <= '0;
+    end else begin
+      free_valid_q <= out_fire && s2_page_end_q && (s2_units_q != '0);
+      if (out_fire && s2_page_end_q) begin
+        retire_ptr_q <= retire_ptr_q + 1'b1;
+        free_units_q <= s2_units_q;
+      end
+    end
+  end
+
+  assign out_valid_o      = s2_valid_q;
+  assign out_tok_o        = s2_tok_q;
+  assign out_chunk_o      = s2_chunk_q;
+  assign out_tok_end_o    = s2_tok_end_q;
+  assign out_nodata_o     = s2_nodata_q;
+  assign out_err_o        = s2_err_q;
+  assign out_err_detail_o = s2_detail_q;
+  assign out_kexp_o       = s2_kexp_q;
+  assign out_data_o       = s2_data_q;
+  assign retire_ptr_o     = retire_ptr_q;
+  assign free_valid_o     = free_valid_q;
+  assign free_units_o     = free_units_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [3:0] next_tok_q;
+  logic [1:0] next_chunk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_tok_q   <= '0;
+      next_chunk_q <= '0;
+    end else if (out_fire) begin
+      next_tok_q   <= s2_tok_end_q ? s2_tok_q + 4'd1 : s2_tok_q;
+      next_chunk_q <= s2_tok_end_q ? 2'd0 : s2_chunk_q + 2'd1;
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_done_checks
+    a_done_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (done_valid_i[p] && done_i[p].side == SIDE) |-> !done_q[done_i[p].unit[UNIT_W-1:0]]);
+    a_done_not_released :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (done_valid_i[p] && done_i[p].side == SIDE && release_page) |->
+      !page_units[done_i[p].unit[UNIT_W-1:0]]);
+  end
+
+  a_done_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (done_valid_i[0] && done_valid_i[1] && done_i[0].side == SIDE && done_i[1].side == SIDE) |->
+    (done_i[0].unit[UNIT_W-1:0] != done_i[1].unit[UNIT_W-1:0]));
+
+  a_bank_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (&land) |-> (land_beat[0][2] != land_beat[1][2]));
+
+  a_read_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(bank_read & bank_write)));
+
+  a_read_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && !empty_page) |-> (done_q[unit_first] && done_q[unit_last]));
+
+  a_dcode_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> (rec_dcode_i != 2'd3));
+
+  a_token_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> (s2_tok_q == next_tok_q && s2_chunk_q == next_chunk_q));
+
+  a_retire_behind_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue_ptr_q - retire_ptr_q) <= PTR_W'(2));
+
+  a_free_at_page_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o |-> $past(
+      out_fire && s2_page_end_q
+  ));
+
+  a_out_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (out_valid_o && !out_ready_i) |=>
+    (out_valid_o && $stable(
+      {out_tok_o, out_chunk_o, out_nodata_o, out_kexp_o, out_data_o}
+  )));
+`endif
+
+endmodule
