@@ -57,10 +57,17 @@ are stepped by counters across passes.
 In this release a pass is one partition: ``part`` is 0, and ``part_first`` and
 ``part_last`` mark the first and last page of the pass.
 
-When ``abort_i`` names a command slot, the scheduler stops emitting that
-command's pages. It still emits one job with ``pass_last`` (and ``cmd_last``
-where due) for every pass whose pass request was already sent, so that every
-pass request is matched by a pass end downstream.
+The scheduler accepts a command only when idle, and the command's first job is
+valid two cycles after the handshake. Pass request p is presented no later than
+pass p's first job, and jobs do not wait for the pass request to be taken. The
+row counters step one row per cycle, so a pass of fewer than eight pages can
+delay the next pass request by up to eight cycles.
+
+When ``abort_i`` names the running command, the scheduler turns the command's
+next job into its end job (``pass_last``, ``part_last`` and ``cmd_last`` set,
+``ppage_ok`` clear). When the abort falls between passes, the next pass request
+is still sent and is followed by the end job, so every pass request is matched
+by a pass end downstream. An abort naming another slot is ignored.
 
 5.3 Block-table walker
 ----------------------
@@ -75,12 +82,20 @@ number in their tag). At that point the walker reads the line that holds the
 first non-inline page, and as translation enters line n it reads lines n + 1
 and n + 2 when they lie within the pass (``lpage_end``).
 
+The cache is direct-mapped by line number modulo the line count, and each
+line has at most one fill outstanding. A line whose fill was dropped is filled
+again only after that fill lands. Every pass's first job starts the reads from
+the line of its fifth page. The walker adds two cycles of latency.
+
 An all-ones entry, or an error response on the line read, makes the job a
 fault: ``err`` is set to page fault (detail: the logical page) or read error
 (detail: the response code), ``ppage_ok`` stays clear, and the walker pulses
 ``abort_o`` for the slot. Every later job of the same command up to its
 ``cmd_last`` is forwarded with the same error and no translation. The walker
-does the same for a slot named by ``abort_i`` from the fetch engine.
+does the same for a slot named by ``abort_i`` from the fetch engine, with detail
+0. One job already presented on ``job_o`` may leave unmarked, and the fetch
+engine's own per-command state covers it. Every job with an error leaves the
+walker with ``ppage_ok`` clear.
 
 5.4 KV fetch engine
 -------------------
