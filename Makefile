@@ -24,7 +24,7 @@ VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
               --x-initial unique -O2 --threads 1 -j $(JOBS) \
               -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
 
-UNITS      := score_array softmax kv_fetch kv_stage sched_walker cmd_write
+UNITS      := score_array query_load softmax kv_fetch kv_stage sched_walker cmd_write
 
 .PHONY: all ci lint test elab model accuracy mutants synth pnr clean
 
@@ -39,9 +39,8 @@ ci: lint test elab mutants
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) -f rtl/ew_$*.f --top-module ew_top
-	$(SLANG) -q -f rtl/ew_$*.f --top ew_top \
-	  -Wno-unused-but-set -Wno-unused-param
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top-module ew_top
+	$(SLANG) -q -Werror -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top
 	@echo "lint $*: clean"
 
 # =============================================================================
@@ -60,15 +59,18 @@ $(BUILD)/model/test_model: dv/model/test_model.cpp $(MODEL_SRC) dv/model/ew_mode
 # Unit testbenches
 # =============================================================================
 
+# $(1) binary name, $(2) testbench folder under dv/unit, $(3) extra options
 define UNIT_RULE
-$(BUILD)/unit/$(1)/Vtb_$(1): $(wildcard rtl/*.sv) $(wildcard dv/unit/$(1)/*) $(MODEL_SRC)
+$(BUILD)/unit/$(1)/Vtb_$(2): $(wildcard rtl/*.sv) $(wildcard dv/unit/$(2)/*) $(MODEL_SRC)
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VFLAGS) -Mdir $$(@D) -o Vtb_$(1) --top-module tb_$(1) \
-	  -f $(RTL_F) $(SIM_MODELS) dv/unit/$(1)/tb_$(1).sv \
-	  $(wildcard dv/unit/$(1)/*.cpp) $(addprefix $(CURDIR)/,$(MODEL_SRC)) > $$(@D)/build.txt 2>&1 \
+	$(VERILATOR) $(VFLAGS) $(3) -Mdir $$(@D) -o Vtb_$(2) --top-module tb_$(2) \
+	  -f $(RTL_F) $(SIM_MODELS) $$(sort $$(wildcard dv/unit/$(2)/*_pkg.sv)) \
+	  $$(filter-out %_pkg.sv,$$(wildcard dv/unit/$(2)/*.sv)) \
+	  $$(addprefix $(CURDIR)/,$$(wildcard dv/unit/$(2)/*.cpp) $(MODEL_SRC)) > $$(@D)/build.txt 2>&1 \
 	  || (tail -40 $$(@D)/build.txt; exit 1)
 endef
-$(foreach u,$(UNITS),$(eval $(call UNIT_RULE,$(u))))
+$(foreach u,$(UNITS),$(eval $(call UNIT_RULE,$(u),$(u),)))
+$(eval $(call UNIT_RULE,kv_fetch_small,kv_fetch,+define+TB_CFG=EW_CFG_SMALL))
 
 # =============================================================================
 # Top-level testbench
@@ -88,7 +90,8 @@ $(BUILD)/tb/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC)
 # =============================================================================
 
 TEST_BINS := $(BUILD)/model/test_model $(BUILD)/model/libewmodel.so \
-             $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) $(BUILD)/tb/Vtb_top
+             $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) \
+             $(BUILD)/unit/kv_fetch_small/Vtb_kv_fetch $(BUILD)/tb/Vtb_top
 
 test: $(TEST_BINS)
 	tools/run_suite.sh dv/tests/suite.txt doc/known_issues.rst $(BUILD)/suite

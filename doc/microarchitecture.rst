@@ -167,6 +167,19 @@ masked for every token.
 The score array takes one key chunk per cycle, forms the eight rows' partial
 sums (section 4.3), and emits one ``ew_score_t`` per token after its last chunk.
 It ORs the query buffer's error into the job's ``err`` when the job has none.
+A row's ``vis`` is its mask bit for rows below ``rows`` and tokens with data,
+and 0 otherwise. Its ``nonfinite`` flag is set when the row's query or any key
+element of the token is a NaN or an infinity, for rows below ``rows``.
+
+The query loader's read tags are ``{3'b000, buffer, burst[3:0]}``, and a beat's
+index within the pass is ``{burst, beat}``. A pass is accepted once the previous
+pass's reads have all issued, its eight-cycle row setup is done and the next
+buffer is free. The first read issues one cycle after acceptance, and the buffer
+becomes current six cycles after its last beat lands. The first error response
+sets the buffer's error, and the buffer still becomes current so that the pass
+reaches its end. The score array takes eight cycles from a key chunk to its
+token's score and raises ``q_release`` as the last chunk of a pass enters its
+first stage, so the next buffer is current without a bubble.
 
 5.7 Online softmax, output array, merge and finalize
 ----------------------------------------------------

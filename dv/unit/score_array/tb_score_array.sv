@@ -1,0 +1,589 @@
+// =============================================================================
+// tb_score_array.sv
+// Score array unit testbench against the C++ model
+// =============================================================================
+
+module tb_score_array;
+  import ew_pkg::*;
+
+  // ===========================================================================
+  // Model interface
+  // ===========================================================================
+
+  typedef bit [255:0][31:0] qrow_t;
+  typedef bit [255:0][15:0] krow_t;
+
+  import "DPI-C" function longint tb_score(input qrow_t q, input krow_t k, input int d);
+  import "DPI-C" function int tb_max_exp32(input qrow_t q, input int d);
+  import "DPI-C" function int tb_max_exp16(input krow_t k, input int d);
+  import "DPI-C" function int tb_qscale(input int q_bf16, input int c_fp32);
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int MAX_PASSES = 96;
+  localparam int MAX_PAGES  = 4;
+  localparam int WATCHDOG   = 200000;
+  localparam int LATENCY    = 8;
+
+  typedef enum int {
+    V_NORMAL,
+    V_ZERO,
+    V_NEG,
+    V_WIDE,
+    V_HUGE,
+    V_TINY,
+    V_SPARSE,
+    V_NONFINITE,
+    V_FLUSH,
+    V_EDGE,
+    V_MODES
+  } vmode_e;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                                   key_valid;
+  logic                                   key_ready;
+  ew_kchunk_t                             key;
+  logic                                   q_valid;
+  ew_qinfo_t                              q_info;
+  logic [1:0]                             q_chunk_sel;
+  logic [EW_ROWS-1:0][EW_LANES-1:0][31:0] q_chunk;
+  logic [EW_ROWS-1:0][7:0]                q_exp;
+  logic [EW_ROWS-1:0]                     q_nonfinite;
+  logic [EW_LPAGE_W-1:0]                  mask_lpage;
+  logic [EW_ROWS-1:0][EW_TOKENS-1:0]      mask;
+  logic                                   q_release;
+  logic                                   score_valid;
+  logic                                   score_ready;
+  ew_score_t                              score;
+
+  ew_score_array #(
+    .CFG      (EW_CFG_DEFAULT),
+    .qinfo_t  (ew_qinfo_t),
+    .kchunk_t (ew_kchunk_t),
+    .score_t  (ew_score_t)
+  ) u_dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .key_valid_i   (key_valid),
+    .key_ready_o   (key_ready),
+    .key_i         (key),
+    .q_valid_i     (q_valid),
+    .q_info_i      (q_info),
+    .q_chunk_sel_o (q_chunk_sel),
+    .q_chunk_i     (q_chunk),
+    .q_exp_i       (q_exp),
+    .q_nonfinite_i (q_nonfinite),
+    .mask_lpage_o  (mask_lpage),
+    .mask_i        (mask),
+    .q_release_o   (q_release),
+    .score_valid_o (score_valid),
+    .score_ready_i (score_ready),
+    .score_o       (score)
+  );
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rnd_below(int unsigned n);
+    return rnd() % n;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd_below(100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Emulated query store
+  // ===========================================================================
+
+  int unsigned   qmem      [MAX_PASSES][EW_ROWS][256];
+  logic [7:0]    qexp_tab  [MAX_PASSES][EW_ROWS];
+  logic          qnf_tab   [MAX_PASSES][EW_ROWS];
+  ew_qinfo_t     qinfo_tab [MAX_PASSES];
+  int            lpage0_tab[MAX_PASSES];
+  logic [EW_ROWS-1:0][EW_TOKENS-1:0] mask_tab [MAX_PASSES][MAX_PAGES];
+
+  int passes;
+  int qcur;
+  int qdelay;
+  int qother;
+
+  always_comb begin
+    int page;
+    q_valid = (qcur < passes) && ((qdelay == 0) || (qother != 0));
+    q_info  = qinfo_tab[qcur % MAX_PASSES];
+    // A buffer of another pass, which the array must not use
+    if (qdelay != 0) begin
+      q_info.cmd        = q_info.cmd + 1'b1;
+      q_info.pass       = ~q_info.pass;
+      q_info.err        = EW_ST_PAGEFAULT;
+      q_info.err_detail = 32'hDEAD;
+    end
+    page    = int'(mask_lpage) - lpage0_tab[qcur % MAX_PASSES];
+    for (int row = 0; row < EW_ROWS; row++) begin
+      q_exp[row]       = qexp_tab[qcur % MAX_PASSES][row];
+      q_nonfinite[row] = qnf_tab[qcur % MAX_PASSES][row];
+      mask[row]        = (page >= 0 && page < MAX_PAGES) ?
+          mask_tab[qcur % MAX_PASSES][page % MAX_PAGES][row] : 16'hxxxx;
+      for (int lane = 0; lane < EW_LANES; lane++) begin
+        q_chunk[row][lane] = qmem[qcur % MAX_PASSES][row][64 * int'(q_chunk_sel) + lane];
+        if (qdelay != 0) q_chunk[row][lane] = q_chunk[row][lane] ^ 32'h8000_0000;
+      end
+      if (qdelay != 0) mask[row] = ~mask[row];
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus and expected scores
+  // ===========================================================================
+
+  ew_kchunk_t chunk_q[$];
+  ew_score_t  expect_q[$];
+
+  int cmd_slot;
+  int pass_in_cmd;
+  int scores_checked;
+  int tokens_sent;
+
+  function automatic logic [31:0] gen_q(vmode_e mode, int c_fp32);
+    logic [31:0] x;
+    int          e;
+    x = {rnd()};
+    case (mode)
+      V_ZERO:      return {x[31], 31'd0};
+      V_NEG:       e = 110 + rnd_below(30);
+      V_WIDE:      e = 1 + rnd_below(254);
+      V_HUGE:      e = 230 + rnd_below(25);
+      V_TINY:      e = 1 + rnd_below(12);
+      V_SPARSE:    begin
+        if (chance(80)) return {x[31], 31'd0};
+        e = chance(10) ? 200 : 100 + rnd_below(60);
+      end
+      V_NONFINITE: begin
+        if (chance(4)) return chance(50) ? {x[31], 8'hFF, 23'd0} : 32'h7FC0_0000;
+        e = 120 + rnd_below(14);
+      end
+      V_EDGE:      e = chance(50) ? 1 : 254;
+      default: begin
+        // q' as the loader forms it, from a BF16 query and a scale
+        return 32'(tb_qscale(int'(x[15:0] & 16'h87FF | 16'h3C00), c_fp32));
+      end
+    endcase
+    if (mode == V_NEG) x[31] = 1'b1;
+    return {x[31], 8'(e), x[22:0]};
+  endfunction
+
+  function automatic logic [15:0] gen_k(vmode_e mode);
+    logic [15:0] x;
+    int          e;
+    x = 16'(rnd());
+    case (mode)
+      V_ZERO:      return {x[15], 15'd0};
+      V_NEG:       e = 110 + rnd_below(30);
+      V_WIDE:      e = 1 + rnd_below(254);
+      V_HUGE:      e = 230 + rnd_below(25);
+      V_TINY:      e = 1 + rnd_below(12);
+      V_SPARSE:    begin
+        if (chance(80)) return {x[15], 15'd0};
+        e = chance(10) ? 180 : 100 + rnd_below(60);
+      end
+      V_NONFINITE: begin
+        if (chance(3)) begin
+          case (rnd_below(3))
+            0:       return 16'h7F80;
+            1:       return 16'hFF80;
+            default: return 16'h7FC0;
+          endcase
+        end
+        e = 120 + rnd_below(14);
+      end
+      V_FLUSH:     e = chance(50) ? 0 : 120 + rnd_below(14);
+      V_EDGE:      e = chance(50) ? 1 : 254;
+      default:     e = 118 + rnd_below(18);
+    endcase
+    if (mode == V_NEG) x[15] = 1'b1;
+    return {x[15], 8'(e), x[6:0]};
+  endfunction
+
+  function automatic vmode_e pick_mode();
+    return vmode_e'(rnd_below(V_MODES));
+  endfunction
+
+  // One pass with its pages, chunks and expected scores
+  function automatic void gen_pass(int dcode, vmode_e q_mode, vmode_e k_mode, int pages,
+                                   int rows, bit pass_last_cmd);
+    int          slot;
+    int          d;
+    int          c_fp32;
+    qrow_t       qrow [EW_ROWS];
+    bit          q_err;
+    ew_job_t     job;
+    slot   = passes % MAX_PASSES;
+    d      = 64 << dcode;
+    c_fp32 = {1'b0, 8'(120 + rnd_below(10)), 23'(rnd())};
+    q_err  = chance(4);
+
+    // Query rows
+    for (int row = 0; row < EW_ROWS; row++) begin
+      vmode_e mode;
+      mode      = (q_mode == V_MODES) ? pick_mode() : q_mode;
+      qrow[row] = '0;
+      qnf_tab[slot][row] = 1'b0;
+      for (int e = 0; e < 256; e++) begin
+        logic [31:0] v;
+        v = (row < rows && e < d) ? gen_q(mode, c_fp32) : 32'd0;
+        qmem[slot][row][e] = v;
+        qrow[row][e]       = v;
+        if (fp32_nonfinite(v)) qnf_tab[slot][row] = 1'b1;
+      end
+      qexp_tab[slot][row] = 8'(tb_max_exp32(qrow[row], d));
+      // Rows beyond the pass carry noise the array must ignore
+      if (row >= rows) qnf_tab[slot][row] = chance(30);
+    end
+
+    qinfo_tab[slot]            = '0;
+    qinfo_tab[slot].cmd        = EW_CMD_W'(cmd_slot);
+    qinfo_tab[slot].pass       = EW_PASS_W'(pass_in_cmd);
+    qinfo_tab[slot].rows       = 4'(rows);
+    qinfo_tab[slot].err        = q_err ? EW_ST_RDERR : EW_ST_OK;
+    qinfo_tab[slot].err_detail = q_err ? 32'(2 + rnd_below(2)) : 32'd0;
+    lpage0_tab[slot]           = rnd_below(1000);
+
+    // Pages
+    for (int page = 0; page < pages; page++) begin
+      int err_tok;
+      bit nodata_page;
+      job            = '0;
+      job.cmd        = EW_CMD_W'(cmd_slot);
+      job.pass       = EW_PASS_W'(pass_in_cmd);
+      job.lpage      = EW_LPAGE_W'(lpage0_tab[slot] + page);
+      job.lpage_end  = EW_LPAGE_W'(lpage0_tab[slot] + pages - 1);
+      job.ppage      = rnd();
+      job.ppage_ok   = 1'b1;
+      job.tok_lo     = 4'(rnd());
+      job.tok_hi     = 4'(rnd());
+      job.part_first = (page == 0);
+      job.part_last  = (page == pages - 1);
+      job.pass_last  = (page == pages - 1);
+      job.cmd_last   = (page == pages - 1) && pass_last_cmd;
+      job.dcode      = 2'(dcode);
+      job.rows       = 4'(rows);
+      job.o_addr     = {rnd(), rnd()};
+      job.err        = EW_ST_OK;
+      // A read error can land on any token of a page
+      err_tok     = chance(10) ? rnd_below(16) : 16;
+      nodata_page = chance(8);
+      for (int row = 0; row < EW_ROWS; row++) begin
+        mask_tab[slot][page][row] = chance(30) ? 16'hFFFF : 16'(rnd());
+      end
+
+      for (int tok = 0; tok < EW_TOKENS; tok++) begin
+        krow_t     krow;
+        vmode_e    mode;
+        bit        nodata;
+        bit        key_nonfinite;
+        int        kexp;
+        ew_score_t exp_score;
+        ew_job_t   tok_job;
+
+        tok_job = job;
+        if (tok >= err_tok) begin
+          tok_job.err        = EW_ST_RDERR;
+          tok_job.err_detail = 32'd3;
+        end
+        nodata        = nodata_page || (tok >= err_tok);
+        mode          = (k_mode == V_MODES) ? pick_mode() : k_mode;
+        krow          = '0;
+        key_nonfinite = 1'b0;
+        for (int e = 0; e < d; e++) begin
+          krow[e] = nodata ? 16'd0 : gen_k(mode);
+          if (bf16_nonfinite(krow[e])) key_nonfinite = 1'b1;
+        end
+        kexp = tb_max_exp16(krow, d);
+
+        for (int chunk = 0; chunk < (1 << dcode); chunk++) begin
+          ew_kchunk_t kc;
+          kc         = '0;
+          kc.job     = tok_job;
+          kc.tok     = 4'(tok);
+          kc.chunk   = 2'(chunk);
+          kc.tok_end = (chunk == (1 << dcode) - 1);
+          kc.nodata  = nodata;
+          kc.kexp    = 8'(kexp);
+          for (int lane = 0; lane < EW_LANES; lane++) kc.data[lane] = krow[64 * chunk + lane];
+          chunk_q.push_back(kc);
+        end
+
+        exp_score     = '0;
+        exp_score.job = tok_job;
+        exp_score.tok = 4'(tok);
+        if (tok_job.err == EW_ST_OK && qinfo_tab[slot].err != EW_ST_OK) begin
+          exp_score.job.err        = qinfo_tab[slot].err;
+          exp_score.job.err_detail = qinfo_tab[slot].err_detail;
+        end
+        for (int row = 0; row < EW_ROWS; row++) begin
+          exp_score.score[row]     = EW_SCORE_W'(tb_score(qrow[row], krow, d));
+          exp_score.vis[row]       = (row < rows) && !nodata && mask_tab[slot][page][row][tok];
+          exp_score.nonfinite[row] = (row < rows) && (qnf_tab[slot][row] || key_nonfinite);
+        end
+        expect_q.push_back(exp_score);
+        job_err_tab.push_back(tok_job.err);
+        tokens_sent++;
+      end
+    end
+
+    passes++;
+    pass_in_cmd++;
+    if (pass_last_cmd) begin
+      pass_in_cmd = 0;
+      cmd_slot    = (cmd_slot + 1) % 4;
+    end
+  endfunction
+
+  // One command of one to three passes
+  function automatic void gen_cmd(int dcode, vmode_e q_mode, vmode_e k_mode);
+    int npass;
+    npass = 1 + rnd_below(3);
+    for (int pass = 0; pass < npass; pass++) begin
+      gen_pass(dcode, q_mode, k_mode, 1 + rnd_below(3), 1 + rnd_below(8), pass == npass - 1);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Driver, query emulation and checker
+  // ===========================================================================
+
+  int  seen_sat_max;
+  int  seen_sat_min;
+  int  seen_minus_one;
+  int  seen_nonfinite;
+  int  seen_query_err;
+  int  seen_other_buffer;
+
+  // Error the job carried before the query's error was folded in
+  ew_status_e job_err_tab[$];
+
+  int  gap_percent;
+  int  ready_percent;
+  int  release_delay_max;
+  bit  traffic_en;
+  int  cycle;
+  int  first_key_cycle;
+  int  first_score_cycle;
+  int  last_score_cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d scores left", expect_q.size());
+
+    if (!rst_n) begin
+      // A chunk may already wait while reset is asserted
+      score_ready <= 1'b0;
+      key_valid   <= traffic_en && (chunk_q.size() != 0);
+      key         <= (chunk_q.size() != 0) ? chunk_q[0] : 'x;
+    end else begin
+      // Score check
+      if (score_valid && score_ready) begin
+        ew_score_t want;
+        if (expect_q.size() == 0) $fatal(1, "score with nothing expected");
+        want = expect_q.pop_front();
+        if (score !== want) begin
+          for (int row = 0; row < EW_ROWS; row++) begin
+            $display("row %0d got %h vis %b nf %b, want %h vis %b nf %b", row,
+                     score.score[row], score.vis[row], score.nonfinite[row],
+                     want.score[row], want.vis[row], want.nonfinite[row]);
+          end
+          $display("got job %h tok %0d, want job %h tok %0d", score.job, score.tok, want.job,
+                   want.tok);
+          $fatal(1, "score mismatch after %0d good scores", scores_checked);
+        end
+        for (int row = 0; row < EW_ROWS; row++) begin
+          if (want.score[row] == {1'b0, {(EW_SCORE_W - 1) {1'b1}}}) seen_sat_max++;
+          if (want.score[row] == {1'b1, {(EW_SCORE_W - 1) {1'b0}}}) seen_sat_min++;
+          if (want.score[row] == '1) seen_minus_one++;
+          if (want.nonfinite[row]) seen_nonfinite++;
+        end
+        if (want.job.err != job_err_tab.pop_front()) seen_query_err++;
+        scores_checked <= scores_checked + 1;
+        if (first_score_cycle < 0) first_score_cycle <= cycle;
+        last_score_cycle <= cycle;
+      end
+      score_ready <= chance(ready_percent);
+
+      // Key driver
+      if (key_valid && key_ready) begin
+        void'(chunk_q.pop_front());
+        if (first_key_cycle < 0) first_key_cycle <= cycle;
+      end
+      if (!key_valid || key_ready) begin
+        if (traffic_en && chunk_q.size() != 0 && !chance(gap_percent)) begin
+          key_valid <= 1'b1;
+          key       <= chunk_q[0];
+        end else begin
+          key_valid <= 1'b0;
+          key       <= 'x;
+        end
+      end
+
+      // Query buffer turnover
+      if (q_valid && qdelay != 0) seen_other_buffer <= seen_other_buffer + 1;
+      if (q_release) begin
+        if (!q_valid) $fatal(1, "release without a current buffer");
+        qcur   <= qcur + 1;
+        qdelay <= (release_delay_max > 0 && chance(40)) ? rnd_below(release_delay_max + 1) : 0;
+        qother <= chance(50);
+      end else if (qdelay > 0) begin
+        qdelay <= qdelay - 1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  task automatic drain(string name);
+    int start;
+    start = cycle;
+    while (chunk_q.size() != 0 || expect_q.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    $display("%-28s done, %0d scores checked, %0d cycles", name, scores_checked, cycle - start);
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    int throughput_tokens;
+    int throughput_cycles;
+    int seed;
+
+    if ($value$plusargs("seed=%d", seed)) rng_state = rng_state ^ (32'(seed) * 32'h9E37_79B9);
+
+    rst_n             = 1'b1;
+    key_valid         = 1'b0;
+    score_ready       = 1'b0;
+    traffic_en        = 1'b0;
+    passes            = 0;
+    qcur              = 0;
+    qdelay            = 0;
+    qother            = 0;
+    cmd_slot          = 0;
+    pass_in_cmd       = 0;
+    cycle             = 0;
+    scores_checked    = 0;
+    tokens_sent       = 0;
+    gap_percent       = 0;
+    ready_percent     = 100;
+    release_delay_max = 0;
+    first_key_cycle   = -1;
+    first_score_cycle = -1;
+    last_score_cycle  = -1;
+    seen_sat_max      = 0;
+    seen_sat_min      = 0;
+    seen_minus_one    = 0;
+    seen_nonfinite    = 0;
+    seen_query_err    = 0;
+    seen_other_buffer = 0;
+
+    // Reset falls after time zero so the asynchronous reset sees an edge
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    if (key_ready || score_valid || q_release) $fatal(1, "outputs active in reset");
+    rst_n <= 1'b1;
+
+    // Latency and full rate, D = 64, no gaps, consumer always ready
+    for (int n = 0; n < 4; n++) gen_pass(0, V_NORMAL, V_NORMAL, 3, 8, 1'b1);
+    throughput_tokens = tokens_sent;
+    traffic_en = 1'b1;
+    drain("full rate D=64");
+    throughput_cycles = last_score_cycle - first_key_cycle + 1;
+    $display("MEASURE score_array latency %0d cycles key chunk to score, %0d tokens in %0d cycles at D=64",
+             first_score_cycle - first_key_cycle, throughput_tokens, throughput_cycles);
+    if (first_score_cycle - first_key_cycle != LATENCY) $fatal(1, "latency changed");
+    if (throughput_cycles > throughput_tokens + LATENCY + 1) $fatal(1, "chunk rate below one");
+
+    // Directed value classes at every head dimension
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      for (int mode = 0; mode < V_MODES; mode++) begin
+        gen_pass(dcode, vmode_e'(mode), vmode_e'(mode), 1, 1 + rnd_below(8), 1'b1);
+      end
+      gen_pass(dcode, V_HUGE, V_HUGE, 1, 8, 1'b1);
+      gen_pass(dcode, V_TINY, V_TINY, 1, 8, 1'b1);
+      gen_pass(dcode, V_HUGE, V_TINY, 1, 8, 1'b1);
+      gen_pass(dcode, V_ZERO, V_NORMAL, 1, 8, 1'b1);
+      gen_pass(dcode, V_NORMAL, V_ZERO, 1, 8, 1'b1);
+    end
+    drain("directed value classes");
+
+    // Random traffic with gaps, backpressure and late query buffers
+    gap_percent       = 30;
+    ready_percent     = 60;
+    release_delay_max = 12;
+    for (int n = 0; n < 12; n++) gen_cmd(rnd_below(3), V_MODES, V_MODES);
+    drain("random, D mixed");
+
+    // Heavy backpressure
+    ready_percent = 15;
+    gap_percent   = 5;
+    for (int n = 0; n < 6; n++) gen_cmd(rnd_below(3), V_MODES, V_MODES);
+    drain("heavy backpressure");
+
+    // Reset in mid-traffic, then traffic from the first cycle after reset
+    ready_percent = 70;
+    gap_percent   = 10;
+    for (int n = 0; n < 4; n++) gen_cmd(rnd_below(3), V_MODES, V_MODES);
+    repeat (40 + rnd_below(60)) @(posedge clk);
+    traffic_en = 1'b0;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    chunk_q.delete();
+    expect_q.delete();
+    job_err_tab.delete();
+    qcur   = passes;
+    qdelay = 0;
+    repeat (2) @(posedge clk);
+    if (key_ready || score_valid || q_release) $fatal(1, "outputs active in reset");
+    for (int n = 0; n < 6; n++) gen_cmd(rnd_below(3), V_MODES, V_MODES);
+    traffic_en = 1'b1;
+    rst_n <= 1'b1;
+    drain("after mid-traffic reset");
+
+    $display("%0d scores checked: %0d at the top, %0d at the bottom, %0d at -2^-32,",
+             scores_checked, seen_sat_max, seen_sat_min, seen_minus_one);
+    $display("%0d nonfinite rows, %0d tokens with the query's error", seen_nonfinite,
+             seen_query_err);
+    $display("%0d cycles with another pass's buffer presented", seen_other_buffer);
+    if (seen_sat_max == 0 || seen_sat_min == 0 || seen_minus_one == 0 || seen_nonfinite == 0 ||
+        seen_query_err == 0 || seen_other_buffer == 0) begin
+      $fatal(1, "a directed class was never reached");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,572 @@
+// =============================================================================
+// ew_query_load.sv
+// Query fetch, scaling and the two query buffers
+// =============================================================================
+
+module ew_query_load
+  import ew_pkg::*;
+#(
+  parameter ew_cfg_t CFG      = EW_CFG_DEFAULT,
+  parameter type     pass_t   = ew_pass_t,
+  parameter type     qinfo_t  = ew_qinfo_t,
+  parameter type     rd_req_t = ew_rd_req_t,
+  parameter type     rd_rsp_t = ew_rd_rsp_t
+) (
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+
+  // Pass requests
+  input  logic                                   pass_valid_i,
+  output logic                                   pass_ready_o,
+  input  pass_t                                  pass_i,
+
+  // Read client
+  output logic                                   rd_req_valid_o,
+  input  logic                                   rd_req_ready_i,
+  output rd_req_t                                rd_req_o,
+  input  logic [1:0]                             rd_rsp_valid_i,
+  input  rd_rsp_t [1:0]                          rd_rsp_i,
+
+  // Current buffer
+  output logic                                   q_valid_o,
+  output qinfo_t                                 q_info_o,
+  input  logic [1:0]                             q_chunk_sel_i,
+  output logic [EW_ROWS-1:0][EW_LANES-1:0][31:0] q_chunk_o,
+  output logic [EW_ROWS-1:0][7:0]                q_exp_o,
+  output logic [EW_ROWS-1:0]                     q_nonfinite_o,
+  input  logic [EW_LPAGE_W-1:0]                  mask_lpage_i,
+  output logic [EW_ROWS-1:0][EW_TOKENS-1:0]      mask_o,
+  input  logic                                   q_release_i
+);
+
+  localparam int BUFS       = 2;
+  localparam int PORTS      = 2;
+  localparam int BEAT_ELEMS = EW_DATA_W / 16;             // 32 BF16 per beat
+  localparam int SLOTS      = 256 / BEAT_ELEMS;           // beats per row at D = 256
+  localparam int BEAT_W     = 6;                          // beat index in a pass
+  localparam int COUNT_W    = BEAT_W + 1;
+  localparam int BURST_W    = 4;
+  localparam int SLOT_W     = $clog2(SLOTS);
+  localparam int ROW_W      = $clog2(EW_ROWS);
+  localparam int LEN_W      = EW_LEN_W;
+
+  if ((CFG.rows != EW_ROWS) || (CFG.lanes != EW_LANES) || (CFG.page_tokens != EW_TOKENS))
+  begin : g_shape_check
+    $error("ew_query_load: rows, lanes and page tokens are fixed by the stream types");
+  end
+
+  typedef enum logic [1:0] {
+    BUF_FREE  = 2'd0,
+    BUF_LOAD  = 2'd1,
+    BUF_READY = 2'd2
+  } buf_state_e;
+
+  typedef logic [SLOTS-1:0][BEAT_ELEMS-1:0][31:0] qrow_t;
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Buffer allocation
+  // ===========================================================================
+
+  buf_state_e [BUFS-1:0]              state_q;
+  logic       [BUFS-1:0]              setup_done_q;
+  logic       [BUFS-1:0][COUNT_W-1:0] count_q;
+  ew_status_e [BUFS-1:0]              err_q;
+  logic       [BUFS-1:0][31:0]        err_detail_q;
+  logic                               alloc_ptr_q;
+  logic                               cur_ptr_q;
+
+  logic issue_busy_q;
+  logic setup_busy_q;
+  logic accept;
+
+  assign pass_ready_o = run_q && !issue_busy_q && !setup_busy_q
+                     && (state_q[alloc_ptr_q] == BUF_FREE);
+  assign accept       = pass_valid_i && pass_ready_o;
+
+  // Pass fields kept per buffer
+  logic [BUFS-1:0][EW_CMD_W-1:0]  cmd_q;
+  logic [BUFS-1:0][EW_PASS_W-1:0] pass_q;
+  logic [BUFS-1:0][3:0]           rows_q;
+  logic [BUFS-1:0][1:0]           dcode_q;
+  logic [BUFS-1:0][31:0]          scale_q;
+  logic [BUFS-1:0][COUNT_W-1:0]   total_q;
+  logic [BUFS-1:0][LEN_W-1:0]     len_q;
+  logic [BUFS-1:0][LEN_W-5:0]     new_page_q;
+  logic [BUFS-1:0][LEN_W-5:0]     new_next_q;
+
+  logic [COUNT_W-1:0] pass_beats;
+  logic [LEN_W-1:0]   pass_new_base;
+
+  // rows x D x 2 bytes in 64-byte beats
+  assign pass_beats    = COUNT_W'({pass_i.rows, 1'b0} << pass_i.dcode);
+  assign pass_new_base = pass_i.len - LEN_W'(pass_i.tokens);
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      cmd_q[alloc_ptr_q]      <= pass_i.cmd;
+      pass_q[alloc_ptr_q]     <= pass_i.pass;
+      rows_q[alloc_ptr_q]     <= pass_i.rows;
+      dcode_q[alloc_ptr_q]    <= pass_i.dcode;
+      scale_q[alloc_ptr_q]    <= pass_i.scale_c;
+      total_q[alloc_ptr_q]    <= pass_beats;
+      len_q[alloc_ptr_q]      <= pass_i.len;
+      new_page_q[alloc_ptr_q] <= pass_new_base[LEN_W-1:4];
+      new_next_q[alloc_ptr_q] <= pass_new_base[LEN_W-1:4] + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Read issue
+  // ===========================================================================
+
+  logic                 issue_buf_q;
+  logic [EW_ADDR_W-1:0] issue_addr_q;
+  logic [BURST_W-1:0]   issue_burst_q;
+  logic [COUNT_W-1:0]   issue_left_q;
+  logic                 issue_fire;
+  logic                 issue_last;
+
+  assign issue_fire = rd_req_valid_o && rd_req_ready_i;
+  assign issue_last = (issue_left_q <= COUNT_W'(4));
+
+  assign rd_req_valid_o = issue_busy_q;
+
+  always_comb begin
+    rd_req_o      = '0;
+    rd_req_o.addr = issue_addr_q;
+    rd_req_o.len  = issue_last ? 2'(issue_left_q - COUNT_W'(1)) : 2'd3;
+    rd_req_o.tag  = EW_TAG_W'({issue_buf_q, issue_burst_q});
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_busy_q  <= 1'b0;
+      issue_buf_q   <= 1'b0;
+      issue_burst_q <= '0;
+      issue_left_q  <= '0;
+    end else if (accept) begin
+      issue_busy_q  <= 1'b1;
+      issue_buf_q   <= alloc_ptr_q;
+      issue_burst_q <= '0;
+      issue_left_q  <= pass_beats;
+    end else if (issue_fire) begin
+      issue_busy_q  <= !issue_last;
+      issue_burst_q <= issue_burst_q + 1'b1;
+      issue_left_q  <= issue_left_q - COUNT_W'(4);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      issue_addr_q <= pass_i.q_addr;
+    end else if (issue_fire) begin
+      issue_addr_q <= issue_addr_q + EW_ADDR_W'(256);
+    end
+  end
+
+  // ===========================================================================
+  // Row setup: query token, window bound and tree bits
+  // ===========================================================================
+
+  logic                 setup_buf_q;
+  logic [ROW_W-1:0]     setup_row_q;
+  logic [2:0]           setup_tok_q;
+  logic [2:0]           setup_head_q;
+  logic [3:0]           setup_groups_q;
+  ew_mask_mode_e        setup_mode_q;
+  logic                 setup_window_en_q;
+  logic [LEN_W-1:0]     setup_window_q;
+  logic [LEN_W-1:0]     setup_new_base_q;
+  logic [7:0][7:0]      setup_tree_q;
+
+  logic [BUFS-1:0][EW_ROWS-1:0][LEN_W-1:0]     window_lo_q;
+  logic [BUFS-1:0][EW_ROWS-1:0][EW_TOKENS-1:0] new_first_q;
+  logic [BUFS-1:0][EW_ROWS-1:0][EW_TOKENS-1:0] new_second_q;
+
+  logic [7:0]             tree_row;
+  logic signed [LEN_W+1:0] window_lo;
+  logic [39:0]            tree_span;
+  logic [4:0]             first_shift;
+  logic [5:0]             second_shift;
+  logic                   head_wrap;
+
+  always_comb begin
+    case (setup_mode_q)
+      EW_MASK_CAUSAL: tree_row = 8'((9'd2 << setup_tok_q) - 9'd1);
+      EW_MASK_TREE:   tree_row = setup_tree_q[setup_tok_q];
+      default:        tree_row = 8'hFF;
+    endcase
+
+    window_lo = signed'({2'b00, setup_new_base_q}) + (LEN_W + 2)'(setup_tok_q)
+              + (LEN_W + 2)'(1) - signed'({2'b00, setup_window_q});
+
+    // Bit k of the span is position L - T - 16 + k
+    tree_span    = {16'd0, tree_row, 16'hFFFF};
+    first_shift  = 5'd16 - 5'(setup_new_base_q[3:0]);
+    second_shift = 6'd32 - 6'(setup_new_base_q[3:0]);
+
+    head_wrap = (4'(setup_head_q) + 4'd1 == setup_groups_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_busy_q <= 1'b0;
+      setup_buf_q  <= 1'b0;
+      setup_row_q  <= '0;
+      setup_tok_q  <= '0;
+      setup_head_q <= '0;
+    end else if (accept) begin
+      setup_busy_q <= 1'b1;
+      setup_buf_q  <= alloc_ptr_q;
+      setup_row_q  <= '0;
+      setup_tok_q  <= pass_i.tok0;
+      setup_head_q <= pass_i.head0;
+    end else if (setup_busy_q) begin
+      setup_busy_q <= (setup_row_q != ROW_W'(EW_ROWS - 1));
+      setup_row_q  <= setup_row_q + 1'b1;
+      setup_head_q <= head_wrap ? 3'd0 : setup_head_q + 3'd1;
+      setup_tok_q  <= head_wrap ? setup_tok_q + 3'd1 : setup_tok_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      setup_groups_q    <= pass_i.groups;
+      setup_mode_q      <= pass_i.mask_mode;
+      setup_window_en_q <= pass_i.window_en;
+      setup_window_q    <= pass_i.window;
+      setup_new_base_q  <= pass_new_base;
+      setup_tree_q      <= pass_i.tree;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (setup_busy_q) begin
+      window_lo_q[setup_buf_q][setup_row_q] <= (setup_window_en_q && (window_lo > 0))
+                                             ? LEN_W'(window_lo) : '0;
+      new_first_q[setup_buf_q][setup_row_q]  <= EW_TOKENS'(tree_span >> first_shift);
+      new_second_q[setup_buf_q][setup_row_q] <= EW_TOKENS'(tree_span >> second_shift);
+    end
+  end
+
+  // ===========================================================================
+  // Response landing: capture, scale, store
+  // ===========================================================================
+
+  logic [PORTS-1:0]                 land0_valid_q;
+  logic [PORTS-1:0]                 land1_valid_q;
+  logic [PORTS-1:0]                 land2_valid_q;
+  logic [PORTS-1:0]                 land0_buf_q;
+  logic [PORTS-1:0]                 land1_buf_q;
+  logic [PORTS-1:0]                 land2_buf_q;
+  logic [PORTS-1:0][BEAT_W-1:0]     land0_beat_q;
+  logic [PORTS-1:0][BEAT_W-1:0]     land1_beat_q;
+  logic [PORTS-1:0][BEAT_W-1:0]     land2_beat_q;
+  logic [PORTS-1:0][1:0]            land0_resp_q;
+  logic [PORTS-1:0][1:0]            land1_resp_q;
+  logic [PORTS-1:0][1:0]            land2_resp_q;
+  logic [PORTS-1:0][EW_DATA_W-1:0]  land0_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land0_valid_q <= '0;
+      land1_valid_q <= '0;
+      land2_valid_q <= '0;
+    end else begin
+      land0_valid_q <= rd_rsp_valid_i & {PORTS{run_q}};
+      land1_valid_q <= land0_valid_q;
+      land2_valid_q <= land1_valid_q;
+    end
+  end
+
+  logic [PORTS-1:0][BEAT_ELEMS-1:0][31:0] land2_q;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    always_ff @(posedge clk_i) begin
+      if (rd_rsp_valid_i[port]) begin
+        land0_buf_q[port]  <= rd_rsp_i[port].tag[BURST_W];
+        land0_beat_q[port] <= {rd_rsp_i[port].tag[BURST_W-1:0], rd_rsp_i[port].beat};
+        land0_resp_q[port] <= rd_rsp_i[port].resp;
+        land0_data_q[port] <= rd_rsp_i[port].data;
+      end
+      if (land0_valid_q[port]) begin
+        land1_buf_q[port]  <= land0_buf_q[port];
+        land1_beat_q[port] <= land0_beat_q[port];
+        land1_resp_q[port] <= land0_resp_q[port];
+      end
+      if (land1_valid_q[port]) begin
+        land2_buf_q[port]  <= land1_buf_q[port];
+        land2_beat_q[port] <= land1_beat_q[port];
+        land2_resp_q[port] <= land1_resp_q[port];
+      end
+    end
+
+    ew_query_scale #(
+      .ELEMS (BEAT_ELEMS)
+    ) u_scale (
+      .clk_i      (clk_i),
+      .load_i     (land0_valid_q[port]),
+      .q_i        (land0_data_q[port]),
+      .scale_i    (scale_q[land0_buf_q[port]]),
+      .round_i    (land1_valid_q[port]),
+      .q_scaled_o (land2_q[port])
+    );
+  end
+
+  // Largest exponent field of one beat, as a tree
+  function automatic logic [7:0] beat_max_exp(input logic [BEAT_ELEMS-1:0][31:0] beat);
+    logic [BEAT_ELEMS-1:0][7:0] level;
+    for (int n = 0; n < BEAT_ELEMS; n++) level[n] = beat[n][30:23];
+    for (int width = BEAT_ELEMS / 2; width >= 1; width /= 2) begin
+      for (int n = 0; n < width; n++) begin
+        level[n] = (level[2*n] > level[2*n+1]) ? level[2*n] : level[2*n+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Row and slot of each landed beat
+  logic [PORTS-1:0][ROW_W-1:0]  land_row;
+  logic [PORTS-1:0][SLOT_W-1:0] land_slot;
+  logic [PORTS-1:0]             land_nonfinite;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      logic [1:0] dcode;
+      dcode           = dcode_q[land2_buf_q[port]];
+      land_row[port]  = ROW_W'(land2_beat_q[port] >> (dcode + 2'd1));
+      land_slot[port] = SLOT_W'(land2_beat_q[port] & BEAT_W'((2 << dcode) - 1));
+      land_nonfinite[port] = 1'b0;
+      for (int n = 0; n < BEAT_ELEMS; n++) begin
+        land_nonfinite[port] = land_nonfinite[port] | fp32_nonfinite(land2_q[port][n]);
+      end
+    end
+  end
+
+  // Stage 3 carries each beat's row bound into the buffer state
+  logic [PORTS-1:0]             land3_valid_q;
+  logic [PORTS-1:0]             land3_buf_q;
+  logic [PORTS-1:0][ROW_W-1:0]  land3_row_q;
+  logic [PORTS-1:0][7:0]        land3_exp_q;
+  logic [PORTS-1:0]             land3_nonfinite_q;
+  logic [PORTS-1:0][1:0]        land3_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land3_valid_q <= '0;
+    end else begin
+      land3_valid_q <= land2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (land2_valid_q[port]) begin
+        land3_buf_q[port]       <= land2_buf_q[port];
+        land3_row_q[port]       <= land_row[port];
+        land3_exp_q[port]       <= beat_max_exp(land2_q[port]);
+        land3_nonfinite_q[port] <= land_nonfinite[port];
+        land3_resp_q[port]      <= land2_resp_q[port];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Query store and row bounds
+  // ===========================================================================
+
+  qrow_t                              store_q [BUFS][EW_ROWS];
+  logic [BUFS-1:0][EW_ROWS-1:0][7:0]  exp_q;
+  logic [BUFS-1:0][EW_ROWS-1:0]       nonfinite_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (land2_valid_q[port]) begin
+        store_q[land2_buf_q[port]][land_row[port]][land_slot[port]] <= land2_q[port];
+      end
+    end
+  end
+
+  // Bounds restart at allocation. Both ports can land in one row in a cycle.
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < BUFS; b++) begin
+      for (int row = 0; row < EW_ROWS; row++) begin
+        logic [7:0] bound;
+        logic       nonfinite;
+        bound     = exp_q[b][row];
+        nonfinite = nonfinite_q[b][row];
+        for (int port = 0; port < PORTS; port++) begin
+          if (land3_valid_q[port] && (land3_buf_q[port] == 1'(b))
+              && (land3_row_q[port] == ROW_W'(row))) begin
+            if (land3_exp_q[port] > bound) bound = land3_exp_q[port];
+            nonfinite = nonfinite | land3_nonfinite_q[port];
+          end
+        end
+        if (accept && (alloc_ptr_q == 1'(b))) begin
+          exp_q[b][row]       <= '0;
+          nonfinite_q[b][row] <= 1'b0;
+        end else begin
+          exp_q[b][row]       <= bound;
+          nonfinite_q[b][row] <= nonfinite;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Buffer state
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= {BUFS{BUF_FREE}};
+      setup_done_q <= '0;
+      count_q      <= '0;
+      err_q        <= {BUFS{EW_ST_OK}};
+      err_detail_q <= '0;
+      alloc_ptr_q  <= 1'b0;
+      cur_ptr_q    <= 1'b0;
+    end else begin
+      for (int b = 0; b < BUFS; b++) begin
+        logic [COUNT_W-1:0] landed;
+        landed = '0;
+        for (int port = 0; port < PORTS; port++) begin
+          if (land3_valid_q[port] && (land3_buf_q[port] == 1'(b))) begin
+            landed = landed + 1'b1;
+            if ((land3_resp_q[port] != EW_RESP_OKAY) && (err_q[b] == EW_ST_OK)) begin
+              err_q[b]        <= EW_ST_RDERR;
+              err_detail_q[b] <= 32'(land3_resp_q[port]);
+            end
+          end
+        end
+
+        if (accept && (alloc_ptr_q == 1'(b))) begin
+          state_q[b]      <= BUF_LOAD;
+          setup_done_q[b] <= 1'b0;
+          count_q[b]      <= '0;
+          err_q[b]        <= EW_ST_OK;
+          err_detail_q[b] <= '0;
+        end else begin
+          count_q[b] <= count_q[b] + landed;
+          if (setup_busy_q && (setup_buf_q == 1'(b))
+              && (setup_row_q == ROW_W'(EW_ROWS - 1))) begin
+            setup_done_q[b] <= 1'b1;
+          end
+          if ((state_q[b] == BUF_LOAD) && setup_done_q[b] && (count_q[b] == total_q[b])) begin
+            state_q[b] <= BUF_READY;
+          end
+          if (q_release_i && (cur_ptr_q == 1'(b))) begin
+            state_q[b] <= BUF_FREE;
+          end
+        end
+      end
+
+      if (accept) begin
+        alloc_ptr_q <= !alloc_ptr_q;
+      end
+      if (q_release_i) begin
+        cur_ptr_q <= !cur_ptr_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Current buffer reads
+  // ===========================================================================
+
+  assign q_valid_o = (state_q[cur_ptr_q] == BUF_READY);
+
+  always_comb begin
+    q_info_o            = '0;
+    q_info_o.cmd        = cmd_q[cur_ptr_q];
+    q_info_o.pass       = pass_q[cur_ptr_q];
+    q_info_o.rows       = rows_q[cur_ptr_q];
+    q_info_o.err        = err_q[cur_ptr_q];
+    q_info_o.err_detail = err_detail_q[cur_ptr_q];
+  end
+
+  // Rows beyond the pass read as zero
+  always_comb begin
+    for (int row = 0; row < EW_ROWS; row++) begin
+      logic live;
+      live               = (4'(row) < rows_q[cur_ptr_q]);
+      q_chunk_o[row]     = live ? {store_q[cur_ptr_q][row][2*q_chunk_sel_i+1],
+                                   store_q[cur_ptr_q][row][2*q_chunk_sel_i]} : '0;
+      q_exp_o[row]       = live ? exp_q[cur_ptr_q][row] : '0;
+      q_nonfinite_o[row] = live && nonfinite_q[cur_ptr_q][row];
+    end
+  end
+
+  ew_query_mask u_mask (
+    .lpage_i      (mask_lpage_i),
+    .len_i        (len_q[cur_ptr_q]),
+    .new_page_i   (new_page_q[cur_ptr_q]),
+    .new_next_i   (new_next_q[cur_ptr_q]),
+    .rows_i       (rows_q[cur_ptr_q]),
+    .window_lo_i  (window_lo_q[cur_ptr_q]),
+    .new_first_i  (new_first_q[cur_ptr_q]),
+    .new_second_i (new_second_q[cur_ptr_q]),
+    .mask_o       (mask_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_reset_quiet : assert property (@(posedge clk_i)
+    !run_q |-> (!pass_ready_o && !rd_req_valid_o && !q_valid_o));
+
+  a_pass_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pass_valid_i && !pass_ready_o) |=> (pass_valid_i && $stable(pass_i)));
+
+  a_req_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(rd_req_o)));
+
+  a_release_current : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    q_release_i |-> q_valid_o);
+
+  a_pass_shape : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept |-> ((pass_i.rows != 4'd0) && (pass_i.rows <= 4'(EW_ROWS)) && (pass_i.dcode != 2'd3)
+                && (pass_i.groups != 4'd0) && (pass_i.tokens != 4'd0)
+                && (pass_i.q_addr[7:0] == 8'd0)));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_land_check
+    a_tag_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_rsp_valid_i[port] |-> (rd_rsp_i[port].tag[EW_TAG_W-1:BURST_W+1] == '0));
+
+    a_land_loading : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      land3_valid_q[port] |-> ((state_q[land3_buf_q[port]] == BUF_LOAD)
+                               && (count_q[land3_buf_q[port]] < total_q[land3_buf_q[port]])));
+
+    a_last_beat : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_rsp_valid_i[port] |-> (rd_rsp_i[port].last
+        == ((({rd_rsp_i[port].tag[BURST_W-1:0], rd_rsp_i[port].beat}) + 1'b1)
+            == total_q[rd_rsp_i[port].tag[BURST_W]]
+            || rd_rsp_i[port].beat == 2'd3)));
+  end
+
+  a_no_slot_clash : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (&land2_valid_q) |-> ((land2_buf_q[0] != land2_buf_q[1])
+                          || (land2_beat_q[0] != land2_beat_q[1])));
+
+  a_count_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (count_q[0] <= total_q[0] || state_q[0] == BUF_FREE)
+    && (count_q[1] <= total_q[1] || state_q[1] == BUF_FREE));
+`endif
+
+endmodule

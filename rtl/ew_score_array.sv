@@ -1,0 +1,494 @@
+// =============================================================================
+// ew_score_array.sv
+// Eight-row query-key dot products to 16.32 scores
+// =============================================================================
+
+module ew_score_array
+  import ew_pkg::*;
+#(
+  parameter ew_cfg_t CFG      = EW_CFG_DEFAULT,
+  parameter type     qinfo_t  = ew_qinfo_t,
+  parameter type     kchunk_t = ew_kchunk_t,
+  parameter type     score_t  = ew_score_t
+) (
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+
+  // Key chunks
+  input  logic                                   key_valid_i,
+  output logic                                   key_ready_o,
+  input  kchunk_t                                key_i,
+
+  // Query store
+  input  logic                                   q_valid_i,
+  input  qinfo_t                                 q_info_i,
+  output logic [1:0]                             q_chunk_sel_o,
+  input  logic [EW_ROWS-1:0][EW_LANES-1:0][31:0] q_chunk_i,
+  input  logic [EW_ROWS-1:0][7:0]                q_exp_i,
+  input  logic [EW_ROWS-1:0]                     q_nonfinite_i,
+  output logic [EW_LPAGE_W-1:0]                  mask_lpage_o,
+  input  logic [EW_ROWS-1:0][EW_TOKENS-1:0]      mask_i,
+  output logic                                   q_release_o,
+
+  // Scores
+  output logic                                   score_valid_o,
+  input  logic                                   score_ready_i,
+  output score_t                                 score_o
+);
+
+  // Output queue entries, one per token in flight. Eight cover the seven
+  // cycles from stage 0 to the queue head, so an always-ready consumer sees one
+  // score per cycle.
+  localparam int CREDITS  = 8;
+  localparam int CREDIT_W = $clog2(CREDITS + 1);
+  localparam int LAST_TOK = EW_TOKENS - 1;
+
+  if ((CFG.rows != EW_ROWS) || (CFG.lanes != EW_LANES) || (CFG.page_tokens != EW_TOKENS))
+  begin : g_shape_check
+    $error("ew_score_array: rows, lanes and page tokens are fixed by the stream types");
+  end
+
+  // Conversion shift of one row, planned from the row bound E (section 4.3)
+  localparam int SHIFT_W = $clog2(EW_SCORE_W);
+
+  typedef struct packed {
+    logic               left;
+    logic               beyond;
+    logic [SHIFT_W-1:0] amount;
+    logic [SHIFT_W-1:0] spill;
+  } plan_t;
+
+  function automatic plan_t shift_plan(input logic [7:0] q_exp, input logic [7:0] k_exp);
+    plan_t              plan;
+    logic signed [10:0] shift;
+    shift       = signed'(11'(q_exp) + 11'(k_exp)) - 11'sd258;
+    plan.left   = (shift >= 0);
+    plan.beyond = plan.left && (shift > 11'(EW_SCORE_W - 1));
+    if (plan.left) begin
+      plan.amount = plan.beyond ? SHIFT_W'(EW_SCORE_W - 1) : SHIFT_W'(shift);
+    end else begin
+      plan.amount = (-shift > 11'(EW_SCORE_W - 1)) ? SHIFT_W'(EW_SCORE_W - 1) : SHIFT_W'(-shift);
+    end
+    plan.spill = SHIFT_W'(EW_SCORE_W - 1) - plan.amount;
+    return plan;
+  endfunction
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  // Holds key_ready_o low until the first cycle after reset, because the
+  // input slice reports ready while its own reset is asserted.
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 0: input slice and query store reads
+  // ===========================================================================
+
+  logic    slice_ready;
+  logic    s0_valid;
+  kchunk_t s0;
+  logic    advance;
+
+  ew_skid #(
+    .T (kchunk_t)
+  ) u_key_slice (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (key_valid_i && run_q),
+    .in_ready_o  (slice_ready),
+    .in_i        (key_i),
+    .out_valid_o (s0_valid),
+    .out_ready_i (advance),
+    .out_o       (s0)
+  );
+
+  assign key_ready_o = slice_ready && run_q;
+
+  assign q_chunk_sel_o = s0.chunk;
+  assign mask_lpage_o  = s0.job.lpage;
+
+  logic [CREDIT_W-1:0] credits_q;
+  logic                q_match;
+  logic                credit_ok;
+
+  assign q_match   = q_valid_i && (q_info_i.cmd == s0.job.cmd) && (q_info_i.pass == s0.job.pass);
+  assign credit_ok = !s0.tok_end || (credits_q != CREDIT_W'(CREDITS));
+  assign advance   = s0_valid && q_match && credit_ok;
+
+  assign q_release_o = advance && s0.tok_end && (s0.tok == 4'(LAST_TOK)) && s0.job.pass_last;
+
+  // ===========================================================================
+  // Stage 1: key decode and query capture
+  // ===========================================================================
+
+  logic                            s1_valid_q;
+  logic                            s1_first_q;
+  logic                            s1_end_q;
+  score_t                          s1_side_q;
+  logic [7:0]                      s1_kexp_q;
+  logic [EW_ROWS-1:0][7:0]         s1_qexp_q;
+  logic [EW_ROWS-1:0]              s1_live_q;
+  ew_chunk_t                       s1_key_q;
+
+  score_t                          side0;
+  logic [EW_ROWS-1:0]              vis0;
+  logic [EW_ROWS-1:0]              rows0;
+
+  // Token sideband, with the query's error folded into an error-free job
+  always_comb begin
+    for (int row = 0; row < EW_ROWS; row++) begin
+      rows0[row] = (4'(row) < q_info_i.rows);
+      vis0[row]  = mask_i[row][s0.tok] && !s0.nodata && rows0[row];
+    end
+    side0           = '0;
+    side0.job       = s0.job;
+    side0.tok       = s0.tok;
+    side0.vis       = vis0;
+    side0.nonfinite = q_nonfinite_i & rows0;
+    if ((s0.job.err == EW_ST_OK) && (q_info_i.err != EW_ST_OK)) begin
+      side0.job.err        = q_info_i.err;
+      side0.job.err_detail = q_info_i.err_detail;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      s1_first_q <= (s0.chunk == 2'd0);
+      s1_end_q   <= s0.tok_end;
+      s1_side_q  <= side0;
+      s1_kexp_q  <= s0.kexp;
+      s1_qexp_q  <= q_exp_i;
+      s1_live_q  <= rows0;
+      s1_key_q   <= s0.data;
+    end
+  end
+
+  logic [EW_LANES-1:0][7:0] key_sig1;
+  logic [EW_LANES-1:0][7:0] key_shift1;
+  logic [EW_LANES-1:0]      key_sign1;
+  logic                     key_nonfinite1;
+  plan_t [EW_ROWS-1:0]      plan1;
+
+  always_comb begin
+    key_nonfinite1 = 1'b0;
+    for (int lane = 0; lane < EW_LANES; lane++) begin
+      logic [7:0] k_exp;
+      k_exp            = s1_key_q[lane][14:7];
+      key_sig1[lane]   = (k_exp != 8'd0) ? {1'b1, s1_key_q[lane][6:0]} : 8'd0;
+      key_shift1[lane] = s1_kexp_q - k_exp;
+      key_sign1[lane]  = s1_key_q[lane][15];
+      key_nonfinite1   = key_nonfinite1 | bf16_nonfinite(s1_key_q[lane]);
+    end
+    for (int row = 0; row < EW_ROWS; row++) begin
+      plan1[row] = shift_plan(s1_qexp_q[row], s1_kexp_q);
+    end
+  end
+
+  // ===========================================================================
+  // Stages 2 to 4: token sideband
+  // ===========================================================================
+
+  logic                           s2_valid_q;
+  logic                           s3_valid_q;
+  logic                           s4_valid_q;
+  logic                           s2_first_q;
+  logic                           s3_first_q;
+  logic                           s4_first_q;
+  logic                           s2_end_q;
+  logic                           s3_end_q;
+  logic                           s4_end_q;
+  logic                           s2_knf_q;
+  logic                           s3_knf_q;
+  logic                           s4_knf_q;
+  score_t                         s2_side_q;
+  score_t                         s3_side_q;
+  score_t                         s4_side_q;
+  plan_t [EW_ROWS-1:0]             s2_plan_q;
+  plan_t [EW_ROWS-1:0]             s3_plan_q;
+  plan_t [EW_ROWS-1:0]             s4_plan_q;
+  logic [EW_ROWS-1:0]             s2_live_q;
+  logic [EW_ROWS-1:0]             s3_live_q;
+  logic [EW_ROWS-1:0]             s4_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_first_q <= s1_first_q;
+      s2_end_q   <= s1_end_q;
+      s2_knf_q   <= key_nonfinite1;
+      s2_side_q  <= s1_side_q;
+      s2_plan_q <= plan1;
+      s2_live_q  <= s1_live_q;
+    end
+    if (s2_valid_q) begin
+      s3_first_q <= s2_first_q;
+      s3_end_q   <= s2_end_q;
+      s3_knf_q   <= s2_knf_q;
+      s3_side_q  <= s2_side_q;
+      s3_plan_q <= s2_plan_q;
+      s3_live_q  <= s2_live_q;
+    end
+    if (s3_valid_q) begin
+      s4_first_q <= s3_first_q;
+      s4_end_q   <= s3_end_q;
+      s4_knf_q   <= s3_knf_q;
+      s4_side_q  <= s3_side_q;
+      s4_plan_q <= s3_plan_q;
+      s4_live_q  <= s3_live_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: token accumulation
+  // ===========================================================================
+
+  logic                    s5_valid_q;
+  logic                    s5_end_q;
+  logic                    s5_knf_q;
+  score_t                  s5_side_q;
+  plan_t [EW_ROWS-1:0]      s5_plan_q;
+  logic [EW_ROWS-1:0]      s5_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s4_valid_q) begin
+      s5_end_q   <= s4_end_q;
+      s5_knf_q   <= s4_first_q ? s4_knf_q : (s5_knf_q | s4_knf_q);
+      s5_side_q  <= s4_side_q;
+      s5_plan_q <= s4_plan_q;
+      s5_live_q  <= s4_live_q;
+    end
+  end
+
+  // ===========================================================================
+  // Row datapaths
+  // ===========================================================================
+
+  logic                                 s5_emit;
+  logic [EW_ROWS-1:0][EW_SCORE_W-1:0]   sum6;
+
+  assign s5_emit = s5_valid_q && s5_end_q;
+
+  for (genvar row = 0; row < EW_ROWS; row++) begin : g_row
+    ew_score_row u_row (
+      .clk_i       (clk_i),
+      .load_i      (advance),
+      .q_chunk_i   (q_chunk_i[row]),
+      .q_exp_i     (s1_qexp_q[row]),
+      .key_sig_i   (key_sig1),
+      .key_shift_i (key_shift1),
+      .key_sign_i  (key_sign1),
+      .s1_valid_i  (s1_valid_q),
+      .s2_valid_i  (s2_valid_q),
+      .s3_valid_i  (s3_valid_q),
+      .s4_valid_i  (s4_valid_q),
+      .s4_first_i  (s4_first_q),
+      .s5_end_i    (s5_emit),
+      .sum_o       (sum6[row])
+    );
+  end
+
+  // ===========================================================================
+  // Stage 6: conversion to the score format
+  // ===========================================================================
+
+  logic                    s6_valid_q;
+  logic                    s6_knf_q;
+  score_t                  s6_side_q;
+  plan_t [EW_ROWS-1:0]      s6_plan_q;
+  logic [EW_ROWS-1:0]      s6_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_valid_q <= 1'b0;
+    end else begin
+      s6_valid_q <= s5_emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s5_emit) begin
+      s6_knf_q   <= s5_knf_q;
+      s6_side_q  <= s5_side_q;
+      s6_plan_q <= s5_plan_q;
+      s6_live_q  <= s5_live_q;
+    end
+  end
+
+  score_t                             score6;
+  logic [EW_ROWS-1:0][EW_SCORE_W-1:0] converted6;
+
+  always_comb begin
+    score6       = s6_side_q;
+    score6.score = converted6;
+    score6.nonfinite = s6_side_q.nonfinite | ({EW_ROWS{s6_knf_q}} & s6_live_q);
+  end
+
+  for (genvar row = 0; row < EW_ROWS; row++) begin : g_convert
+    ew_score_convert u_convert (
+      .left_i   (s6_plan_q[row].left),
+      .beyond_i (s6_plan_q[row].beyond),
+      .amount_i (s6_plan_q[row].amount),
+      .spill_i  (s6_plan_q[row].spill),
+      .sum_i    (sum6[row]),
+      .score_o  (converted6[row])
+    );
+  end
+
+  // FP8 pages add the two K scale stages (section 4.3) between here and the
+  // output queue. The BF16 path has none.
+
+  // ===========================================================================
+  // Output queue and credits
+  // ===========================================================================
+
+  logic                score_pop;
+
+  // Read only by the assertions, so unused when they are compiled out
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                fifo_ready;
+  logic [CREDIT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ew_fifo #(
+    .T     (score_t),
+    .DEPTH (CREDITS)
+  ) u_score_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (s6_valid_q),
+    .in_ready_o  (fifo_ready),
+    .in_i        (score6),
+    .out_valid_o (score_valid_o),
+    .out_ready_i (score_ready_i),
+    .out_o       (score_o),
+    .count_o     (fifo_count)
+  );
+
+  assign score_pop = score_valid_o && score_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= '0;
+    end else begin
+      credits_q <= credits_q + CREDIT_W'(advance && s0.tok_end) - CREDIT_W'(score_pop);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [1:0]          next_chunk_q;
+  logic                released_q;
+  logic [EW_CMD_W-1:0]  released_cmd_q;
+  logic [EW_PASS_W-1:0] released_pass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_chunk_q <= '0;
+      released_q   <= 1'b0;
+    end else begin
+      if (advance) begin
+        next_chunk_q <= s0.tok_end ? 2'd0 : s0.chunk + 2'd1;
+      end
+      released_q <= q_release_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (q_release_o) begin
+      released_cmd_q  <= q_info_i.cmd;
+      released_pass_q <= q_info_i.pass;
+    end
+  end
+
+  a_reset_quiet : assert property (@(posedge clk_i)
+    !run_q |-> (!key_ready_o && !score_valid_o && !q_release_o));
+
+  a_key_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (key_valid_i && !key_ready_o) |=> (key_valid_i && $stable(key_i)));
+
+  a_score_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (score_valid_o && !score_ready_i) |=> (score_valid_o && $stable(score_o)));
+
+  a_rows_agree : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    advance |-> (q_info_i.rows == s0.job.rows));
+
+  a_chunk_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    advance |-> (s0.chunk == next_chunk_q));
+
+  a_chunk_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    advance |-> (s0.tok_end == (3'(s0.chunk) == chunks_of(s0.job.dcode) - 3'd1)));
+
+  a_credit_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credits_q <= CREDIT_W'(CREDITS));
+
+  a_fifo_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s6_valid_q |-> fifo_ready);
+
+  a_credit_cover : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fifo_count <= credits_q);
+
+  // The buffer just released is never presented again as current
+  a_no_older_query : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (released_q && q_valid_i) |->
+      !((q_info_i.cmd == released_cmd_q) && (q_info_i.pass == released_pass_q)));
+
+  // The token's key exponent covers every element of the chunk
+  logic [7:0] key_exp_max;
+
+  always_comb begin
+    key_exp_max = '0;
+    for (int lane = 0; lane < EW_LANES; lane++) begin
+      if (s1_key_q[lane][14:7] > key_exp_max) key_exp_max = s1_key_q[lane][14:7];
+    end
+  end
+
+  for (genvar row = 0; row < EW_ROWS; row++) begin : g_plan_check
+    a_plan : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s6_valid_q |-> ((s6_plan_q[row].amount + s6_plan_q[row].spill == SHIFT_W'(EW_SCORE_W - 1))
+                      && (!s6_plan_q[row].beyond || s6_plan_q[row].left)));
+  end
+
+  a_key_exp_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q |-> (key_exp_max <= s1_kexp_q));
+`endif
+
+endmodule
