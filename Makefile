@@ -24,7 +24,7 @@ VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
               --x-initial unique -O2 --threads 1 -j $(JOBS) \
               -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
 
-UNITS      := score_array query_load softmax kv_fetch kv_stage sched_walker cmd_write
+UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write
 
 .PHONY: all ci lint test elab model accuracy mutants synth pnr clean
 

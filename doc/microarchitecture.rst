@@ -202,6 +202,21 @@ strobe for each valid row. When the pass's job has an error it writes nothing.
 After the last pass of a command it sends one ``EW_WR_END`` request with the
 command's first error.
 
+Each probability carries the pass's first error as of the end of its page, and
+the row state and every drain beat carry the pass's first error from either
+stream. The output array treats a token with ``nodata`` as masked, drains rows 0
+to ``rows - 1``, and takes no input after a pass's last token until its drain is
+done (about ``4 x rows + 5`` cycles). Output bursts stay within one row and break
+at 256-byte boundaries. Row r's LSE goes in the 4-byte lane ``lse_addr[5:2] + r``
+of its beat. In finalize a NaN row outranks a row that saw no token. Merge and
+finalize takes the next row state only after the previous pass's LSE and end
+requests are queued.
+
+Latencies with idle units are nine cycles from a page's last score to its first
+probability, six cycles from a pass's last value chunk to its first drain beat,
+and six to nine cycles (D = 256 to 64) from the first drain beat to the first
+write beat.
+
 5.8 Write path
 --------------
 

@@ -1,0 +1,421 @@
+// =============================================================================
+// tb_out_array.sv
+// Unit testbench of the output array with merge and finalize
+// =============================================================================
+
+module tb_out_array;
+  import ew_pkg::*;
+
+  // ===========================================================================
+  // Model glue
+  // ===========================================================================
+
+  import "DPI-C" function void oa_reset();
+  import "DPI-C" function void oa_pass_begin(
+    input int cmd,
+    input int dcode,
+    input int rows,
+    input longint o_addr,
+    input longint lse_addr,
+    input int cmd_last
+  );
+  import "DPI-C" function void oa_page_shift(
+    input int row,
+    input int shift
+  );
+  import "DPI-C" function void oa_page_begin();
+  import "DPI-C" function void oa_stage_p(
+    input int row,
+    input int unsigned p,
+    input int vis
+  );
+  import "DPI-C" function void oa_stage_v(
+    input int e,
+    input int v
+  );
+  import "DPI-C" function void oa_token(input int tok);
+  import "DPI-C" function void oa_row_state(
+    input int row,
+    input int unsigned l,
+    input int m,
+    input int m_valid,
+    input int nan
+  );
+  import "DPI-C" function void oa_pass_end(
+    input int err,
+    input int detail
+  );
+  import "DPI-C" function int oa_check(
+    input int kind,
+    input int cmd,
+    input longint addr,
+    input int first,
+    input int last,
+    input int len,
+    input bit [63:0] strb,
+    input bit [511:0] data,
+    input int status,
+    input int detail,
+    input int flags
+  );
+  import "DPI-C" function int oa_pending();
+
+  localparam int ROWS = EW_ROWS;
+  localparam int TOKENS = EW_TOKENS;
+  localparam int LANES = EW_LANES;
+  localparam longint WATCHDOG = 300000;
+
+  logic         clk;
+  logic         rst_n;
+
+  logic         prob_valid;
+  logic         prob_ready;
+  ew_prob_t     prob;
+  logic         val_valid;
+  logic         val_ready;
+  ew_vchunk_t   val;
+  logic         drain_valid;
+  logic         drain_ready;
+  ew_drain_t    drain;
+  logic         rowst_valid;
+  logic         rowst_ready;
+  ew_rowstate_t rowst;
+  logic         wr_valid;
+  logic         wr_ready;
+  ew_wr_req_t   wr;
+
+  ew_out_array #(
+      .CFG     (EW_CFG_DEFAULT),
+      .prob_t  (ew_prob_t),
+      .vchunk_t(ew_vchunk_t),
+      .drain_t (ew_drain_t)
+  ) u_out_array (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .prob_valid_i (prob_valid),
+      .prob_ready_o (prob_ready),
+      .prob_i       (prob),
+      .val_valid_i  (val_valid),
+      .val_ready_o  (val_ready),
+      .val_i        (val),
+      .drain_valid_o(drain_valid),
+      .drain_ready_i(drain_ready),
+      .drain_o      (drain)
+  );
+
+  ew_merge_fin #(
+      .CFG       (EW_CFG_DEFAULT),
+      .drain_t   (ew_drain_t),
+      .rowstate_t(ew_rowstate_t),
+      .wr_req_t  (ew_wr_req_t)
+  ) u_merge_fin (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .drain_valid_i(drain_valid),
+      .drain_ready_o(drain_ready),
+      .drain_i      (drain),
+      .rowst_valid_i(rowst_valid),
+      .rowst_ready_o(rowst_ready),
+      .rowst_i      (rowst),
+      .wr_valid_o   (wr_valid),
+      .wr_ready_i   (wr_ready),
+      .wr_o         (wr)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  ew_prob_t     prob_q         [$];
+  ew_vchunk_t   val_q          [$];
+  ew_rowstate_t rowst_q        [$];
+  int           gap_pct;
+  int           wr_ready_pct;
+  int           pass_count;
+  int           errors;
+  int           beats_checked;
+  bit           nonfinite_mode;
+  longint       cycle;
+
+  function automatic logic [15:0] rand_value();
+    logic [15:0] v;
+    v = 16'($urandom());
+    case ($urandom_range(
+        15
+    ))
+      0: v[14:0] = 15'd0;
+      1: v[14:7] = nonfinite_mode ? 8'hFF : 8'd120;
+      2: v[14:7] = 8'(1 + $urandom_range(20));
+      default: v[14:7] = 8'(110 + $urandom_range(30));
+    endcase
+    return v;
+  endfunction
+
+  function automatic logic [31:0] rand_p();
+    logic [31:0] p;
+    p        = $urandom();
+    p[31]    = 1'b0;
+    p[30:23] = 8'(60 + $urandom_range(67));
+    if ($urandom_range(15) == 0) p = 32'h3F80_0000;
+    if ($urandom_range(15) == 0) p = 32'd0;
+    return p;
+  endfunction
+
+  task automatic gen_pass(int force_dcode = -1);
+    ew_job_t                 job;
+    int                      pages;
+    int                      dcode;
+    int                      rows;
+    int                      chunks;
+    bit                      err_pass;
+    int                      err_page;
+    logic         [ROWS-1:0] row_on;
+    ew_rowstate_t            rs;
+
+    pages        = int'($urandom_range(1, 3));
+    dcode        = (force_dcode < 0) ? int'($urandom_range(2)) : force_dcode;
+    rows         = ($urandom_range(2) == 0) ? int'($urandom_range(1, ROWS)) : ROWS;
+    chunks       = 1 << dcode;
+    err_pass     = ($urandom_range(7) == 0);
+    err_page     = int'($urandom_range(pages - 1));
+    row_on       = ROWS'($urandom()) | ROWS'($urandom());
+
+    job          = '0;
+    job.cmd      = EW_CMD_W'($urandom());
+    job.pass     = EW_PASS_W'(pass_count);
+    job.dcode    = 2'(dcode);
+    job.rows     = 4'(rows);
+    job.o_addr   = {EW_ADDR_W'($urandom()) << 6} + EW_ADDR_W'({$urandom(), 6'd0});
+    job.lse_addr = EW_ADDR_W'({$urandom(), 5'd0});
+    job.cmd_last = ($urandom_range(2) != 0);
+    pass_count++;
+    oa_pass_begin(int'(job.cmd), dcode, rows, longint'(job.o_addr), longint'(job.lse_addr),
+                  int'(job.cmd_last));
+
+    for (int page = 0; page < pages; page++) begin
+      logic [ROWS-1:0][7:0] shift;
+      job.lpage      = EW_LPAGE_W'(pass_count * 4 + page);
+      job.part_first = (page == 0);
+      job.pass_last  = (page == pages - 1);
+      if (err_pass && (page >= err_page)) begin
+        job.err        = EW_ST_RDERR;
+        job.err_detail = 32'd2;
+      end
+      for (int r = 0; r < ROWS; r++) begin
+        case ($urandom_range(
+            5
+        ))
+          0: shift[r] = 8'd255;
+          1: shift[r] = 8'($urandom_range(1, 12));
+          2: shift[r] = 8'($urandom_range(100, 140));
+          default: shift[r] = 8'd0;
+        endcase
+        if (page == 0) shift[r] = 8'd0;
+        oa_page_shift(r, int'(shift[r]));
+      end
+      oa_page_begin();
+
+      for (int tok = 0; tok < TOKENS; tok++) begin
+        ew_prob_t item;
+        item         = '0;
+        item.job     = job;
+        item.tok     = 4'(tok);
+        item.rescale = shift;
+        for (int r = 0; r < ROWS; r++) begin
+          item.vis[r] = row_on[r] && ($urandom_range(4) != 0);
+          item.p[r]   = item.vis[r] ? rand_p() : 32'd0;
+          oa_stage_p(r, item.p[r], int'(item.vis[r]));
+        end
+        prob_q.push_back(item);
+        for (int c = 0; c < chunks; c++) begin
+          ew_vchunk_t chunk;
+          chunk         = '0;
+          chunk.job     = job;
+          chunk.tok     = 4'(tok);
+          chunk.chunk   = 2'(c);
+          chunk.tok_end = (c == chunks - 1);
+          for (int n = 0; n < LANES; n++) begin
+            chunk.data[n] = rand_value();
+            oa_stage_v(c * LANES + n, int'(chunk.data[n]));
+          end
+          val_q.push_back(chunk);
+        end
+        oa_token(tok);
+      end
+    end
+
+    rs     = '0;
+    rs.job = job;
+    for (int r = 0; r < ROWS; r++) begin
+      rs.l[r]       = {1'b0, 8'(126 + $urandom_range(17)), 23'($urandom())};
+      rs.m[r]       = EW_M_W'($signed(int'($urandom_range(2000)) - 1000));
+      rs.m_valid[r] = ($urandom_range(7) != 0);
+      rs.nan[r]     = nonfinite_mode && ($urandom_range(7) == 0);
+      oa_row_state(r, rs.l[r], int'($signed(rs.m[r])), int'(rs.m_valid[r]), int'(rs.nan[r]));
+    end
+    rowst_q.push_back(rs);
+    oa_pass_end(int'(job.err), int'(job.err_detail));
+  endtask
+
+  // ===========================================================================
+  // Drivers and checker
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prob_valid  <= 1'b0;
+      val_valid   <= 1'b0;
+      rowst_valid <= 1'b0;
+    end else begin
+      if (!prob_valid || prob_ready) begin
+        prob_valid <= 1'b0;
+        if ((prob_q.size() != 0) && (int'($urandom_range(99)) >= gap_pct)) begin
+          prob       <= prob_q.pop_front();
+          prob_valid <= 1'b1;
+        end
+      end
+      if (!val_valid || val_ready) begin
+        val_valid <= 1'b0;
+        if ((val_q.size() != 0) && (int'($urandom_range(99)) >= gap_pct)) begin
+          val       <= val_q.pop_front();
+          val_valid <= 1'b1;
+        end
+      end
+      if (!rowst_valid || rowst_ready) begin
+        rowst_valid <= 1'b0;
+        if ((rowst_q.size() != 0) && ($urandom_range(3) == 0)) begin
+          rowst       <= rowst_q.pop_front();
+          rowst_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_ready <= (int'($urandom_range(99)) < wr_ready_pct);
+    cycle    <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d cycles, %0d requests due", cycle, oa_pending());
+    end
+    if (rst_n && wr_valid && wr_ready) begin
+      errors += oa_check(
+          int'(wr.kind),
+          int'(wr.cmd),
+          longint'(wr.addr),
+          int'(wr.first),
+          int'(wr.last),
+          int'(wr.len),
+          wr.strb,
+          wr.data,
+          int'(wr.status),
+          int'(wr.detail),
+          int'(wr.flags)
+      );
+      beats_checked++;
+    end
+  end
+
+  // ===========================================================================
+  // Latency probes
+  // ===========================================================================
+
+  longint last_val_cycle;
+  longint first_drain_cycle;
+  longint first_wr_cycle;
+  bit     probe_armed;
+
+  always @(posedge clk) begin
+    if (probe_armed) begin
+      if (val_valid && val_ready && val.tok_end && (val.tok == 4'(TOKENS - 1))
+          && val.job.pass_last) begin
+        last_val_cycle <= cycle;
+      end
+      if (drain_valid && (first_drain_cycle < 0)) first_drain_cycle <= cycle;
+      if (wr_valid && (first_wr_cycle < 0)) first_wr_cycle <= cycle;
+    end
+  end
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 40) begin
+      @(posedge clk);
+      if ((prob_q.size() == 0) && (val_q.size() == 0) && (rowst_q.size() == 0)
+          && (oa_pending() == 0) && !wr_valid)
+        quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors            = 0;
+    beats_checked     = 0;
+    cycle             = 0;
+    pass_count        = 0;
+    nonfinite_mode    = 1'b0;
+    gap_pct           = 0;
+    wr_ready_pct      = 100;
+    probe_armed       = 1'b0;
+    first_drain_cycle = -1;
+    first_wr_cycle    = -1;
+    oa_reset();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Latency at each head dimension, row state waiting, no backpressure
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      first_drain_cycle = -1;
+      first_wr_cycle    = -1;
+      probe_armed       = 1'b1;
+      gen_pass(dcode);
+      wait_idle();
+      probe_armed = 1'b0;
+      $display(
+          "latency at D = %0d: last value chunk in to first drain beat %0d cycles, first drain beat to first write beat %0d cycles",
+          64 << dcode, first_drain_cycle - last_val_cycle, first_wr_cycle - first_drain_cycle);
+    end
+
+    gap_pct      = 20;
+    wr_ready_pct = 70;
+    repeat (40) gen_pass();
+    wait_idle();
+
+    nonfinite_mode = 1'b1;
+    gap_pct        = 5;
+    wr_ready_pct   = 30;
+    repeat (20) gen_pass();
+    wait_idle();
+
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    nonfinite_mode = 1'b0;
+    gap_pct        = 10;
+    wr_ready_pct   = 80;
+    repeat (6) gen_pass();
+    repeat (int'($urandom_range(60, 200))) @(posedge clk);
+    rst_n = 1'b0;
+    prob_q.delete();
+    val_q.delete();
+    rowst_q.delete();
+    oa_reset();
+    repeat (3) @(posedge clk);
+    gap_pct = 0;
+    repeat (10) gen_pass();
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+    gap_pct = 20;
+    wait_idle();
+
+    $display("checked %0d write requests over %0d passes", beats_checked, pass_count);
+    if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

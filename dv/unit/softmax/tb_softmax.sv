@@ -1,0 +1,489 @@
+// =============================================================================
+// tb_softmax.sv
+// Unit testbench of the online-softmax unit
+// =============================================================================
+
+module tb_softmax;
+  import ew_pkg::*;
+
+  // ===========================================================================
+  // Model glue
+  // ===========================================================================
+
+  import "DPI-C" function void sm_reset();
+  import "DPI-C" function void sm_score(
+    input int row,
+    input longint score,
+    input int vis,
+    input int nonfinite
+  );
+  import "DPI-C" function void sm_token(
+    input int tok,
+    input int pass_last,
+    input int err,
+    input int detail
+  );
+  import "DPI-C" function int sm_prob_front(
+    input int row,
+    output int tok,
+    output int err,
+    output int detail,
+    output int unsigned p,
+    output int shift,
+    output int vis
+  );
+  import "DPI-C" function void sm_prob_pop();
+  import "DPI-C" function int sm_rows_front(
+    input int row,
+    output int err,
+    output int detail,
+    output int m,
+    output int m_valid,
+    output int unsigned l,
+    output int nan
+  );
+  import "DPI-C" function void sm_rows_pop();
+  import "DPI-C" function int sm_pending();
+
+  localparam int ROWS = EW_ROWS;
+  localparam int TOKENS = EW_TOKENS;
+  localparam longint WATCHDOG = 400000;
+  localparam longint SCORE_MAX = (64'sd1 <<< 47) - 1;
+  localparam longint SCORE_MIN = -(64'sd1 <<< 47);
+  localparam longint ONE = 64'sd1 <<< 32;
+
+  // Page kinds
+  localparam int K_RANDOM = 0;
+  localparam int K_RISING = 1;
+  localparam int K_FLUSH = 2;
+  localparam int K_MASKED = 3;
+  localparam int K_SPARSE = 4;
+  localparam int K_EXTREME = 5;
+  localparam int K_KINDS = 6;
+
+  logic         clk;
+  logic         rst_n;
+
+  logic         score_valid;
+  logic         score_ready;
+  ew_score_t    score;
+  logic         prob_valid;
+  logic         prob_ready;
+  ew_prob_t     prob;
+  logic         rowst_valid;
+  logic         rowst_ready;
+  ew_rowstate_t rowst;
+
+  ew_softmax #(
+      .CFG       (EW_CFG_DEFAULT),
+      .score_t   (ew_score_t),
+      .prob_t    (ew_prob_t),
+      .rowstate_t(ew_rowstate_t)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .score_valid_i(score_valid),
+      .score_ready_o(score_ready),
+      .score_i      (score),
+      .prob_valid_o (prob_valid),
+      .prob_ready_i (prob_ready),
+      .prob_o       (prob),
+      .rowst_valid_o(rowst_valid),
+      .rowst_ready_i(rowst_ready),
+      .rowst_o      (rowst)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  ew_score_t in_q            [   $];
+  ew_job_t   page_q          [   $];
+  ew_job_t   pass_q          [   $];
+  longint    level           [ROWS];
+  int        pass_count;
+  int        lpage_count;
+  int        gap_pct;
+  int        prob_ready_pct;
+  int        rowst_ready_pct;
+  int        errors;
+  int        probs_checked;
+  int        hit_flush;
+  int        hit_shift;
+  int        hit_clear;
+  int        hit_nan;
+  int        rows_checked;
+  longint    cycle;
+
+  function automatic longint clamp_score(longint value);
+    if (value > SCORE_MAX) return SCORE_MAX;
+    if (value < SCORE_MIN) return SCORE_MIN;
+    return value;
+  endfunction
+
+  function automatic longint rand_frac();
+    return longint'({$urandom(), $urandom()} & 64'hFFFF_FFFF);
+  endfunction
+
+  // One token of one row for a page kind
+  function automatic longint pick_score(int kind, int row, int tok);
+    longint base;
+    base = level[row] * ONE;
+    case (kind)
+      K_FLUSH: begin
+        case ($urandom_range(
+            3
+        ))
+          0: return base - 64'sd100 * ONE + rand_frac();
+          1: return base - 64'sd64 * ONE + longint'($urandom_range(3));
+          2: return base - 64'sd65 * ONE + rand_frac();
+          default: return base - longint'($urandom_range(70)) * ONE + rand_frac();
+        endcase
+      end
+      K_EXTREME: begin
+        case ($urandom_range(
+            3
+        ))
+          0: return SCORE_MAX;
+          1: return SCORE_MIN;
+          2: return base;
+          default: return clamp_score(base + longint'($signed($urandom_range(8))) * ONE);
+        endcase
+      end
+      default: begin
+        if ((tok == 0) && ($urandom_range(3) == 0)) return base;
+        return clamp_score(base + (longint'($urandom_range(16)) - 64'sd8) * ONE + rand_frac());
+      end
+    endcase
+  endfunction
+
+  // Adds one pass of pages to the input queue and to the model
+  task automatic gen_pass(int pages, bit nonfinite_mode, bit error_mode);
+    logic    [ROWS-1:0] row_on;
+    int                 err_at;
+    int                 err_code;
+    int                 err_detail;
+    ew_job_t            job;
+
+    row_on     = ROWS'($urandom());
+    row_on     = ($urandom_range(3) == 0) ? row_on : '1;
+    err_at     = error_mode ? int'($urandom_range(pages * TOKENS - 1)) : -1;
+    err_code   = int'(EW_ST_PAGEFAULT) + int'($urandom_range(1));
+    err_detail = int'($urandom());
+    for (int r = 0; r < ROWS; r++) begin
+      level[r] = longint'($urandom_range(40)) - 64'sd20;
+    end
+
+    job      = '0;
+    job.cmd  = EW_CMD_W'($urandom());
+    job.pass = EW_PASS_W'(pass_count);
+    job.rows = 4'd8;
+    pass_count++;
+
+    for (int page = 0; page < pages; page++) begin
+      int kind;
+      kind = int'($urandom_range(K_KINDS - 1));
+      if (kind == K_RISING) begin
+        for (int r = 0; r < ROWS; r++) begin
+          case ($urandom_range(
+              3
+          ))
+            0: level[r] = level[r] + 64'sd300;
+            1: level[r] = level[r] + longint'($urandom_range(40));
+            2: level[r] = level[r] + 64'sd1;
+            default: level[r] = level[r];
+          endcase
+          if (level[r] > 64'sd30000) level[r] = -64'sd30000;
+        end
+      end
+      job.lpage      = EW_LPAGE_W'(lpage_count);
+      job.part_first = (page == 0);
+      job.part_last  = (page == pages - 1);
+      job.pass_last  = (page == pages - 1);
+      job.cmd_last   = (page == pages - 1) && ($urandom_range(1) == 0);
+      lpage_count++;
+      page_q.push_back(job);
+      if (page == pages - 1) pass_q.push_back(job);
+
+      for (int tok = 0; tok < TOKENS; tok++) begin
+        ew_score_t item;
+        item = '0;
+        if ((err_at >= 0) && (page * TOKENS + tok >= err_at)) begin
+          job.err        = ew_status_e'(err_code);
+          job.err_detail = err_detail;
+        end
+        item.job = job;
+        item.tok = 4'(tok);
+        for (int r = 0; r < ROWS; r++) begin
+          longint value;
+          logic   vis;
+          logic   nonfinite;
+          value = pick_score(kind, r, tok);
+          vis = row_on[r] && (kind != K_MASKED) && ((kind != K_SPARSE) || ($urandom_range(1) == 0));
+          nonfinite = nonfinite_mode && ($urandom_range(15) == 0);
+          item.score[r] = value[EW_SCORE_W-1:0];
+          item.vis[r] = vis;
+          item.nonfinite[r] = nonfinite;
+          sm_score(r, value, int'(vis), int'(nonfinite));
+        end
+        sm_token(tok, int'(job.pass_last), int'(job.err), int'(job.err_detail));
+        in_q.push_back(item);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      score_valid <= 1'b0;
+    end else if (!score_valid || score_ready) begin
+      if ((in_q.size() != 0) && (int'($urandom_range(99)) >= gap_pct)) begin
+        score       <= in_q.pop_front();
+        score_valid <= 1'b1;
+      end else begin
+        score_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    prob_ready  <= (int'($urandom_range(99)) < prob_ready_pct);
+    rowst_ready <= (int'($urandom_range(99)) < rowst_ready_pct);
+    cycle       <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d cycles, %0d inputs left, %0d results due", cycle, in_q.size(),
+             sm_pending());
+    end
+  end
+
+  // ===========================================================================
+  // Checkers
+  // ===========================================================================
+
+  longint prob_cycles[$];
+  longint in_cycles[$];
+  longint page_end_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && score_valid && score_ready) begin
+      in_cycles.push_back(cycle);
+      if (score.tok == 4'(TOKENS - 1)) page_end_cycles.push_back(cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && prob_valid && prob_ready) begin
+      int          tok;
+      int          err;
+      int          detail;
+      int unsigned p;
+      int          shift;
+      int          vis;
+      prob_cycles.push_back(cycle);
+      for (int r = 0; r < ROWS; r++) begin
+        if (prob.vis[r] && (prob.p[r] == 32'd0)) hit_flush++;
+        if (prob.rescale[r] == 8'd255) hit_clear++;
+        else if (prob.rescale[r] != 8'd0) hit_shift++;
+      end
+      for (int r = 0; r < ROWS; r++) begin
+        if (sm_prob_front(r, tok, err, detail, p, shift, vis) == 0) begin
+          $display("ERROR: ", "unexpected probability, tok %0d", prob.tok);
+          errors++;
+          break;
+        end
+        if ((prob.p[r] != p) || (int'(prob.rescale[r]) != shift) || (int'(prob.vis[r]) != vis)
+            || (int'(prob.tok) != tok)) begin
+          if (errors < 20) begin
+            $display(
+                "ERROR: ",
+                "prob lpage %0d tok %0d row %0d: p %08h rescale %0d vis %0d, expected tok %0d p %08h rescale %0d vis %0d",
+                prob.job.lpage, prob.tok, r, prob.p[r], prob.rescale[r], prob.vis[r], tok, p,
+                shift, vis);
+          end
+          errors++;
+        end
+        if (r == 0 && ((int'(prob.job.err) != err)
+                       || ((err != 0) && (prob.job.err_detail != 32'(detail))))) begin
+          $display("ERROR: ", "prob lpage %0d tok %0d: err %0d expected %0d", prob.job.lpage,
+                   prob.tok, prob.job.err, err);
+          errors++;
+        end
+      end
+      if ((page_q.size() == 0) || (prob.job.lpage != page_q[0].lpage)
+          || (prob.job.cmd != page_q[0].cmd) || (prob.job.pass != page_q[0].pass)
+          || (prob.job.pass_last != page_q[0].pass_last)) begin
+        $display("ERROR: ", "prob job fields differ from the page sent, lpage %0d", prob.job.lpage);
+        errors++;
+      end
+      if (prob.tok == 4'(TOKENS - 1) && (page_q.size() != 0)) void'(page_q.pop_front());
+      probs_checked++;
+      sm_prob_pop();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rowst_valid && rowst_ready) begin
+      int          err;
+      int          detail;
+      int          m;
+      int          m_valid;
+      int unsigned l;
+      int          nan;
+      for (int r = 0; r < ROWS; r++) begin
+        if (sm_rows_front(r, err, detail, m, m_valid, l, nan) == 0) begin
+          $display("ERROR: ", "unexpected row state");
+          errors++;
+          break;
+        end
+        if ((int'(rowst.m_valid[r]) != m_valid) || (rowst.l[r] != l)
+            || (int'(rowst.nan[r]) != nan)
+            || (m_valid != 0 && (int'($signed(
+                rowst.m[r]
+            )) != m))) begin
+          $display(
+              "ERROR: ",
+              "row state pass %0d row %0d: m %0d valid %0d l %08h nan %0d, expected m %0d valid %0d l %08h nan %0d",
+              rowst.job.pass, r, int'($signed(rowst.m[r])), rowst.m_valid[r], rowst.l[r],
+              rowst.nan[r], m, m_valid, l, nan);
+          errors++;
+        end
+        if (r == 0 && ((int'(rowst.job.err) != err)
+                       || ((err != 0) && (rowst.job.err_detail != 32'(detail))))) begin
+          $display("ERROR: ", "row state pass %0d: err %0d expected %0d", rowst.job.pass,
+                   rowst.job.err, err);
+          errors++;
+        end
+      end
+      if ((pass_q.size() == 0) || (rowst.job.lpage != pass_q[0].lpage)
+          || (rowst.job.cmd != pass_q[0].cmd) || !rowst.job.pass_last) begin
+        $display("ERROR: ", "row state job fields differ from the pass sent");
+        errors++;
+      end
+      if (rowst.nan != '0) hit_nan++;
+      if (pass_q.size() != 0) void'(pass_q.pop_front());
+      rows_checked++;
+      sm_rows_pop();
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 20) begin
+      @(posedge clk);
+      if ((in_q.size() == 0) && !score_valid && (sm_pending() == 0)) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic random_passes(int count);
+    for (int n = 0; n < count; n++) begin
+      gen_pass(int'($urandom_range(1, 5)), ($urandom_range(4) == 0), ($urandom_range(5) == 0));
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors          = 0;
+    probs_checked   = 0;
+    rows_checked    = 0;
+    cycle           = 0;
+    pass_count      = 0;
+    lpage_count     = 0;
+    gap_pct         = 0;
+    prob_ready_pct  = 100;
+    rowst_ready_pct = 100;
+    sm_reset();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Back-to-back pages, no gaps and no backpressure
+    gen_pass(8, 1'b0, 1'b0);
+    wait_idle();
+    begin
+      int stalls;
+      stalls = 0;
+      for (int n = 1; n < in_cycles.size(); n++) begin
+        if (in_cycles[n] != in_cycles[n-1] + 1) stalls++;
+      end
+      for (int n = 1; n < prob_cycles.size(); n++) begin
+        if (prob_cycles[n] != prob_cycles[n-1] + 1) stalls++;
+      end
+      if ((stalls != 0) || (in_cycles.size() != 8 * TOKENS) || (prob_cycles.size() != 8 * TOKENS))
+      begin
+        $display("ERROR: ", "streaming: %0d bubbles over %0d inputs and %0d outputs", stalls,
+                 in_cycles.size(), prob_cycles.size());
+        errors++;
+      end
+      $display("latency: last score of a page in to first p out, %0d cycles",
+               prob_cycles[0] - page_end_cycles[0]);
+    end
+
+    // Random traffic
+    gap_pct         = 30;
+    prob_ready_pct  = 70;
+    rowst_ready_pct = 40;
+    random_passes(60);
+    wait_idle();
+
+    // Heavy output backpressure, row state nearly blocked
+    gap_pct         = 5;
+    prob_ready_pct  = 30;
+    rowst_ready_pct = 3;
+    random_passes(20);
+    wait_idle();
+
+    // Row state held off while one-page passes stream in
+    gap_pct         = 0;
+    prob_ready_pct  = 100;
+    rowst_ready_pct = 0;
+    repeat (6) gen_pass(1, 1'b0, 1'b0);
+    repeat (300) @(posedge clk);
+    rowst_ready_pct = 100;
+    wait_idle();
+
+    // Reset in mid-traffic, then a score in the first cycle after it
+    gap_pct         = 10;
+    prob_ready_pct  = 80;
+    rowst_ready_pct = 50;
+    random_passes(6);
+    repeat (int'($urandom_range(40, 120))) @(posedge clk);
+    rst_n = 1'b0;
+    in_q.delete();
+    page_q.delete();
+    pass_q.delete();
+    sm_reset();
+    repeat (3) @(posedge clk);
+    gap_pct = 0;
+    random_passes(15);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+    gap_pct = 20;
+    wait_idle();
+
+    $display("checked %0d probabilities and %0d row states", probs_checked, rows_checked);
+    $display("covered: %0d flushed p, %0d rescales, %0d clearing rescales, %0d row states with NaN",
+             hit_flush, hit_shift, hit_clear, hit_nan);
+    if ((hit_flush == 0) || (hit_shift == 0) || (hit_clear == 0) || (hit_nan == 0)) begin
+      $display("ERROR: a cover point was not reached");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,40 @@
+// =============================================================================
+// ew_fp_rescale.sv
+// FP32 multiply by 2^-k with flush to zero
+// =============================================================================
+
+module ew_fp_rescale (
+    input  logic [31:0] x_i,
+    input  logic [ 7:0] shift_i,
+    output logic [31:0] y_o
+);
+
+  localparam logic [7:0] SHIFT_CLEAR = 8'd255;
+  localparam logic [31:0] QNAN = 32'h7FC0_0000;
+
+  logic [7:0] exponent;
+  logic       nonfinite;
+  logic       clear;
+
+  assign exponent  = x_i[30:23];
+  assign nonfinite = (exponent == 8'hFF);
+  assign clear     = (shift_i == SHIFT_CLEAR);
+
+  // A shift of 255 stands for any larger shift and clears even an infinity
+  always_comb begin
+    if (nonfinite && (x_i[22:0] != '0)) begin
+      y_o = QNAN;
+    end else if (nonfinite) begin
+      y_o = clear ? {x_i[31], 31'd0} : x_i;
+    end else if (exponent == 8'd0) begin
+      y_o = {x_i[31], 31'd0};
+    end else if (shift_i == 8'd0) begin
+      y_o = x_i;
+    end else if (clear || (shift_i >= exponent)) begin
+      y_o = {x_i[31], 31'd0};
+    end else begin
+      y_o = {x_i[31], exponent - shift_i, x_i[22:0]};
+    end
+  end
+
+endmodule

@@ -1,0 +1,280 @@
+// =============================================================================
+// ew_out_array.sv
+// Output array of p x v accumulators with pass drain
+// =============================================================================
+
+module ew_out_array
+  import ew_pkg::*;
+#(
+    parameter ew_cfg_t CFG      = EW_CFG_DEFAULT,
+    parameter type     prob_t   = ew_prob_t,
+    parameter type     vchunk_t = ew_vchunk_t,
+    parameter type     drain_t  = ew_drain_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic  prob_valid_i,
+    output logic  prob_ready_o,
+    input  prob_t prob_i,
+
+    input  logic    val_valid_i,
+    output logic    val_ready_o,
+    input  vchunk_t val_i,
+
+    output logic   drain_valid_o,
+    input  logic   drain_ready_i,
+    output drain_t drain_o
+);
+
+  localparam int ROWS = EW_ROWS;
+  localparam int LANES = EW_LANES;
+  localparam int STAGES = 4;
+  localparam logic [3:0] LAST_TOK = 4'(EW_TOKENS - 1);
+
+  if ((CFG.rows != ROWS) || (CFG.lanes != LANES)) begin : g_size_check
+    $error("ew_out_array: rows and lanes must match the stream types");
+  end
+
+  function automatic int pass_rows(input logic [3:0] rows);
+    return ((rows == 4'd0) || (rows > 4'(ROWS))) ? ROWS : int'(rows);
+  endfunction
+
+  // ===========================================================================
+  // Pairing of probabilities and value chunks
+  // ===========================================================================
+
+  logic    closing_q;
+  logic    draining_q;
+  logic    fire;
+  logic    pass_end;
+  logic    token_first;
+  logic [1:0] acc_index;
+  logic [5:0] token_chunk;
+
+  // Inputs are refused through reset and accepted from the first cycle after it
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign fire         = live_q && prob_valid_i && val_valid_i && !closing_q && !draining_q;
+  assign val_ready_o  = fire;
+  assign prob_ready_o = fire && val_i.tok_end;
+  assign pass_end     = fire && val_i.tok_end && (val_i.tok == LAST_TOK) && val_i.job.pass_last;
+
+  // Accumulator of the chunk, and whether it is the page's first visit there
+  always_comb begin
+    token_chunk = ({2'b00, val_i.tok} << val_i.job.dcode) | {4'd0, val_i.chunk};
+    case (val_i.job.dcode)
+      2'd0:    acc_index = val_i.tok[1:0];
+      2'd1:    acc_index = {val_i.tok[0], val_i.chunk[0]};
+      default: acc_index = val_i.chunk;
+    endcase
+    token_first = (token_chunk < 6'd4);
+  end
+
+  // ===========================================================================
+  // Operation register and stage tracking
+  // ===========================================================================
+
+  logic      [STAGES-1:0]       stage_valid_q;
+  logic      [STAGES-1:0][ 1:0] stage_acc_q;
+  logic                         op_touch_q;
+  logic                         op_fresh_q;
+  logic      [  ROWS-1:0][ 7:0] op_shift_q;
+  logic      [  ROWS-1:0][31:0] op_p_q;
+  logic      [  ROWS-1:0]       op_vis_q;
+  ew_chunk_t                    op_v_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[STAGES-2:0], fire};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_acc_q <= {stage_acc_q[STAGES-2:0], acc_index};
+    if (fire) begin
+      op_touch_q <= token_first;
+      op_fresh_q <= token_first && val_i.job.part_first;
+      op_shift_q <= prob_i.rescale;
+      op_p_q     <= prob_i.p;
+      op_vis_q   <= val_i.nodata ? '0 : prob_i.vis;
+      op_v_q     <= val_i.data;
+    end
+  end
+
+  // ===========================================================================
+  // Drain control
+  // ===========================================================================
+
+  logic              pipe_empty;
+  logic       [ 2:0] drain_row_q;
+  logic       [ 1:0] drain_acc_q;
+  logic              drain_last;
+  logic              drain_fire;
+  ew_job_t           drain_job_q;
+  ew_status_e        pass_err_q;
+  logic       [31:0] pass_detail_q;
+  ew_status_e        err_now;
+  logic       [31:0] detail_now;
+
+  assign pipe_empty = (stage_valid_q == '0);
+  assign drain_last = (drain_row_q == 3'(pass_rows(drain_job_q.rows) - 1)) && (drain_acc_q == 2'd3);
+  assign drain_fire = draining_q && drain_ready_i;
+
+  // First error of the pass, from either stream
+  always_comb begin
+    err_now    = pass_err_q;
+    detail_now = pass_detail_q;
+    if (err_now == EW_ST_OK) begin
+      if (val_i.job.err != EW_ST_OK) begin
+        err_now    = val_i.job.err;
+        detail_now = val_i.job.err_detail;
+      end else if (prob_i.job.err != EW_ST_OK) begin
+        err_now    = prob_i.job.err;
+        detail_now = prob_i.job.err_detail;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closing_q     <= 1'b0;
+      draining_q    <= 1'b0;
+      drain_row_q   <= '0;
+      drain_acc_q   <= '0;
+      pass_err_q    <= EW_ST_OK;
+      pass_detail_q <= '0;
+    end else begin
+      if (fire) begin
+        pass_err_q    <= err_now;
+        pass_detail_q <= detail_now;
+      end
+      if (pass_end) begin
+        closing_q <= 1'b1;
+      end
+      if (closing_q && pipe_empty) begin
+        closing_q  <= 1'b0;
+        draining_q <= 1'b1;
+      end
+      if (drain_fire) begin
+        drain_acc_q <= drain_acc_q + 1'b1;
+        if (drain_acc_q == 2'd3) begin
+          drain_row_q <= drain_row_q + 1'b1;
+        end
+        if (drain_last) begin
+          draining_q    <= 1'b0;
+          drain_row_q   <= '0;
+          drain_acc_q   <= '0;
+          pass_err_q    <= EW_ST_OK;
+          pass_detail_q <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pass_end) begin
+      drain_job_q            <= val_i.job;
+      drain_job_q.err        <= err_now;
+      drain_job_q.err_detail <= detail_now;
+    end
+  end
+
+  // ===========================================================================
+  // Multiply-add cells
+  // ===========================================================================
+
+  logic [ROWS-1:0][LANES-1:0][31:0] acc;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    for (genvar n = 0; n < LANES; n++) begin : g_lane
+      ew_out_mac u_mac (
+          .clk_i      (clk_i),
+          .read_acc_i (stage_acc_q[0]),
+          .touch_i    (op_touch_q),
+          .fresh_i    (op_fresh_q),
+          .shift_i    (op_shift_q[r]),
+          .p_i        (op_p_q[r]),
+          .vis_i      (op_vis_q[r]),
+          .v_i        (op_v_q[n]),
+          .write_i    (stage_valid_q[STAGES-1]),
+          .write_acc_i(stage_acc_q[STAGES-1]),
+          .drain_acc_i(drain_acc_q),
+          .clear_i    (drain_fire && (drain_row_q == 3'(r))),
+          .acc_o      (acc[r][n])
+      );
+    end
+  end
+
+  always_comb begin
+    drain_o      = '0;
+    drain_o.job  = drain_job_q;
+    drain_o.row  = drain_row_q;
+    drain_o.acc  = drain_acc_q;
+    drain_o.last = drain_last;
+    drain_o.data = acc[drain_row_q];
+  end
+
+  assign drain_valid_o = draining_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [1:0] chunk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_q <= '0;
+    end else if (fire) begin
+      chunk_q <= val_i.tok_end ? '0 : chunk_q + 1'b1;
+    end
+  end
+
+  a_pair_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |-> (prob_i.job.cmd == val_i.job.cmd) && (prob_i.job.pass == val_i.job.pass)
+             && (prob_i.job.lpage == val_i.job.lpage) && (prob_i.tok == val_i.tok));
+  a_chunk_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |-> (val_i.chunk == chunk_q)
+             && (val_i.tok_end == (3'(val_i.chunk) == chunks_of(
+      val_i.job.dcode
+  ) - 3'd1)));
+  // Read at the operation register, written three cycles later
+  a_revisit_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_valid_q[0] && stage_valid_q[1]) |-> (stage_acc_q[0] != stage_acc_q[1]));
+  a_revisit_2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_valid_q[0] && stage_valid_q[2]) |-> (stage_acc_q[0] != stage_acc_q[2]));
+  a_revisit_3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_valid_q[0] && stage_valid_q[3]) |-> (stage_acc_q[0] != stage_acc_q[3]));
+  a_drain_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> pipe_empty && !fire);
+  a_drain_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (drain_valid_o && !drain_ready_i) |=> (drain_valid_o && $stable(
+      drain_o
+  )));
+  a_prob_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (prob_valid_i && !prob_ready_o) |=> prob_valid_i);
+  a_val_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (val_valid_i && !val_ready_o) |=> val_valid_i);
+`endif
+
+endmodule

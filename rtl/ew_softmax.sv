@@ -1,0 +1,473 @@
+// =============================================================================
+// ew_softmax.sv
+// Online softmax with running maximum, exp2 and running sum
+// =============================================================================
+
+module ew_softmax
+  import ew_pkg::*;
+#(
+    parameter ew_cfg_t CFG        = EW_CFG_DEFAULT,
+    parameter type     score_t    = ew_score_t,
+    parameter type     prob_t     = ew_prob_t,
+    parameter type     rowstate_t = ew_rowstate_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic   score_valid_i,
+    output logic   score_ready_o,
+    input  score_t score_i,
+
+    output logic  prob_valid_o,
+    input  logic  prob_ready_i,
+    output prob_t prob_o,
+
+    output logic      rowst_valid_o,
+    input  logic      rowst_ready_i,
+    output rowstate_t rowst_o
+);
+
+  localparam int ROWS = EW_ROWS;
+  localparam int TOKENS = EW_TOKENS;
+  localparam int TOK_W = $clog2(TOKENS);
+  localparam int INT_W = EW_SCORE_W - EW_SCORE_FRAC;
+  localparam int CEIL_W = INT_W + 1;
+  localparam int SHIFT_W = 8;
+  localparam int RS_DEPTH = 2;
+  localparam int RS_CNT_W = $clog2(RS_DEPTH + 1);
+  localparam int STAGES = 6;
+  localparam int OUT = STAGES - 1;
+  localparam logic [TOK_W-1:0] LAST_TOK = TOK_W'(TOKENS - 1);
+  localparam logic [SHIFT_W-1:0] SHIFT_MAX = '1;
+
+  typedef logic signed [EW_M_W-1:0] m_word_t;
+
+  // Page state handed from the write side to the read side
+  typedef struct packed {
+    ew_job_t                      job;
+    logic [ROWS-1:0][EW_M_W-1:0]  m;
+    logic [ROWS-1:0]              m_valid;
+    logic [ROWS-1:0][SHIFT_W-1:0] shift;
+    logic [ROWS-1:0]              nan;
+  } page_meta_t;
+
+  typedef logic [ROWS-1:0][EW_SCORE_W-1:0] score_row_t;
+
+  if (CFG.rows != ROWS) begin : g_rows_check
+    $error("ew_softmax: rows must match the stream types");
+  end
+
+  // ===========================================================================
+  // Write side: page buffer and page maximum
+  // ===========================================================================
+
+  logic                                               rsel_q;
+  logic        [     TOK_W-1:0]                       rtok_q;
+  logic        [           1:0]                       meta_ok_q;
+
+  logic                                               wsel_q;
+  logic        [           1:0]                       full_q;
+  logic        [     TOK_W-1:0]                       wtok_q;
+  score_row_t  [           1:0][TOKENS-1:0]           buf_score_q;
+  logic        [           1:0][TOKENS-1:0][ROWS-1:0] buf_vis_q;
+  logic signed [EW_SCORE_W-1:0]                       page_max_q    [ROWS];
+  logic        [      ROWS-1:0]                       page_seen_q;
+  logic        [      ROWS-1:0]                       pass_nan_q;
+  ew_status_e                                         pass_err_q;
+  logic        [          31:0]                       pass_detail_q;
+  ew_job_t                                            wjob_q;
+  logic                                               score_fire;
+  logic                                               page_in_end;
+  logic                                               end_half_q;
+
+  // A half still being read takes the next page's scores into slots already
+  // issued, so pages stream back to back
+  logic                                               slot_free;
+
+  // Inputs are refused through reset and accepted from the first cycle after it
+  logic                                               live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign slot_free     = (rsel_q == wsel_q) && meta_ok_q[wsel_q] && (rtok_q > wtok_q);
+  assign score_ready_o = live_q && (!full_q[wsel_q] || slot_free);
+  assign score_fire    = score_valid_i && score_ready_o;
+  assign page_in_end   = score_fire && (score_i.tok == LAST_TOK);
+
+  // Page end runs in two steps: sample (end1) and update (end2)
+  logic                     end1_q;
+  logic                     end2_q;
+  logic                     end2_half_q;
+  logic signed [CEIL_W-1:0] end2_ceil_q  [ROWS];
+  logic        [  ROWS-1:0] end2_seen_q;
+  logic        [  ROWS-1:0] end2_nan_q;
+  ew_job_t                  end2_job_q;
+
+  // The next page's first score can arrive in the sample cycle, so the sticky
+  // pass state is restarted there and the new score merged on top.
+  logic                     pass_restart;
+  logic        [  ROWS-1:0] nan_base;
+  ew_status_e               err_base;
+  logic        [      31:0] detail_base;
+
+  assign pass_restart = end1_q && wjob_q.pass_last;
+  assign nan_base     = pass_restart ? '0 : pass_nan_q;
+  assign err_base     = pass_restart ? EW_ST_OK : pass_err_q;
+  assign detail_base  = pass_restart ? '0 : pass_detail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wsel_q        <= 1'b0;
+      wtok_q        <= '0;
+      pass_nan_q    <= '0;
+      pass_err_q    <= EW_ST_OK;
+      pass_detail_q <= '0;
+      end1_q        <= 1'b0;
+      end2_q        <= 1'b0;
+    end else begin
+      end1_q        <= page_in_end;
+      end2_q        <= end1_q;
+      pass_nan_q    <= nan_base;
+      pass_err_q    <= err_base;
+      pass_detail_q <= detail_base;
+      if (score_fire) begin
+        wtok_q     <= wtok_q + 1'b1;
+        pass_nan_q <= nan_base | (score_i.vis & score_i.nonfinite);
+        if ((err_base == EW_ST_OK) && (score_i.job.err != EW_ST_OK)) begin
+          pass_err_q    <= score_i.job.err;
+          pass_detail_q <= score_i.job.err_detail;
+        end
+        if (page_in_end) begin
+          wsel_q <= !wsel_q;
+        end
+      end
+    end
+  end
+
+  // Buffer and running page maximum
+  always_ff @(posedge clk_i) begin
+    if (score_fire) begin
+      buf_score_q[wsel_q][score_i.tok] <= score_i.score;
+      buf_vis_q[wsel_q][score_i.tok]   <= score_i.vis;
+      if (score_i.tok == '0) begin
+        wjob_q <= score_i.job;
+      end
+      for (int r = 0; r < ROWS; r++) begin
+        if (score_i.vis[r] && ((score_i.tok == '0) || !page_seen_q[r] || ($signed(
+                score_i.score[r]
+            ) > page_max_q[r]))) begin
+          page_max_q[r] <= $signed(score_i.score[r]);
+        end
+      end
+      page_seen_q <= ((score_i.tok == '0) ? '0 : page_seen_q) | score_i.vis;
+    end
+    if (page_in_end) begin
+      end_half_q <= wsel_q;
+    end
+  end
+
+  // Sample step: ceiling of each row's page maximum
+  ew_job_t end1_job;
+
+  always_comb begin
+    end1_job            = wjob_q;
+    end1_job.err        = pass_err_q;
+    end1_job.err_detail = pass_detail_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end1_q) begin
+      end2_half_q <= end_half_q;
+      end2_seen_q <= page_seen_q;
+      end2_nan_q  <= pass_nan_q;
+      end2_job_q  <= end1_job;
+      for (int r = 0; r < ROWS; r++) begin
+        end2_ceil_q[r] <= CEIL_W'($signed(page_max_q[r][EW_SCORE_W-1:EW_SCORE_FRAC])) +
+            CEIL_W'(page_max_q[r][EW_SCORE_FRAC-1:0] != '0);
+      end
+    end
+  end
+
+  // Update step: new running maximum and the page's shift
+  m_word_t               m_q          [ROWS];
+  logic       [ROWS-1:0] m_valid_q;
+  page_meta_t            meta_q       [   2];
+  page_meta_t            meta_new;
+  m_word_t               m_next       [ROWS];
+  logic       [ROWS-1:0] m_valid_next;
+
+  always_comb begin
+    meta_new     = '0;
+    meta_new.job = end2_job_q;
+    meta_new.nan = end2_nan_q;
+    for (int r = 0; r < ROWS; r++) begin
+      m_word_t rise;
+      rise            = EW_M_W'(end2_ceil_q[r]) - m_q[r];
+      m_next[r]       = m_q[r];
+      m_valid_next[r] = m_valid_q[r] || end2_seen_q[r];
+      if (end2_seen_q[r] && !m_valid_q[r]) begin
+        m_next[r] = EW_M_W'(end2_ceil_q[r]);
+      end else if (end2_seen_q[r] && (rise > 0)) begin
+        m_next[r]         = EW_M_W'(end2_ceil_q[r]);
+        meta_new.shift[r] = (rise > EW_M_W'(SHIFT_MAX)) ? SHIFT_MAX : rise[SHIFT_W-1:0];
+      end
+      meta_new.m[r]       = m_valid_next[r] ? m_next[r] : '0;
+      meta_new.m_valid[r] = m_valid_next[r];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= '0;
+    end else if (end2_q) begin
+      m_valid_q <= end2_job_q.pass_last ? '0 : m_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end2_q) begin
+      meta_q[end2_half_q] <= meta_new;
+      for (int r = 0; r < ROWS; r++) begin
+        m_q[r] <= m_next[r];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read side: issue, exp2 pipeline and output
+  // ===========================================================================
+
+  logic       [RS_CNT_W-1:0]            rs_count_q;
+  logic                                 rs_room;
+  logic                                 can_issue;
+  logic                                 advance;
+  logic                                 issue;
+  logic                                 issue_last;
+  logic                                 issue_first;
+  logic       [  STAGES-1:0]            stage_valid_q;
+  logic       [  STAGES-1:0][TOK_W-1:0] stage_tok_q;
+  logic       [  STAGES-1:0]            stage_half_q;
+  logic       [  STAGES-1:0][ ROWS-1:0] stage_vis_q;
+  page_meta_t                           issued_q      [2];
+  logic                                 rowst_push;
+  logic                                 rowst_pop;
+
+  // A pass's last page may start only when its row state has a place to go
+  assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
+  assign can_issue   = full_q[rsel_q] && meta_ok_q[rsel_q]
+                       && ((rtok_q != '0) || !meta_q[rsel_q].job.pass_last || rs_room);
+  assign advance = !stage_valid_q[OUT] || prob_ready_i;
+  assign issue = can_issue && advance;
+  assign issue_first = issue && (rtok_q == '0);
+  assign issue_last = issue && (rtok_q == LAST_TOK);
+  assign rowst_pop = rowst_valid_o && rowst_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsel_q        <= 1'b0;
+      rtok_q        <= '0;
+      full_q        <= '0;
+      meta_ok_q     <= '0;
+      stage_valid_q <= '0;
+      rs_count_q    <= '0;
+    end else begin
+      if (page_in_end) begin
+        full_q[wsel_q] <= 1'b1;
+      end
+      if (end2_q) begin
+        meta_ok_q[end2_half_q] <= 1'b1;
+      end
+      if (issue) begin
+        rtok_q <= rtok_q + 1'b1;
+      end
+      if (issue_last) begin
+        full_q[rsel_q]    <= 1'b0;
+        meta_ok_q[rsel_q] <= 1'b0;
+        rsel_q            <= !rsel_q;
+      end
+      if (advance) begin
+        stage_valid_q <= {stage_valid_q[STAGES-2:0], issue};
+      end
+      rs_count_q <= rs_count_q
+                    + RS_CNT_W'(issue_first && meta_q[rsel_q].job.pass_last)
+                    - RS_CNT_W'(rowst_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      stage_tok_q  <= {stage_tok_q[STAGES-2:0], rtok_q};
+      stage_half_q <= {stage_half_q[STAGES-2:0], rsel_q};
+      stage_vis_q  <= {stage_vis_q[STAGES-2:0], buf_vis_q[rsel_q][rtok_q]};
+    end
+    if (issue_first) begin
+      issued_q[rsel_q] <= meta_q[rsel_q];
+    end
+  end
+
+  // Eight exponentials per cycle
+  logic [ROWS-1:0][31:0] p;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_exp2
+    ew_softmax_exp2 u_exp2 (
+        .clk_i    (clk_i),
+        .advance_i(advance),
+        .score_i  (buf_score_q[rsel_q][rtok_q][r][EW_SCORE_W-1:8]),
+        .m_i      (meta_q[rsel_q].m[r]),
+        .vis_i    (buf_vis_q[rsel_q][rtok_q][r]),
+        .p_o      (p[r])
+    );
+  end
+
+  // Output fields loaded with the last exp2 stage
+  ew_job_t                         out_job_q;
+  logic    [ROWS-1:0][SHIFT_W-1:0] out_shift_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      out_job_q   <= issued_q[stage_half_q[OUT-1]].job;
+      out_shift_q <= issued_q[stage_half_q[OUT-1]].shift;
+    end
+  end
+
+  always_comb begin
+    prob_o         = '0;
+    prob_o.job     = out_job_q;
+    prob_o.tok     = stage_tok_q[OUT];
+    prob_o.p       = p;
+    prob_o.vis     = stage_vis_q[OUT];
+    prob_o.rescale = out_shift_q;
+  end
+
+  assign prob_valid_o = stage_valid_q[OUT];
+
+  // ===========================================================================
+  // Running sum and row state
+  // ===========================================================================
+
+  logic                        sum_event_q;
+  logic                        page_out_end;
+  page_meta_t                  sum_meta_q;
+  logic       [ROWS-1:0]       l_valid;
+  logic       [ROWS-1:0][31:0] l;
+
+  // Each token is summed once, in the cycle after it enters the output stage
+  assign page_out_end = advance && stage_valid_q[OUT-1] && (stage_tok_q[OUT-1] == LAST_TOK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_event_q <= 1'b0;
+    end else begin
+      sum_event_q <= advance && stage_valid_q[OUT-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (page_out_end) begin
+      sum_meta_q <= issued_q[stage_half_q[OUT-1]];
+    end
+  end
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_sum
+    ew_softmax_sum u_sum (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .p_valid_i(sum_event_q),
+        .tok_i    (stage_tok_q[OUT]),
+        .p_i      (p[r]),
+        .shift_i  (sum_meta_q.shift[r]),
+        .clear_i  (sum_meta_q.job.pass_last),
+        .l_valid_o(l_valid[r]),
+        .l_o      (l[r])
+    );
+  end
+
+  rowstate_t                          rowst_new;
+  logic                               rowst_in_ready;
+  logic      [$clog2(RS_DEPTH+1)-1:0] rowst_count;
+
+  always_comb begin
+    rowst_new         = '0;
+    rowst_new.job     = sum_meta_q.job;
+    rowst_new.m       = sum_meta_q.m;
+    rowst_new.m_valid = sum_meta_q.m_valid;
+    rowst_new.l       = l;
+    rowst_new.nan     = sum_meta_q.nan;
+  end
+
+  assign rowst_push = l_valid[0] && sum_meta_q.job.pass_last;
+
+  ew_fifo #(
+      .T    (rowstate_t),
+      .DEPTH(RS_DEPTH)
+  ) u_rowst_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rowst_push),
+      .in_ready_o (rowst_in_ready),
+      .in_i       (rowst_new),
+      .out_valid_o(rowst_valid_o),
+      .out_ready_i(rowst_ready_i),
+      .out_o      (rowst_o),
+      .count_o    (rowst_count)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_score_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    score_valid_i |-> (score_i.tok == wtok_q));
+  a_score_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (score_valid_i && !score_ready_o) |=> (score_valid_i && $stable(
+      score_i
+  )));
+  a_prob_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (prob_valid_o && !prob_ready_i) |=> (prob_valid_o && $stable(
+      prob_o
+  )));
+  a_rowst_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rowst_valid_o && !rowst_ready_i) |=> (rowst_valid_o && $stable(
+      rowst_o
+  )));
+  a_meta_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    end2_q |-> !meta_ok_q[end2_half_q] && full_q[end2_half_q]);
+  a_rowst_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rowst_push |-> rowst_in_ready);
+  a_rs_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rs_count_q <= RS_CNT_W'(RS_DEPTH)) && (rowst_count <= rs_count_q));
+  a_page_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) page_in_end |-> !end1_q && !end2_q);
+  a_sum_lockstep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (l_valid == '0) || (l_valid == '1));
+  for (genvar r = 0; r < ROWS; r++) begin : g_row_asserts
+    // A visible score never lies above the row's running maximum
+    a_below_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue && buf_vis_q[rsel_q][rtok_q][r])
+      |-> (EW_M_W'($signed(
+        buf_score_q[rsel_q][rtok_q][r][EW_SCORE_W-1:EW_SCORE_FRAC]
+    )) < $signed(
+        meta_q[rsel_q].m[r]
+    )) || ((EW_M_W'($signed(
+        buf_score_q[rsel_q][rtok_q][r][EW_SCORE_W-1:EW_SCORE_FRAC]
+    )) == $signed(
+        meta_q[rsel_q].m[r]
+    )) && (buf_score_q[rsel_q][rtok_q][r][EW_SCORE_FRAC-1:0] == '0)));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,160 @@
+// =============================================================================
+// ew_softmax_sum.sv
+// Page sum tree and running sum of one row
+// =============================================================================
+
+module ew_softmax_sum (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        p_valid_i,
+    input  logic [ 3:0] tok_i,
+    input  logic [31:0] p_i,
+    input  logic [ 7:0] shift_i,
+    input  logic        clear_i,
+    output logic        l_valid_o,
+    output logic [31:0] l_o
+);
+
+  // ===========================================================================
+  // Fixed tree, one adder per level
+  // ===========================================================================
+
+  logic [31:0] hold1_q;
+  logic [31:0] hold2_q;
+  logic [31:0] hold3_q;
+  logic [31:0] hold4_q;
+  logic [31:0] sum1_q;
+  logic [31:0] sum2_q;
+  logic [31:0] sum3_q;
+  logic [31:0] page_q;
+  logic [31:0] sum1;
+  logic [31:0] sum2;
+  logic [31:0] sum3;
+  logic [31:0] page;
+  logic        valid1_q;
+  logic        valid2_q;
+  logic        valid3_q;
+  logic        page_valid_q;
+  logic [ 2:0] index1_q;
+  logic [ 1:0] index2_q;
+  logic        index3_q;
+
+  ew_fp_add32 u_add1 (
+      .a_i  (hold1_q),
+      .b_i  (p_i),
+      .sum_o(sum1)
+  );
+
+  ew_fp_add32 u_add2 (
+      .a_i  (hold2_q),
+      .b_i  (sum1_q),
+      .sum_o(sum2)
+  );
+
+  ew_fp_add32 u_add3 (
+      .a_i  (hold3_q),
+      .b_i  (sum2_q),
+      .sum_o(sum3)
+  );
+
+  ew_fp_add32 u_add4 (
+      .a_i  (hold4_q),
+      .b_i  (sum3_q),
+      .sum_o(page)
+  );
+
+  // Level valids
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid1_q     <= 1'b0;
+      valid2_q     <= 1'b0;
+      valid3_q     <= 1'b0;
+      page_valid_q <= 1'b0;
+    end else begin
+      valid1_q     <= p_valid_i && tok_i[0];
+      valid2_q     <= valid1_q && index1_q[0];
+      valid3_q     <= valid2_q && index2_q[0];
+      page_valid_q <= valid3_q && index3_q;
+    end
+  end
+
+  // Level data
+  always_ff @(posedge clk_i) begin
+    if (p_valid_i) begin
+      if (tok_i[0]) begin
+        sum1_q   <= sum1;
+        index1_q <= tok_i[3:1];
+      end else begin
+        hold1_q <= p_i;
+      end
+    end
+    if (valid1_q) begin
+      if (index1_q[0]) begin
+        sum2_q   <= sum2;
+        index2_q <= index1_q[2:1];
+      end else begin
+        hold2_q <= sum1_q;
+      end
+    end
+    if (valid2_q) begin
+      if (index2_q[0]) begin
+        sum3_q   <= sum3;
+        index3_q <= index2_q[1];
+      end else begin
+        hold3_q <= sum2_q;
+      end
+    end
+    if (valid3_q) begin
+      if (index3_q) begin
+        page_q <= page;
+      end else begin
+        hold4_q <= sum3_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Running sum
+  // ===========================================================================
+
+  logic        empty_q;
+  logic [31:0] sum_q;
+  logic [31:0] scaled;
+  logic [31:0] scaled_q;
+  logic [31:0] updated;
+
+  // The sum restarts from +0 after reset and after every pass, so the
+  // register itself needs no reset.
+  ew_fp_rescale u_rescale (
+      .x_i    (empty_q ? 32'd0 : sum_q),
+      .shift_i(shift_i),
+      .y_o    (scaled)
+  );
+
+  ew_fp_add32 u_add_sum (
+      .a_i  (scaled_q),
+      .b_i  (page_q),
+      .sum_o(updated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b1;
+    end else if (page_valid_q) begin
+      empty_q <= clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid3_q && index3_q) begin
+      scaled_q <= scaled;
+    end
+    if (page_valid_q) begin
+      sum_q <= updated;
+    end
+  end
+
+  assign l_valid_o = page_valid_q;
+  assign l_o       = updated;
+
+endmodule

@@ -1,0 +1,246 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py
+# Draws one-line RTL faults and runs each against its test
+# =============================================================================
+#
+# draw: picks lines with shuf (fixed random source), half from control units
+#       and half from datapath units, applies the first matching operator of
+#       OPERATORS and appends rows to the table. Rows already in the table are
+#       kept, so a later draw only adds rows.
+# run:  applies each row to a copy of the tree, rebuilds the row's test and
+#       runs it. A failing test (including its cycle watchdog) kills the
+#       mutant. A build error or a wall-clock time-out is not a kill.
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+CONTROL_UNITS = ["cmd_proc", "sched", "bt_walker", "kv_fetch", "kv_stage", "write_path"]
+DATAPATH_UNITS = ["query_load", "score_array", "softmax", "out_array", "merge_fin"]
+
+# Test that owns each unit's mutants: the unit's own testbench where it has one
+UNIT_TEST = {
+    "cmd_proc": "unit_cmd_write",
+    "write_path": "unit_cmd_write",
+    "sched": "unit_sched_walker",
+    "bt_walker": "unit_sched_walker",
+    "kv_fetch": "unit_kv_fetch",
+    "kv_stage": "unit_kv_stage",
+    "score_array": "unit_score_array",
+    "query_load": "unit_query_load",
+    "softmax": "unit_softmax",
+    "out_array": "unit_out_array",
+    "merge_fin": "unit_out_array",
+}
+
+# Fixed operator list, tried in order; the first that matches the line is used
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " | "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("(!", "("),
+]
+
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
+
+
+def unit_files(unit):
+    files = sorted(f for f in os.listdir("rtl") if f.endswith(".sv"))
+    prefix = "ew_" + unit
+    return [os.path.join("rtl", f) for f in files
+            if f == prefix + ".sv" or f.startswith(prefix + "_")]
+
+
+def candidates(units, kind):
+    """Lines of logic with a mutable operator, outside assertions and comments."""
+    out = []
+    for unit in units:
+        for path in unit_files(unit):
+            in_checks = False
+            with open(path) as handle:
+                for number, text in enumerate(handle, 1):
+                    body = text.split("//")[0]
+                    if "`ifndef SYNTHESIS" in body:
+                        in_checks = True
+                    if in_checks:
+                        if "`endif" in body:
+                            in_checks = False
+                        continue
+                    if re.search(r"\b(assert|assume|cover|localparam|parameter|import)\b", body):
+                        continue
+                    if any(old in body for old, _ in OPERATORS):
+                        out.append(f"{unit}\t{kind}\t{path}\t{number}")
+    return out
+
+
+def mutate(text):
+    body, sep, comment = text.partition("//")
+    for old, new in OPERATORS:
+        if old in body:
+            return body.replace(old, new, 1) + sep + comment
+    return None
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(path, rows):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
+                            capture_output=True, check=True).stdout
+    seed_file = f"/tmp/ew_mutant_seed_{os.getpid()}"
+    with open(seed_file, "wb") as handle:
+        handle.write(source)
+    picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                            input="\n".join(lines), capture_output=True, text=True,
+                            check=True).stdout.split("\n")
+    os.remove(seed_file)
+    return [line for line in picked if line]
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    half = args.count // 2
+    for units, kind, count in ((CONTROL_UNITS, "control", half),
+                               (DATAPATH_UNITS, "datapath", args.count - half)):
+        pool = [c for c in candidates(units, kind)
+                if tuple(c.split("\t")[2:4]) not in taken]
+        for line in shuf(pool, count, args.seed):
+            unit, kind_name, path, number = line.split("\t")
+            with open(path) as handle:
+                old = handle.readlines()[int(number) - 1].rstrip("\n")
+            rows.append({"id": next_id, "unit": unit, "kind": kind_name, "file": path,
+                         "line": number, "old": old.strip(), "new": mutate(old).strip(),
+                         "test": UNIT_TEST[unit], "status": "drawn"})
+            next_id += 1
+    write_table(args.table, rows)
+    print(f"table {args.table}: {len(rows)} rows")
+
+
+def suite_lines(path):
+    tests = {}
+    with open(path) as handle:
+        for text in handle:
+            parts = text.split(None, 2)
+            if len(parts) == 3 and not parts[0].startswith("#"):
+                tests[parts[0]] = (int(parts[1]), parts[2].strip())
+    return tests
+
+
+def target_of(command):
+    """The build product a suite command runs (its first word)."""
+    return command.split()[0]
+
+
+def run_one(row, args, tests):
+    test = row["test"]
+    limit, command = tests[test]
+    work = os.path.abspath(os.path.join(args.build, f"m{int(row['id']):02d}"))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "lint", "syn", "tools", "Makefile", "doc"):
+        source = item
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(work, item))
+        else:
+            shutil.copy(source, work)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row["id"], "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    built = subprocess.run(["make", "-C", work, "JOBS=1", target_of(command)],
+                           capture_output=True, text=True)
+    if built.returncode != 0:
+        return row["id"], "does not build"
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=work, capture_output=True,
+                                text=True, timeout=limit)
+    except subprocess.TimeoutExpired:
+        return row["id"], "time-out (not a kill)"
+    passed = result.returncode == 0 and "TEST PASSED" in result.stdout + result.stderr
+    return row["id"], "survived" if passed else "killed"
+
+
+def run(args):
+    rows = read_table(args.table)
+    tests = suite_lines(args.suite)
+    with open(args.known) as handle:
+        known = handle.read()
+    todo, skipped = [], []
+    for row in rows:
+        test = row["test"]
+        if test not in tests or f"``{test}``" in known:
+            skipped.append(row)
+        else:
+            todo.append(row)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict(pool.map(lambda row: run_one(row, args, tests), todo))
+    unlisted = 0
+    for row in rows:
+        status = results.get(row["id"], "not run: its test is not in the suite or is a known issue")
+        name = f"mutant_{int(row['id']):02d}"
+        if status == "survived":
+            if f"``{name}``" in known or row["status"].startswith("waived"):
+                status += " (listed)"
+            else:
+                unlisted += 1
+        print(f"{name} {row['unit']:12s} {row['kind']:8s} {row['test']:20s} {status}")
+    print(f"mutants: {len(todo)} run, {len(skipped)} not run, {unlisted} unlisted survivors")
+    return 0 if unlisted == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="verb", required=True)
+    drawing = sub.add_parser("draw")
+    drawing.add_argument("--table", required=True)
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--seed", type=int, default=1)
+    running = sub.add_parser("run")
+    running.add_argument("--table", required=True)
+    running.add_argument("--suite", required=True)
+    running.add_argument("--known", required=True)
+    running.add_argument("--build", required=True)
+    running.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    sys.exit(draw(args) if args.verb == "draw" else run(args))
+
+
+if __name__ == "__main__":
+    main()
