@@ -97,8 +97,21 @@ registers of a ring can be written only while ``CTRL.enable`` is clear. Writes
 while it is set are ignored. Writing a size register sets that ring's head and
 tail to 0.
 
-``STATUS.busy`` is set while any command is queued, running or waiting for its
-completion record. ``PART_DEFAULT`` is sampled when a descriptor is accepted.
+``STATUS.busy`` is set while any descriptor is between its fetch request and
+its completion record, and software must see it clear before it writes a base or
+size register. A size write outside 1 to 16 is ignored, head and tail included.
+``PART_DEFAULT`` is sampled when a descriptor is accepted. ``STARVE_LIMIT`` is 32
+bits wide, ``STARVE_PAGES`` and ``PART_DEFAULT`` are 16 bits wide, and
+``STAT_SAT`` adds each record's saturation count. Address bits 1 and 0 are
+ignored, and ``CTRL``, ``IRQ_ENABLE``, ``IRQ_STATUS`` and ``RESUME`` act only
+when byte strobe 0 is set. An interrupt event wins over a W1C clear of the same
+bit in the same cycle. When errors coincide, ``ERR_CODE`` keeps a record write
+error first, then the high ring, then the normal ring.
+
+The engine holds at most four commands between descriptor fetch and completion
+record, invalid ones included, and the normal ring may hold at most three of
+them, so one is always left for the high class. Each ring has at most one
+descriptor read in flight.
 
 3.3 Descriptor
 --------------
@@ -175,9 +188,14 @@ word   field                   description
 3-7    reserved                0
 =====  ======================  ================================================
 
-The record is written as one beat with the strobes of its 32 bytes. It is
+The record is written as one beat (AWLEN 0, the address rounded down to 64
+bytes) with the strobes of its 32 bytes. The detail word is 0 when the status is
+0. It is
 written only after the B responses of all the command's output, LSE and append
-writes have returned. Records are written in the order commands finish. The tail
+writes have returned. Records are written in the order commands finish: a command finishes when its
+end of writes and its last B response have both arrived, and ties go to the
+lower command slot. An invalid descriptor's record is queued when the
+descriptor is checked. The tail
 advances and ``IRQ_STATUS[0]`` is set when the record's B response returns. When
 the ring is full (``tail + 1`` equals head), records wait in the engine and the
 other writes go on. A record whose write fails sets ``IRQ_STATUS[2]`` and
@@ -261,6 +279,9 @@ released through a two-flop synchronizer, and a CSR access in the first cycle
 after the synchronized release completes normally.
 
 The AXI interconnect and the memory subordinates attached to the engine must be
-reset together with it. After a reset the engine reuses ARID and AWID values
+reset together with it. The CSR port's ready outputs are low in the first cycle after the synchronized
+release, so an access presented then is taken one cycle later.
+
+After a reset the engine reuses ARID and AWID values
 from 0, so a response to a request issued before the reset would be taken as
 the answer to a new request.

@@ -182,13 +182,15 @@ module ew_merge_fin
   beat_meta_t                meta_in;
   logic       [         2:0] chunk;
 
-  // First error of the pass, from the row state or from the drain
+  // First error of the pass. The drain sees the key and value streams page by
+  // page, so its error comes first. The row state only sees the key stream and
+  // would report a later page's error ahead of a value-block error.
   always_comb begin
-    pass_status = rs_q.job.err;
-    pass_detail = rs_q.job.err_detail;
+    pass_status = drain_i.job.err;
+    pass_detail = drain_i.job.err_detail;
     if (pass_status == EW_ST_OK) begin
-      pass_status = drain_i.job.err;
-      pass_detail = drain_i.job.err_detail;
+      pass_status = rs_q.job.err;
+      pass_detail = rs_q.job.err_detail;
     end
   end
 

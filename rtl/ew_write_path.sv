@@ -1,0 +1,455 @@
+// =============================================================================
+// ew_write_path.sv
+// AXI4 write manager with per-command B tracking
+// =============================================================================
+
+module ew_write_path
+  import ew_pkg::*;
+#(
+    // The write path has no build option, and CFG is kept for the common
+    // parameter list
+    /* verilator lint_off UNUSEDPARAM */
+    parameter ew_cfg_t CFG      = EW_CFG_DEFAULT,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type     wr_req_t = ew_wr_req_t,
+    parameter type     done_t   = ew_done_t,
+    parameter type     rec_t    = ew_rec_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Output, LSE and end requests
+    input  logic    wr_valid_i,
+    output logic    wr_ready_o,
+    input  wr_req_t wr_i,
+
+    // Completion records
+    input  logic       rec_valid_i,
+    output logic       rec_ready_o,
+    input  rec_t       rec_i,
+    output logic       rec_done_o,
+    output logic [1:0] rec_resp_o,
+
+    // Finished commands
+    output logic  done_valid_o,
+    input  logic  done_ready_i,
+    output done_t done_o,
+
+    // AXI4 write manager
+    output logic [  EW_ID_W-1:0] awid_o,
+    output logic [EW_ADDR_W-1:0] awaddr_o,
+    output logic [          7:0] awlen_o,
+    output logic [          2:0] awsize_o,
+    output logic [          1:0] awburst_o,
+    output logic                 awvalid_o,
+    input  logic                 awready_i,
+    output logic [EW_DATA_W-1:0] wdata_o,
+    output logic [EW_STRB_W-1:0] wstrb_o,
+    output logic                 wlast_o,
+    output logic                 wvalid_o,
+    input  logic                 wready_i,
+    input  logic [  EW_ID_W-1:0] bid_i,
+    input  logic [          1:0] bresp_i,
+    input  logic                 bvalid_i,
+    output logic                 bready_o
+);
+
+  // ===========================================================================
+  // Widths and constants
+  // ===========================================================================
+
+  localparam int unsigned SLOTS = 1 << EW_CMD_W;
+  localparam int unsigned AW_DEPTH = 4;
+  localparam int unsigned W_DEPTH = 2;
+  localparam int unsigned B_DEPTH = 32;  // bursts awaiting their B response
+  localparam int unsigned OUT_W = $clog2(B_DEPTH + 1);
+  localparam int unsigned REC_W = 256;
+
+  localparam logic [2:0] SIZE_64B = 3'd6;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef struct packed {
+    logic [EW_ADDR_W-1:0] addr;
+    logic [1:0]           len;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic [EW_DATA_W-1:0] data;
+    logic [EW_STRB_W-1:0] strb;
+    logic                 last;
+  } w_entry_t;
+
+  typedef struct packed {
+    logic                rec;
+    logic [EW_CMD_W-1:0] cmd;
+  } b_entry_t;
+
+  // ===========================================================================
+  // Request intake
+  // ===========================================================================
+
+  logic      live_q;
+  logic      burst_open_q;
+
+  logic      aw_in_ready;
+  logic      w_in_ready;
+  logic      b_in_ready;
+  logic      burst_room;
+  logic      is_end;
+  logic      data_take;
+  logic      end_take;
+  logic      rec_take;
+  logic      aw_push;
+  logic      w_push;
+  aw_entry_t aw_in;
+  w_entry_t  w_in;
+  b_entry_t  b_in;
+
+  assign burst_room  = aw_in_ready && w_in_ready && b_in_ready;
+  assign is_end      = wr_i.kind == EW_WR_END;
+
+  // A record goes between bursts and ahead of the next burst's first beat, so
+  // it waits only for the burst in progress.
+  assign rec_ready_o = live_q && !burst_open_q && burst_room;
+  assign rec_take    = rec_valid_i && rec_ready_o;
+
+  always_comb begin
+    if (!live_q) begin
+      wr_ready_o = 1'b0;
+    end else if (is_end) begin
+      wr_ready_o = 1'b1;
+    end else if (wr_i.first) begin
+      wr_ready_o = burst_room && !rec_valid_i;
+    end else begin
+      wr_ready_o = w_in_ready;
+    end
+  end
+
+  assign data_take = wr_valid_i && wr_ready_o && !is_end;
+  assign end_take  = wr_valid_i && wr_ready_o && is_end;
+  assign aw_push   = rec_take || (data_take && wr_i.first);
+  assign w_push    = rec_take || data_take;
+
+  // A record fills the half of the 64-byte beat that its address selects
+  always_comb begin
+    if (rec_take) begin
+      aw_in.addr = {rec_i.addr[EW_ADDR_W-1:6], 6'd0};
+      aw_in.len  = 2'd0;
+      w_in.data  = rec_i.addr[5] ? {rec_i.record, REC_W'(0)} : {REC_W'(0), rec_i.record};
+      w_in.strb  = rec_i.addr[5] ? {32'hFFFF_FFFF, 32'd0} : {32'd0, 32'hFFFF_FFFF};
+      w_in.last  = 1'b1;
+      b_in.rec   = 1'b1;
+      b_in.cmd   = '0;
+    end else begin
+      aw_in.addr = wr_i.addr;
+      aw_in.len  = wr_i.len;
+      w_in.data  = wr_i.data;
+      w_in.strb  = wr_i.strb;
+      w_in.last  = wr_i.last;
+      b_in.rec   = 1'b0;
+      b_in.cmd   = wr_i.cmd;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q       <= 1'b0;
+      burst_open_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+      if (data_take) begin
+        burst_open_q <= !wr_i.last;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // AW, W and B attribution queues
+  // ===========================================================================
+
+  aw_entry_t                          aw_out;
+  w_entry_t                           w_out;
+  logic      [$clog2(AW_DEPTH+1)-1:0] aw_count;
+  logic      [ $clog2(W_DEPTH+1)-1:0] w_count;
+  logic      [ $clog2(B_DEPTH+1)-1:0] b_count;
+  b_entry_t                           b_out;
+  logic                               b_out_valid;
+  logic                               b_take;
+
+  ew_fifo #(
+      .T    (aw_entry_t),
+      .DEPTH(AW_DEPTH)
+  ) u_aw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_push),
+      .in_ready_o (aw_in_ready),
+      .in_i       (aw_in),
+      .out_valid_o(awvalid_o),
+      .out_ready_i(awready_i),
+      .out_o      (aw_out),
+      .count_o    (aw_count)
+  );
+
+  ew_fifo #(
+      .T    (w_entry_t),
+      .DEPTH(W_DEPTH)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_push),
+      .in_ready_o (w_in_ready),
+      .in_i       (w_in),
+      .out_valid_o(wvalid_o),
+      .out_ready_i(wready_i),
+      .out_o      (w_out),
+      .count_o    (w_count)
+  );
+
+  // One entry per AW in issue order. With a single AWID the B responses come
+  // back in the same order.
+  ew_fifo #(
+      .T    (b_entry_t),
+      .DEPTH(B_DEPTH)
+  ) u_b_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_push),
+      .in_ready_o (b_in_ready),
+      .in_i       (b_in),
+      .out_valid_o(b_out_valid),
+      .out_ready_i(b_take),
+      .out_o      (b_out),
+      .count_o    (b_count)
+  );
+
+  assign awid_o    = '0;
+  assign awaddr_o  = aw_out.addr;
+  assign awlen_o   = 8'(aw_out.len);
+  assign awsize_o  = SIZE_64B;
+  assign awburst_o = BURST_INCR;
+  assign wdata_o   = w_out.data;
+  assign wstrb_o   = w_out.strb;
+  assign wlast_o   = w_out.last;
+  assign bready_o  = live_q;
+  assign b_take    = bvalid_i && bready_o;
+
+  // ===========================================================================
+  // Per-command tracking
+  // ===========================================================================
+
+  logic       [   SLOTS-1:0][OUT_W-1:0] out_q;
+  logic       [   SLOTS-1:0]            err_q;
+  logic       [   SLOTS-1:0][      1:0] err_resp_q;
+  logic       [   SLOTS-1:0]            end_q;
+  ew_status_e [   SLOTS-1:0]            end_status_q;
+  logic       [   SLOTS-1:0][     31:0] end_detail_q;
+  logic       [   SLOTS-1:0][      7:0] end_flags_q;
+
+  logic       [   SLOTS-1:0]            became_ready;
+  logic                                 finish;
+  logic       [EW_CMD_W-1:0]            finish_slot;
+  logic                                 done_valid_q;
+  done_t                                done_q;
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic burst_start;
+    logic burst_done;
+
+    assign burst_start = data_take && wr_i.first && (wr_i.cmd == EW_CMD_W'(s));
+    assign burst_done = b_take && !b_out.rec && (b_out.cmd == EW_CMD_W'(s));
+
+    // Ready once the END is in and the last B has returned, whichever is later
+    assign became_ready[s] = (end_take && (wr_i.cmd == EW_CMD_W'(s))
+                              && (out_q[s] == OUT_W'(burst_done)))
+                             || (burst_done && end_q[s] && (out_q[s] == OUT_W'(1)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_q[s]      <= '0;
+        err_q[s]      <= 1'b0;
+        err_resp_q[s] <= EW_RESP_OKAY;
+        end_q[s]      <= 1'b0;
+      end else begin
+        out_q[s] <= out_q[s] + OUT_W'(burst_start) - OUT_W'(burst_done);
+
+        // The first failing response of the command is kept
+        if (finish && (finish_slot == EW_CMD_W'(s))) begin
+          err_q[s] <= 1'b0;
+        end else if (burst_done && bresp_i[1] && !err_q[s]) begin
+          err_q[s]      <= 1'b1;
+          err_resp_q[s] <= bresp_i;
+        end
+
+        if (finish && (finish_slot == EW_CMD_W'(s))) begin
+          end_q[s] <= 1'b0;
+        end else if (end_take && (wr_i.cmd == EW_CMD_W'(s))) begin
+          end_q[s] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (end_take && (wr_i.cmd == EW_CMD_W'(s))) begin
+        end_status_q[s] <= wr_i.status;
+        end_detail_q[s] <= wr_i.detail;
+        end_flags_q[s]  <= wr_i.flags;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Done
+  // ===========================================================================
+
+  // Commands leave in the order they became ready, and the lower slot first
+  // when two become ready in the same cycle. At most two do, one by its END
+  // and one by its last B.
+  localparam int unsigned ORDER_CNT_W = $clog2(SLOTS + 1);
+
+  logic [      SLOTS-1:0][EW_CMD_W-1:0] order_q;
+  logic [      SLOTS-1:0][EW_CMD_W-1:0] order_next;
+  logic [ORDER_CNT_W-1:0]               order_cnt_q;
+  logic [ORDER_CNT_W-1:0]               order_cnt_next;
+
+  assign finish      = (order_cnt_q != '0) && (!done_valid_q || done_ready_i);
+  assign finish_slot = order_q[0];
+
+  always_comb begin
+    order_next     = order_q;
+    order_cnt_next = order_cnt_q;
+    if (finish) begin
+      order_next     = {EW_CMD_W'(0), order_q[SLOTS-1:1]};
+      order_cnt_next = order_cnt_q - 1'b1;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (became_ready[s]) begin
+        order_next[order_cnt_next[ORDER_CNT_W-2:0]] = EW_CMD_W'(s);
+        order_cnt_next = order_cnt_next + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_cnt_q <= '0;
+    end else begin
+      order_cnt_q <= order_cnt_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    order_q <= order_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+    end else if (finish) begin
+      done_valid_q <= 1'b1;
+    end else if (done_ready_i) begin
+      done_valid_q <= 1'b0;
+    end
+  end
+
+  // A read-side error from the END wins over a write error
+  always_ff @(posedge clk_i) begin
+    if (finish) begin
+      done_q           <= '0;
+      done_q.cmd       <= finish_slot;
+      done_q.flags     <= end_flags_q[finish_slot];
+      done_q.sat_count <= '0;
+      if (end_status_q[finish_slot] != EW_ST_OK) begin
+        done_q.status <= end_status_q[finish_slot];
+        done_q.detail <= end_detail_q[finish_slot];
+      end else if (err_q[finish_slot]) begin
+        done_q.status <= EW_ST_WRERR;
+        done_q.detail <= 32'(err_resp_q[finish_slot]);
+      end else begin
+        done_q.status <= EW_ST_OK;
+        done_q.detail <= '0;
+      end
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o       = done_q;
+
+  // ===========================================================================
+  // Record responses
+  // ===========================================================================
+
+  logic       rec_done_q;
+  logic [1:0] rec_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_done_q <= 1'b0;
+      rec_resp_q <= EW_RESP_OKAY;
+    end else begin
+      rec_done_q <= b_take && b_out.rec;
+      if (b_take && b_out.rec) begin
+        rec_resp_q <= bresp_i;
+      end
+    end
+  end
+
+  assign rec_done_o = rec_done_q;
+  assign rec_resp_o = rec_resp_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_aw_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (awvalid_o && !awready_i) |=> (awvalid_o && $stable(
+      awaddr_o
+  ) && $stable(
+      awlen_o
+  )));
+  a_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wvalid_o && !wready_i) |=> (wvalid_o && $stable(
+      wdata_o
+  ) && $stable(
+      wstrb_o
+  ) && $stable(
+      wlast_o
+  )));
+  a_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> b_out_valid);
+  a_bid_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_i |-> (bid_i == '0));
+  a_burst_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (data_take |-> (wr_i.first == !burst_open_q)));
+  a_no_end_in_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_take |-> !burst_open_q);
+  a_one_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_take |-> !end_q[wr_i.cmd]);
+  a_no_data_after_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_take |-> !end_q[wr_i.cmd]);
+  a_out_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (out_q[0] + out_q[1] + out_q[2] + out_q[3]) <= OUT_W'(b_count));
+  a_aw_leads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(aw_count) <= AW_DEPTH) && (32'(w_count) <= W_DEPTH));
+  a_burst_256 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (data_take && wr_i.first) |-> ((8'(wr_i.addr[7:6]) + 8'(wr_i.len)) < 8'd4));
+  a_order_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_cnt_q <= ORDER_CNT_W'(SLOTS));
+  a_done_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (done_valid_o && !done_ready_i) |=> (done_valid_o && $stable(
+      done_o
+  )));
+  a_reset_quiet :
+  assert property (@(posedge clk_i)
+    !rst_ni |=> rst_ni || (!awvalid_o && !wvalid_o && !bready_o && !wr_ready_o && !rec_ready_o
+                && !done_valid_o && !rec_done_o));
+`endif
+
+endmodule
