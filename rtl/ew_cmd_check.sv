@@ -144,8 +144,8 @@ module ew_cmd_check
   // 16 tokens x (64 << dcode) elements x 1 or 2 bytes
   assign block_log2 = 6'd10 + 6'(desc.dcode) + 6'(!desc.fp8);
 
-  assign misaligned = (desc.bt_base[5:0] != '0) || (desc.k_base[7:0] != '0)
-                      || (desc.v_base[7:0] != '0) || (desc.scale_base[2:0] != '0)
+  assign misaligned = (desc.bt_base[5:0] != '0) || (desc.k_base[8:0] != '0)
+                      || (desc.v_base[8:0] != '0) || (desc.scale_base[2:0] != '0)
                       || (desc.q_addr[7:0] != '0) || (desc.o_addr[7:0] != '0)
                       || (desc.lse_addr[5:0] != '0) || (desc.app_addr[5:0] != '0)
                       || (desc.page_shift < block_log2);

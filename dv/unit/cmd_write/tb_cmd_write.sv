@@ -361,7 +361,7 @@ module tb_cmd_write;
     end
     if (first != fp) d[8] = 1;
     for (int i = 0; i < 8; i++) a[i] = {w[8+2*i+1], w[8+2*i]};
-    align = '{64, 256, 256, 8, 256, 256, 64, 64};
+    align = '{64, 512, 512, 8, 256, 256, 64, 64};
     mis   = 0;
     for (int i = 0; i < 8; i++) if (a[i] % align[i] != 0) mis = 1;
     block_log2 = 4 + 6 + dcode + (flags[0] ? 0 : 1);
