@@ -61,11 +61,26 @@ OPERATORS = [
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
 
 
+# File name prefixes of each unit's modules
+UNIT_FILES = {
+    "cmd_proc": ["ew_cmd_", "ew_csr"],
+    "sched": ["ew_sched"],
+    "bt_walker": ["ew_bt_"],
+    "kv_fetch": ["ew_kv_fetch", "ew_rd_"],
+    "kv_stage": ["ew_kv_stage"],
+    "write_path": ["ew_write_path"],
+    "query_load": ["ew_query_"],
+    "score_array": ["ew_score_"],
+    "softmax": ["ew_softmax"],
+    "out_array": ["ew_out_"],
+    "merge_fin": ["ew_merge_"],
+}
+
+
 def unit_files(unit):
-    files = sorted(f for f in os.listdir("rtl") if f.endswith(".sv"))
-    prefix = "ew_" + unit
+    files = sorted(f for f in os.listdir("rtl") if f.endswith(".sv") and not f.endswith("_pkg.sv"))
     return [os.path.join("rtl", f) for f in files
-            if f == prefix + ".sv" or f.startswith(prefix + "_")]
+            if any(f.startswith(prefix) for prefix in UNIT_FILES[unit])]
 
 
 def candidates(units, kind):
@@ -74,6 +89,7 @@ def candidates(units, kind):
     for unit in units:
         for path in unit_files(unit):
             in_checks = False
+            in_enum = False
             with open(path) as handle:
                 for number, text in enumerate(handle, 1):
                     body = text.split("//")[0]
@@ -83,7 +99,15 @@ def candidates(units, kind):
                         if "`endif" in body:
                             in_checks = False
                         continue
+                    if "typedef enum" in body:
+                        in_enum = True
+                    if in_enum:
+                        if "}" in body:
+                            in_enum = False
+                        continue
                     if re.search(r"\b(assert|assume|cover|localparam|parameter|import)\b", body):
+                        continue
+                    if re.match(r"\s*for\s*\(", body):
                         continue
                     if any(old in body for old, _ in OPERATORS):
                         out.append(f"{unit}\t{kind}\t{path}\t{number}")
@@ -114,16 +138,26 @@ def write_table(path, rows):
 
 
 def shuf(lines, count, seed):
-    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
-                            capture_output=True, check=True).stdout
+    # A keyed AES stream is the random source, as the coreutils manual
+    # suggests for repeatable shuf runs.
     seed_file = f"/tmp/ew_mutant_seed_{os.getpid()}"
+    stream = subprocess.run(
+        ["bash", "-c", f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 "
+                       "< /dev/zero 2> /dev/null | head -c 1048576"],
+        capture_output=True, check=True).stdout
     with open(seed_file, "wb") as handle:
-        handle.write(source)
+        handle.write(stream)
     picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
                             input="\n".join(lines), capture_output=True, text=True,
                             check=True).stdout.split("\n")
     os.remove(seed_file)
     return [line for line in picked if line]
+
+
+def shares(units, count):
+    """Spreads count rows over units as evenly as possible, first units first."""
+    base, extra = divmod(count, len(units))
+    return [(unit, base + (1 if index < extra else 0)) for index, unit in enumerate(units)]
 
 
 def draw(args):
@@ -133,16 +167,17 @@ def draw(args):
     half = args.count // 2
     for units, kind, count in ((CONTROL_UNITS, "control", half),
                                (DATAPATH_UNITS, "datapath", args.count - half)):
-        pool = [c for c in candidates(units, kind)
-                if tuple(c.split("\t")[2:4]) not in taken]
-        for line in shuf(pool, count, args.seed):
-            unit, kind_name, path, number = line.split("\t")
-            with open(path) as handle:
-                old = handle.readlines()[int(number) - 1].rstrip("\n")
-            rows.append({"id": next_id, "unit": unit, "kind": kind_name, "file": path,
-                         "line": number, "old": old.strip(), "new": mutate(old).strip(),
-                         "test": UNIT_TEST[unit], "status": "drawn"})
-            next_id += 1
+        for unit, share in shares(units, count):
+            pool = [c for c in candidates([unit], kind)
+                    if tuple(c.split("\t")[2:4]) not in taken]
+            for line in shuf(pool, share, f"{args.seed}-{unit}"):
+                _, kind_name, path, number = line.split("\t")
+                with open(path) as handle:
+                    old = handle.readlines()[int(number) - 1].rstrip("\n")
+                rows.append({"id": next_id, "unit": unit, "kind": kind_name, "file": path,
+                             "line": number, "old": old.strip(), "new": mutate(old).strip(),
+                             "test": UNIT_TEST[unit], "status": "drawn"})
+                next_id += 1
     write_table(args.table, rows)
     print(f"table {args.table}: {len(rows)} rows")
 
