@@ -122,16 +122,21 @@ def mutate(text):
     return None
 
 
+TABLE_NOTE = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the "
+              "tree to check that its test fails. None of them is in the product.\n")
+
+
 def read_table(path):
     if not os.path.exists(path):
         return []
     with open(path) as handle:
-        return list(csv.DictReader(handle))
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
 def write_table(path, rows):
     os.makedirs(os.path.dirname(path), exist_ok=True)
     with open(path, "w", newline="") as handle:
+        handle.write(TABLE_NOTE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)
