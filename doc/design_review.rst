@@ -1,0 +1,161 @@
+..
+   ===========================================================================
+   design_review.rst
+   Review findings of the plan and their resolution
+   ===========================================================================
+
+9. Design Review
+================
+
+The plan was reviewed before design work by reviewers who had no part in it and
+who worked concrete cases through it. A second review of the plan, again by
+reading, added rows 12 to 17. Each finding is listed below with its failing
+case, severity, resolution and the test or run that covers it. A test named
+here that is listed in section 10 does not yet pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - #
+     - failing case
+     - severity
+     - fix or reason for none
+     - covering test or run
+   * - 1
+     - FP8, D = 128, 4,096 tokens: a 4 KB page held a whole 8 KB slot from its
+       first key read until its values were consumed, so the slots allowed one
+       page per 38 cycles instead of 32 (about 10,250 cycles against 9,197).
+       BF16 and FP8 at D = 64 ran at half the port rate.
+     - high
+     - Key and value slots of 4 KB are allocated independently as a ring of
+       256-byte units, small blocks pack into one slot, and key units are freed
+       once scored.
+     - ``top_meas_4k_d64``, ``top_meas_4k_d128``, ``top_meas_4k_d256``
+       (BF16); FP8 throughput is not built
+   * - 2
+     - 256-token context: the plan's terms summed to 1,441 cycles, and the last
+       page waited for all its bursts before a 32-cycle value pass and a
+       32-cycle drain, about 1,457 against 1,450.
+     - high
+     - Per-token readiness, finalize streaming into W, and a stage-by-stage
+       count of the path in section 6.
+     - ``top_meas_256``
+   * - 3
+     - Accuracy: q' and p rounded to 16 significand bits gave score errors near
+       2^-13 relative to p, an estimated 0.18% of outputs beyond 1 ULP and some
+       beyond 4 ULP.
+     - high
+     - q' and p keep 24 significand bits, the exp2 table is accurate to about
+       2^-22, scores keep 32 fraction bits, and split-K bounds every FP32 sum.
+       The budget is checked in float64 before the datapath RTL.
+     - ``model_accuracy`` and ``make accuracy`` (section 6.4)
+   * - 4
+     - A high command (G = 8, D = 256) accepted while a normal one holds 56
+       entries per port: the high query took all 8 reserved entries and the
+       first key read waited about 135 cycles.
+     - high
+     - The first key burst of a high command issues before its other reads,
+       and one reserved entry per port is kept for high-class page data.
+     - not built (preemption, section 10); case in the test plan
+   * - 5
+     - Preemption while the score array is on page 9 and the output array on
+       page 8: m and l already held page 9, so the saved state mixed two pages,
+       and a suspend with page 9's values not yet issued hung.
+     - high
+     - The suspend point is the output array's page, and the softmax unit keeps
+       m and l as of every page whose p it still holds.
+     - not built (preemption); case in the test plan
+   * - 6
+     - Append with L = 20, T = 1: every key read waited for the append's source
+       read and B response, about 310 cycles, breaking the 96-cycle bound.
+     - medium
+     - Appended rows are patched into staging with a per-beat mask and no read
+       waits for the append's B response.
+     - not built (append); case in the test plan
+   * - 7
+     - Sliding window L = 8,192, W = 4,096: pages 0 to 255 are never fetched,
+       so inline pages 0 to 3 were useless and the first key read waited for a
+       block-table line.
+     - medium
+     - The inline pages are the first four pages fetched, and the descriptor
+       names the first page (checked by rule 8 of section 3.3).
+     - ``top_window_mid``
+   * - 8
+     - Split-K merge through the one-port suspend store cost 128 cycles per
+       partition boundary with the output array stalled.
+     - medium
+     - A merge bank of 8 x 256 FP32 in the output array, merged in place in
+       about 8 to 12 cycles.
+     - ``model_unit`` (split-K against one partition); merge bank not built
+   * - 9
+     - FP8, D = 128: four inline pages cover 128 cycles of port time but the
+       first block-table line lands at about 205, an 80-cycle gap budgeted as 8.
+     - medium
+     - The first block-table line read issues when the command's first job
+       arrives, and the gap is in the FP8 budget.
+     - ``unit_sched_walker`` (line read at the first job); FP8 run not built
+   * - 10
+     - A suspended normal task behind a continuous stream of high commands never
+       resumed.
+     - medium
+     - A CSR age limit after which the task resumes first and completes a
+       CSR-set number of pages.
+     - not built (preemption); case in the test plan
+   * - 11
+     - 1.08 x 16,384 + 350 = 18,044.7, so the limit is 18,044 cycles, and the
+       large-context budgets left out the W beats.
+     - low
+     - Limit and budgets corrected.
+     - ``top_meas_4k_d128`` uses 18,044
+   * - 12
+     - The walker's line cache is cleared only by reset. A next command with the
+       same table address hits a line cached by the previous one and sees an
+       old entry, either a false page fault or another sequence's pages.
+     - high
+     - Every line is invalidated at a command's first job, and fills still in
+       flight carry a generation number and are dropped. Software may change a
+       table once no accepted command uses it.
+     - ``unit_sched_walker`` (table changed between two commands)
+   * - 13
+     - A high command accepted during a resumed task's guaranteed pages takes a
+       staging slot for its first key read. Slots are freed in consumption
+       order, so the normal task's later pages wait for that slot and both
+       commands hang.
+     - high
+     - The waiting high command's first key burst lands in a dedicated 256-byte
+       buffer, and its other page reads wait until the guaranteed pages are
+       fetched (section 2.3).
+     - not built (preemption); case in the test plan
+   * - 14
+     - High commands spaced so that the high queue empties between them let the
+       normal task resume and be suspended again before it finishes a page,
+       while its suspension timer restarts each time and never expires.
+     - medium
+     - The timer starts at the first suspension, runs across resumes and is
+       cleared only after the guaranteed pages (section 2.3).
+     - not built (preemption); case in the test plan
+   * - 15
+     - Beats from the two read managers can need the same one-port bank in one
+       cycle while R is always accepted, so one beat is lost.
+     - high
+     - Each read goes to the manager chosen by address bit 8, and offset bit 8
+       selects the half of the banks, so the two managers never write one bank.
+     - ``unit_kv_stage`` (bank assertion), ``unit_kv_fetch`` (port check)
+   * - 16
+     - An FP8 append crossing a page boundary used one inverse scale for pages
+       with different scales, storing wrong values that a model written from
+       the plan would share.
+     - medium
+     - The descriptor carries two pairs of inverse scales, chosen by the page a
+       token lands in.
+     - ``model_unit`` (append across a page boundary); append RTL not built
+   * - 17
+     - A reset in mid-traffic while the memory system keeps running lets old
+       read beats answer new reads with the same ARID, and a cut write burst
+       take W beats from the next write.
+     - high
+     - The AXI interconnect and memory subordinates are reset with the engine
+       (section 3.8), and the testbench's memory model drops its outstanding
+       transactions on reset.
+     - ``top_reset_mid``, ``unit_kv_fetch`` (reset in mid-traffic)

@@ -1,0 +1,46 @@
+..
+   ===========================================================================
+   known_issues.rst
+   Known issues, unbuilt features and unmet checks
+   ===========================================================================
+
+10. Known Issues
+================
+
+This list holds every test that fails, every feature of the specification that
+is not built, every target that is missed and every check that is skipped or
+waived, each with its reason. A test named here in literal text (for example
+``top_d128``) is reported by the test runner as a known failure instead of
+failing the suite.
+
+10.1 Features not built
+-----------------------
+
+* The FP8 key and value path (E4M3 conversion on staging reads, K scale on the
+  score, V scale folded into p, scale-table reads) is specified and modeled but
+  not built in the RTL. The default build still reports the FP8 option in
+  ``BUILD`` and accepts FP8 descriptors, whose results are wrong.
+* The append writer is specified and modeled but not built. Append descriptors
+  are accepted and the append flag is ignored.
+* Preemption, the suspend store and the starvation limit are specified (section
+  2.3) but not built. High-class commands are served ahead of queued normal
+  commands without suspending a running one.
+* Split-K partitions and the merge bank are not built. The RTL computes every
+  pass as one partition, so a descriptor whose partition size (or
+  ``PART_DEFAULT``) is smaller than the pass gives results that differ from the
+  model by rounding.
+* Coverage, formal proofs and the gate-level check join CI once every unit runs
+  at the top level with all options. They were not run.
+
+10.2 Failing tests
+------------------
+
+None listed.
+
+10.3 Targets
+------------
+
+* Accuracy, BF16 at D = 64 with 131,072 tokens (``make accuracy``, seed 1, G =
+  8, T = 1): 99.80% of outputs within 1 BF16 ULP against the 99.9% target, one
+  nearly cancelling output of 512 at 2.5 ULP (section 6.3). The miss comes from
+  FP32 accumulation, and no width change was made.

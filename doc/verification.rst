@@ -1,0 +1,111 @@
+..
+   ===========================================================================
+   verification.rst
+   Test plan, checks run in CI and what is not yet run
+   ===========================================================================
+
+8. Verification
+===============
+
+The C++ model in ``dv/model`` is the interface control document, after the
+practice of the LWA DRX C Language Simulation Report (sections 1 and 4.2): a
+bit-accurate software model stands between the requirements and the RTL, and
+fixed-point results are compared with a floating-point reference in units of
+the last place. The model and the top-level testbench were written from this
+datasheet without reading the RTL. Every expected value comes from the model or
+from float64, never from the design.
+
+8.1 Checks in CI
+----------------
+
+CI runs ``make ci``, which is the targets listed below.
+
+==============  ==========================================================================
+target          what it runs
+==============  ==========================================================================
+``lint``        Verilator ``-Wall`` and slang ``-Werror`` on the default, minimal and small builds
+``test``        every line of ``dv/tests/suite.txt`` (model, unit and top-level tests)
+``elab``        Yosys with ``read_slang``: no latch, logic loop, undriven or multiply driven net
+``mutants``     the rows of ``dv/mutants/table.csv`` whose test passes, each on a copy of the tree
+==============  ==========================================================================
+
+A test passes when it exits 0 and prints ``TEST PASSED``. A failing test listed
+in section 10 is reported as known and does not fail CI. Unit and top-level
+tests run with assertions on, from random initial state
+(``+verilator+rand+reset+2``), on fixed seeds, and every testbench ends a hung
+run with a cycle watchdog.
+
+8.2 Tests
+---------
+
+The tests are listed below by level.
+
+=======================  ================================================================================
+test                     what it checks
+=======================  ================================================================================
+``model_unit``           model kernels against float64 and hand values, every descriptor rule, masks, NaN
+                         rules, split-K, append and error statuses (239 checks)
+``model_accuracy``       model against float64 on zero-mean inputs, BF16 and FP8, D = 64, 128 and 256,
+                         L = 256 and 4,096: at least 99.9% within 1 ULP and none beyond 4, misses printed
+``unit_score_array``     scores bit for bit against ``ew_k_score``: D = 64 to 256, extreme exponents,
+                         saturation, nonfinite keys and queries, empty tokens, masks, backpressure
+``unit_query_load``      q' and exponent bounds against the model, mask bits against section 4.8
+``unit_softmax``         probabilities, rescales and row state against the model kernels
+``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
+                         and stale discard, K one page ahead of V, port by address bit 8, reset in
+                         mid-traffic, in the default and small builds
+``unit_kv_stage``        staged data and key exponents, token order, bank conflicts, empty and failed
+                         pages, frees in order, FP8 conversion, backpressure, reset in mid-traffic
+``unit_sched_walker``    job stream, passes, inline pages, translations, faults, line errors, aborts,
+                         the cache cleared between commands that share a table
+``unit_cmd_write``       CSRs, descriptor rules, rings, completion ring full, write errors, descriptor
+                         read errors, reset in mid-traffic with a CSR access right after
+``top_bf16_d64`` to      one command at each head dimension, outputs, LSE and record bit for bit
+``top_bf16_d256``
+``top_shapes``           G and T combinations including G = 3, T = 3 and 32 rows in four passes
+``top_ctx_one``          a context of one token
+``top_tail_one``         a tail page with one valid token
+``top_masked_row``       a row that sees no token (zeros, LSE of minus infinity)
+``top_window_mid``       a sliding window starting mid-page, inline pages at the window
+``top_causal``           causal mask with T > 1
+``top_back2back``        commands of different shapes queued together
+``top_page_fault``       an invalid block-table entry mid-sequence, other commands unaffected
+``top_read_error``       SLVERR and DECERR on reads of one command while others complete
+``top_write_error``      SLVERR and DECERR on writes of one command while others complete
+``top_invalid_desc``     one descriptor per rule of section 3.3
+``top_cring_full``       a small completion ring that software drains slowly
+``top_reset_mid``        reset in mid-traffic, a CSR access in the first cycle after, a command after
+``top_random``           mixed shapes on fixed seeds with backpressure on every channel
+``top_meas_*``           the targets of section 6 (``MEASURE`` lines)
+=======================  ================================================================================
+
+8.3 Cases for parts not built
+-----------------------------
+
+The cases below are planned for features that are specified but not built
+(section 10). Each becomes a test when its feature lands.
+
+* A high command (G = 8, D = 256, with append) accepted while a normal one holds
+  its 56 entries per port, first key read measured against 96 cycles.
+* Preemption at every phase (between pages, mid-key, mid-value, values not yet
+  issued, AR backpressure), outputs compared bit for bit with an uninterrupted
+  run.
+* A high command accepted during a resumed task's guaranteed pages, with the
+  slots full, completing without deadlock (design review row 13).
+* High commands spaced so that the high queue empties between them, with the
+  suspended task completing within the starvation limit (row 14).
+* A continuous stream of high commands, every command completing exactly once
+  (row 10).
+* Preemption that frees staging units at once while a burst of the preempted
+  page is in flight (the counterexample of the preemption Murphi model).
+* Appends at L = 1, L = 20 and across a page boundary with two inverse scales
+  (row 16), and a high command with append under the latency test.
+* FP8 throughput at 4,096 tokens and FP8 NaN encodings at the top level.
+* Split-K with small partitions, merge compared bit for bit with the model.
+
+8.4 Model checking, formal proofs and coverage
+----------------------------------------------
+
+``make model`` runs the three Murphi models of ``dv/murphi`` (outside CI). What
+they check and what they leave out is in ``dv/murphi/README.rst``. Formal proofs
+with SymbiYosys and coverage collection are not run yet (section 10).

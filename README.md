@@ -1,0 +1,80 @@
+# Englewood-PAE
+
+Englewood-PAE is a paged-KV-cache decode attention engine. It computes scaled
+dot-product attention with an online softmax for one sequence, one KV head and
+up to eight query rows at a time, streaming BF16 keys and values from a paged
+cache once through two 512-bit AXI4 read ports. It has 1,024 multipliers, runs
+on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
+`doc/index.rst`), and the register header for software is `sw/ew_regs.h`.
+
+```
+  AXI4-Lite ──> command processor ──> job scheduler ──> block-table walker
+                   ^        │               │ passes             │ page jobs
+                   │        │ descriptors   v                    v
+                   │        │          query loader        KV fetch engine <══> AXI4 read x 2
+                   │        │               │ q', masks          │ beats
+                   │        │               v                    v
+                   │        │          score array <── keys ── KV staging buffer (64 KB)
+                   │        │               │ scores             │ values
+                   │        │               v                    v
+                   │        │          online softmax ── p ──> output array
+                   │        │                                    │ accumulators
+                   │        │                                    v
+                   └────────┴────────── write path <──── merge and finalize
+                                           │
+                                           v AXI4 write
+```
+
+## Features
+
+- BF16 queries, keys and values; head dimension 64, 128 or 256; G = 1 to 8
+  query heads per KV head and T = 1 to 8 query tokens, served in passes of
+  eight rows.
+- Contexts of 1 to 131,072 tokens in 16-token pages, with the first four pages
+  inline in the descriptor and an 8-line block-table cache.
+- Causal, tree, sliding-window and tail masks.
+- Bit-accurate number pipeline (datasheet section 4), defined by the C++ model
+  in `dv/model` and checked bit for bit at unit and top level.
+- Two command rings, a completion ring, a level interrupt, and errors (page
+  fault, read error, write error, invalid descriptor) that complete only the
+  command concerned.
+
+The FP8 path, the append writer, preemption with the suspend store and split-K
+merging are specified and modeled but not built in the RTL. They and every other
+open item are listed in `doc/known_issues.rst`.
+
+## Build and test
+
+The test command is `make ci`, which runs `make lint test elab mutants`. CI runs
+it through `.ci/run`, which also installs the Python packages it needs (NumPy
+and ml-dtypes). The tools are Verilator 5.052, slang, Yosys with `read_slang`,
+g++ and Python 3.11.
+
+| target          | what it does                                                     | in CI |
+|-----------------|------------------------------------------------------------------|-------|
+| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds | yes |
+| `make test`     | model, unit and top-level tests of `dv/tests/suite.txt`          | yes   |
+| `make elab`     | Yosys elaboration: no latch, loop, undriven or multiply driven net | yes |
+| `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
+| `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
+| `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
+| `make synth`    | OpenROAD flow synthesis of the default build                     | no    |
+| `make pnr`      | OpenROAD flow to layout of the small build                       | no    |
+
+## Measured results
+
+Memory read latency 200 cycles, write-response latency 100 cycles, no
+backpressure, BF16, G = 8.
+
+| figure                                         | limit  | measured | target |
+|------------------------------------------------|--------|----------|--------|
+| 256-token context, D = 128, acceptance to record AW | 1,450 | 1,445 | `make test` (`top_meas_256`) |
+| 4,096-token context, D = 128                   | 18,044 | 16,813   | `make test` (`top_meas_4k_d128`) |
+| 4,096-token context, D = 64                    | none   | 8,665    | `make test` (`top_meas_4k_d64`) |
+| 4,096-token context, D = 256                   | none   | 33,262   | `make test` (`top_meas_4k_d256`) |
+| 256-token context, write-response latency 200  | none   | 1,545    | `make test` (`top_meas_256_b200`) |
+| outputs within 1 BF16 ULP of float64 (model)   | 99.9%  | section 6.3 of the datasheet | `make accuracy` |
+
+The 256-token target with a write-response latency of 200 cannot be met by any
+design and is reported for information. Synthesis, layout and timing have not
+been run.
