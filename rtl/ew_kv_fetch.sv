@@ -72,9 +72,27 @@ module ew_kv_fetch
   logic          [1:0][         1:0] kill_resp;
   logic          [1:0]               abort_resp;
 
+  logic          [EW_SLOTS-1:0][1:0] abort_code_q;
+  logic          [EW_SLOTS-1:0][1:0] abort_code;
+
   assign blk_push   = blk_valid && (&blk_ready);
   assign abort_o    = kill[0] | kill[1];
   assign abort_resp = (kill[0] != '0) ? kill_resp[0] : kill_resp[1];
+
+  // Abort code per command, for the stale bursts that follow
+  always_comb begin
+    for (int s = 0; s < EW_SLOTS; s++) begin
+      abort_code[s] = abort_o[s] ? abort_resp : abort_code_q[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_code_q <= '0;
+    end else begin
+      abort_code_q <= abort_code;
+    end
+  end
 
   ew_kv_fetch_plan #(
       .CFG         (CFG),
@@ -148,6 +166,7 @@ module ew_kv_fetch
         .cl_client_i       (port_cl_client[p]),
         .cl_ready_o        (port_cl_ready[p]),
         .abort_i           (abort_o),
+        .abort_code_i      (abort_code),
         .arid_o            (arid_o[p]),
         .araddr_o          (araddr_o[p]),
         .arlen_o           (arlen_o[p]),

@@ -29,7 +29,8 @@ module ew_rd_mgr
     input  logic    [EW_CL_W-1:0] cl_client_i,
     output logic                  cl_ready_o,
 
-    input logic [EW_SLOTS-1:0] abort_i,
+    input logic [EW_SLOTS-1:0]      abort_i,
+    input logic [EW_SLOTS-1:0][1:0] abort_code_i,
 
     // AR channel
     output logic [  EW_ID_W-1:0] arid_o,
@@ -235,6 +236,7 @@ module ew_rd_mgr
   logic                beat;
   logic          [1:0] resp_all;
   logic                stale_now;
+  logic          [1:0] stale_resp;
 
   assign rready_o = run_q;
   assign beat     = rvalid_i && run_q;
@@ -280,6 +282,11 @@ module ew_rd_mgr
   assign resp_all  = (rresp_i > rd_entry.resp) ? rresp_i : rd_entry.resp;
   assign stale_now = rd_entry.page && (rd_entry.stale || abort_i[rd_entry.cmd]);
 
+  // A stale burst reports its command's abort code, so a page emptied by the
+  // abort carries the same detail as the failing burst, whichever comes first
+  // in page order.
+  assign stale_resp = (abort_code_i[rd_entry.cmd] > resp_all) ? abort_code_i[rd_entry.cmd] : resp_all;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q   <= 1'b0;
@@ -306,7 +313,7 @@ module ew_rd_mgr
       side_q      <= rd_entry.side;
       unit_q      <= rd_entry.unit;
       beat_q      <= rd_entry.beat;
-      resp_q      <= resp_all;
+      resp_q      <= stale_now ? stale_resp : resp_all;
       beat_resp_q <= rresp_i;
       stale_q     <= stale_now;
       last_q      <= rlast_i;

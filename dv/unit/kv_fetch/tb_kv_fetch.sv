@@ -805,6 +805,13 @@ module tb_kv_fetch;
         end
       end
 
+      // Every failing burst aborts its command in the cycle of its done
+      for (int p = 0; p < 2; p++) begin
+        if (stage_done_valid[p] && !stage_done[p].stale && stage_done[p].resp[1] && abort == '0) begin
+          fail("error done without an abort");
+        end
+      end
+
       // Landed beats
       for (int p = 0; p < 2; p++) begin
         if (stage_wr_valid[p]) begin
