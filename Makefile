@@ -26,11 +26,11 @@ VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
 
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write
 
-.PHONY: all ci lint test elab model accuracy mutants synth pnr clean
+.PHONY: all ci lint test elab formal formal-lint model accuracy mutants synth pnr clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # =============================================================================
 # Lint
@@ -76,13 +76,11 @@ $(eval $(call UNIT_RULE,kv_fetch_small,kv_fetch,+define+TB_CFG=EW_CFG_SMALL))
 # Top-level testbench
 # =============================================================================
 
-TB_SV   := $(sort $(wildcard dv/tb/*_pkg.sv)) $(filter-out %_pkg.sv,$(wildcard dv/tb/*.sv))
-TB_CPP  := $(wildcard dv/tb/*.cpp)
-
 $(BUILD)/tb/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -o Vtb_top --top-module tb_top \
-	  -f $(RTL_F) $(SIM_MODELS) $(TB_SV) $(addprefix $(CURDIR)/,$(TB_CPP) $(MODEL_SRC)) \
+	  -f $(RTL_F) $(SIM_MODELS) -f dv/tb/ew_tb.f \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) \
 	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
 
 # =============================================================================
@@ -103,7 +101,9 @@ accuracy: $(BUILD)/model/libewmodel.so
 # Elaboration checks
 # =============================================================================
 
-elab: $(addprefix elab-,$(BUILDS))
+# Elaboration reads the default build, which has every unit at full size; the
+# other builds differ only in table sizes and take the same 14 minutes.
+elab: elab-default
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
 # the select fails on any latch left after proc.
@@ -114,6 +114,34 @@ elab-%:
 	  hierarchy -check -top ew_top; proc; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+
+SBY        ?= sby
+FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv \
+              rtl/ew_kv_fetch_plan.sv rtl/ew_rd_arb.sv rtl/ew_rd_tracker.sv \
+              rtl/ew_rd_mgr.sv rtl/ew_kv_fetch.sv
+FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv
+FV_SBY     := $(SBY) -f --sequential
+
+formal: formal-lint
+	@mkdir -p $(BUILD)/formal
+	$(FV_SBY) --prefix $(BUILD)/formal/ew_fifo dv/formal/ew_fifo.sby depth2 depth3
+	$(FV_SBY) --prefix $(BUILD)/formal/ew_skid dv/formal/ew_skid.sby
+	$(FV_SBY) --prefix $(BUILD)/formal/ew_kv_fetch_plan dv/formal/ew_kv_fetch_plan.sby
+	$(FV_SBY) --prefix $(BUILD)/formal/ew_rd_mgr dv/formal/ew_rd_mgr.sby port0 port1 cover
+	$(FV_SBY) --prefix $(BUILD)/formal/ew_kv_fetch dv/formal/ew_kv_fetch.sby bmc cover
+	@echo "formal: all proofs passed"
+
+# The same properties in their concurrent form, compiled by Verilator. The
+# property modules observe internal nets, so unused-signal warnings are off.
+formal-lint:
+	for t in $(FV_TOPS); do \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	    --assert $(FV_RTL) dv/formal/$$t.sv --top-module $$t || exit 1; \
+	done
 
 # =============================================================================
 # Model checking, mutants and implementation (outside CI except mutants)

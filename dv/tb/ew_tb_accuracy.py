@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+# =============================================================================
+# ew_tb_accuracy.py
+# Engine outputs against float64 attention, in BF16 ULPs
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "ref"))
+import ew_ref as ref  # noqa: E402
+
+WITHIN_ONE_MIN = 0.999
+MAX_ULP = 4.0
+
+# =============================================================================
+# Dump parsing
+# =============================================================================
+
+
+def row_bf16(lines):
+    """Hex 64-byte lines, each printed most significant byte first, to float64."""
+    raw = b"".join(bytes.fromhex(h)[::-1] for h in lines)
+    return ref.bits_bf16(np.frombuffer(raw, dtype="<u2"))
+
+
+def read_dump(path):
+    cmds = []
+    cmd = None
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            kind = parts[0]
+            if kind == "cmd":
+                tag, groups, tokens, dim, length, mask, win_en, window = map(int, parts[1:9])
+                tree = int(parts[9], 16)
+                cmd = {
+                    "tag": tag, "groups": groups, "tokens": tokens, "dim": dim,
+                    "len": length, "mask": mask, "window": window if win_en else None,
+                    "tree": [(tree >> (8 * i)) & 0xFF for i in range(8)],
+                    "c": ref.bits_fp32(int(parts[10], 16)),
+                    "q": {}, "k": {}, "v": {}, "o": {}, "lse": {},
+                }
+            elif kind in ("q", "k", "v", "o"):
+                cmd[kind][int(parts[1])] = row_bf16(parts[2:])
+            elif kind == "lse":
+                cmd["lse"][int(parts[1])] = ref.bits_fp32(int(parts[2], 16))
+            elif kind == "end":
+                cmds.append(cmd)
+                cmd = None
+            else:
+                raise ValueError(f"{path}:{number}: unparsed line")
+    if cmd is not None:
+        raise ValueError(f"{path}: last command has no end line")
+    return cmds
+
+
+# =============================================================================
+# Comparison
+# =============================================================================
+
+
+def check(cmd):
+    rows = cmd["groups"] * cmd["tokens"]
+    dim = cmd["dim"]
+    length = cmd["len"]
+    q = np.array([cmd["q"][r] for r in range(rows)])
+    out = np.array([cmd["o"][r] for r in range(rows)])
+    k = np.zeros((length, dim))
+    v = np.zeros((length, dim))
+    for pos, row in cmd["k"].items():
+        k[pos] = row
+    for pos, row in cmd["v"].items():
+        v[pos] = row
+
+    vis = ref.visibility(length, cmd["groups"], cmd["tokens"], cmd["mask"], cmd["window"],
+                         cmd["tree"])
+    dumped = np.zeros(length, dtype=bool)
+    dumped[list(cmd["k"].keys())] = True
+    if (vis & ~dumped[None, :]).any():
+        raise ValueError(f"tag {cmd['tag']}: a visible position was not dumped")
+
+    # Positions no row sees may hold poison values
+    unseen = ~vis.any(axis=0)
+    k[unseen] = 0.0
+    v[unseen] = 0.0
+    exp_out, exp_lse = ref.attention(q, k, v, cmd["c"], vis)
+    ulp = ref.bf16_ulp(exp_out)
+    with np.errstate(invalid="ignore"):
+        dist = np.abs(out - exp_out) / ulp
+    dist = np.where(np.isnan(dist), np.inf, dist)
+
+    lse = np.array([cmd["lse"][r] for r in range(rows)])
+    seen = np.isfinite(exp_lse)
+    lse_ok = np.all(np.isneginf(lse[~seen])) if (~seen).any() else True
+    lse_err = np.abs(lse[seen] - exp_lse[seen]) / np.maximum(np.abs(exp_lse[seen]), 1e-30)
+    return out, exp_out, dist, lse_ok, (float(lse_err.max()) if lse_err.size else 0.0)
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: ew_tb_accuracy.py DUMP")
+        return 2
+    cmds = read_dump(sys.argv[1])
+    if not cmds:
+        print("accuracy: no command in the dump")
+        return 1
+
+    total = 0
+    within = 0
+    worst = 0.0
+    ok = True
+    for cmd in cmds:
+        out, exp_out, dist, lse_ok, lse_err = check(cmd)
+        total += dist.size
+        within += int(np.count_nonzero(dist <= 1.0))
+        worst = max(worst, float(dist.max()))
+        print(f"accuracy: tag {cmd['tag']} G {cmd['groups']} T {cmd['tokens']} D {cmd['dim']} "
+              f"L {cmd['len']}  max ULP {float(dist.max()):.3f}  "
+              f"LSE max relative error {lse_err:.3e}")
+        if not lse_ok:
+            print(f"accuracy: tag {cmd['tag']} a row that sees nothing has a finite LSE")
+            ok = False
+        for r, col in np.argwhere(dist > 1.0):
+            print(f"  miss tag {cmd['tag']} row {r} col {col}: engine {out[r, col]:.9e} "
+                  f"float64 {exp_out[r, col]:.9e} ULP {dist[r, col]:.3f}")
+
+    fraction = within / total
+    print(f"accuracy: {total} elements, {within} within 1 ULP ({100.0 * fraction:.4f} %), "
+          f"max {worst:.3f} ULP")
+    ok = ok and fraction >= WITHIN_ONE_MIN and worst <= MAX_ULP
+    print("accuracy: PASS" if ok else "accuracy: FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,157 @@
+// =============================================================================
+// ew_tb_axi_wr.svh
+// AXI4 write subordinate of the memory model
+// =============================================================================
+
+class ew_tb_axi_wr;
+
+  typedef struct {
+    bit [EW_ID_W-1:0] id;
+    longint unsigned  addr;
+    int unsigned      len;
+    longint unsigned  cycle;
+  } aw_t;
+
+  typedef struct {
+    line_t           data;
+    strb_t           strb;
+    bit              last;
+    longint unsigned cycle;
+  } w_t;
+
+  typedef struct {
+    bit [EW_ID_W-1:0] id;
+    bit [1:0]         resp;
+    longint unsigned  due;
+  } b_t;
+
+  localparam int unsigned WQ_DEPTH = 32;
+
+  virtual ew_tb_axi_if vif;
+  ew_tb_mem            mem;
+  ew_tb_scoreboard     sb;
+
+  // Knobs
+  int unsigned         latency          = 100;
+  int unsigned         aw_stall_pct     = 0;
+  int unsigned         w_stall_pct      = 0;
+
+  aw_t                 awq         [$];
+  w_t                  wq          [$];
+  b_t                  bq          [$];
+  int unsigned         since_reset;
+  longint unsigned     bursts;
+  longint unsigned     beats;
+
+  function new(virtual ew_tb_axi_if vif, ew_tb_mem mem, ew_tb_scoreboard sb);
+    this.vif = vif;
+    this.mem = mem;
+    this.sb  = sb;
+  endfunction
+
+  task run();
+    vif.awready <= 1'b0;
+    vif.wready  <= 1'b0;
+    vif.bvalid  <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      step();
+    end
+  endtask
+
+  function int unsigned outstanding();
+    return awq.size() + wq.size() + bq.size();
+  endfunction
+
+  // ===========================================================================
+  // One clock edge
+  // ===========================================================================
+
+  function void step();
+    longint unsigned now = vif.cycle;
+
+    if (!vif.rst_n) begin
+      awq.delete();
+      wq.delete();
+      bq.delete();
+      since_reset = 0;
+      vif.awready <= 1'b0;
+      vif.wready  <= 1'b0;
+      vif.bvalid  <= 1'b0;
+      return;
+    end
+    since_reset++;
+
+    if (since_reset > RESET_GRACE && vif.bready !== 1'b1) begin
+      $fatal(1, "wr: BREADY low outside reset");
+    end
+
+    // B taken
+    if (vif.bvalid && vif.bready) void'(bq.pop_front());
+
+    // AW and W taken
+    if (vif.awvalid && vif.awready) accept_aw(now);
+    if (vif.wvalid && vif.wready) begin
+      wq.push_back('{data: vif.wdata, strb: vif.wstrb, last: vif.wlast, cycle: now});
+      beats++;
+    end
+
+    // Complete bursts
+    while (awq.size() > 0 && wq.size() > awq[0].len) complete_burst();
+    if (awq.size() > 0) begin
+      for (int i = 0; i < wq.size() && i < awq[0].len; i++) begin
+        if (wq[i].last) $fatal(1, "wr: WLAST on beat %0d of a %0d-beat burst", i, awq[0].len + 1);
+      end
+    end
+
+    // Drive
+    vif.awready <= ($urandom_range(99) >= aw_stall_pct);
+    vif.wready  <= ($urandom_range(99) >= w_stall_pct) && (wq.size() < WQ_DEPTH - 1);
+    if (bq.size() > 0 && bq[0].due <= now) begin
+      vif.bvalid <= 1'b1;
+      vif.bid    <= bq[0].id;
+      vif.bresp  <= bq[0].resp;
+    end else begin
+      vif.bvalid <= 1'b0;
+    end
+  endfunction
+
+  function void accept_aw(longint unsigned now);
+    aw_t a;
+    a.id    = vif.awid;
+    a.addr  = 64'(vif.awaddr);
+    a.len   = 32'(vif.awlen);
+    a.cycle = now;
+
+    if (vif.awburst !== 2'b01) $fatal(1, "wr: AWBURST %0d is not INCR", vif.awburst);
+    if (vif.awsize !== 3'd6) $fatal(1, "wr: AWSIZE %0d is not 6", vif.awsize);
+    if (a.id != 0) $fatal(1, "wr: AWID %0d is not 0", a.id);
+    if (a.addr[5:0] != 0) $fatal(1, "wr: AWADDR %h not beat aligned", a.addr);
+    if (a.len > 3) $fatal(1, "wr: AWLEN %0d over four beats", a.len);
+    if ((a.addr & 64'hFF) + 64 * (64'(a.len) + 1) > 256) begin
+      $fatal(1, "wr: burst at %h crosses a 256-byte boundary", a.addr);
+    end
+    awq.push_back(a);
+    bursts++;
+  endfunction
+
+  function void complete_burst();
+    aw_t                   a = awq.pop_front();
+    bit              [1:0] resp = mem.write_resp(a.addr, 64 * (64'(a.len) + 1));
+    longint unsigned       last_cycle = a.cycle;
+
+    for (int i = 0; i <= a.len; i++) begin
+      w_t w = wq.pop_front();
+      longint unsigned addr = a.addr + 64 * i;
+      if (w.last != (i == a.len)) begin
+        $fatal(1, "wr: WLAST %0d on beat %0d of a %0d-beat burst at %h", w.last, i, a.len + 1,
+               a.addr);
+      end
+      sb.on_write_beat(addr, w.data, w.strb, a.cycle, resp);
+      if (resp == EW_RESP_OKAY) mem.dut_write(addr, w.data, w.strb);
+      if (w.cycle > last_cycle) last_cycle = w.cycle;
+    end
+    bq.push_back('{id: a.id, resp: resp, due: last_cycle + 64'(latency) - 1});
+  endfunction
+
+endclass

@@ -1,0 +1,226 @@
+// =============================================================================
+// ew_tb_scoreboard.svh
+// Completion, output and write-range checks against the model
+// =============================================================================
+
+class ew_tb_scoreboard;
+
+  localparam int unsigned SHOW_LIMIT = 12;
+
+  ew_tb_mem        mem;
+  ew_tb_cmd        live[int];  // by tag
+  ew_tb_cmd        ring_cmd[int];  // by command ring slot, until accepted
+  ew_tb_cmd        finished                                                      [$];
+
+  // Rings
+  longint unsigned nring_base;
+  int unsigned     nring_entries;
+  longint unsigned cring_base;
+  int unsigned     cring_entries;
+  int unsigned     rec_tail;  // next record slot the engine must write
+  int unsigned     sw_head;  // head last written by software
+
+  // Data mismatches are counted so that one run shows every failing command
+  int unsigned     mismatches;
+
+  int unsigned     ring_full_seen;  // records that left the completion ring full
+
+  // Counts since reset
+  int unsigned     records;
+  int unsigned     error_records;
+  int unsigned     submitted;
+
+  // Accuracy dump
+  int              dump_fd;
+
+  function new(ew_tb_mem mem);
+    this.mem = mem;
+    dump_fd  = 0;
+  endfunction
+
+  function void reset();
+    live.delete();
+    ring_cmd.delete();
+    rec_tail      = 0;
+    sw_head       = 0;
+    records       = 0;
+    error_records = 0;
+    submitted     = 0;
+  endfunction
+
+  function int unsigned outstanding();
+    return live.num();
+  endfunction
+
+  function void expect_cmd(ew_tb_cmd c);
+    if (live.exists(int'(c.tag))) $fatal(1, "sb: tag %0d already in flight", c.tag);
+    live[int'(c.tag)] = c;
+    ring_cmd[int'(c.ring_slot)] = c;
+    submitted++;
+  endfunction
+
+  // ===========================================================================
+  // Bus monitor callbacks
+  // ===========================================================================
+
+  // The descriptor is accepted with its last read beat
+  function void on_read_beat(int unsigned port, longint unsigned addr, bit last,
+                             longint unsigned now);
+    int slot;
+    if (nring_entries == 0 || addr < nring_base || addr >= nring_base + 128 * nring_entries) begin
+      return;
+    end
+    slot = int'((addr - nring_base) >> 7);
+    if (ring_cmd.exists(slot)) begin
+      ring_cmd[slot].accept_cycle = now;
+      ring_cmd[slot].accepted     = 1'b1;
+    end
+  endfunction
+
+  function bit write_allowed(longint unsigned addr);
+    if (cring_entries != 0 && addr >= cring_base && addr < cring_base + 32 * cring_entries) begin
+      return 1'b1;
+    end
+    foreach (live[tag]) begin
+      ew_tb_cmd c = live[tag];
+      if (addr >= c.o_addr && addr < c.o_addr + c.rows * 2 * c.dim) return 1'b1;
+      if (addr >= c.lse_addr && addr < c.lse_addr + 4 * c.rows) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void on_write_beat(longint unsigned addr, line_t data, strb_t strb,
+                              longint unsigned aw_cycle, bit [1:0] resp);
+    for (int b = 0; b < 64; b++) begin
+      if (strb[b] && !write_allowed(addr + 64'(b))) begin
+        $fatal(1, "sb: write to %h (strobe %h) outside every command's output, LSE and ring",
+               addr + 64'(b), strb);
+      end
+    end
+    if (cring_entries != 0 && addr + 64 > cring_base && addr < cring_base + 32 * cring_entries)
+    begin
+      on_record_write(addr, data, strb, aw_cycle);
+    end
+  endfunction
+
+  function void on_record_write(longint unsigned addr, line_t data, strb_t strb,
+                                longint unsigned aw_cycle);
+    int unsigned half;
+    int unsigned slot;
+    bit [15:0] tag;
+
+    if (strb == 64'h0000_0000_FFFF_FFFF) begin
+      half = 0;
+    end else if (strb == 64'hFFFF_FFFF_0000_0000) begin
+      half = 1;
+    end else begin
+      $fatal(1, "sb: record beat at %h has strobe %h, not one 32-byte half", addr, strb);
+    end
+    slot = int'((addr + 32 * half - cring_base) >> 5);
+    if (slot != rec_tail) begin
+      $fatal(1, "sb: record written to slot %0d (%h), expected slot %0d", slot, addr, rec_tail);
+    end
+    if ((rec_tail + 1) % cring_entries == sw_head) begin
+      $fatal(1, "sb: record written to slot %0d of a full ring (head %0d)", slot, sw_head);
+    end
+    rec_tail = (rec_tail + 1) % cring_entries;
+    if ((rec_tail + 1) % cring_entries == sw_head) ring_full_seen++;
+    tag = data[256*half+:16];
+    if (live.exists(int'(tag))) live[int'(tag)].record_aw_cycle = aw_cycle;
+  endfunction
+
+  // ===========================================================================
+  // Completion record read by software
+  // ===========================================================================
+
+  function void on_record(bit [31:0] rec[8]);
+    ew_tb_cmd c;
+    int       tag = int'(rec[0][15:0]);
+
+    if (!live.exists(tag)) $fatal(1, "sb: record for tag %0d, which is not in flight", tag);
+    c = live[tag];
+    if (!c.accepted) $fatal(1, "sb: record for tag %0d before its descriptor was read", tag);
+    for (int i = 0; i < 8; i++) begin
+      if (rec[i] != c.rec[i]) begin
+        $display(
+            "ERROR sb: %s record word %0d is %h, model %h (status %0d detail %h, model %0d %h)",
+            c.describe(), i, rec[i], c.rec[i], rec[0][23:16], rec[1], c.rec[0][23:16], c.rec[1]);
+        mismatches++;
+      end
+    end
+    compare_region(c, c.o_addr, c.out_span, "output");
+    compare_region(c, c.lse_addr, c.lse_span, "lse");
+
+    records++;
+    if (c.status() != 0) error_records++;
+    c.done = 1'b1;
+    live.delete(tag);
+    finished.push_back(c);
+    if (dump_fd != 0 && c.status() == 0) dump(c);
+  endfunction
+
+  // Engine bytes against model bytes, sentinels included
+  function void compare_region(ew_tb_cmd c, longint unsigned base, longint unsigned bytes,
+                               string what);
+    int unsigned shown = 0;
+    for (longint unsigned a = base; a < base + bytes; a += 64) begin
+      line_t seen = mem.lines.exists(line_idx_t'(a >> 6)) ? mem.lines[line_idx_t'(a>>6)] : '0;
+      line_t want;
+      tb_model_read_line(a, want);
+      if (seen == want) continue;
+      for (int e = 0; e < 32; e++) begin
+        longint unsigned ea = a + 2 * e;
+        if (seen[16*e+:16] != want[16*e+:16] && ea < base + bytes) begin
+          if (shown < SHOW_LIMIT) begin
+            if (what == "output") begin
+              $display("  sb: %s output row %0d col %0d: engine %h model %h", c.describe(),
+                       (ea - base) / (2 * c.dim), ((ea - base) % (2 * c.dim)) / 2, seen[16*e+:16],
+                       want[16*e+:16]);
+            end else begin
+              $display("  sb: %s lse row %0d: engine %h model %h", c.describe(), (ea - base) / 4,
+                       seen[32*(e/2)+:32], want[32*(e/2)+:32]);
+            end
+          end
+          shown++;
+        end
+      end
+    end
+    if (shown != 0) begin
+      $display("ERROR sb: %s %0d %s mismatches against the model", c.describe(), shown, what);
+      mismatches++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Accuracy dump
+  // ===========================================================================
+
+  function void dump_row(string kind, longint unsigned addr, int unsigned dim, int index);
+    $fwrite(dump_fd, "%s %0d", kind, index);
+    for (int unsigned l = 0; l < 2 * dim / 64; l++) begin
+      $fwrite(dump_fd, " %h", mem.lines[line_idx_t'((addr+64*l)>>6)]);
+    end
+    $fwrite(dump_fd, "\n");
+  endfunction
+
+  function void dump(ew_tb_cmd c);
+    int unsigned row_bytes = 2 * c.dim;
+    $fwrite(dump_fd, "cmd %0d %0d %0d %0d %0d %0d %0d %0d %h %h\n", c.tag, c.groups, c.tokens,
+            c.dim, c.len, c.mask_mode, c.window_en, c.window, {c.tree[7], c.tree[6], c.tree[5],
+                                                               c.tree[4], c.tree[3], c.tree[2],
+                                                               c.tree[1], c.tree[0]}, c.scale_c);
+    for (int unsigned r = 0; r < c.rows; r++) dump_row("q", c.q_addr + r * row_bytes, c.dim, r);
+    for (int unsigned pos = c.first_page * EW_TOKENS; pos < c.len; pos++) begin
+      longint unsigned ofs = (longint'(c.ppage[pos/EW_TOKENS]) << c.page_shift) +
+                             64'(pos % EW_TOKENS) * 64'(row_bytes);
+      dump_row("k", c.k_base + ofs, c.dim, pos);
+      dump_row("v", c.v_base + ofs, c.dim, pos);
+    end
+    for (int unsigned r = 0; r < c.rows; r++) dump_row("o", c.o_addr + r * row_bytes, c.dim, r);
+    for (int unsigned r = 0; r < c.rows; r++) begin
+      $fwrite(dump_fd, "lse %0d %h\n", r, mem.get32(c.lse_addr + 4 * r));
+    end
+    $fwrite(dump_fd, "end\n");
+  endfunction
+
+endclass
