@@ -1,0 +1,31 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+cover: mode cover
+cover: depth 24
+timeout 1800
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv
+prep -top ew_kv_fetch_fv
+memory_map
+opt -fast
+
+[files]
+rtl/ew_pkg.sv
+rtl/ew_kv_fetch_pkg.sv
+rtl/ew_skid.sv
+rtl/ew_fifo.sv
+rtl/ew_kv_fetch_plan.sv
+rtl/ew_rd_arb.sv
+rtl/ew_rd_tracker.sv
+rtl/ew_rd_mgr.sv
+rtl/ew_kv_fetch.sv
+dv/formal/ew_kv_fetch_fv.sv

@@ -1,0 +1,363 @@
+// =============================================================================
+// ew_kv_fetch_fv.sv
+// Formal wrapper and AXI read port properties for ew_kv_fetch
+// =============================================================================
+
+module ew_kv_fetch_fv
+  import ew_pkg::*;
+  import ew_kv_fetch_pkg::*;
+#(
+    parameter ew_cfg_t CFG = EW_CFG_SMALL
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic    job_valid_i,
+    input ew_job_t job_i,
+
+    input logic       [EW_CLIENTS-1:0] cl_req_valid_i,
+    input ew_rd_req_t [EW_CLIENTS-1:0] cl_req_i,
+
+    input logic            stage_page_ready_i,
+    input logic [1:0]      stage_free_valid_i,
+    input logic [1:0][5:0] stage_free_units_i,
+
+    input logic [1:0]                arready_i,
+    input logic [1:0][  EW_ID_W-1:0] rid_i,
+    input logic [1:0][EW_DATA_W-1:0] rdata_i,
+    input logic [1:0][          1:0] rresp_i,
+    input logic [1:0]                rlast_i,
+    input logic [1:0]                rvalid_i
+);
+
+  localparam int unsigned ENTRIES = CFG.trk_entries;
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
+  localparam int unsigned OWED_W = $clog2(RING_UNITS + 1) + 1;
+
+  // ===========================================================================
+  // Fetch engine under test
+  // ===========================================================================
+
+  logic                                    job_ready;
+  logic           [EW_CLIENTS-1:0]         cl_req_ready;
+  logic           [EW_CLIENTS-1:0][   1:0] cl_rsp_valid;
+  ew_rd_rsp_t     [           1:0]         cl_rsp;
+  logic           [           1:0][EW_ID_W-1:0] arid;
+  logic           [           1:0][EW_ADDR_W-1:0] araddr;
+  logic           [           1:0][   7:0] arlen;
+  logic           [           1:0][   2:0] arsize;
+  logic           [           1:0][   1:0] arburst;
+  logic           [           1:0]         arvalid;
+  logic           [           1:0]         rready;
+  logic           [           1:0]         stage_wr_valid;
+  ew_stage_wr_t   [           1:0]         stage_wr;
+  logic           [           1:0]         stage_done_valid;
+  ew_stage_done_t [           1:0]         stage_done;
+  logic                                    stage_page_valid;
+  ew_stage_page_t                          stage_page;
+  logic           [    EW_SLOTS-1:0]       abort;
+
+  ew_kv_fetch #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_valid_i       (job_valid_i),
+      .job_ready_o       (job_ready),
+      .job_i             (job_i),
+      .cl_req_valid_i    (cl_req_valid_i),
+      .cl_req_ready_o    (cl_req_ready),
+      .cl_req_i          (cl_req_i),
+      .cl_rsp_valid_o    (cl_rsp_valid),
+      .cl_rsp_o          (cl_rsp),
+      .arid_o            (arid),
+      .araddr_o          (araddr),
+      .arlen_o           (arlen),
+      .arsize_o          (arsize),
+      .arburst_o         (arburst),
+      .arvalid_o         (arvalid),
+      .arready_i         (arready_i),
+      .rid_i             (rid_i),
+      .rdata_i           (rdata_i),
+      .rresp_i           (rresp_i),
+      .rlast_i           (rlast_i),
+      .rvalid_i          (rvalid_i),
+      .rready_o          (rready),
+      .stage_wr_valid_o  (stage_wr_valid),
+      .stage_wr_o        (stage_wr),
+      .stage_done_valid_o(stage_done_valid),
+      .stage_done_o      (stage_done),
+      .stage_page_valid_o(stage_page_valid),
+      .stage_page_ready_i(stage_page_ready_i),
+      .stage_page_o      (stage_page),
+      .stage_free_valid_i(stage_free_valid_i),
+      .stage_free_units_i(stage_free_units_i),
+      .abort_o           (abort)
+  );
+
+  // ===========================================================================
+  // Reset and history
+  // ===========================================================================
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb if (init_q) assume (!rst_ni);
+`endif
+
+  logic                                 live_q;
+  logic                                 job_wait_q;
+  ew_job_t                              job_q;
+  logic       [EW_CLIENTS-1:0]          cl_wait_q;
+  ew_rd_req_t [EW_CLIENTS-1:0]          cl_req_q;
+  logic       [           1:0]          ar_wait_q;
+  logic       [           1:0][EW_ID_W-1:0] arid_q;
+  logic       [           1:0][EW_ADDR_W-1:0] araddr_q;
+  logic       [           1:0][   7:0] arlen_q;
+  logic       [           1:0]          beat;
+  logic       [           1:0]          beat_q;
+
+  assign beat = rvalid_i & rready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q     <= 1'b0;
+      job_wait_q <= 1'b0;
+      cl_wait_q  <= '0;
+      ar_wait_q  <= '0;
+      beat_q     <= '0;
+    end else begin
+      live_q     <= 1'b1;
+      job_wait_q <= job_valid_i && !job_ready;
+      cl_wait_q  <= cl_req_valid_i & ~cl_req_ready;
+      ar_wait_q  <= arvalid & ~arready_i;
+      beat_q     <= beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    job_q    <= job_i;
+    cl_req_q <= cl_req_i;
+    arid_q   <= arid;
+    araddr_q <= araddr;
+    arlen_q  <= arlen;
+  end
+
+  // ===========================================================================
+  // Outstanding bursts per port
+  // ===========================================================================
+
+  logic [1:0][ENTRIES-1:0]      out_q;
+  logic [1:0][ENTRIES-1:0][1:0] len_q;
+  logic [1:0][ENTRIES-1:0][1:0] beats_q;
+  logic [1:0][  IDX_W-1:0]      rid_slot;
+  logic [1:0][  IDX_W-1:0]      arid_slot;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      rid_slot[p]  = rid_i[p][IDX_W-1:0];
+      arid_slot[p] = arid[p][IDX_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        for (int e = 0; e < int'(ENTRIES); e++) begin
+          if (arvalid[p] && arready_i[p] && (arid_slot[p] == IDX_W'(e))) begin
+            out_q[p][e] <= 1'b1;
+          end else if (beat[p] && rlast_i[p] && (rid_slot[p] == IDX_W'(e))) begin
+            out_q[p][e] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int e = 0; e < int'(ENTRIES); e++) begin
+        if (arvalid[p] && arready_i[p] && (arid_slot[p] == IDX_W'(e))) begin
+          len_q[p][e]   <= arlen[p][1:0];
+          beats_q[p][e] <= '0;
+        end else if (beat[p] && (rid_slot[p] == IDX_W'(e))) begin
+          beats_q[p][e] <= beats_q[p][e] + 2'd1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reserved staging units
+  // ===========================================================================
+
+  logic [OWED_W-1:0] key_owed_q;
+  logic [OWED_W-1:0] value_owed_q;
+  logic [       5:0] reserved;
+
+  assign reserved = u_dut.u_plan.k_push ? u_dut.u_plan.alloc_units_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_owed_q   <= '0;
+      value_owed_q <= '0;
+    end else begin
+      key_owed_q <= key_owed_q + OWED_W'(reserved)
+                    - (stage_free_valid_i[0] ? OWED_W'(stage_free_units_i[0]) : '0);
+      value_owed_q <= value_owed_q + OWED_W'(reserved)
+                      - (stage_free_valid_i[1] ? OWED_W'(stage_free_units_i[1]) : '0);
+    end
+  end
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic job_legal;
+  logic cl_legal;
+  logic free_legal;
+  logic r_legal;
+
+  assign job_legal = (!(live_q && job_wait_q) || (job_valid_i && (job_i == job_q))) &&
+                     (!job_valid_i || ((job_i.dcode != 2'd3) && (job_i.page_shift >= 6'd9) &&
+                                       (job_i.page_shift <= 6'd16) &&
+                                       (job_i.k_base[8:0] == '0) && (job_i.v_base[8:0] == '0)));
+
+  always_comb begin
+    cl_legal = 1'b1;
+    for (int c = 0; c < EW_CLIENTS; c++) begin
+      if (live_q && cl_wait_q[c] && !(cl_req_valid_i[c] && (cl_req_i[c] == cl_req_q[c]))) begin
+        cl_legal = 1'b0;
+      end
+    end
+  end
+
+  assign free_legal = (!stage_free_valid_i[0] ||
+                       (OWED_W'(stage_free_units_i[0]) <= key_owed_q)) &&
+                      (!stage_free_valid_i[1] ||
+                       (OWED_W'(stage_free_units_i[1]) <= value_owed_q));
+
+  always_comb begin
+    r_legal = 1'b1;
+    for (int p = 0; p < 2; p++) begin
+      if (rvalid_i[p] && !((32'(rid_i[p]) < ENTRIES) && out_q[p][rid_slot[p]] &&
+          (rlast_i[p] == (beats_q[p][rid_slot[p]] == len_q[p][rid_slot[p]])))) begin
+        r_legal = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    m_job_legal  : assume (job_legal);
+    m_cl_legal   : assume (cl_legal);
+    m_free_legal : assume (free_legal);
+    m_r_legal    : assume (r_legal);
+  end
+`else
+  m_job_legal  : assume property (@(posedge clk_i) job_legal);
+  m_cl_legal   : assume property (@(posedge clk_i) cl_legal);
+  m_free_legal : assume property (@(posedge clk_i) free_legal);
+  m_r_legal    : assume property (@(posedge clk_i) r_legal);
+`endif
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      c_page_land  : cover (stage_wr_valid == 2'b11);
+      c_stale_done : cover ((stage_done_valid != '0) && (abort != '0));
+      c_client_rsp : cover ((cl_rsp_valid[EW_CL_QUERY] != '0) && (stage_wr_valid != '0));
+    end
+  end
+`else
+  c_page_land :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stage_wr_valid == 2'b11);
+  c_stale_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (stage_done_valid != '0) && (abort != '0));
+  c_client_rsp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (cl_rsp_valid[EW_CL_QUERY] != '0) && (stage_wr_valid != '0));
+`endif
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic       reset_quiet;
+  logic [1:0] ar_fresh;
+  logic [1:0] ar_hold;
+  logic [1:0] land_one;
+  logic       grant_legal;
+
+  assign reset_quiet = (arvalid == '0) && (rready == '0) && !job_ready &&
+                       (cl_req_ready == '0) && (stage_wr_valid == '0) &&
+                       (stage_done_valid == '0) && !stage_page_valid && (cl_rsp_valid == '0);
+
+  always_comb begin
+    grant_legal = ((cl_req_ready & ~cl_req_valid_i) == '0);
+    for (int p = 0; p < 2; p++) begin
+      ar_fresh[p] = !arvalid[p] ||
+                    ((32'(arid[p]) < ENTRIES) && !out_q[p][arid_slot[p]] &&
+                     (araddr[p][8] == p[0]) && (arsize[p] == 3'd6) && (arburst[p] == 2'b01));
+      ar_hold[p]  = !(live_q && ar_wait_q[p]) ||
+                    (arvalid[p] && (arid[p] == arid_q[p]) && (araddr[p] == araddr_q[p]) &&
+                     (arlen[p] == arlen_q[p]));
+      land_one[p] = 1'b1;
+      if (stage_wr_valid[p] || stage_done_valid[p]) begin
+        land_one[p] = beat_q[p];
+      end
+      for (int c = 0; c < EW_CLIENTS; c++) begin
+        if (cl_rsp_valid[c][p] && (!beat_q[p] || stage_wr_valid[p])) begin
+          land_one[p] = 1'b0;
+        end
+      end
+      if ($countones({cl_rsp_valid[0][p], cl_rsp_valid[1][p], cl_rsp_valid[2][p],
+                      cl_rsp_valid[3][p], cl_rsp_valid[4][p]}) > 1) begin
+        land_one[p] = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (!rst_ni) begin
+      f_reset_quiet : assert (reset_quiet);
+    end else begin
+      f_ar_fresh    : assert (ar_fresh == 2'b11);
+      f_ar_hold     : assert (ar_hold == 2'b11);
+      f_rready      : assert (!live_q || (rready == 2'b11));
+      f_grant_legal : assert (grant_legal);
+      f_land_one    : assert (land_one == 2'b11);
+    end
+  end
+`else
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> reset_quiet);
+  a_ar_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fresh == 2'b11);
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (arvalid[0] && !arready_i[0]) |=> arvalid[0] && $stable(arid[0]) && $stable(araddr[0]) &&
+                                      $stable(arlen[0]));
+  a_ar_hold_port1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (arvalid[1] && !arready_i[1]) |=> arvalid[1] && $stable(arid[1]) && $stable(araddr[1]) &&
+                                      $stable(arlen[1]));
+  a_rready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> rready == 2'b11);
+  a_grant_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_legal);
+  a_land_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) land_one == 2'b11);
+`endif
+
+endmodule

@@ -1,0 +1,18 @@
+[options]
+mode prove
+timeout 600
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_kv_fetch_plan_fv.sv --top ew_kv_fetch_plan_fv
+prep -top ew_kv_fetch_plan_fv
+
+[files]
+rtl/ew_pkg.sv
+rtl/ew_kv_fetch_pkg.sv
+rtl/ew_skid.sv
+rtl/ew_fifo.sv
+rtl/ew_kv_fetch_plan.sv
+dv/formal/ew_kv_fetch_plan_fv.sv

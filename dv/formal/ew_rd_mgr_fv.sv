@@ -1,0 +1,747 @@
+// =============================================================================
+// ew_rd_mgr_fv.sv
+// Formal wrapper and properties for one read manager
+// =============================================================================
+
+module ew_rd_mgr_fv
+  import ew_pkg::*;
+  import ew_kv_fetch_pkg::*;
+#(
+    parameter int unsigned PORT        = 0,
+    parameter int unsigned TRK_ENTRIES = EW_CFG_SMALL.trk_entries,
+    parameter int unsigned TRK_NORMAL  = EW_CFG_SMALL.trk_normal,
+    parameter int unsigned STAGE_BYTES = EW_CFG_SMALL.stage_bytes
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic          blk_valid_i,
+    input ew_fetch_blk_t blk_i,
+
+    input logic                   cl_valid_i,
+    input ew_rd_req_t             cl_req_i,
+    input logic       [EW_CL_W-1:0] cl_client_i,
+
+    input logic [EW_SLOTS-1:0]      abort_i,
+    input logic [EW_SLOTS-1:0][1:0] abort_code_i,
+
+    input logic                 arready_i,
+    input logic [  EW_ID_W-1:0] rid_i,
+    input logic [EW_DATA_W-1:0] rdata_i,
+    input logic [          1:0] rresp_i,
+    input logic                 rlast_i,
+    input logic                 rvalid_i
+);
+
+  // Small build with the tracker and ring sizes open
+  localparam ew_cfg_t CFG = '{
+      rows: EW_CFG_SMALL.rows,
+      lanes: EW_CFG_SMALL.lanes,
+      page_tokens: EW_CFG_SMALL.page_tokens,
+      cmd_slots: EW_CFG_SMALL.cmd_slots,
+      desc_queue: EW_CFG_SMALL.desc_queue,
+      trk_entries: TRK_ENTRIES,
+      trk_normal: TRK_NORMAL,
+      stage_bytes: STAGE_BYTES,
+      bt_lines: EW_CFG_SMALL.bt_lines,
+      susp_slots: EW_CFG_SMALL.susp_slots,
+      job_depth: EW_CFG_SMALL.job_depth,
+      cpl_queue: EW_CFG_SMALL.cpl_queue,
+      fp8_en: EW_CFG_SMALL.fp8_en,
+      append_en: EW_CFG_SMALL.append_en,
+      tree_en: EW_CFG_SMALL.tree_en
+  };
+
+  localparam int unsigned ENTRIES = CFG.trk_entries;
+  localparam int unsigned NORMAL = CFG.trk_normal;
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned CNT_W = EW_ID_W + 1;
+  localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
+  localparam logic [EW_UNIT_W-1:0] RING_MASK = EW_UNIT_W'(RING_UNITS - 1);
+  localparam int unsigned BLOCKS = 4;
+  localparam int unsigned DATA_CHK = 16;
+
+  // ===========================================================================
+  // Manager under test
+  // ===========================================================================
+
+  logic                                blk_ready;
+  logic                                blk_empty;
+  logic                                cl_ready;
+  logic           [     EW_ID_W-1:0] arid;
+  logic           [   EW_ADDR_W-1:0] araddr;
+  logic           [             7:0] arlen;
+  logic           [             2:0] arsize;
+  logic           [             1:0] arburst;
+  logic                              arvalid;
+  logic                              rready;
+  logic                              stage_wr_valid;
+  ew_stage_wr_t                      stage_wr;
+  logic                              stage_done_valid;
+  ew_stage_done_t                    stage_done;
+  logic           [  EW_CLIENTS-1:0] cl_rsp_valid;
+  ew_rd_rsp_t                        cl_rsp;
+  logic           [    EW_SLOTS-1:0] kill;
+  logic           [             1:0] kill_resp;
+
+  ew_rd_mgr #(
+      .CFG (CFG),
+      .PORT(PORT)
+  ) u_dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .blk_valid_i       (blk_valid_i),
+      .blk_i             (blk_i),
+      .blk_ready_o       (blk_ready),
+      .blk_empty_o       (blk_empty),
+      .cl_valid_i        (cl_valid_i),
+      .cl_req_i          (cl_req_i),
+      .cl_client_i       (cl_client_i),
+      .cl_ready_o        (cl_ready),
+      .abort_i           (abort_i),
+      .abort_code_i      (abort_code_i),
+      .arid_o            (arid),
+      .araddr_o          (araddr),
+      .arlen_o           (arlen),
+      .arsize_o          (arsize),
+      .arburst_o         (arburst),
+      .arvalid_o         (arvalid),
+      .arready_i         (arready_i),
+      .rid_i             (rid_i),
+      .rdata_i           (rdata_i),
+      .rresp_i           (rresp_i),
+      .rlast_i           (rlast_i),
+      .rvalid_i          (rvalid_i),
+      .rready_o          (rready),
+      .stage_wr_valid_o  (stage_wr_valid),
+      .stage_wr_o        (stage_wr),
+      .stage_done_valid_o(stage_done_valid),
+      .stage_done_o      (stage_done),
+      .cl_rsp_valid_o    (cl_rsp_valid),
+      .cl_rsp_o          (cl_rsp),
+      .kill_o            (kill),
+      .kill_resp_o       (kill_resp)
+  );
+
+  // ===========================================================================
+  // Reset and history
+  // ===========================================================================
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb if (init_q) assume (!rst_ni);
+`endif
+
+  logic                 live_q;
+  logic                 ar_wait_q;
+  logic [  EW_ID_W-1:0] arid_q;
+  logic [EW_ADDR_W-1:0] araddr_q;
+  logic [          7:0] arlen_q;
+  logic                 cl_take_q;
+  ew_rd_req_t           cl_req_q;
+  logic [  EW_CL_W-1:0] cl_client_q;
+  logic                 cl_take;
+  logic                 blk_take;
+  logic                 ar_take;
+  logic                 ar_new;
+  logic                 beat;
+
+  assign cl_take  = cl_valid_i && cl_ready;
+  assign blk_take = blk_valid_i && blk_ready;
+  assign ar_take  = arvalid && arready_i;
+  assign ar_new   = arvalid && !ar_wait_q;
+  assign beat     = rvalid_i && rready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q    <= 1'b0;
+      ar_wait_q <= 1'b0;
+      cl_take_q <= 1'b0;
+    end else begin
+      live_q    <= 1'b1;
+      ar_wait_q <= arvalid && !arready_i;
+      cl_take_q <= cl_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    arid_q      <= arid;
+    araddr_q    <= araddr;
+    arlen_q     <= arlen;
+    cl_req_q    <= cl_req_i;
+    cl_client_q <= cl_client_i;
+  end
+
+  // ===========================================================================
+  // Reference block list
+  // ===========================================================================
+
+  // Blocks in acceptance order with the bursts this port still owes. A new
+  // AR that no client took the cycle before is the next burst of the head.
+  // Address and unit step by burst, as an offset sum of 48 bits makes the
+  // solver prove adder equivalence at every depth.
+  typedef struct packed {
+    logic [EW_CMD_W-1:0]  cmd;
+    logic                 high;
+    logic                 side;
+    logic                 stale;
+    logic [EW_ADDR_W-1:0] addr;
+    logic [EW_UNIT_W-1:0] unit;
+    logic [4:0]           left;
+  } ref_blk_t;
+
+  typedef struct packed {
+    logic                 page;
+    logic [EW_CL_W-1:0]   client;
+    logic [EW_TAG_W-1:0]  tag;
+    logic [1:0]           len;
+    logic [EW_ADDR_W-1:0] addr;
+    logic [EW_CMD_W-1:0]  cmd;
+    logic                 high;
+    logic                 side;
+    logic                 stale;
+    logic [EW_UNIT_W-1:0] unit;
+  } ref_burst_t;
+
+  ref_blk_t   blocks_q    [BLOCKS];
+  ref_blk_t   blocks_d    [BLOCKS];
+  logic [2:0] blocks_count_q;
+  logic [2:0] blocks_count_d;
+  logic       page_new;
+  logic       blocks_over;
+  ref_burst_t head_burst;
+
+  assign page_new = ar_new && !cl_take_q;
+
+  always_comb begin
+    head_burst        = '0;
+    head_burst.page   = 1'b1;
+    head_burst.len    = 2'd3;
+    head_burst.addr   = blocks_q[0].addr;
+    head_burst.cmd    = blocks_q[0].cmd;
+    head_burst.high   = blocks_q[0].high;
+    head_burst.side   = blocks_q[0].side;
+    head_burst.stale  = blocks_q[0].stale;
+    head_burst.unit   = blocks_q[0].unit;
+  end
+
+  // Blocks after this cycle's burst, before this cycle's acceptance, with
+  // and without this cycle's aborts
+  ref_blk_t   blocks_shift    [BLOCKS];
+  ref_blk_t   blocks_pop      [BLOCKS];
+  logic [2:0] blocks_pop_count;
+
+  always_comb begin
+    blocks_shift     = blocks_q;
+    blocks_pop_count = blocks_count_q;
+
+    if (page_new && (blocks_count_q != '0)) begin
+      blocks_shift[0].left = blocks_q[0].left - 5'd1;
+      blocks_shift[0].addr = blocks_q[0].addr + EW_ADDR_W'(2 * EW_BURST_B);
+      blocks_shift[0].unit = (blocks_q[0].unit + EW_UNIT_W'(2)) & RING_MASK;
+      if (blocks_q[0].left == 5'd1) begin
+        for (int b = 0; b < BLOCKS - 1; b++) begin
+          blocks_shift[b] = blocks_shift[b+1];
+        end
+        blocks_pop_count = blocks_count_q - 3'd1;
+      end
+    end
+
+    blocks_pop = blocks_shift;
+    for (int b = 0; b < BLOCKS; b++) begin
+      if (abort_i[blocks_shift[b].cmd]) begin
+        blocks_pop[b].stale = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    blocks_d       = blocks_pop;
+    blocks_count_d = blocks_pop_count;
+    blocks_over    = 1'b0;
+
+    if (blk_take) begin
+      if (blocks_count_d == 3'(BLOCKS)) begin
+        blocks_over = 1'b1;
+      end else begin
+        blocks_d[blocks_count_d[1:0]].cmd   = blk_i.cmd;
+        blocks_d[blocks_count_d[1:0]].high  = blk_i.high;
+        blocks_d[blocks_count_d[1:0]].side  = blk_i.side;
+        blocks_d[blocks_count_d[1:0]].stale = blk_i.stale || abort_i[blk_i.cmd];
+        blocks_d[blocks_count_d[1:0]].addr  = blk_i.addr + EW_ADDR_W'(PORT * EW_BURST_B);
+        blocks_d[blocks_count_d[1:0]].unit  = (blk_i.unit + EW_UNIT_W'(PORT)) & RING_MASK;
+        blocks_d[blocks_count_d[1:0]].left  = blk_i.unit_count[5:1];
+        blocks_count_d                      = blocks_count_d + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocks_count_q <= '0;
+    end else begin
+      blocks_count_q <= blocks_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    blocks_q <= blocks_d;
+  end
+
+  // ===========================================================================
+  // Presented AR and outstanding bursts
+  // ===========================================================================
+
+  ref_burst_t                   ar_burst_q;
+  ref_burst_t                   ar_burst;
+  ref_burst_t                   bursts_q       [ENTRIES];
+  logic       [  ENTRIES-1:0]   out_q;
+  logic       [          1:0]   beats_q        [ENTRIES];
+  logic       [    IDX_W-1:0]   rid_slot;
+  logic       [    IDX_W-1:0]   arid_slot;
+  ref_burst_t                   rid_burst;
+
+  assign rid_slot  = rid_i[IDX_W-1:0];
+  assign arid_slot = arid[IDX_W-1:0];
+  assign rid_burst = bursts_q[rid_slot];
+
+  ref_burst_t ar_fresh;
+
+  always_comb begin
+    ar_fresh = head_burst;
+    ar_fresh.stale = blocks_q[0].stale;
+    if (cl_take_q) begin
+      ar_fresh        = '0;
+      ar_fresh.client = cl_client_q;
+      ar_fresh.tag    = cl_req_q.tag;
+      ar_fresh.len    = cl_req_q.len;
+      ar_fresh.addr   = cl_req_q.addr;
+    end
+    ar_burst = ar_new ? ar_fresh : ar_burst_q;
+    if (ar_burst.page && abort_i[ar_burst.cmd]) begin
+      ar_burst.stale = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ar_burst_q <= ar_burst;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else begin
+      for (int e = 0; e < int'(ENTRIES); e++) begin
+        if (ar_take && (arid_slot == IDX_W'(e))) begin
+          out_q[e] <= 1'b1;
+        end else if (beat && rlast_i && (rid_slot == IDX_W'(e))) begin
+          out_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      if (ar_take && (arid_slot == IDX_W'(e))) begin
+        bursts_q[e] <= ar_burst;
+        beats_q[e]  <= '0;
+      end else begin
+        if (bursts_q[e].page && abort_i[bursts_q[e].cmd]) begin
+          bursts_q[e].stale <= 1'b1;
+        end
+        if (beat && (rid_slot == IDX_W'(e))) begin
+          beats_q[e] <= beats_q[e] + 2'd1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Landing expected from the last beat
+  // ===========================================================================
+
+  logic                  land_q;
+  ref_burst_t            land_burst_q;
+  logic [           1:0] land_beat_q;
+  logic                  land_last_q;
+  logic [           1:0] land_resp_q;
+  logic [DATA_CHK-1:0]   land_data_q;
+  logic [EW_CLIENTS-1:0] land_rsp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_q <= 1'b0;
+    end else begin
+      land_q <= beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    land_burst_q       <= rid_burst;
+    land_burst_q.stale <= rid_burst.stale || (rid_burst.page && abort_i[rid_burst.cmd]);
+    land_beat_q        <= beats_q[rid_slot];
+    land_last_q        <= rlast_i;
+    land_resp_q        <= rresp_i;
+    land_data_q        <= rdata_i[DATA_CHK-1:0];
+  end
+
+  always_comb begin
+    land_rsp = '0;
+    if (land_q && !land_burst_q.page) begin
+      land_rsp[land_burst_q.client] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Tracker entries and class counts
+  // ===========================================================================
+
+  logic [ENTRIES-1:0] held_q;
+  logic [ENTRIES-1:0] held;
+  logic               alloc;
+  logic [EW_ID_W-1:0] alloc_idx;
+  logic [  CNT_W-1:0] held_normal;
+  logic [  CNT_W-1:0] held_high;
+  logic [  CNT_W-1:0] ref_normal;
+  logic [  CNT_W-1:0] ref_high;
+  logic [  CNT_W-1:0] ref_held;
+
+  assign alloc       = u_dut.u_tracker.alloc_i;
+  assign alloc_idx   = u_dut.u_tracker.free_idx_o;
+  assign held_normal = u_dut.u_tracker.held_normal_q;
+  assign held_high   = u_dut.u_tracker.held_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int e = 0; e < int'(ENTRIES); e++) begin
+        if (alloc && (alloc_idx == EW_ID_W'(e))) begin
+          held_q[e] <= 1'b1;
+        end else if (beat && rlast_i && (rid_i == EW_ID_W'(e))) begin
+          held_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // An entry is held while its AR is presented or its burst is outstanding
+  always_comb begin
+    held       = out_q;
+    ref_normal = '0;
+    ref_high   = '0;
+    ref_held   = '0;
+    if (arvalid) begin
+      held[arid_slot] = 1'b1;
+      ref_normal      = CNT_W'(!ar_burst.high);
+      ref_high        = CNT_W'(ar_burst.high);
+    end
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      ref_normal = ref_normal + CNT_W'(out_q[e] && !bursts_q[e].high);
+      ref_high   = ref_high + CNT_W'(out_q[e] && bursts_q[e].high);
+      ref_held   = ref_held + CNT_W'(held_q[e]);
+    end
+  end
+
+  // ===========================================================================
+  // Manager state against the reference
+  // ===========================================================================
+
+  // These tie the generator, block queue and tracker entries to the reference
+  // so that the proof closes by induction. Stale bits are compared before this
+  // cycle's abort, as the manager registers them.
+  function automatic logic blk_match(ref_blk_t ref_blk, ew_fetch_blk_t queued);
+    return (ref_blk.cmd == queued.cmd) && (ref_blk.high == queued.high) &&
+           (ref_blk.side == queued.side) && (ref_blk.stale == queued.stale) &&
+           (ref_blk.addr == (queued.addr + EW_ADDR_W'(PORT * EW_BURST_B))) &&
+           (ref_blk.unit == ((queued.unit + EW_UNIT_W'(PORT)) & RING_MASK)) &&
+           (ref_blk.left == queued.unit_count[5:1]);
+  endfunction
+
+  function automatic logic entry_match(ref_burst_t ref_burst, ew_trk_entry_t entry);
+    return (ref_burst.page == entry.page) && (ref_burst.len == entry.len) &&
+           (ref_burst.high == entry.high) &&
+           (ref_burst.page ? ((ref_burst.cmd == entry.cmd) && (ref_burst.side == entry.side) &&
+                          (ref_burst.unit == entry.unit) && (ref_burst.stale == entry.stale))
+                       : ((ref_burst.client == entry.client) && (ref_burst.tag == entry.tag)));
+  endfunction
+
+  ref_blk_t      blocks_old   [BLOCKS];
+  ref_blk_t      gen_blk;
+  ref_burst_t    ar_burst_old;
+  ew_fetch_blk_t queue_first;
+  ew_fetch_blk_t queue_second;
+  logic          gen_valid;
+  logic [1:0]    queue_count;
+  logic          gen_ok;
+  logic          queue_ok;
+  logic          entries_ok;
+
+  assign gen_valid    = u_dut.gen_valid_q;
+  assign queue_count  = u_dut.queue_count_q;
+  assign queue_first  = u_dut.queue_q[u_dut.queue_rd_q];
+  assign queue_second = u_dut.queue_q[!u_dut.queue_rd_q];
+
+  always_comb begin
+    blocks_old = blocks_shift;
+
+    gen_blk       = '0;
+    gen_blk.cmd   = u_dut.gen_cmd_q;
+    gen_blk.high  = u_dut.gen_high_q;
+    gen_blk.side  = u_dut.gen_side_q;
+    gen_blk.stale = u_dut.gen_stale_q;
+    gen_blk.addr  = u_dut.gen_addr_q;
+    gen_blk.unit  = u_dut.gen_unit_q;
+    gen_blk.left  = u_dut.gen_left_q;
+
+    ar_burst_old = ar_new ? ar_fresh : ar_burst_q;
+  end
+
+  always_comb begin
+    gen_ok   = (u_dut.run_q == live_q) && (queue_count <= 2'd2) &&
+               (u_dut.queue_wr_q == (u_dut.queue_rd_q ^ queue_count[0]));
+    for (int b = 0; b < BLOCKS; b++) begin
+      if ((3'(b) < blocks_count_q) &&
+          ((blocks_q[b].left == '0) || (blocks_q[b].addr[8:0] != 9'(PORT * EW_BURST_B)) ||
+           (blocks_q[b].unit[0] != PORT[0]) || ((blocks_q[b].unit & ~RING_MASK) != '0))) begin
+        gen_ok = 1'b0;
+      end
+    end
+    queue_ok = 1'b1;
+    if (gen_valid) begin
+      gen_ok = gen_ok && (blocks_pop_count == 3'(queue_count) + 3'd1) &&
+               (gen_blk == blocks_old[0]);
+      if (queue_count != '0) begin
+        queue_ok = blk_match(blocks_old[1], queue_first);
+      end
+      if (queue_count == 2'd2) begin
+        queue_ok = queue_ok && blk_match(blocks_old[2], queue_second);
+      end
+    end else begin
+      gen_ok = gen_ok && (blocks_pop_count == 3'(queue_count));
+      if (queue_count != '0) begin
+        queue_ok = blk_match(blocks_old[0], queue_first);
+      end
+      if (queue_count == 2'd2) begin
+        queue_ok = queue_ok && blk_match(blocks_old[1], queue_second);
+      end
+    end
+  end
+
+  always_comb begin
+    entries_ok = 1'b1;
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      if (out_q[e]) begin
+        entries_ok = entries_ok && entry_match(bursts_q[e], u_dut.u_tracker.entry_q[e]) &&
+                     (beats_q[e] == u_dut.u_tracker.entry_q[e].beat);
+      end
+    end
+    if (arvalid) begin
+      entries_ok = entries_ok &&
+                   entry_match(ar_burst_old, u_dut.u_tracker.entry_q[arid_slot]) &&
+                   (u_dut.u_tracker.entry_q[arid_slot].beat == '0);
+    end
+  end
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic blk_legal;
+  logic cl_legal;
+  logic r_legal;
+
+  assign blk_legal = !blk_valid_i ||
+                     ((blk_i.unit_count[0] == 1'b0) && (blk_i.unit_count != '0) &&
+                      (blk_i.unit[0] == 1'b0) && (blk_i.addr[8:0] == '0) &&
+                      ((blk_i.unit & ~RING_MASK) == '0));
+  assign cl_legal  = !cl_valid_i ||
+                     ((32'(cl_client_i) < EW_CLIENTS) && (cl_req_i.addr[8] == PORT[0]));
+  assign r_legal   = !rvalid_i ||
+                     ((32'(rid_i) < ENTRIES) && out_q[rid_slot] &&
+                      (rlast_i == (beats_q[rid_slot] == rid_burst.len)));
+
+`ifdef FORMAL
+  always_comb begin
+    m_blk_legal : assume (blk_legal);
+    m_cl_legal  : assume (cl_legal);
+    m_r_legal   : assume (r_legal);
+  end
+`else
+  m_blk_legal : assume property (@(posedge clk_i) blk_legal);
+  m_cl_legal  : assume property (@(posedge clk_i) cl_legal);
+  m_r_legal   : assume property (@(posedge clk_i) r_legal);
+`endif
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      c_page_last   : cover (stage_wr_valid && (stage_wr.offset[7:6] == 2'd3));
+      c_client_last : cover ((cl_rsp_valid != '0) && cl_rsp.last);
+      c_stale_done  : cover (stage_done_valid && stage_done.stale);
+      c_entries_full: cover (held_q == '1);
+      c_normal_full : cover ((held_normal == CNT_W'(NORMAL)) && (held_high != '0));
+    end
+  end
+`else
+  c_page_last :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_wr_valid && (stage_wr.offset[7:6] == 2'd3));
+  c_client_last :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (cl_rsp_valid != '0) && cl_rsp.last);
+  c_stale_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stage_done_valid && stage_done.stale);
+  c_entries_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) held_q == '1);
+  c_normal_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (held_normal == CNT_W'(NORMAL)) && (held_high != '0));
+`endif
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic reset_quiet;
+  logic ar_fields;
+  logic rsp_fields;
+  logic wr_fields;
+  logic done_fields;
+  logic blocks_drained;
+
+  assign reset_quiet = !arvalid && !rready && !stage_wr_valid && !stage_done_valid &&
+                       (cl_rsp_valid == '0) && (kill == '0) && !blk_ready && !cl_ready;
+
+  assign ar_fields = (32'(arid) < ENTRIES) && !out_q[arid_slot] &&
+                     (arsize == 3'd6) && (arburst == 2'b01) &&
+                     (arlen == 8'(ar_burst.len)) && (araddr == ar_burst.addr) &&
+                     (araddr[8] == PORT[0]);
+
+  assign rsp_fields = (cl_rsp.tag == land_burst_q.tag) && (cl_rsp.beat == land_beat_q) &&
+                      (cl_rsp.last == land_last_q) && (cl_rsp.resp == land_resp_q) &&
+                      (cl_rsp.data[DATA_CHK-1:0] == land_data_q);
+
+  assign wr_fields = (stage_wr.offset == {land_burst_q.unit, land_beat_q, 6'd0}) &&
+                     (stage_wr.side == land_burst_q.side) &&
+                     (stage_wr.data[DATA_CHK-1:0] == land_data_q);
+
+  assign done_fields = (stage_done.unit == land_burst_q.unit) &&
+                       (stage_done.side == land_burst_q.side) &&
+                       (stage_done.stale == land_burst_q.stale);
+
+  // The last burst of a block may be on its way from the generator to AR
+  assign blocks_drained = (blocks_count_q == '0) ||
+                          ((blocks_count_q == 3'd1) && page_new && (blocks_q[0].left == 5'd1));
+
+`ifdef FORMAL
+  always_comb begin
+    if (!rst_ni) begin
+      f_reset_quiet : assert (reset_quiet);
+    end else begin
+      // AR channel
+      f_ar_fields  : assert (!arvalid || ar_fields);
+      f_ar_owed    : assert (!page_new || (blocks_count_q != '0));
+      f_rready     : assert (rready || (!live_q && (out_q == '0)));
+      if (live_q && ar_wait_q) begin
+        f_ar_hold : assert (arvalid && (arid == arid_q) && (araddr == araddr_q) &&
+                            (arlen == arlen_q));
+      end
+
+      // Tracker entries
+      f_one_alloc   : assert (!(u_dut.client_go && u_dut.page_go));
+      f_alloc_fresh : assert (!alloc || ((32'(alloc_idx) < ENTRIES) && !held_q[alloc_idx[IDX_W-1:0]]));
+      f_held_match  : assert (held_q == held);
+      f_free_match  : assert (held_q == ~u_dut.u_tracker.free_q);
+      f_normal_cnt  : assert (held_normal == ref_normal);
+      f_high_cnt    : assert (held_high == ref_high);
+      f_normal_bound: assert (held_normal <= CNT_W'(NORMAL));
+      f_high_bound  : assert (held_high <= CNT_W'(ENTRIES));
+      f_total_bound : assert ((held_normal + held_high) == ref_held);
+
+      // Landing
+      f_rsp_route  : assert (cl_rsp_valid == land_rsp);
+      f_rsp_fields : assert (!(land_q && !land_burst_q.page) || rsp_fields);
+      f_wr_route   : assert (stage_wr_valid == (land_q && land_burst_q.page && !land_burst_q.stale));
+      f_wr_fields  : assert (!stage_wr_valid || wr_fields);
+      f_done_route : assert (stage_done_valid == (land_q && land_burst_q.page && land_last_q));
+      f_done_fields: assert (!stage_done_valid || done_fields);
+
+      // Blocks
+      f_blocks_bound : assert (!blocks_over && (blocks_count_q <= 3'd3));
+      f_blocks_issued: assert (!(blk_empty && !u_dut.gen_valid_q) || blocks_drained);
+
+      // Induction strengthening
+      f_gen_match     : assert (gen_ok);
+      f_queue_match   : assert (queue_ok);
+      f_entries_match : assert (entries_ok);
+    end
+  end
+`else
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> reset_quiet);
+  a_ar_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arvalid |-> ar_fields);
+  a_ar_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) page_new |-> blocks_count_q != '0);
+  a_rready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q || (out_q != '0) |-> rready);
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arvalid && !arready_i |=> arvalid && $stable(arid) && $stable(araddr) && $stable(arlen));
+  a_one_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(u_dut.client_go && u_dut.page_go));
+  a_alloc_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc |-> (32'(alloc_idx) < ENTRIES) && !held_q[alloc_idx[IDX_W-1:0]]);
+  a_held_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q == held);
+  a_free_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q == ~u_dut.u_tracker.free_q);
+  a_normal_cnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_normal == ref_normal);
+  a_high_cnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_high == ref_high);
+  a_normal_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_normal <= CNT_W'(NORMAL));
+  a_high_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_high <= CNT_W'(ENTRIES));
+  a_total_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (held_normal + held_high) == ref_held);
+  a_rsp_route :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cl_rsp_valid == land_rsp);
+  a_rsp_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    land_q && !land_burst_q.page |-> rsp_fields);
+  a_wr_route :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_wr_valid == (land_q && land_burst_q.page && !land_burst_q.stale));
+  a_wr_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wr_valid |-> wr_fields);
+  a_done_route :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_done_valid == (land_q && land_burst_q.page && land_last_q));
+  a_done_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_done_valid |-> done_fields);
+  a_blocks_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !blocks_over && (blocks_count_q <= 3'd3));
+  a_blocks_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    blk_empty && !u_dut.gen_valid_q |-> blocks_drained);
+  a_gen_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gen_ok);
+  a_queue_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ok);
+  a_entries_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entries_ok);
+`endif
+
+endmodule
