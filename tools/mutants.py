@@ -219,7 +219,12 @@ def run_one(row, args, tests):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row["id"], "line gone"
+        # The line may have moved since the draw; it is gone only when its
+        # text is no longer found exactly once.
+        matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "line gone"
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:

@@ -881,6 +881,28 @@ module tb_sched_walker;
     end
     flush_board();
 
+    // Read-ahead across passes: every pass restarts at the first page, so the
+    // walker must move its read-ahead back instead of missing on every line
+    set_knobs(100, 100, 100, 10, 10, 100, 0);
+    base = new_table();
+    c    = base_cmd(0, 8, 3, 16 * 200, base);
+    fill_table(c);
+    push_cmd(c, 0);
+    t0    = cycle;
+    jobs0 = jobs_out;
+    wait_idle("pass throughput");
+    check_passes("pass throughput");
+    begin
+      longint spent;
+      spent = cycle - t0 - 20;
+      $display("pass throughput: %0d jobs in %0d cycles", jobs_out - jobs0, spent);
+      if (spent > 600 + 3 * 40) begin
+        $display("ERROR: walker read-ahead lost at a pass start");
+        errors++;
+      end
+    end
+    flush_board();
+
     // Random traffic
     set_knobs(75, 50, 70, 2, 80, 70, 40);
     for (int i = 0; i < 70; i++) begin
