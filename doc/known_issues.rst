@@ -35,10 +35,21 @@ failing the suite.
 10.2 Failing tests
 ------------------
 
-None listed.
+* ``top_random8`` and ``top_random10``: the engine matches the model bit for
+  bit, but one output in each run is beyond 4 BF16 ULP of float64 attention
+  (26.7 ULP at tag 267, row 23, column 51, and 25.2 ULP at tag 269, row 1,
+  column 128), which fails the accuracy bound. Both outputs nearly cancel, at
+  about 10^-6 of the spread of their column, where FP32 accumulation and the
+  24-bit q' and p leave errors of the size of the output itself (section 6.3).
 
 10.3 Targets
 ------------
+
+* First high-priority key read within 96 cycles with 15 normal commands queued:
+  not measured, because preemption and the reserved high-class entries are not
+  built.
+* FP8 4,096-token context within 9,197 cycles: not measured, because the FP8
+  path is not built.
 
 * Accuracy, BF16 at D = 64 with 131,072 tokens (``make accuracy``, seed 1, G =
   8, T = 1): 99.80% of outputs within 1 BF16 ULP against the 99.9% target, one

@@ -92,6 +92,14 @@ section 10. A variant of the model with 28-bit significands in the accumulators,
 the merge bank and the partial sums cleared both misses. It was measured on a
 copy of the model only and is not part of this specification.
 
+The same holds at the top level. Over seeds 1 to 12 of ``top_random`` (about
+493,000 outputs of mixed shapes and contexts up to a few hundred tokens) 3
+outputs were beyond 1 ULP and 2 beyond 4 ULP (26.7 and 25.2 ULP), all nearly
+cancelling, while the engine matched the model bit for bit. With FP32
+accumulators the bound of no output beyond 4 ULP therefore fails for about 4 in
+a million outputs of zero-mean data. The failing seeds stay in the suite and are
+listed in section 10.
+
 6.4 Measured results
 --------------------
 

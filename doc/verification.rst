@@ -25,9 +25,15 @@ target          what it runs
 ==============  ==========================================================================
 ``lint``        Verilator ``-Wall`` and slang ``-Werror`` on the default, minimal and small builds
 ``test``        every line of ``dv/tests/suite.txt`` (model, unit and top-level tests)
-``elab``        Yosys with ``read_slang``: no latch, logic loop, undriven or multiply driven net
+``elab``        Yosys with ``read_slang`` on the default build: no latch, logic loop, undriven
+                or multiply driven net
+``formal``      the SymbiYosys proofs of ``dv/formal`` and their concurrent form in Verilator
 ``mutants``     the rows of ``dv/mutants/table.csv`` whose test passes, each on a copy of the tree
 ==============  ==========================================================================
+
+Elaboration runs on the default build only. The minimal and small builds
+differ from it in table sizes and build options, and each elaboration takes
+about 14 minutes, so they are linted but not elaborated.
 
 A test passes when it exits 0 and prints ``TEST PASSED``. A failing test listed
 in section 10 is reported as known and does not fail CI. Unit and top-level
@@ -103,9 +109,54 @@ The cases below are planned for features that are specified but not built
 * FP8 throughput at 4,096 tokens and FP8 NaN encodings at the top level.
 * Split-K with small partitions, merge compared bit for bit with the model.
 
-8.4 Model checking, formal proofs and coverage
-----------------------------------------------
+8.4 Model checking and formal proofs
+------------------------------------
 
 ``make model`` runs the three Murphi models of ``dv/murphi`` (outside CI). What
-they check and what they leave out is in ``dv/murphi/README.rst``. Formal proofs
-with SymbiYosys and coverage collection are not run yet (section 10).
+they check, what they found and what they leave out is in their README.
+
+``make formal`` proves properties of the KV fetch engine and the common FIFO
+and skid buffer at the small size (8 tracker entries per port, 64 staging
+units per side). The results are listed below. Each property is also compiled
+as concurrent SVA by Verilator.
+
+=======================  ==================  =================================  ===========================
+unit                     engine              properties                         result
+=======================  ==================  =================================  ===========================
+``ew_fifo`` (depth 2, 3) abc pdr             count bound, no loss, order        proved unbounded
+``ew_skid``              abc pdr             no loss, no duplicate, order       proved unbounded
+``ew_kv_fetch_plan``     abc pdr             staging free counters exact        proved unbounded
+``ew_rd_mgr`` (port 0,1) smtbmc boolector    every beat lands once, no entry    proved by k-induction, k = 8
+                                             or ARID reused while outstanding,
+                                             stale beats write nothing, class
+                                             counts bounded, AR rules
+``ew_kv_fetch``          smtbmc boolector    the same across both ports         bounded, depth 16
+=======================  ==================  =================================  ===========================
+
+The proofs leave out the data bits beyond 16 of the 512, the abort code of
+stale bursts, and progress under a stalled AR channel. The properties of the
+other units (every command completes exactly once, pages consumed once in
+order, the high-priority bound) are not proved yet (section 10).
+
+8.5 Mutants
+-----------
+
+``dv/mutants/table.csv`` holds 30 deliberate test bugs, one line each, drawn
+once with ``shuf`` by ``tools/mutants.py`` over the eleven units (15 in control
+units and 15 in datapath units) with a fixed list of operators. Each row names
+the test that must catch it. ``make mutants`` applies every row to a copy of the
+tree, rebuilds that test and runs it. A failing test, including its cycle
+watchdog, kills the mutant, while a build error or a wall-clock time-out does
+not. A survivor fails the target unless it is waived in the table with its
+reason.
+
+Of the 30 rows, 27 were killed on the first run. Mutant 11 (the abort pulse
+ANDed over the two ports) survived because no check looked at the abort pulse,
+and ``unit_kv_fetch`` now checks that every failing burst aborts its command in
+the cycle of its done record. Mutants 9 and 16 are waived as equivalent, with
+their reasons in the table.
+
+8.6 Coverage
+------------
+
+Coverage collection is not run yet (section 10).
