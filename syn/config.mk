@@ -10,7 +10,7 @@ export EW_BUILD           ?= small
 
 REPO                      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES      = $(shell sed -n 's#^rtl/#$(REPO)/rtl/#p' $(REPO)/rtl/ew_$(EW_BUILD).f)
+export VERILOG_FILES      = $(shell sed -n 's#^rtl/#$(REPO)/rtl/#p' $(REPO)/rtl/ew_default.f)
 export VERILOG_DEFINES    = -DSYNTHESIS $(shell sed -n 's/^+define+/-D/p' $(REPO)/rtl/ew_$(EW_BUILD).f)
 export SDC_FILE           = $(REPO)/syn/constraint.sdc
 
