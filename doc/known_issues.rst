@@ -29,8 +29,19 @@ failing the suite.
   pass as one partition, so a descriptor whose partition size (or
   ``PART_DEFAULT``) is smaller than the pass gives results that differ from the
   model by rounding.
-* Coverage, formal proofs and the gate-level check join CI once every unit runs
-  at the top level with all options. They were not run.
+* Coverage collection (90% of lines and branches and the test plan's cover
+  points) is not run, so the coverage target is unmet and unmeasured.
+* Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
+  every accepted command completes exactly once, that every page is consumed
+  once per pass in block-table order, and the high-priority bound are not
+  proved. The two-port proof of the fetch engine is bounded at depth 16.
+* ``make synth`` and ``make pnr`` were not run, so no timing, area or
+  gate-level result exists. The stage rules of section 6 were followed by
+  design and are not checked by timing.
+* Elaboration runs on the default build only (section 8.1).
+* Mutant 9 is waived as equivalent by reasoning, without a proof by eqy or
+  mcy. An eqy run on mutant 16 had not finished after 17 minutes and was stopped,
+  so it is waived by reasoning as well.
 
 10.2 Failing tests
 ------------------
