@@ -26,7 +26,7 @@ VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
 
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write
 
-.PHONY: all ci lint test elab formal formal-lint model accuracy mutants synth pnr clean
+.PHONY: all ci lint test elab formal formal-lint coverage model accuracy mutants synth pnr clean
 
 all: lint test elab
 
@@ -142,6 +142,29 @@ formal-lint:
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $(FV_RTL) dv/formal/$$t.sv --top-module $$t || exit 1; \
 	done
+
+# =============================================================================
+# Coverage (outside CI)
+# =============================================================================
+
+# Line coverage in Verilator counts every branch arm as its own point, so the
+# figure covers lines and branches together.
+$(BUILD)/cov/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --coverage-line --coverage-user -Mdir $(@D) -o Vtb_top \
+	  --top-module tb_top -f $(RTL_F) $(SIM_MODELS) -f dv/tb/ew_tb.f \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) \
+	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
+
+coverage: $(BUILD)/cov/Vtb_top
+	rm -f $(BUILD)/cov/*.dat
+	grep '^top_' dv/tests/suite.txt | while read -r name limit cmd; do \
+	  args=$${cmd#build/tb/Vtb_top}; \
+	  timeout $$limit $(BUILD)/cov/Vtb_top $$args +verilator+coverage+file+$(BUILD)/cov/$$name.dat \
+	    > $(BUILD)/cov/$$name.log 2>&1 || echo "$$name failed, its coverage still counts"; \
+	done
+	verilator_coverage --write-info $(BUILD)/cov/top.info $(BUILD)/cov/*.dat
+	$(PYTHON) tools/cov_summary.py $(BUILD)/cov/top.info rtl
 
 # =============================================================================
 # Model checking, mutants and implementation (outside CI except mutants)

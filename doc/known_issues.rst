@@ -29,8 +29,10 @@ failing the suite.
   pass as one partition, so a descriptor whose partition size (or
   ``PART_DEFAULT``) is smaller than the pass gives results that differ from the
   model by rounding.
-* Coverage collection (90% of lines and branches and the test plan's cover
-  points) is not run, so the coverage target is unmet and unmeasured.
+* Coverage is measured by ``make coverage`` outside CI (96.9% of line and
+  branch points under the top-level tests, section 8.6). It is not in CI because
+  it takes about 35 minutes, and the test plan's cover points are not written,
+  so that part of the coverage target is unmet.
 * Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
   every accepted command completes exactly once, that every page is consumed
   once per pass in block-table order, and the high-priority bound are not

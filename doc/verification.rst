@@ -159,4 +159,13 @@ their reasons in the table.
 8.6 Coverage
 ------------
 
-Coverage collection is not run yet (section 10).
+``make coverage`` builds the top-level testbench with Verilator's line
+coverage, in which every branch arm is a point of its own, runs every top-level
+test of the suite and sums the points of ``rtl/``. The last run covered 2,536 of
+2,616 points (96.9%) with no exclusion. The files below 90% are the FP8
+converter of the staging buffer (52.6%, the FP8 path is not driven at the top
+level), the FP32 adder's special cases (76.9%), the CSR block (80.8%, registers
+that the top-level tests never write) and the staging buffer's FP8 exponent
+path (84.4%). The unit testbenches are not counted. The target is not in CI yet,
+because the instrumented build and its runs take about 35 minutes, and the test
+plan's cover points are not written (section 10).

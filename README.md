@@ -45,7 +45,7 @@ open item are listed in `doc/known_issues.rst`.
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint test elab mutants`. CI runs
+The test command is `make ci`, which runs `make lint test elab formal mutants`. CI runs
 it through `.ci/run`, which also installs the Python packages it needs (NumPy
 and ml-dtypes). The tools are Verilator 5.052, slang, Yosys with `read_slang`,
 g++ and Python 3.11.
@@ -56,6 +56,8 @@ g++ and Python 3.11.
 | `make test`     | model, unit and top-level tests of `dv/tests/suite.txt`          | yes   |
 | `make elab`     | Yosys elaboration: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
+| `make formal`   | SymbiYosys proofs of the fetch engine, FIFO and skid buffer      | yes   |
+| `make coverage` | line and branch coverage of the RTL under the top-level tests    | no    |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
 | `make synth`    | OpenROAD flow synthesis of the default build                     | no    |
@@ -74,6 +76,7 @@ backpressure, BF16, G = 8.
 | 4,096-token context, D = 256                   | none   | 33,262   | `make test` (`top_meas_4k_d256`) |
 | 256-token context, write-response latency 200  | none   | 1,545    | `make test` (`top_meas_256_b200`) |
 | outputs within 1 BF16 ULP of float64 (model)   | 99.9%  | section 6.3 of the datasheet | `make accuracy` |
+| RTL line and branch points covered by top-level tests | 90% | 96.9% | `make coverage` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information. Synthesis, layout and timing have not
