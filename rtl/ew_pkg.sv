@@ -101,9 +101,29 @@ package ew_pkg;
   localparam int EW_TOKENS = 16;
   localparam int EW_SCORE_W = 48;  // 16 integer and 32 fraction bits
   localparam int EW_SCORE_FRAC = 32;
+  localparam int EW_SUM_W = 56;  // exact aligned product sum of one score
+  localparam int EW_X40_W = 40;  // q' and p: sign, 8-bit exponent, 31-bit fraction
+  localparam int EW_X40_SIG = 32;  // significand bits, hidden bit included
+  localparam int EW_WACC_MAN_W = 48;  // wide accumulator: two's complement mantissa
+  localparam int EW_WACC_EXP_W = 12;  // wide accumulator: signed exponent of the mantissa LSB
   localparam int EW_M_W = 18;  // integer running maximum
   localparam int EW_STAGE_OFS_W = 15;  // byte offset in one staging side
   localparam int EW_UNIT_W = 7;  // 256-byte units in one staging side
+
+  // ===========================================================================
+  // Wide accumulator image
+  // ===========================================================================
+
+  // Value man * 2^exp, or NaN when nan is set. Output accumulators, the merge
+  // bank and suspend images all hold this format.
+  typedef struct packed {
+    logic                            nan;
+    logic signed [EW_WACC_EXP_W-1:0] exp;
+    logic signed [EW_WACC_MAN_W-1:0] man;
+  } ew_wacc_t;
+
+  localparam int EW_WACC_W = $bits(ew_wacc_t);
+  localparam logic signed [EW_WACC_EXP_W-1:0] EW_WACC_EXP_MIN = {1'b1, {(EW_WACC_EXP_W - 1) {1'b0}}};
 
   // ===========================================================================
   // Codes
@@ -402,7 +422,7 @@ package ew_pkg;
   typedef struct packed {
     ew_job_t                  job;
     logic [3:0]               tok;
-    logic [EW_ROWS-1:0][31:0] p;        // FP32, zero for masked or flushed tokens
+    logic [EW_ROWS-1:0][EW_X40_W-1:0] p;  // X40, zero for masked or flushed tokens
     logic [EW_ROWS-1:0]       vis;
     logic [EW_ROWS-1:0][7:0]  rescale;  // right shift of the exponent, 255 clears
   } ew_prob_t;
@@ -420,7 +440,7 @@ package ew_pkg;
     logic [2:0]                row;
     logic [1:0]                acc;
     logic                      last;  // last beat of the pass
-    logic [EW_LANES-1:0][31:0] data;  // FP32
+    ew_wacc_t [EW_LANES-1:0]   data;
   } ew_drain_t;
 
   // ===========================================================================
