@@ -6,7 +6,8 @@ rtl/ew_cmd_cpl.sv
 rtl/ew_cmd_fetch.sv
 rtl/ew_cmd_proc.sv
 rtl/ew_csr.sv
-rtl/ew_exp2_table.sv
+rtl/ew_exp2_coarse_table.sv
+rtl/ew_exp2_fine_table.sv
 rtl/ew_fifo.sv
 rtl/ew_fp_add32.sv
 rtl/ew_fp_rescale.sv

@@ -281,12 +281,12 @@ struct RowState {
   bool     seen = false;
   int32_t  m = 0;
   uint32_t l = 0;
-  uint32_t acc[kAccs * kLanes];
+  uint64_t acc[kAccs * kLanes];   // wide accumulators
   // Merge bank
   bool     bank_seen = false;
   int32_t  bank_m = 0;
   uint32_t bank_l = 0;
-  uint32_t bank[kAccs * kLanes];
+  uint64_t bank[kAccs * kLanes];
 };
 
 class Run {
@@ -320,7 +320,7 @@ class Run {
   bool do_pass(int pass);
   void load_block(uint64_t addr, uint16_t *out);
   bool visible(int row, int64_t pos) const;
-  void page_update(RowState &rs, int row, uint32_t lpage, const uint32_t *qp,
+  void page_update(RowState &rs, int row, uint32_t lpage, const uint64_t *qp,
                    const uint16_t *keys, const uint16_t *values, const bool *key_nonfinite,
                    uint32_t ks, uint32_t vs);
   void merge(RowState &rs);
@@ -495,14 +495,13 @@ inline int acc_index(int dim, int t, int e) {
   return a * kLanes + lane;
 }
 
-void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint32_t *qp,
+void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint64_t *qp,
                       const uint16_t *keys, const uint16_t *values,
                       const bool *key_nonfinite, uint32_t ks, uint32_t vs) {
   bool vis[kPageTokens];
   int64_t score[kPageTokens];
   bool any = false;
   bool ks_bad = d_.fp8 && ((ks >> 23) & 0xFFu) == 0xFFu;
-  bool vs_bad = d_.fp8 && ((vs >> 23) & 0xFFu) == 0xFFu;
 
   // Scores of visible tokens
   int64_t mx = 0;
@@ -531,14 +530,18 @@ void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint32_t *qp,
     }
   }
 
-  // Probabilities and running sum
-  uint32_t p[kPageTokens];
-  uint32_t pv[kPageTokens];
+  // Probabilities: p (X40) for the products, p24 (FP32) for the running sum.
+  // FP8 scales p by the page's value scale, pv = rnd40(p * vs); a nonfinite
+  // vs gives a NaN or infinite pv, which makes the accumulators NaN.
+  uint64_t pv[kPageTokens];
+  uint32_t p24[kPageTokens];
   for (int t = 0; t < kPageTokens; t++) {
-    p[t] = vis[t] ? ew_k_exp2(score[t] - (int64_t(m_new) << 32)) : 0u;
-    pv[t] = d_.fp8 ? ew_k_mul32(p[t], vs) : p[t];
+    int64_t x = score[t] - (int64_t(m_new) << 32);
+    uint64_t p = vis[t] ? ew_k_exp2(x) : 0u;
+    p24[t] = vis[t] ? ew_k_exp2_sum(x) : 0u;
+    pv[t] = d_.fp8 ? ew_k_mul40(p, vs) : p;
   }
-  uint32_t ps = ew_k_page_sum(p);
+  uint32_t ps = ew_k_page_sum(p24);
   uint32_t l_old = rs.seen ? rs.l : 0u;
   rs.l = ew_k_add32(ew_k_rescale(l_old, shift), ps);
   if (any) {
@@ -546,16 +549,17 @@ void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint32_t *qp,
     rs.seen = true;
   }
 
-  // Output accumulation
+  // Output accumulation: rescale code min(shift, 255), 255 clears
   if (shift) {
-    for (int i = 0; i < kAccs * kLanes; i++) rs.acc[i] = ew_k_rescale(rs.acc[i], shift);
+    int code = shift > 255 ? 255 : shift;
+    for (int i = 0; i < kAccs * kLanes; i++) rs.acc[i] = ew_k_wacc_rescale(rs.acc[i], code);
   }
   for (int t = 0; t < kPageTokens; t++) {
     if (!vis[t]) continue;
     const uint16_t *v = &values[t * dim_];
     for (int e = 0; e < dim_; e++) {
-      uint32_t &a = rs.acc[acc_index(dim_, t, e)];
-      a = vs_bad ? kNan32 : ew_k_fma_pv(a, pv[t], v[e]);
+      uint64_t &a = rs.acc[acc_index(dim_, t, e)];
+      a = ew_k_wacc_fma(a, pv[t], v[e]);
     }
   }
 }
@@ -572,7 +576,7 @@ void Run::merge(RowState &rs) {
       int kb = m_new - rs.bank_m;
       int kp = m_new - rs.m;
       for (int i = 0; i < kAccs * kLanes; i++) {
-        rs.bank[i] = ew_k_add32(ew_k_rescale(rs.bank[i], kb), ew_k_rescale(rs.acc[i], kp));
+        rs.bank[i] = ew_k_wacc_add(ew_k_wacc_scale(rs.bank[i], kb), ew_k_wacc_scale(rs.acc[i], kp));
       }
       rs.bank_l = ew_k_add32(ew_k_rescale(rs.bank_l, kb), ew_k_rescale(rs.l, kp));
       rs.bank_m = m_new;
@@ -583,7 +587,7 @@ void Run::merge(RowState &rs) {
   rs.seen = false;
   rs.m = 0;
   rs.l = 0;
-  for (int i = 0; i < kAccs * kLanes; i++) rs.acc[i] = 0;
+  for (int i = 0; i < kAccs * kLanes; i++) rs.acc[i] = ew_k_wacc_fresh();
 }
 
 void Run::finalize(const RowState &rs, uint16_t *out, uint32_t *lse) {
@@ -600,14 +604,14 @@ void Run::finalize(const RowState &rs, uint16_t *out, uint32_t *lse) {
   for (int e = 0; e < dim_; e++) {
     int c = e / kLanes;
     int n = e % kLanes;
-    uint32_t o;
+    uint64_t o;
     if (dim_ == 256) {
       o = rs.bank[c * kLanes + n];
     } else if (dim_ == 128) {
-      o = ew_k_add32(rs.bank[c * kLanes + n], rs.bank[(c + 2) * kLanes + n]);
+      o = ew_k_wacc_add(rs.bank[c * kLanes + n], rs.bank[(c + 2) * kLanes + n]);
     } else {
-      o = ew_k_add32(ew_k_add32(rs.bank[0 * kLanes + e], rs.bank[1 * kLanes + e]),
-                     ew_k_add32(rs.bank[2 * kLanes + e], rs.bank[3 * kLanes + e]));
+      o = ew_k_wacc_add(ew_k_wacc_add(rs.bank[0 * kLanes + e], rs.bank[1 * kLanes + e]),
+                        ew_k_wacc_add(rs.bank[2 * kLanes + e], rs.bank[3 * kLanes + e]));
     }
     out[e] = ew_k_normalize(o, rs.bank_l);
   }
@@ -622,20 +626,20 @@ bool Run::do_pass(int pass) {
   // Query rows
   uint64_t q0 = d_.q_addr + uint64_t(row0) * row_bytes;
   if (!read_ok(q0, uint64_t(nrows) * row_bytes)) return false;
-  std::vector<uint32_t> qp(nrows * dim_);
+  std::vector<uint64_t> qp(nrows * dim_);
   std::vector<RowState> rs(nrows);
   std::vector<uint8_t> raw(row_bytes);
   for (int r = 0; r < nrows; r++) {
     mem_read(q0 + uint64_t(r) * row_bytes, raw.data(), row_bytes);
     for (int e = 0; e < dim_; e++) {
       uint16_t q = uint16_t(raw[2 * e] | (raw[2 * e + 1] << 8));
-      uint32_t x = ew_k_qscale(q, d_.scale_c);
+      uint64_t x = ew_k_qscale(q, d_.scale_c);
       qp[r * dim_ + e] = x;
-      if (((x >> 23) & 0xFFu) == 0xFFu) rs[r].nonfinite = true;
+      if (((x >> 31) & 0xFFu) == 0xFFu) rs[r].nonfinite = true;
     }
     for (int i = 0; i < kAccs * kLanes; i++) {
-      rs[r].acc[i] = 0;
-      rs[r].bank[i] = 0;
+      rs[r].acc[i] = ew_k_wacc_fresh();
+      rs[r].bank[i] = ew_k_wacc_fresh();
     }
   }
 

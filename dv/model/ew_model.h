@@ -16,15 +16,22 @@ extern "C" {
 // Numeric kernels (raw bit patterns in and out)
 // =============================================================================
 
-// q' = rnd32(q * c)
-uint32_t ew_k_qscale(uint16_t q_bf16, uint32_t c_fp32);
+// Formats: X40 values are bits 39:0 of a uint64_t ([39] sign, [38:31] FP32
+// exponent field, [30:0] fraction, 32-bit significand). A wide accumulator
+// (ew_wacc_t) is a uint64_t with bit 60 nan, bits 59:48 exp (two's
+// complement), bits 47:0 man (two's complement), value man * 2^exp, bits 63:61
+// zero, the bit order of the packed SystemVerilog struct.
 
-// Largest biased exponent field of n FP32 or BF16 values
+// q' = rnd40(q * c), X40
+uint64_t ew_k_qscale(uint16_t q_bf16, uint32_t c_fp32);
+
+// Largest biased exponent field of n X40, FP32 or BF16 values
+uint32_t ew_k_max_exp40(const uint64_t *x, int n);
 uint32_t ew_k_max_exp32(const uint32_t *x, int n);
 uint32_t ew_k_max_exp16(const uint16_t *x, int n);
 
 // Score of one row and one token, 16.32 fixed point, sign-extended
-int64_t ew_k_score(const uint32_t *qp, const uint16_t *k, int d);
+int64_t ew_k_score(const uint64_t *qp_x40, const uint16_t *k, int d);
 
 // FP8 K scale applied to a score
 int64_t ew_k_score_scale(int64_t s, uint32_t ks_fp32);
@@ -32,8 +39,14 @@ int64_t ew_k_score_scale(int64_t s, uint32_t ks_fp32);
 // ceil(s / 2^32)
 int32_t ew_k_ceil(int64_t s);
 
-// p = 2^(x / 2^32) for x <= 0, FP32 bits, 0 below the flush floor
-uint32_t ew_k_exp2(int64_t x);
+// p = 2^(x / 2^32) for x <= 0, X40 (32-bit significand), 0 below the flush floor
+uint64_t ew_k_exp2(int64_t x);
+
+// p24, the same exponential rounded to FP32 from the same y, for the sum l
+uint32_t ew_k_exp2_sum(int64_t x);
+
+// rnd40(p * b), exact product, FP32 input rules
+uint64_t ew_k_mul40(uint64_t p_x40, uint32_t b_fp32);
 
 // rnd32(a + b) with the flush and NaN rules
 uint32_t ew_k_add32(uint32_t a, uint32_t b);
@@ -41,18 +54,24 @@ uint32_t ew_k_add32(uint32_t a, uint32_t b);
 // rnd32(a * b)
 uint32_t ew_k_mul32(uint32_t a, uint32_t b);
 
-// ftz(x * 2^-k), k >= 0
+// ftz(x * 2^-k), k >= 0, FP32 (the rescale of the running sum l)
 uint32_t ew_k_rescale(uint32_t x, int k);
 
-// rnd32(acc + p * v), exact product, one rounding
-uint32_t ew_k_fma_pv(uint32_t acc, uint32_t p, uint16_t v_bf16);
+// Wide accumulator: fresh value, rescale by k (0..255, 255 clears), add of one
+// visible token's product pv * v, wide add, and scale by 2^-k (k >= 0)
+uint64_t ew_k_wacc_fresh(void);
+uint64_t ew_k_wacc_rescale(uint64_t acc, int k);
+uint64_t ew_k_wacc_fma(uint64_t acc, uint64_t pv_x40, uint16_t v_bf16);
+uint64_t ew_k_wacc_add(uint64_t a, uint64_t b);
+uint64_t ew_k_wacc_scale(uint64_t acc, int32_t k);
 
 // 16-entry page sum in the fixed tree order
 uint32_t ew_k_page_sum(const uint32_t *p16);
 
-// rc for l (24-bit integer, 2^23 < rc <= 2^24) and the BF16 output rnd16(o * rc * 2^(-24-e))
+// rc for l (24-bit integer, 2^23 < rc <= 2^24) and the BF16 output
+// rnd16(o.man * rc * 2^(o.exp - 24 - e)), rounded once
 uint32_t ew_k_recip(uint32_t l_fp32);
-uint16_t ew_k_normalize(uint32_t o_fp32, uint32_t l_fp32);
+uint16_t ew_k_normalize(uint64_t o_wacc, uint32_t l_fp32);
 
 // lse = rnd32(rnd32((m + e) + lg) * ln2)
 uint32_t ew_k_lse(int32_t m, uint32_t l_fp32);
@@ -61,8 +80,9 @@ uint32_t ew_k_lse(int32_t m, uint32_t l_fp32);
 uint16_t ew_k_fp8_to_bf16(uint8_t x);
 uint8_t  ew_k_bf16_to_fp8(uint16_t x, uint32_t inv_scale_fp32, int *saturated);
 
-// Table entries T[j], R[j], G[j] for j = 0..1024
-uint32_t ew_k_table_exp2(int j);
+// Table entries: T1[j] (j 0..1023), D2[k] (k 0..1024), R[j] and G[j] (j 0..1024)
+uint64_t ew_k_table_exp2_coarse(int j);
+uint32_t ew_k_table_exp2_fine(int k);
 uint32_t ew_k_table_recip(int j);
 uint32_t ew_k_table_log2(int j);
 

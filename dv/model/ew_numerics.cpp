@@ -19,6 +19,9 @@ namespace ew {
 static const uint32_t kNan32 = 0x7FC00000u;
 static const uint16_t kNan16 = 0x7FC0u;
 static const uint32_t kLn2   = 0x3F317218u;
+static const uint64_t kSign40 = uint64_t(1) << 39;
+static const uint64_t kInf40  = uint64_t(0xFF) << 31;
+static const uint64_t kNan40  = 0x7FC0000000ull;
 
 Num decode32(uint32_t bits) {
   Num n;
@@ -111,6 +114,70 @@ uint16_t pack16(bool sign, u128 mag, int exp) {
   if (be < 1) return s;
   if (be >= 255) return uint16_t(s | 0x7F80u);
   return uint16_t(s | (uint32_t(be) << 7) | (uint32_t(sig) & 0x7Fu));
+}
+
+// rnd40 of sign * mag * 2^exp, with flush and overflow
+uint64_t pack40(bool sign, u128 mag, int exp) {
+  uint64_t s = sign ? kSign40 : 0u;
+  if (mag == 0) return s;
+  uint64_t sig;
+  int sexp;
+  round_sig(mag, exp, 32, &sig, &sexp);
+  int be = sexp + 31 + 127;
+  if (be < 1) return s;
+  if (be >= 255) return s | kInf40;
+  return s | (uint64_t(be) << 31) | (sig & 0x7FFFFFFFu);
+}
+
+Num decode40(uint64_t bits) {
+  Num n;
+  n.sign = ((bits >> 39) & 1) != 0;
+  uint32_t e = uint32_t(bits >> 31) & 0xFFu;
+  uint64_t f = bits & 0x7FFFFFFFu;
+  if (e == 0) {
+    n.cls = Num::kZero;
+  } else if (e == 0xFF) {
+    n.cls = f ? Num::kNan : Num::kInf;
+  } else {
+    n.cls = Num::kFinite;
+    n.sig = f | 0x80000000u;
+    n.exp = int(e) - 158;
+  }
+  return n;
+}
+
+Wacc wacc_unpack(uint64_t bits) {
+  Wacc w;
+  w.nan = ((bits >> 60) & 1) != 0;
+  w.exp = int(int64_t(bits << 4) >> 52);
+  w.man = int64_t(bits << 16) >> 16;
+  return w;
+}
+
+uint64_t wacc_pack(const Wacc &w) {
+  if (w.exp < kWaccExpMin || w.exp > -kWaccExpMin - 1 || w.man < -(int64_t(1) << 47) ||
+      w.man >= (int64_t(1) << 47)) {
+    fprintf(stderr, "ew_model: wide accumulator out of range (exp %d man %lld)\n", w.exp,
+            static_cast<long long>(w.man));
+    abort();
+  }
+  return (uint64_t(w.nan) << 60) | ((uint64_t(w.exp) & 0xFFFu) << 48) |
+         (uint64_t(w.man) & ((uint64_t(1) << 48) - 1));
+}
+
+int64_t asr(int64_t x, int64_t sh) {
+  if (sh >= 63) return x < 0 ? -1 : 0;
+  return x >> sh;
+}
+
+int64_t rsh(int64_t x, int64_t sh) {
+  if (sh == 0) return x;
+  if (sh >= 62) return 0;
+  int64_t q = x >> sh;
+  int64_t rem = x - (q << sh);
+  int64_t half = int64_t(1) << (sh - 1);
+  if (rem > half || (rem == half && (q & 1))) q++;
+  return q;
 }
 
 // Exact sum of two nonzero finite values, rounded once to 24 bits
@@ -221,24 +288,30 @@ static Fix fix_sqrt(const Fix &x) {
   return r;
 }
 
-// floor(x * 2^30 + 1/2) with a check that the rounding point is far from x
-static uint32_t fix_round30(const Fix &x, const char *name, int j) {
-  // Bits 255..226 of the fraction become the integer part's low bits
+// floor(x * 2^n + 1/2), n <= 62, x < 2^2, with a check that the rounding
+// point is far from x
+static uint64_t fix_round(const Fix &x, int n, const char *name, int j) {
+  // top = x * 2^64 modulo 2^128: two integer limbs and two fraction limbs
   u128 top = 0;
   for (int i = Fix::kLimbs - 1; i >= Fix::kFrac - 2; i--) top = (top << 32) | x.w[i];
-  // top = x * 2^64, so x * 2^30 = top >> 34
-  uint64_t frac34 = uint64_t(top & ((u128(1) << 34) - 1));
-  uint64_t half = uint64_t(1) << 33;
-  uint64_t dist = frac34 > half ? frac34 - half : half - frac34;
+  int drop = 64 - n;
+  u128 frac = top & ((u128(1) << drop) - 1);
+  u128 half = u128(1) << (drop - 1);
+  u128 dist = frac > half ? frac - half : half - frac;
   if (dist < 4) {
     fprintf(stderr, "ew_model: table %s entry %d too close to a tie\n", name, j);
     abort();
   }
-  return uint32_t((top + (u128(1) << 33)) >> 34);
+  return uint64_t((top + half) >> drop);
+}
+
+static uint32_t fix_round30(const Fix &x, const char *name, int j) {
+  return uint32_t(fix_round(x, 30, name, j));
 }
 
 struct Tables {
-  uint32_t exp2[1025];
+  uint64_t exp2_coarse[1024];
+  uint32_t exp2_fine[1025];
   uint32_t recip[1025];
   uint32_t log2[1025];
 };
@@ -246,19 +319,31 @@ struct Tables {
 static Tables *build_tables() {
   Tables *t = new Tables;
 
-  // T[j] = floor(2^(j/1024) * 2^30 + 1/2)
-  Fix root[11];
+  // root[k] = 2^(2^-k), k = 0..20
+  Fix root[21];
   fix_int(&root[0], 2);
-  for (int k = 1; k <= 10; k++) root[k] = fix_sqrt(root[k - 1]);
+  for (int k = 1; k <= 20; k++) root[k] = fix_sqrt(root[k - 1]);
+
+  // T1[j] = floor(2^(j/1024) * 2^40 + 1/2), j = 0..1023
   for (int j = 0; j < 1024; j++) {
     Fix v;
     fix_int(&v, 1);
     for (int b = 0; b < 10; b++) {
       if ((j >> b) & 1) v = fix_mul(v, root[10 - b]);
     }
-    t->exp2[j] = (j == 0) ? (1u << 30) : fix_round30(v, "T", j);
+    t->exp2_coarse[j] = (j == 0) ? (uint64_t(1) << 40) : fix_round(v, 40, "T1", j);
   }
-  t->exp2[1024] = 1u << 31;
+
+  // D2[k] = floor((2^(k/2^20) - 1) * 2^40 + 1/2), k = 0..1024
+  for (int k = 0; k <= 1024; k++) {
+    Fix v;
+    fix_int(&v, 1);
+    for (int b = 0; b <= 10; b++) {
+      if ((k >> b) & 1) v = fix_mul(v, root[20 - b]);
+    }
+    v.w[Fix::kFrac] -= 1;
+    t->exp2_fine[k] = (k == 0) ? 0u : uint32_t(fix_round(v, 40, "D2", k));
+  }
 
   // R[j] = floor(2^24 / (1 + j/1024) + 1/2)
   for (int j = 0; j <= 1024; j++) {
@@ -297,9 +382,23 @@ const Tables &tables() {
   return *t;
 }
 
-uint32_t table_exp2(int j) { return tables().exp2[j]; }
+uint64_t table_exp2_coarse(int j) { return tables().exp2_coarse[j]; }
+uint32_t table_exp2_fine(int k) { return tables().exp2_fine[k]; }
 uint32_t table_recip(int j) { return tables().recip[j]; }
 uint32_t table_log2(int j) { return tables().log2[j]; }
+
+// y = 2^(f / 2^32) * 2^40 by the two tables, 2^40 <= y < 2^41
+uint64_t exp2_y(uint32_t f) {
+  uint32_t j = f >> 22;
+  uint32_t k = (f >> 12) & 0x3FFu;
+  uint32_t u = f & 0xFFFu;
+  const Tables &t = tables();
+  uint64_t d2 = t.exp2_fine[k];
+  uint64_t d2n = t.exp2_fine[k + 1];
+  uint64_t v = d2 + (((d2n - d2) * u) >> 12);
+  uint64_t t1 = t.exp2_coarse[j];
+  return t1 + uint64_t((u128(t1 >> 9) * v) >> 31);
+}
 
 }  // namespace ew
 
@@ -341,10 +440,6 @@ uint32_t ew_k_mul32(uint32_t a, uint32_t b) {
   return pack32(s, u128(x.sig) * y.sig, x.exp + y.exp);
 }
 
-uint32_t ew_k_qscale(uint16_t q_bf16, uint32_t c_fp32) {
-  return ew_k_mul32(uint32_t(q_bf16) << 16, c_fp32);
-}
-
 uint32_t ew_k_max_exp32(const uint32_t *x, int n) {
   uint32_t e = 0;
   for (int i = 0; i < n; i++) {
@@ -372,38 +467,6 @@ static int64_t saturate_score(__int128 v) {
   return int64_t(v);
 }
 
-int64_t ew_k_score(const uint32_t *qp, const uint16_t *k, int d) {
-  int eqmax = int(ew_k_max_exp32(qp, d));
-  int ekmax = int(ew_k_max_exp16(k, d));
-
-  // Aligned products, exact 48-bit sum
-  int64_t sum = 0;
-  for (int i = 0; i < d; i++) {
-    int eq = int((qp[i] >> 23) & 0xFFu);
-    int ek = int((k[i] >> 7) & 0xFFu);
-    if (eq == 0 || ek == 0) continue;
-    uint64_t mq = (qp[i] & 0x7FFFFFu) | 0x800000u;
-    uint64_t mk = (k[i] & 0x7Fu) | 0x80u;
-    int sh = (eqmax - eq) + (ekmax - ek);
-    if (sh >= 38) continue;
-    int64_t a = int64_t((mq * mk << 6) >> sh);
-    bool neg = ((qp[i] >> 31) ^ (k[i] >> 15)) & 1;
-    sum += neg ? -a : a;
-  }
-
-  // One conversion to 16.32
-  int shift = eqmax + ekmax - 258;
-  __int128 s = sum;
-  if (shift >= 0) {
-    if (sum == 0) return 0;
-    if (shift > 60) return sum > 0 ? kScoreMax : kScoreMin;
-    return saturate_score(s << shift);
-  }
-  int rs = -shift;
-  if (rs > 100) rs = 100;
-  return saturate_score(s >> rs);
-}
-
 int64_t ew_k_score_scale(int64_t s, uint32_t ks_fp32) {
   Num k = decode32(ks_fp32);
   if (k.cls != Num::kFinite || s == 0) return 0;
@@ -422,28 +485,6 @@ int32_t ew_k_ceil(int64_t s) {
   return int32_t((s + ((int64_t(1) << 32) - 1)) >> 32);
 }
 
-uint32_t ew_k_exp2(int64_t x) {
-  int64_t i = x >> 32;
-  if (i < -64) return 0;
-  uint32_t f = uint32_t(x & 0xFFFFFFFFu);
-  uint32_t j = f >> 22;
-  uint32_t u = (f >> 8) & 0x3FFFu;
-  const Tables &t = tables();
-  uint64_t y = t.exp2[j] + ((uint64_t(t.exp2[j + 1] - t.exp2[j]) * u) >> 14);
-
-  // Round to a 24-bit significand
-  uint64_t q = y >> 7;
-  uint64_t rem = y & 0x7Fu;
-  if (rem > 0x40u || (rem == 0x40u && (q & 1))) q++;
-  if (q == (uint64_t(1) << 24)) {
-    q >>= 1;
-    i++;
-  }
-  int64_t be = i + 127;
-  if (be >= 255) return 0x7F800000u;
-  return (uint32_t(be) << 23) | (uint32_t(q) & 0x7FFFFFu);
-}
-
 uint32_t ew_k_rescale(uint32_t x, int k) {
   uint32_t e = (x >> 23) & 0xFFu;
   uint32_t s = x & 0x80000000u;
@@ -454,32 +495,6 @@ uint32_t ew_k_rescale(uint32_t x, int k) {
   if (e == 0) return s;
   if (k >= 255 || int(e) - k < 1) return s;
   return x - (uint32_t(k) << 23);
-}
-
-uint32_t ew_k_fma_pv(uint32_t acc, uint32_t p, uint16_t v_bf16) {
-  Num a = decode32(acc);
-  Num x = decode32(p);
-  Num v = decode16(v_bf16);
-  if (v.cls == Num::kNan || v.cls == Num::kInf) return kNan32;
-  if (a.cls == Num::kNan || x.cls == Num::kNan) return kNan32;
-  if (x.cls == Num::kZero) return acc;
-
-  // Product sign and class
-  bool ps = x.sign != v.sign;
-  if (x.cls == Num::kInf) {
-    if (v.cls == Num::kZero) return kNan32;
-    if (a.cls == Num::kInf && a.sign != ps) return kNan32;
-    return (ps ? 0x80000000u : 0u) | 0x7F800000u;
-  }
-  if (a.cls == Num::kInf) return acc;
-  if (v.cls == Num::kZero) {
-    if (a.cls == Num::kZero) return (a.sign && ps) ? 0x80000000u : 0u;
-    return acc;
-  }
-  uint64_t pm = x.sig * v.sig;
-  int pe = x.exp + v.exp;
-  if (a.cls == Num::kZero) return pack32(ps, pm, pe);
-  return add_exact32(a.sign, a.sig, a.exp, ps, pm, pe);
 }
 
 uint32_t ew_k_page_sum(const uint32_t *p16) {
@@ -498,16 +513,6 @@ uint32_t ew_k_recip(uint32_t l_fp32) {
   uint32_t u = f & 0x1FFFu;
   const Tables &t = tables();
   return t.recip[j] - uint32_t((uint64_t(t.recip[j] - t.recip[j + 1]) * u) >> 13);
-}
-
-uint16_t ew_k_normalize(uint32_t o_fp32, uint32_t l_fp32) {
-  Num o = decode32(o_fp32);
-  if (o.cls == Num::kNan) return kNan16;
-  if (o.cls == Num::kInf) return uint16_t((o.sign ? 0x8000u : 0u) | 0x7F80u);
-  if (o.cls == Num::kZero) return o.sign ? 0x8000u : 0u;
-  int e = int((l_fp32 >> 23) & 0xFFu) - 127;
-  uint64_t rc = ew_k_recip(l_fp32);
-  return pack16(o.sign, u128(o.sig) * rc, o.exp - 24 - e);
 }
 
 uint32_t ew_k_lse(int32_t m, uint32_t l_fp32) {
@@ -578,7 +583,190 @@ uint8_t ew_k_bf16_to_fp8(uint16_t x, uint32_t inv_scale_fp32, int *saturated) {
   return uint8_t(s | (uint32_t(ue + 7) << 3) | (q & 7u));
 }
 
-uint32_t ew_k_table_exp2(int j) { return tables().exp2[j]; }
+// =============================================================================
+// X40 kernels
+// =============================================================================
+
+// rnd40(a * b) with the FP32 input rules, a and b decoded
+static uint64_t mul40(const Num &x, const Num &y) {
+  bool s = x.sign != y.sign;
+  if (x.cls == Num::kNan || y.cls == Num::kNan) return kNan40;
+  if (x.cls == Num::kInf || y.cls == Num::kInf) {
+    if (x.cls == Num::kZero || y.cls == Num::kZero) return kNan40;
+    return (s ? kSign40 : 0u) | kInf40;
+  }
+  if (x.cls == Num::kZero || y.cls == Num::kZero) return s ? kSign40 : 0u;
+  return pack40(s, u128(x.sig) * y.sig, x.exp + y.exp);
+}
+
+uint64_t ew_k_qscale(uint16_t q_bf16, uint32_t c_fp32) {
+  return mul40(decode16(q_bf16), decode32(c_fp32));
+}
+
+uint64_t ew_k_mul40(uint64_t p_x40, uint32_t b_fp32) {
+  return mul40(decode40(p_x40), decode32(b_fp32));
+}
+
+uint32_t ew_k_max_exp40(const uint64_t *x, int n) {
+  uint32_t e = 0;
+  for (int i = 0; i < n; i++) {
+    uint32_t f = uint32_t(x[i] >> 31) & 0xFFu;
+    if (f > e) e = f;
+  }
+  return e;
+}
+
+int64_t ew_k_score(const uint64_t *qp_x40, const uint16_t *k, int d) {
+  int eqmax = int(ew_k_max_exp40(qp_x40, d));
+  int ekmax = int(ew_k_max_exp16(k, d));
+
+  // Aligned products, exact 56-bit sum, one LSB weighs 2^(E - 298)
+  int64_t sum = 0;
+  for (int i = 0; i < d; i++) {
+    int eq = int(qp_x40[i] >> 31) & 0xFF;
+    int ek = int((k[i] >> 7) & 0xFFu);
+    if (eq == 0 || ek == 0) continue;
+    uint64_t mq = (qp_x40[i] & 0x7FFFFFFFu) | 0x80000000u;
+    uint64_t mk = (k[i] & 0x7Fu) | 0x80u;
+    int sh = (eqmax - eq) + (ekmax - ek);
+    if (sh >= 46) continue;
+    int64_t a = int64_t((mq * mk << 6) >> sh);
+    bool neg = ((qp_x40[i] >> 39) ^ (k[i] >> 15)) & 1;
+    sum += neg ? -a : a;
+  }
+
+  // One conversion to 16.32, floor
+  int shift = eqmax + ekmax - 266;
+  __int128 s = sum;
+  if (shift >= 0) {
+    if (sum == 0) return 0;
+    if (shift > 60) return sum > 0 ? kScoreMax : kScoreMin;
+    return saturate_score(s << shift);
+  }
+  int rs = -shift;
+  if (rs > 100) rs = 100;
+  return saturate_score(s >> rs);
+}
+
+// rne(y / 2^drop) * 2^(i - (n - 1)) as a biased exponent and an n-bit significand
+static void exp2_round(uint64_t y, int drop, int n, int64_t i, uint64_t *sig, int64_t *be) {
+  uint64_t q = y >> drop;
+  uint64_t rem = y & ((uint64_t(1) << drop) - 1);
+  uint64_t half = uint64_t(1) << (drop - 1);
+  if (rem > half || (rem == half && (q & 1))) q++;
+  if (q == (uint64_t(1) << n)) {
+    q >>= 1;
+    i++;
+  }
+  *sig = q;
+  *be = i + 127;
+}
+
+uint64_t ew_k_exp2(int64_t x) {
+  int64_t i = x >> 32;
+  if (i < -64) return 0;
+  uint64_t sig;
+  int64_t be;
+  exp2_round(exp2_y(uint32_t(x & 0xFFFFFFFFu)), 9, 32, i, &sig, &be);
+  if (be >= 255) return kInf40;
+  return (uint64_t(be) << 31) | (sig & 0x7FFFFFFFu);
+}
+
+uint32_t ew_k_exp2_sum(int64_t x) {
+  int64_t i = x >> 32;
+  if (i < -64) return 0;
+  uint64_t sig;
+  int64_t be;
+  exp2_round(exp2_y(uint32_t(x & 0xFFFFFFFFu)), 17, 24, i, &sig, &be);
+  if (be >= 255) return 0x7F800000u;
+  return (uint32_t(be) << 23) | (uint32_t(sig) & 0x7FFFFFu);
+}
+
+// =============================================================================
+// Wide accumulator kernels
+// =============================================================================
+
+uint64_t ew_k_wacc_fresh(void) {
+  Wacc w;
+  return wacc_pack(w);
+}
+
+uint64_t ew_k_wacc_rescale(uint64_t acc, int k) {
+  Wacc w = wacc_unpack(acc);
+  if (w.nan) return acc;
+  if (k >= 255 || int64_t(w.exp) - k < kWaccExpMin) {
+    w.man = 0;
+    w.exp = kWaccExpMin;
+  } else {
+    w.exp -= k;
+  }
+  return wacc_pack(w);
+}
+
+uint64_t ew_k_wacc_scale(uint64_t acc, int32_t k) {
+  Wacc w = wacc_unpack(acc);
+  if (w.nan) return acc;
+  if (int64_t(w.exp) - int64_t(k) < kWaccExpMin) {
+    w.man = 0;
+    w.exp = kWaccExpMin;
+  } else {
+    w.exp -= k;
+  }
+  return wacc_pack(w);
+}
+
+static bool wacc_big(int64_t man) {
+  return man < -(int64_t(1) << 45) || man >= (int64_t(1) << 45);
+}
+
+// The NaN flag freezes man and exp. An accumulator at zero takes the next
+// product at the product's own exponent, so exact cancellation costs nothing.
+uint64_t ew_k_wacc_fma(uint64_t acc, uint64_t pv_x40, uint16_t v_bf16) {
+  Wacc w = wacc_unpack(acc);
+  Num p = decode40(pv_x40);
+  Num v = decode16(v_bf16);
+  if (w.nan) return acc;
+  if (v.cls == Num::kNan || v.cls == Num::kInf || p.cls == Num::kNan || p.cls == Num::kInf) {
+    w.nan = true;
+    return wacc_pack(w);
+  }
+  if (p.cls == Num::kZero || v.cls == Num::kZero) return acc;
+  int64_t b = int64_t(p.sig * v.sig) << 5;
+  if (p.sign != v.sign) b = -b;
+  int ep = (p.exp + 158) + (v.exp + 134) - 297;
+  bool zero = w.man == 0;
+  int e1 = zero ? ep : w.exp + (wacc_big(w.man) ? 1 : 0);
+  int enew = e1 > ep ? e1 : ep;
+  w.man = (zero ? 0 : rsh(w.man, enew - w.exp)) + rsh(b, enew - ep);
+  w.exp = enew;
+  return wacc_pack(w);
+}
+
+uint64_t ew_k_wacc_add(uint64_t a, uint64_t b) {
+  Wacc x = wacc_unpack(a);
+  Wacc y = wacc_unpack(b);
+  int ex = x.exp + (wacc_big(x.man) ? 1 : 0);
+  int ey = y.exp + (wacc_big(y.man) ? 1 : 0);
+  Wacc r;
+  r.nan = x.nan || y.nan;
+  r.exp = ex > ey ? ex : ey;
+  r.man = asr(x.man, r.exp - x.exp) + asr(y.man, r.exp - y.exp);
+  return wacc_pack(r);
+}
+
+uint16_t ew_k_normalize(uint64_t o_wacc, uint32_t l_fp32) {
+  Wacc o = wacc_unpack(o_wacc);
+  if (o.nan) return kNan16;
+  if (o.man == 0) return 0;
+  int e = int((l_fp32 >> 23) & 0xFFu) - 127;
+  uint64_t rc = ew_k_recip(l_fp32);
+  bool neg = o.man < 0;
+  uint64_t mag = uint64_t(neg ? -o.man : o.man);
+  return pack16(neg, u128(mag) * rc, o.exp - 24 - e);
+}
+
+uint64_t ew_k_table_exp2_coarse(int j) { return tables().exp2_coarse[j]; }
+uint32_t ew_k_table_exp2_fine(int k) { return tables().exp2_fine[k]; }
 uint32_t ew_k_table_recip(int j) { return tables().recip[j]; }
 uint32_t ew_k_table_log2(int j) { return tables().log2[j]; }
 

@@ -28,7 +28,29 @@ Num decode16(uint16_t bits);
 uint32_t pack32(bool sign, u128 mag, int exp);
 uint16_t pack16(bool sign, u128 mag, int exp);
 
-uint32_t table_exp2(int j);
+// X40: decode, and rnd40 of sign * mag * 2^exp with flush and overflow
+Num      decode40(uint64_t bits);
+uint64_t pack40(bool sign, u128 mag, int exp);
+
+// Wide accumulator, value man * 2^exp
+const int kWaccExpMin = -2048;
+struct Wacc {
+  bool    nan = false;
+  int     exp = kWaccExpMin;
+  int64_t man = 0;
+};
+Wacc     wacc_unpack(uint64_t bits);
+uint64_t wacc_pack(const Wacc &w);
+
+// Right shifts by any nonnegative amount: floor, and nearest even
+int64_t asr(int64_t x, int64_t sh);
+int64_t rsh(int64_t x, int64_t sh);
+
+// y = 2^(f / 2^32) * 2^40 from the exp2 tables, 2^40 <= y < 2^41
+uint64_t exp2_y(uint32_t f);
+
+uint64_t table_exp2_coarse(int j);
+uint32_t table_exp2_fine(int k);
 uint32_t table_recip(int j);
 uint32_t table_log2(int j);
 

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "ew_model.h"
+#include "ew_numerics_int.h"
 
 namespace {
 
@@ -98,6 +99,45 @@ double bf16_ulp(double ref) {
 
 bool is_nan16(uint16_t b) { return (b & 0x7FFFu) > 0x7F80u; }
 bool is_nan32(uint32_t b) { return (b & 0x7FFFFFFFu) > 0x7F800000u; }
+
+typedef unsigned __int128 u128;
+typedef __int128 i128;
+
+// X40 of an FP32 pattern (exact: the fraction gains 8 zero bits)
+uint64_t x40_of32(uint32_t b) { return uint64_t(b) << 8; }
+
+// Value of an X40 pattern as sig * 2^exp (finite, nonzero)
+void x40_parts(uint64_t x, uint64_t *sig, int *exp) {
+  *sig = (x & 0x7FFFFFFFu) | 0x80000000u;
+  *exp = int((x >> 31) & 0xFF) - 158;
+}
+
+long double x40_value(uint64_t x) {
+  int e = int((x >> 31) & 0xFF);
+  if (e == 0) return 0.0L;
+  uint64_t sig;
+  int exp;
+  x40_parts(x, &sig, &exp);
+  long double v = std::ldexp((long double)sig, exp);
+  return (x >> 39) & 1 ? -v : v;
+}
+
+// Wide accumulator bits, packed here independently of the model
+uint64_t wacc(int64_t man, int exp, bool nan = false) {
+  return (uint64_t(nan) << 60) | ((uint64_t(int64_t(exp)) & 0xFFFu) << 48) |
+         (uint64_t(man) & ((uint64_t(1) << 48) - 1));
+}
+int64_t wacc_man(uint64_t w) { return int64_t(w << 16) >> 16; }
+int wacc_exp(uint64_t w) { return int(int64_t(w << 4) >> 52); }
+bool wacc_nan(uint64_t w) { return (w >> 60) & 1; }
+
+// Accumulator holding an FP32 value exactly (man = significand)
+uint64_t wacc_of32(uint32_t b) {
+  int e = int((b >> 23) & 0xFF);
+  if (e == 0) return wacc(0, -2048);
+  int64_t m = (b & 0x7FFFFF) | 0x800000;
+  return wacc((b >> 31) ? -m : m, e - 150);
+}
 
 // =============================================================================
 // Command scene: descriptor, cache image and float64 reference
@@ -399,24 +439,73 @@ bool outputs_untouched(const Scene &sc, int row_from) {
 // Kernel tests
 // =============================================================================
 
+// Entries of a generated table module, in order ("NN'hXXXX" lines)
+std::vector<uint64_t> sv_table(const char *path) {
+  std::vector<uint64_t> v;
+  FILE *f = fopen(path, "r");
+  if (!f) return v;
+  char line[256];
+  while (fgets(line, sizeof(line), f)) {
+    unsigned width;
+    char hexd[64];
+    if (sscanf(line, " %u'h%63[0-9a-fA-F]", &width, hexd) == 2) v.push_back(strtoull(hexd, nullptr, 16));
+  }
+  fclose(f);
+  return v;
+}
+
 void test_tables() {
-  double worst_t = 0;
+  // T1 and D2 against long double (64-bit significand); each entry within
+  // half an LSB plus the reference's own error
+  long double worst_t1 = 0;
+  long double worst_d2 = 0;
+  for (int j = 0; j < 1024; j++) {
+    long double t = std::exp2l((long double)j / 1024.0L) * std::ldexp(1.0L, 40);
+    worst_t1 = std::fmax(worst_t1, std::fabs((long double)ew_k_table_exp2_coarse(j) - t));
+  }
+  for (int k = 0; k <= 1024; k++) {
+    long double d = std::expm1l((long double)k / 1048576.0L * std::log(2.0L)) * std::ldexp(1.0L, 40);
+    worst_d2 = std::fmax(worst_d2, std::fabs((long double)ew_k_table_exp2_fine(k) - d));
+  }
   double worst_r = 0;
   double worst_g = 0;
   for (int j = 0; j <= 1024; j++) {
-    double t = std::exp2(j / 1024.0) * 1073741824.0;
     double r = 16777216.0 / (1.0 + j / 1024.0);
     double g = std::log2(1.0 + j / 1024.0) * 1073741824.0;
-    worst_t = std::fmax(worst_t, std::fabs(ew_k_table_exp2(j) - t));
     worst_r = std::fmax(worst_r, std::fabs(ew_k_table_recip(j) - r));
     worst_g = std::fmax(worst_g, std::fabs(ew_k_table_log2(j) - g));
   }
-  printf("tables: max |T - 2^x 2^30| %.4f, |R - 2^24/x| %.4f, |G - log2 x 2^30| %.4f\n", worst_t,
-         worst_r, worst_g);
-  check(worst_t <= 0.5 && worst_r <= 0.5 && worst_g <= 0.5, "tables within half an LSB");
-  check(ew_k_table_exp2(0) == (1u << 30) && ew_k_table_exp2(1024) == (1u << 31), "T ends");
+  printf("tables: max |T1 - 2^x 2^40| %.4f, |D2 - (2^x - 1) 2^40| %.4f, |R - 2^24/x| %.4f, "
+         "|G - log2 x 2^30| %.4f\n", double(worst_t1), double(worst_d2), worst_r, worst_g);
+  check(worst_t1 <= 0.5001L && worst_d2 <= 0.5001L && worst_r <= 0.5 && worst_g <= 0.5,
+        "tables within half an LSB");
+  check(ew_k_table_exp2_coarse(0) == (uint64_t(1) << 40) && ew_k_table_exp2_fine(0) == 0,
+        "T1 and D2 start at 2^40 and 0");
+  bool widths = true;
+  for (int j = 0; j < 1024; j++) widths &= ew_k_table_exp2_coarse(j) < (uint64_t(1) << 41);
+  for (int k = 0; k < 1024; k++) {
+    widths &= ew_k_table_exp2_fine(k + 1) < (1u << 30);
+    widths &= ew_k_table_exp2_fine(k + 1) - ew_k_table_exp2_fine(k) < (1u << 20);
+  }
+  check(widths, "T1 fits 41 bits, D2 30 bits, D2 steps below 2^20");
   check(ew_k_table_recip(0) == (1u << 24) && ew_k_table_recip(1024) == (1u << 23), "R ends");
   check(ew_k_table_log2(0) == 0 && ew_k_table_log2(1024) == (1u << 30), "G ends");
+
+  // The generated RTL tables hold the model's entries
+  std::vector<uint64_t> t1 = sv_table("rtl/ew_exp2_coarse_table.sv");
+  std::vector<uint64_t> d2 = sv_table("rtl/ew_exp2_fine_table.sv");
+  std::vector<uint64_t> rr = sv_table("rtl/ew_recip_table.sv");
+  std::vector<uint64_t> gg = sv_table("rtl/ew_log2_table.sv");
+  bool same = t1.size() == 1024 && d2.size() == 1025 && rr.size() == 1025 && gg.size() == 1025;
+  for (size_t j = 0; same && j < 1024; j++) same &= t1[j] == ew_k_table_exp2_coarse(int(j));
+  for (size_t j = 0; same && j < 1025; j++) {
+    same &= d2[j] == ew_k_table_exp2_fine(int(j));
+    same &= rr[j] == ew_k_table_recip(int(j));
+    same &= gg[j] == ew_k_table_log2(int(j));
+  }
+  printf("RTL tables: T1 %zu, D2 %zu, R %zu, G %zu entries read\n", t1.size(), d2.size(),
+         rr.size(), gg.size());
+  check(same, "generated RTL tables equal the model's tables");
 
   // Reciprocal and log2 over every l mantissa step of 2^-13
   double worst_rc = 0;
@@ -432,40 +521,100 @@ void test_tables() {
   check(worst_rc < rc_bound, "reciprocal relative error within the table bound");
 }
 
+// rne(y / 2^drop) of an integer y
+uint64_t rne_shift(uint64_t y, int drop) {
+  uint64_t q = y >> drop;
+  uint64_t rem = y & ((uint64_t(1) << drop) - 1);
+  uint64_t half = uint64_t(1) << (drop - 1);
+  if (rem > half || (rem == half && (q & 1))) q++;
+  return q;
+}
+
 void test_exp2() {
-  // Sweep x over [-64, 0] with a fixed generator and structured points
+  // y against 2^(f / 2^32) 2^40 in long double, and p and p24 against 2^x,
+  // over random points of [-64, 0] and points around every table step
   std::mt19937_64 rng(7);
-  double worst = 0;
+  long double worst_y = 0;
+  long double worst_p = 0;
+  long double worst_p24 = 0;
   int64_t worst_x = 0;
-  int n = 0;
+  long n = 0;
+  long from_y_bad = 0;
   auto probe = [&](int64_t x) {
-    uint32_t p = ew_k_exp2(x);
-    double want = std::exp2(double(x) / 4294967296.0);
-    double rel = std::fabs(fp32_value(p) - want) / want;
-    if (rel > worst) {
-      worst = rel;
+    uint32_t f = uint32_t(x & 0xFFFFFFFFu);
+    int64_t i = x >> 32;
+    uint64_t y = ew::exp2_y(f);
+    long double want_y = std::exp2l((long double)f / 4294967296.0L) * std::ldexp(1.0L, 40);
+    long double ey = std::fabs((long double)y - want_y);
+    if (ey > worst_y) worst_y = ey;
+    uint64_t p = ew_k_exp2(x);
+    uint32_t p24 = ew_k_exp2_sum(x);
+    long double want = std::exp2l((long double)x / 4294967296.0L);
+    long double rp = std::fabs(x40_value(p) - want) / want;
+    long double rp24 = std::fabs((long double)fp32_value(p24) - want) / want;
+    if (rp > worst_p) {
+      worst_p = rp;
       worst_x = x;
+    }
+    if (rp24 > worst_p24) worst_p24 = rp24;
+    // Both roundings straight from y
+    uint64_t q = rne_shift(y, 9);
+    int64_t e = i + 127;
+    if (q >> 32) {
+      q >>= 1;
+      e++;
+    }
+    uint64_t q24 = rne_shift(y, 17);
+    int64_t e24 = i + 127;
+    if (q24 >> 24) {
+      q24 >>= 1;
+      e24++;
+    }
+    if (p != ((uint64_t(e) << 31) | (q & 0x7FFFFFFFu)) ||
+        p24 != ((uint32_t(e24) << 23) | (uint32_t(q24) & 0x7FFFFFu))) {
+      from_y_bad++;
     }
     n++;
   };
-  for (int i = 0; i < 2000000; i++) {
-    probe(-int64_t(rng() % (uint64_t(64) << 32)));
+  for (int i = 0; i < 4000000; i++) probe(-int64_t(rng() % ((uint64_t(64) << 32) + 1)));
+  for (int64_t j = 0; j <= 4096; j++) {
+    for (int64_t off = -3; off <= 3; off++) {
+      int64_t x = -(j << 20) + off;
+      if (x <= 0 && x >= -(int64_t(64) << 32)) probe(x);
+    }
   }
-  for (int64_t j = 0; j < 4096; j++) {
-    for (int64_t off = -2; off <= 2; off++) probe(-(j << 20) + off - 3);
+  for (int64_t k = 0; k < 1024; k++) {
+    for (int64_t u : {0, 1, 2047, 2048, 4095}) probe(-int64_t(1) - ((k << 12) | u));
   }
-  printf("exp2: %d points, max relative error %.3e (2^%.2f) at x = %lld\n", n, worst,
-         std::log2(worst), static_cast<long long>(worst_x));
-  check(worst < std::ldexp(1.0, -21), "exp2 relative error below 2^-21");
+  printf("exp2: %ld points, max |y - 2^f 2^40| %.4f LSB, p max relative error %.3Le (2^%.2f) "
+         "at x = %lld, p24 %.3Le (2^%.2f)\n", n, double(worst_y), worst_p,
+         double(std::log2(worst_p)), static_cast<long long>(worst_x), worst_p24,
+         double(std::log2(worst_p24)));
+  // y: T1 and D2 entries half an LSB each, D2 chord error below 2^-4 LSB, the
+  // two floors one LSB each, the truncated T1 >> 9 under 0.36 LSB; V's error
+  // counts up to twice in y: 0.5 + 2 (0.5 + 0.03 + 1) + 1 + 0.36 = 4.9 LSB
+  check(worst_y < 4.9L, "exp2 y within 4.9 LSB of 2^40 y (2^-37.7 relative)");
+  check(worst_p < std::ldexp(1.0L, -32) + std::ldexp(4.9L, -40), "p within half an X40 ULP plus y");
+  check(worst_p24 < std::ldexp(1.0L, -24) + std::ldexp(4.9L, -40), "p24 within half an FP32 ULP plus y");
+  check(from_y_bad == 0, "p and p24 rounded from y directly (" + std::to_string(from_y_bad) + " bad)");
 
   // Exact points and the flush floor
-  check(ew_k_exp2(0) == 0x3F800000u, "exp2(0) = 1");
-  check(ew_k_exp2(-(int64_t(1) << 32)) == 0x3F000000u, "exp2(-1) = 0.5");
-  check(ew_k_exp2(-(int64_t(64) << 32)) == 0x1F800000u, "exp2(-64) = 2^-64");
-  check(ew_k_exp2(-(int64_t(64) << 32) - 1) == 0, "exp2 below -64 flushes");
+  check(ew_k_exp2(0) == 0x3F80000000ull, "exp2(0) = 1");
+  check(ew_k_exp2_sum(0) == 0x3F800000u, "p24(0) = 1");
+  check(ew_k_exp2(-(int64_t(1) << 32)) == 0x3F00000000ull, "exp2(-1) = 0.5");
+  check(ew_k_exp2(-(int64_t(64) << 32)) == (uint64_t(63) << 31), "exp2(-64) = 2^-64");
+  check(ew_k_exp2_sum(-(int64_t(64) << 32)) == 0x1F800000u, "p24(-64) = 2^-64");
+  check(ew_k_exp2(-(int64_t(64) << 32) - 1) == 0 && ew_k_exp2_sum(-(int64_t(64) << 32) - 1) == 0,
+        "exp2 below -64 flushes");
   check(ew_k_exp2(-(int64_t(1) << 48)) == 0, "exp2 of the most negative score flushes");
-  // Interpolation gives y = 2^31 - 89, and y / 2^7 rounds down to 2^24 - 1
-  check(ew_k_exp2(-1) == 0x3F7FFFFFu, "exp2(-2^-32) one below 1");
+  // x = -2^-32: i = -1 and y = 2^41 - 356, so y / 2^9 = 2^32 - 0.70 rounds to
+  // 2^32 - 1 (p one X40 ULP below 1) and y / 2^17 carries (p24 = 1)
+  check(ew_k_exp2(-1) == 0x3F7FFFFFFFull, "p(-2^-32) one ULP below 1");
+  check(ew_k_exp2_sum(-1) == 0x3F800000u, "p24(-2^-32) rounds up to 1 with the carry");
+  // x = -2^-22: 1 - 2^-22 ln 2 lies 0.54 ULP below the X40 value 1 - 2^-22 ln2 rounded
+  uint64_t pm = ew_k_exp2(-(int64_t(1) << 10));
+  long double want = std::exp2l(-std::ldexp(1.0L, -22));
+  check(std::fabs(x40_value(pm) - want) <= std::ldexp(0.51L, -32), "p(-2^-22) nearest below 1");
 }
 
 void test_rounding() {
@@ -501,39 +650,95 @@ void test_rounding() {
 
   // rnd16 through the normalizer with l = 1 (rc = 2^24, e = 0)
   check(ew_k_recip(one) == (1u << 24), "recip(1) = 2^24");
-  check(ew_k_normalize(0x3F808000u, one) == 0x3F80, "rnd16 tie to even, down");
-  check(ew_k_normalize(0x3F818000u, one) == 0x3F82, "rnd16 tie to even, up");
-  check(ew_k_normalize(0x3F808001u, one) == 0x3F81, "rnd16 above the tie");
-  check(ew_k_normalize(0x3FFFFFFFu, one) == 0x4000, "rnd16 carry into the exponent");
-  check(ew_k_normalize(0x7F7FFFFFu, one) == 0x7F80, "rnd16 overflow to infinity");
-  check(ew_k_normalize(0xFF7F0000u, one) == 0xFF7F, "rnd16 largest finite kept");
-  check(ew_k_normalize(0x00800000u, 0x40000000u) == 0x0000, "rnd16 flush below 2^-126");
-  check(ew_k_normalize(0x80800000u, 0x40000000u) == 0x8000, "rnd16 flush keeps the sign");
-  check(ew_k_normalize(0x7FC00000u, one) == 0x7FC0, "rnd16 NaN");
-  check(ew_k_normalize(0x40400000u, 0x40400000u) == 0x3F80, "3 / 3 = 1");
-  check(ew_k_normalize(0x40A00000u, 0x40000000u) == 0x4020, "5 / 2 = 2.5");
+  check(ew_k_normalize(wacc_of32(0x3F808000u), one) == 0x3F80, "rnd16 tie to even, down");
+  check(ew_k_normalize(wacc_of32(0x3F818000u), one) == 0x3F82, "rnd16 tie to even, up");
+  check(ew_k_normalize(wacc_of32(0x3F808001u), one) == 0x3F81, "rnd16 above the tie");
+  check(ew_k_normalize(wacc_of32(0x3FFFFFFFu), one) == 0x4000, "rnd16 carry into the exponent");
+  check(ew_k_normalize(wacc_of32(0x7F7FFFFFu), one) == 0x7F80, "rnd16 overflow to infinity");
+  check(ew_k_normalize(wacc_of32(0xFF7F0000u), one) == 0xFF7F, "rnd16 largest finite kept");
+  check(ew_k_normalize(wacc_of32(0x00800000u), 0x40000000u) == 0x0000, "rnd16 flush below 2^-126");
+  check(ew_k_normalize(wacc_of32(0x80800000u), 0x40000000u) == 0x8000, "rnd16 flush keeps the sign");
+  check(ew_k_normalize(wacc(5, 0, true), one) == 0x7FC0, "rnd16 NaN");
+  check(ew_k_normalize(wacc(0, 100), one) == 0x0000, "man 0 gives +0");
+  check(ew_k_normalize(wacc_of32(0x40400000u), 0x40400000u) == 0x3F80, "3 / 3 = 1");
+  check(ew_k_normalize(wacc_of32(0x40A00000u), 0x40000000u) == 0x4020, "5 / 2 = 2.5");
+  // A 47-bit man keeps every bit up to the single rounding: (2^46 + 2^38 + 1) 2^-46
+  check(ew_k_normalize(wacc((int64_t(1) << 46) + (int64_t(1) << 38) + 1, -46), one) == 0x3F81,
+        "47-bit man rounded once, above the tie");
+  check(ew_k_normalize(wacc(-(int64_t(1) << 46) - (int64_t(1) << 38), -46), one) == 0xBF80,
+        "negative man, tie to even");
 
-  // Query scaling
-  check(ew_k_qscale(0x3FC0, 0x40000000u) == 0x40400000u, "1.5 x 2 = 3");
+  // Query scaling into X40: exact, only flush and overflow
+  check(ew_k_qscale(0x3FC0, 0x40000000u) == x40_of32(0x40400000u), "1.5 x 2 = 3");
+  check(ew_k_qscale(0x3F81, 0x3F800001u) == 0x3F81000102ull, "8 x 24 bits kept whole");
   check(ew_k_qscale(0x0040, 0x40000000u) == 0u, "subnormal query is zero");
-  check(ew_k_qscale(0x7F80, 0u) == 0x7FC00000u, "inf query x 0 is NaN");
-  check(ew_k_qscale(0x7F00, 0x7F000000u) == 0x7F800000u, "query scaling overflows");
+  check(ew_k_qscale(0x8080, 0x3F000000u) == (uint64_t(1) << 39), "2^-127 flushes to -0");
+  check(ew_k_qscale(0x7F80, 0u) == 0x7FC0000000ull, "inf query x 0 is NaN");
+  check(ew_k_qscale(0xFFC1, 0x3F800000u) == 0x7FC0000000ull, "NaN query gives the canonical NaN");
+  check(ew_k_qscale(0x7F00, 0x7F000000u) == 0x7F80000000ull, "query scaling overflows");
+  check(ew_k_qscale(0xFF00, 0x3F800000u) == 0xFF00000000ull, "-2^127 kept");
 
-  // Rescale
+  // rnd40 through p x b against the exact product (independent rounding)
+  std::mt19937_64 rng(5);
+  int bad40 = 0;
+  for (int it = 0; it < 1000000; it++) {
+    uint64_t p = (uint64_t(rng() % 254 + 1) << 31) | (rng() & 0x7FFFFFFFu) | ((rng() & 1) << 39);
+    uint32_t b = uint32_t(rng() % 254 + 1) << 23 | uint32_t(rng() & 0x7FFFFFu) | uint32_t(rng() & 1) << 31;
+    if (it % 4 == 0) b &= 0xFFFF0000u;  // short significands give exact ties
+    uint64_t got = ew_k_mul40(p, b);
+    uint64_t ps;
+    int pe;
+    x40_parts(p, &ps, &pe);
+    u128 mag = u128(ps) * ((b & 0x7FFFFF) | 0x800000);
+    int e = pe + int((b >> 23) & 0xFF) - 150;  // exact value mag * 2^e
+    bool neg = ((p >> 39) ^ (b >> 31)) & 1;
+    // Nearest 32-bit significand, ties to even, checked by distance
+    int top = 127 - __builtin_clzll(uint64_t(mag >> 64)) ;
+    if ((mag >> 64) == 0) top = 63 - __builtin_clzll(uint64_t(mag));
+    int sh = top - 31;
+    u128 lo = mag >> sh;
+    u128 rem = mag - (lo << sh);
+    u128 half = u128(1) << (sh - 1);
+    u128 q = (rem > half || (rem == half && (lo & 1))) ? lo + 1 : lo;
+    int qe = e + sh;
+    if (q >> 32) {
+      q >>= 1;
+      qe++;
+    }
+    int be = qe + 31 + 127;
+    uint64_t want;
+    if (be < 1) want = 0;
+    else if (be >= 255) want = 0x7F80000000ull;
+    else want = (uint64_t(be) << 31) | (uint64_t(q) & 0x7FFFFFFFu);
+    want |= uint64_t(neg) << 39;
+    if (got != want) {
+      if (bad40 < 4) printf("  rnd40 p %s b %s got %s want %s\n", hex(p).c_str(), hex(b).c_str(),
+                            hex(got).c_str(), hex(want).c_str());
+      bad40++;
+    }
+  }
+  check(bad40 == 0, "rnd40 of p x b nearest even, flush and overflow, 10^6 products");
+  check(ew_k_mul40(0x7F00000001ull, 0x3F800000u) == 0x7F00000001ull, "X40 x 1 exact");
+  check(ew_k_mul40(0x7F00000001ull, 0x3F000000u) == 0x7E80000001ull, "X40 x 0.5 exact");
+  // (1 + 2^-31)(1 + 2^-23) = 1 + 2^-23 + 2^-31 + 2^-54: above the tie at 2^-31 rounds up
+  check(ew_k_mul40(0x7F00000001ull, 0x3F800001u) == 0x7F00000101ull, "rnd40 below the tie");
+  // (1 + 2^-31) x 1.5 = 1.5 + 1.5 2^-31, sig ...1 + 0.5 ULP tie rounds to even
+  check(ew_k_mul40(0x7F00000001ull, 0x3FC00000u) == 0x7F40000002ull, "rnd40 tie to even");
+  check(ew_k_mul40(0x0080000000ull, 0x3F000000u) == 0u, "rnd40 flush below 2^-126");
+  check(ew_k_mul40(0x00FFFFFFFFull, 0x3F7FFFFFu) == 0x00FFFFFEFFull, "near 2^-125 stays normal");
+  check(ew_k_mul40(0x00FFFFFFFFull, 0x3F000000u) == 0u, "just below 2^-126 flushes");
+  check(ew_k_mul40(0x0080000000ull, 0x3F7FFFFFu) == 0u, "exact below 2^-126 flushes");
+  check(ew_k_mul40(0x7F7FFFFFFFull, 0x40000000u) == 0x7F80000000ull, "rnd40 overflow");
+  check(ew_k_mul40(0x7F80000000ull, 0u) == 0x7FC0000000ull, "inf x 0 is NaN");
+  check(ew_k_mul40(0x7F00000000ull, 0x7FC00000u) == 0x7FC0000000ull, "NaN scale");
+  check(ew_k_mul40(0u, 0x7F800000u) == 0x7FC0000000ull, "0 x inf is NaN");
+  check(ew_k_mul40(0x7F00000000ull, 0xFF800000u) == 0xFF80000000ull, "1 x -inf");
+
+  // Rescale of l (FP32)
   check(ew_k_rescale(0x3F800000u, 3) == 0x3E000000u, "1 x 2^-3");
   check(ew_k_rescale(0x3F800000u, 127) == 0u, "rescale flush");
-  check(ew_k_rescale(0xBF800000u, 127) == 0x80000000u, "rescale flush keeps the sign");
   check(ew_k_rescale(0x7F000000u, 255) == 0u, "shift of 255 clears");
   check(ew_k_rescale(0x7FC00000u, 300) == 0x7FC00000u, "NaN stays NaN");
-
-  // Product accumulation, one rounding
-  check(ew_k_fma_pv(0u, 0x3F800000u, 0x3F80) == 0x3F800000u, "0 + 1 x 1");
-  check(ew_k_fma_pv(0x3F800000u, 0x33800001u, 0x3F80) == 0x3F800001u, "single rounding of p x v");
-  check(ew_k_fma_pv(0x3F800000u, 0u, 0x7FC0) == 0x7FC00000u, "NaN value whatever p is");
-  check(ew_k_fma_pv(0x80000000u, 0x3F800000u, 0x0000) == 0u, "-0 + (+0) = +0");
-  check(ew_k_fma_pv(0x3F800000u, 0x3F800000u, 0xBF80) == 0u, "exact cancellation is +0");
-  // (1 + 2^-23) x (1 + 2^-7) + -1: exact 2^-7 + 2^-23 + 2^-30
-  check(ew_k_fma_pv(0xBF800000u, 0x3F800001u, 0x3F81) == 0x3C000081u, "no intermediate rounding");
 
   // Page sum order: p2 + p3 is formed before it meets p0, a running sum would lose it
   uint32_t p16[16];
@@ -546,40 +751,251 @@ void test_rounding() {
   check(ew_k_page_sum(p16) == 0x3F800001u, "page sum tie at level 1 rounds to even");
 }
 
+// Exact value of an accumulator as i128 at LSB weight 2^lsb (exp >= lsb)
+i128 wacc_exact(uint64_t w, int lsb) { return i128(wacc_man(w)) << (wacc_exp(w) - lsb); }
+
+void test_wacc() {
+  const uint64_t fresh = wacc(0, -2048);
+  check(ew_k_wacc_fresh() == fresh, "fresh accumulator: man 0, exp -2048");
+  // Rescale and scale
+  check(ew_k_wacc_rescale(wacc(12345, -40), 3) == wacc(12345, -43), "rescale by 3");
+  check(ew_k_wacc_rescale(wacc(12345, -40), 0) == wacc(12345, -40), "rescale by 0");
+  check(ew_k_wacc_rescale(wacc(12345, -40), 254) == wacc(12345, -294), "rescale by 254 keeps");
+  check(ew_k_wacc_rescale(wacc(12345, -40), 255) == fresh, "rescale code 255 clears");
+  check(ew_k_wacc_rescale(wacc(-7, -1900), 148) == wacc(-7, -2048), "rescale to exactly -2048 kept");
+  check(ew_k_wacc_rescale(wacc(-7, -1900), 149) == fresh, "rescale below -2048 clears");
+  check(ew_k_wacc_rescale(wacc(9, -40, true), 255) == wacc(9, -40, true), "NaN unchanged by rescale");
+  check(ew_k_wacc_scale(wacc(9, -40), 1000) == wacc(9, -1040), "scale by 1000");
+  check(ew_k_wacc_scale(wacc(9, -40), 2009) == fresh, "scale below -2048 clears");
+  check(ew_k_wacc_scale(wacc(9, -40), 2147483647) == fresh, "scale by 2^31 - 1 clears");
+  check(ew_k_wacc_scale(wacc(9, -40, true), 5000) == wacc(9, -40, true), "NaN unchanged by scale");
+
+  // Add of one product
+  const uint64_t one40 = 0x3F80000000ull;
+  check(ew_k_wacc_fma(fresh, one40, 0x3F80) == wacc(int64_t(1) << 43, -43), "0 + 1 x 1: B = 2^43, ep = -43");
+  check(ew_k_wacc_fma(fresh, one40 | (uint64_t(1) << 39), 0x3F80) == wacc(-(int64_t(1) << 43), -43),
+        "negative product");
+  check(ew_k_wacc_fma(wacc(77, -50), 0u, 0x3F80) == wacc(77, -50), "p zero leaves it unchanged");
+  check(ew_k_wacc_fma(wacc(77, -50), one40, 0x8000) == wacc(77, -50), "v zero leaves it unchanged");
+  check(ew_k_wacc_fma(wacc(77, -50), one40, 0x7FC1) == wacc(77, -50, true), "NaN value sets nan");
+  check(ew_k_wacc_fma(wacc(77, -50), one40, 0xFF80) == wacc(77, -50, true), "inf value sets nan");
+  check(ew_k_wacc_fma(wacc(77, -50), 0x7F80000000ull, 0x3F80) == wacc(77, -50, true), "inf pv sets nan");
+  check(ew_k_wacc_fma(wacc(77, -50), 0xFFC0000000ull, 0x0000) == wacc(77, -50, true), "NaN pv, v zero sets nan");
+  check(ew_k_wacc_fma(wacc(1, -50, true), one40, 0x3F80) == wacc(1, -50, true), "NaN freezes man and exp");
+  check(ew_k_wacc_fma(wacc(1, -50, true), one40, 0x7FC0) == wacc(1, -50, true), "NaN stays frozen");
+  check(ew_k_wacc_fma(wacc(0, 100), one40, 0x3F80) == wacc(int64_t(1) << 43, -43),
+        "zero man takes the product at its own exponent");
+  check(ew_k_wacc_fma(wacc(0, -2048), one40, 0x3F80) == wacc(int64_t(1) << 43, -43), "fresh takes it too");
+
+  // 1 + small terms: 2^-50 and -2^-50 round to 0, half an LSB ties to even
+  uint64_t a1 = ew_k_wacc_fma(fresh, one40, 0x3F80);
+  check(ew_k_wacc_fma(a1, 0x2680000000ull, 0x3F80) == a1, "2^-50 rounds to 0");
+  check(ew_k_wacc_fma(a1, 0xA680000000ull, 0x3F80) == a1, "-2^-50 rounds to 0");
+  check(ew_k_wacc_fma(a1, 0x2980000000ull, 0x3F80) == a1, "half an LSB ties to even (0)");
+  check(ew_k_wacc_fma(a1, 0x2A40000000ull, 0x3F80) == wacc((int64_t(1) << 43) + 2, -43),
+        "1.5 LSB ties to even (2)");
+  check(ew_k_wacc_fma(a1, 0xAA40000000ull, 0x3F80) == wacc((int64_t(1) << 43) - 2, -43),
+        "-1.5 LSB ties to even (-2)");
+  check(ew_k_wacc_fma(a1, 0xA9A0000000ull, 0x3F80) == wacc((int64_t(1) << 43) - 1, -43),
+        "-0.625 LSB rounds to -1");
+  // Signed nearest even right shift
+  check(ew::rsh(-3, 1) == -2 && ew::rsh(-1, 1) == 0 && ew::rsh(-5, 1) == -2 && ew::rsh(5, 1) == 2 &&
+            ew::rsh(3, 1) == 2 && ew::rsh(7, 2) == 2 && ew::rsh(6, 2) == 2 && ew::rsh(10, 2) == 2 &&
+            ew::rsh(-7, 2) == -2 && ew::rsh(123, 0) == 123 && ew::rsh(int64_t(1) << 46, 48) == 0 &&
+            ew::rsh(int64_t(3) << 46, 48) == 1 && ew::rsh(-(int64_t(1) << 46), 80) == 0,
+        "rsh nearest even for both signs");
+  // man at 2^45 is big: exp rises by one before the add
+  check(ew_k_wacc_fma(wacc(int64_t(1) << 45, -43), one40, 0x3F80) ==
+            wacc((int64_t(1) << 44) + (int64_t(1) << 42), -42), "big man shifts first");
+  check(ew_k_wacc_fma(wacc((int64_t(1) << 45) - 1, -43), one40, 0x3F80) ==
+            wacc((int64_t(1) << 45) - 1 + (int64_t(1) << 43), -43), "man below 2^45 stays");
+  check(ew_k_wacc_fma(wacc(-(int64_t(1) << 45), -43), one40, 0x3F80) ==
+            wacc(-(int64_t(1) << 45) + (int64_t(1) << 43), -43), "man at -2^45 is not big");
+  // -2^45 - 1 halves to -2^44 - 0.5, a tie that goes to the even -2^44
+  check(ew_k_wacc_fma(wacc(-(int64_t(1) << 45) - 1, -43), one40, 0x3F80) ==
+            wacc(-(int64_t(1) << 44) + (int64_t(1) << 42), -42), "man below -2^45 is big");
+
+  // Sequences of products against the exact rational sum: each add rounds
+  // both operands to 2^enew, half an LSB each, so |exact - acc| <= sum of 2^enew
+  std::mt19937_64 rng(21);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  int bad = 0;
+  long adds = 0;
+  long double worst_rel = 0;
+  for (int seq = 0; seq < 400; seq++) {
+    const int lsb = -90;
+    uint64_t acc = fresh;
+    i128 exact = 0;
+    i128 bound = 0;
+    int len = 1 + int(rng() % 6000);
+    bool same_sign = seq % 10 == 0;
+    int pspread = 1 + int(rng() % 30);
+    for (int t = 0; t < len; t++) {
+      uint64_t p = (uint64_t(127 - rng() % pspread) << 31) | (rng() & 0x7FFFFFFFu);
+      uint16_t v = bf16_of(same_sign ? std::fabs(normal(rng)) + 1e-3 : normal(rng));
+      if ((v & 0x7F80) == 0) v = 0x3F80;
+      acc = ew_k_wacc_fma(acc, p, v);
+      uint64_t ps;
+      int pe;
+      x40_parts(p, &ps, &pe);
+      int ve = int((v >> 7) & 0xFF) - 134;
+      i128 term = i128(ps * ((v & 0x7F) | 0x80)) << (pe + ve - lsb);
+      exact += (v >> 15) ? -term : term;
+      bound += i128(1) << (wacc_exp(acc) - lsb);
+      adds++;
+    }
+    i128 diff = exact - wacc_exact(acc, lsb);
+    if (diff < -bound || diff > bound) bad++;
+    long double ev = std::ldexp((long double)exact, lsb);
+    long double dv = std::ldexp((long double)diff, lsb);
+    if (ev != 0 && same_sign) worst_rel = std::fmax(worst_rel, std::fabs(dv / ev));
+  }
+  printf("wide accumulator: %ld adds in 400 sequences, %d outside the bound, same-sign "
+         "relative error at most 2^%.1f\n", adds, bad, double(std::log2(worst_rel + 1e-300L)));
+  check(bad == 0, "wide accumulator against exact sums");
+  check(worst_rel < std::ldexp(1.0L, -30), "same-sign sums keep 2^-30 relative");
+
+  // Headroom: 10^5 largest products of one sign never leave 48 bits
+  uint64_t big_pos = fresh;
+  uint64_t big_neg = fresh;
+  for (int t = 0; t < 100000; t++) {
+    big_pos = ew_k_wacc_fma(big_pos, 0x7F7FFFFFFFull, 0x3FFF);
+    big_neg = ew_k_wacc_fma(big_neg, 0x7F7FFFFFFFull, 0xBFFF);
+  }
+  check(wacc_man(big_pos) > 0 && wacc_man(big_neg) < 0, "10^5 largest products stay in range");
+
+  // Wide add: an operand moves up one step only at |man| >= 2^45, both
+  // floored, 0 <= exact - sum < 2^(exp + 1)
+  bad = 0;
+  for (int it = 0; it < 200000; it++) {
+    int64_t mx = int64_t(rng() & ((uint64_t(1) << 47) - 1)) - (int64_t(1) << 46);
+    int64_t my = int64_t(rng() & ((uint64_t(1) << 47) - 1)) - (int64_t(1) << 46);
+    mx >>= rng() % 47;
+    my >>= rng() % 47;
+    if (it % 8 == 0) mx = -(int64_t(1) << 46);
+    if (it % 8 == 1) my = (int64_t(1) << 46) - 1;
+    int ex = -100 + int(rng() % 60);
+    int ey = ex - 60 + int(rng() % 120);
+    uint64_t x = wacc(mx, ex);
+    uint64_t y = wacc(my, ey);
+    uint64_t r = ew_k_wacc_add(x, y);
+    int lsb = std::min(ex, ey);
+    i128 diff = wacc_exact(x, lsb) + wacc_exact(y, lsb) - wacc_exact(r, lsb);
+    int bx = (mx < -(int64_t(1) << 45) || mx >= (int64_t(1) << 45)) ? 1 : 0;
+    int by = (my < -(int64_t(1) << 45) || my >= (int64_t(1) << 45)) ? 1 : 0;
+    bool ok = wacc_exp(r) == std::max(ex + bx, ey + by) && diff >= 0 &&
+              diff < (i128(1) << (wacc_exp(r) + 1 - lsb)) && !wacc_nan(r);
+    if (!ok) bad++;
+  }
+  check(bad == 0, "wide add against exact sums, 2 x 10^5 pairs");
+  check(ew_k_wacc_add(wacc(3, -10, true), wacc(4, -10)) == wacc(7, -10, true), "wide add keeps nan");
+  check(ew_k_wacc_add(fresh, fresh) == fresh, "two fresh accumulators");
+  check(ew_k_wacc_add(wacc(int64_t(1) << 45, -10), wacc(3, -10)) == wacc((int64_t(1) << 44) + 1, -9),
+        "big operand moves both up one step");
+
+  // 300 merges of similar values keep the bank's precision
+  uint64_t bank = wacc(int64_t(5) << 42, -40);
+  i128 exact = i128(5) << 42;
+  for (int i = 0; i < 300; i++) {
+    int64_t m = int64_t(rng() % (uint64_t(1) << 44)) - (int64_t(1) << 43);
+    bank = ew_k_wacc_add(bank, wacc(m, -40));
+    exact += m;
+  }
+  i128 drift = exact - wacc_exact(bank, -40);
+  check(drift >= 0 && drift < (i128(600) << 1) && wacc_exp(bank) <= -37,
+        "300 merges lose at most a few LSBs and the exponent follows the value");
+  check(ew_k_wacc_add(wacc(-1, -10), wacc(-(int64_t(1) << 46), 200)) ==
+            wacc(-1 - (int64_t(1) << 45), 201), "shift of 211 gives -1");
+}
+
 void test_scores() {
-  std::vector<uint32_t> qp(256, 0);
+  std::vector<uint64_t> qp(256, 0);
   std::vector<uint16_t> k(256, 0);
-  qp[0] = 0x40400000u;  // 3.0
-  qp[1] = 0x3F000000u;  // 0.5
+  qp[0] = x40_of32(0x40400000u);  // 3.0
+  qp[1] = x40_of32(0x3F000000u);  // 0.5
   k[0] = 0x3F80;
   k[1] = 0xBF80;
   check(ew_k_score(qp.data(), k.data(), 64) == int64_t(5) << 31, "3 - 0.5 = 2.5");
-  qp[1] = 0x2B800000u;  // 2^-40, aligned shift 41 drops it
+  qp[1] = x40_of32(0x29000000u);  // 2^-45, aligned shift 46 drops it
   k[1] = 0x3F80;
-  check(ew_k_score(qp.data(), k.data(), 64) == int64_t(3) << 32, "term below the alignment dropped");
-  qp[1] = 0xBD800000u;  // -2^-4 x 1, truncation of a negative term toward zero
+  check(ew_k_score(qp.data(), k.data(), 64) == int64_t(3) << 32, "term at shift 46 dropped");
+  qp[1] = x40_of32(0xBD800000u);  // -2^-4 x 1
   check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(3) << 32) - (int64_t(1) << 28),
         "negative term exact");
-  qp[0] = 0x3F800000u;  // 1
-  qp[1] = 0x2F800000u;  // 2^-32, sh = 32 keeps 2^-32 x 2^6 of headroom
+  qp[0] = x40_of32(0x3F800000u);  // 1
+  qp[1] = x40_of32(0x2F800000u);  // 2^-32: one LSB of s
   k[0] = 0x3F80;
   check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32) + 1, "one LSB term kept");
-  qp[1] = 0x2F000000u;  // 2^-33, below one LSB of s, floor drops it
+  qp[1] = x40_of32(0x2F000000u);  // 2^-33, below one LSB of s, floor drops it
   check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32), "half LSB floored");
-  qp[1] = 0xAF000000u;  // -2^-33, floor toward minus infinity
+  qp[1] = x40_of32(0xAF000000u);  // -2^-33, floor toward minus infinity
   check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32) - 1, "negative half LSB floored");
+  // Two halves of an LSB add up before the floor (the sum is exact below s's LSB)
+  qp[2] = x40_of32(0x2F000000u);
+  qp[1] = x40_of32(0x2F000000u);
+  k[2] = 0x3F80;
+  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32) + 1, "terms below the LSB add exactly");
+  // The full 32-bit q' significand reaches the sum: q' = 1 + 2^-31, k = 2^8
+  std::fill(qp.begin(), qp.end(), 0);
+  std::fill(k.begin(), k.end(), 0);
+  qp[0] = 0x3F80000001ull;
+  k[0] = 0x4380;  // 256
+  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(256) << 32) + 512, "32-bit q' significand used");
+
+  // Random rows against the exact dot product: |s - 2^32 q.k| < D 2^(E - 266) + 1
+  std::mt19937_64 rng(13);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  int bad = 0;
+  long double worst = 0;
+  for (int it = 0; it < 20000; it++) {
+    int d = 64 << (it % 3);
+    for (int i = 0; i < d; i++) {
+      double c = 1.4426950408889634 / std::sqrt(double(d));
+      qp[i] = ew_k_qscale(bf16_of(normal(rng) * std::ldexp(1.0, int(rng() % 8) - 4)), fp32_bits(float(c)));
+      k[i] = bf16_of(normal(rng) * std::ldexp(1.0, int(rng() % 8) - 4));
+      if (rng() % 16 == 0) qp[i] = 0;
+    }
+    int eq = int(ew_k_max_exp40(qp.data(), d));
+    int ek = int(ew_k_max_exp16(k.data(), d));
+    // Exact sum at LSB weight 2^-100 (terms below 2^-60 left out, far below the bound)
+    i128 exact = 0;
+    for (int i = 0; i < d; i++) {
+      if (((qp[i] >> 31) & 0xFF) == 0 || ((k[i] >> 7) & 0xFF) == 0) continue;
+      uint64_t qs;
+      int qe;
+      x40_parts(qp[i], &qs, &qe);
+      int ke = int((k[i] >> 7) & 0xFF) - 134;
+      int sh = qe + ke + 100;
+      if (sh < 0) continue;
+      i128 t = i128(qs * ((k[i] & 0x7F) | 0x80)) << sh;
+      exact += (((qp[i] >> 39) ^ (k[i] >> 15)) & 1) ? -t : t;
+    }
+    // s is in units of 2^-32
+    long double want = std::ldexp((long double)exact, -100 + 32);
+    long double got = (long double)ew_k_score(qp.data(), k.data(), d);
+    long double err = std::fabs(got - want);
+    long double bound = d * std::ldexp(1.0L, eq + ek - 266) + 1;
+    if (err >= bound) bad++;
+    worst = std::fmax(worst, err);
+  }
+  printf("scores: 20000 rows, max |s - 2^32 q.k| %.3Lf LSB of s\n", worst);
+  check(bad == 0, "scores within the alignment and floor bound of the exact dot product");
 
   // Saturation
   std::fill(qp.begin(), qp.end(), 0);
   std::fill(k.begin(), k.end(), 0);
-  qp[0] = 0x47000000u;  // 32768
+  qp[0] = x40_of32(0x47000000u);  // 32768
   k[0] = 0x3F80;
   check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 47) - 1, "positive saturation");
   k[0] = 0xBF80;
   check(ew_k_score(qp.data(), k.data(), 64) == -(int64_t(1) << 47), "negative saturation at -2^15");
-  qp[0] = 0x7F000000u;
+  qp[0] = x40_of32(0x7F000000u);
   k[0] = 0x7F00;
   check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 47) - 1, "largest exponents saturate");
+  std::vector<uint64_t> mx(4, 0);
+  mx[0] = 0x1234000000ull;
+  mx[2] = 0xFF00000000ull;
+  check(ew_k_max_exp40(mx.data(), 4) == 0xFE, "max_exp40 reads bits 38:31");
 
   // FP8 K scale, truncation toward minus infinity
   check(ew_k_score_scale(int64_t(5) << 31, 0x3F000000u) == int64_t(5) << 30, "2.5 x 0.5");
@@ -852,9 +1268,9 @@ void test_extremes() {
     for (int e = 0; e < d; e++) sc.v[t * d + e] = (t < 2) ? 0x7F40 : 0x0000;
   }
   sc.install();
-  check(run(sc) == 0, "overflow status");
-  check(sc.out_bits(0, 0) == 0x7F80, "2^127 x 1.5 twice overflows to +inf");
-  check(((ew_model_record(0) >> 24) & 1) == 0, "infinity is not NaN");
+  check(run(sc) == 0, "large sum status");
+  check(sc.out_bits(0, 0) == 0x7DC0, "2^127 x 1.5 twice does not overflow the wide accumulator");
+  check(((ew_model_record(0) >> 24) & 1) == 0, "no NaN");
 
   // Large values that fit: 2^120 scale
   sc.randomize(107);
@@ -864,7 +1280,7 @@ void test_extremes() {
   check(run(sc) == 0, "large value status");
   compare(sc, "values near 2^120");
 
-  // Values near 2^-100 stay exact, products below 2^-126 flush
+  // Values near 2^-100 stay exact, and products below 2^-126 stay in the wide accumulator
   for (auto &x : sc.v) x = uint16_t((x & 0x807F) | 0x0D80);  // [2^-100, 2^-99)
   sc.install();
   check(run(sc) == 0, "small value status");
@@ -875,8 +1291,9 @@ void test_extremes() {
   sc.k[0] = 0x3F80;  // token 0 score 1, others 0, so p = 0.5 for them
   sc.install();
   check(run(sc) == 0, "underflow status");
-  // Token 0 adds 2^-126, the others add 0.5 x 2^-126 which flushes
-  check(sc.out_bits(0, 0) == 0x0000, "2^-126 / l flushes to zero");
+  // Token 0 adds 2^-126, the others 0.5 x 2^-126, which the wide accumulator
+  // keeps: o = 8.5 x 2^-126 and l = 8.5
+  check(sc.out_bits(0, 0) == 0x0080, "products below 2^-126 kept, output 2^-126");
 }
 
 void test_rows_not_multiple() {
@@ -951,8 +1368,9 @@ void test_split() {
       int i = sc.rows() * sc.dim() + 2 * r;
       lse_diff += (o[i] != whole[i] || o[i + 1] != whole[i + 1]) ? 1 : 0;
     }
-    printf("split %u pages: largest output difference from unsplit %d BF16 ULP, %d LSE words differ\n",
-           part, worst, lse_diff);
+    int merges = int((37 + part) / part) - 1;
+    printf("split %u pages (%d merges): largest output difference from unsplit %d BF16 ULP, "
+           "%d LSE words differ\n", part, merges, worst, lse_diff);
     check(worst <= 2, "split-K differs from unsplit only by rounding");
     compare(sc, "split " + std::to_string(part));
   }
@@ -1259,6 +1677,7 @@ int main() {
   test_tables();
   test_exp2();
   test_rounding();
+  test_wacc();
   test_scores();
   test_fp8();
   test_one_token();

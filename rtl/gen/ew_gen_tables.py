@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 # =============================================================================
 # ew_gen_tables.py
-# Writes the exp2, reciprocal and log2 ROMs
+# Writes the exp2 coarse and fine, reciprocal and log2 ROMs
 # =============================================================================
 """Entries are computed with exact rationals and 80-digit decimals, so no
-entry depends on binary floating-point rounding."""
+entry depends on binary floating-point rounding. An entry whose rounding point
+lies within 10^-30 of a tie stops the script."""
 
 import argparse
 import decimal
@@ -25,9 +26,22 @@ def round_half_up(value):
     return int((value + decimal.Decimal("0.5")).to_integral_value(decimal.ROUND_FLOOR))
 
 
-def exp2_entry(j):
-    # 2^(j/1024) * 2^30
-    return round_half_up(TWO ** (decimal.Decimal(j) / STEPS) * (1 << 30))
+def round_checked(value, name, index):
+    """floor(value + 1/2) of a Decimal that must not sit on a tie."""
+    frac = value - value.to_integral_value(decimal.ROUND_FLOOR)
+    if abs(frac - decimal.Decimal("0.5")) < decimal.Decimal("1e-30"):
+        raise SystemExit("%s entry %d too close to a tie" % (name, index))
+    return round_half_up(value)
+
+
+def exp2_coarse_entry(j):
+    # T1[j] = 2^(j/1024) * 2^40, j = 0..1023
+    return round_checked(TWO ** (decimal.Decimal(j) / STEPS) * (1 << 40), "T1", j)
+
+
+def exp2_fine_entry(k):
+    # D2[k] = (2^(k/2^20) - 1) * 2^40, k = 0..1024
+    return round_checked((TWO ** (decimal.Decimal(k) / (1 << 20)) - 1) * (1 << 40), "D2", k)
 
 
 def recip_entry(j):
@@ -41,10 +55,12 @@ def log2_entry(j):
     return round_half_up(x.ln() / TWO.ln() * (1 << 30))
 
 
+# name, title, width, entry function, entries, next port
 TABLES = [
-    ("ew_exp2_table", "Exp2 table", 32, exp2_entry),
-    ("ew_recip_table", "Reciprocal table", 25, recip_entry),
-    ("ew_log2_table", "Log2 table", 31, log2_entry),
+    ("ew_exp2_coarse_table", "Exp2 coarse table T1", 41, exp2_coarse_entry, 1024, False),
+    ("ew_exp2_fine_table", "Exp2 fine table D2", 30, exp2_fine_entry, 1025, True),
+    ("ew_recip_table", "Reciprocal table", 25, recip_entry, 1025, True),
+    ("ew_log2_table", "Log2 table", 31, log2_entry, 1025, True),
 ]
 
 
@@ -52,8 +68,8 @@ def rule(char="="):
     return "// " + char * 77
 
 
-def module_text(name, title, width, entry):
-    values = [entry(j) for j in range(ENTRIES)]
+def module_text(name, title, width, entry, entries, with_next):
+    values = [entry(j) for j in range(entries)]
     assert all(0 <= v < (1 << width) for v in values)
     digits = (width + 3) // 4
     lines = [
@@ -64,28 +80,39 @@ def module_text(name, title, width, entry):
         "",
         "module %s (" % name,
         "    input  logic [ 9:0] index_i,",
-        "    output logic [%d:0] entry_o," % (width - 1),
-        "    output logic [%d:0] next_o" % (width - 1),
+    ]
+    if with_next:
+        lines += [
+            "    output logic [%d:0] entry_o," % (width - 1),
+            "    output logic [%d:0] next_o" % (width - 1),
+        ]
+    else:
+        lines += ["    output logic [%d:0] entry_o" % (width - 1)]
+    lines += [
         ");",
         "",
-        "  localparam int unsigned ENTRIES = %d;" % ENTRIES,
+        "  localparam int unsigned ENTRIES = %d;" % entries,
         "  localparam int unsigned WIDTH = %d;" % width,
         "",
         "  localparam logic [WIDTH-1:0] TABLE[ENTRIES] = '{",
     ]
     for index, value in enumerate(values):
-        tail = "," if index + 1 < ENTRIES else ""
+        tail = "," if index + 1 < entries else ""
         lines.append("      %d'h%0*x%s" % (width, digits, value, tail))
+    lines += ["  };", ""]
+    if with_next:
+        lines += [
+            "  logic [10:0] index;",
+            "  logic [10:0] next_index;",
+            "",
+            "  assign index      = {1'b0, index_i};",
+            "  assign next_index = index + 11'd1;",
+            "  assign entry_o    = TABLE[index];",
+            "  assign next_o     = TABLE[next_index];",
+        ]
+    else:
+        lines += ["  assign entry_o = TABLE[index_i];"]
     lines += [
-        "  };",
-        "",
-        "  logic [10:0] index;",
-        "  logic [10:0] next_index;",
-        "",
-        "  assign index      = {1'b0, index_i};",
-        "  assign next_index = index + 11'd1;",
-        "  assign entry_o    = TABLE[index];",
-        "  assign next_o     = TABLE[next_index];",
         "",
         "endmodule",
         "",
@@ -99,9 +126,9 @@ def main():
     parser.add_argument("--out", default=os.path.dirname(here),
                         help="folder for the generated modules (default rtl/)")
     args = parser.parse_args()
-    for name, title, width, entry in TABLES:
+    for name, title, width, entry, entries, with_next in TABLES:
         with open(os.path.join(args.out, name + ".sv"), "w", encoding="ascii") as handle:
-            handle.write(module_text(name, title, width, entry))
+            handle.write(module_text(name, title, width, entry, entries, with_next))
 
 
 if __name__ == "__main__":
