@@ -4,9 +4,11 @@
 // =============================================================================
 
 #include "ew_model.h"
+#include "ew_numerics_int.h"
 
 #include <stdint.h>
 
+#include <cmath>
 #include <cstring>
 #include <memory>
 #include <unordered_map>
@@ -88,6 +90,9 @@ struct State {
   bool     fp8_en = true;
   bool     append_en = true;
   bool     tree_en = true;
+  bool     study = false;
+  uint32_t study_exact = 0;
+  std::vector<double> study_out;
   uint32_t record[8] = {0, 0, 0, 0, 0, 0, 0, 0};
 };
 
@@ -289,6 +294,115 @@ struct RowState {
   uint64_t bank[kAccs * kLanes];
 };
 
+// =============================================================================
+// Error-budget study
+// =============================================================================
+
+// The study repeats the number pipeline in long double next to the bit-exact
+// one. A stage named in study_exact is computed exactly, every other stage
+// applies its own rounding to real-valued inputs, so one stage's error can be
+// measured with the others removed.
+
+typedef long double Real;
+
+struct StudyAcc {
+  Real man = 0;   // integral when every stage up to here is bit-exact
+  int  exp = ew::kWaccExpMin;
+};
+
+struct StudyRow {
+  bool     seen = false;
+  int32_t  m = 0;
+  Real     l_exact = 0;
+  uint32_t l_bits = 0;
+  StudyAcc acc[kAccs * kLanes];
+  bool     bank_seen = false;
+  int32_t  bank_m = 0;
+  Real     bank_l_exact = 0;
+  uint32_t bank_l_bits = 0;
+  StudyAcc bank[kAccs * kLanes];
+};
+
+bool exact_stage(uint32_t stage) { return (state().study_exact & stage) != 0; }
+
+// Nearest even to an n-bit significand, unbounded exponent
+Real round_sig(Real x, int n) {
+  if (x == 0) return 0;
+  int e = std::ilogb(x);
+  return std::ldexp(std::nearbyint(std::ldexp(x, n - 1 - e)), e - (n - 1));
+}
+
+Real bf16_real(uint16_t b) {
+  ew::Num n = ew::decode16(b);
+  if (n.cls != ew::Num::kFinite) return 0;
+  Real v = std::ldexp(Real(n.sig), n.exp);
+  return n.sign ? -v : v;
+}
+
+Real fp32_real(uint32_t b) {
+  ew::Num n = ew::decode32(b);
+  if (n.cls != ew::Num::kFinite) return 0;
+  Real v = std::ldexp(Real(n.sig), n.exp);
+  return n.sign ? -v : v;
+}
+
+Real x40_real(uint64_t b) {
+  ew::Num n = ew::decode40(b);
+  if (n.cls != ew::Num::kFinite) return 0;
+  Real v = std::ldexp(Real(n.sig), n.exp);
+  return n.sign ? -v : v;
+}
+
+uint32_t fp32_of(Real x) {
+  float f = float(x);
+  uint32_t b;
+  memcpy(&b, &f, 4);
+  return b;
+}
+
+bool big_man(Real man) { return man < -0x1p45L || man >= 0x1p45L; }
+
+Real shift_real(Real man, int n, bool nearest, bool floor_only) {
+  Real v = std::ldexp(man, -n);
+  if (nearest) return std::nearbyint(v);
+  if (floor_only) return std::floor(v);
+  return v;
+}
+
+// Accumulator add of pv * v
+void study_fma(StudyAcc &a, Real pv, Real v) {
+  if (pv == 0 || v == 0) return;
+  bool exact = exact_stage(EW_STUDY_ACC);
+  int ep = std::ilogb(pv) + std::ilogb(v) - 43;
+  Real b = std::ldexp(pv * v, -ep);
+  bool zero = a.man == 0;
+  int e1 = zero ? ep : a.exp + (big_man(a.man) ? 1 : 0);
+  int enew = e1 > ep ? e1 : ep;
+  Real first = zero ? 0 : shift_real(a.man, enew - a.exp, !exact, false);
+  a.man = first + shift_real(b, enew - ep, !exact, false);
+  a.exp = enew;
+}
+
+void study_rescale(StudyAcc &a, int k, bool clear_code) {
+  bool exact = exact_stage(clear_code ? EW_STUDY_ACC : EW_STUDY_WADD);
+  if (!exact && ((clear_code && k >= 255) || int64_t(a.exp) - k < ew::kWaccExpMin)) {
+    a = StudyAcc();
+    return;
+  }
+  a.exp -= k;
+}
+
+StudyAcc study_wadd(const StudyAcc &x, const StudyAcc &y) {
+  bool exact = exact_stage(EW_STUDY_WADD);
+  int ex = x.exp + (big_man(x.man) ? 1 : 0);
+  int ey = y.exp + (big_man(y.man) ? 1 : 0);
+  StudyAcc r;
+  r.exp = ex > ey ? ex : ey;
+  r.man = shift_real(x.man, r.exp - x.exp, false, !exact) +
+          shift_real(y.man, r.exp - y.exp, false, !exact);
+  return r;
+}
+
 class Run {
  public:
   explicit Run(const Desc &d) : d_(d) {
@@ -325,6 +439,10 @@ class Run {
                    uint32_t ks, uint32_t vs);
   void merge(RowState &rs);
   void finalize(const RowState &rs, uint16_t *out, uint32_t *lse);
+  void study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, const uint64_t *qp,
+                  const uint16_t *keys, const uint16_t *values, uint32_t ks, uint32_t vs);
+  void study_merge(StudyRow &sr);
+  void study_finalize(const StudyRow &sr, int row);
 
   const Desc &d_;
   int      dim_;
@@ -618,6 +736,183 @@ void Run::finalize(const RowState &rs, uint16_t *out, uint32_t *lse) {
   *lse = ew_k_lse(rs.bank_m, rs.bank_l);
 }
 
+void Run::study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, const uint64_t *qp,
+                     const uint16_t *keys, const uint16_t *values, uint32_t ks, uint32_t vs) {
+  bool vis[kPageTokens];
+  Real score[kPageTokens];
+  bool any = false;
+  Real mx = 0;
+
+  // Scores
+  for (int t = 0; t < kPageTokens; t++) {
+    vis[t] = visible(row, int64_t(lpage) * kPageTokens + t);
+    score[t] = 0;
+    if (!vis[t]) continue;
+    const uint16_t *k = &keys[t * dim_];
+    Real s;
+    if (exact_stage(EW_STUDY_SCORE)) {
+      s = 0;
+      for (int e = 0; e < dim_; e++) s += qx[e] * bf16_real(k[e]);
+      if (d_.fp8) s *= fp32_real(ks);
+    } else {
+      int64_t si = ew_k_score(qp, k, dim_);
+      if (d_.fp8) si = ew_k_score_scale(si, ks);
+      s = std::ldexp(Real(si), -32);
+    }
+    score[t] = s;
+    if (!any || s > mx) mx = s;
+    any = true;
+  }
+
+  // Running maximum
+  int32_t m_new = sr.m;
+  int shift = 0;
+  if (any) {
+    int32_t mc = int32_t(std::ceil(mx));
+    if (!sr.seen) {
+      m_new = mc;
+    } else {
+      m_new = mc > sr.m ? mc : sr.m;
+      shift = m_new - sr.m;
+    }
+  }
+
+  // Exponential, p and pv, p24 and the running sum
+  Real p[kPageTokens];
+  Real pv[kPageTokens];
+  uint32_t p24[kPageTokens];
+  Real page_exact = 0;
+  Real vscale = d_.fp8 ? fp32_real(vs) : 1;
+  for (int t = 0; t < kPageTokens; t++) {
+    p[t] = 0;
+    pv[t] = 0;
+    p24[t] = 0;
+    if (!vis[t]) continue;
+    Real x = score[t] - m_new;
+    Real raw;
+    if (exact_stage(EW_STUDY_EXP)) {
+      raw = std::exp2(x);
+    } else {
+      // Table value at x's grid point, applied as a ratio when x is off the grid
+      Real scaled = std::ldexp(x, 32);
+      int64_t xi = int64_t(std::floor(scaled));
+      int64_t i = xi >> 32;
+      uint32_t f = uint32_t(xi & 0xFFFFFFFF);
+      if (i < -64) {
+        raw = 0;
+      } else {
+        Real y = Real(ew::exp2_y(f));
+        if (scaled == Real(xi)) {
+          raw = std::ldexp(y, int(i) - 40);
+        } else {
+          Real grid = std::ldexp(std::exp2(std::ldexp(Real(f), -32)), 40);
+          raw = std::exp2(x) * (y / grid);
+        }
+      }
+    }
+    bool round_p = !exact_stage(EW_STUDY_PROUND);
+    p[t] = round_p ? round_sig(raw, 32) : raw;
+    pv[t] = d_.fp8 ? (round_p ? round_sig(p[t] * vscale, 32) : p[t] * vscale) : p[t];
+    p24[t] = fp32_of(round_sig(raw, 24));
+    page_exact += p[t];
+  }
+  sr.l_bits = ew_k_add32(ew_k_rescale(sr.seen ? sr.l_bits : 0u, shift), ew_k_page_sum(p24));
+  sr.l_exact = std::ldexp(sr.seen ? sr.l_exact : 0, -shift) + page_exact;
+  if (any) {
+    sr.m = m_new;
+    sr.seen = true;
+  }
+
+  // Output accumulation
+  if (shift) {
+    int code = shift > 255 ? 255 : shift;
+    if (exact_stage(EW_STUDY_ACC)) code = shift;
+    for (int i = 0; i < kAccs * kLanes; i++) study_rescale(sr.acc[i], code, true);
+  }
+  for (int t = 0; t < kPageTokens; t++) {
+    if (!vis[t]) continue;
+    const uint16_t *v = &values[t * dim_];
+    for (int e = 0; e < dim_; e++) study_fma(sr.acc[acc_index(dim_, t, e)], pv[t], bf16_real(v[e]));
+  }
+}
+
+void Run::study_merge(StudyRow &sr) {
+  if (sr.seen) {
+    if (!sr.bank_seen) {
+      sr.bank_seen = true;
+      sr.bank_m = sr.m;
+      sr.bank_l_exact = sr.l_exact;
+      sr.bank_l_bits = sr.l_bits;
+      for (int i = 0; i < kAccs * kLanes; i++) sr.bank[i] = sr.acc[i];
+    } else {
+      int32_t m_new = sr.m > sr.bank_m ? sr.m : sr.bank_m;
+      int kb = m_new - sr.bank_m;
+      int kp = m_new - sr.m;
+      for (int i = 0; i < kAccs * kLanes; i++) {
+        StudyAcc b = sr.bank[i];
+        StudyAcc a = sr.acc[i];
+        study_rescale(b, kb, false);
+        study_rescale(a, kp, false);
+        sr.bank[i] = study_wadd(b, a);
+      }
+      sr.bank_l_bits = ew_k_add32(ew_k_rescale(sr.bank_l_bits, kb), ew_k_rescale(sr.l_bits, kp));
+      sr.bank_l_exact = std::ldexp(sr.bank_l_exact, -kb) + std::ldexp(sr.l_exact, -kp);
+      sr.bank_m = m_new;
+    }
+  }
+  sr.seen = false;
+  sr.m = 0;
+  sr.l_exact = 0;
+  sr.l_bits = 0;
+  for (int i = 0; i < kAccs * kLanes; i++) sr.acc[i] = StudyAcc();
+}
+
+void Run::study_finalize(const StudyRow &sr, int row) {
+  std::vector<double> &out = state().study_out;
+  for (int e = 0; e < dim_; e++) {
+    double &o_out = out[size_t(row) * dim_ + e];
+    if (!sr.bank_seen) {
+      o_out = 0;
+      continue;
+    }
+    int c = e / kLanes;
+    int n = e % kLanes;
+    StudyAcc o;
+    if (dim_ == 256) {
+      o = sr.bank[c * kLanes + n];
+    } else if (dim_ == 128) {
+      o = study_wadd(sr.bank[c * kLanes + n], sr.bank[(c + 2) * kLanes + n]);
+    } else {
+      o = study_wadd(study_wadd(sr.bank[e], sr.bank[kLanes + e]),
+                     study_wadd(sr.bank[2 * kLanes + e], sr.bank[3 * kLanes + e]));
+    }
+
+    // Bit-exact tail through the kernel when the partial sums are integral
+    uint32_t tail = EW_STUDY_ACC | EW_STUDY_WADD | EW_STUDY_LRECIP | EW_STUDY_BF16;
+    if ((state().study_exact & tail) == 0 && o.man == std::floor(o.man)) {
+      ew::Wacc w;
+      w.man = int64_t(o.man);
+      w.exp = o.exp;
+      uint16_t b = ew_k_normalize(ew::wacc_pack(w), sr.bank_l_bits);
+      o_out = double(bf16_real(b));
+      continue;
+    }
+    Real value = std::ldexp(o.man, o.exp);
+    Real q;
+    if (exact_stage(EW_STUDY_LRECIP)) {
+      q = value / sr.bank_l_exact;
+    } else {
+      int el = int((sr.bank_l_bits >> 23) & 0xFFu) - 127;
+      q = std::ldexp(value * Real(ew_k_recip(sr.bank_l_bits)), -24 - el);
+    }
+    if (!exact_stage(EW_STUDY_BF16)) {
+      q = round_sig(q, 8);
+      if (std::fabs(q) < 0x1p-126L) q = 0;
+    }
+    o_out = double(q);
+  }
+}
+
 bool Run::do_pass(int pass) {
   int row0 = pass * kRowsPerPass;
   int nrows = rows_ - row0 < kRowsPerPass ? rows_ - row0 : kRowsPerPass;
@@ -628,6 +923,9 @@ bool Run::do_pass(int pass) {
   if (!read_ok(q0, uint64_t(nrows) * row_bytes)) return false;
   std::vector<uint64_t> qp(nrows * dim_);
   std::vector<RowState> rs(nrows);
+  bool study = state().study;
+  std::vector<StudyRow> sr(study ? nrows : 0);
+  std::vector<Real> qx(study ? nrows * dim_ : 0);
   std::vector<uint8_t> raw(row_bytes);
   for (int r = 0; r < nrows; r++) {
     mem_read(q0 + uint64_t(r) * row_bytes, raw.data(), row_bytes);
@@ -635,6 +933,10 @@ bool Run::do_pass(int pass) {
       uint16_t q = uint16_t(raw[2 * e] | (raw[2 * e + 1] << 8));
       uint64_t x = ew_k_qscale(q, d_.scale_c);
       qp[r * dim_ + e] = x;
+      if (study) {
+        Real exact = bf16_real(q) * fp32_real(d_.scale_c);
+        qx[r * dim_ + e] = exact_stage(EW_STUDY_QSCALE) ? exact : x40_real(x);
+      }
       if (((x >> 31) & 0xFFu) == 0xFFu) rs[r].nonfinite = true;
     }
     for (int i = 0; i < kAccs * kLanes; i++) {
@@ -675,11 +977,18 @@ bool Run::do_pass(int pass) {
     for (int r = 0; r < nrows; r++) {
       page_update(rs[r], row0 + r, lpage, &qp[r * dim_], keys.data(), values.data(),
                   key_nonfinite, ks, vs);
+      if (study) {
+        study_page(sr[r], row0 + r, lpage, &qx[r * dim_], &qp[r * dim_], keys.data(),
+                   values.data(), ks, vs);
+      }
     }
 
     bool part_end = (part_ != 0 && (n + 1) % part_ == 0) || n + 1 == npages;
     if (part_end) {
-      for (int r = 0; r < nrows; r++) merge(rs[r]);
+      for (int r = 0; r < nrows; r++) {
+        merge(rs[r]);
+        if (study) study_merge(sr[r]);
+      }
     }
   }
 
@@ -689,6 +998,7 @@ bool Run::do_pass(int pass) {
   for (int r = 0; r < nrows; r++) {
     uint32_t lse;
     finalize(rs[r], out.data(), &lse);
+    if (study) study_finalize(sr[r], row0 + r);
     std::vector<uint8_t> bytes(row_bytes);
     for (int e = 0; e < dim_; e++) {
       if ((out[e] & 0x7FFFu) > 0x7F80u) nan_seen = true;
@@ -738,6 +1048,9 @@ void ew_model_reset(void) {
   s.fp8_en = true;
   s.append_en = true;
   s.tree_en = true;
+  s.study = false;
+  s.study_exact = 0;
+  s.study_out.clear();
   for (int i = 0; i < 8; i++) s.record[i] = 0;
 }
 
@@ -773,6 +1086,16 @@ void ew_model_write_error(uint64_t lo, uint64_t hi, int resp) {
 
 void ew_model_set_part_default(uint32_t pages) { state().part_default = pages; }
 
+void ew_model_study(int enable, uint32_t exact) {
+  state().study = enable != 0;
+  state().study_exact = exact;
+}
+
+void ew_model_study_read(double *out, uint64_t count) {
+  const std::vector<double> &o = state().study_out;
+  for (uint64_t i = 0; i < count; i++) out[i] = i < o.size() ? o[i] : 0.0;
+}
+
 int ew_model_run(uint64_t desc_addr) {
   Desc d;
   decode_desc(desc_addr, &d);
@@ -782,6 +1105,7 @@ int ew_model_run(uint64_t desc_addr) {
     return kStInvalid;
   }
 
+  if (state().study) state().study_out.assign(size_t(d.groups * d.tokens) * (64u << d.dcode), 0.0);
   Run run(d);
   run.execute();
   int status = run.status;

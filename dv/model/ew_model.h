@@ -116,6 +116,26 @@ int ew_model_run(uint64_t desc_addr);
 // The 32-byte completion record of the last run, word 0 to 7
 uint32_t ew_model_record(int word);
 
+// =============================================================================
+// Error-budget study
+// =============================================================================
+
+// Stages that ew_model_study computes exactly (long double) instead of bit-exact
+#define EW_STUDY_QSCALE 0x01u  // q' = rnd40(q c)
+#define EW_STUDY_SCORE  0x02u  // score alignment, floors and FP8 K scale
+#define EW_STUDY_EXP    0x04u  // table exponential and flush floor
+#define EW_STUDY_PROUND 0x08u  // p and FP8 pv rounded to X40
+#define EW_STUDY_ACC    0x10u  // wide accumulator adds and rescale
+#define EW_STUDY_WADD   0x20u  // finalize wide adds and the split-K merge
+#define EW_STUDY_LRECIP 0x40u  // p24, l sums and the reciprocal
+#define EW_STUDY_BF16   0x80u  // BF16 output rounding
+
+// With enable set, each later run also computes its outputs in long double
+// with the stages in exact replaced by exact arithmetic. Outputs, rows x D in
+// row order, are read with ew_model_study_read. Finite inputs only.
+void ew_model_study(int enable, uint32_t exact);
+void ew_model_study_read(double *out, uint64_t count);
+
 #ifdef __cplusplus
 }
 #endif

@@ -55,6 +55,10 @@ def load_model(path):
     lib.ew_model_run.restype = ctypes.c_int
     lib.ew_model_record.argtypes = [ctypes.c_int]
     lib.ew_model_record.restype = ctypes.c_uint32
+    lib.ew_model_study.argtypes = [ctypes.c_int, ctypes.c_uint32]
+    lib.ew_model_study.restype = None
+    lib.ew_model_study_read.argtypes = [ctypes.c_void_p, ctypes.c_uint64]
+    lib.ew_model_study_read.restype = None
     return lib
 
 
@@ -95,75 +99,112 @@ def descriptor(args, dcode, length, first, inline, page_shift, c_bits):
 # =============================================================================
 
 
-def run(args, lib):
-    dim = args.dim
-    dcode = {64: 0, 128: 1, 256: 2}[dim]
-    length = args.context
-    rows = args.groups * args.tokens
-    fp8 = args.dtype == "fp8"
-    rng = np.random.default_rng(args.seed)
+class Scene:
+    """Rounded inputs of one command, installed in the model's memory image."""
 
-    first = ref.first_page(length, args.tokens, args.window or None)
-    last = (length - 1) // ref.PAGE_TOKENS
-    pages = last - first + 1
-    elem_bytes = 1 if fp8 else 2
-    block_bytes = ref.PAGE_TOKENS * dim * elem_bytes
-    page_shift = int(math.log2(block_bytes))
+    def __init__(self, args, lib):
+        dim = args.dim
+        self.dim = dim
+        self.length = length = args.context
+        self.rows = rows = args.groups * args.tokens
+        self.fp8 = fp8 = args.dtype == "fp8"
+        rng = np.random.default_rng(args.seed)
 
-    # Rounded inputs, zero mean
-    q = ref.to_bf16(rng.standard_normal((rows, dim), dtype=np.float32))
-    c = ref.to_fp32(math.log2(math.e) / math.sqrt(dim))
-    padded = (last + 1) * ref.PAGE_TOKENS
-    shape = (padded, dim)
-    if fp8:
-        k = ref.to_fp8(rng.standard_normal(shape, dtype=np.float32) * 4.0)
-        v = ref.to_fp8(rng.standard_normal(shape, dtype=np.float32) * 4.0)
-        k_scale = ref.to_fp32(rng.uniform(0.1, 0.5, last + 1))
-        v_scale = ref.to_fp32(rng.uniform(0.1, 0.5, last + 1))
-        k_bits = k.view(np.uint8)
-        v_bits = v.view(np.uint8)
-        nan = FP8_NAN
-    else:
-        k = ref.to_bf16(rng.standard_normal(shape, dtype=np.float32))
-        v = ref.to_bf16(rng.standard_normal(shape, dtype=np.float32))
-        k_bits = k.view(np.uint16)
-        v_bits = v.view(np.uint16)
-        nan = BF16_NAN
+        first = ref.first_page(length, args.tokens, args.window or None)
+        last = (length - 1) // ref.PAGE_TOKENS
+        pages = last - first + 1
+        elem_bytes = 1 if fp8 else 2
+        block_bytes = ref.PAGE_TOKENS * dim * elem_bytes
+        page_shift = int(math.log2(block_bytes))
 
-    # Positions past L hold NaN, so a leak through the tail mask shows
-    k_bits[length:] = nan
-    v_bits[length:] = nan
+        # Rounded inputs, zero mean
+        self.q = ref.to_bf16(rng.standard_normal((rows, dim), dtype=np.float32))
+        self.c = ref.to_fp32(math.log2(math.e) / math.sqrt(dim))
+        padded = (last + 1) * ref.PAGE_TOKENS
+        shape = (padded, dim)
+        if fp8:
+            k = ref.to_fp8(rng.standard_normal(shape, dtype=np.float32) * 4.0)
+            v = ref.to_fp8(rng.standard_normal(shape, dtype=np.float32) * 4.0)
+            k_scale = ref.to_fp32(rng.uniform(0.1, 0.5, last + 1))
+            v_scale = ref.to_fp32(rng.uniform(0.1, 0.5, last + 1))
+            k_bits = k.view(np.uint8)
+            v_bits = v.view(np.uint8)
+            nan = FP8_NAN
+        else:
+            k = ref.to_bf16(rng.standard_normal(shape, dtype=np.float32))
+            v = ref.to_bf16(rng.standard_normal(shape, dtype=np.float32))
+            k_bits = k.view(np.uint16)
+            v_bits = v.view(np.uint16)
+            nan = BF16_NAN
 
-    # Physical pages in random order
-    phys = rng.permutation(pages).astype(np.uint32)
-    table = np.full(last + 1, 0xFFFFFFFF, dtype=np.uint32)
-    table[first:] = phys
-    inline = np.zeros(4, dtype=np.uint32)
-    count = min(4, pages)
-    inline[:count] = phys[:count]
+        # Positions past L hold NaN, so a leak through the tail mask shows
+        k_bits[length:] = nan
+        v_bits[length:] = nan
 
-    lib.ew_model_reset()
-    if args.part_default is not None:
-        lib.ew_model_set_part_default(args.part_default)
-    k_mem = np.zeros((pages, ref.PAGE_TOKENS, dim), dtype=k_bits.dtype)
-    v_mem = np.zeros((pages, ref.PAGE_TOKENS, dim), dtype=v_bits.dtype)
-    k_pages = k_bits.reshape(last + 1, ref.PAGE_TOKENS, dim)
-    v_pages = v_bits.reshape(last + 1, ref.PAGE_TOKENS, dim)
-    k_mem[phys] = k_pages[first:]
-    v_mem[phys] = v_pages[first:]
-    write(lib, K_BASE, k_mem)
-    write(lib, V_BASE, v_mem)
-    del k_mem, v_mem
-    if fp8:
-        scales = np.zeros((pages, 2), dtype=np.float32)
-        scales[phys, 0] = k_scale[first:]
-        scales[phys, 1] = v_scale[first:]
-        write(lib, SCALE_BASE, scales)
-    write(lib, BT_BASE, table)
-    write(lib, Q_ADDR, q.view(np.uint16))
-    words = descriptor(args, dcode, length, first, inline, page_shift, ref.fp32_bits(c))
-    write(lib, DESC_ADDR, words)
+        # Physical pages in random order
+        phys = rng.permutation(pages).astype(np.uint32)
+        table = np.full(last + 1, 0xFFFFFFFF, dtype=np.uint32)
+        table[first:] = phys
+        inline = np.zeros(4, dtype=np.uint32)
+        count = min(4, pages)
+        inline[:count] = phys[:count]
 
+        lib.ew_model_reset()
+        if args.part_default is not None:
+            lib.ew_model_set_part_default(args.part_default)
+        k_mem = np.zeros((pages, ref.PAGE_TOKENS, dim), dtype=k_bits.dtype)
+        v_mem = np.zeros((pages, ref.PAGE_TOKENS, dim), dtype=v_bits.dtype)
+        k_pages = k_bits.reshape(last + 1, ref.PAGE_TOKENS, dim)
+        v_pages = v_bits.reshape(last + 1, ref.PAGE_TOKENS, dim)
+        k_mem[phys] = k_pages[first:]
+        v_mem[phys] = v_pages[first:]
+        write(lib, K_BASE, k_mem)
+        write(lib, V_BASE, v_mem)
+        del k_mem, v_mem
+        if fp8:
+            scales = np.zeros((pages, 2), dtype=np.float32)
+            scales[phys, 0] = k_scale[first:]
+            scales[phys, 1] = v_scale[first:]
+            write(lib, SCALE_BASE, scales)
+        write(lib, BT_BASE, table)
+        write(lib, Q_ADDR, self.q.view(np.uint16))
+        words = descriptor(args, {64: 0, 128: 1, 256: 2}[dim], length, first, inline, page_shift,
+                           ref.fp32_bits(self.c))
+        write(lib, DESC_ADDR, words)
+
+        window = args.window or None
+        self.vis = ref.visibility(length, args.groups, args.tokens, args.mask, window,
+                                  tree_rows(args.tree))
+        self.k = k[:length]
+        self.v = v[:length]
+        self.k_scale = np.repeat(k_scale, ref.PAGE_TOKENS)[:length] if fp8 else None
+        self.v_scale = np.repeat(v_scale, ref.PAGE_TOKENS)[:length] if fp8 else None
+
+    def reference(self):
+        """Float64 outputs and LSE on the same rounded inputs."""
+        return ref.attention(self.q, self.k, self.v, self.c, self.vis, self.k_scale, self.v_scale)
+
+    def spread(self):
+        """Per row and column, the RMS of the (scaled) values the row sees."""
+        values = np.asarray(self.v, dtype=np.float64)
+        if self.v_scale is not None:
+            values = values * np.asarray(self.v_scale, dtype=np.float64)[:, None]
+        values = np.where(np.isfinite(values), values, 0.0)
+        seen = self.vis.astype(np.float64)
+        count = np.maximum(seen.sum(axis=1), 1.0)
+        return np.sqrt((seen @ (values * values)) / count[:, None])
+
+
+def shape_name(args):
+    return (f"{args.dtype} D={args.dim} L={args.context} G={args.groups} T={args.tokens} "
+            f"mask={args.mask} window={args.window} part={args.part or args.part_default or 64} "
+            f"seed={args.seed}")
+
+
+def run(args, lib, quiet=False):
+    scene = Scene(args, lib)
+    rows = scene.rows
+    dim = scene.dim
     start = time.time()
     status = lib.ew_model_run(DESC_ADDR)
     model_time = time.time() - start
@@ -174,13 +215,7 @@ def run(args, lib):
     lse_bits = read(lib, LSE_ADDR, np.uint32, rows)
     out = ref.bits_bf16(out_bits)
     lse = lse_bits.view(np.float32).astype(np.float64)
-
-    # Float64 reference on the same rounded values
-    window = args.window or None
-    vis = ref.visibility(length, args.groups, args.tokens, args.mask, window, tree_rows(args.tree))
-    ks_tok = np.repeat(k_scale, ref.PAGE_TOKENS)[:length] if fp8 else None
-    vs_tok = np.repeat(v_scale, ref.PAGE_TOKENS)[:length] if fp8 else None
-    exp_out, exp_lse = ref.attention(q, k[:length], v[:length], c, vis, ks_tok, vs_tok)
+    exp_out, exp_lse = scene.reference()
 
     ulp = ref.bf16_ulp(exp_out)
     with np.errstate(invalid="ignore"):
@@ -191,29 +226,149 @@ def run(args, lib):
     misses = np.argwhere(dist > 1.0)
     max_ulp = float(dist.max())
     fraction = within / total
+    beyond4 = int(np.count_nonzero(dist > MAX_ULP))
 
     finite_lse = np.isfinite(exp_lse)
     lse_err = np.abs(lse[finite_lse] - exp_lse[finite_lse]) / np.maximum(np.abs(exp_lse[finite_lse]), 1e-30)
 
-    name = (f"{args.dtype} D={dim} L={length} G={args.groups} T={args.tokens} "
-            f"mask={args.mask} window={args.window} part={args.part or args.part_default or 64} "
-            f"seed={args.seed}")
-    print(f"run {name}")
-    print(f"  model time {model_time:.1f} s")
-    print(f"  elements {total}  within 1 ULP {within} ({100.0 * fraction:.4f} %)  "
-          f"max ULP {max_ulp:.3f}  misses {len(misses)}")
-    print(f"  LSE max relative error {lse_err.max() if lse_err.size else 0.0:.3e}")
-    if len(misses):
-        print("  misses (row, column, model value, float64 value, ULP distance)")
-        for r, col in misses:
-            print(f"    ({r}, {col}, {out[r, col]:.9e}, {exp_out[r, col]:.9e}, {dist[r, col]:.3f})")
+    name = shape_name(args)
     ok = fraction >= WITHIN_ONE_MIN and max_ulp <= MAX_ULP
-    print("  PASS" if ok else "  FAIL acceptance bound missed")
-    return ok, (name, total, fraction, max_ulp, len(misses))
+    miss_list = [(name, int(r), int(col), float(out[r, col]), float(exp_out[r, col]), float(dist[r, col]))
+                 for r, col in misses]
+    if not quiet or len(misses):
+        print(f"run {name}")
+        print(f"  model time {model_time:.1f} s")
+        print(f"  elements {total}  within 1 ULP {within} ({100.0 * fraction:.4f} %)  "
+              f"max ULP {max_ulp:.3f}  misses {len(misses)}")
+        print(f"  LSE max relative error {lse_err.max() if lse_err.size else 0.0:.3e}")
+        if len(misses):
+            print("  misses (row, column, model value, float64 value, ULP distance)")
+            for _, r, col, got, want, ulps in miss_list:
+                print(f"    ({r}, {col}, {got:.9e}, {want:.9e}, {ulps:.3f})")
+        print("  PASS" if ok else "  FAIL acceptance bound missed")
+    return ok, (name, total, fraction, max_ulp, len(misses), beyond4, within, miss_list)
 
 
 def tree_rows(tree):
     return [(tree >> (8 * i)) & 0xFF for i in range(8)]
+
+
+def sweep(args, lib):
+    """Every shape of the acceptance table."""
+    results = []
+    all_ok = True
+    misses = []
+    for dtype in ("bf16", "fp8"):
+        for dim in (64, 128, 256):
+            for context in (256, 4096, 131072):
+                args.dtype = dtype
+                args.dim = dim
+                args.context = context
+                ok, figures = run(args, lib)
+                all_ok &= ok
+                results.append((ok, dtype, dim, context, figures))
+                if figures is not None:
+                    misses += figures[7]
+    print("summary")
+    print(f"  {'dtype':6} {'D':>4} {'L':>7} {'elements':>9} {'within 1 ULP':>13} {'max ULP':>8} {'misses':>7}")
+    for ok, dtype, dim, context, figures in results:
+        if figures is None:
+            print(f"  {dtype:6} {dim:4} {context:7}  model error")
+            continue
+        _, total, fraction, max_ulp, count = figures[:5]
+        print(f"  {dtype:6} {dim:4} {context:7} {total:9} {100.0 * fraction:12.4f}% {max_ulp:8.3f} "
+              f"{count:7}  {'pass' if ok else 'FAIL'}")
+    print_misses(misses)
+    return all_ok
+
+
+def print_misses(misses):
+    print(f"misses beyond 1 ULP: {len(misses)}")
+    for name, r, col, got, want, ulps in misses:
+        print(f"  {name} row {r} col {col} model {got:.9e} float64 {want:.9e} ULP {ulps:.3f}")
+
+
+# =============================================================================
+# Many short commands
+# =============================================================================
+
+def random_shape(base, seed):
+    """A short command of mixed shape, drawn from the seed."""
+    rng = np.random.default_rng(1_000_003 * seed + 7)
+    args = argparse.Namespace(**vars(base))
+    args.seed = seed
+    args.dtype = ("bf16", "fp8")[rng.integers(2)]
+    args.dim = (64, 128, 256)[rng.integers(3)]
+    args.groups = int(rng.integers(1, 9))
+    args.tokens = int(rng.integers(1, 9))
+    args.context = int(rng.integers(args.tokens, 1025))
+    args.mask = int(rng.integers(3))
+    args.tree = int(rng.integers(0, 1 << 63)) | 0x0101010101010101
+    args.window = int(rng.integers(1, args.context + 1)) if rng.integers(4) == 0 else 0
+    args.part = int(rng.integers(1, 5)) if rng.integers(3) == 0 else 0
+    args.part_default = None
+    return args
+
+
+_WORKER_LIB = None
+
+
+def _worker_init(path):
+    global _WORKER_LIB
+    _WORKER_LIB = load_model(path)
+
+
+def _worker_run(task):
+    base, seed = task
+    args = random_shape(base, seed)
+    ok, figures = run(args, _WORKER_LIB, quiet=True)
+    if figures is None:
+        return seed, None
+    name, total, _, max_ulp, count, beyond4, within, misses = figures
+    return seed, (name, total, within, max_ulp, beyond4, misses)
+
+
+def many(args):
+    """Short commands over many seeds until args.outputs outputs are compared."""
+    import multiprocessing
+
+    jobs = max(1, min(4, args.jobs))
+    total = within = beyond4 = 0
+    worst = 0.0
+    worst_name = ""
+    misses = []
+    failed = []
+    seed = args.seed_base
+    start = time.time()
+    base = argparse.Namespace(**vars(args))
+    with multiprocessing.get_context("fork").Pool(jobs, _worker_init, (args.lib,)) as pool:
+        while total < args.outputs:
+            batch = [(base, seed + i) for i in range(64 * jobs)]
+            seed += len(batch)
+            for s, figures in pool.imap_unordered(_worker_run, batch):
+                if figures is None:
+                    failed.append(s)
+                    continue
+                name, count, ok_count, max_ulp, over4, miss_list = figures
+                total += count
+                within += ok_count
+                beyond4 += over4
+                misses += miss_list
+                if max_ulp > worst:
+                    worst = max_ulp
+                    worst_name = name
+    seeds = seed - args.seed_base
+    fraction = within / total if total else 0.0
+    print(f"many: {seeds} commands (seeds {args.seed_base} to {seed - 1}), {total} outputs, "
+          f"{jobs} processes, {time.time() - start:.0f} s")
+    print(f"  within 1 ULP {within} ({100.0 * fraction:.5f} %)  beyond 4 ULP {beyond4}  "
+          f"max ULP {worst:.3f} ({worst_name})")
+    if failed:
+        print(f"  model errors at seeds {failed}")
+    print_misses(misses)
+    ok = not failed and total >= args.outputs and beyond4 == 0 and fraction >= WITHIN_ONE_MIN
+    print("  PASS" if ok else "  FAIL acceptance bound missed")
+    return ok
 
 
 def main():
@@ -230,36 +385,23 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--part", type=int, default=0, help="descriptor partition size, 0 for the CSR default")
     parser.add_argument("--part-default", type=int, default=None, help="CSR default partition size")
-    parser.add_argument("--sweep", action="store_true",
-                        help="BF16 and FP8 at D = 64, 128, 256 and L = 256, 4096, 131072")
+    parser.add_argument("--sweep", nargs="?", const="table", choices=["table", "many", "full"],
+                        help="table: BF16 and FP8 at D = 64, 128, 256 and L = 256, 4096, 131072; "
+                             "many: short mixed commands over many seeds; full: both")
+    parser.add_argument("--outputs", type=int, default=10_000_000, help="outputs of the many-seed run")
+    parser.add_argument("--seed-base", type=int, default=1, help="first seed of the many-seed run")
+    parser.add_argument("--jobs", type=int, default=4, help="processes of the many-seed run, at most 4")
     args = parser.parse_args()
     lib = load_model(args.lib)
     if not args.sweep:
         ok, _ = run(args, lib)
         sys.exit(0 if ok else 1)
-
-    # Every shape of the acceptance table
-    results = []
-    all_ok = True
-    for dtype in ("bf16", "fp8"):
-        for dim in (64, 128, 256):
-            for context in (256, 4096, 131072):
-                args.dtype = dtype
-                args.dim = dim
-                args.context = context
-                ok, figures = run(args, lib)
-                all_ok &= ok
-                results.append((ok, dtype, dim, context, figures))
-    print("summary")
-    print(f"  {'dtype':6} {'D':>4} {'L':>7} {'elements':>9} {'within 1 ULP':>13} {'max ULP':>8} {'misses':>7}")
-    for ok, dtype, dim, context, figures in results:
-        if figures is None:
-            print(f"  {dtype:6} {dim:4} {context:7}  model error")
-            continue
-        _, total, fraction, max_ulp, misses = figures
-        print(f"  {dtype:6} {dim:4} {context:7} {total:9} {100.0 * fraction:12.4f}% {max_ulp:8.3f} "
-              f"{misses:7}  {'pass' if ok else 'FAIL'}")
-    sys.exit(0 if all_ok else 1)
+    ok = True
+    if args.sweep in ("table", "full"):
+        ok &= sweep(args, lib)
+    if args.sweep in ("many", "full"):
+        ok &= many(args)
+    sys.exit(0 if ok else 1)
 
 
 if __name__ == "__main__":

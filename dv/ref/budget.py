@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+# =============================================================================
+# budget.py
+# Error budget of the number pipeline, stage by stage
+# =============================================================================
+
+import argparse
+import sys
+import time
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+import accuracy as acc  # noqa: E402
+import ew_ref as ref  # noqa: E402
+
+# Study stages of the model, in pipeline order
+STAGES = [
+    ("q' scaling", 0x01),
+    ("score alignment and floors", 0x02),
+    ("exponential", 0x04),
+    ("p and pv rounding", 0x08),
+    ("accumulation", 0x10),
+    ("finalize and merge wide adds", 0x20),
+    ("l and the reciprocal", 0x40),
+    ("BF16 rounding", 0x80),
+]
+ALL = 0xFF
+
+# Shapes measured by default: dtype, D, L, partition pages
+SHAPES = [
+    ("bf16", 64, 4096, None),
+    ("bf16", 64, 131072, None),
+    ("bf16", 128, 4096, None),
+    ("bf16", 256, 4096, None),
+    ("fp8", 64, 4096, None),
+    ("fp8", 64, 131072, None),
+    ("bf16", 64, 4096, 1),
+]
+
+
+def study(lib, rows, dim, exact):
+    lib.ew_model_study(1, exact)
+    status = lib.ew_model_run(acc.DESC_ADDR)
+    if status != 0:
+        raise SystemExit(f"model status {status}")
+    out = np.empty(rows * dim, dtype=np.float64)
+    lib.ew_model_study_read(out.ctypes.data, out.size)
+    return out.reshape(rows, dim)
+
+
+def measure(args, lib):
+    scene = acc.Scene(args, lib)
+    want, _ = scene.reference()
+    spread = scene.spread()
+    ulp = ref.bf16_ulp(want)
+    rows, dim = scene.rows, scene.dim
+
+    def figures(out):
+        rel = np.abs(out - want) / spread
+        return float(np.sqrt(np.mean(rel * rel))), float(rel.max()), float((np.abs(out - want) / ulp).max())
+
+    # All stages exact is the harness floor; all bit-exact must equal the model
+    floor = figures(study(lib, rows, dim, ALL))
+    full = study(lib, rows, dim, 0)
+    bits = ref.bits_bf16(acc.read(lib, acc.O_ADDR, np.uint16, rows * dim).reshape(rows, dim))
+    mismatch = int(np.count_nonzero(full != bits))
+    total = figures(full)
+
+    alone = []
+    removed = []
+    for _, stage in STAGES:
+        alone.append(figures(study(lib, rows, dim, ALL & ~stage)))
+        removed.append(figures(study(lib, rows, dim, stage)))
+    lib.ew_model_study(0, 0)
+    return floor, total, mismatch, alone, removed, float(np.median(np.abs(want) / spread))
+
+
+def log2(x):
+    return f"2^{np.log2(x):6.1f}" if x > 0 else "     0"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Error budget of the number pipeline")
+    parser.add_argument("--lib", default=acc.DEFAULT_LIB)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--groups", type=int, default=8)
+    parser.add_argument("--quick", action="store_true", help="only the 4,096-token shapes")
+    args = parser.parse_args()
+    lib = acc.load_model(args.lib)
+    ok = True
+    for dtype, dim, context, part in SHAPES:
+        if args.quick and context > 4096:
+            continue
+        shape = argparse.Namespace(dtype=dtype, dim=dim, context=context, groups=args.groups, tokens=1,
+                                   mask=0, tree=0, window=0, seed=args.seed, part=part or 0,
+                                   part_default=None)
+        start = time.time()
+        floor, total, mismatch, alone, removed, median = measure(shape, lib)
+        print(f"budget {acc.shape_name(shape)} ({time.time() - start:.0f} s)")
+        print(f"  error as a fraction of the column spread (RMS of the values seen); "
+              f"median |o| / spread {median:.3g}")
+        print(f"  {'stage':30} {'alone rms':>11} {'alone max':>11} {'max ULP':>8}   "
+              f"{'others rms':>11} {'others max':>11} {'max ULP':>8}")
+        print(f"  {'none (harness floor)':30} {log2(floor[0]):>11} {log2(floor[1]):>11} {floor[2]:8.3f}")
+        for (name, _), a, r in zip(STAGES, alone, removed):
+            print(f"  {name:30} {log2(a[0]):>11} {log2(a[1]):>11} {a[2]:8.3f}   "
+                  f"{log2(r[0]):>11} {log2(r[1]):>11} {r[2]:8.3f}")
+        print(f"  {'all (the model)':30} {log2(total[0]):>11} {log2(total[1]):>11} {total[2]:8.3f}")
+        print(f"  study outputs that differ from the model's BF16 outputs: {mismatch}")
+        ok &= mismatch == 0
+    print("budget: study matches the model" if ok else "budget: FAIL study differs from the model")
+    sys.exit(0 if ok else 1)
+
+
+if __name__ == "__main__":
+    main()
