@@ -12,31 +12,31 @@ module ew_query_load
   parameter type     rd_req_t = ew_rd_req_t,
   parameter type     rd_rsp_t = ew_rd_rsp_t
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
 
   // Pass requests
-  input  logic                                   pass_valid_i,
-  output logic                                   pass_ready_o,
-  input  pass_t                                  pass_i,
+  input  logic                                         pass_valid_i,
+  output logic                                         pass_ready_o,
+  input  pass_t                                        pass_i,
 
   // Read client
-  output logic                                   rd_req_valid_o,
-  input  logic                                   rd_req_ready_i,
-  output rd_req_t                                rd_req_o,
-  input  logic [1:0]                             rd_rsp_valid_i,
-  input  rd_rsp_t [1:0]                          rd_rsp_i,
+  output logic                                         rd_req_valid_o,
+  input  logic                                         rd_req_ready_i,
+  output rd_req_t                                      rd_req_o,
+  input  logic [1:0]                                   rd_rsp_valid_i,
+  input  rd_rsp_t [1:0]                                rd_rsp_i,
 
   // Current buffer
-  output logic                                   q_valid_o,
-  output qinfo_t                                 q_info_o,
-  input  logic [1:0]                             q_chunk_sel_i,
-  output logic [EW_ROWS-1:0][EW_LANES-1:0][31:0] q_chunk_o,
-  output logic [EW_ROWS-1:0][7:0]                q_exp_o,
-  output logic [EW_ROWS-1:0]                     q_nonfinite_o,
-  input  logic [EW_LPAGE_W-1:0]                  mask_lpage_i,
-  output logic [EW_ROWS-1:0][EW_TOKENS-1:0]      mask_o,
-  input  logic                                   q_release_i
+  output logic                                         q_valid_o,
+  output qinfo_t                                       q_info_o,
+  input  logic [1:0]                                   q_chunk_sel_i,
+  output logic [EW_ROWS-1:0][EW_LANES-1:0][EW_X40_W-1:0] q_chunk_o,
+  output logic [EW_ROWS-1:0][7:0]                      q_exp_o,
+  output logic [EW_ROWS-1:0]                           q_nonfinite_o,
+  input  logic [EW_LPAGE_W-1:0]                        mask_lpage_i,
+  output logic [EW_ROWS-1:0][EW_TOKENS-1:0]            mask_o,
+  input  logic                                         q_release_i
 );
 
   localparam int BUFS       = 2;
@@ -49,6 +49,8 @@ module ew_query_load
   localparam int SLOT_W     = $clog2(SLOTS);
   localparam int ROW_W      = $clog2(EW_ROWS);
   localparam int LEN_W      = EW_LEN_W;
+  localparam int EXP_LO     = EW_X40_SIG - 1;             // exponent field of an X40 word
+  localparam int EXP_HI     = EW_X40_W - 2;
 
   if ((CFG.rows != EW_ROWS) || (CFG.lanes != EW_LANES) || (CFG.page_tokens != EW_TOKENS))
   begin : g_shape_check
@@ -61,7 +63,7 @@ module ew_query_load
     BUF_READY = 2'd2
   } buf_state_e;
 
-  typedef logic [SLOTS-1:0][BEAT_ELEMS-1:0][31:0] qrow_t;
+  typedef logic [SLOTS-1:0][BEAT_ELEMS-1:0][EW_X40_W-1:0] qrow_t;
 
   // ===========================================================================
   // Reset release
@@ -293,7 +295,7 @@ module ew_query_load
     end
   end
 
-  logic [PORTS-1:0][BEAT_ELEMS-1:0][31:0] land2_q;
+  logic [PORTS-1:0][BEAT_ELEMS-1:0][EW_X40_W-1:0] land2_q;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     always_ff @(posedge clk_i) begin
@@ -328,9 +330,9 @@ module ew_query_load
   end
 
   // Largest exponent field of one beat, as a tree
-  function automatic logic [7:0] beat_max_exp(input logic [BEAT_ELEMS-1:0][31:0] beat);
+  function automatic logic [7:0] beat_max_exp(input logic [BEAT_ELEMS-1:0][EW_X40_W-1:0] beat);
     logic [BEAT_ELEMS-1:0][7:0] level;
-    for (int n = 0; n < BEAT_ELEMS; n++) level[n] = beat[n][30:23];
+    for (int n = 0; n < BEAT_ELEMS; n++) level[n] = beat[n][EXP_HI:EXP_LO];
     for (int width = BEAT_ELEMS / 2; width >= 1; width /= 2) begin
       for (int n = 0; n < width; n++) begin
         level[n] = (level[2*n] > level[2*n+1]) ? level[2*n] : level[2*n+1];
@@ -352,7 +354,7 @@ module ew_query_load
       land_slot[port] = SLOT_W'(land2_beat_q[port] & BEAT_W'((2 << dcode) - 1));
       land_nonfinite[port] = 1'b0;
       for (int n = 0; n < BEAT_ELEMS; n++) begin
-        land_nonfinite[port] = land_nonfinite[port] | fp32_nonfinite(land2_q[port][n]);
+        land_nonfinite[port] = land_nonfinite[port] | (&land2_q[port][n][EXP_HI:EXP_LO]);
       end
     end
   end

@@ -57,4 +57,25 @@ module ew_query_mask
     end
   end
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Rows beyond the pass, the tail and the window start stay hidden
+  always_comb begin
+    for (int row = 0; row < EW_ROWS; row++) begin
+      for (int t = 0; t < EW_TOKENS; t++) begin
+        logic [EW_LEN_W-1:0] position;
+        position = {page, 4'(t)};
+        if (mask_o[row][t]) begin
+          a_row_live : assert final (4'(row) < rows_i);
+          a_before_tail : assert final (position < len_i);
+          a_in_window : assert final (position >= window_lo_i[row]);
+        end
+      end
+    end
+  end
+`endif
+
 endmodule

@@ -8,17 +8,18 @@ module ew_query_scale
 #(
   parameter int unsigned ELEMS = 32
 ) (
-  input  logic                        clk_i,
+  input  logic                           clk_i,
 
-  input  logic                        load_i,
-  input  logic [ELEMS-1:0][15:0]      q_i,
-  input  logic [31:0]                 scale_i,
+  input  logic                           load_i,
+  input  logic [ELEMS-1:0][15:0]         q_i,
+  input  logic [31:0]                    scale_i,
 
-  input  logic                        round_i,
-  output logic [ELEMS-1:0][31:0]      q_scaled_o
+  input  logic                           round_i,
+  output logic [ELEMS-1:0][EW_X40_W-1:0] q_scaled_o
 );
 
-  localparam logic [31:0] NAN32 = 32'h7FC0_0000;
+  localparam int                  FRAC_W = EW_X40_SIG - 1;
+  localparam logic [EW_X40_W-1:0] NAN40  = 40'h7F_C000_0000;
 
   typedef enum logic [1:0] {
     CLS_NUMBER = 2'd0,
@@ -82,39 +83,34 @@ module ew_query_scale
   end
 
   // ===========================================================================
-  // Stage 2: round to 24 bits, flush and overflow
+  // Stage 2: normalize, flush and overflow
   // ===========================================================================
 
-  logic [ELEMS-1:0][31:0] scaled2;
+  // The 32-bit product fits the X40 significand, so nothing is rounded.
+  logic [ELEMS-1:0][EW_X40_W-1:0] scaled2;
 
   always_comb begin
     for (int n = 0; n < ELEMS; n++) begin
       logic               top;
-      logic [23:0]        sig;
-      logic               guard;
-      logic               sticky;
-      logic [24:0]        rounded;
+      logic [FRAC_W-1:0]  frac;
       logic signed [10:0] biased;
 
       // The product of two significands lies in [2^30, 2^32)
-      top     = prod2_q[n][31];
-      sig     = top ? prod2_q[n][31:8] : prod2_q[n][30:7];
-      guard   = top ? prod2_q[n][7] : prod2_q[n][6];
-      sticky  = top ? (prod2_q[n][6:0] != '0) : (prod2_q[n][5:0] != '0);
-      rounded = {1'b0, sig} + 25'(guard && (sticky || sig[0]));
-      biased  = signed'({2'b00, exp2_q[n]}) - 11'sd127 + 11'(top) + 11'(rounded[24]);
+      top    = prod2_q[n][31];
+      frac   = top ? prod2_q[n][30:0] : {prod2_q[n][29:0], 1'b0};
+      biased = signed'({2'b00, exp2_q[n]}) - 11'sd127 + 11'(top);
 
       case (cls2_q[n])
-        CLS_NAN:  scaled2[n] = NAN32;
-        CLS_INF:  scaled2[n] = {sign2_q[n], 8'hFF, 23'd0};
-        CLS_ZERO: scaled2[n] = {sign2_q[n], 31'd0};
+        CLS_NAN:  scaled2[n] = NAN40;
+        CLS_INF:  scaled2[n] = {sign2_q[n], 8'hFF, FRAC_W'(0)};
+        CLS_ZERO: scaled2[n] = {sign2_q[n], 39'd0};
         default: begin
           if (biased < 11'sd1) begin
-            scaled2[n] = {sign2_q[n], 31'd0};
+            scaled2[n] = {sign2_q[n], 39'd0};
           end else if (biased > 11'sd254) begin
-            scaled2[n] = {sign2_q[n], 8'hFF, 23'd0};
+            scaled2[n] = {sign2_q[n], 8'hFF, FRAC_W'(0)};
           end else begin
-            scaled2[n] = {sign2_q[n], biased[7:0], rounded[24] ? rounded[23:1] : rounded[22:0]};
+            scaled2[n] = {sign2_q[n], biased[7:0], frac};
           end
         end
       endcase

@@ -11,29 +11,29 @@ module ew_score_array
   parameter type     kchunk_t = ew_kchunk_t,
   parameter type     score_t  = ew_score_t
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
 
   // Key chunks
-  input  logic                                   key_valid_i,
-  output logic                                   key_ready_o,
-  input  kchunk_t                                key_i,
+  input  logic                                         key_valid_i,
+  output logic                                         key_ready_o,
+  input  kchunk_t                                      key_i,
 
   // Query store
-  input  logic                                   q_valid_i,
-  input  qinfo_t                                 q_info_i,
-  output logic [1:0]                             q_chunk_sel_o,
-  input  logic [EW_ROWS-1:0][EW_LANES-1:0][31:0] q_chunk_i,
-  input  logic [EW_ROWS-1:0][7:0]                q_exp_i,
-  input  logic [EW_ROWS-1:0]                     q_nonfinite_i,
-  output logic [EW_LPAGE_W-1:0]                  mask_lpage_o,
-  input  logic [EW_ROWS-1:0][EW_TOKENS-1:0]      mask_i,
-  output logic                                   q_release_o,
+  input  logic                                         q_valid_i,
+  input  qinfo_t                                       q_info_i,
+  output logic [1:0]                                   q_chunk_sel_o,
+  input  logic [EW_ROWS-1:0][EW_LANES-1:0][EW_X40_W-1:0] q_chunk_i,
+  input  logic [EW_ROWS-1:0][7:0]                      q_exp_i,
+  input  logic [EW_ROWS-1:0]                           q_nonfinite_i,
+  output logic [EW_LPAGE_W-1:0]                        mask_lpage_o,
+  input  logic [EW_ROWS-1:0][EW_TOKENS-1:0]            mask_i,
+  output logic                                         q_release_o,
 
   // Scores
-  output logic                                   score_valid_o,
-  input  logic                                   score_ready_i,
-  output score_t                                 score_o
+  output logic                                         score_valid_o,
+  input  logic                                         score_ready_i,
+  output score_t                                       score_o
 );
 
   // Output queue entries, one per token in flight. Eight cover the seven
@@ -48,8 +48,12 @@ module ew_score_array
     $error("ew_score_array: rows, lanes and page tokens are fixed by the stream types");
   end
 
-  // Conversion shift of one row, planned from the row bound E (section 4.3)
-  localparam int SHIFT_W = $clog2(EW_SCORE_W);
+  // Conversion shift of one row, planned from the row bound E. One LSB of the
+  // sum weighs 2^(E - 298) and one LSB of the score 2^-32.
+  localparam int SHIFT_W    = $clog2(EW_SUM_W);
+  localparam int SUM_OFFSET = 266;
+  localparam int TOP        = EW_SCORE_W - 1;
+  localparam int SUM_TOP    = EW_SUM_W - 1;
 
   typedef struct packed {
     logic               left;
@@ -61,15 +65,18 @@ module ew_score_array
   function automatic plan_t shift_plan(input logic [7:0] q_exp, input logic [7:0] k_exp);
     plan_t              plan;
     logic signed [10:0] shift;
-    shift       = signed'(11'(q_exp) + 11'(k_exp)) - 11'sd258;
+    logic signed [10:0] spill;
+    shift       = signed'(11'(q_exp) + 11'(k_exp)) - 11'(SUM_OFFSET);
     plan.left   = (shift >= 0);
-    plan.beyond = plan.left && (shift > 11'(EW_SCORE_W - 1));
+    plan.beyond = plan.left && (shift > 11'(TOP));
     if (plan.left) begin
-      plan.amount = plan.beyond ? SHIFT_W'(EW_SCORE_W - 1) : SHIFT_W'(shift);
+      plan.amount = plan.beyond ? SHIFT_W'(TOP) : SHIFT_W'(shift);
+      plan.spill  = SHIFT_W'(TOP) - plan.amount;
     end else begin
-      plan.amount = (-shift > 11'(EW_SCORE_W - 1)) ? SHIFT_W'(EW_SCORE_W - 1) : SHIFT_W'(-shift);
+      spill       = 11'(TOP) - shift;
+      plan.amount = (-shift > 11'(SUM_TOP)) ? SHIFT_W'(SUM_TOP) : SHIFT_W'(-shift);
+      plan.spill  = (spill > 11'(SUM_TOP)) ? SHIFT_W'(SUM_TOP) : SHIFT_W'(spill);
     end
-    plan.spill = SHIFT_W'(EW_SCORE_W - 1) - plan.amount;
     return plan;
   endfunction
 
@@ -300,7 +307,7 @@ module ew_score_array
   // ===========================================================================
 
   logic                                 s5_emit;
-  logic [EW_ROWS-1:0][EW_SCORE_W-1:0]   sum6;
+  logic [EW_ROWS-1:0][EW_SUM_W-1:0]     sum6;
 
   assign s5_emit = s5_valid_q && s5_end_q;
 
@@ -483,8 +490,10 @@ module ew_score_array
 
   for (genvar row = 0; row < EW_ROWS; row++) begin : g_plan_check
     a_plan : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s6_valid_q |-> ((s6_plan_q[row].amount + s6_plan_q[row].spill == SHIFT_W'(EW_SCORE_W - 1))
-                      && (!s6_plan_q[row].beyond || s6_plan_q[row].left)));
+      s6_valid_q |-> (s6_plan_q[row].left
+                      ? (s6_plan_q[row].amount + s6_plan_q[row].spill == SHIFT_W'(TOP))
+                      : (!s6_plan_q[row].beyond
+                         && (s6_plan_q[row].spill >= s6_plan_q[row].amount))));
   end
 
   a_key_exp_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)

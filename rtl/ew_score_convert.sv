@@ -1,45 +1,69 @@
 // =============================================================================
 // ew_score_convert.sv
-// Block sum to 16.32 score with saturation
+// Exact product sum to 16.32 score with saturation
 // =============================================================================
 
 module ew_score_convert
   import ew_pkg::*;
 #(
-  parameter int SHIFT_W = $clog2(EW_SCORE_W)
+  parameter int SHIFT_W = $clog2(EW_SUM_W)
 ) (
   input  logic                  left_i,    // shift left, else right
   input  logic                  beyond_i,  // left shift past the format
   input  logic [SHIFT_W-1:0]    amount_i,
-  input  logic [SHIFT_W-1:0]    spill_i,   // W - 1 - amount_i
-  input  logic [EW_SCORE_W-1:0] sum_i,
+  input  logic [SHIFT_W-1:0]    spill_i,   // right shift that leaves the bits above the score
+  input  logic [EW_SUM_W-1:0]   sum_i,
   output logic [EW_SCORE_W-1:0] score_o
 );
 
-  localparam int W = EW_SCORE_W;
+  localparam int W     = EW_SCORE_W;
+  localparam int SUM_W = EW_SUM_W;
 
   localparam logic [W-1:0] SCORE_MAX = {1'b0, {(W - 1) {1'b1}}};
   localparam logic [W-1:0] SCORE_MIN = {1'b1, {(W - 1) {1'b0}}};
 
-  logic signed [W-1:0] value;
-  logic signed [W-1:0] spill;
-  logic                overflow;
+  logic signed [SUM_W-1:0] value;
+  logic signed [SUM_W-1:0] above;
+  logic        [W-1:0]     shifted;
+  logic                    overflow;
 
   assign value = signed'(sum_i);
 
-  // Bits pushed out on the left must all repeat the sign
-  assign spill    = value >>> spill_i;
-  assign overflow = beyond_i ? (sum_i != '0) : !((spill == '0) || (spill == '1));
+  // Bits above the score must all repeat the sign
+  assign above    = value >>> spill_i;
+  assign overflow = beyond_i ? (sum_i != '0) : !((above == '0) || (above == '1));
 
   // A right shift rounds toward minus infinity
+  assign shifted = W'(left_i ? (value <<< amount_i) : (value >>> amount_i));
+
   always_comb begin
-    if (!left_i) begin
-      score_o = value >>> amount_i;
-    end else if (overflow) begin
-      score_o = sum_i[W-1] ? SCORE_MIN : SCORE_MAX;
+    if (overflow) begin
+      score_o = sum_i[SUM_W-1] ? SCORE_MIN : SCORE_MAX;
     end else begin
-      score_o = sum_i << amount_i;
+      score_o = shifted;
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Plan and sign invariants
+  always_comb begin
+    int unsigned shift_amount;
+    int unsigned spill_amount;
+    shift_amount = 32'(amount_i);
+    spill_amount = 32'(spill_i);
+    if (left_i) begin
+      a_left_plan : assert final (shift_amount + spill_amount == W - 1);
+    end else begin
+      a_right_plan : assert final (!beyond_i && (shift_amount <= SUM_W - 1)
+        && (spill_amount == ((shift_amount + W - 1 > SUM_W - 1) ? SUM_W - 1
+                                                                 : shift_amount + W - 1)));
+    end
+    a_sign_kept : assert final (score_o[W-1] == sum_i[SUM_W-1]);
+  end
+`endif
 
 endmodule

@@ -10,7 +10,7 @@ module ew_score_row
 
   // Stage 1 capture
   input  logic                              load_i,
-  input  logic [EW_LANES-1:0][31:0]         q_chunk_i,
+  input  logic [EW_LANES-1:0][EW_X40_W-1:0] q_chunk_i,
 
   // Stage 1 operands
   input  logic [7:0]                        q_exp_i,
@@ -26,13 +26,18 @@ module ew_score_row
   input  logic                              s4_first_i,
   input  logic                              s5_end_i,
 
-  output logic [EW_SCORE_W-1:0]             sum_o
+  output logic [EW_SUM_W-1:0]               sum_o
 );
 
-  localparam int SUM_W   = EW_SCORE_W;
-  localparam int PROD_W  = 32;
-  localparam int TERM_W  = 38;
-  localparam int SHIFT_W = 6;
+  localparam int SUM_W   = EW_SUM_W;
+  localparam int FRAC_W  = EW_X40_SIG - 1;
+  localparam int EXP_LO  = EW_X40_SIG - 1;
+  localparam int EXP_HI  = EW_X40_W - 2;
+  localparam int SIGN    = EW_X40_W - 1;
+  localparam int PROD_W  = EW_X40_SIG + 8;               // 32 x 8 significand product
+  localparam int GUARD_W = 6;                            // fraction bits kept below a product
+  localparam int TERM_W  = PROD_W + GUARD_W;             // a shift of TERM_W or more gives 0
+  localparam int SHIFT_W = $clog2(TERM_W);
   localparam int POP_W   = 7;
   localparam int L2_N    = EW_LANES / 2;
   localparam int L3_N    = EW_LANES / 8;
@@ -65,7 +70,7 @@ module ew_score_row
   // Stage 1: query capture, products and shift amounts
   // ===========================================================================
 
-  logic [EW_LANES-1:0][31:0] q1_q;
+  logic [EW_LANES-1:0][EW_X40_W-1:0] q1_q;
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
@@ -91,12 +96,12 @@ module ew_score_row
 
   always_comb begin
     for (int lane = 0; lane < EW_LANES; lane++) begin
-      logic [7:0]  q_exp;
-      logic [23:0] q_sig;
-      logic [8:0]  shift;
+      logic [7:0]            q_exp;
+      logic [EW_X40_SIG-1:0] q_sig;
+      logic [8:0]            shift;
 
-      q_exp = q1_q[lane][30:23];
-      q_sig = (q_exp != 8'd0) ? {1'b1, q1_q[lane][22:0]} : 24'd0;
+      q_exp = q1_q[lane][EXP_HI:EXP_LO];
+      q_sig = (q_exp != 8'd0) ? {1'b1, q1_q[lane][FRAC_W-1:0]} : '0;
 
       // Row bound minus own exponents, both differences are nonnegative
       shift = {1'b0, q_exp_i - q_exp} + {1'b0, key_shift_i[lane]};
@@ -104,7 +109,7 @@ module ew_score_row
       prod1[lane]  = q_sig * key_sig_i[lane];
       shift1[lane] = shift[SHIFT_W-1:0];
       kill1[lane]  = (shift >= 9'(TERM_W));
-      neg1[lane]   = q1_q[lane][31] ^ key_sign_i[lane];
+      neg1[lane]   = q1_q[lane][SIGN] ^ key_sign_i[lane];
     end
   end
 
@@ -138,7 +143,7 @@ module ew_score_row
   always_comb begin
     for (int lane = 0; lane < EW_LANES; lane++) begin
       logic [TERM_W-1:0] aligned;
-      aligned     = kill2_q[lane] ? '0 : ({prod2_q[lane], 6'd0} >> shift2_q[lane]);
+      aligned     = kill2_q[lane] ? '0 : ({prod2_q[lane], GUARD_W'(0)} >> shift2_q[lane]);
       term2[lane] = {{(SUM_W - TERM_W) {1'b0}}, aligned} ^ {SUM_W{neg2_q[lane]}};
     end
     for (int n = 0; n < EW_LANES / 4; n++) begin
@@ -237,7 +242,7 @@ module ew_score_row
   always_comb begin
     q_exp_max1 = '0;
     for (int lane = 0; lane < EW_LANES; lane++) begin
-      if (q1_q[lane][30:23] > q_exp_max1) q_exp_max1 = q1_q[lane][30:23];
+      if (q1_q[lane][EXP_HI:EXP_LO] > q_exp_max1) q_exp_max1 = q1_q[lane][EXP_HI:EXP_LO];
     end
   end
 
