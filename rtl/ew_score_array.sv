@@ -368,6 +368,7 @@ module ew_score_array
 
   for (genvar row = 0; row < EW_ROWS; row++) begin : g_convert
     ew_score_convert u_convert (
+      .valid_i  (s6_valid_q),
       .left_i   (s6_plan_q[row].left),
       .beyond_i (s6_plan_q[row].beyond),
       .amount_i (s6_plan_q[row].amount),
@@ -486,14 +487,6 @@ module ew_score_array
     for (int lane = 0; lane < EW_LANES; lane++) begin
       if (s1_key_q[lane][14:7] > key_exp_max) key_exp_max = s1_key_q[lane][14:7];
     end
-  end
-
-  for (genvar row = 0; row < EW_ROWS; row++) begin : g_plan_check
-    a_plan : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s6_valid_q |-> (s6_plan_q[row].left
-                      ? (s6_plan_q[row].amount + s6_plan_q[row].spill == SHIFT_W'(TOP))
-                      : (!s6_plan_q[row].beyond
-                         && (s6_plan_q[row].spill >= s6_plan_q[row].amount))));
   end
 
   a_key_exp_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)

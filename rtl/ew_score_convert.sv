@@ -8,6 +8,11 @@ module ew_score_convert
 #(
   parameter int SHIFT_W = $clog2(EW_SUM_W)
 ) (
+  // Read only by the assertions, so unused when they are compiled out
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                  valid_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
   input  logic                  left_i,    // shift left, else right
   input  logic                  beyond_i,  // left shift past the format
   input  logic [SHIFT_W-1:0]    amount_i,
@@ -55,14 +60,17 @@ module ew_score_convert
     int unsigned spill_amount;
     shift_amount = 32'(amount_i);
     spill_amount = 32'(spill_i);
-    if (left_i) begin
+    if (valid_i && left_i) begin
       a_left_plan : assert final (shift_amount + spill_amount == W - 1);
-    end else begin
+    end
+    if (valid_i && !left_i) begin
       a_right_plan : assert final (!beyond_i && (shift_amount <= SUM_W - 1)
         && (spill_amount == ((shift_amount + W - 1 > SUM_W - 1) ? SUM_W - 1
                                                                  : shift_amount + W - 1)));
     end
-    a_sign_kept : assert final (score_o[W-1] == sum_i[SUM_W-1]);
+    if (valid_i) begin
+      a_sign_kept : assert final (score_o[W-1] == sum_i[SUM_W-1]);
+    end
   end
 `endif
 

@@ -10,10 +10,11 @@ module tb_query_load;
   // Model interface
   // ===========================================================================
 
-  typedef bit [255:0][31:0] qrow_t;
+  typedef bit [255:0][EW_X40_W-1:0] qrow_t;
+  typedef logic [EW_X40_W-1:0]      x40_t;
 
-  import "DPI-C" function int tb_qscale(input int q_bf16, input int c_fp32);
-  import "DPI-C" function int tb_max_exp32(input qrow_t q, input int d);
+  import "DPI-C" function longint tb_qscale(input int q_bf16, input int c_fp32);
+  import "DPI-C" function int tb_max_exp40(input qrow_t q, input int d);
 
   // ===========================================================================
   // Settings
@@ -32,23 +33,23 @@ module tb_query_load;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic                                   pass_valid;
-  logic                                   pass_ready;
-  ew_pass_t                               pass;
-  logic                                   rd_req_valid;
-  logic                                   rd_req_ready;
-  ew_rd_req_t                             rd_req;
-  logic [1:0]                             rd_rsp_valid;
-  ew_rd_rsp_t [1:0]                       rd_rsp;
-  logic                                   q_valid;
-  ew_qinfo_t                              q_info;
-  logic [1:0]                             q_chunk_sel;
-  logic [EW_ROWS-1:0][EW_LANES-1:0][31:0] q_chunk;
-  logic [EW_ROWS-1:0][7:0]                q_exp;
-  logic [EW_ROWS-1:0]                     q_nonfinite;
-  logic [EW_LPAGE_W-1:0]                  mask_lpage;
-  logic [EW_ROWS-1:0][EW_TOKENS-1:0]      mask;
-  logic                                   q_release;
+  logic                                         pass_valid;
+  logic                                         pass_ready;
+  ew_pass_t                                     pass;
+  logic                                         rd_req_valid;
+  logic                                         rd_req_ready;
+  ew_rd_req_t                                   rd_req;
+  logic [1:0]                                   rd_rsp_valid;
+  ew_rd_rsp_t [1:0]                             rd_rsp;
+  logic                                         q_valid;
+  ew_qinfo_t                                    q_info;
+  logic [1:0]                                   q_chunk_sel;
+  logic [EW_ROWS-1:0][EW_LANES-1:0][EW_X40_W-1:0] q_chunk;
+  logic [EW_ROWS-1:0][7:0]                      q_exp;
+  logic [EW_ROWS-1:0]                           q_nonfinite;
+  logic [EW_LPAGE_W-1:0]                        mask_lpage;
+  logic [EW_ROWS-1:0][EW_TOKENS-1:0]            mask;
+  logic                                         q_release;
 
   ew_query_load #(
     .CFG      (EW_CFG_DEFAULT),
@@ -105,7 +106,7 @@ module tb_query_load;
 
   ew_pass_t    pass_tab   [PASSES];
   int          first_row  [PASSES];
-  int unsigned expect_q   [PASSES][EW_ROWS][256];
+  x40_t        expect_q   [PASSES][EW_ROWS][256];
   logic [7:0]  expect_exp [PASSES][EW_ROWS];
   logic        expect_nf  [PASSES][EW_ROWS];
   logic [1:0]  expect_resp[PASSES];
@@ -124,13 +125,33 @@ module tb_query_load;
         if (chance(5)) return chance(50) ? {x[15], 8'hFF, 7'd0} : {x[15], 8'hFF, x[6:1], 1'b1};
         return {x[15], 8'(120 + rnd_below(16)), x[6:0]};
       end
+      // Exponent edges, which with a scale near one give q' at its largest and
+      // smallest exponents, or just past them
+      5: begin
+        case (rnd_below(4))
+          0:       return {x[15], 8'd1, x[6:0]};
+          1:       return {x[15], 8'd2, x[6:0]};
+          2:       return {x[15], 8'd253, x[6:0]};
+          default: return {x[15], 8'd254, x[6:0]};
+        endcase
+      end
       default: return {x[15], 15'd0};
     endcase
   endfunction
 
-  function automatic logic [31:0] gen_scale();
+  function automatic logic [31:0] gen_scale(int mode);
     logic [31:0] x;
     x = rnd();
+    if (mode == 5) begin
+      case (rnd_below(6))
+        0:       return 32'h3F80_0000;  // 1.0
+        1:       return 32'h3F7F_FFFF;  // just below 1.0
+        2:       return 32'h3F80_0001;  // just above 1.0
+        3:       return {x[31], 8'd127, x[22:0]};
+        4:       return {x[31], 8'd126, x[22:0]};
+        default: return {x[31], 8'd128, x[22:0]};
+      endcase
+    end
     case (rnd_below(10))
       0: return {x[31], 8'(200 + rnd_below(55)), x[22:0]};
       1: return {x[31], 8'(1 + rnd_below(20)), x[22:0]};
@@ -138,6 +159,23 @@ module tb_query_load;
       3: return chance(50) ? 32'h7FC0_0000 : {1'b0, 8'd127, 23'd0};
       default: return {1'b0, 8'(118 + rnd_below(12)), x[22:0]};
     endcase
+  endfunction
+
+  // Value classes of q' at the format limits
+  int seen_top_exp;
+  int seen_bottom_exp;
+  int seen_overflow;
+  int seen_flush;
+
+  function automatic void count_class(logic [15:0] q, logic [31:0] c, x40_t s);
+    bit q_finite;
+    bit c_finite;
+    q_finite = (q[14:7] != 8'd0) && (q[14:7] != 8'hFF);
+    c_finite = (c[30:23] != 8'd0) && (c[30:23] != 8'hFF);
+    if (s[38:31] == 8'd254) seen_top_exp++;
+    if (s[38:31] == 8'd1) seen_bottom_exp++;
+    if (q_finite && c_finite && s[38:31] == 8'hFF) seen_overflow++;
+    if (q_finite && c_finite && s[38:31] == 8'd0) seen_flush++;
   endfunction
 
   function automatic void gen_pass(int n);
@@ -171,7 +209,8 @@ module tb_query_load;
     p.window_en = chance(50);
     p.window    = EW_LEN_W'(chance(50) ? 1 + rnd_below(40) : 1 + rnd_below(131072));
     for (int i = 0; i < 8; i++) p.tree[i] = 8'(rnd());
-    p.scale_c   = gen_scale();
+    mode        = rnd_below(6);
+    p.scale_c   = gen_scale(mode);
     base        = 64'h1_0000_0000 + longint'(n) * 8192 + longint'(rnd_below(16)) * 256;
     p.q_addr    = EW_ADDR_W'(base);
     pass_tab[n] = p;
@@ -179,28 +218,28 @@ module tb_query_load;
     // Query rows in memory and their scaled values
     d     = 64 << p.dcode;
     bytes = int'(p.rows) * d * 2;
-    mode  = rnd_below(5);
     for (int row = 0; row < EW_ROWS; row++) begin
       qrow_t scaled;
       scaled = '0;
       expect_nf[n][row] = 1'b0;
       for (int e = 0; e < 256; e++) begin
         logic [15:0] q;
-        logic [31:0] s;
+        x40_t        s;
         longint      addr;
-        s = 32'd0;
+        s = '0;
         if (row < int'(p.rows) && e < d) begin
           q    = gen_q(mode);
-          s    = 32'(tb_qscale(int'(q), int'(p.scale_c)));
+          s    = x40_t'(tb_qscale(int'(q), int'(p.scale_c)));
           addr = base + longint'(row * d * 2 + e * 2);
           if (!mem.exists(addr >> 6)) mem[addr >> 6] = '0;
           mem[addr >> 6][16 * ((addr >> 1) % 32) +: 16] = q;
-          if (fp32_nonfinite(s)) expect_nf[n][row] = 1'b1;
+          if (&s[38:31]) expect_nf[n][row] = 1'b1;
+          count_class(q, p.scale_c, s);
         end
         expect_q[n][row][e] = s;
         scaled[e]           = s;
       end
-      expect_exp[n][row] = (row < int'(p.rows)) ? 8'(tb_max_exp32(scaled, d)) : 8'd0;
+      expect_exp[n][row] = (row < int'(p.rows)) ? 8'(tb_max_exp40(scaled, d)) : 8'd0;
     end
 
     // A failing burst on some passes
@@ -451,6 +490,10 @@ module tb_query_load;
     checked_masks = 0;
     seen_visible  = 0;
     seen_masked   = 0;
+    seen_top_exp    = 0;
+    seen_bottom_exp = 0;
+    seen_overflow   = 0;
+    seen_flush      = 0;
     for (int n = 0; n < PASSES; n++) gen_pass(n);
 
     // Reset falls after time zero so the asynchronous reset sees an edge
@@ -479,6 +522,10 @@ module tb_query_load;
     for (int n = PASSES - 4; n < PASSES; n++) check_pass(n);
 
     if (seen_visible == 0 || seen_masked == 0) $fatal(1, "masks never varied");
+    $display("q' classes: %0d at exponent 254, %0d at exponent 1, %0d overflowed, %0d flushed",
+             seen_top_exp, seen_bottom_exp, seen_overflow, seen_flush);
+    if (seen_top_exp == 0 || seen_bottom_exp == 0 || seen_overflow == 0 || seen_flush == 0)
+      $fatal(1, "a q' class at the format limits was never generated");
     $display("%0d q' elements and %0d mask bits checked", checked_elems, checked_masks);
     $display("MEASURE query_load last response beat to q_valid: %0d to %0d cycles",
              ready_latency_min, ready_latency_max);

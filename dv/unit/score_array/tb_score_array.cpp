@@ -12,9 +12,16 @@
 // Packed vector access
 // =============================================================================
 
-// Element i of a packed [255:0][31:0] vector is word i
-static void unpack32(const svBitVecVal *v, uint32_t *out, int n) {
-  for (int i = 0; i < n; i++) out[i] = v[i];
+// Element i of a packed [255:0][39:0] vector holds bits 40i + 39 to 40i
+static void unpack40(const svBitVecVal *v, uint64_t *out, int n) {
+  for (int i = 0; i < n; i++) {
+    uint64_t x = 0;
+    for (int b = 0; b < 40; b++) {
+      int bit = 40 * i + b;
+      x |= uint64_t((v[bit / 32] >> (bit % 32)) & 1u) << b;
+    }
+    out[i] = x;
+  }
 }
 
 // Element i of a packed [255:0][15:0] vector is half i%2 of word i/2
@@ -27,17 +34,17 @@ static void unpack16(const svBitVecVal *v, uint16_t *out, int n) {
 // =============================================================================
 
 extern "C" long long tb_score(const svBitVecVal *q, const svBitVecVal *k, int d) {
-  uint32_t qp[256];
+  uint64_t qp[256];
   uint16_t kk[256];
-  unpack32(q, qp, d);
+  unpack40(q, qp, d);
   unpack16(k, kk, d);
   return ew_k_score(qp, kk, d);
 }
 
-extern "C" int tb_max_exp32(const svBitVecVal *q, int d) {
-  uint32_t qp[256];
-  unpack32(q, qp, d);
-  return int(ew_k_max_exp32(qp, d));
+extern "C" int tb_max_exp40(const svBitVecVal *q, int d) {
+  uint64_t qp[256];
+  unpack40(q, qp, d);
+  return int(ew_k_max_exp40(qp, d));
 }
 
 extern "C" int tb_max_exp16(const svBitVecVal *k, int d) {
@@ -46,6 +53,6 @@ extern "C" int tb_max_exp16(const svBitVecVal *k, int d) {
   return int(ew_k_max_exp16(kk, d));
 }
 
-extern "C" int tb_qscale(int q_bf16, int c_fp32) {
-  return int(ew_k_qscale(uint16_t(q_bf16), uint32_t(c_fp32)));
+extern "C" long long tb_qscale(int q_bf16, int c_fp32) {
+  return (long long)ew_k_qscale(uint16_t(q_bf16), uint32_t(c_fp32));
 }

@@ -10,13 +10,14 @@ module tb_score_array;
   // Model interface
   // ===========================================================================
 
-  typedef bit [255:0][31:0] qrow_t;
-  typedef bit [255:0][15:0] krow_t;
+  typedef bit [255:0][EW_X40_W-1:0] qrow_t;
+  typedef bit [255:0][15:0]         krow_t;
+  typedef logic [EW_X40_W-1:0]      x40_t;
 
   import "DPI-C" function longint tb_score(input qrow_t q, input krow_t k, input int d);
-  import "DPI-C" function int tb_max_exp32(input qrow_t q, input int d);
+  import "DPI-C" function int tb_max_exp40(input qrow_t q, input int d);
   import "DPI-C" function int tb_max_exp16(input krow_t k, input int d);
-  import "DPI-C" function int tb_qscale(input int q_bf16, input int c_fp32);
+  import "DPI-C" function longint tb_qscale(input int q_bf16, input int c_fp32);
 
   // ===========================================================================
   // Settings
@@ -38,8 +39,17 @@ module tb_score_array;
     V_NONFINITE,
     V_FLUSH,
     V_EDGE,
+    V_SCALE_EDGE,
+    V_KILL,
+    V_SAT,
     V_MODES
   } vmode_e;
+
+  // Row and token exponents of the kill and saturation classes. Their sum is
+  // the conversion offset, so one LSB of the sum is one LSB of the score.
+  localparam int KILL_QEXP = 140;
+  localparam int KILL_KEXP = 126;
+  localparam int SAT_QEXP  = 131;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -51,21 +61,21 @@ module tb_score_array;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic                                   key_valid;
-  logic                                   key_ready;
-  ew_kchunk_t                             key;
-  logic                                   q_valid;
-  ew_qinfo_t                              q_info;
-  logic [1:0]                             q_chunk_sel;
-  logic [EW_ROWS-1:0][EW_LANES-1:0][31:0] q_chunk;
-  logic [EW_ROWS-1:0][7:0]                q_exp;
-  logic [EW_ROWS-1:0]                     q_nonfinite;
-  logic [EW_LPAGE_W-1:0]                  mask_lpage;
-  logic [EW_ROWS-1:0][EW_TOKENS-1:0]      mask;
-  logic                                   q_release;
-  logic                                   score_valid;
-  logic                                   score_ready;
-  ew_score_t                              score;
+  logic                                         key_valid;
+  logic                                         key_ready;
+  ew_kchunk_t                                   key;
+  logic                                         q_valid;
+  ew_qinfo_t                                    q_info;
+  logic [1:0]                                   q_chunk_sel;
+  logic [EW_ROWS-1:0][EW_LANES-1:0][EW_X40_W-1:0] q_chunk;
+  logic [EW_ROWS-1:0][7:0]                      q_exp;
+  logic [EW_ROWS-1:0]                           q_nonfinite;
+  logic [EW_LPAGE_W-1:0]                        mask_lpage;
+  logic [EW_ROWS-1:0][EW_TOKENS-1:0]            mask;
+  logic                                         q_release;
+  logic                                         score_valid;
+  logic                                         score_ready;
+  ew_score_t                                    score;
 
   ew_score_array #(
     .CFG      (EW_CFG_DEFAULT),
@@ -117,7 +127,7 @@ module tb_score_array;
   // Emulated query store
   // ===========================================================================
 
-  int unsigned   qmem      [MAX_PASSES][EW_ROWS][256];
+  x40_t          qmem      [MAX_PASSES][EW_ROWS][256];
   logic [7:0]    qexp_tab  [MAX_PASSES][EW_ROWS];
   logic          qnf_tab   [MAX_PASSES][EW_ROWS];
   ew_qinfo_t     qinfo_tab [MAX_PASSES];
@@ -148,7 +158,7 @@ module tb_score_array;
           mask_tab[qcur % MAX_PASSES][page % MAX_PAGES][row] : 16'hxxxx;
       for (int lane = 0; lane < EW_LANES; lane++) begin
         q_chunk[row][lane] = qmem[qcur % MAX_PASSES][row][64 * int'(q_chunk_sel) + lane];
-        if (qdelay != 0) q_chunk[row][lane] = q_chunk[row][lane] ^ 32'h8000_0000;
+        if (qdelay != 0) q_chunk[row][lane] = q_chunk[row][lane] ^ 40'h80_0000_0000;
       end
       if (qdelay != 0) mask[row] = ~mask[row];
     end
@@ -166,32 +176,50 @@ module tb_score_array;
   int scores_checked;
   int tokens_sent;
 
-  function automatic logic [31:0] gen_q(vmode_e mode, int c_fp32);
-    logic [31:0] x;
+  // Sign and density of the saturation class, drawn per row and per token
+  bit row_sign;
+  bit tok_sign;
+  int tok_zero_percent;
+  int cur_dcode;
+
+  function automatic x40_t gen_q(vmode_e mode, int c_fp32);
+    logic [63:0] x;
     int          e;
-    x = {rnd()};
+    x = {rnd(), rnd()};
     case (mode)
-      V_ZERO:      return {x[31], 31'd0};
-      V_NEG:       e = 110 + rnd_below(30);
-      V_WIDE:      e = 1 + rnd_below(254);
-      V_HUGE:      e = 230 + rnd_below(25);
-      V_TINY:      e = 1 + rnd_below(12);
-      V_SPARSE:    begin
-        if (chance(80)) return {x[31], 31'd0};
+      V_ZERO:       return {x[39], 39'd0};
+      V_NEG:        e = 110 + rnd_below(30);
+      V_WIDE:       e = 1 + rnd_below(254);
+      V_HUGE:       e = 230 + rnd_below(25);
+      V_TINY:       e = 1 + rnd_below(12);
+      V_SPARSE:     begin
+        if (chance(80)) return {x[39], 39'd0};
         e = chance(10) ? 200 : 100 + rnd_below(60);
       end
-      V_NONFINITE: begin
-        if (chance(4)) return chance(50) ? {x[31], 8'hFF, 23'd0} : 32'h7FC0_0000;
+      V_NONFINITE:  begin
+        if (chance(4)) return chance(50) ? {x[39], 8'hFF, 31'd0} : 40'h7F_C000_0000;
         e = 120 + rnd_below(14);
       end
-      V_EDGE:      e = chance(50) ? 1 : 254;
+      V_EDGE:       e = chance(50) ? 1 : 254;
+      V_SCALE_EDGE: begin
+        // A scale far from one, so q * c overflows, flushes or lands at an edge
+        logic [31:0] c;
+        c = chance(50) ? {x[63], 8'(190 + rnd_below(64)), x[62:40]}
+                       : {x[63], 8'(1 + rnd_below(64)), x[62:40]};
+        return x40_t'(tb_qscale(int'({x[15], 8'(1 + rnd_below(254)), x[6:0]}), int'(c)));
+      end
+      V_KILL:       e = chance(10) ? KILL_QEXP : KILL_QEXP - 19 - rnd_below(3);
+      V_SAT:        begin
+        x[39] = row_sign;
+        e     = SAT_QEXP;
+      end
       default: begin
         // q' as the loader forms it, from a BF16 query and a scale
-        return 32'(tb_qscale(int'(x[15:0] & 16'h87FF | 16'h3C00), c_fp32));
+        return x40_t'(tb_qscale(int'(x[15:0] & 16'h87FF | 16'h3C00), c_fp32));
       end
     endcase
-    if (mode == V_NEG) x[31] = 1'b1;
-    return {x[31], 8'(e), x[22:0]};
+    if (mode == V_NEG) x[39] = 1'b1;
+    return {x[39], 8'(e), x[30:0]};
   endfunction
 
   function automatic logic [15:0] gen_k(vmode_e mode);
@@ -220,6 +248,14 @@ module tb_score_array;
       end
       V_FLUSH:     e = chance(50) ? 0 : 120 + rnd_below(14);
       V_EDGE:      e = chance(50) ? 1 : 254;
+      V_KILL:      e = chance(10) ? KILL_KEXP : KILL_KEXP - 24 - rnd_below(3);
+      V_SAT:       begin
+        // Row and token exponents put a full sum of large terms just around
+        // the top of the score
+        if (chance(tok_zero_percent)) return {x[15], 15'd0};
+        x[15] = tok_sign;
+        e     = 266 - 4 - cur_dcode - SAT_QEXP;
+      end
       default:     e = 118 + rnd_below(18);
     endcase
     if (mode == V_NEG) x[15] = 1'b1;
@@ -228,6 +264,32 @@ module tb_score_array;
 
   function automatic vmode_e pick_mode();
     return vmode_e'(rnd_below(V_MODES));
+  endfunction
+
+  // Terms at the kill boundary, counted where the score shows one LSB of the
+  // sum (conversion shift zero) and is not saturated
+  int seen_kill45_one;
+  int seen_kill45_zero;
+  int seen_kill46;
+
+  function automatic void count_kills(qrow_t q, krow_t k, int d, int q_bound, int k_bound,
+                                      logic [EW_SCORE_W-1:0] want);
+    if (q_bound + k_bound != 266 || want == {1'b0, {(EW_SCORE_W - 1) {1'b1}}}
+        || want == {1'b1, {(EW_SCORE_W - 1) {1'b0}}}) return;
+    for (int e = 0; e < d; e++) begin
+      int          q_exp;
+      int          k_exp;
+      int          shift;
+      logic [39:0] product;
+      q_exp = int'(q[e][38:31]);
+      k_exp = int'(k[e][14:7]);
+      if (q_exp == 0 || k_exp == 0) continue;
+      shift   = (q_bound - q_exp) + (k_bound - k_exp);
+      product = {1'b1, q[e][30:0]} * {1'b1, k[e][6:0]};
+      if (shift == 45 && product[39]) seen_kill45_one++;
+      if (shift == 45 && !product[39]) seen_kill45_zero++;
+      if (shift == 46) seen_kill46++;
+    end
   endfunction
 
   // One pass with its pages, chunks and expected scores
@@ -239,8 +301,9 @@ module tb_score_array;
     qrow_t       qrow [EW_ROWS];
     bit          q_err;
     ew_job_t     job;
-    slot   = passes % MAX_PASSES;
-    d      = 64 << dcode;
+    slot      = passes % MAX_PASSES;
+    d         = 64 << dcode;
+    cur_dcode = dcode;
     c_fp32 = {1'b0, 8'(120 + rnd_below(10)), 23'(rnd())};
     q_err  = chance(4);
 
@@ -248,16 +311,17 @@ module tb_score_array;
     for (int row = 0; row < EW_ROWS; row++) begin
       vmode_e mode;
       mode      = (q_mode == V_MODES) ? pick_mode() : q_mode;
+      row_sign  = chance(50);
       qrow[row] = '0;
       qnf_tab[slot][row] = 1'b0;
       for (int e = 0; e < 256; e++) begin
-        logic [31:0] v;
-        v = (row < rows && e < d) ? gen_q(mode, c_fp32) : 32'd0;
+        x40_t v;
+        v = (row < rows && e < d) ? gen_q(mode, c_fp32) : '0;
         qmem[slot][row][e] = v;
         qrow[row][e]       = v;
-        if (fp32_nonfinite(v)) qnf_tab[slot][row] = 1'b1;
+        if (&v[38:31]) qnf_tab[slot][row] = 1'b1;
       end
-      qexp_tab[slot][row] = 8'(tb_max_exp32(qrow[row], d));
+      qexp_tab[slot][row] = 8'(tb_max_exp40(qrow[row], d));
       // Rows beyond the pass carry noise the array must ignore
       if (row >= rows) qnf_tab[slot][row] = chance(30);
     end
@@ -312,8 +376,10 @@ module tb_score_array;
           tok_job.err        = EW_ST_RDERR;
           tok_job.err_detail = 32'd3;
         end
-        nodata        = nodata_page || (tok >= err_tok);
-        mode          = (k_mode == V_MODES) ? pick_mode() : k_mode;
+        nodata           = nodata_page || (tok >= err_tok);
+        mode             = (k_mode == V_MODES) ? pick_mode() : k_mode;
+        tok_sign         = chance(50);
+        tok_zero_percent = rnd_below(60);
         krow          = '0;
         key_nonfinite = 1'b0;
         for (int e = 0; e < d; e++) begin
@@ -344,6 +410,7 @@ module tb_score_array;
         end
         for (int row = 0; row < EW_ROWS; row++) begin
           exp_score.score[row]     = EW_SCORE_W'(tb_score(qrow[row], krow, d));
+          count_kills(qrow[row], krow, d, int'(qexp_tab[slot][row]), kexp, exp_score.score[row]);
           exp_score.vis[row]       = (row < rows) && !nodata && mask_tab[slot][page][row][tok];
           exp_score.nonfinite[row] = (row < rows) && (qnf_tab[slot][row] || key_nonfinite);
         end
@@ -377,6 +444,8 @@ module tb_score_array;
   int  seen_sat_max;
   int  seen_sat_min;
   int  seen_minus_one;
+  int  seen_near_max;
+  int  seen_near_min;
   int  seen_nonfinite;
   int  seen_query_err;
   int  seen_other_buffer;
@@ -422,6 +491,8 @@ module tb_score_array;
           if (want.score[row] == {1'b0, {(EW_SCORE_W - 1) {1'b1}}}) seen_sat_max++;
           if (want.score[row] == {1'b1, {(EW_SCORE_W - 1) {1'b0}}}) seen_sat_min++;
           if (want.score[row] == '1) seen_minus_one++;
+          if (want.score[row][47:46] == 2'b01 && !(&want.score[row][45:0])) seen_near_max++;
+          if (want.score[row][47:46] == 2'b10 && (|want.score[row][45:0])) seen_near_min++;
           if (want.nonfinite[row]) seen_nonfinite++;
         end
         if (want.job.err != job_err_tab.pop_front()) seen_query_err++;
@@ -506,6 +577,11 @@ module tb_score_array;
     seen_sat_max      = 0;
     seen_sat_min      = 0;
     seen_minus_one    = 0;
+    seen_near_max     = 0;
+    seen_near_min     = 0;
+    seen_kill45_one   = 0;
+    seen_kill45_zero  = 0;
+    seen_kill46       = 0;
     seen_nonfinite    = 0;
     seen_query_err    = 0;
     seen_other_buffer = 0;
@@ -575,11 +651,17 @@ module tb_score_array;
 
     $display("%0d scores checked: %0d at the top, %0d at the bottom, %0d at -2^-32,",
              scores_checked, seen_sat_max, seen_sat_min, seen_minus_one);
+    $display("%0d unsaturated in [2^14, 2^15), %0d unsaturated in (-2^15, -2^14)",
+             seen_near_max, seen_near_min);
+    $display("%0d terms at shift 45 giving one, %0d giving zero, %0d at shift 46",
+             seen_kill45_one, seen_kill45_zero, seen_kill46);
     $display("%0d nonfinite rows, %0d tokens with the query's error", seen_nonfinite,
              seen_query_err);
     $display("%0d cycles with another pass's buffer presented", seen_other_buffer);
     if (seen_sat_max == 0 || seen_sat_min == 0 || seen_minus_one == 0 || seen_nonfinite == 0 ||
-        seen_query_err == 0 || seen_other_buffer == 0) begin
+        seen_query_err == 0 || seen_other_buffer == 0 || seen_near_max == 0 ||
+        seen_near_min == 0 || seen_kill45_one == 0 || seen_kill45_zero == 0 ||
+        seen_kill46 == 0) begin
       $fatal(1, "a directed class was never reached");
     end
     $display("TEST PASSED");
