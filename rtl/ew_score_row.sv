@@ -94,6 +94,8 @@ module ew_score_row
     return level[0];
   endfunction
 
+  // The 32 x 8 product has the 256 partial-product bits of a 16 x 16
+  // multiply and half its rows, so it is kept to this one stage.
   always_comb begin
     for (int lane = 0; lane < EW_LANES; lane++) begin
       logic [7:0]            q_exp;
