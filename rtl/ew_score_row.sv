@@ -254,6 +254,16 @@ module ew_score_row
 
   a_accumulate_order : assert property (@(posedge clk_i)
     s5_end_i |-> !s4_valid_i || s4_first_i);
+
+  // Up to 256 terms below 2^46 keep the sum below 2^54 in magnitude
+  sum_t sum5;
+
+  assign sum5 = acc5_q[0] + acc5_q[1];
+
+  localparam logic signed [SUM_W-1:0] SUM_BOUND = {2'b01, {(SUM_W - 2) {1'b0}}};
+
+  a_sum_range : assert property (@(posedge clk_i)
+    s5_end_i |-> ((signed'(sum5) >= -SUM_BOUND) && (signed'(sum5) < SUM_BOUND)));
 `endif
 
 endmodule
