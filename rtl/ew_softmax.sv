@@ -312,16 +312,20 @@ module ew_softmax
   end
 
   // Eight exponentials per cycle
-  logic [ROWS-1:0][31:0] p;
+  logic [ROWS-1:0][EW_X40_W-1:0] p;
+  logic [ROWS-1:0][        31:0] p24;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_exp2
     ew_softmax_exp2 u_exp2 (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .advance_i(advance),
-        .score_i  (buf_score_q[rsel_q][rtok_q][r][EW_SCORE_W-1:8]),
+        .valid_i  (issue),
+        .score_i  (buf_score_q[rsel_q][rtok_q][r]),
         .m_i      (meta_q[rsel_q].m[r]),
         .vis_i    (buf_vis_q[rsel_q][rtok_q][r]),
-        .p_o      (p[r])
+        .p_o      (p[r]),
+        .p24_o    (p24[r])
     );
   end
 
@@ -380,7 +384,7 @@ module ew_softmax
         .rst_ni   (rst_ni),
         .p_valid_i(sum_event_q),
         .tok_i    (stage_tok_q[OUT]),
-        .p_i      (p[r]),
+        .p_i      (p24[r]),
         .shift_i  (sum_meta_q.shift[r]),
         .clear_i  (sum_meta_q.job.pass_last),
         .l_valid_o(l_valid[r]),

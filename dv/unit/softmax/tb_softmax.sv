@@ -28,7 +28,7 @@ module tb_softmax;
     output int tok,
     output int err,
     output int detail,
-    output int unsigned p,
+    output longint unsigned p,
     output int shift,
     output int vis
   );
@@ -44,6 +44,12 @@ module tb_softmax;
   );
   import "DPI-C" function void sm_rows_pop();
   import "DPI-C" function int sm_pending();
+  import "DPI-C" function int sm_covers();
+  import "DPI-C" function longint sm_cover(input int index);
+  import "DPI-C" function longint sm_find_frac(
+    input int kind,
+    input int start
+  );
 
   localparam int ROWS = EW_ROWS;
   localparam int TOKENS = EW_TOKENS;
@@ -51,6 +57,8 @@ module tb_softmax;
   localparam longint SCORE_MAX = (64'sd1 <<< 47) - 1;
   localparam longint SCORE_MIN = -(64'sd1 <<< 47);
   localparam longint ONE = 64'sd1 <<< 32;
+  localparam longint ANCHOR_MAX = 64'sd32767;
+  localparam longint LEVEL_WRAP = 64'sd30000;
 
   // Page kinds
   localparam int K_RANDOM = 0;
@@ -59,7 +67,33 @@ module tb_softmax;
   localparam int K_MASKED = 3;
   localparam int K_SPARSE = 4;
   localparam int K_EXTREME = 5;
-  localparam int K_KINDS = 6;
+  localparam int K_LIMIT = 6;
+  localparam int K_STEP = 7;
+  localparam int K_KINDS = 8;
+
+  // Fraction searches in the model glue
+  localparam int FIND_TIE_P = 0;
+  localparam int FIND_TIE_P24 = 1;
+  localparam int FIND_CARRY_P24 = 2;
+  localparam int COVER_CARRY_P = 0;
+
+  // p cannot carry, because y is at most 2^41 - 356 (at f all ones) and the
+  // rounding to 32 bits carries only from 2^41 - 256 up
+  localparam string COVER_NAMES[13] = '{
+      "p carry",
+      "p24 carry",
+      "p rounding tie",
+      "p24 rounding tie",
+      "i = -64 kept",
+      "i = -65 flushed",
+      "f = 0",
+      "f all ones",
+      "m rise 0",
+      "m rise 1",
+      "m rise 254",
+      "m rise 255",
+      "m rise over 255"
+  };
 
   logic         clk;
   logic         rst_n;
@@ -104,6 +138,9 @@ module tb_softmax;
   ew_job_t   page_q          [   $];
   ew_job_t   pass_q          [   $];
   longint    level           [ROWS];
+  longint    anchor          [ROWS];
+  longint    pass_m          [ROWS];
+  bit        pass_seen       [ROWS];
   int        pass_count;
   int        lpage_count;
   int        gap_pct;
@@ -128,6 +165,39 @@ module tb_softmax;
     return longint'({$urandom(), $urandom()} & 64'hFFFF_FFFF);
   endfunction
 
+  function automatic longint ceil_score(longint value);
+    return (value + ONE - 1) >>> 32;
+  endfunction
+
+  // A fraction found by the model glue; a failed search stops the test
+  function automatic longint found_frac(int kind);
+    longint frac;
+    frac = sm_find_frac(kind, int'($urandom()));
+    if (frac < 0) $fatal(1, "no fraction of kind %0d found", kind);
+    return frac;
+  endfunction
+
+  // Offsets below the row's anchor that land on the limits of the exponential
+  function automatic longint limit_score(int row);
+    longint top;
+    longint below;
+    top   = anchor[row] * ONE;
+    below = longint'($urandom_range(63));
+    case ($urandom_range(
+        8
+    ))
+      0: return top - longint'($urandom_range(66)) * ONE;
+      1: return top - longint'($urandom_range(65)) * ONE - 1;
+      2: return top - 64'sd64 * ONE + (($urandom_range(3) == 0) ? 64'sd0 : rand_frac());
+      3: return top - 64'sd65 * ONE + (($urandom_range(3) == 0) ? ONE - 1 : rand_frac());
+      4: return top - below * ONE - longint'($urandom_range(1, 400));
+      5: return top - (below + 1) * ONE + found_frac(FIND_TIE_P);
+      6: return top - (below + 1) * ONE + found_frac(FIND_TIE_P24);
+      7: return top - (below + 1) * ONE + found_frac(FIND_CARRY_P24);
+      default: return top - below * ONE;
+    endcase
+  endfunction
+
   // One token of one row for a page kind
   function automatic longint pick_score(int kind, int row, int tok);
     longint base;
@@ -142,6 +212,14 @@ module tb_softmax;
           2: return base - 64'sd65 * ONE + rand_frac();
           default: return base - longint'($urandom_range(70)) * ONE + rand_frac();
         endcase
+      end
+      K_LIMIT: begin
+        if (tok == 0) return anchor[row] * ONE;
+        return clamp_score(limit_score(row));
+      end
+      K_STEP: begin
+        if (tok == 0) return anchor[row] * ONE;
+        return clamp_score(anchor[row] * ONE - longint'($urandom_range(20)) * ONE - rand_frac());
       end
       K_EXTREME: begin
         case ($urandom_range(
@@ -174,7 +252,9 @@ module tb_softmax;
     err_code   = int'(EW_ST_PAGEFAULT) + int'($urandom_range(1));
     err_detail = int'($urandom());
     for (int r = 0; r < ROWS; r++) begin
-      level[r] = longint'($urandom_range(40)) - 64'sd20;
+      level[r]     = longint'($urandom_range(40)) - 64'sd20;
+      pass_seen[r] = 1'b0;
+      pass_m[r]    = 0;
     end
 
     job      = '0;
@@ -184,20 +264,47 @@ module tb_softmax;
     pass_count++;
 
     for (int page = 0; page < pages; page++) begin
-      int kind;
+      int     kind;
+      longint page_max [ROWS];
+      bit     page_seen[ROWS];
       kind = int'($urandom_range(K_KINDS - 1));
       if (kind == K_RISING) begin
         for (int r = 0; r < ROWS; r++) begin
           case ($urandom_range(
-              3
+              5
           ))
             0: level[r] = level[r] + 64'sd300;
             1: level[r] = level[r] + longint'($urandom_range(40));
             2: level[r] = level[r] + 64'sd1;
+            3: level[r] = level[r] + 64'sd254;
+            4: level[r] = level[r] + 64'sd255;
             default: level[r] = level[r];
           endcase
-          if (level[r] > 64'sd30000) level[r] = -64'sd30000;
+          if (level[r] > LEVEL_WRAP) level[r] = -LEVEL_WRAP;
         end
+      end
+
+      // The anchor sits on or above the running maximum, so it becomes m
+      for (int r = 0; r < ROWS; r++) begin
+        longint rise;
+        anchor[r] = (pass_seen[r] && (pass_m[r] > level[r])) ? pass_m[r] : level[r];
+        if (anchor[r] > ANCHOR_MAX) anchor[r] = ANCHOR_MAX;
+        if (kind == K_STEP) begin
+          case ($urandom_range(
+              5
+          ))
+            0: rise = 64'sd0;
+            1: rise = 64'sd1;
+            2: rise = 64'sd254;
+            3: rise = 64'sd255;
+            4: rise = 64'sd256;
+            default: rise = longint'($urandom_range(257, 2000));
+          endcase
+          if (anchor[r] + rise <= ANCHOR_MAX) anchor[r] = anchor[r] + rise;
+          level[r] = anchor[r];
+        end
+        page_seen[r] = 1'b0;
+        page_max[r]  = 0;
       end
       job.lpage      = EW_LPAGE_W'(lpage_count);
       job.part_first = (page == 0);
@@ -222,15 +329,27 @@ module tb_softmax;
           logic   vis;
           logic   nonfinite;
           value = pick_score(kind, r, tok);
+          if ((value > SCORE_MAX) || (value < SCORE_MIN)) begin
+            $fatal(1, "score %0d of page kind %0d lies outside the score range", value, kind);
+          end
           vis = row_on[r] && (kind != K_MASKED) && ((kind != K_SPARSE) || ($urandom_range(1) == 0));
           nonfinite = nonfinite_mode && ($urandom_range(15) == 0);
           item.score[r] = value[EW_SCORE_W-1:0];
           item.vis[r] = vis;
           item.nonfinite[r] = nonfinite;
+          if (vis && (!page_seen[r] || (value > page_max[r]))) page_max[r] = value;
+          page_seen[r] = page_seen[r] || vis;
           sm_score(r, value, int'(vis), int'(nonfinite));
         end
         sm_token(tok, int'(job.pass_last), int'(job.err), int'(job.err_detail));
         in_q.push_back(item);
+      end
+
+      for (int r = 0; r < ROWS; r++) begin
+        if (page_seen[r] && (!pass_seen[r] || (ceil_score(page_max[r]) > pass_m[r]))) begin
+          pass_m[r] = ceil_score(page_max[r]);
+        end
+        pass_seen[r] = pass_seen[r] || page_seen[r];
       end
     end
   endtask
@@ -279,15 +398,15 @@ module tb_softmax;
 
   always @(posedge clk) begin
     if (rst_n && prob_valid && prob_ready) begin
-      int          tok;
-      int          err;
-      int          detail;
-      int unsigned p;
-      int          shift;
-      int          vis;
+      int              tok;
+      int              err;
+      int              detail;
+      longint unsigned p;
+      int              shift;
+      int              vis;
       prob_cycles.push_back(cycle);
       for (int r = 0; r < ROWS; r++) begin
-        if (prob.vis[r] && (prob.p[r] == 32'd0)) hit_flush++;
+        if (prob.vis[r] && (prob.p[r] == '0)) hit_flush++;
         if (prob.rescale[r] == 8'd255) hit_clear++;
         else if (prob.rescale[r] != 8'd0) hit_shift++;
       end
@@ -297,12 +416,12 @@ module tb_softmax;
           errors++;
           break;
         end
-        if ((prob.p[r] != p) || (int'(prob.rescale[r]) != shift) || (int'(prob.vis[r]) != vis)
+        if ((prob.p[r] != EW_X40_W'(p)) || (int'(prob.rescale[r]) != shift) || (int'(prob.vis[r]) != vis)
             || (int'(prob.tok) != tok)) begin
           if (errors < 20) begin
             $display(
                 "ERROR: ",
-                "prob lpage %0d tok %0d row %0d: p %08h rescale %0d vis %0d, expected tok %0d p %08h rescale %0d vis %0d",
+                "prob lpage %0d tok %0d row %0d: p %010h rescale %0d vis %0d, expected tok %0d p %010h rescale %0d vis %0d",
                 prob.job.lpage, prob.tok, r, prob.p[r], prob.rescale[r], prob.vis[r], tok, p,
                 shift, vis);
           end
@@ -480,6 +599,18 @@ module tb_softmax;
     if ((hit_flush == 0) || (hit_shift == 0) || (hit_clear == 0) || (hit_nan == 0)) begin
       $display("ERROR: a cover point was not reached");
       errors++;
+    end
+    if (sm_covers() != $size(COVER_NAMES)) begin
+      $display("ERROR: model glue counts %0d limit cases, testbench names %0d", sm_covers(),
+               $size(COVER_NAMES));
+      errors++;
+    end
+    for (int n = 0; n < $size(COVER_NAMES); n++) begin
+      $display("covered: %0d tokens with %s", sm_cover(n), COVER_NAMES[n]);
+      if ((sm_cover(n) == 0) && (n != COVER_CARRY_P)) begin
+        $display("ERROR: limit case not reached: %s", COVER_NAMES[n]);
+        errors++;
+      end
     end
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");

@@ -18,9 +18,10 @@ struct ProbRecord {
   int tok;
   int err;
   uint32_t detail;
-  uint32_t p[kRows];
+  uint64_t p[kRows];
   int shift[kRows];
   int vis[kRows];
+  uint32_t cover[kRows];
 };
 
 struct RowRecord {
@@ -46,6 +47,24 @@ struct Page {
   int nonfinite[kTokens][kRows];
 };
 
+// Limit cases reached, counted from the model's results
+enum Cover {
+  kCoverCarryP,
+  kCoverCarryP24,
+  kCoverTieP,
+  kCoverTieP24,
+  kCoverKeptAt64,
+  kCoverFlushAt65,
+  kCoverFracZero,
+  kCoverFracOnes,
+  kCoverRise0,
+  kCoverRise1,
+  kCoverRise254,
+  kCoverRise255,
+  kCoverRiseOver,
+  kCovers
+};
+
 Row g_row[kRows];
 Page g_page;
 int64_t g_stage_score[kRows];
@@ -55,6 +74,47 @@ int g_pass_err = 0;
 uint32_t g_pass_detail = 0;
 std::deque<ProbRecord> g_probs;
 std::deque<RowRecord> g_rows;
+long g_cover[kCovers];
+
+// FP32 times 2^-k with flush to zero, the l update's rescale (255 clears)
+uint32_t rescale_l(uint32_t x, int k) {
+  uint32_t e = (x >> 23) & 0xFFu;
+  uint32_t s = x & 0x80000000u;
+  if (e == 0xFFu) {
+    if (x & 0x7FFFFFu) return 0x7FC00000u;
+    return (k >= 255) ? s : x;
+  }
+  if (e == 0 || k >= 255 || int(e) - k < 1) return s;
+  return x - (uint32_t(k) << 23);
+}
+
+// y of the exponential for fraction f, from the model's tables, used only to
+// steer stimulus and count ties
+uint64_t exp2_y(uint32_t f) {
+  uint64_t t1 = ew_k_table_exp2_coarse(int(f >> 22));
+  uint64_t d2 = ew_k_table_exp2_fine(int((f >> 12) & 0x3FFu));
+  uint64_t d2_next = ew_k_table_exp2_fine(int((f >> 12) & 0x3FFu) + 1);
+  uint64_t v = d2 + (((d2_next - d2) * (f & 0xFFFu)) >> 12);
+  unsigned __int128 product = (unsigned __int128)(t1 >> 9) * v;
+  return t1 + uint64_t(product >> 31);
+}
+
+uint32_t bit(int cover, bool hit) { return hit ? (1u << cover) : 0u; }
+
+// Limit cases of one visible token, counted once its record is checked
+uint32_t token_cover(int64_t x, uint64_t p, uint32_t p24) {
+  int64_t i = x >> 32;
+  uint32_t f = uint32_t(x & 0xFFFFFFFF);
+  uint32_t mask = bit(kCoverKeptAt64, i == -64 && p != 0) | bit(kCoverFlushAt65, i == -65 && p == 0);
+  if (i < -64) return mask;
+  bool carry_p = int64_t((p >> 31) & 0xFF) == i + 128;
+  bool carry_p24 = int64_t((p24 >> 23) & 0xFF) == i + 128;
+  uint64_t y = exp2_y(f);
+  mask |= bit(kCoverFracZero, f == 0) | bit(kCoverFracOnes, f == 0xFFFFFFFFu);
+  mask |= bit(kCoverCarryP, carry_p) | bit(kCoverCarryP24, carry_p24);
+  mask |= bit(kCoverTieP, (y & 0x1FFu) == 0x100u) | bit(kCoverTieP24, (y & 0x1FFFFu) == 0x10000u);
+  return mask;
+}
 
 // One page per section 4.4, row by row
 void finish_page(bool pass_last) {
@@ -76,6 +136,7 @@ void finish_page(bool pass_last) {
     }
     int32_t m_new = row.m;
     int shift = 0;
+    uint32_t rise = 0;
     if (any) {
       int32_t mc = ew_k_ceil(mx);
       if (!row.seen) {
@@ -83,18 +144,29 @@ void finish_page(bool pass_last) {
       } else {
         m_new = mc > row.m ? mc : row.m;
         shift = m_new - row.m;
+        rise = bit(kCoverRise0, shift == 0) | bit(kCoverRise1, shift == 1) |
+               bit(kCoverRise254, shift == 254) | bit(kCoverRise255, shift == 255) |
+               bit(kCoverRiseOver, shift > 255);
       }
     }
-    uint32_t p[kTokens];
+    uint32_t p24[kTokens];
     for (int t = 0; t < kTokens; t++) {
-      p[t] = g_page.vis[t][r] ? ew_k_exp2(g_page.score[t][r] - (int64_t(m_new) << 32)) : 0u;
-      rec[t].p[r] = p[t];
+      int64_t x = g_page.score[t][r] - (int64_t(m_new) << 32);
+      uint64_t p = 0;
+      p24[t] = 0;
+      rec[t].cover[r] = (t == 0) ? rise : 0u;
+      if (g_page.vis[t][r]) {
+        p = ew_k_exp2(x);
+        p24[t] = ew_k_exp2_sum(x);
+        rec[t].cover[r] |= token_cover(x, p, p24[t]);
+      }
+      rec[t].p[r] = p;
       rec[t].shift[r] = shift > 255 ? 255 : shift;
       rec[t].vis[r] = g_page.vis[t][r];
     }
-    uint32_t ps = ew_k_page_sum(p);
+    uint32_t ps = ew_k_page_sum(p24);
     uint32_t l_old = row.seen ? row.l : 0u;
-    row.l = ew_k_add32(ew_k_rescale(l_old, shift), ps);
+    row.l = ew_k_add32(rescale_l(l_old, shift), ps);
     if (any) {
       row.m = m_new;
       row.seen = true;
@@ -152,7 +224,7 @@ void sm_token(int tok, int pass_last, int err, int detail) {
 }
 
 // Fields of the oldest expected probability for one row; 0 when none is due
-int sm_prob_front(int row, int *tok, int *err, int *detail, uint32_t *p, int *shift, int *vis) {
+int sm_prob_front(int row, int *tok, int *err, int *detail, uint64_t *p, int *shift, int *vis) {
   if (g_probs.empty()) return 0;
   const ProbRecord &rec = g_probs.front();
   *tok = rec.tok;
@@ -164,8 +236,13 @@ int sm_prob_front(int row, int *tok, int *err, int *detail, uint32_t *p, int *sh
   return 1;
 }
 
+// Counts stay over a reset, so they cover every record the testbench checked
 void sm_prob_pop() {
-  if (!g_probs.empty()) g_probs.pop_front();
+  if (g_probs.empty()) return;
+  for (int r = 0; r < kRows; r++) {
+    for (int n = 0; n < kCovers; n++) g_cover[n] += (g_probs.front().cover[r] >> n) & 1u;
+  }
+  g_probs.pop_front();
 }
 
 int sm_rows_front(int row, int *err, int *detail, int *m, int *m_valid, uint32_t *l, int *nan) {
@@ -185,5 +262,26 @@ void sm_rows_pop() {
 }
 
 int sm_pending() { return int(g_probs.size() + g_rows.size()); }
+
+int sm_covers() { return kCovers; }
+
+long long sm_cover(int index) { return (index >= 0 && index < kCovers) ? g_cover[index] : 0; }
+
+// A fraction whose y is a rounding tie of p (kind 0) or of p24 (kind 1), or
+// whose p24 carries while p does not (kind 2). The search is deterministic in
+// start, so a seed gives the same fraction every run.
+long long sm_find_frac(int kind, int start) {
+  uint32_t state = uint32_t(start);
+  for (uint32_t n = 0; n < (1u << 26); n++) {
+    uint32_t f = (kind == 2) ? 0xFFFFFFFFu - ((uint32_t(start) + n) & 0x3FFu) : state;
+    uint64_t y = exp2_y(f);
+    uint64_t top = uint64_t(1) << 41;
+    if (kind == 0 && (y & 0x1FFu) == 0x100u) return f;
+    if (kind == 1 && (y & 0x1FFFFu) == 0x10000u) return f;
+    if (kind == 2 && y >= top - 0x10000u && y < top - 0x100u) return f;
+    state = state * 1664525u + 1013904223u;
+  }
+  return -1;
+}
 
 }  // extern "C"
