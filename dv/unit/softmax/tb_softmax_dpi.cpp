@@ -76,18 +76,6 @@ std::deque<ProbRecord> g_probs;
 std::deque<RowRecord> g_rows;
 long g_cover[kCovers];
 
-// FP32 times 2^-k with flush to zero, the l update's rescale (255 clears)
-uint32_t rescale_l(uint32_t x, int k) {
-  uint32_t e = (x >> 23) & 0xFFu;
-  uint32_t s = x & 0x80000000u;
-  if (e == 0xFFu) {
-    if (x & 0x7FFFFFu) return 0x7FC00000u;
-    return (k >= 255) ? s : x;
-  }
-  if (e == 0 || k >= 255 || int(e) - k < 1) return s;
-  return x - (uint32_t(k) << 23);
-}
-
 // y of the exponential for fraction f, from the model's tables, used only to
 // steer stimulus and count ties
 uint64_t exp2_y(uint32_t f) {
@@ -166,7 +154,7 @@ void finish_page(bool pass_last) {
     }
     uint32_t ps = ew_k_page_sum(p24);
     uint32_t l_old = row.seen ? row.l : 0u;
-    row.l = ew_k_add32(rescale_l(l_old, shift), ps);
+    row.l = ew_k_add32(ew_k_rescale(l_old, shift), ps);
     if (any) {
       row.m = m_new;
       row.seen = true;
