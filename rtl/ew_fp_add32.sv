@@ -133,4 +133,18 @@ module ew_fp_add32 (
 
   assign sum_o = result;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Combinational, with no handshake or state, so only the datapath is checked
+`ifndef SYNTHESIS
+  always_comb begin
+    a_normalized : assert final ((sum == '0) || norm[SUM_W-1]);
+    a_round_carry : assert final (!rounded[SIG_W] || (rounded[SIG_W-1:0] == '0));
+    a_nan_canonical :
+    assert final ((result[30:23] != 8'hFF) || (result[22:0] == '0) || (result == QNAN));
+  end
+`endif
+
 endmodule

@@ -37,4 +37,18 @@ module ew_fp_rescale (
     end
   end
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Combinational, with no handshake or state, so only the datapath is checked
+`ifndef SYNTHESIS
+  always_comb begin
+    a_no_growth : assert final ((nonfinite && (x_i[22:0] != '0)) || (y_o[30:0] <= x_i[30:0]));
+    a_sign_kept : assert final ((y_o == QNAN) || (y_o[31] == x_i[31]));
+    a_fraction_kept :
+    assert final ((y_o[30:23] == 8'd0) || (y_o[30:23] == 8'hFF) || (y_o[22:0] == x_i[22:0]));
+  end
+`endif
+
 endmodule

@@ -458,6 +458,13 @@ module ew_softmax
   a_sum_lockstep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (l_valid == '0) || (l_valid == '1));
   for (genvar r = 0; r < ROWS; r++) begin : g_row_asserts
+    a_masked_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prob_valid_o && !prob_o.vis[r]) |-> (prob_o.p[r] == '0));
+    a_sum_input :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prob_valid_o && !prob_o.vis[r]) |-> (p24[r] == '0));
+
     // A visible score never lies above the row's running maximum
     a_below_max :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -157,4 +157,38 @@ module ew_softmax_sum (
   assign l_valid_o = page_valid_q;
   assign l_o       = updated;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  localparam int LEVELS = 4;
+  localparam logic [3:0] LAST_TOK = '1;
+
+  // The tree pairs tokens by position, so they must arrive in order
+  logic [3:0] expect_tok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_tok_q <= '0;
+    end else if (p_valid_i) begin
+      expect_tok_q <= tok_i + 1'b1;
+    end
+  end
+
+  a_tok_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_valid_i |-> (tok_i == expect_tok_q));
+  a_page_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) page_valid_q |-> $past(
+      p_valid_i && (tok_i == LAST_TOK), LEVELS
+  ));
+  a_page_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (p_valid_i && (tok_i == LAST_TOK)) |-> ##LEVELS page_valid_q);
+  a_p_positive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_valid_i |-> !p_i[31]);
+  a_l_positive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_valid_o |-> !l_o[31]);
+`endif
+
 endmodule
