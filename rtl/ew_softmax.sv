@@ -312,16 +312,20 @@ module ew_softmax
   end
 
   // Eight exponentials per cycle
-  logic [ROWS-1:0][31:0] p;
+  logic [ROWS-1:0][EW_X40_W-1:0] p;
+  logic [ROWS-1:0][        31:0] p24;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_exp2
     ew_softmax_exp2 u_exp2 (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .advance_i(advance),
-        .score_i  (buf_score_q[rsel_q][rtok_q][r][EW_SCORE_W-1:8]),
+        .valid_i  (issue),
+        .score_i  (buf_score_q[rsel_q][rtok_q][r]),
         .m_i      (meta_q[rsel_q].m[r]),
         .vis_i    (buf_vis_q[rsel_q][rtok_q][r]),
-        .p_o      (p[r])
+        .p_o      (p[r]),
+        .p24_o    (p24[r])
     );
   end
 
@@ -380,7 +384,7 @@ module ew_softmax
         .rst_ni   (rst_ni),
         .p_valid_i(sum_event_q),
         .tok_i    (stage_tok_q[OUT]),
-        .p_i      (p[r]),
+        .p_i      (p24[r]),
         .shift_i  (sum_meta_q.shift[r]),
         .clear_i  (sum_meta_q.job.pass_last),
         .l_valid_o(l_valid[r]),
@@ -454,6 +458,13 @@ module ew_softmax
   a_sum_lockstep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (l_valid == '0) || (l_valid == '1));
   for (genvar r = 0; r < ROWS; r++) begin : g_row_asserts
+    a_masked_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prob_valid_o && !prob_o.vis[r]) |-> (prob_o.p[r] == '0));
+    a_sum_input :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prob_valid_o && !prob_o.vis[r]) |-> (p24[r] == '0));
+
     // A visible score never lies above the row's running maximum
     a_below_max :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
