@@ -30,7 +30,7 @@ module ew_merge_fin
   localparam int ROWS = EW_ROWS;
   localparam int LANES = EW_LANES;
   localparam int SLOTS = 1 << EW_CMD_W;
-  localparam int STAGES = 4;
+  localparam int STAGES = 5;
   localparam int WQ_DEPTH = 4;
   localparam int WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int BEAT_B = EW_DATA_W / 8;
@@ -238,7 +238,7 @@ module ew_merge_fin
 
   logic       [STAGES-1:0]       stage_valid_q;
   beat_meta_t [STAGES-1:0]       stage_meta_q;
-  logic       [ LANES-1:0][31:0] in_data_q;
+  ew_wacc_t   [ LANES-1:0]       in_data_q;
   logic       [       1:0]       in_acc_q;
   logic       [ LANES-1:0][15:0] lane_out;
   logic       [ LANES-1:0]       lane_nan;
@@ -262,6 +262,7 @@ module ew_merge_fin
   for (genvar n = 0; n < LANES; n++) begin : g_lane
     ew_merge_lane u_lane (
         .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
         .beat_i     (stage_valid_q[0]),
         .dcode_i    (stage_meta_q[0].dcode),
         .acc_i      (in_acc_q),
@@ -271,6 +272,7 @@ module ew_merge_fin
         .l_exp_i    (stage_meta_q[2].l_exp),
         .row_nan_i  (stage_meta_q[2].row_nan),
         .row_empty_i(stage_meta_q[2].row_empty),
+        .out_valid_i(stage_valid_q[STAGES-1]),
         .out_o      (lane_out[n]),
         .nan_o      (lane_nan[n])
     );

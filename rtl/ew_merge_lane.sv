@@ -3,46 +3,67 @@
 // Partial sum and BF16 normalization of one lane
 // =============================================================================
 
-module ew_merge_lane (
+module ew_merge_lane
+  import ew_pkg::*;
+(
     input logic clk_i,
+    input logic rst_ni,
 
     // Drain beat in the input register
-    input logic        beat_i,
-    input logic [ 1:0] dcode_i,
-    input logic [ 1:0] acc_i,
-    input logic [31:0] value_i,
+    input logic           beat_i,
+    input logic     [1:0] dcode_i,
+    input logic     [1:0] acc_i,
+    input ew_wacc_t       value_i,
 
-    // Row terms, aligned with the partial sum
+    // Row terms, aligned with the partial products
     input logic        dim64_i,
     input logic [24:0] rc_i,
     input logic [ 7:0] l_exp_i,
     input logic        row_nan_i,
     input logic        row_empty_i,
 
+    // Result stage holds a beat
+    input logic out_valid_i,
+
     output logic [15:0] out_o,
     output logic        nan_o
 );
 
+  localparam int MAN_W = EW_WACC_MAN_W;
+  localparam int PART_W = 16;
+  localparam int PARTS = 3;
+  localparam int RC_W = 25;
+  localparam int RC_LOW_W = 13;
+  localparam int RC_HIGH_W = RC_W - RC_LOW_W;
+  localparam int PROD_W = MAN_W + RC_W - 1;
+  localparam int LZ_W = 6;
+  localparam int EXP_W = EW_WACC_EXP_W + 2;
+  localparam int SIG_W = 8;
+  // BF16 bias 127 plus FP32 bias 127 less the 24 fraction bits of rc, plus the
+  // lowest place (69) the leading one can take after normalization
+  localparam int EXP_OFFSET = 127 + 127 - 24 + (PROD_W - 3);
   localparam logic [15:0] QNAN16 = 16'h7FC0;
+
+  typedef logic signed [EXP_W-1:0] exp_t;
 
   // ===========================================================================
   // Partial sums in the fixed order
   // ===========================================================================
 
-  logic [31:0] hold_a_q;
-  logic [31:0] hold_b_q;
-  logic [31:0] operand;
-  logic [31:0] level1;
-  logic        second_pair;
+  ew_wacc_t hold_a_q;
+  ew_wacc_t hold_b_q;
+  ew_wacc_t operand;
+  ew_wacc_t level1;
+  logic     second_pair;
 
   // At D = 128 acc 0 and 1 wait in the holds for acc 2 and 3. At D = 64 the
   // pair sum acc 0 + acc 1 waits in hold_b.
   assign second_pair = (dcode_i == 2'd1) && (acc_i == 2'd3);
   assign operand     = second_pair ? hold_b_q : hold_a_q;
 
-  ew_fp_add32 u_add_level1 (
-      .a_i  (operand),
-      .b_i  (value_i),
+  ew_wacc_add u_add_level1 (
+      .x_i  (operand),
+      .y_i  (value_i),
       .sum_o(level1)
   );
 
@@ -57,20 +78,20 @@ module ew_merge_lane (
     end
   end
 
-  logic [31:0] s1_value_q;
-  logic [31:0] s1_pair_q;
+  ew_wacc_t s1_value_q;
+  ew_wacc_t s1_pair_q;
 
   always_ff @(posedge clk_i) begin
     s1_value_q <= (dcode_i == 2'd2) ? value_i : level1;
     s1_pair_q  <= hold_b_q;
   end
 
-  logic [31:0] level2;
-  logic [31:0] s2_value_q;
+  ew_wacc_t level2;
+  ew_wacc_t s2_value_q;
 
-  ew_fp_add32 u_add_level2 (
-      .a_i  (s1_pair_q),
-      .b_i  (s1_value_q),
+  ew_wacc_add u_add_level2 (
+      .x_i  (s1_pair_q),
+      .y_i  (s1_value_q),
       .sum_o(level2)
   );
 
@@ -79,22 +100,31 @@ module ew_merge_lane (
   end
 
   // ===========================================================================
-  // o x rc over two stages, one rounding to BF16
+  // Partial products of |o.man| x rc and the leading-zero count
   // ===========================================================================
 
-  logic [ 7:0] o_exp;
-  logic        o_zero;
-  logic        o_nan;
-  logic        o_inf;
-  logic [23:0] o_sig;
-  logic [15:0] special;
-  logic        use_special;
+  logic                         negative;
+  logic [MAN_W-1:0]             magnitude;
+  logic [ LZ_W-1:0]             lead_zeros;
+  logic [PARTS-1:0][PART_W-1:0] man_part;
+  logic [     15:0]             special;
+  logic                         use_special;
 
-  assign o_exp  = s2_value_q[30:23];
-  assign o_zero = (o_exp == 8'd0);
-  assign o_nan  = (o_exp == 8'hFF) && (s2_value_q[22:0] != '0);
-  assign o_inf  = (o_exp == 8'hFF) && (s2_value_q[22:0] == '0);
-  assign o_sig  = {1'b1, s2_value_q[22:0]};
+  // |man| = (man xor sign) + sign, and the + sign term enters the product as
+  // one more row (sign x rc), so no negation sits ahead of the multipliers.
+  assign negative  = s2_value_q.man[MAN_W-1];
+  assign magnitude = s2_value_q.man ^ {MAN_W{negative}};
+  assign man_part  = magnitude;
+
+  // Bit 47 of the magnitude is always clear
+  always_comb begin
+    lead_zeros = LZ_W'(MAN_W - 1);
+    for (int bit_index = 0; bit_index < MAN_W - 1; bit_index++) begin
+      if (magnitude[bit_index]) begin
+        lead_zeros = LZ_W'(MAN_W - 2 - bit_index);
+      end
+    end
+  end
 
   always_comb begin
     use_special = 1'b1;
@@ -102,61 +132,135 @@ module ew_merge_lane (
       special = QNAN16;
     end else if (row_empty_i) begin
       special = 16'h0000;
-    end else if (o_nan) begin
+    end else if (s2_value_q.nan) begin
       special = QNAN16;
-    end else if (o_inf) begin
-      special = {s2_value_q[31], 15'h7F80};
-    end else if (o_zero) begin
-      special = {s2_value_q[31], 15'd0};
+    end else if (s2_value_q.man == '0) begin
+      special = 16'h0000;
     end else begin
       special     = '0;
       use_special = 1'b0;
     end
   end
 
-  logic        [36:0] s3_low_q;
-  logic        [35:0] s3_high_q;
-  logic signed [ 9:0] s3_exp_q;
-  logic               s3_sign_q;
-  logic               s3_special_q;
-  logic        [15:0] s3_special_value_q;
+  logic [PARTS-1:0][ PART_W+RC_LOW_W-1:0] s3_low_q;
+  logic [PARTS-1:0][PART_W+RC_HIGH_W-1:0] s3_high_q;
+  logic [ RC_W-1:0]                       s3_carry_row_q;
+  logic [ LZ_W-1:0]                       s3_lz_q;
+  exp_t                                   s3_exp_q;
+  logic                                   s3_sign_q;
+  logic                                   s3_special_q;
+  logic [     15:0]                       s3_special_value_q;
 
   always_ff @(posedge clk_i) begin
-    s3_low_q           <= 37'(o_sig) * 37'(rc_i[12:0]);
-    s3_high_q          <= 36'(o_sig) * 36'(rc_i[24:13]);
-    s3_exp_q           <= $signed({2'b00, o_exp}) - $signed({2'b00, l_exp_i}) + 10'sd127;
-    s3_sign_q          <= s2_value_q[31];
-    s3_special_q       <= use_special;
+    for (int part = 0; part < PARTS; part++) begin
+      s3_low_q[part]  <= (PART_W + RC_LOW_W)'(man_part[part]) * (PART_W + RC_LOW_W)'(rc_i[RC_LOW_W-1:0]);
+      s3_high_q[part] <= (PART_W + RC_HIGH_W)'(man_part[part])
+                         * (PART_W + RC_HIGH_W)'(rc_i[RC_W-1:RC_LOW_W]);
+    end
+    s3_carry_row_q <= negative ? rc_i : '0;
+    s3_lz_q <= lead_zeros;
+    s3_exp_q <= exp_t'($signed(
+        s2_value_q.exp
+    )) - exp_t'({1'b0, l_exp_i}) - exp_t'({1'b0, lead_zeros}) + exp_t'(EXP_OFFSET);
+    s3_sign_q <= negative;
+    s3_special_q <= use_special;
     s3_special_value_q <= special;
   end
 
-  logic        [47:0] product;
-  logic        [ 7:0] sig;
-  logic               round_up;
-  logic        [ 8:0] rounded;
-  logic signed [ 9:0] exponent;
-  logic        [15:0] result;
+  // ===========================================================================
+  // Sum of the partial products
+  // ===========================================================================
 
-  assign product = 48'(s3_low_q) + (48'(s3_high_q) << 13);
-  assign sig = product[47] ? product[47:40] : product[46:39];
-  assign round_up = product[47] ? (product[39] && ((product[38:0] != '0) || product[40]))
-                                : (product[38] && ((product[37:0] != '0) || product[39]));
-  assign rounded = {1'b0, sig} + 9'(round_up);
-  assign exponent = s3_exp_q - 10'(!product[47]) + 10'(rounded[8]);
+  logic [PROD_W-1:0] product;
 
   always_comb begin
-    if (s3_special_q) begin
-      result = s3_special_value_q;
-    end else if (exponent <= 10'sd0) begin
-      result = {s3_sign_q, 15'd0};
-    end else if (exponent >= 10'sd255) begin
-      result = {s3_sign_q, 15'h7F80};
+    product = PROD_W'(s3_carry_row_q);
+    for (int part = 0; part < PARTS; part++) begin
+      product = product + (PROD_W'(s3_low_q[part]) << (PART_W * part))
+                + (PROD_W'(s3_high_q[part]) << (PART_W * part + RC_LOW_W));
+    end
+  end
+
+  logic [PROD_W-1:0] s4_product_q;
+  logic [  LZ_W-1:0] s4_lz_q;
+  exp_t              s4_exp_q;
+  logic              s4_sign_q;
+  logic              s4_special_q;
+  logic [      15:0] s4_special_value_q;
+
+  always_ff @(posedge clk_i) begin
+    s4_product_q       <= product;
+    s4_lz_q            <= s3_lz_q;
+    s4_exp_q           <= s3_exp_q;
+    s4_sign_q          <= s3_sign_q;
+    s4_special_q       <= s3_special_q;
+    s4_special_value_q <= s3_special_value_q;
+  end
+
+  // ===========================================================================
+  // Normalize and round once to BF16
+  // ===========================================================================
+
+  logic [PROD_W-1:0] normalized;
+  logic [       1:0] place;
+  logic [ SIG_W-1:0] sig;
+  logic              guard;
+  logic              sticky;
+  logic              round_up;
+  logic [   SIG_W:0] rounded;
+  exp_t              exponent;
+  logic [      15:0] result;
+
+  // rc lies in [2^23, 2^24], so after the shift by the count of |man| - sign
+  // the leading one sits in one of the top three places
+  assign normalized = s4_product_q << s4_lz_q;
+
+  always_comb begin
+    if (normalized[PROD_W-1]) begin
+      place  = 2'd2;
+      sig    = normalized[PROD_W-1-:SIG_W];
+      guard  = normalized[PROD_W-1-SIG_W];
+      sticky = (normalized[PROD_W-2-SIG_W:0] != '0);
+    end else if (normalized[PROD_W-2]) begin
+      place  = 2'd1;
+      sig    = normalized[PROD_W-2-:SIG_W];
+      guard  = normalized[PROD_W-2-SIG_W];
+      sticky = (normalized[PROD_W-3-SIG_W:0] != '0);
     end else begin
-      result = {s3_sign_q, exponent[7:0], rounded[8] ? rounded[7:1] : rounded[6:0]};
+      place  = 2'd0;
+      sig    = normalized[PROD_W-3-:SIG_W];
+      guard  = normalized[PROD_W-3-SIG_W];
+      sticky = (normalized[PROD_W-4-SIG_W:0] != '0);
+    end
+  end
+
+  assign round_up = guard && (sticky || sig[0]);
+  assign rounded  = {1'b0, sig} + (SIG_W + 1)'(round_up);
+  assign exponent = s4_exp_q + exp_t'({1'b0, place}) + exp_t'({1'b0, rounded[SIG_W]});
+
+  always_comb begin
+    if (s4_special_q) begin
+      result = s4_special_value_q;
+    end else if (exponent <= exp_t'(0)) begin
+      result = {s4_sign_q, 15'd0};
+    end else if (exponent >= exp_t'(255)) begin
+      result = {s4_sign_q, 15'h7F80};
+    end else begin
+      result = {s4_sign_q, exponent[7:0], rounded[SIG_W] ? rounded[SIG_W-1:1] : rounded[SIG_W-2:0]};
     end
   end
 
   assign out_o = result;
   assign nan_o = (result[14:7] == 8'hFF) && (result[6:0] != '0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_leading_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (out_valid_i && !s4_special_q) |-> (normalized[PROD_W-1-:3] != 3'b000));
+`endif
 
 endmodule

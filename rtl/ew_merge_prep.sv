@@ -270,4 +270,25 @@ module ew_merge_prep
   assign lse_row_o   = stage_row_q[LSE_AT];
   assign lse_o       = s8_lse_q;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q && (valid_q == '0));
+  a_row_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q |-> (row_q == '0));
+  a_rc_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rc_valid_o && (rc_row_o != 3'(ROWS - 1))) |=> rc_valid_o && (rc_row_o == $past(
+      rc_row_o
+  ) + 3'd1));
+  a_lse_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lse_valid_o && (lse_row_o != 3'(ROWS - 1))) |=> lse_valid_o && (lse_row_o == $past(
+      lse_row_o
+  ) + 3'd1));
+`endif
+
 endmodule

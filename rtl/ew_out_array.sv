@@ -1,6 +1,6 @@
 // =============================================================================
 // ew_out_array.sv
-// Output array of p x v accumulators with pass drain
+// Output array of wide p x v accumulators
 // =============================================================================
 
 module ew_out_array
@@ -29,7 +29,7 @@ module ew_out_array
 
   localparam int ROWS = EW_ROWS;
   localparam int LANES = EW_LANES;
-  localparam int STAGES = 4;
+  localparam int STAGES = 3;
   localparam logic [3:0] LAST_TOK = 4'(EW_TOKENS - 1);
 
   if ((CFG.rows != ROWS) || (CFG.lanes != LANES)) begin : g_size_check
@@ -44,16 +44,15 @@ module ew_out_array
   // Pairing of probabilities and value chunks
   // ===========================================================================
 
-  logic    closing_q;
-  logic    draining_q;
-  logic    fire;
-  logic    pass_end;
-  logic    token_first;
+  logic       draining_q;
+  logic       fire;
+  logic       pass_end;
+  logic       token_first;
   logic [1:0] acc_index;
   logic [5:0] token_chunk;
 
   // Inputs are refused through reset and accepted from the first cycle after it
-  logic live_q;
+  logic       live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,7 +62,7 @@ module ew_out_array
     end
   end
 
-  assign fire         = live_q && prob_valid_i && val_valid_i && !closing_q && !draining_q;
+  assign fire         = live_q && prob_valid_i && val_valid_i && !draining_q;
   assign val_ready_o  = fire;
   assign prob_ready_o = fire && val_i.tok_end;
   assign pass_end     = fire && val_i.tok_end && (val_i.tok == LAST_TOK) && val_i.job.pass_last;
@@ -83,14 +82,14 @@ module ew_out_array
   // Operation register and stage tracking
   // ===========================================================================
 
-  logic      [STAGES-1:0]       stage_valid_q;
-  logic      [STAGES-1:0][ 1:0] stage_acc_q;
-  logic                         op_touch_q;
-  logic                         op_fresh_q;
-  logic      [  ROWS-1:0][ 7:0] op_shift_q;
-  logic      [  ROWS-1:0][31:0] op_p_q;
-  logic      [  ROWS-1:0]       op_vis_q;
-  ew_chunk_t                    op_v_q;
+  logic      [STAGES-1:0]               stage_valid_q;
+  logic      [STAGES-1:0][         1:0] stage_acc_q;
+  logic                                 op_touch_q;
+  logic                                 op_fresh_q;
+  logic      [  ROWS-1:0][         7:0] op_shift_q;
+  logic      [  ROWS-1:0][EW_X40_W-1:0] op_p_q;
+  logic      [  ROWS-1:0]               op_vis_q;
+  ew_chunk_t                            op_v_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +115,6 @@ module ew_out_array
   // Drain control
   // ===========================================================================
 
-  logic              pipe_empty;
   logic       [ 2:0] drain_row_q;
   logic       [ 1:0] drain_acc_q;
   logic              drain_last;
@@ -127,7 +125,6 @@ module ew_out_array
   ew_status_e        err_now;
   logic       [31:0] detail_now;
 
-  assign pipe_empty = (stage_valid_q == '0);
   assign drain_last = (drain_row_q == 3'(pass_rows(drain_job_q.rows) - 1)) && (drain_acc_q == 2'd3);
   assign drain_fire = draining_q && drain_ready_i;
 
@@ -146,9 +143,11 @@ module ew_out_array
     end
   end
 
+  // The drain starts in the cycle after the last chunk. The four chunks before
+  // it went to accumulators 0 to 3 in that order and are written back in time
+  // for the drain, which reads them in the same order one per cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      closing_q     <= 1'b0;
       draining_q    <= 1'b0;
       drain_row_q   <= '0;
       drain_acc_q   <= '0;
@@ -160,10 +159,6 @@ module ew_out_array
         pass_detail_q <= detail_now;
       end
       if (pass_end) begin
-        closing_q <= 1'b1;
-      end
-      if (closing_q && pipe_empty) begin
-        closing_q  <= 1'b0;
         draining_q <= 1'b1;
       end
       if (drain_fire) begin
@@ -194,12 +189,13 @@ module ew_out_array
   // Multiply-add cells
   // ===========================================================================
 
-  logic [ROWS-1:0][LANES-1:0][31:0] acc;
+  ew_wacc_t [ROWS-1:0][LANES-1:0] acc;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar n = 0; n < LANES; n++) begin : g_lane
       ew_out_mac u_mac (
           .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
           .read_acc_i (stage_acc_q[0]),
           .touch_i    (op_touch_q),
           .fresh_i    (op_fresh_q),
@@ -210,7 +206,6 @@ module ew_out_array
           .write_i    (stage_valid_q[STAGES-1]),
           .write_acc_i(stage_acc_q[STAGES-1]),
           .drain_acc_i(drain_acc_q),
-          .clear_i    (drain_fire && (drain_row_q == 3'(r))),
           .acc_o      (acc[r][n])
       );
     end
@@ -232,7 +227,12 @@ module ew_out_array
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [1:0] chunk_q;
+  logic [       1:0] chunk_q;
+  logic [STAGES-1:0] pending_write;
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_pending
+    assign pending_write[s] = stage_valid_q[s] && (stage_acc_q[s] == drain_acc_q);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,18 +252,21 @@ module ew_out_array
              && (val_i.tok_end == (3'(val_i.chunk) == chunks_of(
       val_i.job.dcode
   ) - 3'd1)));
-  // Read at the operation register, written three cycles later
+  // Read at the operation register, written two cycles later
   a_revisit_1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stage_valid_q[0] && stage_valid_q[1]) |-> (stage_acc_q[0] != stage_acc_q[1]));
   a_revisit_2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stage_valid_q[0] && stage_valid_q[2]) |-> (stage_acc_q[0] != stage_acc_q[2]));
-  a_revisit_3 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (stage_valid_q[0] && stage_valid_q[3]) |-> (stage_acc_q[0] != stage_acc_q[3]));
-  a_drain_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> pipe_empty && !fire);
+  a_drain_no_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> !fire);
+  a_drain_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> (pending_write == '0));
+  a_drain_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      draining_q
+  ) |-> (drain_row_q == 3'd0) && (drain_acc_q == 2'd0));
   a_drain_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (drain_valid_o && !drain_ready_i) |=> (drain_valid_o && $stable(

@@ -1,226 +1,236 @@
 // =============================================================================
 // ew_out_mac.sv
-// Four FP32 accumulators of one row and lane
+// Four wide accumulators of one row and lane
 // =============================================================================
 
-module ew_out_mac (
+module ew_out_mac
+  import ew_pkg::*;
+(
     input logic clk_i,
+    input logic rst_ni,
 
-    // Operation in the array's input register
-    input logic [ 1:0] read_acc_i,
-    input logic        touch_i,
-    input logic        fresh_i,
-    input logic [ 7:0] shift_i,
-    input logic [31:0] p_i,
-    input logic        vis_i,
-    input logic [15:0] v_i,
+    // Operation in the array's operation register
+    input logic [         1:0] read_acc_i,
+    input logic                touch_i,
+    input logic                fresh_i,
+    input logic [         7:0] shift_i,
+    input logic [EW_X40_W-1:0] p_i,
+    input logic                vis_i,
+    input logic [        15:0] v_i,
 
     // Result of the operation in the last stage
     input logic       write_i,
     input logic [1:0] write_acc_i,
 
     // Drain
-    input  logic [ 1:0] drain_acc_i,
-    input  logic        clear_i,
-    output logic [31:0] acc_o
+    input  logic     [1:0] drain_acc_i,
+    output ew_wacc_t       acc_o
 );
 
-  localparam int X_W = 11;
-  localparam int M_W = 32;
-  localparam int LOW_W = 35;
-  localparam int WIN_W = M_W + LOW_W;
-  localparam int SUM_W = WIN_W + 1;
-  localparam int LZ_W = 7;
-  localparam int SIG_W = 24;
   localparam int ACCS = 4;
-  localparam logic [31:0] QNAN = 32'h7FC0_0000;
+  localparam int MAN_W = EW_WACC_MAN_W;
+  localparam int EXP_W = EW_WACC_EXP_W;
+  localparam int DIFF_W = EXP_W + 2;
+  localparam int SHIFT_W = 6;
+  localparam int EXT_W = 64;
+  localparam int PSIG_W = EW_X40_SIG;
+  localparam int VSIG_W = 8;
+  localparam int PROD_W = PSIG_W + VSIG_W;
+  localparam int B_SHIFT = 5;
+  localparam int PROD_BIAS = 297;
+  localparam logic [7:0] CLEAR_SHIFT = 8'd255;
+  localparam logic [7:0] EXP_ONES = 8'hFF;
 
-  typedef logic signed [X_W-1:0] exp_t;
+  localparam ew_wacc_t FRESH = '{nan: 1'b0, exp: EW_WACC_EXP_MIN, man: '0};
 
-  logic [31:0] acc_q       [ACCS];
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  ew_wacc_t acc_q[ACCS];
+
+  // Saturate a shift distance at 63, where both shifts have run out of bits
+  function automatic logic [SHIFT_W-1:0] clamp_shift(input diff_t distance);
+    return (distance > diff_t'({SHIFT_W{1'b1}})) ? '1 : distance[SHIFT_W-1:0];
+  endfunction
+
+  // Shift right by distance, returning the floor and whether rounding to
+  // nearest even adds one. The value is widened so that a distance up to 63
+  // still finds its guard and sticky bits among the sign bits.
+  function automatic logic [MAN_W:0] round_shift(input logic signed [MAN_W-1:0] value,
+                                                 input logic [SHIFT_W-1:0] distance);
+    logic signed [EXT_W:0] doubled;
+    logic        [MAN_W:0] shifted;
+    logic                  sticky;
+    doubled = {{(EXT_W - MAN_W) {value[MAN_W-1]}}, value, 1'b0};
+    shifted = (MAN_W + 1)'(doubled >>> distance);
+    sticky  = ((doubled & ~({(EXT_W + 1) {1'b1}} << distance)) != '0);
+    return {shifted[MAN_W:1], shifted[0] && (sticky || shifted[1])};
+  endfunction
 
   // ===========================================================================
-  // Stage 1: rescale at first touch, exact 24 x 8 product
+  // Stage 1: read, rescale, exact 32 x 8 product, exponent difference
   // ===========================================================================
 
-  logic [31:0] current;
-  logic [31:0] rescaled;
-  logic [31:0] base;
-  logic        p_zero;
-  logic        v_zero;
-  logic        v_nonfinite;
-  logic        acc_nan;
-  logic        skip;
+  ew_wacc_t              current;
+  ew_wacc_t              rescaled;
+  ew_wacc_t              base;
+  diff_t                 lowered;
+  logic     [       7:0] p_exp;
+  logic     [       7:0] v_exp;
+  logic                  p_zero;
+  logic                  v_zero;
+  logic                  p_nonfinite;
+  logic                  v_nonfinite;
+  logic                  new_nan;
+  logic                  skip;
+  logic     [PROD_W-1:0] product;
+  diff_t                 prod_exp;
 
   assign current = acc_q[read_acc_i];
-
-  ew_fp_rescale u_rescale (
-      .x_i    (current),
-      .shift_i(shift_i),
-      .y_o    (rescaled)
-  );
-
-  assign base        = fresh_i ? 32'd0 : (touch_i ? rescaled : current);
-  assign p_zero      = (p_i[30:23] == 8'd0);
-  assign v_zero      = (v_i[14:7] == 8'd0);
-  assign v_nonfinite = (v_i[14:7] == 8'hFF);
-  assign acc_nan     = (base[30:23] == 8'hFF) && (base[22:0] != '0);
-
-  // A skipped token adds a zero of the accumulator's own sign, which leaves
-  // every accumulator value, infinities and signed zeros included, unchanged.
-  assign skip        = p_zero || !vis_i || (base[30:23] == 8'hFF);
-
-  logic [   31:0] s1_base_q;
-  logic [M_W-1:0] s1_prod_q;
-  exp_t           s1_pexp_q;
-  logic           s1_psign_q;
-  logic           s1_nan_q;
-
-  always_ff @(posedge clk_i) begin
-    s1_base_q  <= base;
-    s1_prod_q  <= (skip || v_zero) ? '0 : M_W'({1'b1, p_i[22:0]}) * M_W'({1'b1, v_i[6:0]});
-    s1_pexp_q  <= exp_t'({1'b0, p_i[30:23]}) + exp_t'({1'b0, v_i[14:7]}) - exp_t'(126);
-    s1_psign_q <= skip ? base[31] : (p_i[31] ^ v_i[15]);
-    s1_nan_q   <= acc_nan || (vis_i && v_nonfinite);
-  end
-
-  // ===========================================================================
-  // Stage 2: order by magnitude and align
-  // ===========================================================================
-
-  logic                 a_zero;
-  logic                 prod_zero;
-  logic [      M_W-1:0] acc_m;
-  logic [      M_W-1:0] prod_m;
-  exp_t                 acc_x;
-  exp_t                 prod_x;
-  logic                 acc_major;
-  logic [      M_W-1:0] major_m;
-  logic [      M_W-1:0] minor_m;
-  exp_t                 major_x;
-  exp_t                 distance;
-  logic [WIN_W+M_W-1:0] minor_wide;
-  logic [    WIN_W-1:0] minor_win;
-
-  assign a_zero    = (s1_base_q[30:23] == 8'd0);
-  assign prod_zero = (s1_prod_q == '0);
-  assign acc_m     = a_zero ? '0 : {1'b1, s1_base_q[22:0], 8'd0};
-  assign acc_x     = exp_t'({1'b0, s1_base_q[30:23]});
-  assign prod_m    = s1_prod_q[M_W-1] ? s1_prod_q : (s1_prod_q << 1);
-  assign prod_x    = s1_prod_q[M_W-1] ? s1_pexp_q : (s1_pexp_q - exp_t'(1));
+  assign lowered = diff_t'($signed(current.exp)) - diff_t'({1'b0, shift_i});
 
   always_comb begin
-    acc_major = !a_zero && (prod_zero || (acc_x > prod_x) || ((acc_x == prod_x) && (acc_m >= prod_m)));
-    major_m = acc_major ? acc_m : prod_m;
-    minor_m = acc_major ? prod_m : acc_m;
-    major_x = acc_major ? acc_x : prod_x;
-    distance = acc_major ? (acc_x - prod_x) : (prod_x - acc_x);
-    if (a_zero || prod_zero) begin
-      distance = '0;
-    end
-    // Bits below the window only matter as a sticky bit
-    if (distance >= exp_t'(WIN_W)) begin
-      minor_wide = '0;
-      minor_win  = {{(WIN_W - 1) {1'b0}}, (minor_m != '0)};
-    end else begin
-      minor_wide   = {minor_m, {LOW_W{1'b0}}, {M_W{1'b0}}} >> distance;
-      minor_win    = minor_wide[WIN_W+M_W-1:M_W];
-      minor_win[0] = minor_win[0] | (minor_wide[M_W-1:0] != '0);
-    end
-  end
-
-  logic [  M_W-1:0] s2_major_q;
-  logic [WIN_W-1:0] s2_minor_q;
-  exp_t             s2_x_q;
-  logic             s2_sign_q;
-  logic             s2_sub_q;
-  logic             s2_zero_sign_q;
-  logic             s2_nan_q;
-
-  always_ff @(posedge clk_i) begin
-    s2_major_q     <= major_m;
-    s2_minor_q     <= minor_win;
-    s2_x_q         <= major_x;
-    s2_sign_q      <= acc_major ? s1_base_q[31] : s1_psign_q;
-    s2_sub_q       <= s1_base_q[31] ^ s1_psign_q;
-    s2_zero_sign_q <= s1_base_q[31] && s1_psign_q;
-    s2_nan_q       <= s1_nan_q;
-  end
-
-  // ===========================================================================
-  // Stage 3: add and count leading zeros
-  // ===========================================================================
-
-  logic [SUM_W-1:0] sum;
-  logic [ LZ_W-1:0] lead_zeros;
-
-  assign sum = s2_sub_q ? ({1'b0, s2_major_q, {LOW_W{1'b0}}} - {1'b0, s2_minor_q})
-                        : ({1'b0, s2_major_q, {LOW_W{1'b0}}} + {1'b0, s2_minor_q});
-
-  always_comb begin
-    lead_zeros = LZ_W'(SUM_W);
-    for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
-      if (sum[bit_index]) begin
-        lead_zeros = LZ_W'(SUM_W - 1 - bit_index);
+    rescaled = current;
+    if (!current.nan) begin
+      if ((shift_i == CLEAR_SHIFT) || (lowered < diff_t'(EW_WACC_EXP_MIN))) begin
+        rescaled.man = '0;
+        rescaled.exp = EW_WACC_EXP_MIN;
+      end else begin
+        rescaled.exp = lowered[EXP_W-1:0];
       end
     end
+    base = fresh_i ? FRESH : (touch_i ? rescaled : current);
   end
 
-  logic [SUM_W-1:0] s3_sum_q;
-  logic [ LZ_W-1:0] s3_lz_q;
-  exp_t             s3_x_q;
-  logic             s3_sign_q;
-  logic             s3_zero_sign_q;
-  logic             s3_nan_q;
+  assign p_exp       = p_i[EW_X40_W-2-:8];
+  assign v_exp       = v_i[14:7];
+  assign p_zero      = (p_exp == 8'd0);
+  assign v_zero      = (v_exp == 8'd0);
+  assign p_nonfinite = (p_exp == EXP_ONES);
+  assign v_nonfinite = (v_exp == EXP_ONES);
+  assign new_nan     = vis_i && (p_nonfinite || v_nonfinite);
+  assign skip        = !vis_i || new_nan || base.nan || p_zero || v_zero;
+  assign product     = PROD_W'({1'b1, p_i[PSIG_W-2:0]}) * PROD_W'({1'b1, v_i[VSIG_W-2:0]});
+  assign prod_exp    = diff_t'({1'b0, p_exp}) + diff_t'({1'b0, v_exp}) - diff_t'(PROD_BIAS);
+
+  logic signed [ MAN_W-1:0] s1_man_q;
+  logic signed [ EXP_W-1:0] s1_exp_q;
+  logic        [PROD_W-1:0] s1_prod_q;
+  logic                     s1_sign_q;
+  diff_t                    s1_prod_exp_q;
+  diff_t                    s1_diff_q;
+  logic                     s1_big_q;
+  logic                     s1_zero_q;
+  logic                     s1_skip_q;
+  logic                     s1_nan_q;
 
   always_ff @(posedge clk_i) begin
-    s3_sum_q       <= sum;
-    s3_lz_q        <= lead_zeros;
-    s3_x_q         <= s2_x_q;
-    s3_sign_q      <= s2_sign_q;
-    s3_zero_sign_q <= s2_zero_sign_q;
-    s3_nan_q       <= s2_nan_q;
+    s1_man_q      <= base.man;
+    s1_exp_q      <= base.exp;
+    s1_prod_q     <= product;
+    s1_sign_q     <= p_i[EW_X40_W-1] ^ v_i[15];
+    s1_prod_exp_q <= prod_exp;
+    s1_diff_q     <= diff_t'($signed(base.exp)) - prod_exp;
+    s1_big_q      <= (base.man[MAN_W-1-:3] != 3'b000) && (base.man[MAN_W-1-:3] != 3'b111);
+    s1_zero_q     <= (base.man == '0);
+    s1_skip_q     <= skip;
+    s1_nan_q      <= base.nan || new_nan;
   end
 
   // ===========================================================================
-  // Stage 4: normalize, round and write back
+  // Stage 2: common exponent and shifts rounded to nearest even
   // ===========================================================================
 
-  logic [SUM_W-1:0] norm;
-  logic             round_up;
-  logic [  SIG_W:0] rounded;
-  exp_t             exponent;
-  logic [     31:0] result;
+  logic                keep_exp;
+  logic  [SHIFT_W-1:0] acc_shift;
+  logic  [SHIFT_W-1:0] prod_shift;
+  logic  [  MAN_W-1:0] acc_rounded;
+  logic                acc_up;
+  logic  [  MAN_W-1:0] prod_rounded;
+  logic                prod_up;
+  diff_t               exp_new;
 
-  assign norm     = s3_sum_q << s3_lz_q;
-  assign round_up = norm[SUM_W-SIG_W-1] && ((norm[SUM_W-SIG_W-2:0] != '0) || norm[SUM_W-SIG_W]);
-  assign rounded  = {1'b0, norm[SUM_W-1:SUM_W-SIG_W]} + (SIG_W + 1)'(round_up);
-  assign exponent = s3_x_q + exp_t'(1) - exp_t'({1'b0, s3_lz_q}) + exp_t'({1'b0, rounded[SIG_W]});
+  // The accumulator keeps its exponent (plus one when big) unless the product
+  // is coarser. An accumulator at zero always takes the product's exponent.
+  assign keep_exp = !s1_zero_q && ((s1_diff_q >= 0) || (s1_big_q && (s1_diff_q == -diff_t'(1))));
 
   always_comb begin
-    if (s3_nan_q) begin
-      result = QNAN;
-    end else if (s3_sum_q == '0) begin
-      result = {s3_zero_sign_q, 31'd0};
-    end else if (exponent <= exp_t'(0)) begin
-      result = {s3_sign_q, 31'd0};
-    end else if (exponent >= exp_t'(255)) begin
-      result = {s3_sign_q, 8'hFF, 23'd0};
+    if (keep_exp) begin
+      acc_shift  = SHIFT_W'(s1_big_q);
+      prod_shift = clamp_shift(s1_diff_q + diff_t'({1'b0, s1_big_q}));
+      exp_new    = diff_t'(s1_exp_q) + diff_t'({1'b0, s1_big_q});
     end else begin
-      result = {s3_sign_q, exponent[7:0], rounded[SIG_W] ? rounded[SIG_W-1:1] : rounded[SIG_W-2:0]};
+      acc_shift  = clamp_shift(-s1_diff_q);
+      prod_shift = '0;
+      exp_new    = s1_prod_exp_q;
     end
   end
+
+  assign {acc_rounded, acc_up}   = round_shift(s1_man_q, acc_shift);
+  assign {prod_rounded, prod_up} = round_shift(MAN_W'({s1_prod_q, {B_SHIFT{1'b0}}}), prod_shift);
+
+  logic  [EXP_W-1:0] s2_exp_q;
+  logic  [MAN_W-1:0] s2_acc_q;
+  logic  [MAN_W-1:0] s2_prod_q;
+  logic  [      1:0] s2_carry_q;
+  logic              s2_nan_q;
+  // Full exponent kept for the range assertion only
+  /* verilator lint_off UNUSEDSIGNAL */
+  diff_t             s2_exp_wide_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Rounding is symmetric, so a negative product term is -(q + up), sent to
+  // the adder as ~q with a carry of 1 - up. The carries of both terms meet in
+  // one small third operand.
+  always_ff @(posedge clk_i) begin
+    if (s1_skip_q) begin
+      s2_exp_q      <= s1_exp_q;
+      s2_exp_wide_q <= diff_t'(s1_exp_q);
+      s2_acc_q      <= s1_man_q;
+      s2_prod_q     <= '0;
+      s2_carry_q    <= '0;
+    end else begin
+      s2_exp_q      <= exp_new[EXP_W-1:0];
+      s2_exp_wide_q <= exp_new;
+      s2_acc_q      <= acc_rounded;
+      s2_prod_q     <= s1_sign_q ? ~prod_rounded : prod_rounded;
+      s2_carry_q    <= 2'(acc_up) + 2'(s1_sign_q ? !prod_up : prod_up);
+    end
+    s2_nan_q <= s1_nan_q;
+  end
+
+  // ===========================================================================
+  // Stage 3: add and write back
+  // ===========================================================================
+
+  logic [MAN_W:0] sum;
+
+  assign sum = {s2_acc_q[MAN_W-1], s2_acc_q} + {s2_prod_q[MAN_W-1], s2_prod_q}
+               + (MAN_W + 1)'(s2_carry_q);
 
   always_ff @(posedge clk_i) begin
     for (int a = 0; a < ACCS; a++) begin
       if (write_i && (write_acc_i == 2'(a))) begin
-        acc_q[a] <= result;
-      end else if (clear_i && (drain_acc_i == 2'(a))) begin
-        acc_q[a] <= 32'd0;
+        acc_q[a].nan <= s2_nan_q;
+        acc_q[a].exp <= s2_exp_q;
+        acc_q[a].man <= sum[MAN_W-1:0];
       end
     end
   end
 
   assign acc_o = acc_q[drain_acc_i];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_sum_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> (sum[MAN_W] == sum[MAN_W-1]));
+  a_exp_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_i |-> (s2_exp_wide_q == diff_t'($signed(
+      s2_exp_q
+  ))));
+`endif
 
 endmodule
