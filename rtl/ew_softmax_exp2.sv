@@ -31,7 +31,8 @@ module ew_softmax_exp2
   localparam int HIGH_STEP_W = FINE_HIGH_W + STEP_W;
   localparam int FULL_W = 2 * HALF_W;
   localparam int PART_W = HALF_W + FINE_HIGH_W;
-  localparam int SCALE_W = COARSE_W - 9;
+  localparam int SCALE_SHIFT = 9;
+  localparam int SCALE_W = COARSE_W - SCALE_SHIFT;
   localparam int PRODUCT_SHIFT = 31;
   localparam int SUM_W = COARSE_W + PRODUCT_SHIFT + 1;
   localparam int X40_FRAC_W = EW_X40_SIG - 1;
@@ -275,7 +276,7 @@ module ew_softmax_exp2
   a_exp_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_valid_q[STAGES-1] && (p_q != '0)
-    |-> (p_q[EW_X40_W-2-:EXP_W] >= EXP_W'(BIAS - 64))
+    |-> (p_q[EW_X40_W-2-:EXP_W] >= EXP_W'(BIAS + FLOOR))
         && (p_q[EW_X40_W-2-:EXP_W] <= EXP_W'(BIAS + 1)) && !p_q[EW_X40_W-1]);
   a_p24_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

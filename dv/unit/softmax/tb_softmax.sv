@@ -70,6 +70,8 @@ module tb_softmax;
   localparam int K_LIMIT = 6;
   localparam int K_STEP = 7;
   localparam int K_KINDS = 8;
+  localparam int K_LONE = 8;
+  localparam int K_ANY = -1;
 
   // Fraction searches in the model glue
   localparam int FIND_TIE_P = 0;
@@ -139,6 +141,7 @@ module tb_softmax;
   ew_job_t   pass_q          [   $];
   longint    level           [ROWS];
   longint    anchor          [ROWS];
+  int        lone_tok        [ROWS];
   longint    pass_m          [ROWS];
   bit        pass_seen       [ROWS];
   int        pass_count;
@@ -217,6 +220,18 @@ module tb_softmax;
         if (tok == 0) return anchor[row] * ONE;
         return clamp_score(limit_score(row));
       end
+      K_LONE: begin
+        if (tok != lone_tok[row]) return rand_frac();
+        case ($urandom_range(
+            4
+        ))
+          0: return (anchor[row] - 1) * ONE + found_frac(FIND_TIE_P24);
+          1: return (anchor[row] - 1) * ONE + found_frac(FIND_CARRY_P24);
+          2: return (anchor[row] - 1) * ONE + found_frac(FIND_TIE_P);
+          3: return anchor[row] * ONE - 1;
+          default: return (anchor[row] - 1) * ONE + rand_frac();
+        endcase
+      end
       K_STEP: begin
         if (tok == 0) return anchor[row] * ONE;
         return clamp_score(anchor[row] * ONE - longint'($urandom_range(20)) * ONE - rand_frac());
@@ -239,7 +254,7 @@ module tb_softmax;
   endfunction
 
   // Adds one pass of pages to the input queue and to the model
-  task automatic gen_pass(int pages, bit nonfinite_mode, bit error_mode);
+  task automatic gen_pass(int pages, bit nonfinite_mode, bit error_mode, int only_kind = K_ANY);
     logic    [ROWS-1:0] row_on;
     int                 err_at;
     int                 err_code;
@@ -267,7 +282,7 @@ module tb_softmax;
       int     kind;
       longint page_max [ROWS];
       bit     page_seen[ROWS];
-      kind = int'($urandom_range(K_KINDS - 1));
+      kind = (only_kind == K_ANY) ? int'($urandom_range(K_KINDS - 1)) : only_kind;
       if (kind == K_RISING) begin
         for (int r = 0; r < ROWS; r++) begin
           case ($urandom_range(
@@ -305,6 +320,7 @@ module tb_softmax;
         end
         page_seen[r] = 1'b0;
         page_max[r]  = 0;
+        lone_tok[r]  = int'($urandom_range(TOKENS - 1));
       end
       job.lpage      = EW_LPAGE_W'(lpage_count);
       job.part_first = (page == 0);
@@ -332,7 +348,8 @@ module tb_softmax;
           if ((value > SCORE_MAX) || (value < SCORE_MIN)) begin
             $fatal(1, "score %0d of page kind %0d lies outside the score range", value, kind);
           end
-          vis = row_on[r] && (kind != K_MASKED) && ((kind != K_SPARSE) || ($urandom_range(1) == 0));
+          vis = row_on[r] && (kind != K_MASKED) && ((kind != K_SPARSE) || ($urandom_range(1) == 0))
+              && ((kind != K_LONE) || (tok == lone_tok[r]));
           nonfinite = nonfinite_mode && ($urandom_range(15) == 0);
           item.score[r] = value[EW_SCORE_W-1:0];
           item.vis[r] = vis;
@@ -551,6 +568,10 @@ module tb_softmax;
                prob_cycles[0] - page_end_cycles[0]);
     end
 
+    // One visible token per row in one-page passes, so l equals its p24
+    repeat (40) gen_pass(1, 1'b0, 1'b0, K_LONE);
+    wait_idle();
+
     // Random traffic
     gap_pct         = 30;
     prob_ready_pct  = 70;
@@ -606,7 +627,10 @@ module tb_softmax;
       errors++;
     end
     for (int n = 0; n < $size(COVER_NAMES); n++) begin
-      $display("covered: %0d tokens with %s", sm_cover(n), COVER_NAMES[n]);
+      string note;
+      note = "";
+      if (n == COVER_CARRY_P) note = " (unreachable)";
+      $display("covered: %0d tokens with %s%s", sm_cover(n), COVER_NAMES[n], note);
       if ((sm_cover(n) == 0) && (n != COVER_CARRY_P)) begin
         $display("ERROR: limit case not reached: %s", COVER_NAMES[n]);
         errors++;
