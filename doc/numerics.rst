@@ -15,24 +15,39 @@ exact.
 4.1 Formats and common rules
 ----------------------------
 
-Queries, keys, values and outputs are BF16 (1 sign, 8 exponent, 7 fraction
-bits). Scales, running sums and accumulators are FP32. FP8 keys and values are
-OCP E4M3 (bias 7, largest finite value 448, S.1111.111 is NaN, no infinity).
+Queries, keys, values and outputs are BF16. The scaled query q' and the
+probability p are X40, a 40-bit format with the FP32 exponent and a 32-bit
+significand. Scales and the running sum l are FP32. The output accumulators,
+partial sums and merge bank use a wide fixed-point format with its own
+exponent. FP8 keys and values are OCP E4M3 (bias 7, largest finite value 448,
+S.1111.111 is NaN, no infinity). The formats are listed in the following table.
 
-The following rules hold for every FP32 and BF16 operation unless a step says
-otherwise.
+==========  =====  ======================================  ==================================
+format      bits   fields                                  value
+==========  =====  ======================================  ==================================
+BF16        16     [15] sign, [14:7] exponent, [6:0]       1.f x 2^(e - 127)
+FP32        32     [31] sign, [30:23] exponent, [22:0]     1.f x 2^(e - 127)
+X40         40     [39] sign, [38:31] exponent, [30:0]     1.f x 2^(e - 127), 32-bit significand
+wide acc    61     [60] nan, [59:48] exp, [47:0] man       man x 2^exp, exp and man signed
+==========  =====  ======================================  ==================================
+
+The following rules hold for every BF16, FP32 and X40 operation unless a step
+says otherwise.
 
 * An input whose exponent field is zero is a zero of the same sign (flush to
-  zero). FP8 inputs are the exception. E4M3 subnormals are exact BF16 normals
-  and are converted exactly.
+  zero), and its significand is taken as 0. FP8 inputs are the exception. E4M3
+  subnormals are exact BF16 normals and are converted exactly.
+* An exponent field of 255 is an infinity when the fraction is zero and a NaN
+  otherwise.
 * ``rnd32(x)`` rounds the exact value ``x`` to a 24-bit significand with round
   to nearest, ties to even, and an unbounded exponent. A result below
   2\ :sup:`-126` in magnitude is then replaced by a zero of the same sign, and a
   result of 2\ :sup:`128` or more by an infinity of the same sign.
-  ``rnd16(x)`` does the same with an 8-bit significand (BF16).
+  ``rnd16(x)`` does the same with an 8-bit significand (BF16) and ``rnd40(x)``
+  with a 32-bit significand (X40).
 * An exact zero sum of operands of opposite sign is +0. The sum of two -0 is -0.
-* A NaN produced anywhere is the canonical NaN (FP32 ``0x7FC00000``, BF16
-  ``0x7FC0``).
+* A product of an infinity and a zero is NaN. A NaN produced anywhere is the
+  canonical NaN (FP32 ``0x7FC00000``, BF16 ``0x7FC0``, X40 ``0x7F_C000_0000``).
 
 4.2 Query scaling
 -----------------
@@ -40,11 +55,13 @@ otherwise.
 Each query element is scaled by the descriptor's softmax scale c (FP32, which
 already includes log2 e)::
 
-   q'[r][d] = rnd32(q[r][d] * c)
+   q'[r][d] = rnd40(q[r][d] * c)
 
-The query loader records ``Eq[r]``, the largest biased exponent field of
-``q'[r][d]`` over the row's D elements (0 when the row is all zero). A row whose
-``q'`` holds a NaN or infinity is a nonfinite row (section 4.7).
+The product of an 8-bit and a 24-bit significand has at most 32 significant
+bits, so ``rnd40`` only flushes or overflows and q' is otherwise exact. The
+query loader records ``Eq[r]``, the largest exponent field of ``q'[r][d]`` over
+the row's D elements (0 when the row is all zero). A row whose ``q'`` holds a
+NaN or infinity is a nonfinite row (section 4.7).
 
 4.3 Scores
 ----------
@@ -53,23 +70,23 @@ For token t the staging buffer forms ``Ek[t]``, the largest biased exponent
 field of the token's D key elements (after FP8 conversion). The row bound is
 ``E = Eq[r] + Ek[t]``.
 
-A nonzero q' element has the 24-bit significand ``mq`` (hidden bit included)
+A nonzero q' element has the 32-bit significand ``mq`` (hidden bit included)
 and exponent field ``eq``. A nonzero key element has the 8-bit significand
 ``mk`` and exponent field ``ek``. Each product is aligned to the row bound and
 truncated toward zero in magnitude::
 
    sh   = (Eq[r] - eq) + (Ek[t] - ek)
-   a    = floor(mq * mk * 2^6 / 2^sh)          (0 when sh >= 38)
+   a    = floor(mq * mk * 2^6 / 2^sh)          (0 when sh >= 46)
    term = sign(q') xor sign(k) ? -a : a
 
 A product with a zero operand contributes 0. The sum ``S`` of the D terms is
-exact in a 48-bit two's complement integer, because ``a < 2^38`` and D is at
-most 256. One LSB of ``S`` weighs ``2^(E - 254 - 36)``.
+exact in a 56-bit two's complement integer, because ``a < 2^46`` and D is at
+most 256. One LSB of ``S`` weighs ``2^(E - 298)``.
 
 The score is ``S`` converted once to a 48-bit two's complement fixed-point
 value with 32 fraction bits (16.32)::
 
-   s = floor(S * 2^(E - 258))     saturated to [-2^47, 2^47 - 1] (in LSBs)
+   s = floor(S * 2^(E - 266))     saturated to [-2^47, 2^47 - 1] (in LSBs)
 
 A left shift saturates, and a right shift is arithmetic, so negative values
 round toward minus infinity.
@@ -92,26 +109,30 @@ For each page, over the tokens the row sees::
    k     = m_new - m_old                     (k >= 0, and 0 when m_old is minus infinity)
 
 For a visible token, ``x = s - m_new * 2^32`` is at most 0. Its integer part
-``i = floor(x / 2^32)`` and fraction ``f = x mod 2^32`` (32 bits) give::
+``i = floor(x / 2^32)`` and fraction ``f = x mod 2^32`` give 2\ :sup:`f` as the
+product of a coarse and a fine table value. Every bit of ``f`` is used::
 
-   p = 0                                     when i < -64
-   j = f[31:22]                              table index, 10 bits
-   u = f[21:8]                               interpolation bits, 14 bits
-   y = T[j] + floor((T[j+1] - T[j]) * u / 2^14)
-   p = rne(y / 2^7) * 2^(i - 23)             24-bit significand
+   p = 0                                            when i < -64
+   j = f[31:22]    k = f[21:12]    u = f[11:0]
+   V = D2[k] + floor((D2[k+1] - D2[k]) * u / 2^12)
+   y = T1[j] + floor((T1[j] >> 9) * V / 2^31)        2^40 <= y < 2^41
+   p   = rne(y / 2^9)  * 2^(i - 31)                 X40, 32-bit significand
+   p24 = rne(y / 2^17) * 2^(i - 23)                 FP32
 
-Bits ``f[7:0]`` are dropped. The table holds
-``T[j] = floor(2^(j/1024) * 2^30 + 1/2)`` for j from 0 to 1024, so ``y`` is
-2\ :sup:`f` with 30 fraction bits. When the rounding carries to 2\ :sup:`24` the
-significand becomes 2\ :sup:`23` and the exponent rises by one. p is an FP32
-value. A masked token has p = +0.
+The coarse table holds ``T1[j] = floor(2^(j/1024) * 2^40 + 1/2)`` (41 bits, j
+from 0 to 1023) and the fine table ``D2[k] = floor((2^(k/2^20) - 1) * 2^40 +
+1/2)`` (30 bits, k from 0 to 1024, steps below 2\ :sup:`20`). Both roundings
+are taken from ``y``, never from each other. When a rounding carries to
+2\ :sup:`32` (or 2\ :sup:`24`) the significand becomes 2\ :sup:`31` (2\ :sup:`23`)
+and the exponent rises by one. p goes to the output array and p24 to the
+running sum. A masked or flushed token has p = p24 = +0.
 
-The running sum is updated once per page. The page's 16 p values (zero where
-masked or flushed) are added in a fixed tree, each node rounded with ``rnd32``::
+The running sum is updated once per page. The page's 16 p24 values are added in
+a fixed tree, each node rounded with ``rnd32``::
 
-   level 1   a[n] = rnd32(p[2n] + p[2n+1])     n = 0..7
-   level 2   b[n] = rnd32(a[2n] + a[2n+1])     n = 0..3
-   level 3   c[n] = rnd32(b[2n] + b[2n+1])     n = 0..1
+   level 1   a[n] = rnd32(p24[2n] + p24[2n+1])     n = 0..7
+   level 2   b[n] = rnd32(a[2n] + a[2n+1])         n = 0..3
+   level 3   c[n] = rnd32(b[2n] + b[2n+1])         n = 0..1
    level 4   ps   = rnd32(c[0] + c[1])
    l_new = rnd32(rnd32(l_old * 2^-k) + ps)
 
@@ -119,67 +140,112 @@ masked or flushed) are added in a fixed tree, each node rounded with ``rnd32``::
 to zero. With m_old at minus infinity, ``l_old`` is 0.
 
 With FP8 values, the page's V scale ``vs`` is folded into the probability sent
-to the output array, ``pv = rnd32(p * vs)``, while ``l`` sums the unscaled p.
+to the output array, ``pv = rnd40(p * vs)``, while ``l`` sums the unscaled p24.
 A nonfinite ``vs`` makes every column NaN in each row that sees a token of the
-page.
+page. Because pv flushes below 2\ :sup:`-126`, scales with ``|vs|`` below
+2\ :sup:`-62` are outside the accurate domain, although the results stay
+defined bit for bit.
 
 4.5 Output accumulation
 -----------------------
 
-Each lane of the output array holds four FP32 accumulators per row, all +0 at
-the start of a partition. Token t of a page (t from 0 to 15) and element d of
-the token go to accumulator ``acc[a][d mod 64]`` with::
+Each lane of the output array holds four wide accumulators per row. Token t of
+a page (t from 0 to 15) and element d of the token go to accumulator
+``acc[a][d mod 64]`` with::
 
    D = 256   a = d / 64
    D = 128   a = d / 64 + 2 * (t mod 2)
    D = 64    a = t mod 4
 
-The first time a page touches an accumulator, the accumulator is rescaled by
-``2^-k`` of that page's row state (exact, flushing to a signed zero below
-2\ :sup:`-126`; a shift of 255 or more always gives zero, and a NaN stays NaN).
-Then, for every token with ``pv`` other than zero::
+An accumulator holds ``man x 2^exp`` with a 48-bit signed ``man``, a 12-bit
+signed ``exp`` and a sticky ``nan`` flag. At the start of a partition it is
+fresh (``nan = 0``, ``man = 0``, ``exp = -2048``). The first time a page
+touches an accumulator, it is rescaled with the code ``c = min(k, 255)`` of the
+page's row state::
 
-   acc = rnd32(acc + pv * v[t][d])
+   nan set                          unchanged
+   c = 255 or exp - c < -2048       man = 0, exp = -2048
+   otherwise                        exp = exp - c
 
-The product is exact (24 by 8 bits) and is rounded only once, together with the
-sum. A token with ``pv = 0`` leaves the accumulator unchanged apart from the
-rescale. When the row sees the token and ``v[t][d]`` is a NaN or an infinity,
-the accumulator becomes NaN whatever pv is, and stays NaN.
+Then each token the row sees adds its product. With the significands ``sig``
+(32 bits for pv, 8 bits for v) and exponent fields ``ef``::
 
-4.6 Split-K merge
------------------
+   nan set                          unchanged
+   v or pv NaN or infinite          nan = 1, man and exp unchanged
+   pv zero or v zero                unchanged
+   B    = sig(pv) * sig(v) * 2^5                     (exact, B < 2^45)
+   ep   = ef(pv) + ef(v) - 297                       (weight of B's LSB)
+   big  = man < -2^45 or man >= 2^45
+   e1   = (man = 0) ? ep : exp + big
+   enew = max(e1, ep)
+   man  = rsh(man, enew - exp) + rsh(sign ? -B : B, enew - ep)
+   exp  = enew
+
+``sign`` is ``sign(pv) xor sign(v)``. ``rsh(x, n)`` is ``x x 2^-n`` rounded to
+nearest with ties to even, for either sign (-1.5 gives -2, -0.5 gives 0, -2.5
+gives -2), exact for n = 0 and 0 for a large n. When ``man`` is 0 the first
+term is 0, so an accumulator that cancelled exactly takes the next product at
+full precision. Each rounded operand is at most 2\ :sup:`46` in magnitude, so
+the sum fits 48 bits, and ``exp`` stays well inside 12 bits.
+
+The accumulator's error is relative to the running peak of its own sum. A
+column that nearly cancels after values far larger than its result (for example
++2\ :sup:`40` and -2\ :sup:`40` followed by small values) keeps the resolution
+of the peak.
+
+4.6 Wide add and split-K merge
+------------------------------
+
+Partial sums are combined by the wide add, which floors both operands onto the
+larger of their exponents and moves an operand up by one step only when its
+``man`` has reached 2\ :sup:`45`::
+
+   e    = max(x.exp + big(x), y.exp + big(y))
+   man  = floor(x.man * 2^(x.exp - e)) + floor(y.man * 2^(y.exp - e))
+   nan  = x.nan or y.nan
+
+Each shifted operand lies in [-2\ :sup:`46`, 2\ :sup:`46`), so the sum fits
+48 bits. A NaN operand's ``man`` and ``exp`` are used as for a finite one.
 
 A pass is cut into partitions of P pages (the descriptor's partition size, or
 the CSR default when it is 0), counted from the first fetched page. Each
 partition starts from fresh state. At the end of a partition its state is merged
 into the row's merge bank in partition order. The first partition that saw a
-token is copied into the bank. Later ones are merged with
-``M_new = max(M, m_p)``::
+token is copied into the bank. A partition in which the row saw no token leaves
+the bank unchanged. Later partitions are merged with ``M_new = max(M, m_p)``::
 
-   bank = rnd32(ftz(bank * 2^(M - M_new)) + ftz(acc_p * 2^(m_p - M_new)))
+   bank = wadd(scale(bank, M_new - M), scale(acc_p, M_new - m_p))
+   L    = rnd32(ftz(L * 2^(M - M_new)) + ftz(l_p * 2^(m_p - M_new)))
 
-for each of the four accumulators of each lane, and the same for ``l``. A
-partition in which the row saw no token leaves the bank unchanged. NaN flags
-are ORed.
+for each of the four accumulators of each lane. ``scale(z, n)`` with n >= 0 of
+any size leaves a NaN accumulator unchanged, clears it (``man = 0``,
+``exp = -2048``) when ``exp - n < -2048`` and otherwise lowers ``exp`` by n. The
+RTL of this release computes every pass as one partition (section 10).
+
+The suspend image holds the same 61-bit accumulators, stored as 64 bits, so one
+image of 8 rows by 256 elements takes 16 KB.
 
 4.7 Finalize
 ------------
 
-For each row the four accumulators of each lane are first summed in a fixed
-order::
+For each row the four accumulators of each lane are first combined in a fixed
+order, with ``c = d / 64`` and ``n = d mod 64``::
 
-   D = 256   o[d] = acc[d/64][d mod 64]
-   D = 128   o[d] = rnd32(acc[c][n] + acc[c+2][n])            c = d/64, n = d mod 64
-   D = 64    o[d] = rnd32(rnd32(acc[0][d] + acc[1][d]) + rnd32(acc[2][d] + acc[3][d]))
+   D = 256   o[d] = acc[c][n]
+   D = 128   o[d] = wadd(acc[c][n], acc[c+2][n])
+   D = 64    o[d] = wadd(wadd(acc[0][d], acc[1][d]), wadd(acc[2][d], acc[3][d]))
 
 The reciprocal of ``l`` comes from a table with interpolation. With ``l`` =
 1.f x 2\ :sup:`e`, ``j = f[22:13]`` and ``u = f[12:0]``::
 
-   R[j]  = floor(2^24 / (1 + j/1024) + 1/2)        j = 0..1024
-   rc    = R[j] - floor((R[j] - R[j+1]) * u / 2^13)
-   out[d] = rnd16(o[d] * rc * 2^(-24 - e))
+   R[j]   = floor(2^24 / (1 + j/1024) + 1/2)        j = 0..1024
+   rc     = R[j] - floor((R[j] - R[j+1]) * u / 2^13)
+   out[d] = rnd16(o.man * rc * 2^(o.exp - 24 - e))
 
-The product ``o * rc`` is exact and rounded once, directly to BF16.
+The product ``o.man * rc`` is exact and rounded once, directly to BF16. A
+result below 2\ :sup:`-126` in magnitude is a zero with the sign of ``man``,
+one of 2\ :sup:`128` or more an infinity with that sign. ``o.nan`` gives the
+BF16 NaN, and ``o.man = 0`` gives +0.
 
 The log-sum-exp in natural log units comes from a log2 table::
 
@@ -210,9 +276,26 @@ Pages run from the first fetched page, ``floor(max(0, L - T - W + 1) / 16)``
 with a window and 0 without, to ``floor((L - 1) / 16)``. The descriptor's first
 page must equal that value.
 
-4.9 Tables
-----------
+4.9 Tables and accurate domain
+------------------------------
 
-The three tables (``T``, ``R``, ``G``, 1,025 entries each) are written into the
-RTL by ``rtl/gen/ew_gen_tables.py``. The C++ model computes the same entries
-from the formulas above with its own code.
+The four tables are written into the RTL by ``rtl/gen/ew_gen_tables.py`` from
+exact rationals and 80-digit decimals. The C++ model computes the same entries
+from the formulas above with its own fixed-point code, and ``model_unit``
+checks that the generated modules hold the model's entries. The tables are
+listed below.
+
+===========================  =======  =======  ==========================================
+module                       entries  width    entry
+===========================  =======  =======  ==========================================
+``ew_exp2_coarse_table``     1,024    41       T1[j] = floor(2^(j/1024) x 2^40 + 1/2)
+``ew_exp2_fine_table``       1,025    30       D2[k] = floor((2^(k/2^20) - 1) x 2^40 + 1/2)
+``ew_recip_table``           1,025    25       R[j] = floor(2^24 / (1 + j/1024) + 1/2)
+``ew_log2_table``            1,025    31       G[j] = floor(log2(1 + j/1024) x 2^30 + 1/2)
+===========================  =======  =======  ==========================================
+
+The accuracy target of section 6.3 holds inside the following domain. Scores
+saturate at 16.32, so a score of magnitude 2\ :sup:`15` or more (in log2 units)
+is outside it. The score alignment keeps its budget while ``max|q'| x max|k|``
+is at most 2\ :sup:`11`. FP8 V scales below 2\ :sup:`-62` in magnitude are
+outside it (section 4.4).

@@ -1296,6 +1296,28 @@ void test_extremes() {
   check(sc.out_bits(0, 0) == 0x0080, "products below 2^-126 kept, output 2^-126");
 }
 
+void test_cancel() {
+  // Column 0 cancels to 2^-11 after +-2^20 and +-2^21, which FP32 sums would lose
+  for (int dcode = 0; dcode <= 2; dcode++) {
+    Scene sc;
+    sc.len = 19;
+    sc.dcode = dcode;
+    setup(sc, 121);
+    int d = sc.dim();
+    std::fill(sc.q.begin(), sc.q.end(), 0);
+    const uint16_t col[6] = {0x4980, 0x3A80, 0xC980, 0x4A00, 0xBA00, 0xCA00};
+    for (int t = 0; t < 19; t++) sc.v[t * d] = t < 6 ? col[t] : 0;
+    sc.install();
+    check(run(sc) == 0, "cancel status");
+    // o = (2^-10 - 2^-11) / 19
+    double want = (std::ldexp(1.0, -10) - std::ldexp(1.0, -11)) / 19.0;
+    double got = bf16_value(sc.out_bits(0, 0));
+    check(std::fabs(got - want) <= 0.5 * bf16_ulp(want),
+          "nearly cancelling column within half an ULP, D = " + std::to_string(d));
+    compare(sc, "nearly cancelling column, D = " + std::to_string(d));
+  }
+}
+
 void test_rows_not_multiple() {
   Scene sc;
   sc.len = 70;
@@ -1686,6 +1708,7 @@ int main() {
   test_window();
   test_fp8_nan();
   test_extremes();
+  test_cancel();
   test_rows_not_multiple();
   test_causal_and_tree();
   test_split();

@@ -385,9 +385,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--part", type=int, default=0, help="descriptor partition size, 0 for the CSR default")
     parser.add_argument("--part-default", type=int, default=None, help="CSR default partition size")
-    parser.add_argument("--sweep", nargs="?", const="table", choices=["table", "many", "full"],
+    parser.add_argument("--sweep", nargs="?", const="table", choices=["table", "many", "budget", "full"],
                         help="table: BF16 and FP8 at D = 64, 128, 256 and L = 256, 4096, 131072; "
-                             "many: short mixed commands over many seeds; full: both")
+                             "many: short mixed commands over many seeds; budget: error of each "
+                             "stage (budget.py); full: all three")
     parser.add_argument("--outputs", type=int, default=10_000_000, help="outputs of the many-seed run")
     parser.add_argument("--seed-base", type=int, default=1, help="first seed of the many-seed run")
     parser.add_argument("--jobs", type=int, default=4, help="processes of the many-seed run, at most 4")
@@ -401,6 +402,9 @@ def main():
         ok &= sweep(args, lib)
     if args.sweep in ("many", "full"):
         ok &= many(args)
+    if args.sweep in ("budget", "full"):
+        import budget
+        ok &= budget.budget(lib, args.seed)
     sys.exit(0 if ok else 1)
 
 

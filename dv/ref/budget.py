@@ -27,15 +27,16 @@ STAGES = [
 ]
 ALL = 0xFF
 
-# Shapes measured by default: dtype, D, L, partition pages
+# Shapes measured: dtype, D, L, G, partition pages (0 for the default)
 SHAPES = [
-    ("bf16", 64, 4096, None),
-    ("bf16", 64, 131072, None),
-    ("bf16", 128, 4096, None),
-    ("bf16", 256, 4096, None),
-    ("fp8", 64, 4096, None),
-    ("fp8", 64, 131072, None),
-    ("bf16", 64, 4096, 1),
+    ("bf16", 64, 4096, 8, 0),
+    ("bf16", 128, 4096, 8, 0),
+    ("bf16", 256, 4096, 8, 0),
+    ("fp8", 64, 4096, 8, 0),
+    ("fp8", 256, 4096, 8, 0),
+    ("bf16", 64, 4096, 8, 1),
+    ("bf16", 64, 131072, 2, 0),
+    ("fp8", 64, 131072, 2, 0),
 ]
 
 
@@ -80,20 +81,14 @@ def log2(x):
     return f"2^{np.log2(x):6.1f}" if x > 0 else "     0"
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Error budget of the number pipeline")
-    parser.add_argument("--lib", default=acc.DEFAULT_LIB)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--groups", type=int, default=8)
-    parser.add_argument("--quick", action="store_true", help="only the 4,096-token shapes")
-    args = parser.parse_args()
-    lib = acc.load_model(args.lib)
+def budget(lib, seed=1, quick=False):
+    """Every shape of SHAPES; False when the study leaves the model's bits."""
     ok = True
-    for dtype, dim, context, part in SHAPES:
-        if args.quick and context > 4096:
+    for dtype, dim, context, groups, part in SHAPES:
+        if quick and context > 4096:
             continue
-        shape = argparse.Namespace(dtype=dtype, dim=dim, context=context, groups=args.groups, tokens=1,
-                                   mask=0, tree=0, window=0, seed=args.seed, part=part or 0,
+        shape = argparse.Namespace(dtype=dtype, dim=dim, context=context, groups=groups, tokens=1,
+                                   mask=0, tree=0, window=0, seed=seed, part=part,
                                    part_default=None)
         start = time.time()
         floor, total, mismatch, alone, removed, median = measure(shape, lib)
@@ -110,7 +105,17 @@ def main():
         print(f"  study outputs that differ from the model's BF16 outputs: {mismatch}")
         ok &= mismatch == 0
     print("budget: study matches the model" if ok else "budget: FAIL study differs from the model")
-    sys.exit(0 if ok else 1)
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Error budget of the number pipeline")
+    parser.add_argument("--lib", default=acc.DEFAULT_LIB)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--quick", action="store_true", help="only the 4,096-token shapes")
+    args = parser.parse_args()
+    lib = acc.load_model(args.lib)
+    sys.exit(0 if budget(lib, args.seed, args.quick) else 1)
 
 
 if __name__ == "__main__":
