@@ -42,6 +42,7 @@ module tb_score_array;
     V_SCALE_EDGE,
     V_KILL,
     V_SAT,
+    V_BOUND,
     V_MODES
   } vmode_e;
 
@@ -292,6 +293,64 @@ module tb_score_array;
     end
   endfunction
 
+  // Sums at the saturation bounds of the score. With keys of 1.0 at exponent
+  // 126, a q' element at the row bound adds mq * 2^13 to the sum and one 13
+  // below the bound adds mq, so any sum can be built from a few elements. Row
+  // r sets the sum to 2^(47 + g) + delta, g = 0 or 3 with the row bound lowered
+  // by g so that the score is the sum times 2^-g.
+  x40_t bound_q [64];
+  int   seen_bound;
+
+  function automatic void bound_target(int row, output longint unsigned magnitude,
+                                       output bit negative, output int g,
+                                       output logic [EW_SCORE_W-1:0] want);
+    longint delta;
+    g        = (row >= 4) ? 3 : 0;
+    negative = row[1];
+    case (row % 4)
+      0:       delta = 0;   // just past the top, saturates
+      1:       delta = -1;  // the top itself
+      2:       delta = 1;   // just past the bottom, saturates
+      default: delta = 0;   // the bottom itself
+    endcase
+    magnitude = longint'(64'd1 << (47 + g)) + delta;
+    want      = negative ? {1'b1, {(EW_SCORE_W - 1) {1'b0}}} : {1'b0, {(EW_SCORE_W - 1) {1'b1}}};
+  endfunction
+
+  function automatic void bound_row(int row, output x40_t q [64]);
+    longint unsigned magnitude;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned each;
+    bit              negative;
+    int              g;
+    int              count;
+    logic [EW_SCORE_W-1:0] want;
+    bound_target(row, magnitude, negative, g, want);
+    low   = (64'd1 << 31) + (magnitude & 64'h1FFF);
+    high  = (magnitude - low) >> 13;
+    count = int'((high + 64'd2_999_999_999) / 64'd3_000_000_000);
+    each  = high / longint'(count);
+    foreach (q[e]) q[e] = '0;
+    for (int e = 0; e < count; e++) begin
+      longint unsigned sig;
+      sig  = (e == count - 1) ? high - each * longint'(count - 1) : each;
+      q[e] = {negative, 8'(140 - g), sig[30:0]};
+      if (sig[63:32] != 0 || !sig[31]) $fatal(1, "bound row %0d: significand %h", row, sig);
+    end
+    q[count] = {negative, 8'(127 - g), low[30:0]};
+  endfunction
+
+  function automatic void check_bound(int row, logic [EW_SCORE_W-1:0] score);
+    longint unsigned magnitude;
+    bit              negative;
+    int              g;
+    logic [EW_SCORE_W-1:0] want;
+    bound_target(row, magnitude, negative, g, want);
+    if (score != want) $fatal(1, "bound row %0d: model score %h, want %h", row, score, want);
+    seen_bound++;
+  endfunction
+
   // One pass with its pages, chunks and expected scores
   function automatic void gen_pass(int dcode, vmode_e q_mode, vmode_e k_mode, int pages,
                                    int rows, bit pass_last_cmd);
@@ -314,9 +373,11 @@ module tb_score_array;
       row_sign  = chance(50);
       qrow[row] = '0;
       qnf_tab[slot][row] = 1'b0;
+      if (mode == V_BOUND) bound_row(row, bound_q);
       for (int e = 0; e < 256; e++) begin
         x40_t v;
-        v = (row < rows && e < d) ? gen_q(mode, c_fp32) : '0;
+        if (mode == V_BOUND) v = (row < rows && e < 64) ? bound_q[e] : '0;
+        else v = (row < rows && e < d) ? gen_q(mode, c_fp32) : '0;
         qmem[slot][row][e] = v;
         qrow[row][e]       = v;
         if (&v[38:31]) qnf_tab[slot][row] = 1'b1;
@@ -383,7 +444,9 @@ module tb_score_array;
         krow          = '0;
         key_nonfinite = 1'b0;
         for (int e = 0; e < d; e++) begin
-          krow[e] = nodata ? 16'd0 : gen_k(mode);
+          // Keys of 1.0 (exponent field 126 is the row bound of that class)
+          if (mode == V_BOUND) krow[e] = nodata ? 16'd0 : 16'h3F00;
+          else krow[e] = nodata ? 16'd0 : gen_k(mode);
           if (bf16_nonfinite(krow[e])) key_nonfinite = 1'b1;
         end
         kexp = tb_max_exp16(krow, d);
@@ -411,6 +474,9 @@ module tb_score_array;
         for (int row = 0; row < EW_ROWS; row++) begin
           exp_score.score[row]     = EW_SCORE_W'(tb_score(qrow[row], krow, d));
           count_kills(qrow[row], krow, d, int'(qexp_tab[slot][row]), kexp, exp_score.score[row]);
+          if (row < rows && q_mode == V_BOUND && mode == V_BOUND && !nodata) begin
+            check_bound(row, exp_score.score[row]);
+          end
           exp_score.vis[row]       = (row < rows) && !nodata && mask_tab[slot][page][row][tok];
           exp_score.nonfinite[row] = (row < rows) && (qnf_tab[slot][row] || key_nonfinite);
         end
@@ -582,6 +648,7 @@ module tb_score_array;
     seen_kill45_one   = 0;
     seen_kill45_zero  = 0;
     seen_kill46       = 0;
+    seen_bound        = 0;
     seen_nonfinite    = 0;
     seen_query_err    = 0;
     seen_other_buffer = 0;
@@ -612,6 +679,7 @@ module tb_score_array;
       gen_pass(dcode, V_TINY, V_TINY, 1, 8, 1'b1);
       gen_pass(dcode, V_HUGE, V_TINY, 1, 8, 1'b1);
       gen_pass(dcode, V_ZERO, V_NORMAL, 1, 8, 1'b1);
+      gen_pass(dcode, V_BOUND, V_BOUND, 1, 8, 1'b1);
       gen_pass(dcode, V_NORMAL, V_ZERO, 1, 8, 1'b1);
     end
     drain("directed value classes");
@@ -655,13 +723,14 @@ module tb_score_array;
              seen_near_max, seen_near_min);
     $display("%0d terms at shift 45 giving one, %0d giving zero, %0d at shift 46",
              seen_kill45_one, seen_kill45_zero, seen_kill46);
+    $display("%0d scores at a saturation bound built exactly", seen_bound);
     $display("%0d nonfinite rows, %0d tokens with the query's error", seen_nonfinite,
              seen_query_err);
     $display("%0d cycles with another pass's buffer presented", seen_other_buffer);
     if (seen_sat_max == 0 || seen_sat_min == 0 || seen_minus_one == 0 || seen_nonfinite == 0 ||
         seen_query_err == 0 || seen_other_buffer == 0 || seen_near_max == 0 ||
         seen_near_min == 0 || seen_kill45_one == 0 || seen_kill45_zero == 0 ||
-        seen_kill46 == 0) begin
+        seen_kill46 == 0 || seen_bound == 0) begin
       $fatal(1, "a directed class was never reached");
     end
     $display("TEST PASSED");
