@@ -78,7 +78,7 @@ def measure(args, lib):
 
 
 def log2(x):
-    return f"2^{np.log2(x):6.1f}" if x > 0 else "     0"
+    return f"2^{np.log2(x):.1f}" if x > 0 else "0"
 
 
 def budget(lib, seed=1, quick=False):
@@ -93,14 +93,16 @@ def budget(lib, seed=1, quick=False):
         start = time.time()
         floor, total, mismatch, alone, removed, median = measure(shape, lib)
         print(f"budget {acc.shape_name(shape)} ({time.time() - start:.0f} s)")
-        print(f"  error as a fraction of the column spread (RMS of the values seen); "
-              f"median |o| / spread {median:.3g}")
+        print(f"  error as a fraction of the column spread (RMS of the values seen) and in output "
+              f"ULPs; median |o| / spread {median:.3g}")
+        print("  alone: this stage bit-exact, the others exact; others: this stage exact, the "
+              "others bit-exact")
         print(f"  {'stage':30} {'alone rms':>11} {'alone max':>11} {'max ULP':>8}   "
               f"{'others rms':>11} {'others max':>11} {'max ULP':>8}")
-        print(f"  {'none (harness floor)':30} {log2(floor[0]):>11} {log2(floor[1]):>11} {floor[2]:8.3f}")
+        print(f"  {'none (harness floor)':30} {log2(floor[0]):>11} {log2(floor[1]):>11} {log2(floor[2]):>8}")
         for (name, _), a, r in zip(STAGES, alone, removed):
-            print(f"  {name:30} {log2(a[0]):>11} {log2(a[1]):>11} {a[2]:8.3f}   "
-                  f"{log2(r[0]):>11} {log2(r[1]):>11} {r[2]:8.3f}")
+            print(f"  {name:30} {log2(a[0]):>11} {log2(a[1]):>11} {log2(a[2]):>8}   "
+                  f"{log2(r[0]):>11} {log2(r[1]):>11} {log2(r[2]):>8}")
         print(f"  {'all (the model)':30} {log2(total[0]):>11} {log2(total[1]):>11} {total[2]:8.3f}")
         print(f"  study outputs that differ from the model's BF16 outputs: {mismatch}")
         ok &= mismatch == 0
