@@ -35,70 +35,85 @@ The path is listed below stage by stage for BF16, G = 8 and D = 128.
 6.3 Error budget
 ----------------
 
-The exponential follows the phase-to-amplitude converter of a DDS generator:
-the top bits of an accumulated phase address a table of one period, and the
-lower bits are dropped (DDSWG: Direct Digital Synthesis Waveform Generator,
-sections 3.2 and 4.1, where 10 of 38 and 8 of 32 phase bits address the table).
-Here the fraction f of s - m plays the phase. Its top 10 bits address 1,025
-entries of 2\ :sup:`f`, the next 14 bits interpolate linearly between two
-entries, and the last 8 bits are dropped. The terms of the budget, as relative
-errors of one probability p, are listed below.
+The accuracy target is stated against float64 attention on the same rounded
+inputs: at least 99.9% of outputs within 1 BF16 ULP and none beyond 4 ULP. An
+output that nearly cancels, with a magnitude far below the spread of the values
+its column averages, has an ULP far below that spread. Every error term that
+scales with the values rather than with the output must therefore stay far
+below the spread, and the widths of section 4 were chosen for that. The
+exponential follows the phase-to-amplitude converter of a DDS generator, in
+which the top bits of an accumulated phase address a table of one period
+(DDSWG: Direct Digital Synthesis Waveform Generator, sections 3.2 and 4.1).
+Here the fraction f of s - m plays the phase. Its top 10 bits address the
+coarse table, the next 10 the fine table, and the last 12 interpolate within
+the fine table, so unlike the converter no phase bit is dropped.
 
-=========================================  ==========================  ======================
-term                                       bound                       relative to p
-=========================================  ==========================  ======================
-dropped fraction bits f[7:0]               2^-24 x ln 2                2^-24.5
-linear interpolation over 2^-10            (ln 2)^2 x 2^-20 / 8        2^-24.1
-table entries, 30 fraction bits            2^-31                       2^-31
-rounding p to 24 significand bits          2^-24                       2^-24
-score fraction truncated at 2^-32          2^-32 x ln 2                2^-32.5
-product alignment, 36 bits below the bound 256 x 2^-36 of the bound    2^-28 of the largest product
-=========================================  ==========================  ======================
+The terms are listed below with their bounds and their measured contributions.
+Each contribution was measured by ``make accuracy`` with that stage bit-exact
+and every other stage exact (long double), as the largest error over the
+budget's runs divided by the RMS of the values the row sees in that column. The
+runs are BF16 at D = 64, 128 and 256 and FP8 at D = 64 and 256 with 4,096
+tokens (G = 8), BF16 at D = 64 with 4,096 tokens in partitions of one page
+(255 merges), and BF16 and FP8 at D = 64 with 131,072 tokens (G = 2), all with
+zero-mean inputs and seed 1.
 
-The exponential's own error is at most about 2^-23 (measured 2^-23.04 over
-2,020,000 points by ``model_unit``), and the reciprocal's about 2^-21.6. Each
-FP32 accumulation adds at most half a unit in the 24th bit of the running sum,
-and split-K keeps every running sum to one partition (64 pages by default).
-Rounding the output to BF16 adds half a BF16 ULP. Against an output ULP of
-2^-8 of the output, the terms before the final rounding are near 2^-12 ULP
-relative to the spread of the outputs. They move an output past 1 ULP only when
-the output nearly cancels (its magnitude far below the spread of its
-column), which the runs below show to happen for about 0.02% of outputs at
-131,072 tokens.
+===============================  =============================================  =========  =========
+term                             bound                                          BF16       FP8
+===============================  =============================================  =========  =========
+q' scaling                       exact (8 x 24-bit product in 32 bits)          0          0
+score alignment and floors       D x 2^(E-298) + 2^-32 per score (log2 units)   2^-37.6    2^-36.3
+exponential                      4.9 x 2^-40 of y, 2^-37.7 of p                 2^-44.3    2^-43.0
+p and pv rounding                2^-32 of p, another 2^-32 of pv with FP8       2^-36.5    2^-34.6
+accumulation                     one LSB per token, 2^-43 of the running peak   2^-44.4    2^-43.3
+finalize and merge wide adds     two LSBs per wide add                          2^-41.2    2^-43.5
+l and the reciprocal             2^-21.6 + 2^-24 per FP32 add, of the output    2^-25.3    2^-24.2
+BF16 rounding                    half an ULP, 2^-9 of the output                2^-12.0    2^-10.3
+===============================  =============================================  =========  =========
+
+Only the BF16 rounding reaches a visible size. The next largest term, l and the
+reciprocal, scales with the output, so it moves an output by a small fraction
+of its own ULP whatever the output's size (the reciprocal by at most
+2^-13.6 ULP). The terms that scale with the values stay below 2^-34 of the
+spread, so an output must cancel to about 2^-26 of its column's spread before
+they reach 1 ULP. With every stage exact the study reproduces float64
+attention to 2^-52 of the spread, and with every stage bit-exact it equals the
+model's outputs bit for bit.
+
+The widths follow from these terms. q' keeps the whole product of a BF16 query
+and the FP32 scale, so scaling adds nothing. The score sum keeps 46 bits per
+aligned product, which holds the alignment error below one LSB of s while
+``max|q'| x max|k|`` stays within 2\ :sup:`11`. p keeps a 32-bit significand,
+the largest value-scaled term that remains, and the two-table exponential is
+kept an order of magnitude below it. The wide accumulator rounds to nearest
+with a 48-bit mantissa, so its error is unbiased and about 2\ :sup:`-44` of
+the running peak, and the wide add moves up only when a mantissa reaches
+2\ :sup:`45`, so the merge keeps that resolution over any number of
+partitions. The running sum l, its page tree and the reciprocal stay at FP32,
+because their error is relative to the output and far below its ULP. The area
+cost of these widths is reported by ``make synth``.
 
 The figures below were measured by ``make accuracy`` on the C++ model with
-zero-mean random inputs, G = 8, T = 1, the default partition size and seed 1
-(512, 1,024 or 2,048 outputs per run). Each cell gives the fraction of outputs
-within 1 BF16 ULP of float64 attention on the same rounded inputs and the
-largest distance in ULP.
+zero-mean random inputs, G = 8, T = 1, the default partition size (64 pages)
+and seed 1 (512, 1,024 or 2,048 outputs per run). Each cell gives the fraction
+of outputs within 1 BF16 ULP of float64 attention on the same rounded inputs
+and the largest distance in ULP.
 
 =============  ====================  ====================  ====================
 run            L = 256               L = 4,096             L = 131,072
 =============  ====================  ====================  ====================
-BF16, D = 64   100% / 0.499          100% / 0.498          99.80% / 2.502
-BF16, D = 128  100% / 0.501          100% / 0.499          100% / 0.500
-BF16, D = 256  100% / 0.500          100% / 0.924          100% / 0.500
+BF16, D = 64   100% / 0.499          100% / 0.498          100% / 0.499
+BF16, D = 128  100% / 0.500          100% / 0.499          100% / 0.500
+BF16, D = 256  100% / 0.500          100% / 0.500          100% / 0.500
 FP8, D = 64    100% / 0.499          100% / 0.499          100% / 0.499
 FP8, D = 128   100% / 0.499          100% / 0.500          100% / 0.500
-FP8, D = 256   100% / 0.500          100% / 0.513          99.95% / 2.738
+FP8, D = 256   100% / 0.500          100% / 0.499          100% / 0.500
 =============  ====================  ====================  ====================
 
-The BF16 run at D = 64 and 131,072 tokens misses the 99.9% target with one
-output of 512 (row 6, column 34, model -6.566e-8 against -6.449e-8, 2.5 ULP).
-That output nearly cancels, at about 10^-3 of the typical output. Three more
-runs of the same shape with T = 8 (4,096 outputs each, seeds 11 to 13) gave 0,
-1 and 0 misses, about 0.02%. No output is beyond 4 ULP. The miss is listed in
-section 10. A variant of the model with 28-bit significands in the accumulators,
-the merge bank and the partial sums cleared both misses. It was measured on a
-copy of the model only and is not part of this specification.
-
-The same holds at the top level. Over seeds 1 to 12 of ``top_random`` (about
-493,000 outputs of mixed shapes and contexts up to a few hundred tokens) 3
-outputs were beyond 1 ULP and 2 beyond 4 ULP (26.7 and 25.2 ULP), all nearly
-cancelling, while the engine matched the model bit for bit. With FP32
-accumulators the bound of no output beyond 4 ULP therefore fails for about 4 in
-a million outputs of zero-mean data. The failing seeds stay in the suite and are
-listed in section 10.
+``make accuracy`` also runs 3,584 short commands of mixed shape (seeds 1 to
+3,584, BF16 and FP8, D = 64, 128 and 256, G and T from 1 to 8, contexts up to
+1,024 tokens, every mask mode, some with a window or with partitions of 1 to 4
+pages). Of their 10,470,208 outputs none is beyond 1 ULP, and the largest
+distance is 0.500 ULP. No output of either measurement misses the target.
 
 6.4 Measured results
 --------------------

@@ -154,13 +154,9 @@ Wacc wacc_unpack(uint64_t bits) {
   return w;
 }
 
+// Fields wrap like the RTL's. Inside the accurate domain neither field can leave
+// its range, and model_unit checks the headroom.
 uint64_t wacc_pack(const Wacc &w) {
-  if (w.exp < kWaccExpMin || w.exp > -kWaccExpMin - 1 || w.man < -(int64_t(1) << 47) ||
-      w.man >= (int64_t(1) << 47)) {
-    fprintf(stderr, "ew_model: wide accumulator out of range (exp %d man %lld)\n", w.exp,
-            static_cast<long long>(w.man));
-    abort();
-  }
   return (uint64_t(w.nan) << 60) | ((uint64_t(w.exp) & 0xFFFu) << 48) |
          (uint64_t(w.man) & ((uint64_t(1) << 48) - 1));
 }
