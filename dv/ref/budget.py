@@ -27,15 +27,16 @@ STAGES = [
 ]
 ALL = 0xFF
 
-# Shapes measured by default: dtype, D, L, partition pages
+# Shapes measured: dtype, D, L, G, partition pages (0 for the default)
 SHAPES = [
-    ("bf16", 64, 4096, None),
-    ("bf16", 64, 131072, None),
-    ("bf16", 128, 4096, None),
-    ("bf16", 256, 4096, None),
-    ("fp8", 64, 4096, None),
-    ("fp8", 64, 131072, None),
-    ("bf16", 64, 4096, 1),
+    ("bf16", 64, 4096, 8, 0),
+    ("bf16", 128, 4096, 8, 0),
+    ("bf16", 256, 4096, 8, 0),
+    ("fp8", 64, 4096, 8, 0),
+    ("fp8", 256, 4096, 8, 0),
+    ("bf16", 64, 4096, 8, 1),
+    ("bf16", 64, 131072, 2, 0),
+    ("fp8", 64, 131072, 2, 0),
 ]
 
 
@@ -77,40 +78,46 @@ def measure(args, lib):
 
 
 def log2(x):
-    return f"2^{np.log2(x):6.1f}" if x > 0 else "     0"
+    return f"2^{np.log2(x):.1f}" if x > 0 else "0"
+
+
+def budget(lib, seed=1, quick=False):
+    """Every shape of SHAPES; False when the study leaves the model's bits."""
+    ok = True
+    for dtype, dim, context, groups, part in SHAPES:
+        if quick and context > 4096:
+            continue
+        shape = argparse.Namespace(dtype=dtype, dim=dim, context=context, groups=groups, tokens=1,
+                                   mask=0, tree=0, window=0, seed=seed, part=part,
+                                   part_default=None)
+        start = time.time()
+        floor, total, mismatch, alone, removed, median = measure(shape, lib)
+        print(f"budget {acc.shape_name(shape)} ({time.time() - start:.0f} s)")
+        print(f"  error as a fraction of the column spread (RMS of the values seen) and in output "
+              f"ULPs; median |o| / spread {median:.3g}")
+        print("  alone: this stage bit-exact, the others exact; others: this stage exact, the "
+              "others bit-exact")
+        print(f"  {'stage':30} {'alone rms':>11} {'alone max':>11} {'max ULP':>8}   "
+              f"{'others rms':>11} {'others max':>11} {'max ULP':>8}")
+        print(f"  {'none (harness floor)':30} {log2(floor[0]):>11} {log2(floor[1]):>11} {log2(floor[2]):>8}")
+        for (name, _), a, r in zip(STAGES, alone, removed):
+            print(f"  {name:30} {log2(a[0]):>11} {log2(a[1]):>11} {log2(a[2]):>8}   "
+                  f"{log2(r[0]):>11} {log2(r[1]):>11} {log2(r[2]):>8}")
+        print(f"  {'all (the model)':30} {log2(total[0]):>11} {log2(total[1]):>11} {total[2]:8.3f}")
+        print(f"  study outputs that differ from the model's BF16 outputs: {mismatch}")
+        ok &= mismatch == 0
+    print("budget: study matches the model" if ok else "budget: FAIL study differs from the model")
+    return ok
 
 
 def main():
     parser = argparse.ArgumentParser(description="Error budget of the number pipeline")
     parser.add_argument("--lib", default=acc.DEFAULT_LIB)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--groups", type=int, default=8)
     parser.add_argument("--quick", action="store_true", help="only the 4,096-token shapes")
     args = parser.parse_args()
     lib = acc.load_model(args.lib)
-    ok = True
-    for dtype, dim, context, part in SHAPES:
-        if args.quick and context > 4096:
-            continue
-        shape = argparse.Namespace(dtype=dtype, dim=dim, context=context, groups=args.groups, tokens=1,
-                                   mask=0, tree=0, window=0, seed=args.seed, part=part or 0,
-                                   part_default=None)
-        start = time.time()
-        floor, total, mismatch, alone, removed, median = measure(shape, lib)
-        print(f"budget {acc.shape_name(shape)} ({time.time() - start:.0f} s)")
-        print(f"  error as a fraction of the column spread (RMS of the values seen); "
-              f"median |o| / spread {median:.3g}")
-        print(f"  {'stage':30} {'alone rms':>11} {'alone max':>11} {'max ULP':>8}   "
-              f"{'others rms':>11} {'others max':>11} {'max ULP':>8}")
-        print(f"  {'none (harness floor)':30} {log2(floor[0]):>11} {log2(floor[1]):>11} {floor[2]:8.3f}")
-        for (name, _), a, r in zip(STAGES, alone, removed):
-            print(f"  {name:30} {log2(a[0]):>11} {log2(a[1]):>11} {a[2]:8.3f}   "
-                  f"{log2(r[0]):>11} {log2(r[1]):>11} {r[2]:8.3f}")
-        print(f"  {'all (the model)':30} {log2(total[0]):>11} {log2(total[1]):>11} {total[2]:8.3f}")
-        print(f"  study outputs that differ from the model's BF16 outputs: {mismatch}")
-        ok &= mismatch == 0
-    print("budget: study matches the model" if ok else "budget: FAIL study differs from the model")
-    sys.exit(0 if ok else 1)
+    sys.exit(0 if budget(lib, args.seed, args.quick) else 1)
 
 
 if __name__ == "__main__":
