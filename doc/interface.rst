@@ -50,68 +50,162 @@ OKAY.
 -------------
 
 The registers are listed below. Addresses are byte offsets on the CSR port. RW
-registers read back what was written, RO registers ignore writes, and W1C bits
-are cleared by writing 1.
+registers read back what was written, RO registers ignore writes, WO registers
+read 0, and W1C bits are cleared by writing 1. The last column gives the
+outcome of a write while ``STATUS.busy`` is set.
 
-=======  ==================  ====  ============  =====================================================
-offset   name                type  reset         description
-=======  ==================  ====  ============  =====================================================
-0x000    ``ID``              RO    0x45575041    block identifier
-0x004    ``VERSION``         RO    0x00010000    major in [31:16], minor in [15:0]
-0x008    ``BUILD``           RO    build         [0] FP8 path, [1] append writer, [2] tree masks
-0x010    ``CTRL``            RW    0             [0] enable: descriptors are fetched only while set
-0x014    ``STATUS``          RO    0             [0] busy, [1] normal ring halted, [2] high ring halted
-0x018    ``RESUME``          WO    0             writing 1 to bit 1 or bit 2 restarts that halted ring
-0x020    ``NRING_BASE_LO``   RW    0             normal ring base [31:7], 128-byte aligned
-0x024    ``NRING_BASE_HI``   RW    0             normal ring base [47:32]
-0x028    ``NRING_SIZE``      RW    1             log2 of the ring's entries, 1 to 16
-0x02C    ``NRING_HEAD``      RO    0             index of the next descriptor the engine fetches
-0x030    ``NRING_TAIL``      RW    0             index after the last descriptor software wrote
-0x040    ``HRING_BASE_LO``   RW    0             high ring, as the normal ring
-0x044    ``HRING_BASE_HI``   RW    0
-0x048    ``HRING_SIZE``      RW    1
-0x04C    ``HRING_HEAD``      RO    0
-0x050    ``HRING_TAIL``      RW    0
-0x060    ``CRING_BASE_LO``   RW    0             completion ring base [31:5], 32-byte aligned
-0x064    ``CRING_BASE_HI``   RW    0             completion ring base [47:32]
-0x068    ``CRING_SIZE``      RW    1             log2 of the ring's records, 1 to 16
-0x06C    ``CRING_HEAD``      RW    0             index of the next record software reads
-0x070    ``CRING_TAIL``      RO    0             index after the last record the engine wrote
-0x080    ``IRQ_STATUS``      W1C   0             [0] record written, [1] ring halted, [2] record write failed
-0x084    ``IRQ_ENABLE``      RW    0             enables for ``IRQ_STATUS`` bits
-0x090    ``ERR_CODE``        RO    0             [3:0] last error (1 normal ring read, 2 high ring read, 3 record write), [9:8] response
-0x094    ``ERR_ADDR_LO``     RO    0             address of the failed access [31:0]
-0x098    ``ERR_ADDR_HI``     RO    0             address of the failed access [47:32]
-0x0A0    ``PART_DEFAULT``    RW    64            split-K partition size in pages when a descriptor gives 0
-0x0A4    ``STARVE_LIMIT``    RW    10000         cycles a suspended task may wait before it resumes first
-0x0A8    ``STARVE_PAGES``    RW    16            pages a resumed task completes before it can be suspended
-0x0C0    ``STAT_DONE``       RO    0             completion records written
-0x0C4    ``STAT_ERR``        RO    0             completion records with a status other than 0
-0x0C8    ``STAT_SAT``        RO    0             append saturations
-=======  ==================  ====  ============  =====================================================
+======  =================  ====  ==========  ============================================================  ==============================
+offset  name               type  reset       description                                                   write while busy
+======  =================  ====  ==========  ============================================================  ==============================
+0x000   ``ID``             RO    0x45575041  block identifier                                              ignored
+0x004   ``VERSION``        RO    0x00010001  major in [31:16], minor in [15:0]                             ignored
+0x008   ``BUILD``          RO    build       [0] FP8 path, [1] append writer, [2] tree masks               ignored
+0x010   ``CTRL``           RW    0           [0] enable: descriptors are fetched only while set            takes effect
+0x014   ``STATUS``         RO    0           [0] busy, [1] normal ring halted, [2] high ring halted        ignored
+0x018   ``RESUME``         WO    0           writing 1 to bit 1 or bit 2 restarts that halted ring         takes effect
+0x020   ``NRING_BASE_LO``  RW    0           normal ring base [31:7], 128-byte aligned                     ignored
+0x024   ``NRING_BASE_HI``  RW    0           normal ring base [47:32]                                      ignored
+0x028   ``NRING_SIZE``     RW    1           log2 of the ring's entries, 1 to 16                           ignored
+0x02C   ``NRING_HEAD``     RO    0           index of the next descriptor the engine fetches               ignored
+0x030   ``NRING_TAIL``     RW    0           index after the last descriptor software wrote                takes effect
+0x040   ``HRING_BASE_LO``  RW    0           high ring base [31:7], 128-byte aligned                       ignored
+0x044   ``HRING_BASE_HI``  RW    0           high ring base [47:32]                                        ignored
+0x048   ``HRING_SIZE``     RW    1           log2 of the ring's entries, 1 to 16                           ignored
+0x04C   ``HRING_HEAD``     RO    0           index of the next descriptor the engine fetches               ignored
+0x050   ``HRING_TAIL``     RW    0           index after the last descriptor software wrote                takes effect
+0x060   ``CRING_BASE_LO``  RW    0           completion ring base [31:5], 32-byte aligned                  ignored
+0x064   ``CRING_BASE_HI``  RW    0           completion ring base [47:32]                                  ignored
+0x068   ``CRING_SIZE``     RW    1           log2 of the ring's records, 1 to 16                           ignored
+0x06C   ``CRING_HEAD``     RW    0           index of the next record software reads                       takes effect
+0x070   ``CRING_TAIL``     RO    0           index after the last record the engine wrote                  ignored
+0x080   ``IRQ_STATUS``     W1C   0           [0] record written, [1] ring halted, [2] record write failed  takes effect
+0x084   ``IRQ_ENABLE``     RW    0           enables for ``IRQ_STATUS`` bits                               takes effect
+0x090   ``ERR_CODE``       RO    0           [3:0] last error, [9:8] response                              ignored
+0x094   ``ERR_ADDR_LO``    RO    0           address of the failed access [31:0]                           ignored
+0x098   ``ERR_ADDR_HI``    RO    0           address of the failed access [47:32]                          ignored
+0x0A0   ``PART_DEFAULT``   RW    64          split-K partition size in pages when a descriptor gives 0     for descriptors accepted later
+0x0A4   ``STARVE_LIMIT``   RW    10000       cycles a suspended task may wait before it resumes first      takes effect
+0x0A8   ``STARVE_PAGES``   RW    16          pages a resumed task completes before it can be suspended     takes effect
+0x0C0   ``STAT_DONE``      RO    0           completion records written                                    ignored
+0x0C4   ``STAT_ERR``       RO    0           completion records with a status other than 0                 ignored
+0x0C8   ``STAT_SAT``       RO    0           append saturations                                            ignored
+0x0D0   ``STAT_CTRL``      WO    0           [0] snapshot, [1] clear (section 3.2.1)                       takes effect
+0x100   ``STAT_*``         RO    0           statistics copies from 0x100 to 0x193 (section 3.2.1)         ignored
+======  =================  ====  ==========  ============================================================  ==============================
 
 A ring holds ``2^SIZE`` entries. It is empty when head equals tail, so software
 can fill at most ``2^SIZE - 1`` entries. Head and tail are indices from 0 to
 ``2^SIZE - 1``, and only their low ``SIZE`` bits are kept. The base and size
-registers of a ring can be written only while ``CTRL.enable`` is clear. Writes
-while it is set are ignored. Writing a size register sets that ring's head and
-tail to 0.
+registers of the three rings are written only while ``CTRL.enable`` and
+``STATUS.busy`` are both clear, and writes at other times are ignored. Writing a
+size register sets that ring's head and tail to 0. A size write outside 1 to 16
+is ignored, head and tail included.
 
 ``STATUS.busy`` is set while any descriptor is between its fetch request and
-its completion record, and software must see it clear before it writes a base or
-size register. A size write outside 1 to 16 is ignored, head and tail included.
-``PART_DEFAULT`` is sampled when a descriptor is accepted. ``STARVE_LIMIT`` is 32
-bits wide, ``STARVE_PAGES`` and ``PART_DEFAULT`` are 16 bits wide, and
-``STAT_SAT`` adds each record's saturation count. Address bits 1 and 0 are
-ignored, and ``CTRL``, ``IRQ_ENABLE``, ``IRQ_STATUS`` and ``RESUME`` act only
-when byte strobe 0 is set. An interrupt event wins over a W1C clear of the same
-bit in the same cycle. When errors coincide, ``ERR_CODE`` keeps a record write
-error first, then the high ring, then the normal ring.
+its completion record. ``ERR_CODE[3:0]`` is 1 for a normal ring read error, 2
+for a high ring read error and 3 for a record write error. ``PART_DEFAULT`` is
+sampled when a descriptor is accepted. ``STARVE_LIMIT`` is 32 bits wide, and
+``STARVE_PAGES`` and ``PART_DEFAULT`` are 16 bits wide. The two starvation
+limits are read by the preemption logic, which is not built yet (section 10.1),
+so they have no effect. Address bits 1 and 0 are ignored, and ``CTRL``,
+``IRQ_ENABLE``, ``IRQ_STATUS``, ``RESUME`` and ``STAT_CTRL`` act only when byte
+strobe 0 is set. The other RW registers take the bytes whose strobes are set.
+An interrupt event wins over a W1C clear of the same bit in the same cycle. When
+errors coincide, ``ERR_CODE`` keeps a record write error first, then the high
+ring, then the normal ring.
+
+``BUILD`` reports an option only when the build configures it and the RTL
+implements it. The FP8 path and the append writer are not implemented, so bits
+0 and 1 read 0 in every build. Bit 2 reads 1 in the default build and 0 in the
+minimal and small builds. A descriptor that asks for an option whose ``BUILD``
+bit is 0 fails rule 5 (tree mask) or rule 6 (FP8 or append flag) of section 3.3.
+
+``STAT_DONE``, ``STAT_ERR`` and ``STAT_SAT`` are 32-bit live counts that stop
+at 0xFFFFFFFF. ``STAT_DONE`` and ``STAT_ERR`` count at the B handshake of each
+record write, a failed one included, and ``STAT_SAT`` adds each record's
+saturation count at the same point. ``STAT_CTRL`` does not affect them.
 
 The engine holds at most four commands between descriptor fetch and completion
 record, invalid ones included, and the normal ring may hold at most three of
 them, so one is always left for the high class. Each ring has at most one
 descriptor read in flight.
+
+3.2.1 Statistics
+~~~~~~~~~~~~~~~~
+
+The engine keeps a set of live statistics counters that software cannot read
+directly. Writing ``STAT_CTRL`` with bit 0 set copies every live counter into
+its readable copy in the same cycle, so the copies form one consistent set. A
+copy changes only on a snapshot, so the LO and HI words of one counter can be
+read in either order. Writing bit 1 clears every live counter. When both bits
+are written together, the copies take the values from before the clear. An
+event in the cycle of a clear is counted after it, so no event is lost or
+counted twice across a snapshot and clear. The write has taken effect by the
+time its B response is returned. After reset the live counters and the copies
+are 0.
+
+Every event counter is 64 bits wide, as a LO word at the lower offset and a HI
+word 4 bytes above it. With a fast memory each of these events can occur more
+often than once in 280 cycles, which would wrap a 32-bit counter within an hour
+at 333 MHz. Every counter stops at its largest value instead of wrapping. The
+copies are listed below, with the event that increments each live counter.
+
+=====  ========================  =======================================================================================
+LO     name                      event
+=====  ========================  =======================================================================================
+0x100  ``STAT_CPL_NORMAL``       B handshake of a completion record write for a descriptor read from the normal ring
+0x108  ``STAT_CPL_HIGH``         B handshake of a completion record write for a descriptor read from the high ring
+0x110  ``STAT_ERR_INVALID``      B handshake of a completion record write with status 1
+0x118  ``STAT_ERR_PAGEFAULT``    B handshake of a completion record write with status 2
+0x120  ``STAT_ERR_RDERR``        B handshake of a completion record write with status 3
+0x128  ``STAT_ERR_WRERR``        B handshake of a completion record write with status 4
+0x130  ``STAT_PREEMPT``          a running normal task is suspended
+0x138  ``STAT_RESUME``           a suspended normal task resumes
+0x140  ``STAT_RD0_KV_BURSTS``    AR handshake on ``m_axi_rd0`` of a key or value burst (256 bytes of page data)
+0x148  ``STAT_RD1_KV_BURSTS``    as ``STAT_RD0_KV_BURSTS`` on ``m_axi_rd1``
+0x150  ``STAT_RD0_BYTES``        adds 64 at every R handshake on ``m_axi_rd0``
+0x158  ``STAT_RD1_BYTES``        adds 64 at every R handshake on ``m_axi_rd1``
+0x160  ``STAT_WR_BYTES``         adds 64 at every W handshake on ``m_axi_wr``
+0x168  ``STAT_SAT_ELEMS``        adds the saturation count of every completion record at its B handshake
+0x170  ``STAT_BUSY``             a cycle with ``STATUS.busy`` set
+0x178  ``STAT_STALL_TRACKER``    a cycle in which a read manager has a read ready to issue and no tracker entry for it
+0x180  ``STAT_STALL_STAGING``    a cycle in which the fetch engine refuses a page job that the staging buffer has no room for
+0x188  ``STAT_STALL_OUTPUT``     a cycle in which a value chunk waits for the output array
+0x190  ``STAT_HIGH_LAT_MAX``     largest first-key-read latency of a high-class command (32 bits, no HI word)
+=====  ========================  =======================================================================================
+
+A completion record is counted by class and by status when its write's B
+handshake arrives, whether that response is OKAY or not, and records with
+status 0 are counted only by class. ``STAT_DONE`` is therefore the sum of
+``STAT_CPL_NORMAL`` and ``STAT_CPL_HIGH`` over the same interval. Preemption is
+not built yet, so ``STAT_PREEMPT`` and ``STAT_RESUME`` stay 0, and the append
+writer is not built, so ``STAT_SAT_ELEMS`` stays 0. The byte counters count
+every beat whatever its response, strobes or later use, including beats of
+reads that are discarded and the 64-byte beat of each completion record. A key
+or value burst is a four-beat read at ``k_base`` or ``v_base`` plus a multiple
+of 256 bytes within a block that the command fetches, and such bursts are
+counted at issue, including bursts that are later discarded.
+
+The three stall counters look inside the engine and cannot be derived from the
+ports. ``STAT_STALL_TRACKER`` counts a cycle when, on either read port, the AR
+register is free and a client read or page burst is waiting but the tracker has
+no entry that the read may take (a normal-class read may hold at most 56 of the
+64 entries of a port). ``STAT_STALL_STAGING`` counts a cycle when a translated
+page job is offered to the fetch engine and not taken while the key or value
+side of the staging buffer has fewer free 256-byte units than one block of
+that job needs. ``STAT_STALL_OUTPUT`` counts a cycle when the staging buffer
+offers a value chunk and the output array does not take it. All three are 0
+while the engine is idle.
+
+``STAT_HIGH_LAT_MAX`` holds the largest latency seen since reset or the last
+clear, in cycles, and stops at 0xFFFFFFFF. The latency of a high-class command
+is the number of cycles from the R handshake of its descriptor's last beat (its
+acceptance) to the AR handshake, on either read port, of its first key burst. A
+command that passes the checks of section 3.3 and completes without issuing a
+key burst (a read error on its first pages, for example) leaves the value
+unchanged, and key bursts issued after the command has failed do not count.
+The value is updated within four cycles of the AR handshake, long before the
+command's completion record can be written.
 
 3.3 Descriptor
 --------------

@@ -177,9 +177,62 @@ package ew_pkg;
   localparam logic [11:0] EW_CSR_STAT_DONE = 12'h0C0;
   localparam logic [11:0] EW_CSR_STAT_ERR = 12'h0C4;
   localparam logic [11:0] EW_CSR_STAT_SAT = 12'h0C8;
+  localparam logic [11:0] EW_CSR_STAT_CTRL = 12'h0D0;
+
+  // Statistics copies, LO word of each 64-bit counter (HI at LO + 4)
+  localparam logic [11:0] EW_CSR_STAT_BASE = 12'h100;
+  localparam logic [11:0] EW_CSR_STAT_CPL_NORMAL = 12'h100;
+  localparam logic [11:0] EW_CSR_STAT_CPL_HIGH = 12'h108;
+  localparam logic [11:0] EW_CSR_STAT_ERR_INVALID = 12'h110;
+  localparam logic [11:0] EW_CSR_STAT_ERR_PAGEFAULT = 12'h118;
+  localparam logic [11:0] EW_CSR_STAT_ERR_RDERR = 12'h120;
+  localparam logic [11:0] EW_CSR_STAT_ERR_WRERR = 12'h128;
+  localparam logic [11:0] EW_CSR_STAT_PREEMPT = 12'h130;
+  localparam logic [11:0] EW_CSR_STAT_RESUME = 12'h138;
+  localparam logic [11:0] EW_CSR_STAT_RD0_KV_BURSTS = 12'h140;
+  localparam logic [11:0] EW_CSR_STAT_RD1_KV_BURSTS = 12'h148;
+  localparam logic [11:0] EW_CSR_STAT_RD0_BYTES = 12'h150;
+  localparam logic [11:0] EW_CSR_STAT_RD1_BYTES = 12'h158;
+  localparam logic [11:0] EW_CSR_STAT_WR_BYTES = 12'h160;
+  localparam logic [11:0] EW_CSR_STAT_SAT_ELEMS = 12'h168;
+  localparam logic [11:0] EW_CSR_STAT_BUSY = 12'h170;
+  localparam logic [11:0] EW_CSR_STAT_STALL_TRACKER = 12'h178;
+  localparam logic [11:0] EW_CSR_STAT_STALL_STAGING = 12'h180;
+  localparam logic [11:0] EW_CSR_STAT_STALL_OUTPUT = 12'h188;
+  localparam logic [11:0] EW_CSR_STAT_HIGH_LAT_MAX = 12'h190;
+
+  // Statistics counter indices, in address order from EW_CSR_STAT_BASE
+  localparam int EW_STAT_CPL_NORMAL = 0;
+  localparam int EW_STAT_CPL_HIGH = 1;
+  localparam int EW_STAT_ERR_INVALID = 2;
+  localparam int EW_STAT_ERR_PAGEFAULT = 3;
+  localparam int EW_STAT_ERR_RDERR = 4;
+  localparam int EW_STAT_ERR_WRERR = 5;
+  localparam int EW_STAT_PREEMPT = 6;
+  localparam int EW_STAT_RESUME = 7;
+  localparam int EW_STAT_RD0_KV_BURSTS = 8;
+  localparam int EW_STAT_RD1_KV_BURSTS = 9;
+  localparam int EW_STAT_RD0_BYTES = 10;
+  localparam int EW_STAT_RD1_BYTES = 11;
+  localparam int EW_STAT_WR_BYTES = 12;
+  localparam int EW_STAT_SAT_ELEMS = 13;
+  localparam int EW_STAT_BUSY = 14;
+  localparam int EW_STAT_STALL_TRACKER = 15;
+  localparam int EW_STAT_STALL_STAGING = 16;
+  localparam int EW_STAT_STALL_OUTPUT = 17;
+  localparam int EW_STAT_COUNTERS = 18;
+
+  localparam int EW_STAT_CTRL_SNAPSHOT = 0;
+  localparam int EW_STAT_CTRL_CLEAR = 1;
 
   localparam logic [31:0] EW_ID_VALUE = 32'h4557_5041;
-  localparam logic [31:0] EW_VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] EW_VERSION_VALUE = 32'h0001_0001;
+
+  // Options the RTL implements. BUILD and the descriptor check AND these with
+  // the configuration's option bits, so an unbuilt path is never advertised.
+  localparam bit EW_HAS_FP8 = 1'b0;
+  localparam bit EW_HAS_APPEND = 1'b0;
+  localparam bit EW_HAS_TREE = 1'b1;
 
   localparam int EW_IRQ_CPL = 0;  // a completion record was written
   localparam int EW_IRQ_HALT = 1;  // a command ring halted on a read error

@@ -42,6 +42,31 @@
 #define EW_REG_STAT_DONE      0x0C0u
 #define EW_REG_STAT_ERR       0x0C4u
 #define EW_REG_STAT_SAT       0x0C8u
+#define EW_REG_STAT_CTRL      0x0D0u
+
+/* Statistics copies, 64-bit counters as LO then HI (HI = LO + 4) */
+#define EW_REG_STAT_CPL_NORMAL      0x100u
+#define EW_REG_STAT_CPL_HIGH        0x108u
+#define EW_REG_STAT_ERR_INVALID     0x110u
+#define EW_REG_STAT_ERR_PAGEFAULT   0x118u
+#define EW_REG_STAT_ERR_RDERR       0x120u
+#define EW_REG_STAT_ERR_WRERR       0x128u
+#define EW_REG_STAT_PREEMPT         0x130u
+#define EW_REG_STAT_RESUME          0x138u
+#define EW_REG_STAT_RD0_KV_BURSTS   0x140u
+#define EW_REG_STAT_RD1_KV_BURSTS   0x148u
+#define EW_REG_STAT_RD0_BYTES       0x150u
+#define EW_REG_STAT_RD1_BYTES       0x158u
+#define EW_REG_STAT_WR_BYTES        0x160u
+#define EW_REG_STAT_SAT_ELEMS       0x168u
+#define EW_REG_STAT_BUSY            0x170u
+#define EW_REG_STAT_STALL_TRACKER   0x178u
+#define EW_REG_STAT_STALL_STAGING   0x180u
+#define EW_REG_STAT_STALL_OUTPUT    0x188u
+#define EW_REG_STAT_HIGH_LAT_MAX    0x190u  /* 32 bits, no HI word */
+#define EW_STAT_LO                  0x0u
+#define EW_STAT_HI                  0x4u
+#define EW_STAT_COUNTERS            18u
 
 /* Ring offsets from a ring's BASE_LO register */
 #define EW_RING_BASE_LO       0x00u
@@ -55,7 +80,7 @@
  * ============================================================================ */
 
 #define EW_ID_VALUE           0x45575041u
-#define EW_VERSION_VALUE      0x00010000u
+#define EW_VERSION_VALUE      0x00010001u
 #define EW_VERSION_MAJOR(v)   (((v) >> 16) & 0xFFFFu)
 #define EW_VERSION_MINOR(v)   ((v) & 0xFFFFu)
 
@@ -105,6 +130,10 @@
 #define EW_STARVE_LIMIT_RESET 10000u
 #define EW_STARVE_PAGES_RESET 16u
 #define EW_STARVE_PAGES_MASK  0x0000FFFFu
+
+#define EW_STAT_CTRL_SNAPSHOT (1u << 0)
+#define EW_STAT_CTRL_CLEAR    (1u << 1)
+#define EW_STAT32_MAX         0xFFFFFFFFu
 
 /* ============================================================================
  * Descriptor (32 little-endian words)
