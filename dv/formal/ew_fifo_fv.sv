@@ -122,10 +122,10 @@ module ew_fifo_fv #(
 `ifdef FORMAL
   always_comb begin
     if (!rst_ni) begin
-      f_reset_quiet : assert (!out_valid && (count == '0));
+      f_reset_quiet : assert (!out_valid && !in_ready && (count == '0));
     end else begin
       f_count_bound : assert (count <= CNT_W'(DEPTH));
-      f_ready_full  : assert (in_ready == (count != CNT_W'(DEPTH)));
+      f_ready_full  : assert (in_ready == (live_q && (count != CNT_W'(DEPTH))));
       f_valid_empty : assert (out_valid == (count != '0));
       f_track_held  : assert (!track_q || (track_ahead_q < count));
       f_track_order : assert (!track_out || (out == track_data_q));
@@ -137,11 +137,12 @@ module ew_fifo_fv #(
   end
 `else
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !out_valid && (count == '0));
+  assert property (@(posedge clk_i) !rst_ni |-> !out_valid && !in_ready && (count == '0));
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count <= CNT_W'(DEPTH));
   a_ready_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready == (count != CNT_W'(DEPTH)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_ready == (live_q && (count != CNT_W'(DEPTH))));
   a_valid_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid == (count != '0));
   a_track_held :

@@ -115,10 +115,10 @@ module ew_skid_fv (
 `ifdef FORMAL
   always_comb begin
     if (!rst_ni) begin
-      f_reset_quiet : assert (!out_valid);
+      f_reset_quiet : assert (!out_valid && !in_ready);
     end else begin
       f_skid_behind : assert (!u_dut.skid_valid_q || u_dut.main_valid_q);
-      f_ready_room  : assert (in_ready == (count != 2'd2) || !live_q);
+      f_ready_room  : assert (in_ready == (live_q && (count != 2'd2)));
       f_track_held  : assert (!track_q || (track_ahead_q < count));
       f_track_order : assert (!track_out || (out == track_data_q));
       if (live_q) begin
@@ -129,12 +129,12 @@ module ew_skid_fv (
   end
 `else
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !out_valid);
+  assert property (@(posedge clk_i) !rst_ni |-> !out_valid && !in_ready);
   a_skid_behind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     u_dut.skid_valid_q |-> u_dut.main_valid_q);
   a_ready_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> in_ready == (count != 2'd2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready == (live_q && (count != 2'd2)));
   a_track_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_q |-> track_ahead_q < count);
   a_track_order :
