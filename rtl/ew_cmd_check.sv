@@ -35,6 +35,11 @@ module ew_cmd_check
 
   localparam logic [31:0] LEN_MAX = 32'd131072;
 
+  // An option is accepted only where the RTL implements it
+  localparam bit BUILT_FP8 = CFG.fp8_en && EW_HAS_FP8;
+  localparam bit BUILT_APPEND = CFG.append_en && EW_HAS_APPEND;
+  localparam bit BUILT_TREE = CFG.tree_en && EW_HAS_TREE;
+
   localparam int R_OPCODE = 0;
   localparam int R_DCODE = 1;
   localparam int R_GROUPS = 2;
@@ -165,8 +170,8 @@ module ew_cmd_check
     fail[R_TOKENS] = (desc.tokens == '0) || (desc.tokens > 4'd8);
     fail[R_LEN] = !len_ok;
     fail[R_MASK]   = (flags[EW_FL_MASK+:2] == 2'd3)
-                     || ((flags[EW_FL_MASK+:2] == 2'd2) && !CFG.tree_en);
-    fail[R_OPTION] = (desc.fp8 && !CFG.fp8_en) || (desc.append && !CFG.append_en);
+                     || ((flags[EW_FL_MASK+:2] == 2'd2) && !BUILT_TREE);
+    fail[R_OPTION] = (desc.fp8 && !BUILT_FP8) || (desc.append && !BUILT_APPEND);
     fail[R_WINDOW] = desc.window_en && (desc.window == '0);
     fail[R_ALIGN] = misaligned;
     fail[R_HIGH] = high_bits;

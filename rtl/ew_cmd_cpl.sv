@@ -36,9 +36,12 @@ module ew_cmd_cpl
     input  logic                 rec_done_i,
 
     // Record retired
-    output logic        retire_high_o,
-    output logic        retire_failed_o,
-    output logic [31:0] retire_sat_o
+    output logic                retire_high_o,
+    output logic                retire_failed_o,
+    output logic [         7:0] retire_status_o,
+    output logic [        31:0] retire_sat_o,
+    output logic                retire_cmd_o,
+    output logic [EW_CMD_W-1:0] retire_slot_o
 );
 
   // ===========================================================================
@@ -229,7 +232,10 @@ module ew_cmd_cpl
   assign give_slot       = entry_q[ret_ptr_q].slot;
   assign retire_high_o   = entry_q[ret_ptr_q].high;
   assign retire_failed_o = entry_q[ret_ptr_q].status != 8'(EW_ST_OK);
+  assign retire_status_o = entry_q[ret_ptr_q].status;
   assign retire_sat_o    = entry_q[ret_ptr_q].sat;
+  assign retire_cmd_o    = entry_q[ret_ptr_q].is_cmd;
+  assign retire_slot_o   = entry_q[ret_ptr_q].slot;
 
   // ===========================================================================
   // Assertions

@@ -58,7 +58,24 @@ module ew_cmd_proc
     input  logic        rec_done_i,
     input  logic  [1:0] rec_resp_i,
 
-    output logic irq_o
+    output logic irq_o,
+
+    // Statistics events
+    output logic                stat_busy_o,
+    output logic                stat_accept_high_o,
+    output logic [EW_CMD_W-1:0] stat_accept_slot_o,
+    output logic                stat_retire_o,
+    output logic                stat_retire_high_o,
+    output logic [         7:0] stat_retire_status_o,
+    output logic [        31:0] stat_retire_sat_o,
+    output logic                stat_slot_free_o,
+    output logic [EW_CMD_W-1:0] stat_free_slot_o,
+
+    // Statistics snapshot, clear and read
+    output logic        stat_snapshot_o,
+    output logic        stat_clear_o,
+    output logic [11:2] stat_addr_o,
+    input  logic [31:0] stat_data_i
 );
 
   // ===========================================================================
@@ -78,7 +95,10 @@ module ew_cmd_proc
   logic                                rec_sent;
   logic                                retire_high;
   logic                                retire_failed;
+  logic [          7:0]                retire_status;
   logic [         31:0]                retire_sat;
+  logic                                retire_cmd;
+  logic [ EW_CMD_W-1:0]                retire_slot;
   logic                                busy;
 
   ew_csr #(
@@ -120,7 +140,11 @@ module ew_cmd_proc
       .rec_sat_i       (retire_sat),
       .busy_i          (busy),
       .part_default_o  (part_default_o),
-      .irq_o           (irq_o)
+      .irq_o           (irq_o),
+      .stat_snapshot_o (stat_snapshot_o),
+      .stat_clear_o    (stat_clear_o),
+      .stat_addr_o     (stat_addr_o),
+      .stat_data_i     (stat_data_i)
   );
 
   // ===========================================================================
@@ -265,8 +289,25 @@ module ew_cmd_proc
       .rec_done_i     (rec_done_i),
       .retire_high_o  (retire_high),
       .retire_failed_o(retire_failed),
-      .retire_sat_o   (retire_sat)
+      .retire_status_o(retire_status),
+      .retire_sat_o   (retire_sat),
+      .retire_cmd_o   (retire_cmd),
+      .retire_slot_o  (retire_slot)
   );
+
+  // ===========================================================================
+  // Statistics events
+  // ===========================================================================
+
+  assign stat_busy_o          = busy;
+  assign stat_accept_high_o   = acc_valid && acc_ok && acc_high;
+  assign stat_accept_slot_o   = acc_slot;
+  assign stat_retire_o        = rec_done_i;
+  assign stat_retire_high_o   = retire_high;
+  assign stat_retire_status_o = retire_status;
+  assign stat_retire_sat_o    = retire_sat;
+  assign stat_slot_free_o     = rec_done_i && retire_cmd;
+  assign stat_free_slot_o     = retire_slot;
 
   // ===========================================================================
   // Assertions

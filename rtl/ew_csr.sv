@@ -54,7 +54,13 @@ module ew_csr
 
     input  logic        busy_i,
     output logic [15:0] part_default_o,
-    output logic        irq_o
+    output logic        irq_o,
+
+    // Statistics
+    output logic        stat_snapshot_o,
+    output logic        stat_clear_o,
+    output logic [11:2] stat_addr_o,
+    input  logic [31:0] stat_data_i
 );
 
   // ===========================================================================
@@ -76,7 +82,12 @@ module ew_csr
   localparam logic [31:0] STARVE_LIMIT_RESET = 32'd10000;
   localparam logic [15:0] STARVE_PAGES_RESET = 16'd16;
 
-  localparam logic [31:0] BUILD_VALUE = {29'd0, CFG.tree_en, CFG.append_en, CFG.fp8_en};
+  localparam bit BUILT_FP8 = CFG.fp8_en && EW_HAS_FP8;
+  localparam bit BUILT_APPEND = CFG.append_en && EW_HAS_APPEND;
+  localparam bit BUILT_TREE = CFG.tree_en && EW_HAS_TREE;
+
+  localparam logic [31:0] BUILD_VALUE = {29'd0, BUILT_TREE, BUILT_APPEND, BUILT_FP8};
+  localparam logic [31:0] COUNT_MAX = '1;
 
   // ===========================================================================
   // AXI4-Lite front end
@@ -92,6 +103,8 @@ module ew_csr
   logic [31:0] w_data_q;
   logic [ 3:0] w_strb_q;
   logic        bvalid_q;
+  logic        rd_pend_q;
+  logic [11:2] ar_addr_q;
   logic        rvalid_q;
   logic [31:0] rdata_q;
 
@@ -103,7 +116,7 @@ module ew_csr
 
   assign s_axil_awready_o = live_q && !aw_held_q;
   assign s_axil_wready_o = live_q && !w_held_q;
-  assign s_axil_arready_o = live_q && !rvalid_q;
+  assign s_axil_arready_o = live_q && !rd_pend_q && !rvalid_q;
   assign s_axil_bvalid_o = bvalid_q;
   assign s_axil_bresp_o = EW_RESP_OKAY;
   assign s_axil_rvalid_o = rvalid_q;
@@ -121,6 +134,7 @@ module ew_csr
       aw_held_q <= 1'b0;
       w_held_q  <= 1'b0;
       bvalid_q  <= 1'b0;
+      rd_pend_q <= 1'b0;
       rvalid_q  <= 1'b0;
     end else begin
       live_q <= 1'b1;
@@ -141,7 +155,10 @@ module ew_csr
         end
       end
 
-      if (ar_take) begin
+      // The address is registered before the read mux, so data follows one
+      // cycle after the AR handshake
+      rd_pend_q <= ar_take;
+      if (rd_pend_q) begin
         rvalid_q <= 1'b1;
       end else if (s_axil_rready_i) begin
         rvalid_q <= 1'b0;
@@ -158,6 +175,9 @@ module ew_csr
       w_strb_q <= s_axil_wstrb_i;
     end
     if (ar_take) begin
+      ar_addr_q <= s_axil_araddr_i[11:2];
+    end
+    if (rd_pend_q) begin
       rdata_q <= rd_value;
     end
   end
@@ -254,11 +274,16 @@ module ew_csr
   assign size_addr    = {EW_CSR_HRING_SIZE[11:2], EW_CSR_NRING_SIZE[11:2]};
   assign tail_addr    = {EW_CSR_HRING_TAIL[11:2], EW_CSR_NRING_TAIL[11:2]};
 
-  // Base and size registers take writes only while the engine is disabled
+  // Base and size registers take writes only while the engine is disabled and
+  // idle, because a descriptor or record in flight still uses the old ring
+  logic ring_open;
+
+  assign ring_open = wr_en && !enable_q && !busy_i;
+
   for (genvar r = 0; r < 2; r++) begin : g_ring_write
-    assign wr_base_lo[r] = wr_en && !enable_q && hit(aw_addr_q, base_lo_addr[r]);
-    assign wr_base_hi[r] = wr_en && !enable_q && hit(aw_addr_q, base_hi_addr[r]);
-    assign wr_size[r] = wr_en && !enable_q && hit(
+    assign wr_base_lo[r] = ring_open && hit(aw_addr_q, base_lo_addr[r]);
+    assign wr_base_hi[r] = ring_open && hit(aw_addr_q, base_hi_addr[r]);
+    assign wr_size[r] = ring_open && hit(
         aw_addr_q, size_addr[r]
     ) && size_ok(
         merge({27'd0, ring_size_q[r]}, strb_mask, w_data_q)
@@ -269,9 +294,9 @@ module ew_csr
     ) && w_strb_q[0] && w_data_q[r+1];
   end
 
-  assign wr_cring_base_lo = wr_en && !enable_q && hit(aw_addr_q, EW_CSR_CRING_BASE_LO[11:2]);
-  assign wr_cring_base_hi = wr_en && !enable_q && hit(aw_addr_q, EW_CSR_CRING_BASE_HI[11:2]);
-  assign wr_cring_size = wr_en && !enable_q && hit(
+  assign wr_cring_base_lo = ring_open && hit(aw_addr_q, EW_CSR_CRING_BASE_LO[11:2]);
+  assign wr_cring_base_hi = ring_open && hit(aw_addr_q, EW_CSR_CRING_BASE_HI[11:2]);
+  assign wr_cring_size = ring_open && hit(
       aw_addr_q, EW_CSR_CRING_SIZE[11:2]
   ) && size_ok(
       merge({27'd0, cring_size_q}, strb_mask, w_data_q)
@@ -402,6 +427,10 @@ module ew_csr
   logic [         15:0] part_default_next;
   logic [         15:0] starve_pages_next;
 
+  logic [         32:0] sat_sum;
+
+  assign sat_sum = {1'b0, stat_sat_q} + {1'b0, rec_sat_i};
+
   assign part_default_next = 16'(merge({16'd0, part_default_q}, strb_mask, w_data_q));
   assign starve_pages_next = 16'(merge({16'd0, starve_pages_q}, strb_mask, w_data_q));
 
@@ -466,9 +495,9 @@ module ew_csr
       end
 
       if (rec_done_i) begin
-        stat_done_q <= stat_done_q + 32'd1;
-        stat_sat_q  <= stat_sat_q + rec_sat_i;
-        if (rec_failed_cmd_i) begin
+        stat_done_q <= (stat_done_q == COUNT_MAX) ? COUNT_MAX : stat_done_q + 32'd1;
+        stat_sat_q  <= sat_sum[32] ? COUNT_MAX : sat_sum[31:0];
+        if (rec_failed_cmd_i && (stat_err_q != COUNT_MAX)) begin
           stat_err_q <= stat_err_q + 32'd1;
         end
       end
@@ -478,13 +507,26 @@ module ew_csr
   assign part_default_o = part_default_q;
   assign irq_o          = irq_q;
 
+  // Statistics snapshot and clear
+  logic stat_ctrl_write;
+
+  assign stat_ctrl_write = wr_en && hit(aw_addr_q, EW_CSR_STAT_CTRL[11:2]) && w_strb_q[0];
+  assign stat_snapshot_o = stat_ctrl_write && w_data_q[EW_STAT_CTRL_SNAPSHOT];
+  assign stat_clear_o    = stat_ctrl_write && w_data_q[EW_STAT_CTRL_CLEAR];
+  assign stat_addr_o     = ar_addr_q;
+
   // ===========================================================================
   // Read mux
   // ===========================================================================
 
+  logic stat_hit;
+
+  // Statistics copies occupy 0x100 to 0x1FF
+  assign stat_hit = ar_addr_q[11:8] == EW_CSR_STAT_BASE[11:8];
+
   always_comb begin
     rd_value = '0;
-    unique case (s_axil_araddr_i[11:2])
+    unique case (ar_addr_q)
       EW_CSR_ID[11:2]:            rd_value = EW_ID_VALUE;
       EW_CSR_VERSION[11:2]:       rd_value = EW_VERSION_VALUE;
       EW_CSR_BUILD[11:2]:         rd_value = BUILD_VALUE;
@@ -516,7 +558,7 @@ module ew_csr
       EW_CSR_STAT_DONE[11:2]:     rd_value = stat_done_q;
       EW_CSR_STAT_ERR[11:2]:      rd_value = stat_err_q;
       EW_CSR_STAT_SAT[11:2]:      rd_value = stat_sat_q;
-      default:                    rd_value = '0;
+      default:                    rd_value = stat_hit ? stat_data_i : '0;
     endcase
   end
 
@@ -535,6 +577,22 @@ module ew_csr
   )));
   a_one_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en |=> !wr_en);
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_pend_q && rvalid_q));
+  a_reset_closed :
+  assert property (@(posedge clk_i)
+    !rst_ni |-> !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o
+    && !s_axil_bvalid_o && !s_axil_rvalid_o);
+  a_ring_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (enable_q || busy_i) |=> $stable(
+      ring_base_q
+  ) && $stable(
+      ring_size_q
+  ) && $stable(
+      cring_base_q
+  ) && $stable(
+      cring_size_q
+  ));
   a_size_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ring_size_q[0] inside {[5'd1 : 5'd16]}) && (ring_size_q[1] inside {[5'd1 : 5'd16]})

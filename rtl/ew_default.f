@@ -39,5 +39,6 @@ rtl/ew_softmax.sv
 rtl/ew_softmax_exp2.sv
 rtl/ew_softmax_sum.sv
 rtl/ew_sram_1p.sv
+rtl/ew_stats.sv
 rtl/ew_top.sv
 rtl/ew_write_path.sv

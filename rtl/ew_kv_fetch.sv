@@ -56,7 +56,14 @@ module ew_kv_fetch
     input  logic        [1:0]      stage_free_valid_i,
     input  logic        [1:0][5:0] stage_free_units_i,
 
-    output logic [EW_SLOTS-1:0] abort_o
+    output logic [EW_SLOTS-1:0] abort_o,
+
+    // Statistics, AR fields qualified by the AR handshake of each port
+    output logic [1:0]               stat_ar_page_o,
+    output logic [1:0]               stat_ar_key_o,
+    output logic [1:0][EW_CMD_W-1:0] stat_ar_cmd_o,
+    output logic                     stat_trk_stall_o,
+    output logic                     stat_stage_stall_o
 );
 
   // ===========================================================================
@@ -145,6 +152,7 @@ module ew_kv_fetch
   // ===========================================================================
 
   logic [1:0][EW_CLIENTS-1:0] rsp_valid;
+  logic [1:0]                 trk_stall;
 
   for (genvar p = 0; p < 2; p++) begin : g_port
     ew_rd_mgr #(
@@ -187,9 +195,15 @@ module ew_kv_fetch
         .cl_rsp_valid_o    (rsp_valid[p]),
         .cl_rsp_o          (cl_rsp_o[p]),
         .kill_o            (kill[p]),
-        .kill_resp_o       (kill_resp[p])
+        .kill_resp_o       (kill_resp[p]),
+        .stat_ar_page_o    (stat_ar_page_o[p]),
+        .stat_ar_key_o     (stat_ar_key_o[p]),
+        .stat_ar_cmd_o     (stat_ar_cmd_o[p]),
+        .stat_trk_stall_o  (trk_stall[p])
     );
   end
+
+  assign stat_trk_stall_o = |trk_stall;
 
   always_comb begin
     for (int c = 0; c < EW_CLIENTS; c++) begin
@@ -200,10 +214,46 @@ module ew_kv_fetch
   end
 
   // ===========================================================================
+  // Staging stall
+  // ===========================================================================
+
+  // Free units per staging side, kept as the planner keeps them: a key block
+  // takes its units on both sides when it goes to the managers.
+  localparam int unsigned STAGE_UNITS = CFG.stage_bytes / EW_BURST_B;
+  localparam int unsigned STAGE_FREE_W = $clog2(STAGE_UNITS + 1);
+
+  logic [1:0][STAGE_FREE_W-1:0] stage_free_q;
+  logic                         key_alloc;
+  logic      [             5:0] job_units;
+  logic                         job_needs;
+
+  assign key_alloc = blk_push && !blk.side;
+  assign job_units = job_i.fp8 ? (6'd4 << job_i.dcode) : (6'd8 << job_i.dcode);
+  assign job_needs = (job_i.err == EW_ST_OK) && job_i.ppage_ok;
+
+  for (genvar s = 0; s < 2; s++) begin : g_stage_free
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_free_q[s] <= STAGE_FREE_W'(STAGE_UNITS);
+      end else begin
+        stage_free_q[s] <= stage_free_q[s] - (key_alloc ? STAGE_FREE_W'(blk.unit_count) : '0)
+                           + (stage_free_valid_i[s] ? STAGE_FREE_W'(stage_free_units_i[s]) : '0);
+      end
+    end
+  end
+
+  assign stat_stage_stall_o = job_valid_i && !job_ready_o && job_needs
+                              && ((stage_free_q[0] < STAGE_FREE_W'(job_units))
+                              || (stage_free_q[1] < STAGE_FREE_W'(job_units)));
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_stage_free_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_free_q[0] <= STAGE_FREE_W'(STAGE_UNITS)) && (stage_free_q[1] <= STAGE_FREE_W'(STAGE_UNITS)));
   a_abort_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (abort_o != '0) |=> (abort_o & $past(
       abort_o

@@ -59,7 +59,13 @@ module ew_rd_mgr
 
     // Error on a page burst
     output logic [EW_SLOTS-1:0] kill_o,
-    output logic [         1:0] kill_resp_o
+    output logic [         1:0] kill_resp_o,
+
+    // Statistics, qualified by the AR handshake
+    output logic                stat_ar_page_o,
+    output logic                stat_ar_key_o,
+    output logic [EW_CMD_W-1:0] stat_ar_cmd_o,
+    output logic                stat_trk_stall_o
 );
 
   localparam int unsigned QDEPTH = 2;
@@ -215,13 +221,27 @@ module ew_rd_mgr
     end
   end
 
+  logic                ar_page_q;
+  logic                ar_key_q;
+  logic [EW_CMD_W-1:0] ar_cmd_q;
+
   always_ff @(posedge clk_i) begin
     if (client_go || page_go) begin
       arid_o   <= trk_free_idx;
       araddr_o <= client_go ? cl_req_i.addr : gen_addr_q;
       arlen_o  <= 8'(alloc_entry.len);
+      ar_page_q <= page_go;
+      ar_key_q  <= page_go && !gen_side_q && !gen_stale_q && !abort_i[gen_cmd_q];
+      ar_cmd_q  <= gen_cmd_q;
     end
   end
+
+  // A read that has the AR register but no tracker entry it may take
+  assign stat_ar_page_o   = ar_page_q;
+  assign stat_ar_key_o    = ar_key_q;
+  assign stat_ar_cmd_o    = ar_cmd_q;
+  assign stat_trk_stall_o = ar_free && ((cl_valid_i && !trk_normal_ok) ||
+                            (gen_valid_q && !client_go && !(gen_high_q ? trk_free_ok : trk_normal_ok)));
 
   assign arvalid_o = ar_valid_q;
   assign arsize_o  = SIZE_64B;

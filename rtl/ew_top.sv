@@ -11,79 +11,79 @@
 module ew_top
   import ew_pkg::*;
 #(
-  parameter ew_cfg_t CFG = `EW_TOP_CFG
+    parameter ew_cfg_t CFG = `EW_TOP_CFG
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // CSR port
-  input  logic [11:0]            s_axil_awaddr_i,
-  input  logic                   s_axil_awvalid_i,
-  output logic                   s_axil_awready_o,
-  input  logic [31:0]            s_axil_wdata_i,
-  input  logic [3:0]             s_axil_wstrb_i,
-  input  logic                   s_axil_wvalid_i,
-  output logic                   s_axil_wready_o,
-  output logic [1:0]             s_axil_bresp_o,
-  output logic                   s_axil_bvalid_o,
-  input  logic                   s_axil_bready_i,
-  input  logic [11:0]            s_axil_araddr_i,
-  input  logic                   s_axil_arvalid_i,
-  output logic                   s_axil_arready_o,
-  output logic [31:0]            s_axil_rdata_o,
-  output logic [1:0]             s_axil_rresp_o,
-  output logic                   s_axil_rvalid_o,
-  input  logic                   s_axil_rready_i,
+    // CSR port
+    input  logic [11:0] s_axil_awaddr_i,
+    input  logic        s_axil_awvalid_i,
+    output logic        s_axil_awready_o,
+    input  logic [31:0] s_axil_wdata_i,
+    input  logic [ 3:0] s_axil_wstrb_i,
+    input  logic        s_axil_wvalid_i,
+    output logic        s_axil_wready_o,
+    output logic [ 1:0] s_axil_bresp_o,
+    output logic        s_axil_bvalid_o,
+    input  logic        s_axil_bready_i,
+    input  logic [11:0] s_axil_araddr_i,
+    input  logic        s_axil_arvalid_i,
+    output logic        s_axil_arready_o,
+    output logic [31:0] s_axil_rdata_o,
+    output logic [ 1:0] s_axil_rresp_o,
+    output logic        s_axil_rvalid_o,
+    input  logic        s_axil_rready_i,
 
-  // Read port 0
-  output logic [EW_ID_W-1:0]     m_axi_rd0_arid_o,
-  output logic [EW_ADDR_W-1:0]   m_axi_rd0_araddr_o,
-  output logic [7:0]             m_axi_rd0_arlen_o,
-  output logic [2:0]             m_axi_rd0_arsize_o,
-  output logic [1:0]             m_axi_rd0_arburst_o,
-  output logic                   m_axi_rd0_arvalid_o,
-  input  logic                   m_axi_rd0_arready_i,
-  input  logic [EW_ID_W-1:0]     m_axi_rd0_rid_i,
-  input  logic [EW_DATA_W-1:0]   m_axi_rd0_rdata_i,
-  input  logic [1:0]             m_axi_rd0_rresp_i,
-  input  logic                   m_axi_rd0_rlast_i,
-  input  logic                   m_axi_rd0_rvalid_i,
-  output logic                   m_axi_rd0_rready_o,
+    // Read port 0
+    output logic [  EW_ID_W-1:0] m_axi_rd0_arid_o,
+    output logic [EW_ADDR_W-1:0] m_axi_rd0_araddr_o,
+    output logic [          7:0] m_axi_rd0_arlen_o,
+    output logic [          2:0] m_axi_rd0_arsize_o,
+    output logic [          1:0] m_axi_rd0_arburst_o,
+    output logic                 m_axi_rd0_arvalid_o,
+    input  logic                 m_axi_rd0_arready_i,
+    input  logic [  EW_ID_W-1:0] m_axi_rd0_rid_i,
+    input  logic [EW_DATA_W-1:0] m_axi_rd0_rdata_i,
+    input  logic [          1:0] m_axi_rd0_rresp_i,
+    input  logic                 m_axi_rd0_rlast_i,
+    input  logic                 m_axi_rd0_rvalid_i,
+    output logic                 m_axi_rd0_rready_o,
 
-  // Read port 1
-  output logic [EW_ID_W-1:0]     m_axi_rd1_arid_o,
-  output logic [EW_ADDR_W-1:0]   m_axi_rd1_araddr_o,
-  output logic [7:0]             m_axi_rd1_arlen_o,
-  output logic [2:0]             m_axi_rd1_arsize_o,
-  output logic [1:0]             m_axi_rd1_arburst_o,
-  output logic                   m_axi_rd1_arvalid_o,
-  input  logic                   m_axi_rd1_arready_i,
-  input  logic [EW_ID_W-1:0]     m_axi_rd1_rid_i,
-  input  logic [EW_DATA_W-1:0]   m_axi_rd1_rdata_i,
-  input  logic [1:0]             m_axi_rd1_rresp_i,
-  input  logic                   m_axi_rd1_rlast_i,
-  input  logic                   m_axi_rd1_rvalid_i,
-  output logic                   m_axi_rd1_rready_o,
+    // Read port 1
+    output logic [  EW_ID_W-1:0] m_axi_rd1_arid_o,
+    output logic [EW_ADDR_W-1:0] m_axi_rd1_araddr_o,
+    output logic [          7:0] m_axi_rd1_arlen_o,
+    output logic [          2:0] m_axi_rd1_arsize_o,
+    output logic [          1:0] m_axi_rd1_arburst_o,
+    output logic                 m_axi_rd1_arvalid_o,
+    input  logic                 m_axi_rd1_arready_i,
+    input  logic [  EW_ID_W-1:0] m_axi_rd1_rid_i,
+    input  logic [EW_DATA_W-1:0] m_axi_rd1_rdata_i,
+    input  logic [          1:0] m_axi_rd1_rresp_i,
+    input  logic                 m_axi_rd1_rlast_i,
+    input  logic                 m_axi_rd1_rvalid_i,
+    output logic                 m_axi_rd1_rready_o,
 
-  // Write port
-  output logic [EW_ID_W-1:0]     m_axi_wr_awid_o,
-  output logic [EW_ADDR_W-1:0]   m_axi_wr_awaddr_o,
-  output logic [7:0]             m_axi_wr_awlen_o,
-  output logic [2:0]             m_axi_wr_awsize_o,
-  output logic [1:0]             m_axi_wr_awburst_o,
-  output logic                   m_axi_wr_awvalid_o,
-  input  logic                   m_axi_wr_awready_i,
-  output logic [EW_DATA_W-1:0]   m_axi_wr_wdata_o,
-  output logic [EW_STRB_W-1:0]   m_axi_wr_wstrb_o,
-  output logic                   m_axi_wr_wlast_o,
-  output logic                   m_axi_wr_wvalid_o,
-  input  logic                   m_axi_wr_wready_i,
-  input  logic [EW_ID_W-1:0]     m_axi_wr_bid_i,
-  input  logic [1:0]             m_axi_wr_bresp_i,
-  input  logic                   m_axi_wr_bvalid_i,
-  output logic                   m_axi_wr_bready_o,
+    // Write port
+    output logic [  EW_ID_W-1:0] m_axi_wr_awid_o,
+    output logic [EW_ADDR_W-1:0] m_axi_wr_awaddr_o,
+    output logic [          7:0] m_axi_wr_awlen_o,
+    output logic [          2:0] m_axi_wr_awsize_o,
+    output logic [          1:0] m_axi_wr_awburst_o,
+    output logic                 m_axi_wr_awvalid_o,
+    input  logic                 m_axi_wr_awready_i,
+    output logic [EW_DATA_W-1:0] m_axi_wr_wdata_o,
+    output logic [EW_STRB_W-1:0] m_axi_wr_wstrb_o,
+    output logic                 m_axi_wr_wlast_o,
+    output logic                 m_axi_wr_wvalid_o,
+    input  logic                 m_axi_wr_wready_i,
+    input  logic [  EW_ID_W-1:0] m_axi_wr_bid_i,
+    input  logic [          1:0] m_axi_wr_bresp_i,
+    input  logic                 m_axi_wr_bvalid_i,
+    output logic                 m_axi_wr_bready_o,
 
-  output logic                   irq_o
+    output logic irq_o
 );
 
   localparam int SLOTS = 1 << EW_CMD_W;
@@ -91,9 +91,9 @@ module ew_top
   logic rst_n;
 
   ew_rst_sync u_rst_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // ===========================================================================
@@ -101,135 +101,168 @@ module ew_top
   // ===========================================================================
 
   // Read clients
-  logic       [EW_CLIENTS-1:0]            cl_req_valid;
-  logic       [EW_CLIENTS-1:0]            cl_req_ready;
-  ew_rd_req_t [EW_CLIENTS-1:0]            cl_req;
-  logic       [EW_CLIENTS-1:0][1:0]       cl_rsp_valid;
-  ew_rd_rsp_t [1:0]                       cl_rsp;
+  logic           [EW_CLIENTS-1:0]                      cl_req_valid;
+  logic           [EW_CLIENTS-1:0]                      cl_req_ready;
+  ew_rd_req_t     [EW_CLIENTS-1:0]                      cl_req;
+  logic           [EW_CLIENTS-1:0][          1:0]       cl_rsp_valid;
+  ew_rd_rsp_t     [           1:0]                      cl_rsp;
 
   // Commands and passes
-  logic     cmd_valid;
-  logic     cmd_ready;
-  ew_cmd_t  cmd;
-  logic     pass_valid;
-  logic     pass_ready;
-  ew_pass_t pass;
-  logic [15:0] part_default;
-  logic [SLOTS-1:0] abort_walk;
-  logic [SLOTS-1:0] abort_fetch;
+  logic                                                 cmd_valid;
+  logic                                                 cmd_ready;
+  ew_cmd_t                                              cmd;
+  logic                                                 pass_valid;
+  logic                                                 pass_ready;
+  ew_pass_t                                             pass;
+  logic           [          15:0]                      part_default;
+  logic           [     SLOTS-1:0]                      abort_walk;
+  logic           [     SLOTS-1:0]                      abort_fetch;
 
   // Page jobs
-  logic    sched_job_valid;
-  logic    sched_job_ready;
-  ew_job_t sched_job;
-  logic    walk_job_valid;
-  logic    walk_job_ready;
-  ew_job_t walk_job;
+  logic                                                 sched_job_valid;
+  logic                                                 sched_job_ready;
+  ew_job_t                                              sched_job;
+  logic                                                 walk_job_valid;
+  logic                                                 walk_job_ready;
+  ew_job_t                                              walk_job;
 
   // Staging
-  logic           [1:0] stage_wr_valid;
-  ew_stage_wr_t   [1:0] stage_wr;
-  logic           [1:0] stage_done_valid;
-  ew_stage_done_t [1:0] stage_done;
-  logic                 stage_page_valid;
-  logic                 stage_page_ready;
-  ew_stage_page_t       stage_page;
-  logic           [1:0] stage_free_valid;
-  logic     [1:0] [5:0] stage_free_units;
+  logic           [           1:0]                      stage_wr_valid;
+  ew_stage_wr_t   [           1:0]                      stage_wr;
+  logic           [           1:0]                      stage_done_valid;
+  ew_stage_done_t [           1:0]                      stage_done;
+  logic                                                 stage_page_valid;
+  logic                                                 stage_page_ready;
+  ew_stage_page_t                                       stage_page;
+  logic           [           1:0]                      stage_free_valid;
+  logic           [           1:0][          5:0]       stage_free_units;
 
   // Compute streams
-  logic         key_valid;
-  logic         key_ready;
-  ew_kchunk_t   key;
-  logic         val_valid;
-  logic         val_ready;
-  ew_vchunk_t   val;
-  logic         score_valid;
-  logic         score_ready;
-  ew_score_t    score;
-  logic         prob_valid;
-  logic         prob_ready;
-  ew_prob_t     prob;
-  logic         rowst_valid;
-  logic         rowst_ready;
-  ew_rowstate_t rowst;
-  logic         drain_valid;
-  logic         drain_ready;
-  ew_drain_t    drain;
+  logic                                                 key_valid;
+  logic                                                 key_ready;
+  ew_kchunk_t                                           key;
+  logic                                                 val_valid;
+  logic                                                 val_ready;
+  ew_vchunk_t                                           val;
+  logic                                                 score_valid;
+  logic                                                 score_ready;
+  ew_score_t                                            score;
+  logic                                                 prob_valid;
+  logic                                                 prob_ready;
+  ew_prob_t                                             prob;
+  logic                                                 rowst_valid;
+  logic                                                 rowst_ready;
+  ew_rowstate_t                                         rowst;
+  logic                                                 drain_valid;
+  logic                                                 drain_ready;
+  ew_drain_t                                            drain;
 
   // Query store
-  logic                                     q_valid;
-  ew_qinfo_t                                q_info;
-  logic [1:0]                               q_chunk_sel;
-  logic [EW_ROWS-1:0][EW_LANES-1:0][31:0]   q_chunk;
-  logic [EW_ROWS-1:0][7:0]                  q_exp;
-  logic [EW_ROWS-1:0]                       q_nonfinite;
-  logic [EW_LPAGE_W-1:0]                    mask_lpage;
-  logic [EW_ROWS-1:0][EW_TOKENS-1:0]        mask;
-  logic                                     q_release;
+  logic                                                 q_valid;
+  ew_qinfo_t                                            q_info;
+  logic           [           1:0]                      q_chunk_sel;
+  logic           [   EW_ROWS-1:0][ EW_LANES-1:0][31:0] q_chunk;
+  logic           [   EW_ROWS-1:0][          7:0]       q_exp;
+  logic           [   EW_ROWS-1:0]                      q_nonfinite;
+  logic           [EW_LPAGE_W-1:0]                      mask_lpage;
+  logic           [   EW_ROWS-1:0][EW_TOKENS-1:0]       mask;
+  logic                                                 q_release;
 
   // Writes and completions
-  logic       wr_valid;
-  logic       wr_ready;
-  ew_wr_req_t wr;
-  logic       done_valid;
-  logic       done_ready;
-  ew_done_t   done;
-  logic       rec_valid;
-  logic       rec_ready;
-  ew_rec_t    rec;
-  logic       rec_done;
-  logic [1:0] rec_resp;
+  logic                                                 wr_valid;
+  logic                                                 wr_ready;
+  ew_wr_req_t                                           wr;
+  logic                                                 done_valid;
+  logic                                                 done_ready;
+  ew_done_t                                             done;
+  logic                                                 rec_valid;
+  logic                                                 rec_ready;
+  ew_rec_t                                              rec;
+  logic                                                 rec_done;
+  logic           [           1:0]                      rec_resp;
+
+  // Statistics
+  logic                                                 stat_busy;
+  logic                                                 stat_accept_high;
+  logic           [  EW_CMD_W-1:0]                      stat_accept_slot;
+  logic                                                 stat_retire;
+  logic                                                 stat_retire_high;
+  logic           [           7:0]                      stat_retire_status;
+  logic           [          31:0]                      stat_retire_sat;
+  logic                                                 stat_slot_free;
+  logic           [  EW_CMD_W-1:0]                      stat_free_slot;
+  logic                                                 stat_snapshot;
+  logic                                                 stat_clear;
+  logic           [          11:2]                      stat_addr;
+  logic           [          31:0]                      stat_data;
+  logic           [           1:0]                      stat_ar_page;
+  logic           [           1:0]                      stat_ar_key;
+  logic           [           1:0][ EW_CMD_W-1:0]       stat_ar_cmd;
+  logic                                                 stat_trk_stall;
+  logic                                                 stat_stage_stall;
 
   // ===========================================================================
   // Command processor
   // ===========================================================================
 
   ew_cmd_proc #(
-    .CFG       (CFG),
-    .rd_req_t  (ew_rd_req_t),
-    .rd_rsp_t  (ew_rd_rsp_t),
-    .cmd_t     (ew_cmd_t),
-    .done_t    (ew_done_t),
-    .rec_t     (ew_rec_t)
+      .CFG     (CFG),
+      .rd_req_t(ew_rd_req_t),
+      .rd_rsp_t(ew_rd_rsp_t),
+      .cmd_t   (ew_cmd_t),
+      .done_t  (ew_done_t),
+      .rec_t   (ew_rec_t)
   ) u_cmd_proc (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .s_axil_awaddr_i  (s_axil_awaddr_i),
-    .s_axil_awvalid_i (s_axil_awvalid_i),
-    .s_axil_awready_o (s_axil_awready_o),
-    .s_axil_wdata_i   (s_axil_wdata_i),
-    .s_axil_wstrb_i   (s_axil_wstrb_i),
-    .s_axil_wvalid_i  (s_axil_wvalid_i),
-    .s_axil_wready_o  (s_axil_wready_o),
-    .s_axil_bresp_o   (s_axil_bresp_o),
-    .s_axil_bvalid_o  (s_axil_bvalid_o),
-    .s_axil_bready_i  (s_axil_bready_i),
-    .s_axil_araddr_i  (s_axil_araddr_i),
-    .s_axil_arvalid_i (s_axil_arvalid_i),
-    .s_axil_arready_o (s_axil_arready_o),
-    .s_axil_rdata_o   (s_axil_rdata_o),
-    .s_axil_rresp_o   (s_axil_rresp_o),
-    .s_axil_rvalid_o  (s_axil_rvalid_o),
-    .s_axil_rready_i  (s_axil_rready_i),
-    .rd_req_valid_o   (cl_req_valid[EW_CL_DESC]),
-    .rd_req_ready_i   (cl_req_ready[EW_CL_DESC]),
-    .rd_req_o         (cl_req[EW_CL_DESC]),
-    .rd_rsp_valid_i   (cl_rsp_valid[EW_CL_DESC]),
-    .rd_rsp_i         (cl_rsp),
-    .cmd_valid_o      (cmd_valid),
-    .cmd_ready_i      (cmd_ready),
-    .cmd_o            (cmd),
-    .part_default_o   (part_default),
-    .done_valid_i     (done_valid),
-    .done_ready_o     (done_ready),
-    .done_i           (done),
-    .rec_valid_o      (rec_valid),
-    .rec_ready_i      (rec_ready),
-    .rec_o            (rec),
-    .rec_done_i       (rec_done),
-    .rec_resp_i       (rec_resp),
-    .irq_o            (irq_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .s_axil_awaddr_i     (s_axil_awaddr_i),
+      .s_axil_awvalid_i    (s_axil_awvalid_i),
+      .s_axil_awready_o    (s_axil_awready_o),
+      .s_axil_wdata_i      (s_axil_wdata_i),
+      .s_axil_wstrb_i      (s_axil_wstrb_i),
+      .s_axil_wvalid_i     (s_axil_wvalid_i),
+      .s_axil_wready_o     (s_axil_wready_o),
+      .s_axil_bresp_o      (s_axil_bresp_o),
+      .s_axil_bvalid_o     (s_axil_bvalid_o),
+      .s_axil_bready_i     (s_axil_bready_i),
+      .s_axil_araddr_i     (s_axil_araddr_i),
+      .s_axil_arvalid_i    (s_axil_arvalid_i),
+      .s_axil_arready_o    (s_axil_arready_o),
+      .s_axil_rdata_o      (s_axil_rdata_o),
+      .s_axil_rresp_o      (s_axil_rresp_o),
+      .s_axil_rvalid_o     (s_axil_rvalid_o),
+      .s_axil_rready_i     (s_axil_rready_i),
+      .rd_req_valid_o      (cl_req_valid[EW_CL_DESC]),
+      .rd_req_ready_i      (cl_req_ready[EW_CL_DESC]),
+      .rd_req_o            (cl_req[EW_CL_DESC]),
+      .rd_rsp_valid_i      (cl_rsp_valid[EW_CL_DESC]),
+      .rd_rsp_i            (cl_rsp),
+      .cmd_valid_o         (cmd_valid),
+      .cmd_ready_i         (cmd_ready),
+      .cmd_o               (cmd),
+      .part_default_o      (part_default),
+      .done_valid_i        (done_valid),
+      .done_ready_o        (done_ready),
+      .done_i              (done),
+      .rec_valid_o         (rec_valid),
+      .rec_ready_i         (rec_ready),
+      .rec_o               (rec),
+      .rec_done_i          (rec_done),
+      .rec_resp_i          (rec_resp),
+      .irq_o               (irq_o),
+      .stat_busy_o         (stat_busy),
+      .stat_accept_high_o  (stat_accept_high),
+      .stat_accept_slot_o  (stat_accept_slot),
+      .stat_retire_o       (stat_retire),
+      .stat_retire_high_o  (stat_retire_high),
+      .stat_retire_status_o(stat_retire_status),
+      .stat_retire_sat_o   (stat_retire_sat),
+      .stat_slot_free_o    (stat_slot_free),
+      .stat_free_slot_o    (stat_free_slot),
+      .stat_snapshot_o     (stat_snapshot),
+      .stat_clear_o        (stat_clear),
+      .stat_addr_o         (stat_addr),
+      .stat_data_i         (stat_data)
   );
 
   // ===========================================================================
@@ -237,24 +270,24 @@ module ew_top
   // ===========================================================================
 
   ew_sched #(
-    .CFG    (CFG),
-    .cmd_t  (ew_cmd_t),
-    .pass_t (ew_pass_t),
-    .job_t  (ew_job_t)
+      .CFG   (CFG),
+      .cmd_t (ew_cmd_t),
+      .pass_t(ew_pass_t),
+      .job_t (ew_job_t)
   ) u_sched (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .cmd_valid_i    (cmd_valid),
-    .cmd_ready_o    (cmd_ready),
-    .cmd_i          (cmd),
-    .part_default_i (part_default),
-    .pass_valid_o   (pass_valid),
-    .pass_ready_i   (pass_ready),
-    .pass_o         (pass),
-    .job_valid_o    (sched_job_valid),
-    .job_ready_i    (sched_job_ready),
-    .job_o          (sched_job),
-    .abort_i        (abort_walk | abort_fetch)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_ready_o   (cmd_ready),
+      .cmd_i         (cmd),
+      .part_default_i(part_default),
+      .pass_valid_o  (pass_valid),
+      .pass_ready_i  (pass_ready),
+      .pass_o        (pass),
+      .job_valid_o   (sched_job_valid),
+      .job_ready_i   (sched_job_ready),
+      .job_o         (sched_job),
+      .abort_i       (abort_walk | abort_fetch)
   );
 
   // ===========================================================================
@@ -262,26 +295,26 @@ module ew_top
   // ===========================================================================
 
   ew_bt_walker #(
-    .CFG      (CFG),
-    .job_t    (ew_job_t),
-    .rd_req_t (ew_rd_req_t),
-    .rd_rsp_t (ew_rd_rsp_t)
+      .CFG     (CFG),
+      .job_t   (ew_job_t),
+      .rd_req_t(ew_rd_req_t),
+      .rd_rsp_t(ew_rd_rsp_t)
   ) u_bt_walker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .job_valid_i    (sched_job_valid),
-    .job_ready_o    (sched_job_ready),
-    .job_i          (sched_job),
-    .job_valid_o    (walk_job_valid),
-    .job_ready_i    (walk_job_ready),
-    .job_o          (walk_job),
-    .rd_req_valid_o (cl_req_valid[EW_CL_BT]),
-    .rd_req_ready_i (cl_req_ready[EW_CL_BT]),
-    .rd_req_o       (cl_req[EW_CL_BT]),
-    .rd_rsp_valid_i (cl_rsp_valid[EW_CL_BT]),
-    .rd_rsp_i       (cl_rsp),
-    .abort_i        (abort_fetch),
-    .abort_o        (abort_walk)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .job_valid_i   (sched_job_valid),
+      .job_ready_o   (sched_job_ready),
+      .job_i         (sched_job),
+      .job_valid_o   (walk_job_valid),
+      .job_ready_i   (walk_job_ready),
+      .job_o         (walk_job),
+      .rd_req_valid_o(cl_req_valid[EW_CL_BT]),
+      .rd_req_ready_i(cl_req_ready[EW_CL_BT]),
+      .rd_req_o      (cl_req[EW_CL_BT]),
+      .rd_rsp_valid_i(cl_rsp_valid[EW_CL_BT]),
+      .rd_rsp_i      (cl_rsp),
+      .abort_i       (abort_fetch),
+      .abort_o       (abort_walk)
   );
 
   // ===========================================================================
@@ -289,47 +322,52 @@ module ew_top
   // ===========================================================================
 
   ew_kv_fetch #(
-    .CFG         (CFG),
-    .job_t       (ew_job_t),
-    .rd_req_t    (ew_rd_req_t),
-    .rd_rsp_t    (ew_rd_rsp_t),
-    .stage_wr_t  (ew_stage_wr_t),
-    .stage_done_t(ew_stage_done_t),
-    .stage_page_t(ew_stage_page_t)
+      .CFG         (CFG),
+      .job_t       (ew_job_t),
+      .rd_req_t    (ew_rd_req_t),
+      .rd_rsp_t    (ew_rd_rsp_t),
+      .stage_wr_t  (ew_stage_wr_t),
+      .stage_done_t(ew_stage_done_t),
+      .stage_page_t(ew_stage_page_t)
   ) u_kv_fetch (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .job_valid_i        (walk_job_valid),
-    .job_ready_o        (walk_job_ready),
-    .job_i              (walk_job),
-    .cl_req_valid_i     (cl_req_valid),
-    .cl_req_ready_o     (cl_req_ready),
-    .cl_req_i           (cl_req),
-    .cl_rsp_valid_o     (cl_rsp_valid),
-    .cl_rsp_o           (cl_rsp),
-    .arid_o             ({m_axi_rd1_arid_o, m_axi_rd0_arid_o}),
-    .araddr_o           ({m_axi_rd1_araddr_o, m_axi_rd0_araddr_o}),
-    .arlen_o            ({m_axi_rd1_arlen_o, m_axi_rd0_arlen_o}),
-    .arsize_o           ({m_axi_rd1_arsize_o, m_axi_rd0_arsize_o}),
-    .arburst_o          ({m_axi_rd1_arburst_o, m_axi_rd0_arburst_o}),
-    .arvalid_o          ({m_axi_rd1_arvalid_o, m_axi_rd0_arvalid_o}),
-    .arready_i          ({m_axi_rd1_arready_i, m_axi_rd0_arready_i}),
-    .rid_i              ({m_axi_rd1_rid_i, m_axi_rd0_rid_i}),
-    .rdata_i            ({m_axi_rd1_rdata_i, m_axi_rd0_rdata_i}),
-    .rresp_i            ({m_axi_rd1_rresp_i, m_axi_rd0_rresp_i}),
-    .rlast_i            ({m_axi_rd1_rlast_i, m_axi_rd0_rlast_i}),
-    .rvalid_i           ({m_axi_rd1_rvalid_i, m_axi_rd0_rvalid_i}),
-    .rready_o           ({m_axi_rd1_rready_o, m_axi_rd0_rready_o}),
-    .stage_wr_valid_o   (stage_wr_valid),
-    .stage_wr_o         (stage_wr),
-    .stage_done_valid_o (stage_done_valid),
-    .stage_done_o       (stage_done),
-    .stage_page_valid_o (stage_page_valid),
-    .stage_page_ready_i (stage_page_ready),
-    .stage_page_o       (stage_page),
-    .stage_free_valid_i (stage_free_valid),
-    .stage_free_units_i (stage_free_units),
-    .abort_o            (abort_fetch)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .job_valid_i       (walk_job_valid),
+      .job_ready_o       (walk_job_ready),
+      .job_i             (walk_job),
+      .cl_req_valid_i    (cl_req_valid),
+      .cl_req_ready_o    (cl_req_ready),
+      .cl_req_i          (cl_req),
+      .cl_rsp_valid_o    (cl_rsp_valid),
+      .cl_rsp_o          (cl_rsp),
+      .arid_o            ({m_axi_rd1_arid_o, m_axi_rd0_arid_o}),
+      .araddr_o          ({m_axi_rd1_araddr_o, m_axi_rd0_araddr_o}),
+      .arlen_o           ({m_axi_rd1_arlen_o, m_axi_rd0_arlen_o}),
+      .arsize_o          ({m_axi_rd1_arsize_o, m_axi_rd0_arsize_o}),
+      .arburst_o         ({m_axi_rd1_arburst_o, m_axi_rd0_arburst_o}),
+      .arvalid_o         ({m_axi_rd1_arvalid_o, m_axi_rd0_arvalid_o}),
+      .arready_i         ({m_axi_rd1_arready_i, m_axi_rd0_arready_i}),
+      .rid_i             ({m_axi_rd1_rid_i, m_axi_rd0_rid_i}),
+      .rdata_i           ({m_axi_rd1_rdata_i, m_axi_rd0_rdata_i}),
+      .rresp_i           ({m_axi_rd1_rresp_i, m_axi_rd0_rresp_i}),
+      .rlast_i           ({m_axi_rd1_rlast_i, m_axi_rd0_rlast_i}),
+      .rvalid_i          ({m_axi_rd1_rvalid_i, m_axi_rd0_rvalid_i}),
+      .rready_o          ({m_axi_rd1_rready_o, m_axi_rd0_rready_o}),
+      .stage_wr_valid_o  (stage_wr_valid),
+      .stage_wr_o        (stage_wr),
+      .stage_done_valid_o(stage_done_valid),
+      .stage_done_o      (stage_done),
+      .stage_page_valid_o(stage_page_valid),
+      .stage_page_ready_i(stage_page_ready),
+      .stage_page_o      (stage_page),
+      .stage_free_valid_i(stage_free_valid),
+      .stage_free_units_i(stage_free_units),
+      .abort_o           (abort_fetch),
+      .stat_ar_page_o    (stat_ar_page),
+      .stat_ar_key_o     (stat_ar_key),
+      .stat_ar_cmd_o     (stat_ar_cmd),
+      .stat_trk_stall_o  (stat_trk_stall),
+      .stat_stage_stall_o(stat_stage_stall)
   );
 
   // ===========================================================================
@@ -337,30 +375,30 @@ module ew_top
   // ===========================================================================
 
   ew_kv_stage #(
-    .CFG          (CFG),
-    .stage_wr_t   (ew_stage_wr_t),
-    .stage_done_t (ew_stage_done_t),
-    .stage_page_t (ew_stage_page_t),
-    .kchunk_t     (ew_kchunk_t),
-    .vchunk_t     (ew_vchunk_t)
+      .CFG         (CFG),
+      .stage_wr_t  (ew_stage_wr_t),
+      .stage_done_t(ew_stage_done_t),
+      .stage_page_t(ew_stage_page_t),
+      .kchunk_t    (ew_kchunk_t),
+      .vchunk_t    (ew_vchunk_t)
   ) u_kv_stage (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .stage_wr_valid_i   (stage_wr_valid),
-    .stage_wr_i         (stage_wr),
-    .stage_done_valid_i (stage_done_valid),
-    .stage_done_i       (stage_done),
-    .stage_page_valid_i (stage_page_valid),
-    .stage_page_ready_o (stage_page_ready),
-    .stage_page_i       (stage_page),
-    .stage_free_valid_o (stage_free_valid),
-    .stage_free_units_o (stage_free_units),
-    .key_valid_o        (key_valid),
-    .key_ready_i        (key_ready),
-    .key_o              (key),
-    .val_valid_o        (val_valid),
-    .val_ready_i        (val_ready),
-    .val_o              (val)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .stage_wr_valid_i  (stage_wr_valid),
+      .stage_wr_i        (stage_wr),
+      .stage_done_valid_i(stage_done_valid),
+      .stage_done_i      (stage_done),
+      .stage_page_valid_i(stage_page_valid),
+      .stage_page_ready_o(stage_page_ready),
+      .stage_page_i      (stage_page),
+      .stage_free_valid_o(stage_free_valid),
+      .stage_free_units_o(stage_free_units),
+      .key_valid_o       (key_valid),
+      .key_ready_i       (key_ready),
+      .key_o             (key),
+      .val_valid_o       (val_valid),
+      .val_ready_i       (val_ready),
+      .val_o             (val)
   );
 
   // ===========================================================================
@@ -368,31 +406,31 @@ module ew_top
   // ===========================================================================
 
   ew_query_load #(
-    .CFG      (CFG),
-    .pass_t   (ew_pass_t),
-    .qinfo_t  (ew_qinfo_t),
-    .rd_req_t (ew_rd_req_t),
-    .rd_rsp_t (ew_rd_rsp_t)
+      .CFG     (CFG),
+      .pass_t  (ew_pass_t),
+      .qinfo_t (ew_qinfo_t),
+      .rd_req_t(ew_rd_req_t),
+      .rd_rsp_t(ew_rd_rsp_t)
   ) u_query_load (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .pass_valid_i   (pass_valid),
-    .pass_ready_o   (pass_ready),
-    .pass_i         (pass),
-    .rd_req_valid_o (cl_req_valid[EW_CL_QUERY]),
-    .rd_req_ready_i (cl_req_ready[EW_CL_QUERY]),
-    .rd_req_o       (cl_req[EW_CL_QUERY]),
-    .rd_rsp_valid_i (cl_rsp_valid[EW_CL_QUERY]),
-    .rd_rsp_i       (cl_rsp),
-    .q_valid_o      (q_valid),
-    .q_info_o       (q_info),
-    .q_chunk_sel_i  (q_chunk_sel),
-    .q_chunk_o      (q_chunk),
-    .q_exp_o        (q_exp),
-    .q_nonfinite_o  (q_nonfinite),
-    .mask_lpage_i   (mask_lpage),
-    .mask_o         (mask),
-    .q_release_i    (q_release)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .pass_valid_i  (pass_valid),
+      .pass_ready_o  (pass_ready),
+      .pass_i        (pass),
+      .rd_req_valid_o(cl_req_valid[EW_CL_QUERY]),
+      .rd_req_ready_i(cl_req_ready[EW_CL_QUERY]),
+      .rd_req_o      (cl_req[EW_CL_QUERY]),
+      .rd_rsp_valid_i(cl_rsp_valid[EW_CL_QUERY]),
+      .rd_rsp_i      (cl_rsp),
+      .q_valid_o     (q_valid),
+      .q_info_o      (q_info),
+      .q_chunk_sel_i (q_chunk_sel),
+      .q_chunk_o     (q_chunk),
+      .q_exp_o       (q_exp),
+      .q_nonfinite_o (q_nonfinite),
+      .mask_lpage_i  (mask_lpage),
+      .mask_o        (mask),
+      .q_release_i   (q_release)
   );
 
   // ===========================================================================
@@ -400,28 +438,28 @@ module ew_top
   // ===========================================================================
 
   ew_score_array #(
-    .CFG      (CFG),
-    .qinfo_t  (ew_qinfo_t),
-    .kchunk_t (ew_kchunk_t),
-    .score_t  (ew_score_t)
+      .CFG     (CFG),
+      .qinfo_t (ew_qinfo_t),
+      .kchunk_t(ew_kchunk_t),
+      .score_t (ew_score_t)
   ) u_score_array (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .key_valid_i   (key_valid),
-    .key_ready_o   (key_ready),
-    .key_i         (key),
-    .q_valid_i     (q_valid),
-    .q_info_i      (q_info),
-    .q_chunk_sel_o (q_chunk_sel),
-    .q_chunk_i     (q_chunk),
-    .q_exp_i       (q_exp),
-    .q_nonfinite_i (q_nonfinite),
-    .mask_lpage_o  (mask_lpage),
-    .mask_i        (mask),
-    .q_release_o   (q_release),
-    .score_valid_o (score_valid),
-    .score_ready_i (score_ready),
-    .score_o       (score)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .key_valid_i  (key_valid),
+      .key_ready_o  (key_ready),
+      .key_i        (key),
+      .q_valid_i    (q_valid),
+      .q_info_i     (q_info),
+      .q_chunk_sel_o(q_chunk_sel),
+      .q_chunk_i    (q_chunk),
+      .q_exp_i      (q_exp),
+      .q_nonfinite_i(q_nonfinite),
+      .mask_lpage_o (mask_lpage),
+      .mask_i       (mask),
+      .q_release_o  (q_release),
+      .score_valid_o(score_valid),
+      .score_ready_i(score_ready),
+      .score_o      (score)
   );
 
   // ===========================================================================
@@ -429,22 +467,22 @@ module ew_top
   // ===========================================================================
 
   ew_softmax #(
-    .CFG        (CFG),
-    .score_t    (ew_score_t),
-    .prob_t     (ew_prob_t),
-    .rowstate_t (ew_rowstate_t)
+      .CFG       (CFG),
+      .score_t   (ew_score_t),
+      .prob_t    (ew_prob_t),
+      .rowstate_t(ew_rowstate_t)
   ) u_softmax (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .score_valid_i (score_valid),
-    .score_ready_o (score_ready),
-    .score_i       (score),
-    .prob_valid_o  (prob_valid),
-    .prob_ready_i  (prob_ready),
-    .prob_o        (prob),
-    .rowst_valid_o (rowst_valid),
-    .rowst_ready_i (rowst_ready),
-    .rowst_o       (rowst)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .score_valid_i(score_valid),
+      .score_ready_o(score_ready),
+      .score_i      (score),
+      .prob_valid_o (prob_valid),
+      .prob_ready_i (prob_ready),
+      .prob_o       (prob),
+      .rowst_valid_o(rowst_valid),
+      .rowst_ready_i(rowst_ready),
+      .rowst_o      (rowst)
   );
 
   // ===========================================================================
@@ -452,22 +490,22 @@ module ew_top
   // ===========================================================================
 
   ew_out_array #(
-    .CFG      (CFG),
-    .prob_t   (ew_prob_t),
-    .vchunk_t (ew_vchunk_t),
-    .drain_t  (ew_drain_t)
+      .CFG     (CFG),
+      .prob_t  (ew_prob_t),
+      .vchunk_t(ew_vchunk_t),
+      .drain_t (ew_drain_t)
   ) u_out_array (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .prob_valid_i  (prob_valid),
-    .prob_ready_o  (prob_ready),
-    .prob_i        (prob),
-    .val_valid_i   (val_valid),
-    .val_ready_o   (val_ready),
-    .val_i         (val),
-    .drain_valid_o (drain_valid),
-    .drain_ready_i (drain_ready),
-    .drain_o       (drain)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .prob_valid_i (prob_valid),
+      .prob_ready_o (prob_ready),
+      .prob_i       (prob),
+      .val_valid_i  (val_valid),
+      .val_ready_o  (val_ready),
+      .val_i        (val),
+      .drain_valid_o(drain_valid),
+      .drain_ready_i(drain_ready),
+      .drain_o      (drain)
   );
 
   // ===========================================================================
@@ -475,22 +513,22 @@ module ew_top
   // ===========================================================================
 
   ew_merge_fin #(
-    .CFG        (CFG),
-    .drain_t    (ew_drain_t),
-    .rowstate_t (ew_rowstate_t),
-    .wr_req_t   (ew_wr_req_t)
+      .CFG       (CFG),
+      .drain_t   (ew_drain_t),
+      .rowstate_t(ew_rowstate_t),
+      .wr_req_t  (ew_wr_req_t)
   ) u_merge_fin (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .drain_valid_i (drain_valid),
-    .drain_ready_o (drain_ready),
-    .drain_i       (drain),
-    .rowst_valid_i (rowst_valid),
-    .rowst_ready_o (rowst_ready),
-    .rowst_i       (rowst),
-    .wr_valid_o    (wr_valid),
-    .wr_ready_i    (wr_ready),
-    .wr_o          (wr)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .drain_valid_i(drain_valid),
+      .drain_ready_o(drain_ready),
+      .drain_i      (drain),
+      .rowst_valid_i(rowst_valid),
+      .rowst_ready_o(rowst_ready),
+      .rowst_i      (rowst),
+      .wr_valid_o   (wr_valid),
+      .wr_ready_i   (wr_ready),
+      .wr_o         (wr)
   );
 
   // ===========================================================================
@@ -498,40 +536,40 @@ module ew_top
   // ===========================================================================
 
   ew_write_path #(
-    .CFG      (CFG),
-    .wr_req_t (ew_wr_req_t),
-    .done_t   (ew_done_t),
-    .rec_t    (ew_rec_t)
+      .CFG     (CFG),
+      .wr_req_t(ew_wr_req_t),
+      .done_t  (ew_done_t),
+      .rec_t   (ew_rec_t)
   ) u_write_path (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .wr_valid_i   (wr_valid),
-    .wr_ready_o   (wr_ready),
-    .wr_i         (wr),
-    .rec_valid_i  (rec_valid),
-    .rec_ready_o  (rec_ready),
-    .rec_i        (rec),
-    .rec_done_o   (rec_done),
-    .rec_resp_o   (rec_resp),
-    .done_valid_o (done_valid),
-    .done_ready_i (done_ready),
-    .done_o       (done),
-    .awid_o       (m_axi_wr_awid_o),
-    .awaddr_o     (m_axi_wr_awaddr_o),
-    .awlen_o      (m_axi_wr_awlen_o),
-    .awsize_o     (m_axi_wr_awsize_o),
-    .awburst_o    (m_axi_wr_awburst_o),
-    .awvalid_o    (m_axi_wr_awvalid_o),
-    .awready_i    (m_axi_wr_awready_i),
-    .wdata_o      (m_axi_wr_wdata_o),
-    .wstrb_o      (m_axi_wr_wstrb_o),
-    .wlast_o      (m_axi_wr_wlast_o),
-    .wvalid_o     (m_axi_wr_wvalid_o),
-    .wready_i     (m_axi_wr_wready_i),
-    .bid_i        (m_axi_wr_bid_i),
-    .bresp_i      (m_axi_wr_bresp_i),
-    .bvalid_i     (m_axi_wr_bvalid_i),
-    .bready_o     (m_axi_wr_bready_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .wr_valid_i  (wr_valid),
+      .wr_ready_o  (wr_ready),
+      .wr_i        (wr),
+      .rec_valid_i (rec_valid),
+      .rec_ready_o (rec_ready),
+      .rec_i       (rec),
+      .rec_done_o  (rec_done),
+      .rec_resp_o  (rec_resp),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .done_o      (done),
+      .awid_o      (m_axi_wr_awid_o),
+      .awaddr_o    (m_axi_wr_awaddr_o),
+      .awlen_o     (m_axi_wr_awlen_o),
+      .awsize_o    (m_axi_wr_awsize_o),
+      .awburst_o   (m_axi_wr_awburst_o),
+      .awvalid_o   (m_axi_wr_awvalid_o),
+      .awready_i   (m_axi_wr_awready_i),
+      .wdata_o     (m_axi_wr_wdata_o),
+      .wstrb_o     (m_axi_wr_wstrb_o),
+      .wlast_o     (m_axi_wr_wlast_o),
+      .wvalid_o    (m_axi_wr_wvalid_o),
+      .wready_i    (m_axi_wr_wready_i),
+      .bid_i       (m_axi_wr_bid_i),
+      .bresp_i     (m_axi_wr_bresp_i),
+      .bvalid_i    (m_axi_wr_bvalid_i),
+      .bready_o    (m_axi_wr_bready_o)
   );
 
   // Scale and append clients are not driven on the BF16 path
@@ -539,5 +577,146 @@ module ew_top
   assign cl_req[EW_CL_SCALE]        = '0;
   assign cl_req_valid[EW_CL_APPEND] = 1'b0;
   assign cl_req[EW_CL_APPEND]       = '0;
+
+  // ===========================================================================
+  // Statistics
+  // ===========================================================================
+
+  logic [1:0] ar_handshake;
+  logic [1:0] r_handshake;
+  logic       w_handshake;
+
+  assign ar_handshake = {
+    m_axi_rd1_arvalid_o && m_axi_rd1_arready_i, m_axi_rd0_arvalid_o && m_axi_rd0_arready_i
+  };
+  assign r_handshake = {
+    m_axi_rd1_rvalid_i && m_axi_rd1_rready_o, m_axi_rd0_rvalid_i && m_axi_rd0_rready_o
+  };
+  assign w_handshake = m_axi_wr_wvalid_o && m_axi_wr_wready_i;
+
+  // Preemption is not built, so its two counters see no events
+  ew_stats u_stats (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .retire_i        (stat_retire),
+      .retire_high_i   (stat_retire_high),
+      .retire_status_i (stat_retire_status),
+      .retire_sat_i    (stat_retire_sat),
+      .preempt_i       (1'b0),
+      .resume_i        (1'b0),
+      .rd_kv_burst_i   (ar_handshake & stat_ar_page),
+      .rd_beat_i       (r_handshake),
+      .wr_beat_i       (w_handshake),
+      .busy_i          (stat_busy),
+      .stall_tracker_i (stat_trk_stall),
+      .stall_staging_i (stat_stage_stall),
+      .stall_output_i  (val_valid && !val_ready),
+      .accept_high_i   (stat_accept_high),
+      .accept_slot_i   (stat_accept_slot),
+      .key_issue_i     (ar_handshake & stat_ar_key),
+      .key_issue_slot_i(stat_ar_cmd),
+      .slot_free_i     (stat_slot_free),
+      .free_slot_i     (stat_free_slot),
+      .snapshot_i      (stat_snapshot),
+      .clear_i         (stat_clear),
+      .rd_addr_i       (stat_addr),
+      .rd_data_o       (stat_data)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Nothing is offered or taken while the engine is in reset
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_n |->
+    !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o && !s_axil_bvalid_o
+    && !s_axil_rvalid_o && !m_axi_rd0_arvalid_o && !m_axi_rd0_rready_o && !m_axi_rd1_arvalid_o
+    && !m_axi_rd1_rready_o && !m_axi_wr_awvalid_o && !m_axi_wr_wvalid_o && !m_axi_wr_bready_o
+    && !irq_o);
+
+  // VALID is held until READY with a stable payload
+  a_rd0_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (m_axi_rd0_arvalid_o && !m_axi_rd0_arready_i) |=> m_axi_rd0_arvalid_o
+    && $stable(
+      {m_axi_rd0_arid_o, m_axi_rd0_araddr_o, m_axi_rd0_arlen_o, m_axi_rd0_arsize_o,
+                m_axi_rd0_arburst_o}
+  ));
+  a_rd1_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (m_axi_rd1_arvalid_o && !m_axi_rd1_arready_i) |=> m_axi_rd1_arvalid_o
+    && $stable(
+      {m_axi_rd1_arid_o, m_axi_rd1_araddr_o, m_axi_rd1_arlen_o, m_axi_rd1_arsize_o,
+                m_axi_rd1_arburst_o}
+  ));
+  a_wr_aw_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (m_axi_wr_awvalid_o && !m_axi_wr_awready_i) |=> m_axi_wr_awvalid_o
+    && $stable(
+      {m_axi_wr_awid_o, m_axi_wr_awaddr_o, m_axi_wr_awlen_o, m_axi_wr_awsize_o, m_axi_wr_awburst_o}
+  ));
+  a_wr_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (m_axi_wr_wvalid_o && !m_axi_wr_wready_i) |=> m_axi_wr_wvalid_o
+    && $stable(
+      {m_axi_wr_wdata_o, m_axi_wr_wstrb_o, m_axi_wr_wlast_o}
+  ));
+  a_csr_b_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (s_axil_bvalid_o && !s_axil_bready_i) |=> s_axil_bvalid_o && $stable(
+      s_axil_bresp_o
+  ));
+  a_csr_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (s_axil_rvalid_o && !s_axil_rready_i) |=> s_axil_rvalid_o
+    && $stable(
+      {s_axil_rdata_o, s_axil_rresp_o}
+  ));
+
+  // Burst shapes and port selection
+  a_rd0_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_n) m_axi_rd0_arvalid_o |->
+    (m_axi_rd0_arlen_o <= 8'd3) && (m_axi_rd0_arsize_o == 3'd6) && (m_axi_rd0_arburst_o == 2'b01)
+    && !m_axi_rd0_araddr_o[8] && (m_axi_rd0_araddr_o[5:0] == '0));
+  a_rd1_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_n) m_axi_rd1_arvalid_o |->
+    (m_axi_rd1_arlen_o <= 8'd3) && (m_axi_rd1_arsize_o == 3'd6) && (m_axi_rd1_arburst_o == 2'b01)
+    && m_axi_rd1_araddr_o[8] && (m_axi_rd1_araddr_o[5:0] == '0));
+  a_wr_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_n) m_axi_wr_awvalid_o |->
+    (m_axi_wr_awlen_o <= 8'd3) && (m_axi_wr_awsize_o == 3'd6) && (m_axi_wr_awburst_o == 2'b01)
+    && (m_axi_wr_awid_o == '0) && (m_axi_wr_awaddr_o[5:0] == '0)
+    && ({2'b00, m_axi_wr_awaddr_o[7:6]} + {2'b00, m_axi_wr_awlen_o[1:0]} <= 4'd3));
+
+  // R and B are always taken once out of reset
+  a_ready_live :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> m_axi_rd0_rready_o && m_axi_rd1_rready_o && m_axi_wr_bready_o);
+
+  // Every W beat belongs to an AW already sent, counted in beats
+  logic [7:0] w_owed_q;
+  logic       aw_handshake;
+  logic       w_last_handshake;
+
+  assign aw_handshake     = m_axi_wr_awvalid_o && m_axi_wr_awready_i;
+  assign w_last_handshake = w_handshake && m_axi_wr_wlast_o;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      w_owed_q <= '0;
+    end else begin
+      w_owed_q <= w_owed_q + (aw_handshake ? 8'd1 : 8'd0) - (w_last_handshake ? 8'd1 : 8'd0);
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    w_last_handshake |-> (w_owed_q != '0) || aw_handshake);
+  a_w_owed_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n) w_owed_q != '1);
+`endif
 
 endmodule
