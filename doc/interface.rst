@@ -141,8 +141,11 @@ read in either order. Writing bit 1 clears every live counter. When both bits
 are written together, the copies take the values from before the clear. An
 event in the cycle of a clear is counted after it, so no event is lost or
 counted twice across a snapshot and clear. The write has taken effect by the
-time its B response is returned. After reset the live counters and the copies
-are 0.
+time its B response is returned. A port handshake reaches its counter two
+cycles after it occurs, so a snapshot holds every handshake up to the cycle
+before the later of the write's AW and W handshakes, and a clear counts from
+that cycle on. Software that needs exact totals takes the snapshot while
+``STATUS.busy`` is clear. After reset the live counters and the copies are 0.
 
 Every event counter is 64 bits wide, as a LO word at the lower offset and a HI
 word 4 bytes above it. With a fast memory each of these events can occur more
@@ -189,8 +192,8 @@ counted at issue, including bursts that are later discarded.
 The three stall counters look inside the engine and cannot be derived from the
 ports. ``STAT_STALL_TRACKER`` counts a cycle when, on either read port, the AR
 register is free and a client read or page burst is waiting but the tracker has
-no entry that the read may take (a normal-class read may hold at most 56 of the
-64 entries of a port). ``STAT_STALL_STAGING`` counts a cycle when a translated
+no entry that the read may take (in the default build a normal-class read may
+hold at most 56 of the 64 entries of a port). ``STAT_STALL_STAGING`` counts a cycle when a translated
 page job is offered to the fetch engine and not taken while the key or value
 side of the staging buffer has fewer free 256-byte units than one block of
 that job needs. ``STAT_STALL_OUTPUT`` counts a cycle when the staging buffer

@@ -581,8 +581,8 @@ module ew_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_pend_q && rvalid_q));
   a_reset_closed :
   assert property (@(posedge clk_i)
-    !rst_ni |-> !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o
-    && !s_axil_bvalid_o && !s_axil_rvalid_o);
+    !rst_ni |=> rst_ni || (!s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o
+    && !s_axil_bvalid_o && !s_axil_rvalid_o));
   a_ring_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (enable_q || busy_i) |=> $stable(
       ring_base_q

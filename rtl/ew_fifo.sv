@@ -82,7 +82,7 @@ module ew_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (out_valid_o && !out_ready_i) |=> out_valid_o);
   a_reset_closed :
-  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o && !out_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |=> rst_ni || (!in_ready_o && !out_valid_o));
   a_pointer_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (count_q == '0) || (count_q == CNT_W'(DEPTH)) || (rd_ptr_q != wr_ptr_q));

@@ -68,7 +68,7 @@ module ew_skid #(
       out_o
   )));
   a_reset_closed :
-  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o && !out_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |=> rst_ni || (!in_ready_o && !out_valid_o));
   a_skid_behind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> main_valid_q);
 `endif

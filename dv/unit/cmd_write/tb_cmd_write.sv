@@ -27,6 +27,10 @@ module tb_cmd_write;
   localparam longint CRING_BASE = 64'h0000_1234_0003_0000;
   localparam longint OUT_BASE = 64'h0000_0042_0000_0000;
 
+  // Options as BUILD reports them: the FP8 path and the append writer are not
+  // built in any configuration
+  localparam bit [2:0] BUILD_BITS = {CFG.tree_en, 1'b0, 1'b0};
+
   // Reference model, used for the validation detail of invalid descriptors
   import "DPI-C" function void ew_model_reset();
   import "DPI-C" function void ew_model_mem_write32(
@@ -67,105 +71,139 @@ module tb_cmd_write;
   );
 
   // CSR port
-  logic       [         11:0] s_awaddr;
-  logic                       s_awvalid;
-  logic                       s_awready;
-  logic       [         31:0] s_wdata;
-  logic       [          3:0] s_wstrb;
-  logic                       s_wvalid;
-  logic                       s_wready;
-  logic       [          1:0] s_bresp;
-  logic                       s_bvalid;
-  logic                       s_bready;
-  logic       [         11:0] s_araddr;
-  logic                       s_arvalid;
-  logic                       s_arready;
-  logic       [         31:0] s_rdata;
-  logic       [          1:0] s_rresp;
-  logic                       s_rvalid;
-  logic                       s_rready;
+  logic       [         11:0]               s_awaddr;
+  logic                                     s_awvalid;
+  logic                                     s_awready;
+  logic       [         31:0]               s_wdata;
+  logic       [          3:0]               s_wstrb;
+  logic                                     s_wvalid;
+  logic                                     s_wready;
+  logic       [          1:0]               s_bresp;
+  logic                                     s_bvalid;
+  logic                                     s_bready;
+  logic       [         11:0]               s_araddr;
+  logic                                     s_arvalid;
+  logic                                     s_arready;
+  logic       [         31:0]               s_rdata;
+  logic       [          1:0]               s_rresp;
+  logic                                     s_rvalid;
+  logic                                     s_rready;
 
   // Internal streams
-  logic                       rd_req_valid;
-  logic                       rd_req_ready;
-  ew_rd_req_t                 rd_req;
-  logic       [          1:0] rd_rsp_valid;
-  ew_rd_rsp_t [          1:0] rd_rsp;
-  logic                       cmd_valid;
-  logic                       cmd_ready;
-  ew_cmd_t                    cmd;
-  logic       [         15:0] part_default;
-  logic                       done_valid;
-  logic                       done_ready;
-  ew_done_t                   done;
-  logic                       rec_valid;
-  logic                       rec_ready;
-  ew_rec_t                    rec;
-  logic                       rec_done;
-  logic       [          1:0] rec_resp;
-  logic                       irq;
-  logic                       wr_valid;
-  logic                       wr_ready;
-  ew_wr_req_t                 wr;
+  logic                                     rd_req_valid;
+  logic                                     rd_req_ready;
+  ew_rd_req_t                               rd_req;
+  logic       [          1:0]               rd_rsp_valid;
+  ew_rd_rsp_t [          1:0]               rd_rsp;
+  logic                                     cmd_valid;
+  logic                                     cmd_ready;
+  ew_cmd_t                                  cmd;
+  logic       [         15:0]               part_default;
+  logic                                     done_valid;
+  logic                                     done_ready;
+  ew_done_t                                 done;
+  logic                                     rec_valid;
+  logic                                     rec_ready;
+  ew_rec_t                                  rec;
+  logic                                     rec_done;
+  logic       [          1:0]               rec_resp;
+  logic                                     irq;
+  logic                                     wr_valid;
+  logic                                     wr_ready;
+  ew_wr_req_t                               wr;
+
+  // Statistics
+  logic                                     stat_busy;
+  logic                                     stat_accept_high;
+  logic       [ EW_CMD_W-1:0]               stat_accept_slot;
+  logic                                     stat_retire;
+  logic                                     stat_retire_high;
+  logic       [          7:0]               stat_retire_status;
+  logic       [         31:0]               stat_retire_sat;
+  logic                                     stat_slot_free;
+  logic       [ EW_CMD_W-1:0]               stat_free_slot;
+  logic                                     stat_snapshot;
+  logic                                     stat_clear;
+  logic       [         11:2]               stat_addr;
+  logic       [         31:0]               stat_data;
+  logic       [          1:0]               ev_kv;
+  logic       [          1:0]               ev_key;
+  logic       [          1:0][EW_CMD_W-1:0] ev_key_slot;
+  logic                                     ev_tracker;
+  logic                                     ev_staging;
+  logic                                     ev_output;
 
   // AXI4 write port
-  logic       [  EW_ID_W-1:0] awid;
-  logic       [EW_ADDR_W-1:0] awaddr;
-  logic       [          7:0] awlen;
-  logic       [          2:0] awsize;
-  logic       [          1:0] awburst;
-  logic                       awvalid;
-  logic                       awready;
-  logic       [EW_DATA_W-1:0] wdata;
-  logic       [EW_STRB_W-1:0] wstrb;
-  logic                       wlast;
-  logic                       wvalid;
-  logic                       wready;
-  logic       [  EW_ID_W-1:0] bid;
-  logic       [          1:0] bresp;
-  logic                       bvalid;
-  logic                       bready;
+  logic       [  EW_ID_W-1:0]               awid;
+  logic       [EW_ADDR_W-1:0]               awaddr;
+  logic       [          7:0]               awlen;
+  logic       [          2:0]               awsize;
+  logic       [          1:0]               awburst;
+  logic                                     awvalid;
+  logic                                     awready;
+  logic       [EW_DATA_W-1:0]               wdata;
+  logic       [EW_STRB_W-1:0]               wstrb;
+  logic                                     wlast;
+  logic                                     wvalid;
+  logic                                     wready;
+  logic       [  EW_ID_W-1:0]               bid;
+  logic       [          1:0]               bresp;
+  logic                                     bvalid;
+  logic                                     bready;
 
   ew_cmd_proc #(
       .CFG(CFG)
   ) u_cmd_proc (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .s_axil_awaddr_i (s_awaddr),
-      .s_axil_awvalid_i(s_awvalid),
-      .s_axil_awready_o(s_awready),
-      .s_axil_wdata_i  (s_wdata),
-      .s_axil_wstrb_i  (s_wstrb),
-      .s_axil_wvalid_i (s_wvalid),
-      .s_axil_wready_o (s_wready),
-      .s_axil_bresp_o  (s_bresp),
-      .s_axil_bvalid_o (s_bvalid),
-      .s_axil_bready_i (s_bready),
-      .s_axil_araddr_i (s_araddr),
-      .s_axil_arvalid_i(s_arvalid),
-      .s_axil_arready_o(s_arready),
-      .s_axil_rdata_o  (s_rdata),
-      .s_axil_rresp_o  (s_rresp),
-      .s_axil_rvalid_o (s_rvalid),
-      .s_axil_rready_i (s_rready),
-      .rd_req_valid_o  (rd_req_valid),
-      .rd_req_ready_i  (rd_req_ready),
-      .rd_req_o        (rd_req),
-      .rd_rsp_valid_i  (rd_rsp_valid),
-      .rd_rsp_i        (rd_rsp),
-      .cmd_valid_o     (cmd_valid),
-      .cmd_ready_i     (cmd_ready),
-      .cmd_o           (cmd),
-      .part_default_o  (part_default),
-      .done_valid_i    (done_valid),
-      .done_ready_o    (done_ready),
-      .done_i          (done),
-      .rec_valid_o     (rec_valid),
-      .rec_ready_i     (rec_ready),
-      .rec_o           (rec),
-      .rec_done_i      (rec_done),
-      .rec_resp_i      (rec_resp),
-      .irq_o           (irq)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .s_axil_awaddr_i     (s_awaddr),
+      .s_axil_awvalid_i    (s_awvalid),
+      .s_axil_awready_o    (s_awready),
+      .s_axil_wdata_i      (s_wdata),
+      .s_axil_wstrb_i      (s_wstrb),
+      .s_axil_wvalid_i     (s_wvalid),
+      .s_axil_wready_o     (s_wready),
+      .s_axil_bresp_o      (s_bresp),
+      .s_axil_bvalid_o     (s_bvalid),
+      .s_axil_bready_i     (s_bready),
+      .s_axil_araddr_i     (s_araddr),
+      .s_axil_arvalid_i    (s_arvalid),
+      .s_axil_arready_o    (s_arready),
+      .s_axil_rdata_o      (s_rdata),
+      .s_axil_rresp_o      (s_rresp),
+      .s_axil_rvalid_o     (s_rvalid),
+      .s_axil_rready_i     (s_rready),
+      .rd_req_valid_o      (rd_req_valid),
+      .rd_req_ready_i      (rd_req_ready),
+      .rd_req_o            (rd_req),
+      .rd_rsp_valid_i      (rd_rsp_valid),
+      .rd_rsp_i            (rd_rsp),
+      .cmd_valid_o         (cmd_valid),
+      .cmd_ready_i         (cmd_ready),
+      .cmd_o               (cmd),
+      .part_default_o      (part_default),
+      .done_valid_i        (done_valid),
+      .done_ready_o        (done_ready),
+      .done_i              (done),
+      .rec_valid_o         (rec_valid),
+      .rec_ready_i         (rec_ready),
+      .rec_o               (rec),
+      .rec_done_i          (rec_done),
+      .rec_resp_i          (rec_resp),
+      .irq_o               (irq),
+      .stat_busy_o         (stat_busy),
+      .stat_accept_high_o  (stat_accept_high),
+      .stat_accept_slot_o  (stat_accept_slot),
+      .stat_retire_o       (stat_retire),
+      .stat_retire_high_o  (stat_retire_high),
+      .stat_retire_status_o(stat_retire_status),
+      .stat_retire_sat_o   (stat_retire_sat),
+      .stat_slot_free_o    (stat_slot_free),
+      .stat_free_slot_o    (stat_free_slot),
+      .stat_snapshot_o     (stat_snapshot),
+      .stat_clear_o        (stat_clear),
+      .stat_addr_o         (stat_addr),
+      .stat_data_i         (stat_data)
   );
 
   ew_write_path #(
@@ -200,6 +238,36 @@ module tb_cmd_write;
       .bresp_i     (bresp),
       .bvalid_i    (bvalid),
       .bready_o    (bready)
+  );
+
+  // Port events other than the descriptor read and the write port are random
+  // pulses from the testbench
+  ew_stats u_stats (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .retire_i        (stat_retire),
+      .retire_high_i   (stat_retire_high),
+      .retire_status_i (stat_retire_status),
+      .retire_sat_i    (stat_retire_sat),
+      .preempt_i       (1'b0),
+      .resume_i        (1'b0),
+      .rd_kv_burst_i   (ev_kv),
+      .rd_beat_i       (rd_rsp_valid),
+      .wr_beat_i       (wvalid && wready),
+      .busy_i          (stat_busy),
+      .stall_tracker_i (ev_tracker),
+      .stall_staging_i (ev_staging),
+      .stall_output_i  (ev_output),
+      .accept_high_i   (stat_accept_high),
+      .accept_slot_i   (stat_accept_slot),
+      .key_issue_i     (ev_key),
+      .key_issue_slot_i(ev_key_slot),
+      .slot_free_i     (stat_slot_free),
+      .free_slot_i     (stat_free_slot),
+      .snapshot_i      (stat_snapshot),
+      .clear_i         (stat_clear),
+      .rd_addr_i       (stat_addr),
+      .rd_data_o       (stat_data)
   );
 
   // ===========================================================================
@@ -350,8 +418,8 @@ module tb_cmd_write;
     if (groups < 1 || groups > 8) d[2] = 1;
     if (tokens < 1 || tokens > 8) d[3] = 1;
     if (len < 1 || len > 131072 || tokens > len) d[4] = 1;
-    if (flags[2:1] == 3 || (flags[2:1] == 2 && !CFG.tree_en)) d[5] = 1;
-    if ((flags[0] && !CFG.fp8_en) || (flags[4] && !CFG.append_en)) d[6] = 1;
+    if (flags[2:1] == 3 || (flags[2:1] == 2 && !BUILD_BITS[2])) d[5] = 1;
+    if ((flags[0] && !BUILD_BITS[0]) || (flags[4] && !BUILD_BITS[1])) d[6] = 1;
     if (flags[3] && window == 0) d[7] = 1;
     if (flags[3]) begin
       start = len - tokens - window + 1;
@@ -374,7 +442,7 @@ module tb_cmd_write;
   // Cross-check of an invalid descriptor's detail word with the model
   function automatic bit [31:0] model_detail(input bit [31:0] w[32], output int status);
     ew_model_reset();
-    ew_model_set_build(int'(CFG.fp8_en), int'(CFG.append_en), int'(CFG.tree_en));
+    ew_model_set_build(int'(BUILD_BITS[0]), int'(BUILD_BITS[1]), int'(BUILD_BITS[2]));
     for (int i = 0; i < 32; i++) ew_model_mem_write32(64'h1000 + 4 * i, w[i]);
     status = ew_model_run(64'h1000);
     return ew_model_record(1);
@@ -884,6 +952,126 @@ module tb_cmd_write;
     reset_check_step();
   end
 
+
+  // ===========================================================================
+  // Statistics reference
+  // ===========================================================================
+
+  // Expected live counts since the last clear, kept at each clock edge from
+  // the same events the counters see
+  longint unsigned stat_exp              [EW_STAT_COUNTERS];
+  longint unsigned lat_exp_max;
+  bit              stat_events_on = 1'b0;
+  longint          last_high_beat = -1;
+  bit              lat_running           [           SLOTS];
+  longint          lat_start             [           SLOTS];
+
+  typedef struct {
+    longint due;
+    int     slot;
+  } key_issue_t;
+
+  key_issue_t key_queue[$];
+
+  function automatic void stat_exp_clear();
+    foreach (stat_exp[i]) stat_exp[i] = 0;
+    lat_exp_max = 0;
+  endfunction
+
+  // Random pulses on the events that have no source here, and key reads of
+  // accepted commands, high or not
+  always begin
+    key_issue_t k;
+    int p;
+    @(negedge clk);
+    ev_kv       = '0;
+    ev_key      = '0;
+    ev_key_slot = '0;
+    ev_tracker  = 1'b0;
+    ev_staging  = 1'b0;
+    ev_output   = 1'b0;
+    if (rst_n && stat_events_on) begin
+      ev_kv      = {chance(20), chance(20)};
+      ev_tracker = chance(10);
+      ev_staging = chance(10);
+      ev_output  = chance(10);
+    end
+    if (rst_n && key_queue.size() > 0 && key_queue[0].due <= cycle) begin
+      k = key_queue.pop_front();
+      p = $urandom % 2;
+      ev_key[p] = 1'b1;
+      ev_key_slot[p] = EW_CMD_W'(k.slot);
+      if (chance(30)) begin
+        ev_key[1-p] = 1'b1;
+        ev_key_slot[1-p] = EW_CMD_W'(k.slot);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    int sl;
+    longint unsigned lat;
+    key_issue_t k;
+    if (!rst_n) begin
+      key_queue.delete();
+      last_high_beat = -1;
+      foreach (lat_running[i]) lat_running[i] = 0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (ev_kv[p]) stat_exp[EW_STAT_RD0_KV_BURSTS+p]++;
+        if (rd_rsp_valid[p]) stat_exp[EW_STAT_RD0_BYTES+p] += 64;
+        if (rd_rsp_valid[p] && rd_rsp[p].last && (rd_rsp[p].tag == 1)) last_high_beat = cycle;
+      end
+      if (wvalid && wready) stat_exp[EW_STAT_WR_BYTES] += 64;
+      if (stat_busy) stat_exp[EW_STAT_BUSY]++;
+      if (ev_tracker) stat_exp[EW_STAT_STALL_TRACKER]++;
+      if (ev_staging) stat_exp[EW_STAT_STALL_STAGING]++;
+      if (ev_output) stat_exp[EW_STAT_STALL_OUTPUT]++;
+
+      // A key read ends the measurement of a running high command
+      for (int p = 0; p < 2; p++) begin
+        sl = int'(ev_key_slot[p]);
+        if (ev_key[p] && lat_running[sl]) begin
+          lat = longint'(cycle) - lat_start[sl];
+          if (lat > lat_exp_max) lat_exp_max = lat;
+        end
+      end
+      for (int p = 0; p < 2; p++) if (ev_key[p]) lat_running[int'(ev_key_slot[p])] = 0;
+      if (stat_slot_free) lat_running[int'(stat_free_slot)] = 0;
+
+      // Acceptance follows the last descriptor beat here by two cycles, which
+      // is three after the beat at the AXI4 port in front of the read manager
+      if (stat_accept_high) begin
+        if (longint'(cycle) != last_high_beat + 2) begin
+          fail($sformatf(
+               "high descriptor accepted %0d cycles after its last beat",
+               longint'(cycle) - last_high_beat
+               ));
+        end
+        lat_running[int'(stat_accept_slot)] = 1;
+        lat_start[int'(stat_accept_slot)]   = last_high_beat - 1;
+      end
+      if (cmd_valid && cmd_ready) begin
+        k.due  = cycle + 2 + longint'($urandom % 40);
+        k.slot = int'(cmd.slot);
+        key_queue.push_back(k);
+      end
+    end
+  end
+
+  // Every copy against the reference, read LO then HI
+  task automatic stat_read_all(output longint unsigned value[EW_STAT_COUNTERS],
+                               output bit [31:0] lat_max);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    for (int i = 0; i < EW_STAT_COUNTERS; i++) begin
+      csr_read(EW_CSR_STAT_BASE + 12'(8 * i), lo);
+      csr_read(EW_CSR_STAT_BASE + 12'(8 * i + 4), hi);
+      value[i] = {hi, lo};
+    end
+    csr_read(EW_CSR_STAT_HIGH_LAT_MAX, lat_max);
+  endtask
+
   // ===========================================================================
   // CSR driver
   // ===========================================================================
@@ -1059,6 +1247,14 @@ module tb_cmd_write;
         end
         r[0] = exp_word(tag, 0);
         if (r[0][23:16] != 0) stat_err_exp++;
+        stat_exp[cmds[tag].high?EW_STAT_CPL_HIGH : EW_STAT_CPL_NORMAL]++;
+        case (r[0][23:16])
+          8'(EW_ST_INVALID):   stat_exp[EW_STAT_ERR_INVALID]++;
+          8'(EW_ST_PAGEFAULT): stat_exp[EW_STAT_ERR_PAGEFAULT]++;
+          8'(EW_ST_RDERR):     stat_exp[EW_STAT_ERR_RDERR]++;
+          8'(EW_ST_WRERR):     stat_exp[EW_STAT_ERR_WRERR]++;
+          default:             ;
+        endcase
         if (cmds[tag].exp_valid) begin
           longint fin = (cmds[tag].end_cycle > cmds[tag].last_b_cycle) ? cmds[tag].end_cycle
                                                                       : cmds[tag].last_b_cycle;
@@ -1167,7 +1363,7 @@ module tb_cmd_write;
     t = '{
         '{EW_CSR_ID, EW_ID_VALUE},
         '{EW_CSR_VERSION, EW_VERSION_VALUE},
-        '{EW_CSR_BUILD, {29'd0, CFG.tree_en, CFG.append_en, CFG.fp8_en}},
+        '{EW_CSR_BUILD, {29'd0, BUILD_BITS}},
         '{EW_CSR_CTRL, 0},
         '{EW_CSR_STATUS, 0},
         '{EW_CSR_RESUME, 0},
@@ -1197,6 +1393,15 @@ module tb_cmd_write;
         '{EW_CSR_STAT_DONE, 0},
         '{EW_CSR_STAT_ERR, 0},
         '{EW_CSR_STAT_SAT, 0},
+        '{EW_CSR_STAT_CTRL, 0},
+        '{EW_CSR_STAT_CPL_NORMAL, 0},
+        '{EW_CSR_STAT_CPL_NORMAL + 4, 0},
+        '{EW_CSR_STAT_RD0_BYTES, 0},
+        '{EW_CSR_STAT_BUSY, 0},
+        '{EW_CSR_STAT_STALL_OUTPUT + 4, 0},
+        '{EW_CSR_STAT_HIGH_LAT_MAX, 0},
+        '{12'h194, 0},
+        '{12'h1FC, 0},
         '{12'h00C, 0},
         '{12'h0FC, 0},
         '{12'h400, 0},
@@ -1260,6 +1465,10 @@ module tb_cmd_write;
         EW_CSR_STAT_ERR,
         EW_CSR_STAT_SAT,
         EW_CSR_RESUME,
+        EW_CSR_STAT_CPL_NORMAL,
+        EW_CSR_STAT_BUSY + 4,
+        EW_CSR_STAT_HIGH_LAT_MAX,
+        12'h1F0,
         12'h00C,
         12'h7F0
     };
@@ -1273,6 +1482,10 @@ module tb_cmd_write;
     csr_expect(EW_CSR_ERR_ADDR_LO, 0, "RO");
     csr_expect(EW_CSR_RESUME, 0, "WO");
     csr_expect(12'h7F0, 0, "unmapped");
+    csr_expect(12'h1F0, 0, "unmapped in the statistics block");
+    csr_expect(EW_CSR_STAT_CPL_NORMAL, 0, "RO");
+    csr_expect(EW_CSR_STAT_BUSY + 4, 0, "RO");
+    csr_expect(EW_CSR_STAT_HIGH_LAT_MAX, 0, "RO");
 
     // Sizes, indices and the enable lock
     csr_write(EW_CSR_NRING_SIZE, 3);
@@ -1340,7 +1553,7 @@ module tb_cmd_write;
         4: w[2] = 131073;
         5: w[0][18:17] = 3;
         6: begin
-          // Needs a build without the option; otherwise rule 6 holds
+          // Holds while a build lacks the FP8 path or the append writer
           w[0][16] = 1;
           w[0][20] = 1;
           w[1][21:16] = 11;
@@ -1400,7 +1613,7 @@ module tb_cmd_write;
     // Rule tests that hold in this build
     foreach (tags[i]) begin
       bit [31:0] want = (i == 11) ? 32'h200 : (32'd1 << i);
-      if (i <= 11 && i != 6 && cmds[tags[i]].exp_detail != want) begin
+      if (i <= 11 && (i != 6 || BUILD_BITS[1:0] != 2'b11) && cmds[tags[i]].exp_detail != want) begin
         fail($sformatf(
              "rule %0d test does not fail exactly its rule: %h", i, cmds[tags[i]].exp_detail));
       end
@@ -1644,6 +1857,132 @@ module tb_cmd_write;
     csr_write(EW_CSR_IRQ_ENABLE, 0);
   endtask
 
+
+  // Waits until the engine is idle and software has read every record
+  task automatic wait_drained();
+    bit [31:0] tail;
+    int waited = 0;
+    wait_idle();
+    forever begin
+      csr_read(EW_CSR_CRING_TAIL, tail);
+      if (int'(tail) == cring_head && key_queue.size() == 0) break;
+      wait_cycles(50);
+      waited += 50;
+      if (waited > WAIT_LIMIT) $fatal(1, "records not drained");
+    end
+    wait_cycles(5);
+  endtask
+
+  function automatic void stat_compare(input string what,
+                                       input longint unsigned got[EW_STAT_COUNTERS],
+                                       input longint unsigned want[EW_STAT_COUNTERS],
+                                       input bit [31:0] got_lat, input longint unsigned want_lat);
+    for (int i = 0; i < EW_STAT_COUNTERS; i++) begin
+      if (got[i] != want[i]) begin
+        fail($sformatf("%s: statistics counter %0d is %0d, expected %0d", what, i, got[i], want[i]
+             ));
+      end
+    end
+    if (got_lat != want_lat) begin
+      fail($sformatf("%s: high latency maximum %0d, expected %0d", what, got_lat, want_lat));
+    end
+  endfunction
+
+  // Snapshot, clear, copy stability and a snapshot with clear under traffic
+  task automatic test_stats();
+    longint unsigned first[EW_STAT_COUNTERS];
+    longint unsigned again[EW_STAT_COUNTERS];
+    longint unsigned later[EW_STAT_COUNTERS];
+    longint unsigned sum[EW_STAT_COUNTERS];
+    longint unsigned zero[EW_STAT_COUNTERS];
+    bit [31:0] lat_first;
+    bit [31:0] lat_again;
+    bit [31:0] lat_later;
+    int tags[$];
+    $display("[%0d] statistics", cycle);
+    foreach (zero[i]) zero[i] = 0;
+
+    // Quiet engine: a snapshot holds exactly the reference counts
+    stat_events_on = 0;
+    wait_drained();
+    csr_write(EW_CSR_STAT_CTRL, 32'h1);
+    stat_read_all(first, lat_first);
+    stat_compare("snapshot", first, stat_exp, lat_first, lat_exp_max);
+    if (first[EW_STAT_CPL_NORMAL] + first[EW_STAT_CPL_HIGH] != 64'(records_seen)) begin
+      fail("records by class do not add up to STAT_DONE");
+    end
+    csr_expect(EW_CSR_STAT_CTRL, 0, "STAT_CTRL reads 0");
+
+    // Copies hold while counters run, and a write without strobe 0 does nothing
+    stat_events_on = 1;
+    for (int i = 0; i < 6; i++) begin
+      tags.push_back(new_cmd(chance(50), 1 + $urandom % 3));
+      submit(tags[i]);
+    end
+    csr_write(EW_CSR_STAT_CTRL, 32'h3, 4'b1110);
+    wait_cycles(100);
+    stat_read_all(again, lat_again);
+    stat_compare("copies during traffic", again, first, lat_again, lat_first);
+
+    // Snapshot with clear in mid-traffic, then a second snapshot once quiet:
+    // the two add up to the reference with nothing lost or counted twice
+    wait_cycles($urandom % 50);
+    csr_write(EW_CSR_STAT_CTRL, 32'h3);
+    stat_read_all(again, lat_again);
+    for (int i = 0; i < 6; i++) begin
+      tags.push_back(new_cmd(chance(50), 1 + $urandom % 3));
+      submit(tags[6+i]);
+    end
+    wait_records(tags);
+    stat_events_on = 0;
+    wait_drained();
+    csr_write(EW_CSR_STAT_CTRL, 32'h1);
+    stat_read_all(later, lat_later);
+    foreach (sum[i]) sum[i] = again[i] + later[i];
+    stat_compare("snapshot and clear", sum, stat_exp,
+                 (lat_again > lat_later) ? lat_again : lat_later, lat_exp_max);
+    if (lat_exp_max == 0) fail("no high-class key read was measured");
+    foreach (tags[i]) check_outputs(tags[i]);
+
+    // Clear alone leaves the copies, and a snapshot after it reads zero
+    csr_write(EW_CSR_STAT_CTRL, 32'h2);
+    stat_exp_clear();
+    stat_read_all(again, lat_again);
+    stat_compare("copies after a clear", again, later, lat_again, lat_later);
+    wait_cycles(10);
+    csr_write(EW_CSR_STAT_CTRL, 32'h1);
+    stat_read_all(again, lat_again);
+    stat_compare("snapshot after a clear", again, zero, lat_again, 0);
+  endtask
+
+  // Base and size registers ignore writes while busy, even with the engine
+  // disabled
+  task automatic test_busy_lock();
+    int tags[$];
+    bit [31:0] d;
+    $display("[%0d] ring registers locked while busy", cycle);
+    wait_drained();
+    sched_hold = 1;
+    tags.push_back(new_cmd(0, 1));
+    submit(tags[0]);
+    wait_cycles(300);
+    csr_write(EW_CSR_CTRL, 0);
+    csr_read(EW_CSR_STATUS, d);
+    if (!d[0]) fail("not busy with a command held");
+    csr_write(EW_CSR_NRING_BASE_LO, 32'h0000_1F80);
+    csr_write(EW_CSR_HRING_SIZE, 5);
+    csr_write(EW_CSR_CRING_BASE_HI, 32'h0000_0077);
+    csr_write(EW_CSR_CRING_SIZE, 6);
+    csr_expect(EW_CSR_NRING_BASE_LO, NRING_BASE[31:0], "base locked while busy");
+    csr_expect(EW_CSR_HRING_SIZE, ring_size[1], "size locked while busy");
+    csr_expect(EW_CSR_CRING_BASE_HI, CRING_BASE[63:32], "cring base locked while busy");
+    csr_expect(EW_CSR_CRING_SIZE, cring_size, "cring size locked while busy");
+    csr_write(EW_CSR_CTRL, 1);
+    sched_hold = 0;
+    wait_records(tags);
+    check_outputs(tags[0]);
+  endtask
+
   // Reset with commands queued, running and writing, then a CSR access in the
   // first cycle after the synchronized release
   task automatic test_reset_traffic();
@@ -1711,14 +2050,17 @@ module tb_cmd_write;
         @(negedge clk);
         s_wvalid = 1'b0;
       end
+      begin
+        // BREADY is already high, so B may come and go before the read ends
+        #4;
+        while (!s_bvalid) begin
+          @(negedge clk);
+          #4;
+        end
+        @(negedge clk);
+        s_bready = 1'b0;
+      end
     join
-    #4;
-    while (!s_bvalid) begin
-      @(negedge clk);
-      #4;
-    end
-    @(negedge clk);
-    s_bready = 1'b0;
     csr_lock.put();
     if (id != EW_ID_VALUE) fail($sformatf("ID read in the first cycle after reset: %h", id));
     csr_expect(EW_CSR_IRQ_ENABLE, 5, "write in the first cycle after reset");
@@ -1729,12 +2071,13 @@ module tb_cmd_write;
     foreach (cmds[t]) cmds[t].seen = 1;
     burst_owner.delete();
     failed_rec.delete();
-    records_seen = 0;
+    records_seen   = 0;
     records_failed = 0;
-    stat_err_exp = 0;
+    stat_err_exp   = 0;
+    stat_exp_clear();
     last_finish = 0;
-    cring_head = 0;
-    cring_size = 1;
+    cring_head  = 0;
+    cring_size  = 1;
     setup_rings(3, 2, 4);
     consume_en = 1;
     test_traffic(10, 0);
@@ -1764,8 +2107,9 @@ module tb_cmd_write;
     records_seen = 0;
     records_failed = 0;
     stat_err_exp = 0;
+    stat_exp_clear();
     last_finish = 0;
-    consume_en = 0;
+    consume_en  = 0;
 
     wait_cycles(4);
     rst_n_raw = 1'b1;
@@ -1801,7 +2145,10 @@ module tb_cmd_write;
     csr_write(EW_CSR_PART_DEFAULT, 64);
     tb_part_default = 64;
 
+    test_busy_lock();
+    test_stats();
     test_reset_traffic();
+    test_stats();
 
     wait_idle();
     if (errors == 0) begin
