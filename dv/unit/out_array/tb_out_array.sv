@@ -26,7 +26,7 @@ module tb_out_array;
   import "DPI-C" function void oa_page_begin();
   import "DPI-C" function void oa_stage_p(
     input int row,
-    input int unsigned p,
+    input longint p,
     input int vis
   );
   import "DPI-C" function void oa_stage_v(
@@ -58,7 +58,14 @@ module tb_out_array;
     input int detail,
     input int flags
   );
+  import "DPI-C" function int oa_check_drain(
+    input int row,
+    input int acc,
+    input bit [EW_LANES*EW_WACC_W-1:0] data
+  );
   import "DPI-C" function int oa_pending();
+  import "DPI-C" function int oa_drains_pending();
+  import "DPI-C" function int oa_limits();
 
   localparam int ROWS = EW_ROWS;
   localparam int TOKENS = EW_TOKENS;
@@ -129,6 +136,15 @@ module tb_out_array;
   // Stimulus
   // ===========================================================================
 
+  typedef enum int {
+    CASE_RANDOM,
+    CASE_EXTREME,
+    CASE_CANCEL,
+    CASE_BIG,
+    CASE_FLOOR,
+    CASE_TIE
+  } case_e;
+
   ew_prob_t     prob_q         [$];
   ew_vchunk_t   val_q          [$];
   ew_rowstate_t rowst_q        [$];
@@ -137,51 +153,131 @@ module tb_out_array;
   int           pass_count;
   int           errors;
   int           beats_checked;
+  int           drains_checked;
   bit           nonfinite_mode;
   longint       cycle;
 
-  function automatic logic [15:0] rand_value();
+  function automatic logic [15:0] rand_value(case_e kind);
     logic [15:0] v;
     v = 16'($urandom());
+    if (kind == CASE_EXTREME) begin
+      case ($urandom_range(
+          3
+      ))
+        0: v[14:7] = 8'(1 + $urandom_range(1));
+        1: v[14:7] = 8'(253 + $urandom_range(1));
+        default: v[14:7] = 8'(110 + $urandom_range(30));
+      endcase
+      return v;
+    end
     case ($urandom_range(
         15
     ))
-      0: v[14:0] = 15'd0;
+      0: v[14:7] = 8'd0;
       1: v[14:7] = nonfinite_mode ? 8'hFF : 8'd120;
       2: v[14:7] = 8'(1 + $urandom_range(20));
+      3: v[14:7] = 8'(250 + $urandom_range(4));
       default: v[14:7] = 8'(110 + $urandom_range(30));
     endcase
     return v;
   endfunction
 
-  function automatic logic [31:0] rand_p();
-    logic [31:0] p;
-    p        = $urandom();
-    p[31]    = 1'b0;
-    p[30:23] = 8'(60 + $urandom_range(67));
-    if ($urandom_range(15) == 0) p = 32'h3F80_0000;
-    if ($urandom_range(15) == 0) p = 32'd0;
+  function automatic logic [EW_X40_W-1:0] rand_p(case_e kind);
+    logic [EW_X40_W-1:0] p;
+    p                = {8'($urandom()), 32'($urandom())};
+    p[EW_X40_W-1]    = ($urandom_range(7) == 0);
+    p[EW_X40_W-2-:8] = 8'(60 + $urandom_range(67));
+    if (kind == CASE_EXTREME) begin
+      p[EW_X40_W-2-:8] = ($urandom_range(1) != 0) ? 8'(1 + $urandom_range(1)) :
+          8'(253 + $urandom_range(1));
+      return p;
+    end
+    case ($urandom_range(
+        19
+    ))
+      0: p[EW_X40_W-2-:8] = 8'd0;
+      1: p = {1'b0, 8'd127, 31'd0};
+      2: p[EW_X40_W-2-:8] = nonfinite_mode ? 8'hFF : 8'd126;
+      3: p[EW_X40_W-2-:8] = 8'(1 + $urandom_range(3));
+      4: p[EW_X40_W-2-:8] = 8'(251 + $urandom_range(3));
+      default: ;
+    endcase
     return p;
   endfunction
 
-  task automatic gen_pass(int force_dcode = -1);
-    ew_job_t                 job;
-    int                      pages;
-    int                      dcode;
-    int                      rows;
-    int                      chunks;
-    bit                      err_pass;
-    int                      err_page;
-    logic         [ROWS-1:0] row_on;
-    ew_rowstate_t            rs;
+  function automatic logic [7:0] rand_shift();
+    case ($urandom_range(
+        7
+    ))
+      0: return 8'd255;
+      1: return 8'd254;
+      2: return 8'($urandom_range(1, 12));
+      3: return 8'($urandom_range(100, 140));
+      default: return 8'd0;
+    endcase
+  endfunction
 
-    pages        = int'($urandom_range(1, 3));
-    dcode        = (force_dcode < 0) ? int'($urandom_range(2)) : force_dcode;
-    rows         = ($urandom_range(2) == 0) ? int'($urandom_range(1, ROWS)) : ROWS;
-    chunks       = 1 << dcode;
-    err_pass     = ($urandom_range(7) == 0);
-    err_page     = int'($urandom_range(pages - 1));
-    row_on       = ROWS'($urandom()) | ROWS'($urandom());
+  task automatic gen_pass(int force_dcode = -1, case_e kind = CASE_RANDOM, bit allow_err = 1'b1);
+    ew_job_t                                     job;
+    int                                          pages;
+    int                                          dcode;
+    int                                          rows;
+    int                                          chunks;
+    bit                                          err_pass;
+    int                                          err_page;
+    logic         [ROWS-1:0]                     row_on;
+    ew_rowstate_t                                rs;
+    logic         [ROWS-1:0][EW_X40_W-1:0]       base_p;
+    logic         [     3:0][   LANES-1:0][15:0] base_v;
+
+    pages = int'($urandom_range(1, 3));
+    dcode = (force_dcode < 0) ? int'($urandom_range(2)) : force_dcode;
+    rows = ($urandom_range(2) == 0) ? int'($urandom_range(1, ROWS)) : ROWS;
+    err_pass = allow_err && ($urandom_range(7) == 0);
+    row_on = ROWS'($urandom()) | ROWS'($urandom());
+    case (kind)
+      CASE_CANCEL: begin
+        pages    = 1;
+        dcode    = 0;
+        rows     = ROWS;
+        err_pass = 1'b0;
+        row_on   = '1;
+      end
+      CASE_BIG: begin
+        rows     = ROWS;
+        err_pass = 1'b0;
+        row_on   = '1;
+      end
+      CASE_TIE: begin
+        pages    = 1;
+        rows     = ROWS;
+        err_pass = 1'b0;
+        row_on   = '1;
+      end
+      CASE_FLOOR: begin
+        pages    = 12;
+        rows     = ROWS;
+        err_pass = 1'b0;
+        row_on   = '1;
+      end
+      default: ;
+    endcase
+    chunks   = 1 << dcode;
+    err_page = int'($urandom_range(pages - 1));
+
+    for (int r = 0; r < ROWS; r++) begin
+      base_p[r]                = rand_p(CASE_RANDOM);
+      base_p[r][EW_X40_W-2-:8] = 8'(100 + $urandom_range(27));
+      base_p[r][EW_X40_W-1]    = 1'b0;
+      if (kind == CASE_BIG) base_p[r] = {1'b0, 8'd126, {(EW_X40_SIG - 1) {1'b1}}};
+    end
+    for (int t = 0; t < 4; t++) begin
+      for (int n = 0; n < LANES; n++) begin
+        base_v[t][n]       = 16'($urandom());
+        base_v[t][n][14:7] = 8'(110 + $urandom_range(30));
+        if (kind == CASE_BIG) base_v[t][n] = {(n % 2 == 1), 8'(125 + t), 7'h7F};
+      end
+    end
 
     job          = '0;
     job.cmd      = EW_CMD_W'($urandom());
@@ -197,7 +293,7 @@ module tb_out_array;
 
     for (int page = 0; page < pages; page++) begin
       logic [ROWS-1:0][7:0] shift;
-      job.lpage      = EW_LPAGE_W'(pass_count * 4 + page);
+      job.lpage      = EW_LPAGE_W'(pass_count * 16 + page);
       job.part_first = (page == 0);
       job.pass_last  = (page == pages - 1);
       if (err_pass && (page >= err_page)) begin
@@ -205,14 +301,11 @@ module tb_out_array;
         job.err_detail = 32'd2;
       end
       for (int r = 0; r < ROWS; r++) begin
-        case ($urandom_range(
-            5
-        ))
-          0: shift[r] = 8'd255;
-          1: shift[r] = 8'($urandom_range(1, 12));
-          2: shift[r] = 8'($urandom_range(100, 140));
-          default: shift[r] = 8'd0;
-        endcase
+        shift[r] = rand_shift();
+        // Rows 0 to 5 sink towards the exponent floor, row 6 is cleared once
+        if (kind == CASE_FLOOR) begin
+          shift[r] = (r < 6) ? 8'd254 : ((r == 6) && (page == 5)) ? 8'd255 : 8'(r);
+        end
         if (page == 0) shift[r] = 8'd0;
         oa_page_shift(r, int'(shift[r]));
       end
@@ -226,8 +319,31 @@ module tb_out_array;
         item.rescale = shift;
         for (int r = 0; r < ROWS; r++) begin
           item.vis[r] = row_on[r] && ($urandom_range(4) != 0);
-          item.p[r]   = item.vis[r] ? rand_p() : 32'd0;
-          oa_stage_p(r, item.p[r], int'(item.vis[r]));
+          item.p[r]   = rand_p(kind);
+          case (kind)
+            CASE_CANCEL: begin
+              item.vis[r] = 1'b1;
+              if (tok >= 8) item.p[r][EW_X40_W-2-:8] = 8'(1 + $urandom_range(40));
+              else item.p[r] = base_p[r];
+            end
+            CASE_TIE: begin
+              item.vis[r] = (tok < 2);
+              item.p[r]   = {1'b0, 8'd127, 31'd0};
+            end
+            CASE_BIG: begin
+              item.vis[r] = ($urandom_range(3) != 0);
+              item.p[r]   = base_p[r];
+            end
+            CASE_FLOOR: begin
+              if (page > 0) begin
+                item.vis[r] = (r >= 4) && ($urandom_range(3) == 0);
+                if (r < 6) item.p[r][EW_X40_W-2-:8] = 8'(1 + $urandom_range(2));
+              end
+            end
+            default: ;
+          endcase
+          if (!item.vis[r]) item.p[r] = '0;
+          oa_stage_p(r, longint'(item.p[r]), int'(item.vis[r]));
         end
         prob_q.push_back(item);
         for (int c = 0; c < chunks; c++) begin
@@ -238,7 +354,23 @@ module tb_out_array;
           chunk.chunk   = 2'(c);
           chunk.tok_end = (c == chunks - 1);
           for (int n = 0; n < LANES; n++) begin
-            chunk.data[n] = rand_value();
+            chunk.data[n] = rand_value(kind);
+            case (kind)
+              CASE_CANCEL: begin
+                if (tok < 4) chunk.data[n] = base_v[tok][n];
+                else if (tok < 8) chunk.data[n] = base_v[tok-4][n] ^ 16'h8000;
+              end
+              CASE_BIG: chunk.data[n] = base_v[c][n];
+              // Token 1 lands exactly on the rounding boundary of token 0
+              CASE_TIE: begin
+                if (tok == 0) chunk.data[n] = base_v[c][n];
+                if (tok == 1) begin
+                  chunk.data[n] = {base_v[c][n][15], base_v[c][n][14:7] - 8'd8, 7'd0};
+                  if (n % 4 == 0) chunk.data[n][6:0] = 7'($urandom());
+                end
+              end
+              default:  ;
+            endcase
             oa_stage_v(c * LANES + n, int'(chunk.data[n]));
           end
           val_q.push_back(chunk);
@@ -250,9 +382,10 @@ module tb_out_array;
     rs     = '0;
     rs.job = job;
     for (int r = 0; r < ROWS; r++) begin
-      rs.l[r]       = {1'b0, 8'(126 + $urandom_range(17)), 23'($urandom())};
+      rs.l[r] = {1'b0, 8'(126 + $urandom_range(17)), 23'($urandom())};
+      if (kind == CASE_TIE) rs.l[r][22:0] = '0;
       rs.m[r]       = EW_M_W'($signed(int'($urandom_range(2000)) - 1000));
-      rs.m_valid[r] = ($urandom_range(7) != 0);
+      rs.m_valid[r] = (kind != CASE_RANDOM) || ($urandom_range(7) != 0);
       rs.nan[r]     = nonfinite_mode && ($urandom_range(7) == 0);
       oa_row_state(r, rs.l[r], int'($signed(rs.m[r])), int'(rs.m_valid[r]), int'(rs.nan[r]));
     end
@@ -300,6 +433,10 @@ module tb_out_array;
     if (cycle > WATCHDOG) begin
       $fatal(1, "watchdog: %0d cycles, %0d requests due", cycle, oa_pending());
     end
+    if (rst_n && drain_valid && drain_ready) begin
+      errors += oa_check_drain(int'(drain.row), int'(drain.acc), drain.data);
+      drains_checked++;
+    end
     if (rst_n && wr_valid && wr_ready) begin
       errors += oa_check(
           int'(wr.kind),
@@ -344,7 +481,7 @@ module tb_out_array;
     while (quiet < 40) begin
       @(posedge clk);
       if ((prob_q.size() == 0) && (val_q.size() == 0) && (rowst_q.size() == 0)
-          && (oa_pending() == 0) && !wr_valid)
+          && (oa_pending() == 0) && (oa_drains_pending() == 0) && !wr_valid)
         quiet++;
       else quiet = 0;
     end
@@ -356,6 +493,7 @@ module tb_out_array;
     void'($urandom(seed));
     errors            = 0;
     beats_checked     = 0;
+    drains_checked    = 0;
     cycle             = 0;
     pass_count        = 0;
     nonfinite_mode    = 1'b0;
@@ -374,13 +512,25 @@ module tb_out_array;
       first_drain_cycle = -1;
       first_wr_cycle    = -1;
       probe_armed       = 1'b1;
-      gen_pass(dcode);
+      gen_pass(dcode, CASE_RANDOM, 1'b0);
       wait_idle();
       probe_armed = 1'b0;
       $display(
           "latency at D = %0d: last value chunk in to first drain beat %0d cycles, first drain beat to first write beat %0d cycles",
           64 << dcode, first_drain_cycle - last_val_cycle, first_wr_cycle - first_drain_cycle);
     end
+
+    // Limits of the accumulator and of the finalize rounding
+    gap_pct      = 10;
+    wr_ready_pct = 80;
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      gen_pass(dcode, CASE_EXTREME);
+      gen_pass(dcode, CASE_BIG);
+      gen_pass(dcode, CASE_FLOOR);
+    end
+    repeat (3) gen_pass(0, CASE_CANCEL);
+    for (int dcode = 0; dcode < 3; dcode++) gen_pass(dcode, CASE_TIE);
+    wait_idle();
 
     gap_pct      = 20;
     wr_ready_pct = 70;
@@ -412,8 +562,10 @@ module tb_out_array;
     gap_pct = 20;
     wait_idle();
 
-    $display("checked %0d write requests over %0d passes", beats_checked, pass_count);
+    $display("checked %0d drain beats and %0d write requests over %0d passes", drains_checked,
+             beats_checked, pass_count);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    if (oa_limits() != 0) $fatal(1, "a limit case was never reached");
     $display("TEST PASSED");
     $finish;
   end

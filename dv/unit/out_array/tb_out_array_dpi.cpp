@@ -17,6 +17,7 @@ constexpr int kRows = 8;
 constexpr int kLanes = 64;
 constexpr int kAccs = 4;
 constexpr int kSlots = 4;
+constexpr int kWaccBits = 61;
 constexpr int kKindData = 0;
 constexpr int kKindEnd = 1;
 
@@ -40,9 +41,9 @@ struct Slot {
   bool nonfinite = false;
 };
 
-uint32_t g_acc[kRows][kAccs * kLanes];
+uint64_t g_acc[kRows][kAccs * kLanes];
 int g_shift[kRows];
-uint32_t g_p[kRows];
+uint64_t g_p[kRows];
 int g_vis[kRows];
 uint16_t g_v[256];
 int g_dim = 64;
@@ -57,6 +58,78 @@ int g_m_valid[kRows];
 int g_nan[kRows];
 Slot g_slot[kSlots];
 std::deque<Beat> g_beats;
+
+// Accumulator images expected on the drain, one beat per row and acc
+struct DrainBeat {
+  int row;
+  int acc;
+  uint64_t data[kLanes];
+};
+std::deque<DrainBeat> g_drains;
+
+// Limit cases reached by the stimulus, counted on the model side
+enum Limit {
+  kBigRule,
+  kCancelToZero,
+  kProductAfterZero,
+  kLargestExponents,
+  kSmallestExponents,
+  kRescale254,
+  kRescale255,
+  kExponentFloor,
+  kNanFromValue,
+  kNanFromProbability,
+  kOutputTie,
+  kOutputFlush,
+  kOutputOverflow,
+  kLimits
+};
+const char *const kLimitNames[kLimits] = {
+    "big rule",          "cancellation to zero",   "product after zero", "largest exponents",
+    "smallest exponents", "rescale by 254",        "rescale by 255",     "exponent floor",
+    "NaN from a value",  "NaN from a probability", "output tie",         "output flush to zero",
+    "output overflow"};
+long g_limit[kLimits];
+
+int64_t wacc_man(uint64_t w) { return int64_t(w << 16) >> 16; }
+int wacc_exp(uint64_t w) { return int(int64_t(w << 4) >> 52); }
+bool wacc_nan(uint64_t w) { return (w >> 60) & 1u; }
+
+void count_fma(uint64_t before, uint64_t after, uint64_t p, uint16_t v) {
+  if (wacc_nan(before)) return;
+  int pe = int((p >> 31) & 0xFFu);
+  int ve = int((v >> 7) & 0xFFu);
+  if (pe == 255) g_limit[kNanFromProbability]++;
+  if (ve == 255) g_limit[kNanFromValue]++;
+  if (pe == 0 || ve == 0 || pe == 255 || ve == 255) return;
+  int64_t man = wacc_man(before);
+  if (man < -(int64_t(1) << 45) || man >= (int64_t(1) << 45)) g_limit[kBigRule]++;
+  if (man != 0 && wacc_man(after) == 0) g_limit[kCancelToZero]++;
+  if (man == 0 && wacc_exp(before) != -2048) g_limit[kProductAfterZero]++;
+  if (pe >= 253 && ve >= 253) g_limit[kLargestExponents]++;
+  if (pe <= 2 && ve <= 2) g_limit[kSmallestExponents]++;
+}
+
+void count_rescale(uint64_t before, int k) {
+  if (wacc_nan(before) || wacc_man(before) == 0) return;
+  if (k == 254) g_limit[kRescale254]++;
+  if (k == 255) g_limit[kRescale255]++;
+  if (k < 255 && wacc_exp(before) - k < -2048) g_limit[kExponentFloor]++;
+}
+
+void count_output(uint64_t o, uint32_t l, uint16_t out) {
+  if (wacc_nan(o) || wacc_man(o) == 0) return;
+  if ((out & 0x7FFFu) == 0) g_limit[kOutputFlush]++;
+  if ((out & 0x7FFFu) == 0x7F80u) g_limit[kOutputOverflow]++;
+  int64_t man = wacc_man(o);
+  unsigned __int128 exact = (unsigned __int128)(man < 0 ? -man : man) * ew_k_recip(l);
+  int top = 127;
+  while (!((exact >> top) & 1u)) top--;
+  if (top >= 9) {
+    unsigned __int128 below = exact & (((unsigned __int128)1 << (top - 7)) - 1);
+    if (below == ((unsigned __int128)1 << (top - 8))) g_limit[kOutputTie]++;
+  }
+}
 
 int acc_index(int t, int e) {
   int a;
@@ -82,20 +155,22 @@ bool finalize_row(int r, uint16_t *out, uint32_t *lse) {
     *lse = 0xFF800000u;
     return false;
   }
-  const uint32_t *b = g_acc[r];
+  const uint64_t *b = g_acc[r];
   bool nan = false;
   for (int e = 0; e < g_dim; e++) {
     int c = e / kLanes;
     int n = e % kLanes;
-    uint32_t o;
+    uint64_t o;
     if (g_dim == 256) {
       o = b[c * kLanes + n];
     } else if (g_dim == 128) {
-      o = ew_k_add32(b[c * kLanes + n], b[(c + 2) * kLanes + n]);
+      o = ew_k_wacc_add(b[c * kLanes + n], b[(c + 2) * kLanes + n]);
     } else {
-      o = ew_k_add32(ew_k_add32(b[e], b[kLanes + e]), ew_k_add32(b[2 * kLanes + e], b[3 * kLanes + e]));
+      o = ew_k_wacc_add(ew_k_wacc_add(b[e], b[kLanes + e]),
+                        ew_k_wacc_add(b[2 * kLanes + e], b[3 * kLanes + e]));
     }
     out[e] = ew_k_normalize(o, g_l[r]);
+    count_output(o, g_l[r], out[e]);
     if ((out[e] & 0x7FFFu) > 0x7F80u) nan = true;
   }
   *lse = ew_k_lse(g_m[r], g_l[r]);
@@ -110,6 +185,7 @@ extern "C" {
 void oa_reset() {
   for (int s = 0; s < kSlots; s++) g_slot[s] = Slot();
   g_beats.clear();
+  g_drains.clear();
 }
 
 void oa_pass_begin(int cmd, int dcode, int rows, int64_t o_addr, int64_t lse_addr, int cmd_last) {
@@ -120,22 +196,25 @@ void oa_pass_begin(int cmd, int dcode, int rows, int64_t o_addr, int64_t lse_add
   g_lse_addr = uint64_t(lse_addr);
   g_cmd_last = cmd_last;
   for (int r = 0; r < kRows; r++) {
-    for (int i = 0; i < kAccs * kLanes; i++) g_acc[r][i] = 0;
+    for (int i = 0; i < kAccs * kLanes; i++) g_acc[r][i] = ew_k_wacc_fresh();
   }
 }
 
 void oa_page_shift(int row, int shift) { g_shift[row] = shift; }
 
-// Rescale happens once per page, before its first product
+// Every accumulator is touched by every page, so the rescale at first touch
+// can be applied to all of them before the page's first product
 void oa_page_begin() {
   for (int r = 0; r < kRows; r++) {
-    if (!g_shift[r]) continue;
-    for (int i = 0; i < kAccs * kLanes; i++) g_acc[r][i] = ew_k_rescale(g_acc[r][i], g_shift[r]);
+    for (int i = 0; i < kAccs * kLanes; i++) {
+      count_rescale(g_acc[r][i], g_shift[r]);
+      g_acc[r][i] = ew_k_wacc_rescale(g_acc[r][i], g_shift[r]);
+    }
   }
 }
 
-void oa_stage_p(int row, uint32_t p, int vis) {
-  g_p[row] = p;
+void oa_stage_p(int row, int64_t p, int vis) {
+  g_p[row] = uint64_t(p);
   g_vis[row] = vis;
 }
 
@@ -145,8 +224,10 @@ void oa_token(int tok) {
   for (int r = 0; r < kRows; r++) {
     if (!g_vis[r]) continue;
     for (int e = 0; e < g_dim; e++) {
-      uint32_t &a = g_acc[r][acc_index(tok, e)];
-      a = ew_k_fma_pv(a, g_p[r], g_v[e]);
+      uint64_t &a = g_acc[r][acc_index(tok, e)];
+      uint64_t before = a;
+      a = ew_k_wacc_fma(a, g_p[r], g_v[e]);
+      count_fma(before, a, g_p[r], g_v[e]);
     }
   }
 }
@@ -158,9 +239,18 @@ void oa_row_state(int row, uint32_t l, int m, int m_valid, int nan) {
   g_nan[row] = nan;
 }
 
-// Expected requests of the pass: rows, LSE beat, end of command
+// Expected drain beats and requests of the pass: rows, LSE beat, end of command
 void oa_pass_end(int err, int detail) {
   Slot &slot = g_slot[g_cmd];
+  for (int r = 0; r < g_rows; r++) {
+    for (int a = 0; a < kAccs; a++) {
+      DrainBeat beat;
+      beat.row = r;
+      beat.acc = a;
+      for (int n = 0; n < kLanes; n++) beat.data[n] = g_acc[r][a * kLanes + n];
+      g_drains.push_back(beat);
+    }
+  }
   if (err == 0) {
     uint32_t lse[kRows];
     bool nan = false;
@@ -262,6 +352,48 @@ int oa_check(int kind, int cmd, int64_t addr, int first, int last, int len,
   return bad;
 }
 
+// Compares one drain beat of 64 images of 61 bits; returns 0 when it matches
+int oa_check_drain(int row, int acc, const svBitVecVal *data) {
+  if (g_drains.empty()) {
+    printf("ERROR: unexpected drain beat row %d acc %d\n", row, acc);
+    return 1;
+  }
+  DrainBeat e = g_drains.front();
+  g_drains.pop_front();
+  if (row != e.row || acc != e.acc) {
+    printf("ERROR: drain beat row %d acc %d, expected row %d acc %d\n", row, acc, e.row, e.acc);
+    return 1;
+  }
+  int bad = 0;
+  for (int n = 0; n < kLanes; n++) {
+    uint64_t seen = 0;
+    for (int b = 0; b < kWaccBits; b++) {
+      int bit = n * kWaccBits + b;
+      seen |= uint64_t((data[bit / 32] >> (bit % 32)) & 1u) << b;
+    }
+    if (seen != e.data[n]) {
+      if (bad < 4) {
+        printf("ERROR: drain row %d acc %d lane %d: %016llx expected %016llx\n", row, acc, n,
+               (unsigned long long)seen, (unsigned long long)e.data[n]);
+      }
+      bad++;
+    }
+  }
+  return bad ? 1 : 0;
+}
+
 int oa_pending() { return int(g_beats.size()); }
+
+int oa_drains_pending() { return int(g_drains.size()); }
+
+// Prints how often each limit case was reached; returns the number never reached
+int oa_limits() {
+  int missed = 0;
+  for (int i = 0; i < kLimits; i++) {
+    printf("limit case %-24s %ld\n", kLimitNames[i], g_limit[i]);
+    if (g_limit[i] == 0) missed++;
+  }
+  return missed;
+}
 
 }  // extern "C"
