@@ -243,16 +243,33 @@ module ew_merge_fin
   logic       [ LANES-1:0][15:0] lane_out;
   logic       [ LANES-1:0]       lane_nan;
 
+  logic                          second_sum;
+
+  // Only D = 64 has a second level of partial sums. Other head dimensions skip
+  // its stage, which is safe because a pass leaves the pipeline before the
+  // next pass's first drain beat is taken.
+  assign second_sum = (stage_meta_q[0].dcode == 2'd0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[STAGES-2:0], drain_fire};
+      stage_valid_q <= {
+        stage_valid_q[STAGES-2:2],
+        second_sum ? stage_valid_q[1] : stage_valid_q[0],
+        stage_valid_q[0] && second_sum,
+        drain_fire
+      };
     end
   end
 
   always_ff @(posedge clk_i) begin
-    stage_meta_q <= {stage_meta_q[STAGES-2:0], meta_in};
+    stage_meta_q <= {
+      stage_meta_q[STAGES-2:2],
+      second_sum ? stage_meta_q[1] : stage_meta_q[0],
+      stage_meta_q[0],
+      meta_in
+    };
     if (drain_fire) begin
       in_data_q <= drain_i.data;
       in_acc_q  <= drain_i.acc;
@@ -267,7 +284,6 @@ module ew_merge_fin
         .dcode_i    (stage_meta_q[0].dcode),
         .acc_i      (in_acc_q),
         .value_i    (in_data_q[n]),
-        .dim64_i    (stage_meta_q[1].dcode == 2'd0),
         .rc_i       (stage_meta_q[2].rc),
         .l_exp_i    (stage_meta_q[2].l_exp),
         .row_nan_i  (stage_meta_q[2].row_nan),
@@ -539,6 +555,9 @@ module ew_merge_fin
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_one_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_valid_q[0] && stage_valid_q[1]) |-> (stage_meta_q[0].dcode == stage_meta_q[1].dcode));
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wq_push |-> wq_in_ready);
   a_reserved :

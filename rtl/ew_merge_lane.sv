@@ -16,7 +16,6 @@ module ew_merge_lane
     input ew_wacc_t       value_i,
 
     // Row terms, aligned with the partial products
-    input logic        dim64_i,
     input logic [24:0] rc_i,
     input logic [ 7:0] l_exp_i,
     input logic        row_nan_i,
@@ -82,7 +81,7 @@ module ew_merge_lane
   ew_wacc_t s1_pair_q;
 
   always_ff @(posedge clk_i) begin
-    s1_value_q <= (dcode_i == 2'd2) ? value_i : level1;
+    s1_value_q <= level1;
     s1_pair_q  <= hold_b_q;
   end
 
@@ -95,8 +94,13 @@ module ew_merge_lane
       .sum_o(level2)
   );
 
+  // D = 128 and 256 go straight from the input register to the products
   always_ff @(posedge clk_i) begin
-    s2_value_q <= dim64_i ? level2 : s1_value_q;
+    case (dcode_i)
+      2'd0:    s2_value_q <= level2;
+      2'd1:    s2_value_q <= level1;
+      default: s2_value_q <= value_i;
+    endcase
   end
 
   // ===========================================================================
