@@ -55,33 +55,34 @@ budget's runs divided by the RMS of the values the row sees in that column. The
 runs are BF16 at D = 64, 128 and 256 and FP8 at D = 64 and 256 with 4,096
 tokens (G = 8), BF16 at D = 64 with 4,096 tokens in partitions of one page
 (255 merges), and BF16 and FP8 at D = 64 with 131,072 tokens (G = 2), all with
-zero-mean inputs and seed 1.
+zero-mean inputs and seed 1. The last column gives the largest error of the
+stage in ULPs of the output over the same runs.
 
-===============================  =============================================  =========  =========
-term                             bound                                          BF16       FP8
-===============================  =============================================  =========  =========
-q' scaling                       exact (8 x 24-bit product in 32 bits)          0          0
-score alignment and floors       D x 2^(E-298) + 2^-32 per score (log2 units)   2^-37.6    2^-36.3
-exponential                      4.9 x 2^-40 of y, 2^-37.7 of p                 2^-44.3    2^-43.0
-p and pv rounding                2^-32 of p, another 2^-32 of pv with FP8       2^-36.5    2^-34.6
-accumulation                     one LSB per token, 2^-43 of the running peak   2^-44.4    2^-43.3
-finalize and merge wide adds     two LSBs per wide add                          2^-41.2    2^-43.5
-l and the reciprocal             2^-21.6 + 2^-24 per FP32 add, of the output    2^-25.3    2^-24.2
-BF16 rounding                    half an ULP, 2^-9 of the output                2^-12.0    2^-10.3
-===============================  =============================================  =========  =========
+===============================  =============================================  =========  =========  =========
+term                             bound                                          BF16       FP8        ULP
+===============================  =============================================  =========  =========  =========
+q' scaling                       exact (8 x 24-bit product in 32 bits)          0          0          0
+score alignment and floors       D x 2^(E-298) + 2^-32 per score (log2 units)   2^-37.6    2^-36.3    2^-13.1
+exponential                      4.9 x 2^-40 of y, 2^-37.7 of p                 2^-44.3    2^-43.0    2^-20.0
+p and pv rounding                2^-32 of p, another 2^-32 of pv with FP8       2^-36.5    2^-34.6    2^-10.4
+accumulation                     one LSB per token, 2^-43 of the running peak   2^-44.4    2^-43.3    2^-20.2
+finalize and merge wide adds     two LSBs per wide add                          2^-41.2    2^-43.5    2^-18.7
+l and the reciprocal             2^-21.6 + 2^-24 per FP32 add, of the output    2^-25.3    2^-24.2    2^-13.0
+BF16 rounding                    half an ULP, 2^-9 of the output                2^-12.0    2^-10.3    0.500
+===============================  =============================================  =========  =========  =========
 
-Only the BF16 rounding reaches a visible size. The next largest term, l and the
-reciprocal, scales with the output, so it moves an output by a small fraction
-of its own ULP whatever the output's size (the reciprocal by at most
-2^-13.6 ULP). The terms that scale with the values stay below 2^-34 of the
-spread, so an output must cancel to about 2^-26 of its column's spread before
-they reach 1 ULP. With every stage exact the study reproduces float64
-attention to 2^-52 of the spread, and with every stage bit-exact it equals the
-model's outputs bit for bit.
+Only the BF16 rounding reaches a visible size, and the largest term before it
+stays near 2^-10 ULP. The term of l and the reciprocal scales with the output,
+so it moves an output by a small fraction of its own ULP whatever the output's
+size (the reciprocal by at most 2^-13.6 ULP). The terms that scale with the
+values stay below 2^-34 of the spread, so an output must cancel to about 2^-26
+of its column's spread before they reach 1 ULP. With every stage exact the
+study reproduces float64 attention to 2^-52 of the spread, and with every stage
+bit-exact it equals the model's outputs bit for bit.
 
 The widths follow from these terms. q' keeps the whole product of a BF16 query
 and the FP32 scale, so scaling adds nothing. The score sum keeps 46 bits per
-aligned product, which holds the alignment error below one LSB of s while
+aligned product, which holds the alignment error inside the budget while
 ``max|q'| x max|k|`` stays within 2\ :sup:`11`. p keeps a 32-bit significand,
 the largest value-scaled term that remains, and the two-table exponential is
 kept an order of magnitude below it. The wide accumulator rounds to nearest
