@@ -5,12 +5,10 @@
 
 class ew_tb_alloc;
 
-  longint unsigned base;
   longint unsigned next;
 
-  function new(longint unsigned base);
-    this.base = base;
-    next      = base;
+  function new(longint unsigned first);
+    next = first;
   endfunction
 
   // Small buffers start a random number of alignment steps apart

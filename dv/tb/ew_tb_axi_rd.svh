@@ -31,13 +31,16 @@ class ew_tb_axi_rd;
   int unsigned         since_reset;
   longint unsigned     bursts;
   longint unsigned     beats;
+  longint unsigned     ar_since;  // first cycle of the current ARVALID
+  bit                  ar_waiting;
 
-  function new(virtual ew_tb_axi_if vif, ew_tb_mem mem, ew_tb_scoreboard sb, int unsigned port);
-    this.vif  = vif;
-    this.mem  = mem;
-    this.sb   = sb;
-    this.port = port;
-    current   = -1;
+  function new(virtual ew_tb_axi_if port_vif, ew_tb_mem memory, ew_tb_scoreboard board,
+               int unsigned index);
+    vif     = port_vif;
+    mem     = memory;
+    sb      = board;
+    port    = index;
+    current = -1;
   endfunction
 
   task run();
@@ -66,6 +69,7 @@ class ew_tb_axi_rd;
       foreach (id_busy[i]) id_busy[i] = 1'b0;
       current     = -1;
       since_reset = 0;
+      ar_waiting  = 1'b0;
       vif.arready <= 1'b0;
       vif.rvalid  <= 1'b0;
       return;
@@ -81,7 +85,7 @@ class ew_tb_axi_rd;
       burst_t b = pending[current];
       longint unsigned addr = b.addr + 64 * b.beat;
       beats++;
-      sb.on_read_beat(port, addr, b.beat == b.len, now);
+      sb.on_read_beat(addr, b.beat == b.len, now);
       b.beat++;
       if (b.beat > b.len) begin
         id_busy[b.id] = 1'b0;
@@ -93,7 +97,14 @@ class ew_tb_axi_rd;
     end
 
     // AR taken
-    if (vif.arvalid && vif.arready) accept_ar(now);
+    if (vif.arvalid && !ar_waiting) begin
+      ar_since   = now;
+      ar_waiting = 1'b1;
+    end
+    if (vif.arvalid && vif.arready) begin
+      accept_ar(now);
+      ar_waiting = 1'b0;
+    end
 
     // Next beat
     if (!(vif.rvalid && !vif.rready)) begin
@@ -125,6 +136,7 @@ class ew_tb_axi_rd;
     if (id_busy[b.id]) $fatal(1, "rd%0d: ARID %0d already outstanding", port, b.id);
 
     id_busy[b.id] = 1'b1;
+    sb.on_read_ar(port[0], b.addr, b.len, ar_since, now);
     b.resp = mem.read_resp(b.addr, bytes);
     pending.push_back(b);
     bursts++;

@@ -23,6 +23,7 @@ class ew_tb_axi_wr;
     bit [EW_ID_W-1:0] id;
     bit [1:0]         resp;
     longint unsigned  due;
+    bit               record;
   } b_t;
 
   localparam int unsigned WQ_DEPTH = 32;
@@ -43,10 +44,10 @@ class ew_tb_axi_wr;
   longint unsigned     bursts;
   longint unsigned     beats;
 
-  function new(virtual ew_tb_axi_if vif, ew_tb_mem mem, ew_tb_scoreboard sb);
-    this.vif = vif;
-    this.mem = mem;
-    this.sb  = sb;
+  function new(virtual ew_tb_axi_if port_vif, ew_tb_mem memory, ew_tb_scoreboard board);
+    vif = port_vif;
+    mem = memory;
+    sb  = board;
   endfunction
 
   task run();
@@ -87,7 +88,10 @@ class ew_tb_axi_wr;
     end
 
     // B taken
-    if (vif.bvalid && vif.bready) void'(bq.pop_front());
+    if (vif.bvalid && vif.bready) begin
+      b_t b = bq.pop_front();
+      if (b.record) sb.on_record_b(now);
+    end
 
     // AW and W taken
     if (vif.awvalid && vif.awready) accept_aw(now);
@@ -147,11 +151,16 @@ class ew_tb_axi_wr;
         $fatal(1, "wr: WLAST %0d on beat %0d of a %0d-beat burst at %h", w.last, i, a.len + 1,
                a.addr);
       end
-      sb.on_write_beat(addr, w.data, w.strb, a.cycle, resp);
+      sb.on_write_beat(addr, w.data, w.strb, a.cycle);
       if (resp == EW_RESP_OKAY) mem.dut_write(addr, w.data, w.strb);
       if (w.cycle > last_cycle) last_cycle = w.cycle;
     end
-    bq.push_back('{id: a.id, resp: resp, due: last_cycle + 64'(latency) - 1});
+    bq.push_back('{
+                 id: a.id,
+                 resp: resp,
+                 due: last_cycle + 64'(latency) - 1,
+                 record: sb.is_record_addr(a.addr)
+                 });
   endfunction
 
 endclass

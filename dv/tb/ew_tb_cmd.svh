@@ -7,19 +7,39 @@ class ew_tb_cmd;
 
   // Shape
   bit              [15:0] tag;
-  int unsigned            groups                = 1;
-  int unsigned            tokens                = 1;
-  int unsigned            dcode                 = 1;
-  int unsigned            len                   = 16;
+  int unsigned            groups;
+  int unsigned            tokens;
+  int unsigned            dcode;
+  int unsigned            len;
   int unsigned            mask_mode             = int'(EW_MASK_NONE);
   bit                     window_en             = 1'b0;
   int unsigned            window                = 0;
   bit              [ 7:0] tree            [ 8];
-  int unsigned            part_pages            = 256;
+  bit              [15:0] part_pages            = 256;
   real                    sharpness             = 1.0;
   bit                     poison                = 1'b1;  // nonfinite data where no row looks
   int                     fault_lpage           = -1;  // all-ones block-table entry
   int unsigned            extra_shift           = 0;
+  bit                     fp8                   = 1'b0;
+  bit                     append                = 1'b0;
+
+  // Data ranges, as biased BF16 exponents
+  int                     q_emin                = 121;
+  int                     q_emax                = 127;
+  int                     k_emin                = 121;
+  int                     k_emax                = 127;
+  int                     v_emin                = 118;
+  int                     v_emax                = 127;
+  bit                     v_positive            = 1'b0;
+
+  // Directed data
+  bit                     scale_given           = 1'b0;
+  bit              [31:0] scale_bits;
+  int                     dominant              = -1;  // position whose key follows query row 0
+  int                     dominant_exp          = 0;
+  int                     cancel_col            = -1;  // column whose visible values cancel in pairs
+  int                     residual_exp          = 0;
+  bit                     check_accuracy        = 1'b1;
 
   // Layout
   int unsigned            dim;
@@ -39,18 +59,44 @@ class ew_tb_cmd;
   longint unsigned        lse_span;
   bit              [31:0] scale_c;
   bit              [31:0] words           [32];
-
-  // Filled by the environment
-  int unsigned            ring_slot;
   longint unsigned        desc_addr;
   bit              [31:0] rec             [ 8];
+  int unsigned            fetched         [int unsigned];  // logical page by physical page
+
+  // Set and read by the environment and scoreboard through the handle, which
+  // the linter does not follow
+  // verilator lint_off UNUSEDSIGNAL
+  bit                     high;
   bit                     accepted;
-  bit                     done;
+  bit                     key_seen;
   longint unsigned        accept_cycle;
+  longint unsigned        first_key_cycle;
   longint unsigned        record_aw_cycle;
+  // verilator lint_on UNUSEDSIGNAL
+
+  function new(bit [15:0] tag_value, int unsigned groups_value, int unsigned tokens_value,
+               int unsigned dcode_value, int unsigned len_value);
+    tag    = tag_value;
+    groups = groups_value;
+    tokens = tokens_value;
+    dcode  = dcode_value;
+    len    = len_value;
+    foreach (tree[i]) tree[i] = 8'hFF;
+  endfunction
 
   function int unsigned status();
     return 32'(rec[0][23:16]);
+  endfunction
+
+  function void set_scale(bit [31:0] bits);
+    scale_given = 1'b1;
+    scale_bits  = bits;
+  endfunction
+
+  // Outputs of a successful command go to the float64 check unless the test
+  // expects results that the float64 reference cannot give
+  function bit accuracy_wanted();
+    return status() == 0 && check_accuracy;
   endfunction
 
   function string describe();
@@ -65,6 +111,25 @@ class ew_tb_cmd;
         window_en,
         window
     );
+  endfunction
+
+  // A four-beat burst at a 256-byte step of a K or V block this command fetches
+  function bit kv_burst(longint unsigned addr, int unsigned arlen, bit key);
+    longint unsigned base = key ? k_base : v_base;
+    longint unsigned offset;
+    if (arlen != 3 || addr < base || dim == 0) return 1'b0;
+    offset = addr - base;
+    if (!fetched.exists(int'(offset >> page_shift))) return 1'b0;
+    offset &= (64'd1 << page_shift) - 1;
+    return offset < 64'(block_bytes) && offset[7:0] == 0;
+  endfunction
+
+  // Writes the descriptor, runs the model on it and keeps the expected record
+  function void place(ew_tb_mem mem, longint unsigned addr);
+    desc_addr = addr;
+    for (int i = 0; i < 32; i++) mem.put32(desc_addr + 4 * i, words[i]);
+    void'(tb_model_run(desc_addr));
+    for (int i = 0; i < 8; i++) rec[i] = tb_model_record(i);
   endfunction
 
   // Token positions below this are seen by no row
@@ -82,7 +147,7 @@ class ew_tb_cmd;
     int unsigned pool;
     int unsigned order[];
     int unsigned row_bytes;
-    int unsigned flags;
+    bit    [7:0] flags;
 
     dim         = 64 << dcode;
     rows        = groups * tokens;
@@ -104,6 +169,8 @@ class ew_tb_cmd;
     end
     ppage = new[last_page + 1];
     foreach (ppage[i]) ppage[i] = order[i];
+    fetched.delete();
+    for (int unsigned lp = first_page; lp <= last_page; lp++) fetched[ppage[lp]] = lp;
 
     // Addresses
     bt_base  = alloc.get(round_up(4 * (64'(last_page) + 1), 64) + 128, 64);
@@ -129,32 +196,35 @@ class ew_tb_cmd;
         int unsigned pos = EW_TOKENS * lp + t;
         bit          unseen = (pos >= len) || (pos < seen_lo());
         for (int unsigned l = 0; l < row_bytes / 64; l++) begin
-          put_data_line(mem, kp + t * row_bytes + 64 * l, unseen, 121, 127);
-          put_data_line(mem, vp + t * row_bytes + 64 * l, unseen, 118, 127);
+          put_data_line(mem, kp + t * row_bytes + 64 * l, unseen, k_emin, k_emax, 1'b0);
+          put_data_line(mem, vp + t * row_bytes + 64 * l, unseen, v_emin, v_emax, v_positive);
         end
       end
     end
 
     // Queries
     for (int unsigned l = 0; l < rows * row_bytes / 64; l++) begin
-      put_data_line(mem, q_addr + 64 * l, 1'b0, 121, 127);
+      put_data_line(mem, q_addr + 64 * l, 1'b0, q_emin, q_emax, 1'b0);
     end
+    if (cancel_col >= 0) put_cancel_pairs(mem);
+    if (dominant >= 0) put_dominant_key(mem);
 
     // Sentinels around the outputs
     mem.fill(o_addr, out_span, 32'hA5A5_5A5A);
     mem.fill(lse_addr, lse_span, 32'hC3C3_3C3C);
 
-    scale_c = real_to_fp32(LOG2E / $sqrt(real'(dim)) * sharpness);
+    scale_c = scale_given ? scale_bits : real_to_fp32(LOG2E / $sqrt(real'(dim)) * sharpness);
 
     // Descriptor words
-    flags   = (mask_mode << EW_FL_MASK) | (int'(window_en) << EW_FL_WINDOW);
+    flags = 8'(mask_mode << EW_FL_MASK) | 8'(window_en << EW_FL_WINDOW) | 8'(fp8 << EW_FL_FP8) |
+        8'(append << EW_FL_APPEND);
     foreach (words[i]) words[i] = '0;
-    words[EW_DW_HDR] = {8'(EW_OP_ATTEND), 8'(flags), tag};
+    words[EW_DW_HDR] = {8'(EW_OP_ATTEND), flags, tag};
     words[EW_DW_SHAPE] = {
       2'b0, 6'd3, 2'b0, 6'(page_shift), 6'b0, 2'(dcode), 4'(tokens), 4'(groups)
     };
     words[EW_DW_LEN] = len;
-    words[EW_DW_PAGES] = {16'(part_pages), 16'(first_page)};
+    words[EW_DW_PAGES] = {part_pages, 16'(first_page)};
     for (int i = 0; i < 4; i++) begin
       words[EW_DW_INLINE+i] = (first_page + i <= last_page) ? ppage[first_page+i] : 32'h0;
     end
@@ -175,16 +245,75 @@ class ew_tb_cmd;
   endfunction
 
   // 32 elements of one row, random or nonfinite
-  function void put_data_line(ew_tb_mem mem, longint unsigned addr, bit unseen, int emin, int emax);
+  function void put_data_line(ew_tb_mem mem, longint unsigned addr, bit unseen, int emin, int emax,
+                              bit positive);
     line_t line;
     for (int e = 0; e < 32; e++) begin
       if (unseen && poison) begin
         line[16*e+:16] = POISON[stim_range(POISON_COUNT-1)];
       end else begin
         line[16*e+:16] = rand_bf16(emin, emax);
+        if (positive) line[16*e+15] = 1'b0;
       end
     end
     mem.put_line(addr, line);
+  endfunction
+
+  // ===========================================================================
+  // Directed data
+  // ===========================================================================
+
+  function longint unsigned key_addr(int unsigned pos);
+    return k_base + (longint'(ppage[pos/EW_TOKENS]) << page_shift) +
+        64'(pos % EW_TOKENS) * 64'(2 * dim);
+  endfunction
+
+  function longint unsigned value_addr(int unsigned pos);
+    return v_base + (longint'(ppage[pos/EW_TOKENS]) << page_shift) +
+        64'(pos % EW_TOKENS) * 64'(2 * dim);
+  endfunction
+
+  function bit [15:0] get16(ew_tb_mem mem, longint unsigned addr);
+    bit [31:0] word = mem.get32(addr & ~64'h3);
+    return addr[1] ? word[31:16] : word[15:0];
+  endfunction
+
+  function void put16(ew_tb_mem mem, longint unsigned addr, bit [15:0] x);
+    bit [31:0] word = mem.get32(addr & ~64'h3);
+    if (addr[1]) word[31:16] = x;
+    else word[15:0] = x;
+    mem.put32(addr & ~64'h3, word);
+  endfunction
+
+  // Token t and t + 8 of a page share their key, so their probabilities are
+  // equal, and their values in the cancel column are opposite. A visible token
+  // without a partner holds a small residual there, which is the whole exact
+  // output of that column.
+  function void put_cancel_pairs(ew_tb_mem mem);
+    int unsigned col = cancel_col;
+    for (int unsigned pos = seen_lo(); pos < len; pos++) begin
+      int unsigned t = pos % EW_TOKENS;
+      bit paired = (t < EW_TOKENS / 2) ? (pos + EW_TOKENS / 2 < len) :
+          (pos - EW_TOKENS / 2 >= seen_lo());
+      if (!paired) begin
+        put16(mem, value_addr(pos) + 2 * col, rand_bf16(residual_exp, residual_exp));
+      end else if (t >= EW_TOKENS / 2) begin
+        int unsigned partner = pos - EW_TOKENS / 2;
+        for (int unsigned l = 0; l < 2 * dim / 64; l++) begin
+          mem.put_line(key_addr(pos) + 64 * l, mem.get_line(key_addr(partner) + 64 * l));
+        end
+        put16(mem, value_addr(pos) + 2 * col, get16(mem, value_addr(partner) + 2 * col) ^ 16'h8000);
+      end
+    end
+  endfunction
+
+  // The key has the signs of query row 0, so that row scores it far above the rest
+  function void put_dominant_key(ew_tb_mem mem);
+    for (int unsigned d = 0; d < dim; d++) begin
+      bit [15:0] x = rand_bf16(dominant_exp, dominant_exp);
+      x[15] = 1'(get16(mem, q_addr + 2 * d) >> 15);
+      put16(mem, key_addr(dominant) + 2 * d, x);
+    end
   endfunction
 
 endclass

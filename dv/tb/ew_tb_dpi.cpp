@@ -49,6 +49,10 @@ void tb_model_write_error(uint64_t lo, uint64_t hi, int resp) {
 
 void tb_model_set_part_default(uint32_t pages) { ew_model_set_part_default(pages); }
 
+void tb_model_set_build(int fp8_en, int append_en, int tree_en) {
+  ew_model_set_build(fp8_en, append_en, tree_en);
+}
+
 int tb_model_run(uint64_t desc_addr) { return ew_model_run(desc_addr); }
 
 uint32_t tb_model_record(int word) { return ew_model_record(word); }

@@ -19,6 +19,10 @@ class ew_tb_env;
   int unsigned nring_log2;
   int unsigned ntail;
   int unsigned nhead;
+  longint unsigned hring_base;
+  int unsigned hring_log2;
+  int unsigned htail;
+  int unsigned hhead;
   longint unsigned cring_base;
   int unsigned cring_log2;
   int unsigned chead;
@@ -31,9 +35,9 @@ class ew_tb_env;
   string dump_path;
   bit dumping;
 
-  function new(virtual ew_tb_axil_if csr_vif, virtual ew_tb_axi_if rd0_vif,
+  function new(virtual ew_tb_axil_if axil_vif, virtual ew_tb_axi_if rd0_vif,
                virtual ew_tb_axi_if rd1_vif, virtual ew_tb_axi_if wr_vif);
-    this.csr_vif = csr_vif;
+    csr_vif = axil_vif;
     mem   = new();
     alloc = new(64'h0000_0A50_0000_0000);
     sb    = new(mem);
@@ -107,13 +111,18 @@ class ew_tb_env;
     sb.reset();
   endtask
 
-  task init_rings(int unsigned n_log2 = 4, int unsigned c_log2 = 4);
+  // A high ring is set up only when h_log2 is not 0
+  task init_rings(int unsigned n_log2 = 4, int unsigned c_log2 = 4, int unsigned h_log2 = 0);
     nring_log2 = n_log2;
     cring_log2 = c_log2;
+    hring_log2 = h_log2;
     nring_base = alloc.get(128 << n_log2, 128);
     cring_base = alloc.get(32 << c_log2, 32);
+    hring_base = (h_log2 != 0) ? alloc.get(128 << h_log2, 128) : 0;
     ntail = 0;
     nhead = 0;
+    htail = 0;
+    hhead = 0;
     chead = 0;
 
     // Completion slots start as sentinels, so a stale record is never taken as new
@@ -126,15 +135,16 @@ class ew_tb_env;
     csr.write(EW_CSR_CRING_BASE_LO, cring_base[31:0]);
     csr.write(EW_CSR_CRING_BASE_HI, 32'(cring_base[47:32]));
     csr.write(EW_CSR_CRING_SIZE, c_log2);
+    if (h_log2 != 0) begin
+      csr.write(EW_CSR_HRING_BASE_LO, hring_base[31:0]);
+      csr.write(EW_CSR_HRING_BASE_HI, 32'(hring_base[47:32]));
+      csr.write(EW_CSR_HRING_SIZE, h_log2);
+    end
     csr.write(EW_CSR_IRQ_ENABLE, 32'h7);
     csr.write(EW_CSR_CTRL, 1);
 
-    sb.nring_base    = nring_base;
-    sb.nring_entries = 1 << n_log2;
-    sb.cring_base    = cring_base;
-    sb.cring_entries = 1 << c_log2;
-    sb.rec_tail      = 0;
-    sb.sw_head       = 0;
+    sb.set_rings(nring_base, 1 << n_log2, hring_base, (h_log2 != 0) ? 1 << h_log2 : 0, cring_base,
+                 1 << c_log2);
   endtask
 
   function void clear_record(int unsigned slot);
@@ -150,13 +160,8 @@ class ew_tb_env;
 
   function ew_tb_cmd new_cmd(int unsigned groups, int unsigned tokens, int unsigned dcode,
                              int unsigned len);
-    ew_tb_cmd c = new();
-    c.tag    = next_tag++;
-    c.groups = groups;
-    c.tokens = tokens;
-    c.dcode  = dcode;
-    c.len    = len;
-    foreach (c.tree[i]) c.tree[i] = 8'hFF;
+    ew_tb_cmd c = new(next_tag, groups, tokens, dcode, len);
+    next_tag++;
     return c;
   endfunction
 
@@ -165,33 +170,42 @@ class ew_tb_env;
   endfunction
 
   // Places the descriptor, runs the model and rings the doorbell
-  task submit(ew_tb_cmd c, bit doorbell = 1'b1);
+  task submit(ew_tb_cmd c, bit doorbell = 1'b1, bit high = 1'b0);
     bit [31:0] head;
-    int unsigned entries = 1 << nring_log2;
+    int unsigned entries = 1 << (high ? hring_log2 : nring_log2);
     int unsigned waited = 0;
 
-    while ((ntail + 1) % entries == nhead) begin
-      csr.read(EW_CSR_NRING_HEAD, head);
-      nhead = head;
-      if ((ntail + 1) % entries == nhead) begin
+    if (high && hring_log2 == 0) $fatal(1, "env: no high ring was set up");
+    while ((ring_tail(high) + 1) % entries == ring_head(high)) begin
+      csr.read(high ? EW_CSR_HRING_HEAD : EW_CSR_NRING_HEAD, head);
+      if (high) hhead = head;
+      else nhead = head;
+      if ((ring_tail(high) + 1) % entries == ring_head(high)) begin
         service_ready();
         wait_cycles(20);
         if (++waited > 5000) $fatal(1, "env: command ring stays full");
       end
     end
 
-    c.ring_slot = ntail;
-    c.desc_addr = nring_base + 128 * ntail;
-    for (int i = 0; i < 32; i++) mem.put32(c.desc_addr + 4 * i, c.words[i]);
-    void'(tb_model_run(c.desc_addr));
-    for (int i = 0; i < 8; i++) c.rec[i] = tb_model_record(i);
+    c.high = high;
+    c.place(mem, (high ? hring_base : nring_base) + 128 * ring_tail(high));
     sb.expect_cmd(c);
-    ntail = (ntail + 1) % entries;
-    if (doorbell) ring_doorbell();
+    if (high) htail = (htail + 1) % entries;
+    else ntail = (ntail + 1) % entries;
+    if (doorbell) ring_doorbell(high);
   endtask
 
-  task ring_doorbell();
-    csr.write(EW_CSR_NRING_TAIL, ntail);
+  function int unsigned ring_tail(bit high);
+    return high ? htail : ntail;
+  endfunction
+
+  function int unsigned ring_head(bit high);
+    return high ? hhead : nhead;
+  endfunction
+
+  task ring_doorbell(bit high = 1'b0);
+    if (high) csr.write(EW_CSR_HRING_TAIL, htail);
+    else csr.write(EW_CSR_NRING_TAIL, ntail);
   endtask
 
   // ===========================================================================
@@ -220,7 +234,7 @@ class ew_tb_env;
   endtask
 
   task wait_all(longint unsigned limit = 2_000_000);
-    longint unsigned start = now();
+    longint unsigned begun = now();
     while (sb.outstanding() != 0) begin
       int unsigned waited = 0;
       while (waited < poll_interval && !(use_irq && csr_vif.irq)) begin
@@ -228,7 +242,7 @@ class ew_tb_env;
         waited++;
       end
       service_ready();
-      if (now() - start > limit) begin
+      if (now() - begun > limit) begin
         $fatal(1, "env: %0d commands still in flight after %0d cycles", sb.outstanding(), limit);
       end
     end

@@ -36,6 +36,11 @@ package ew_tb_pkg;
     int resp
   );
   import "DPI-C" function void tb_model_set_part_default(int unsigned pages);
+  import "DPI-C" function void tb_model_set_build(
+    int fp8_en,
+    int append_en,
+    int tree_en
+  );
   import "DPI-C" function int tb_model_run(longint unsigned desc_addr);
   import "DPI-C" function int unsigned tb_model_record(int word);
 
@@ -94,9 +99,9 @@ package ew_tb_pkg;
 
   // FP32 pattern of a positive real, truncated
   function automatic bit [31:0] real_to_fp32(real x);
-    bit [63:0] d = $realtobits(x);
-    int        e = int'(d[62:52]) - 1023 + 127;
-    return {d[63], 8'(e), d[51:29]};
+    bit [34:0] top = 35'($realtobits(x) >> 29);
+    bit [ 7:0] e = 8'(int'(top[33:23]) - 1023 + 127);
+    return {top[34], e, top[22:0]};
   endfunction
 
   function automatic real fp32_to_real(bit [31:0] x);
@@ -121,5 +126,6 @@ package ew_tb_pkg;
   `include "ew_tb_axil_drv.svh"
   `include "ew_tb_env.svh"
   `include "ew_tb_tests.svh"
+  `include "ew_tb_csr_tests.svh"
 
 endpackage

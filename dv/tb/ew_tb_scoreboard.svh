@@ -9,12 +9,14 @@ class ew_tb_scoreboard;
 
   ew_tb_mem        mem;
   ew_tb_cmd        live[int];  // by tag
-  ew_tb_cmd        ring_cmd[int];  // by command ring slot, until accepted
+  ew_tb_cmd        ring_cmd[longint unsigned];  // by descriptor address, until accepted
   ew_tb_cmd        finished                                                      [$];
 
   // Rings
   longint unsigned nring_base;
   int unsigned     nring_entries;
+  longint unsigned hring_base;
+  int unsigned     hring_entries;
   longint unsigned cring_base;
   int unsigned     cring_entries;
   int unsigned     rec_tail;  // next record slot the engine must write
@@ -29,13 +31,37 @@ class ew_tb_scoreboard;
   int unsigned     records;
   int unsigned     error_records;
   int unsigned     submitted;
+  longint unsigned class_records  [2];  // normal, high
+  longint unsigned status_records [8];
+  longint unsigned kv_bursts      [2];  // by read port
+  longint unsigned record_bs;
+
+  // Busy intervals, from the first ARVALID of a descriptor read to the B
+  // handshake of a completion record
+  longint unsigned busy_starts    [$];
+  longint unsigned busy_ends      [$];
+
+  // First key read latency of each high-class command, by first key AR cycle
+  longint unsigned high_latency   [longint unsigned];
 
   // Accuracy dump
   int              dump_fd;
 
-  function new(ew_tb_mem mem);
-    this.mem = mem;
-    dump_fd  = 0;
+  function new(ew_tb_mem memory);
+    mem     = memory;
+    dump_fd = 0;
+  endfunction
+
+  function void set_rings(longint unsigned nbase, int unsigned nentries, longint unsigned hbase,
+                          int unsigned hentries, longint unsigned cbase, int unsigned centries);
+    nring_base    = nbase;
+    nring_entries = nentries;
+    hring_base    = hbase;
+    hring_entries = hentries;
+    cring_base    = cbase;
+    cring_entries = centries;
+    rec_tail      = 0;
+    sw_head       = 0;
   endfunction
 
   function void reset();
@@ -46,6 +72,13 @@ class ew_tb_scoreboard;
     records       = 0;
     error_records = 0;
     submitted     = 0;
+    record_bs     = 0;
+    foreach (class_records[i]) class_records[i] = 0;
+    foreach (status_records[i]) status_records[i] = 0;
+    foreach (kv_bursts[i]) kv_bursts[i] = 0;
+    busy_starts.delete();
+    busy_ends.delete();
+    high_latency.delete();
   endfunction
 
   function int unsigned outstanding();
@@ -55,7 +88,7 @@ class ew_tb_scoreboard;
   function void expect_cmd(ew_tb_cmd c);
     if (live.exists(int'(c.tag))) $fatal(1, "sb: tag %0d already in flight", c.tag);
     live[int'(c.tag)] = c;
-    ring_cmd[int'(c.ring_slot)] = c;
+    ring_cmd[c.desc_addr] = c;
     submitted++;
   endfunction
 
@@ -64,17 +97,83 @@ class ew_tb_scoreboard;
   // ===========================================================================
 
   // The descriptor is accepted with its last read beat
-  function void on_read_beat(int unsigned port, longint unsigned addr, bit last,
-                             longint unsigned now);
-    int slot;
-    if (nring_entries == 0 || addr < nring_base || addr >= nring_base + 128 * nring_entries) begin
+  function void on_read_beat(longint unsigned addr, bit last, longint unsigned now);
+    longint unsigned desc = addr & ~64'h7F;
+    bit in_normal = addr >= nring_base && addr < nring_base + 128 * nring_entries;
+    bit in_high = addr >= hring_base && addr < hring_base + 128 * hring_entries;
+    if (!last || !(in_normal || in_high) || !ring_cmd.exists(desc)) return;
+    ring_cmd[desc].accept_cycle = now;
+    ring_cmd[desc].accepted     = 1'b1;
+  endfunction
+
+  function bit in_command_ring(longint unsigned addr);
+    return (addr >= nring_base && addr < nring_base + 128 * nring_entries) ||
+        (addr >= hring_base && addr < hring_base + 128 * hring_entries);
+  endfunction
+
+  function void on_read_ar(bit port, longint unsigned addr, int unsigned len,
+                           longint unsigned since, longint unsigned now);
+    if (in_command_ring(addr)) begin
+      if (addr[6:0] == 0) busy_starts.push_back(since);
       return;
     end
-    slot = int'((addr - nring_base) >> 7);
-    if (ring_cmd.exists(slot)) begin
-      ring_cmd[slot].accept_cycle = now;
-      ring_cmd[slot].accepted     = 1'b1;
+    foreach (live[tag]) begin
+      ew_tb_cmd c = live[tag];
+      if (c.kv_burst(addr, len, 1'b1)) begin
+        kv_bursts[port]++;
+        if (c.high && c.accepted && !c.key_seen) begin
+          c.key_seen        = 1'b1;
+          c.first_key_cycle = now;
+          high_latency[now] = now - c.accept_cycle;
+        end
+        return;
+      end
+      if (c.kv_burst(addr, len, 1'b0)) begin
+        kv_bursts[port]++;
+        return;
+      end
     end
+  endfunction
+
+  function bit is_record_addr(longint unsigned addr);
+    return cring_entries != 0 && addr + 64 > cring_base && addr < cring_base + 32 * cring_entries;
+  endfunction
+
+  function void on_record_b(longint unsigned now);
+    busy_ends.push_back(now);
+    record_bs++;
+  endfunction
+
+  // Cycles in [from, to) with more descriptor reads started than records answered
+  function longint unsigned busy_cycles(longint unsigned from, longint unsigned to);
+    longint unsigned starts[$] = busy_starts;
+    longint unsigned ends[$] = busy_ends;
+    longint unsigned count = 0;
+    int open = 0;
+    int s = 0;
+    int e = 0;
+    starts.sort();
+    ends.sort();
+    for (longint unsigned t = from; t < to; t++) begin
+      while (s < starts.size() && starts[s] <= t) begin
+        open++;
+        s++;
+      end
+      while (e < ends.size() && ends[e] <= t) begin
+        open--;
+        e++;
+      end
+      if (open > 0) count++;
+    end
+    return count;
+  endfunction
+
+  function longint unsigned high_latency_max(longint unsigned from);
+    longint unsigned worst = 0;
+    foreach (high_latency[at]) begin
+      if (at >= from && high_latency[at] > worst) worst = high_latency[at];
+    end
+    return worst;
   endfunction
 
   function bit write_allowed(longint unsigned addr);
@@ -90,17 +189,14 @@ class ew_tb_scoreboard;
   endfunction
 
   function void on_write_beat(longint unsigned addr, line_t data, strb_t strb,
-                              longint unsigned aw_cycle, bit [1:0] resp);
+                              longint unsigned aw_cycle);
     for (int b = 0; b < 64; b++) begin
       if (strb[b] && !write_allowed(addr + 64'(b))) begin
         $fatal(1, "sb: write to %h (strobe %h) outside every command's output, LSE and ring",
                addr + 64'(b), strb);
       end
     end
-    if (cring_entries != 0 && addr + 64 > cring_base && addr < cring_base + 32 * cring_entries)
-    begin
-      on_record_write(addr, data, strb, aw_cycle);
-    end
+    if (is_record_addr(addr)) on_record_write(addr, data, strb, aw_cycle);
   endfunction
 
   function void on_record_write(longint unsigned addr, line_t data, strb_t strb,
@@ -153,10 +249,15 @@ class ew_tb_scoreboard;
 
     records++;
     if (c.status() != 0) error_records++;
-    c.done = 1'b1;
+    class_records[c.high]++;
+    begin
+      bit [2:0] code = 3'(c.status());
+      status_records[code] = status_records[code] + 1;
+    end
     live.delete(tag);
     finished.push_back(c);
-    if (dump_fd != 0 && c.status() == 0) dump(c);
+    if (dump_fd != 0 && c.accuracy_wanted()) dump(c);
+    if (c.status() == 0 && !c.accuracy_wanted()) $display("sb: %s compared with the model only", c.describe());
   endfunction
 
   // Engine bytes against model bytes, sentinels included

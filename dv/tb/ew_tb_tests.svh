@@ -8,12 +8,12 @@ class ew_tb_tests;
   ew_tb_env env;
   string    name;
 
-  function new(ew_tb_env env);
-    this.env = env;
+  function new(ew_tb_env environment);
+    env = environment;
   endfunction
 
-  task run(string name);
-    this.name = name;
+  virtual task run(string test_name);
+    name = test_name;
     case (name)
       "bf16_d64":      t_dim(0);
       "bf16_d128":     t_dim(1);
@@ -37,6 +37,15 @@ class ew_tb_tests;
       "meas_4k_d128":  t_measure("bf16_4096_g8_d128", 1, 4096, 100, 18044);
       "meas_4k_d64":   t_measure("bf16_4096_g8_d64", 0, 4096, 100, 0);
       "meas_4k_d256":  t_measure("bf16_4096_g8_d256", 2, 4096, 100, 0);
+      "num_big_q":     t_limits(LIMIT_BIG_Q);
+      "num_small_q":   t_limits(LIMIT_SMALL_Q);
+      "num_big_v":     t_limits(LIMIT_BIG_V);
+      "num_small_v":   t_limits(LIMIT_SMALL_V);
+      "num_dominant":  t_limits(LIMIT_DOMINANT);
+      "num_saturate":  t_limits(LIMIT_SATURATE);
+      "num_cancel":    t_limits(LIMIT_CANCEL);
+      "num_scale":     t_scale();
+      "num_one_seen":  t_one_seen();
       default:         $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -47,7 +56,7 @@ class ew_tb_tests;
 
   // Functional tests run with light backpressure and out-of-order returns
   task setup(int unsigned pct = 10, bit disorder = 1'b1, int unsigned n_log2 = 4,
-             int unsigned c_log2 = 4);
+             int unsigned c_log2 = 4, int unsigned h_log2 = 0);
     string       path;
     int unsigned seed;
     env.set_backpressure(pct);
@@ -55,7 +64,7 @@ class ew_tb_tests;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("DUMP=%s", path)) path = $sformatf("build/tb/%s_%0d.dump", name, seed);
     env.open_dump(path);
-    env.init_rings(n_log2, c_log2);
+    env.init_rings(n_log2, c_log2, h_log2);
   endtask
 
   task run_one(ew_tb_cmd c);
@@ -419,6 +428,147 @@ class ew_tb_tests;
     c.extra_shift = stim_range(1);
     return c;
   endfunction
+
+  // ===========================================================================
+  // Number-pipeline limits
+  // ===========================================================================
+
+  typedef enum int {
+    LIMIT_BIG_Q,
+    LIMIT_SMALL_Q,
+    LIMIT_BIG_V,
+    LIMIT_SMALL_V,
+    LIMIT_DOMINANT,
+    LIMIT_SATURATE,
+    LIMIT_CANCEL
+  } limit_e;
+
+  localparam int unsigned LIMIT_LENGTHS[3] = '{1, 17, 300};
+
+  // Every head dimension at contexts of 1, 17 and 300 tokens
+  task t_limits(limit_e limit);
+    setup();
+    for (int unsigned dcode = 0; dcode <= 2; dcode++) begin
+      foreach (LIMIT_LENGTHS[i]) begin
+        ew_tb_cmd c = cmd(4, 1, dcode, LIMIT_LENGTHS[i]);
+        shape_limit(c, limit, i);
+        run_one(c);
+      end
+    end
+    env.finish();
+  endtask
+
+  function void shape_limit(ew_tb_cmd c, limit_e limit, int unsigned index);
+    case (limit)
+      // q near 2^120 against keys near 2^-115, so E is far above the bias
+      LIMIT_BIG_Q: begin
+        c.q_emin = 238;
+        c.q_emax = 246;
+        c.k_emin = 8;
+        c.k_emax = 14;
+      end
+
+      // q' near 2^-118 against keys near 2^116
+      LIMIT_SMALL_Q: begin
+        c.q_emin = 8;
+        c.q_emax = 14;
+        c.k_emin = 240;
+        c.k_emax = 246;
+      end
+
+      // Values up to the largest BF16 exponent, so partial sums pass 2^128
+      LIMIT_BIG_V: begin
+        c.v_emin = 247;
+        c.v_emax = 254;
+      end
+
+      // Positive values near 2^-118, so p x v falls below 2^-126 for small p
+      LIMIT_SMALL_V: begin
+        c.v_emin     = 8;
+        c.v_emax     = 12;
+        c.v_positive = 1'b1;
+      end
+
+      // One key scores near 2^10 for row 0, which flushes every other p
+      LIMIT_DOMINANT: begin
+        c.dominant     = int'(c.len) - 1 - int'(index) * int'(c.len) / 3;
+        c.dominant_exp = 133;
+      end
+
+      // One key scores past the 16.32 range for row 0 and saturates
+      LIMIT_SATURATE: begin
+        c.dominant     = int'(index) * int'(c.len) / 3;
+        c.dominant_exp = 160;
+      end
+
+      // Column 5 cancels in pairs around a residual of 2^-20
+      LIMIT_CANCEL: begin
+        c.cancel_col   = 5;
+        c.residual_exp = 107;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Softmax scales that overflow, flush or zero q'
+  task t_scale();
+    bit [31:0] scales[6] = '{
+        32'h7F00_0000,  // 2^127, q' overflows for |q| >= 2
+        32'h7F80_0000,  // infinity
+        32'h0380_0000,  // 2^-120, part of q' flushes
+        32'h0080_0000,  // 2^-126, every q' flushes
+        32'h0000_0000,  // zero
+        32'h6400_0000  // 2^73, large but finite q'
+    };
+    setup();
+    foreach (scales[i]) begin
+      for (int unsigned dcode = 0; dcode <= 2; dcode++) begin
+        ew_tb_cmd c = cmd(2, 1, dcode, LIMIT_LENGTHS[(i + dcode) % 3]);
+        c.set_scale(scales[i]);
+
+        // Keys near 2^-70 keep the 2^73 scores in range
+        if (i == 5) begin
+          c.k_emin = 54;
+          c.k_emax = 58;
+        end
+
+        // A nonfinite q' row is NaN by rule, where float64 has a finite answer
+        c.check_accuracy = i >= 2;
+        run_one(c);
+      end
+    end
+    env.finish();
+  endtask
+
+  // Every token masked but one
+  task t_one_seen();
+    ew_tb_cmd c;
+    setup();
+    for (int unsigned dcode = 0; dcode <= 2; dcode++) begin
+      // A one-token window over a long context
+      c = cmd(8, 1, dcode, 300);
+      c.window_en = 1'b1;
+      c.window    = 1;
+      run_one(c);
+
+      // A one-token window reaching into the previous page
+      c = cmd(3, 2, dcode, 17);
+      c.window_en = 1'b1;
+      c.window    = 1;
+      run_one(c);
+
+      // Only new tokens, each seeing itself
+      c = cmd(1, 8, dcode, 8);
+      c.mask_mode = int'(EW_MASK_TREE);
+      foreach (c.tree[i]) c.tree[i] = 8'(1 << i);
+      run_one(c);
+
+      // The first token of the context alone
+      c = cmd(2, 1, dcode, 1);
+      run_one(c);
+    end
+    env.finish();
+  endtask
 
   // ===========================================================================
   // Measurements

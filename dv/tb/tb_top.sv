@@ -131,10 +131,11 @@ module tb_top;
 
   initial begin
     ew_tb_env    env;
-    ew_tb_tests  tests;
+    ew_tb_csr_tests tests;
     string       name;
     int unsigned seed;
     int unsigned latency;
+    bit   [31:0] build;
 
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=name given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -164,7 +165,11 @@ module tb_top;
     env.wait_cycles(4);
     env.csr.expect_reg(EW_CSR_ID, EW_ID_VALUE);
     env.csr.expect_reg(EW_CSR_VERSION, EW_VERSION_VALUE);
-    env.csr.expect_reg(EW_CSR_BUILD, 32'h7, 32'h7);
+
+    // The model validates descriptors against the options the engine reports
+    env.csr.read(EW_CSR_BUILD, build);
+    tb_model_set_build(int'(build[0]), int'(build[1]), int'(build[2]));
+    $display("build: BUILD reads %h", build);
 
     tests.run(name);
     $display("TEST PASSED");
