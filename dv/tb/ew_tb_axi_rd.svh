@@ -20,13 +20,13 @@ class ew_tb_axi_rd;
   int unsigned         port;
 
   // Knobs
-  int unsigned         latency                                            = 200;
-  int unsigned         ar_stall_pct                                       = 0;
-  bit                  reorder                                            = 1'b0;
-  bit                  interleave                                         = 1'b0;
+  int unsigned         latency                                                       = 200;
+  int unsigned         ar_stall_pct                                                  = 0;
+  bit                  reorder                                                       = 1'b0;
+  bit                  interleave                                                    = 1'b0;
 
-  burst_t              pending                              [         $];
-  bit                  id_busy                              [1<<EW_ID_W];
+  burst_t              pending                                         [         $];
+  bit                  id_busy                                         [1<<EW_ID_W];
   int                  current;  // burst on R, -1 when none
   int unsigned         since_reset;
   longint unsigned     bursts;

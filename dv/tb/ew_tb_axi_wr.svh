@@ -155,12 +155,8 @@ class ew_tb_axi_wr;
       if (resp == EW_RESP_OKAY) mem.dut_write(addr, w.data, w.strb);
       if (w.cycle > last_cycle) last_cycle = w.cycle;
     end
-    bq.push_back('{
-                 id: a.id,
-                 resp: resp,
-                 due: last_cycle + 64'(latency) - 1,
-                 record: sb.is_record_addr(a.addr)
-                 });
+    bq.push_back('{id: a.id, resp: resp, due: last_cycle + 64'(latency) - 1,
+                 record: sb.is_record_addr(a.addr)});
   endfunction
 
 endclass

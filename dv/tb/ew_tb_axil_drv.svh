@@ -10,7 +10,7 @@ class ew_tb_axil_drv;
 
   virtual ew_tb_axil_if vif;
   bit                   order_random = 1'b0;  // AW and W in random order
-  int unsigned          stall_pct = 0;  // VALID delays and BREADY, RREADY low
+  int unsigned          stall_pct    = 0;  // VALID delays and BREADY, RREADY low
 
   function new(virtual ew_tb_axil_if port_vif);
     vif = port_vif;

@@ -6,72 +6,72 @@
 class ew_tb_cmd;
 
   // Shape
-  bit              [15:0] tag;
-  int unsigned            groups;
-  int unsigned            tokens;
-  int unsigned            dcode;
-  int unsigned            len;
-  int unsigned            mask_mode             = int'(EW_MASK_NONE);
-  bit                     window_en             = 1'b0;
-  int unsigned            window                = 0;
-  bit              [ 7:0] tree            [ 8];
-  bit              [15:0] part_pages            = 256;
-  real                    sharpness             = 1.0;
-  bit                     poison                = 1'b1;  // nonfinite data where no row looks
-  int                     fault_lpage           = -1;  // all-ones block-table entry
-  int unsigned            extra_shift           = 0;
-  bit                     fp8                   = 1'b0;
-  bit                     append                = 1'b0;
+  bit [15:0] tag;
+  int unsigned groups;
+  int unsigned tokens;
+  int unsigned dcode;
+  int unsigned len;
+  int unsigned mask_mode = int'(EW_MASK_NONE);
+  bit window_en = 1'b0;
+  int unsigned window = 0;
+  bit [7:0] tree[8];
+  bit [15:0] part_pages = 256;
+  real sharpness = 1.0;
+  bit poison = 1'b1;  // nonfinite data where no row looks
+  int fault_lpage = -1;  // all-ones block-table entry
+  int unsigned extra_shift = 0;
+  bit fp8 = 1'b0;
+  bit append = 1'b0;
 
   // Data ranges, as biased BF16 exponents
-  int                     q_emin                = 121;
-  int                     q_emax                = 127;
-  int                     k_emin                = 121;
-  int                     k_emax                = 127;
-  int                     v_emin                = 118;
-  int                     v_emax                = 127;
-  bit                     v_positive            = 1'b0;
+  int q_emin = 121;
+  int q_emax = 127;
+  int k_emin = 121;
+  int k_emax = 127;
+  int v_emin = 118;
+  int v_emax = 127;
+  bit v_positive = 1'b0;
 
   // Directed data
-  bit                     scale_given           = 1'b0;
-  bit              [31:0] scale_bits;
-  int                     dominant              = -1;  // position whose key follows query row 0
-  int                     dominant_exp          = 0;
-  int                     cancel_col            = -1;  // column whose visible values cancel in pairs
-  int                     residual_exp          = 0;
-  bit                     check_accuracy        = 1'b1;
+  bit scale_given = 1'b0;
+  bit [31:0] scale_bits;
+  int dominant = -1;  // position whose key follows query row 0
+  int dominant_exp = 0;
+  int cancel_col = -1;  // column whose visible values cancel in pairs
+  int residual_exp = 0;
+  bit check_accuracy = 1'b1;
 
   // Layout
-  int unsigned            dim;
-  int unsigned            rows;
-  int unsigned            block_bytes;
-  int unsigned            page_shift;
-  int unsigned            first_page;
-  int unsigned            last_page;
-  int unsigned            ppage           [];
-  longint unsigned        bt_base;
-  longint unsigned        k_base;
-  longint unsigned        v_base;
-  longint unsigned        q_addr;
-  longint unsigned        o_addr;
-  longint unsigned        lse_addr;
-  longint unsigned        out_span;
-  longint unsigned        lse_span;
-  bit              [31:0] scale_c;
-  bit              [31:0] words           [32];
-  longint unsigned        desc_addr;
-  bit              [31:0] rec             [ 8];
-  int unsigned            fetched         [int unsigned];  // logical page by physical page
+  int unsigned dim;
+  int unsigned rows;
+  int unsigned block_bytes;
+  int unsigned page_shift;
+  int unsigned first_page;
+  int unsigned last_page;
+  int unsigned ppage[];
+  longint unsigned bt_base;
+  longint unsigned k_base;
+  longint unsigned v_base;
+  longint unsigned q_addr;
+  longint unsigned o_addr;
+  longint unsigned lse_addr;
+  longint unsigned out_span;
+  longint unsigned lse_span;
+  bit [31:0] scale_c;
+  bit [31:0] words[32];
+  longint unsigned desc_addr;
+  bit [31:0] rec[8];
+  int unsigned fetched[int unsigned];  // logical page by physical page
 
   // Set and read by the environment and scoreboard through the handle, which
   // the linter does not follow
   // verilator lint_off UNUSEDSIGNAL
-  bit                     high;
-  bit                     accepted;
-  bit                     key_seen;
-  longint unsigned        accept_cycle;
-  longint unsigned        first_key_cycle;
-  longint unsigned        record_aw_cycle;
+  bit high;
+  bit accepted;
+  bit key_seen;
+  longint unsigned accept_cycle;
+  longint unsigned first_key_cycle;
+  longint unsigned record_aw_cycle;
   // verilator lint_on UNUSEDSIGNAL
 
   function new(bit [15:0] tag_value, int unsigned groups_value, int unsigned tokens_value,

@@ -187,9 +187,27 @@ class ew_tb_csr_tests extends ew_tb_tests;
   task t_regs();
     reg_t regs[$];
     bit [11:0] unmapped[] = '{
-        12'h00C, 12'h01C, 12'h034, 12'h03C, 12'h054, 12'h05C, 12'h074, 12'h07C,
-        12'h088, 12'h09C, 12'h0AC, 12'h0BC, 12'h0CC, 12'h0D4, 12'h0FC, 12'h194,
-        12'h198, 12'h1FC, 12'h200, 12'h800, 12'hFFC
+        12'h00C,
+        12'h01C,
+        12'h034,
+        12'h03C,
+        12'h054,
+        12'h05C,
+        12'h074,
+        12'h07C,
+        12'h088,
+        12'h09C,
+        12'h0AC,
+        12'h0BC,
+        12'h0CC,
+        12'h0D4,
+        12'h0FC,
+        12'h194,
+        12'h198,
+        12'h1FC,
+        12'h200,
+        12'h800,
+        12'hFFC
     };
     bit [11:0] rings[3] = '{EW_CSR_NRING_BASE_LO, EW_CSR_HRING_BASE_LO, EW_CSR_CRING_BASE_LO};
     bit [31:0] data;
@@ -353,14 +371,20 @@ class ew_tb_csr_tests extends ew_tb_tests;
   endtask
 
   task t_busy();
-    ew_tb_cmd  first;
-    ew_tb_cmd  second;
-    reg_t      rings[$];
+    ew_tb_cmd first;
+    ew_tb_cmd second;
+    reg_t rings[$];
     bit [31:0] data;
     bit [11:0] ring_regs[] = '{
-        EW_CSR_NRING_BASE_LO, EW_CSR_NRING_BASE_HI, EW_CSR_NRING_SIZE,
-        EW_CSR_HRING_BASE_LO, EW_CSR_HRING_BASE_HI, EW_CSR_HRING_SIZE,
-        EW_CSR_CRING_BASE_LO, EW_CSR_CRING_BASE_HI, EW_CSR_CRING_SIZE
+        EW_CSR_NRING_BASE_LO,
+        EW_CSR_NRING_BASE_HI,
+        EW_CSR_NRING_SIZE,
+        EW_CSR_HRING_BASE_LO,
+        EW_CSR_HRING_BASE_HI,
+        EW_CSR_HRING_SIZE,
+        EW_CSR_CRING_BASE_LO,
+        EW_CSR_CRING_BASE_HI,
+        EW_CSR_CRING_SIZE
     };
 
     env.csr.stall_pct = CSR_STALL_PCT;
@@ -467,11 +491,8 @@ class ew_tb_csr_tests extends ew_tb_tests;
     // The second descriptor of the normal ring answers SLVERR once. The model
     // is not told, because the descriptor is read again after the resume.
     env.submit(c[0], 1'b0);
-    env.mem.read_errors.push_back('{
-        lo: env.nring_base + 128,
-        hi: env.nring_base + 256,
-        resp: EW_RESP_SLVERR
-    });
+    env.mem.read_errors.push_back('{lo: env.nring_base + 128, hi: env.nring_base + 256,
+                                  resp: EW_RESP_SLVERR});
     env.submit(c[1], 1'b0);
     env.submit(c[2], 1'b0);
     env.ring_doorbell();
@@ -519,7 +540,8 @@ class ew_tb_csr_tests extends ew_tb_tests;
   endfunction
 
   task snapshot(bit clear, output stats_t stats);
-    env.csr.write(EW_CSR_STAT_CTRL, (1 << EW_STAT_CTRL_SNAPSHOT) | (32'(clear) << EW_STAT_CTRL_CLEAR));
+    env.csr.write(EW_CSR_STAT_CTRL,
+                  (1 << EW_STAT_CTRL_SNAPSHOT) | (32'(clear) << EW_STAT_CTRL_CLEAR));
     read_copies(stats);
   endtask
 
@@ -578,8 +600,8 @@ class ew_tb_csr_tests extends ew_tb_tests;
     longint unsigned slack = BUSY_SLACK * (to.descriptors - from.descriptors);
     expect_count("STAT_CPL_NORMAL", sum[EW_STAT_CPL_NORMAL],
                  to.class_records[0] - from.class_records[0]);
-    expect_count("STAT_CPL_HIGH", sum[EW_STAT_CPL_HIGH], to.class_records[1] - from.class_records[1]
-                 );
+    expect_count("STAT_CPL_HIGH", sum[EW_STAT_CPL_HIGH],
+                 to.class_records[1] - from.class_records[1]);
     expect_count("STAT_ERR_INVALID", sum[EW_STAT_ERR_INVALID],
                  to.status_records[EW_ST_INVALID] - from.status_records[EW_ST_INVALID]);
     expect_count("STAT_ERR_PAGEFAULT", sum[EW_STAT_ERR_PAGEFAULT],
@@ -594,8 +616,10 @@ class ew_tb_csr_tests extends ew_tb_tests;
                  to.kv_bursts[0] - from.kv_bursts[0]);
     expect_count("STAT_RD1_KV_BURSTS", sum[EW_STAT_RD1_KV_BURSTS],
                  to.kv_bursts[1] - from.kv_bursts[1]);
-    expect_count("STAT_RD0_BYTES", sum[EW_STAT_RD0_BYTES], 64 * (to.rd_beats[0] - from.rd_beats[0]));
-    expect_count("STAT_RD1_BYTES", sum[EW_STAT_RD1_BYTES], 64 * (to.rd_beats[1] - from.rd_beats[1]));
+    expect_count("STAT_RD0_BYTES", sum[EW_STAT_RD0_BYTES],
+                 64 * (to.rd_beats[0] - from.rd_beats[0]));
+    expect_count("STAT_RD1_BYTES", sum[EW_STAT_RD1_BYTES],
+                 64 * (to.rd_beats[1] - from.rd_beats[1]));
     expect_count("STAT_WR_BYTES", sum[EW_STAT_WR_BYTES], 64 * (to.wr_beats - from.wr_beats));
     expect_count("STAT_SAT_ELEMS", sum[EW_STAT_SAT_ELEMS], 0);
     expect_count("STAT_HIGH_LAT_MAX", latency_max, latency_want);
@@ -608,7 +632,8 @@ class ew_tb_csr_tests extends ew_tb_tests;
     foreach (sum[i]) begin
       if (i inside {EW_STAT_STALL_TRACKER, EW_STAT_STALL_STAGING, EW_STAT_STALL_OUTPUT} &&
           sum[i] > busy) begin
-        $display("ERROR test: stall counter %0d is %0d, above the %0d busy cycles", i, sum[i], busy);
+        $display("ERROR test: stall counter %0d is %0d, above the %0d busy cycles", i, sum[i],
+                 busy);
         stat_errors++;
       end
     end
@@ -642,17 +667,17 @@ class ew_tb_csr_tests extends ew_tb_tests;
   endtask
 
   task t_stats();
-    stats_t          zero;
-    stats_t          early;
-    stats_t          late;
-    stats_t          again;
-    stats_t          sum;
-    tally_t          start;
-    tally_t          finish_tally;
-    longint unsigned lat_before;
-    longint unsigned lat_after;
-    longint unsigned lat_want;
-    bit       [31:0] data;
+    stats_t                 zero;
+    stats_t                 early;
+    stats_t                 late;
+    stats_t                 again;
+    stats_t                 sum;
+    tally_t                 start;
+    tally_t                 finish_tally;
+    longint unsigned        lat_before;
+    longint unsigned        lat_after;
+    longint unsigned        lat_want;
+    bit              [31:0] data;
 
     env.csr.stall_pct = CSR_STALL_PCT;
     setup(25, 1'b1, 4, 4, 3);
@@ -718,6 +743,17 @@ class ew_tb_csr_tests extends ew_tb_tests;
     expect_count("word above STAT_HIGH_LAT_MAX", 64'(data), 0);
     if (stat_errors != 0) $fatal(1, "test: %0d statistics differ from the testbench", stat_errors);
     env.finish();
+
+    // Reset clears the live counters and the copies
+    env.reset_dut(6);
+    read_copies(again);
+    foreach (again[i]) expect_count($sformatf("copy %0d after reset", i), again[i], 0);
+    expect_count("STAT_HIGH_LAT_MAX after reset", latency_copy, 0);
+    snapshot(1'b0, again);
+    foreach (again[i]) expect_count($sformatf("counter %0d after reset", i), again[i], 0);
+    env.csr.expect_reg(EW_CSR_STAT_DONE, 0);
+    env.csr.expect_reg(EW_CSR_STAT_ERR, 0);
+    if (stat_errors != 0) $fatal(1, "test: %0d statistics not cleared by reset", stat_errors);
   endtask
 
   // ===========================================================================

@@ -176,7 +176,11 @@ class ew_tb_env;
     int unsigned waited = 0;
 
     if (high && hring_log2 == 0) $fatal(1, "env: no high ring was set up");
-    while ((ring_tail(high) + 1) % entries == ring_head(high)) begin
+    while ((ring_tail(
+        high
+    ) + 1) % entries == ring_head(
+        high
+    )) begin
       csr.read(high ? EW_CSR_HRING_HEAD : EW_CSR_NRING_HEAD, head);
       if (high) hhead = head;
       else nhead = head;

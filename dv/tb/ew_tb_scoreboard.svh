@@ -7,45 +7,45 @@ class ew_tb_scoreboard;
 
   localparam int unsigned SHOW_LIMIT = 12;
 
-  ew_tb_mem        mem;
-  ew_tb_cmd        live[int];  // by tag
-  ew_tb_cmd        ring_cmd[longint unsigned];  // by descriptor address, until accepted
-  ew_tb_cmd        finished                                                      [$];
+  ew_tb_mem mem;
+  ew_tb_cmd live[int];  // by tag
+  ew_tb_cmd ring_cmd[longint unsigned];  // by descriptor address, until accepted
+  ew_tb_cmd finished[$];
 
   // Rings
   longint unsigned nring_base;
-  int unsigned     nring_entries;
+  int unsigned nring_entries;
   longint unsigned hring_base;
-  int unsigned     hring_entries;
+  int unsigned hring_entries;
   longint unsigned cring_base;
-  int unsigned     cring_entries;
-  int unsigned     rec_tail;  // next record slot the engine must write
-  int unsigned     sw_head;  // head last written by software
+  int unsigned cring_entries;
+  int unsigned rec_tail;  // next record slot the engine must write
+  int unsigned sw_head;  // head last written by software
 
   // Data mismatches are counted so that one run shows every failing command
-  int unsigned     mismatches;
+  int unsigned mismatches;
 
-  int unsigned     ring_full_seen;  // records that left the completion ring full
+  int unsigned ring_full_seen;  // records that left the completion ring full
 
   // Counts since reset
-  int unsigned     records;
-  int unsigned     error_records;
-  int unsigned     submitted;
-  longint unsigned class_records  [2];  // normal, high
-  longint unsigned status_records [8];
-  longint unsigned kv_bursts      [2];  // by read port
+  int unsigned records;
+  int unsigned error_records;
+  int unsigned submitted;
+  longint unsigned class_records[2];  // normal, high
+  longint unsigned status_records[8];
+  longint unsigned kv_bursts[2];  // by read port
   longint unsigned record_bs;
 
   // Busy intervals, from the first ARVALID of a descriptor read to the B
   // handshake of a completion record
-  longint unsigned busy_starts    [$];
-  longint unsigned busy_ends      [$];
+  longint unsigned busy_starts[$];
+  longint unsigned busy_ends[$];
 
   // First key read latency of each high-class command, by first key AR cycle
-  longint unsigned high_latency   [longint unsigned];
+  longint unsigned high_latency[longint unsigned];
 
   // Accuracy dump
-  int              dump_fd;
+  int dump_fd;
 
   function new(ew_tb_mem memory);
     mem     = memory;
@@ -257,7 +257,8 @@ class ew_tb_scoreboard;
     live.delete(tag);
     finished.push_back(c);
     if (dump_fd != 0 && c.accuracy_wanted()) dump(c);
-    if (c.status() == 0 && !c.accuracy_wanted()) $display("sb: %s compared with the model only", c.describe());
+    if (c.status() == 0 && !c.accuracy_wanted())
+      $display("sb: %s compared with the model only", c.describe());
   endfunction
 
   // Engine bytes against model bytes, sentinels included

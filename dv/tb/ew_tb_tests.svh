@@ -523,7 +523,7 @@ class ew_tb_tests;
     setup();
     foreach (scales[i]) begin
       for (int unsigned dcode = 0; dcode <= 2; dcode++) begin
-        ew_tb_cmd c = cmd(2, 1, dcode, LIMIT_LENGTHS[(i + dcode) % 3]);
+        ew_tb_cmd c = cmd(2, 1, dcode, LIMIT_LENGTHS[(i+dcode)%3]);
         c.set_scale(scales[i]);
 
         // Keys near 2^-70 keep the 2^73 scores in range

@@ -130,12 +130,12 @@ module tb_top;
   // ===========================================================================
 
   initial begin
-    ew_tb_env    env;
-    ew_tb_csr_tests tests;
-    string       name;
-    int unsigned seed;
-    int unsigned latency;
-    bit   [31:0] build;
+    ew_tb_env              env;
+    ew_tb_csr_tests        tests;
+    string                 name;
+    int unsigned           seed;
+    int unsigned           latency;
+    bit             [31:0] build;
 
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=name given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -174,6 +174,28 @@ module tb_top;
     tests.run(name);
     $display("TEST PASSED");
     $finish;
+  end
+
+  // ===========================================================================
+  // Handshake trace
+  // ===========================================================================
+
+  longint unsigned trace_from;
+  longint unsigned trace_to;
+
+  initial begin
+    if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = 0;
+  end
+
+  always @(posedge clk) begin
+    if (cycle >= trace_from && cycle < trace_to) begin
+      $display("trace %0d csr aw %b%b w %b%b b %b%b ar %b%b r %b%b wr aw %b%b %h w %b%b%b b %b%b",
+               cycle, axil_if.awvalid, axil_if.awready, axil_if.wvalid, axil_if.wready,
+               axil_if.bvalid, axil_if.bready, axil_if.arvalid, axil_if.arready, axil_if.rvalid,
+               axil_if.rready, wr_if.awvalid, wr_if.awready, wr_if.awaddr, wr_if.wvalid,
+               wr_if.wready, wr_if.wlast, wr_if.bvalid, wr_if.bready);
+    end
   end
 
   // ===========================================================================
