@@ -31,6 +31,7 @@ class ew_tb_axi_rd;
   int unsigned         since_reset;
   longint unsigned     bursts;
   longint unsigned     beats;
+  longint unsigned     beat_cycles                                     [         $];
   longint unsigned     ar_since;  // first cycle of the current ARVALID
   bit                  ar_waiting;
 
@@ -85,6 +86,7 @@ class ew_tb_axi_rd;
       burst_t b = pending[current];
       longint unsigned addr = b.addr + 64 * b.beat;
       beats++;
+      beat_cycles.push_back(now);
       sb.on_read_beat(addr, b.beat == b.len, now);
       b.beat++;
       if (b.beat > b.len) begin

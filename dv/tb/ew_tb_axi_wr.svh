@@ -43,6 +43,7 @@ class ew_tb_axi_wr;
   int unsigned         since_reset;
   longint unsigned     bursts;
   longint unsigned     beats;
+  longint unsigned     beat_cycles [$];
 
   function new(virtual ew_tb_axi_if port_vif, ew_tb_mem memory, ew_tb_scoreboard board);
     vif = port_vif;
@@ -98,6 +99,7 @@ class ew_tb_axi_wr;
     if (vif.wvalid && vif.wready) begin
       wq.push_back('{data: vif.wdata, strb: vif.wstrb, last: vif.wlast, cycle: now});
       beats++;
+      beat_cycles.push_back(now);
     end
 
     // Complete bursts

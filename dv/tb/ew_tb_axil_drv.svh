@@ -9,8 +9,10 @@ class ew_tb_axil_drv;
   localparam int unsigned DELAY_MAX = 3;
 
   virtual ew_tb_axil_if vif;
-  bit                   order_random = 1'b0;  // AW and W in random order
-  int unsigned          stall_pct    = 0;  // VALID delays and BREADY, RREADY low
+  bit order_random = 1'b0;  // AW and W in random order
+  int unsigned stall_pct = 0;  // VALID delays and BREADY, RREADY low
+  longint unsigned aw_cycle;  // handshakes of the last write
+  longint unsigned w_cycle;
 
   function new(virtual ew_tb_axil_if port_vif);
     vif = port_vif;
@@ -22,6 +24,11 @@ class ew_tb_axil_drv;
     vif.arvalid <= 1'b0;
     vif.bready  <= 1'b1;
     vif.rready  <= 1'b1;
+  endfunction
+
+  // Cycle of the later of the last write's AW and W handshakes
+  function longint unsigned write_taken();
+    return (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
   endfunction
 
   function bit stall();
@@ -50,11 +57,13 @@ class ew_tb_axil_drv;
     while (!(aw_done && w_done)) begin
       @(posedge vif.clk);
       if (vif.awvalid && vif.awready) begin
-        aw_done = 1'b1;
+        aw_done  = 1'b1;
+        aw_cycle = vif.cycle;
         vif.awvalid <= 1'b0;
       end
       if (vif.wvalid && vif.wready) begin
-        w_done = 1'b1;
+        w_done  = 1'b1;
+        w_cycle = vif.cycle;
         vif.wvalid <= 1'b0;
       end
       if (aw_delay != 0) aw_delay--;

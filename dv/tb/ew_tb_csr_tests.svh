@@ -542,8 +542,37 @@ class ew_tb_csr_tests extends ew_tb_tests;
   task snapshot(bit clear, output stats_t stats);
     env.csr.write(EW_CSR_STAT_CTRL,
                   (1 << EW_STAT_CTRL_SNAPSHOT) | (32'(clear) << EW_STAT_CTRL_CLEAR));
+    boundary = env.csr.write_taken();
     read_copies(stats);
   endtask
+
+  // A snapshot holds the port handshakes before the later of its AW and W handshakes
+  longint unsigned boundary;
+
+  function void compare_ports(string label, stats_t stats, longint unsigned from,
+                              longint unsigned to);
+    ew_tb_scoreboard sb = env.sb;
+    expect_count({label, " STAT_CPL_NORMAL"}, stats[EW_STAT_CPL_NORMAL], sb.count_between(
+                 sb.class_cycles[0], from, to));
+    expect_count({label, " STAT_CPL_HIGH"}, stats[EW_STAT_CPL_HIGH], sb.count_between(
+                 sb.class_cycles[1], from, to));
+    expect_count({label, " STAT_ERR_INVALID"}, stats[EW_STAT_ERR_INVALID], sb.count_between(
+                 sb.status_cycles[EW_ST_INVALID], from, to));
+    expect_count({label, " STAT_ERR_PAGEFAULT"}, stats[EW_STAT_ERR_PAGEFAULT], sb.count_between(
+                 sb.status_cycles[EW_ST_PAGEFAULT], from, to));
+    expect_count({label, " STAT_ERR_RDERR"}, stats[EW_STAT_ERR_RDERR], sb.count_between(
+                 sb.status_cycles[EW_ST_RDERR], from, to));
+    expect_count({label, " STAT_ERR_WRERR"}, stats[EW_STAT_ERR_WRERR], sb.count_between(
+                 sb.status_cycles[EW_ST_WRERR], from, to));
+    foreach (env.rd[i]) begin
+      expect_count($sformatf("%s KV bursts on port %0d", label, i), stats[EW_STAT_RD0_KV_BURSTS+i],
+                   sb.count_between(sb.kv_cycles[i], from, to));
+      expect_count($sformatf("%s read bytes on port %0d", label, i), stats[EW_STAT_RD0_BYTES+i],
+                   64 * sb.count_between(env.rd[i].beat_cycles, from, to));
+    end
+    expect_count({label, " STAT_WR_BYTES"}, stats[EW_STAT_WR_BYTES], 64 * sb.count_between(
+                 env.wr.beat_cycles, from, to));
+  endfunction
 
   // The copies are read in a random order to show they do not move
   task read_copies(output stats_t stats);
@@ -674,6 +703,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
     stats_t                 sum;
     tally_t                 start;
     tally_t                 finish_tally;
+    longint unsigned        split;
     longint unsigned        lat_before;
     longint unsigned        lat_after;
     longint unsigned        lat_want;
@@ -694,6 +724,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
     traffic(0);
     env.wait_cycles(stim_range(2500, 800));
     snapshot(1'b1, early);
+    split = boundary;
     lat_before = latency_copy;
     show("first interval", early);
     traffic(1);
@@ -704,6 +735,9 @@ class ew_tb_csr_tests extends ew_tb_tests;
     lat_after = latency_copy;
     show("second interval", late);
     foreach (sum[i]) sum[i] = early[i] + late[i];
+    $display("test: snapshot and clear at cycle %0d", split);
+    compare_ports("first interval", early, start.cycle, split);
+    compare_ports("second interval", late, split, finish_tally.cycle);
     lat_want = env.sb.high_latency_max(start.cycle);
     $display("test: high-class first key read latency, worst %0d cycles", lat_want);
     compare(sum, early[EW_STAT_BUSY] + late[EW_STAT_BUSY], start, finish_tally,

@@ -34,6 +34,10 @@ class ew_tb_scoreboard;
   longint unsigned class_records[2];  // normal, high
   longint unsigned status_records[8];
   longint unsigned kv_bursts[2];  // by read port
+  longint unsigned kv_cycles[2][$];
+  longint unsigned class_cycles[2][$];  // record B handshakes by class
+  longint unsigned status_cycles[8][$];  // and by status
+  bit [3:0] record_kinds[$];  // class and status of records awaiting B
   longint unsigned record_bs;
 
   // Busy intervals, from the first ARVALID of a descriptor read to the B
@@ -76,6 +80,10 @@ class ew_tb_scoreboard;
     foreach (class_records[i]) class_records[i] = 0;
     foreach (status_records[i]) status_records[i] = 0;
     foreach (kv_bursts[i]) kv_bursts[i] = 0;
+    foreach (kv_cycles[i]) kv_cycles[i].delete();
+    foreach (class_cycles[i]) class_cycles[i].delete();
+    foreach (status_cycles[i]) status_cycles[i].delete();
+    record_kinds.delete();
     busy_starts.delete();
     busy_ends.delete();
     high_latency.delete();
@@ -121,6 +129,7 @@ class ew_tb_scoreboard;
       ew_tb_cmd c = live[tag];
       if (c.kv_burst(addr, len, 1'b1)) begin
         kv_bursts[port]++;
+        kv_cycles[port].push_back(now);
         if (c.high && c.accepted && !c.key_seen) begin
           c.key_seen        = 1'b1;
           c.first_key_cycle = now;
@@ -130,6 +139,7 @@ class ew_tb_scoreboard;
       end
       if (c.kv_burst(addr, len, 1'b0)) begin
         kv_bursts[port]++;
+        kv_cycles[port].push_back(now);
         return;
       end
     end
@@ -140,8 +150,19 @@ class ew_tb_scoreboard;
   endfunction
 
   function void on_record_b(longint unsigned now);
+    bit [3:0] kind = record_kinds.pop_front();
     busy_ends.push_back(now);
     record_bs++;
+    class_cycles[kind[3]].push_back(now);
+    status_cycles[kind[2:0]].push_back(now);
+  endfunction
+
+  // Events of a queue in [from, to)
+  function longint unsigned count_between(longint unsigned cycles[$], longint unsigned from,
+                                          longint unsigned to);
+    longint unsigned count = 0;
+    foreach (cycles[i]) if (cycles[i] >= from && cycles[i] < to) count++;
+    return count;
   endfunction
 
   // Cycles in [from, to) with more descriptor reads started than records answered
@@ -222,6 +243,7 @@ class ew_tb_scoreboard;
     rec_tail = (rec_tail + 1) % cring_entries;
     if ((rec_tail + 1) % cring_entries == sw_head) ring_full_seen++;
     tag = data[256*half+:16];
+    record_kinds.push_back({live.exists(int'(tag)) && live[int'(tag)].high, data[256*half+16+:3]});
     if (live.exists(int'(tag))) live[int'(tag)].record_aw_cycle = aw_cycle;
   endfunction
 
