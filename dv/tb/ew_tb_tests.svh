@@ -460,20 +460,20 @@ class ew_tb_tests;
 
   function void shape_limit(ew_tb_cmd c, limit_e limit, int unsigned index);
     case (limit)
-      // q near 2^120 against keys near 2^-115, so E is far above the bias
+      // q up to the largest BF16 exponent against keys down to the smallest
       LIMIT_BIG_Q: begin
-        c.q_emin = 238;
-        c.q_emax = 246;
-        c.k_emin = 8;
-        c.k_emax = 14;
+        c.q_emin = 246;
+        c.q_emax = 254;
+        c.k_emin = 1;
+        c.k_emax = 7;
       end
 
-      // q' near 2^-118 against keys near 2^116
+      // q' near 2^-122 against keys up to the largest BF16 exponent
       LIMIT_SMALL_Q: begin
-        c.q_emin = 8;
-        c.q_emax = 14;
-        c.k_emin = 240;
-        c.k_emax = 246;
+        c.q_emin = 6;
+        c.q_emax = 10;
+        c.k_emin = 248;
+        c.k_emax = 254;
       end
 
       // Values up to the largest BF16 exponent, so partial sums pass 2^128
