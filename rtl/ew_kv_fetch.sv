@@ -254,6 +254,9 @@ module ew_kv_fetch
   a_stage_free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stage_free_q[0] <= STAGE_FREE_W'(STAGE_UNITS)) && (stage_free_q[1] <= STAGE_FREE_W'(STAGE_UNITS)));
+  a_stage_free_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(stage_free_q[0]) == 32'(u_plan.kfree_q)) && (32'(stage_free_q[1]) == 32'(u_plan.vfree_q)));
   a_abort_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (abort_o != '0) |=> (abort_o & $past(
       abort_o
