@@ -58,6 +58,12 @@ module ew_kv_fetch_fv
   ew_stage_page_t                          stage_page;
   logic           [    EW_SLOTS-1:0]       abort;
 
+  logic [1:0]               stat_ar_page;
+  logic [1:0]               stat_ar_key;
+  logic [1:0][EW_CMD_W-1:0] stat_ar_cmd;
+  logic                     stat_trk_stall;
+  logic                     stat_stage_stall;
+
   ew_kv_fetch #(
       .CFG(CFG)
   ) u_dut (
@@ -93,7 +99,12 @@ module ew_kv_fetch_fv
       .stage_page_o      (stage_page),
       .stage_free_valid_i(stage_free_valid_i),
       .stage_free_units_i(stage_free_units_i),
-      .abort_o           (abort)
+      .abort_o           (abort),
+      .stat_ar_page_o    (stat_ar_page),
+      .stat_ar_key_o     (stat_ar_key),
+      .stat_ar_cmd_o     (stat_ar_cmd),
+      .stat_trk_stall_o  (stat_trk_stall),
+      .stat_stage_stall_o(stat_stage_stall)
   );
 
   // ===========================================================================

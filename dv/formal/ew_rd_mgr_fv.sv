@@ -83,6 +83,10 @@ module ew_rd_mgr_fv
   ew_rd_rsp_t                        cl_rsp;
   logic           [    EW_SLOTS-1:0] kill;
   logic           [             1:0] kill_resp;
+  logic                              stat_ar_page;
+  logic                              stat_ar_key;
+  logic           [    EW_CMD_W-1:0] stat_ar_cmd;
+  logic                              stat_trk_stall;
 
   ew_rd_mgr #(
       .CFG (CFG),
@@ -120,7 +124,11 @@ module ew_rd_mgr_fv
       .cl_rsp_valid_o    (cl_rsp_valid),
       .cl_rsp_o          (cl_rsp),
       .kill_o            (kill),
-      .kill_resp_o       (kill_resp)
+      .kill_resp_o       (kill_resp),
+      .stat_ar_page_o    (stat_ar_page),
+      .stat_ar_key_o     (stat_ar_key),
+      .stat_ar_cmd_o     (stat_ar_cmd),
+      .stat_trk_stall_o  (stat_trk_stall)
   );
 
   // ===========================================================================
