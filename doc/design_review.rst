@@ -9,7 +9,9 @@
 
 The plan was reviewed before design work by reviewers who had no part in it and
 who worked concrete cases through it. A second review of the plan, again by
-reading, added rows 12 to 17. Each finding is listed below with its failing
+reading, added rows 12 to 17. A review of the revised number formats, by a
+reviewer who was given only the requirements and the draft of section 4,
+added rows 19 to 26. Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
 
@@ -48,7 +50,8 @@ here that is listed in section 10 does not yet pass.
      - high
      - q' and p keep 24 significand bits, the exp2 table is accurate to about
        2^-22, scores keep 32 fraction bits, and split-K bounds every FP32 sum.
-       The budget is checked in float64 before the datapath RTL.
+       The budget is checked in float64 before the datapath RTL. These widths
+       were later found short of the target and replaced (row 18).
      - ``model_accuracy`` and ``make accuracy`` (section 6.4)
    * - 4
      - A high command (G = 8, D = 256) accepted while a normal one holds 56
@@ -159,3 +162,77 @@ here that is listed in section 10 does not yet pass.
        (section 3.8), and the testbench's memory model drops its outstanding
        transactions on reset.
      - ``top_reset_mid``, ``unit_kv_fetch`` (reset in mid-traffic)
+   * - 18
+     - With FP32 accumulators and 24-bit q' and p, outputs that nearly cancel
+       reached 26.7 and 25.2 ULP (``top_random8``, ``top_random10``), and BF16
+       at D = 64 with 131,072 tokens gave 99.80% within 1 ULP.
+     - high
+     - The number formats of section 4: exact X40 q', X40 p, 56-bit exact score
+       sums, a coarse and a fine exp2 table, and wide accumulators. The budget
+       of section 6.3 leaves BF16 rounding as the only visible term.
+     - ``model_unit``, ``make accuracy`` (section 6.3), ``top_random8``,
+       ``top_random10``, ``top_num_cancel``, ``top_num_big_v``
+   * - 19
+     - Wide add of the first draft raised the exponent on every call, so the
+       split-K merge lost one bit per partition: 39 one-token partitions gave
+       1.1875 instead of 1.234375 (6 ULP), and the exponent overflowed after
+       about 1,800 merges.
+     - high
+     - The wide add raises the exponent only when an operand is within a factor
+       of four of the mantissa's range (section 4.5).
+     - ``model_unit`` (split-K against one partition), ``unit_out_array``
+   * - 20
+     - A floor on every alignment shift of the accumulator biased each add by
+       half an LSB. Over 131,072 tokens the bias reached 2^-26.1 of the column
+       spread, above the 2^-30 that the target needs.
+     - high
+     - Both alignment shifts of the accumulator add round to nearest even.
+     - ``model_unit`` (wide accumulator against exact sums), ``make accuracy``
+   * - 21
+     - The accumulator image grows from 32 to 61 bits per element, so a suspend
+       image is 16 KB rather than the 8 rows by 256 FP32 of the requirements,
+       and a save or restore takes 128 cycles at 128 bytes per cycle.
+     - medium
+     - None in the formats, because the accuracy target needs the width. The
+       suspend store is to be sized for 16 KB images, and the deviation is
+       listed in section 10.
+     - not built (preemption)
+   * - 22
+     - Scores saturate at 16.32, so two tokens with scores 33,424 and 39,170
+       both saturate and the engine averages their values where float64 picks
+       one.
+     - medium
+     - None. Scores of 2^15 or more in magnitude are outside the accurate
+       domain, which section 4.3 states.
+     - ``unit_score_array`` (sums at the saturation bounds),
+       ``top_num_saturate``
+   * - 23
+     - The score alignment error scales with the largest product
+       max(abs(q')) x max(abs(k)), and beyond about 2^11 it exceeds the budget.
+     - medium
+     - None. Section 4.3 states the domain.
+     - ``top_num_big_q``, ``top_num_small_q``
+   * - 24
+     - With FP8, pv = rnd40(p x vs) flushes below 2^-126 while l still counts
+       the token's p24, so a V scale below 2^-62 can change an output's sign.
+     - low
+     - None. V scales below 2^-62 are outside the accurate domain (section 4.4).
+     - FP8 scale tests
+   * - 25
+     - An accumulator that cancelled exactly to zero kept its large exponent,
+       so later small products kept only the old resolution (about 500 ULP for
+       +2^40, -2^40 and then small values).
+     - low
+     - An accumulator at zero takes the next product at full precision. A
+       column that nearly cancels after far larger values keeps the resolution
+       of its peak, which section 4.5 states.
+     - ``unit_out_array`` (cancellation followed by small products),
+       ``top_num_cancel``
+   * - 26
+     - Two implementations could differ on a zero q' element's significand, the
+       product sign, subnormal k and v, the fields of a NaN accumulator, empty
+       partitions, a masked page with a nonfinite V scale, the D = 128 indices
+       and the final rounding.
+     - low
+     - Each rule is stated in section 4.
+     - ``model_unit``, unit testbenches

@@ -192,8 +192,11 @@ After the last page of a pass it emits one ``ew_rowstate_t``.
 The output array pairs each probability with the value chunks of the same token
 of the same page and accumulates (section 4.5). After the last token of a job
 with ``pass_last`` it drains the pass: for each row 0 to 7 and each accumulator
-0 to 3, one ``ew_drain_t`` of 64 FP32 values, with ``last`` on the final beat.
-It clears its accumulators as they drain.
+0 to 3, one ``ew_drain_t`` of 64 wide accumulator images (``ew_wacc_t``), with
+``last`` on the final beat. An accumulator is set fresh at its first touch in a
+partition, so the drain does not clear it. The drain starts in the cycle after
+the pass's last value chunk, because the last four chunks go to accumulators 0
+to 3 in the order the drain reads them.
 
 Merge and finalize pairs each drain with the pass's row state, forms the outputs
 (section 4.7), and sends write requests: each row's outputs as bursts of at most
@@ -206,15 +209,15 @@ Each probability carries the pass's first error as of the end of its page, and
 the row state and every drain beat carry the pass's first error from either
 stream. The output array treats a token with ``nodata`` as masked, drains rows 0
 to ``rows - 1``, and takes no input after a pass's last token until its drain is
-done (about ``4 x rows + 5`` cycles). Output bursts stay within one row and break
+done (about ``4 x rows + 1`` cycles). Output bursts stay within one row and break
 at 256-byte boundaries. Row r's LSE goes in the 4-byte lane ``lse_addr[5:2] + r``
 of its beat. In finalize a NaN row outranks a row that saw no token. Merge and
 finalize takes the next row state only after the previous pass's LSE and end
 requests are queued.
 
 Latencies with idle units are nine cycles from a page's last score to its first
-probability, six cycles from a pass's last value chunk to its first drain beat,
-and six to nine cycles (D = 256 to 64) from the first drain beat to the first
+probability, one cycle from a pass's last value chunk to its first drain beat,
+and six to ten cycles (D = 256 to 64) from the first drain beat to the first
 write beat.
 
 5.8 Write path

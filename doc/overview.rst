@@ -61,8 +61,8 @@ KV fetch engine        ``ew_kv_fetch``     two AXI4 read managers, 64 trackers e
 KV staging buffer      ``ew_kv_stage``     8 key and 8 value slots of 4 KB in 32 SRAM macros, per-token readiness
 query loader           ``ew_query_load``   query rows, softmax scale, masks, two query buffers
 score array            ``ew_score_array``  8 x 64 products per cycle, block floating-point sum
-online softmax         ``ew_softmax``      running maximum, exp2 table, running sum, rescale
-output array           ``ew_out_array``    8 x 64 FP32 multiply-adds per cycle into 8 x 256 accumulators
+online softmax         ``ew_softmax``      running maximum, coarse and fine exp2 tables, running sum, rescale
+output array           ``ew_out_array``    8 x 64 multiply-adds per cycle into 8 x 256 wide accumulators
 merge and finalize     ``ew_merge_fin``    partial sums, reciprocal, BF16 rounding, log-sum-exp
 write path             ``ew_write_path``   AXI4 write manager, B tracking, completions
 =====================  ==================  ====================================================

@@ -49,14 +49,22 @@ The tests are listed below by level.
 =======================  ================================================================================
 test                     what it checks
 =======================  ================================================================================
-``model_unit``           model kernels against float64 and hand values, every descriptor rule, masks, NaN
-                         rules, split-K, append and error statuses (239 checks)
+``model_unit``           model kernels against float64, exact rationals and hand values, the generated
+                         tables against the model's own, every descriptor rule, masks, NaN rules, split-K,
+                         append and error statuses (319 checks)
 ``model_accuracy``       model against float64 on zero-mean inputs, BF16 and FP8, D = 64, 128 and 256,
                          L = 256 and 4,096: at least 99.9% within 1 ULP and none beyond 4, misses printed
-``unit_score_array``     scores bit for bit against ``ew_k_score``: D = 64 to 256, extreme exponents,
-                         saturation, nonfinite keys and queries, empty tokens, masks, backpressure
-``unit_query_load``      q' and exponent bounds against the model, mask bits against section 4.8
-``unit_softmax``         probabilities, rescales and row state against the model kernels
+``unit_score_array``     scores bit for bit against ``ew_k_score``: D = 64 to 256, q' at exponents 1 and
+                         254, products at shifts 45 and 46, sums built at the saturation bounds,
+                         nonfinite keys and queries, empty tokens, masks, backpressure
+``unit_query_load``      q' and exponent bounds against the model (exponents 1 and 254, overflow and flush
+                         of q x c), mask bits against section 4.8
+``unit_softmax``         p, p24, rescales and row state against the model kernels, x on integer
+                         boundaries, f all ones, i = -64 and -65, rounding ties and carries, m rising by
+                         0 to 256 or more
+``unit_out_array``       every drain image and write request bit for bit against the model kernels,
+                         extreme exponents, the big and zero rules, the exponent floor, rescales of 254
+                         and 255, exact cancellation, BF16 rounding ties, NaN values
 ``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
                          and stale discard, K one page ahead of V, port by address bit 8, reset in
                          mid-traffic, in the default and small builds
@@ -65,7 +73,8 @@ test                     what it checks
 ``unit_sched_walker``    job stream, passes, inline pages, translations, faults, line errors, aborts,
                          the cache cleared between commands that share a table
 ``unit_cmd_write``       CSRs, descriptor rules, rings, completion ring full, write errors, descriptor
-                         read errors, reset in mid-traffic with a CSR access right after
+                         read errors, reset in mid-traffic with a CSR access right after, statistics
+                         snapshot and clear under traffic, the busy lock, the ``BUILD`` options
 ``top_bf16_d64`` to      one command at each head dimension, outputs, LSE and record bit for bit
 ``top_bf16_d256``
 ``top_shapes``           G and T combinations including G = 3, T = 3 and 32 rows in four passes
@@ -83,6 +92,13 @@ test                     what it checks
 ``top_reset_mid``        reset in mid-traffic, a CSR access in the first cycle after, a command after
 ``top_random``           mixed shapes on fixed seeds with backpressure on every channel
 ``top_meas_*``           the targets of section 6 (``MEASURE`` lines)
+``top_csr_*``            every register's reset value, access type and strobes with random AXI4-Lite
+                         backpressure, writes while busy, ring halt and resume, ``BUILD`` and the
+                         descriptors it refuses, a read and a write in the first cycle after reset, and
+                         the statistics against the testbench's own port counts across snapshots
+``top_num_*``            the number formats at their limits: largest and smallest query, key and value
+                         exponents, softmax scales that overflow or flush q', one dominant token, scores
+                         past saturation, every token masked but one, a column that nearly cancels
 =======================  ================================================================================
 
 8.3 Cases for parts not built
