@@ -346,24 +346,24 @@ append source      T key rows then T value rows of D BF16 at ``app_addr``
 
 The outcome where requests meet on one address or resource is listed below.
 
-=========================================  =====================================================================
-case                                       outcome
-=========================================  =====================================================================
-both command rings hold descriptors        the high ring is fetched first; within a ring, in ring order
-completion ring full                       records wait in the engine; outputs of running commands still write
-records waiting and slots exhausted        no new descriptor is fetched until a record is written
-tracker entries or staging units exhausted reads wait; no error and no reordering of pages
-two commands write the same bytes          writes land in command order (one AWID, issue order)
-a command reads bytes an earlier one wrote the order is free; software waits for the earlier completion
-block table changed while in use           the order is free; software may change a table once no accepted command uses it
-table reused by the next command           the walker's cache is cleared at every command's first page, so new entries are seen
-append rows and page reads of those bytes  the quantized rows are patched into staging; memory reads of them are dropped
-preemption in mid-page                     the page whose values are being accumulated completes; later pages are refetched
-error in mid-command                       section 3.5
-``CTRL.enable`` cleared while busy         commands already fetched complete; no new descriptor is fetched
-base or size written while enabled         ignored
-``PART_DEFAULT`` written while busy        commands accepted later use the new value
-=========================================  =====================================================================
+===========================================  =====================================================================
+case                                         outcome
+===========================================  =====================================================================
+both command rings hold descriptors          the high ring is fetched first; within a ring, in ring order
+completion ring full                         records wait in the engine; outputs of running commands still write
+records waiting and slots exhausted          no new descriptor is fetched until a record is written
+tracker entries or staging units exhausted   reads wait; no error and no reordering of pages
+two commands write the same bytes            writes land in command order (one AWID, issue order)
+a command reads bytes an earlier one wrote   the order is free; software waits for the earlier completion
+block table changed while in use             the order is free; software may change a table once no accepted command uses it
+table reused by the next command             the walker's cache is cleared at every command's first page, so new entries are seen
+append rows and page reads of those bytes    the quantized rows are patched into staging; memory reads of them are dropped
+preemption in mid-page                       the page whose values are being accumulated completes; later pages are refetched
+error in mid-command                         section 3.5
+``CTRL.enable`` cleared while busy           commands already fetched complete; no new descriptor is fetched
+base or size written while enabled or busy   ignored
+``PART_DEFAULT`` written while busy          commands accepted later use the new value
+===========================================  =====================================================================
 
 3.8 Reset
 ---------

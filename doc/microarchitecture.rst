@@ -13,24 +13,24 @@ stream is in page-job order. A page job travels with its data, so no unit keeps
 a side table of another unit's position. The stream types and their producers
 are listed below.
 
-===================  ==================  ==================  =====================
-stream               type                producer            consumer
-===================  ==================  ==================  =====================
-command              ``ew_cmd_t``        command processor   scheduler
-pass                 ``ew_pass_t``       scheduler           query loader
-page job             ``ew_job_t``        scheduler           block-table walker
-translated job       ``ew_job_t``        block-table walker  KV fetch engine
-staging page         ``ew_stage_page_t`` KV fetch engine     KV staging buffer
-key chunk            ``ew_kchunk_t``     KV staging buffer   score array
-value chunk          ``ew_vchunk_t``     KV staging buffer   output array
-score                ``ew_score_t``      score array         online softmax
-probability          ``ew_prob_t``       online softmax      output array
-row state            ``ew_rowstate_t``   online softmax      merge and finalize
-drain                ``ew_drain_t``      output array        merge and finalize
-write request        ``ew_wr_req_t``     merge and finalize  write path
-done                 ``ew_done_t``       write path          command processor
-record               ``ew_rec_t``        command processor   write path
-===================  ==================  ==================  =====================
+===================  ===================  ==================  =====================
+stream               type                 producer            consumer
+===================  ===================  ==================  =====================
+command              ``ew_cmd_t``         command processor   scheduler
+pass                 ``ew_pass_t``        scheduler           query loader
+page job             ``ew_job_t``         scheduler           block-table walker
+translated job       ``ew_job_t``         block-table walker  KV fetch engine
+staging page         ``ew_stage_page_t``  KV fetch engine     KV staging buffer
+key chunk            ``ew_kchunk_t``      KV staging buffer   score array
+value chunk          ``ew_vchunk_t``      KV staging buffer   output array
+score                ``ew_score_t``       score array         online softmax
+probability          ``ew_prob_t``        online softmax      output array
+row state            ``ew_rowstate_t``    online softmax      merge and finalize
+drain                ``ew_drain_t``       output array        merge and finalize
+write request        ``ew_wr_req_t``      merge and finalize  write path
+done                 ``ew_done_t``        write path          command processor
+record               ``ew_rec_t``         command processor   write path
+===================  ===================  ==================  =====================
 
 5.1 Command slots
 -----------------

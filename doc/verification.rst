@@ -136,18 +136,18 @@ and skid buffer at the small size (8 tracker entries per port, 64 staging
 units per side). The results are listed below. Each property is also compiled
 as concurrent SVA by Verilator.
 
-=======================  ==================  =================================  ===========================
-unit                     engine              properties                         result
-=======================  ==================  =================================  ===========================
-``ew_fifo`` (depth 2, 3) abc pdr             count bound, no loss, order        proved unbounded
-``ew_skid``              abc pdr             no loss, no duplicate, order       proved unbounded
-``ew_kv_fetch_plan``     abc pdr             staging free counters exact        proved unbounded
-``ew_rd_mgr`` (port 0,1) smtbmc boolector    every beat lands once, no entry    proved by k-induction, k = 8
-                                             or ARID reused while outstanding,
-                                             stale beats write nothing, class
-                                             counts bounded, AR rules
-``ew_kv_fetch``          smtbmc boolector    the same across both ports         bounded, depth 16
-=======================  ==================  =================================  ===========================
+=========================  ==================  =================================  ===========================
+unit                       engine              properties                         result
+=========================  ==================  =================================  ===========================
+``ew_fifo`` (depth 2, 3)   abc pdr             count bound, no loss, order        proved unbounded
+``ew_skid``                abc pdr             no loss, no duplicate, order       proved unbounded
+``ew_kv_fetch_plan``       abc pdr             staging free counters exact        proved unbounded
+``ew_rd_mgr`` (port 0,1)   smtbmc boolector    every beat lands once, no entry    proved by k-induction, k = 8
+                                               or ARID reused while outstanding,
+                                               stale beats write nothing, class
+                                               counts bounded, AR rules
+``ew_kv_fetch``            smtbmc boolector    the same across both ports         bounded, depth 16
+=========================  ==================  =================================  ===========================
 
 The proofs leave out the data bits beyond 16 of the 512, the abort code of
 stale bursts, and progress under a stalled AR channel. The properties of the
