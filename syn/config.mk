@@ -6,19 +6,23 @@
 export PLATFORM           = asap7
 export DESIGN_NICKNAME    = englewood
 export DESIGN_NAME        ?= ew_top
+export FLOW_VARIANT       = $(DESIGN_NAME)
 export EW_BUILD           ?= small
 
 REPO                      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# Sources and constraints
 export VERILOG_FILES      = $(shell sed -n 's#^rtl/#$(REPO)/rtl/#p' $(REPO)/rtl/ew_default.f)
 export VERILOG_DEFINES    = -DSYNTHESIS $(shell sed -n 's/^+define+/-D/p' $(REPO)/rtl/ew_$(EW_BUILD).f)
 export SDC_FILE           = $(REPO)/syn/constraint.sdc
 
+# Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     :=
 
+# Macros and corners
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export CORNER             = WC
@@ -28,5 +32,6 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
+# Floorplan and placement
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.45

@@ -10,7 +10,12 @@ set io_min       [expr {$clk_period * 0.05}]
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
+# Datapath cells synthesized alone have no reset port
+set reset_ports  [get_ports -quiet rst_ni]
+set data_inputs  [all_inputs -no_clocks]
+if {[llength $reset_ports] > 0} {
+  set data_inputs [delete_from_list $data_inputs $reset_ports]
+}
 
 set_input_delay  -max $io_max -clock core_clock $data_inputs
 set_input_delay  -min $io_min -clock core_clock $data_inputs
@@ -19,4 +24,6 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 
 # The reset is released through the synchronizer, so its input is not timed
 # against the clock
-set_false_path -from [get_ports rst_ni]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
