@@ -5,7 +5,8 @@
 
 SHELL      := /bin/bash
 BUILD      := build
-JOBS       ?= 4
+JOBS       ?= $(shell nproc)
+VJOBS      ?= 2
 SEED       ?= 1
 
 VERILATOR  ?= verilator
@@ -21,7 +22,7 @@ MODEL_SRC  := dv/model/ew_numerics.cpp dv/model/ew_model.cpp
 VLT_WAIVE  := lint/waivers.vlt
 
 VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
-              --x-initial unique -O2 --threads 1 -j $(JOBS) \
+              --x-initial unique -O2 --threads 1 -j $(VJOBS) \
               -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
 
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write
@@ -30,7 +31,13 @@ UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_w
 
 all: lint test elab
 
-ci: lint test elab formal mutants
+# The single-threaded checks and the testbench builds share the make job
+# slots. The suite and the mutants each start one process per core, so they
+# run alone to keep every test inside its time-out.
+ci:
+	$(MAKE) lint elab formal $(TEST_BINS)
+	$(MAKE) test
+	$(MAKE) mutants
 
 # =============================================================================
 # Lint
@@ -92,7 +99,7 @@ TEST_BINS := $(BUILD)/model/test_model $(BUILD)/model/libewmodel.so \
              $(BUILD)/unit/kv_fetch_small/Vtb_kv_fetch $(BUILD)/tb/Vtb_top
 
 test: $(TEST_BINS)
-	tools/run_suite.sh dv/tests/suite.txt doc/known_issues.rst $(BUILD)/suite
+	SUITE_JOBS=$(JOBS) tools/run_suite.sh dv/tests/suite.txt doc/known_issues.rst $(BUILD)/suite
 
 accuracy: $(BUILD)/model/libewmodel.so
 	$(PYTHON) dv/ref/accuracy.py --sweep full
@@ -101,19 +108,32 @@ accuracy: $(BUILD)/model/libewmodel.so
 # Elaboration checks
 # =============================================================================
 
-# Elaboration reads the default build, which has every unit at full size; the
-# other builds differ only in table sizes and take the same 14 minutes.
+# Each instance of ew_top is flattened and checked in its own Yosys run, then
+# the top level is checked with every instance cut down to the logic between
+# its ports and the cells that read them, so loops through several units and
+# unconnected inputs are still found. Instances not listed are checked whole
+# in the top-level run.
+ELAB_PARTS := u_cmd_proc u_sched u_bt_walker u_kv_fetch u_kv_stage u_query_load \
+              u_score_array u_softmax u_out_array u_merge_fin u_write_path
+ELAB_RUN    = TMPDIR=/tmp EW_ELAB_DIR=$(BUILD)/elab/$(1) $(YOSYS) -q -c tools/elab_check.tcl
+
 elab: elab-default
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
 # the select fails on any latch left after proc.
-elab-%:
-	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
-	  read_slang -DSYNTHESIS -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top; \
-	  hierarchy -check -top ew_top; proc; opt_clean; check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
-	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+define ELAB_RULE
+$(BUILD)/elab/$(1)/design.il: $(wildcard rtl/*.sv) rtl/ew_$(1).f rtl/ew_default.f tools/elab_check.tcl
+	@mkdir -p $$(@D)
+	EW_ELAB_STEP=read EW_ELAB_LIST=rtl/ew_$(1).f $(call ELAB_RUN,$(1)) -l $$(@D)/read.log
+
+$(BUILD)/elab/$(1)/%.il: $(BUILD)/elab/$(1)/design.il
+	EW_ELAB_STEP=part EW_ELAB_PART=$$* $(call ELAB_RUN,$(1)) -l $$(@D)/$$*.log
+
+elab-$(1): $(foreach part,$(ELAB_PARTS),$(BUILD)/elab/$(1)/$(part).il)
+	EW_ELAB_STEP=top EW_ELAB_PARTS="$(ELAB_PARTS)" $(call ELAB_RUN,$(1)) -l $(BUILD)/elab/$(1)/top.log
+	@echo "elab $(1): no latch, loop, undriven or multiply driven net"
+endef
+$(foreach build,$(BUILDS),$(eval $(call ELAB_RULE,$(build))))
 
 # =============================================================================
 # Formal proofs
@@ -126,14 +146,16 @@ FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv
 FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv
 FV_SBY     := $(SBY) -f --sequential
 
-formal: formal-lint
-	@mkdir -p $(BUILD)/formal
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_fifo dv/formal/ew_fifo.sby depth2 depth3
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_skid dv/formal/ew_skid.sby
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_kv_fetch_plan dv/formal/ew_kv_fetch_plan.sby
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_rd_mgr dv/formal/ew_rd_mgr.sby port0 port1 cover
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_kv_fetch dv/formal/ew_kv_fetch.sby bmc cover
+# One run per sby task, so the tasks of one file can run side by side
+FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan. ew_rd_mgr.port0 \
+              ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover
+
+formal: $(addprefix formal-run-,$(FV_RUNS)) formal-lint
 	@echo "formal: all proofs passed"
+
+formal-run-%:
+	@mkdir -p $(BUILD)/formal
+	$(FV_SBY) --prefix $(BUILD)/formal/$(basename $*) dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
 
 # The same properties in their concurrent form, compiled by Verilator. The
 # property modules observe internal nets, so unused-signal warnings are off.

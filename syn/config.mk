@@ -22,6 +22,13 @@ export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     :=
 
+# The exp2, reciprocal and log2 tables are inferred as ROMs, which map to
+# logic, so their units are allowed memories above the RAM limit
+ROM_UNITS                 := ew_softmax_exp2 ew_softmax ew_merge_prep ew_merge_fin ew_top
+ifneq ($(filter $(DESIGN_NAME),$(ROM_UNITS)),)
+export SYNTH_MEMORY_MAX_BITS = 65536
+endif
+
 # Macros and corners
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib

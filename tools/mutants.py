@@ -229,7 +229,7 @@ def run_one(row, args, tests):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    built = subprocess.run(["make", "-C", work, "JOBS=1", target_of(command)],
+    built = subprocess.run(["make", "-C", work, "JOBS=1", "VJOBS=1", target_of(command)],
                            capture_output=True, text=True)
     if built.returncode != 0:
         return row["id"], "does not build"

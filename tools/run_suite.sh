@@ -8,23 +8,50 @@
 # when it exits 0 and prints "TEST PASSED". A failing test whose name appears
 # as ``name`` in the known-issues list is reported as known and does not fail
 # the suite. A known issue that passes is reported so it can be removed.
+#
+# Tests run in parallel (SUITE_JOBS, or the processor count), each under its
+# own time-out, and the report follows the order of the list.
 
 set -u
 list=$1
 known=$2
 logdir=$3
+jobs=${SUITE_JOBS:-$(nproc)}
 mkdir -p "$logdir"
 
-pass=0; fail=0; knownfail=0; fixed=0
-failed_names=()
+# Run one test
+run_test() {
+  local name=$1 limit=$2 cmd=$3
+  local log="$logdir/$name.log"
+  local start rc
+  rm -f "$logdir/$name.rc"
+  start=$(date +%s)
+  timeout "$limit" bash -c "$cmd" < /dev/null > "$log" 2>&1
+  rc=$?
+  echo "$rc $(( $(date +%s) - start ))" > "$logdir/$name.rc"
+}
 
+# Start every test
+names=()
 while read -r name limit cmd; do
   [[ -z "$name" || "$name" == \#* ]] && continue
+  names+=("$name")
+  while (( $(jobs -rp | wc -l) >= jobs )); do
+    wait -n
+  done
+  run_test "$name" "$limit" "$cmd" &
+done < "$list"
+wait
+
+# Report in list order
+pass=0; fail=0; knownfail=0; fixed=0
+for name in "${names[@]}"; do
   log="$logdir/$name.log"
-  start=$(date +%s)
-  timeout "$limit" bash -c "$cmd" > "$log" 2>&1
-  rc=$?
-  secs=$(( $(date +%s) - start ))
+  if [[ -f "$logdir/$name.rc" ]]; then
+    read -r rc secs < "$logdir/$name.rc"
+  else
+    rc=255; secs=0
+  fi
   grep -q "TEST PASSED" "$log" && ok=1 || ok=0
   [[ $rc -ne 0 ]] && ok=0
   listed=0
@@ -40,11 +67,11 @@ while read -r name limit cmd; do
   elif [[ $listed -eq 1 ]]; then
     knownfail=$((knownfail + 1)); echo "KNOWN $name (${secs}s, rc $rc, see $log)"
   else
-    fail=$((fail + 1)); failed_names+=("$name")
+    fail=$((fail + 1))
     [[ $rc -eq 124 ]] && why="time-out" || why="rc $rc"
     echo "FAIL  $name (${secs}s, $why)"; tail -15 "$log" | sed "s/^/      /"
   fi
-done < "$list"
+done
 
 echo "suite: $pass passed, $knownfail known failures, $fail unexpected failures, $fixed known issues now passing"
 [[ $fail -eq 0 ]]
