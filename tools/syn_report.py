@@ -12,7 +12,8 @@ import sys
 GROUPS = ["reg2reg", "in2reg", "reg2out", "in2out", "core_clock"]
 SECTIONS = ["size"] + [f"group {group}" for group in GROUPS] + ["worst path per group", "end"]
 PATH_LINE = re.compile(r"^(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?\d+(?:\.\d+)?)$")
-CELLS_LINE = re.compile(r"^\s*(\d+)\s+(\d+(?:\.\d+)?)\s+cells$")
+CELLS_LINE = re.compile(r"^\s*(\d+)\s+([-+.\dEe]+)\s+cells$")
+AREA_LINE = re.compile(r"^\s*Chip area for (?:top )?module '[^']*': ([-+.\dEe]+)$")
 WORST_COUNT = 10
 
 
@@ -21,18 +22,21 @@ class ReportError(Exception):
 
 
 def read_stat(path):
-    """Cell count and area of the whole unit, from the last cells line."""
+    """Cell count and area of the whole unit, from the last totals."""
     if not os.path.exists(path):
         raise ReportError(f"missing {path}")
-    cells = None
+    cells = area = None
     with open(path) as handle:
         for line in handle:
             match = CELLS_LINE.match(line)
             if match:
-                cells = (int(match.group(1)), float(match.group(2)))
-    if cells is None:
-        raise ReportError(f"no cell count in {path}")
-    return cells
+                cells = int(match.group(1))
+            match = AREA_LINE.match(line)
+            if match:
+                area = float(match.group(1))
+    if cells is None or area is None:
+        raise ReportError(f"no cell count or area in {path}")
+    return cells, area
 
 
 def read_timing(path):
