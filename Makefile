@@ -108,32 +108,20 @@ accuracy: $(BUILD)/model/libewmodel.so
 # Elaboration checks
 # =============================================================================
 
-# Each instance of ew_top is flattened and checked in its own Yosys run, then
-# the top level is checked with every instance cut down to the logic between
-# its ports and the cells that read them, so loops through several units and
-# unconnected inputs are still found. Instances not listed are checked whole
-# in the top-level run.
-ELAB_PARTS := u_cmd_proc u_sched u_bt_walker u_kv_fetch u_kv_stage u_query_load \
-              u_score_array u_softmax u_out_array u_merge_fin u_write_path
-ELAB_RUN    = TMPDIR=/tmp EW_ELAB_DIR=$(BUILD)/elab/$(1) $(YOSYS) -q -c tools/elab_check.tcl
-
+# Elaboration reads the default build, which has every unit at full size. Most
+# of its time is the check pass on the query loader and the softmax unit, so
+# the run overlaps the testbench builds in make ci.
 elab: elab-default
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
 # the select fails on any latch left after proc.
-define ELAB_RULE
-$(BUILD)/elab/$(1)/design.il: $(wildcard rtl/*.sv) rtl/ew_$(1).f rtl/ew_default.f tools/elab_check.tcl
-	@mkdir -p $$(@D)
-	EW_ELAB_STEP=read EW_ELAB_LIST=rtl/ew_$(1).f $(call ELAB_RUN,$(1)) -l $$(@D)/read.log
-
-$(BUILD)/elab/$(1)/%.il: $(BUILD)/elab/$(1)/design.il
-	EW_ELAB_STEP=part EW_ELAB_PART=$$* $(call ELAB_RUN,$(1)) -l $$(@D)/$$*.log
-
-elab-$(1): $(foreach part,$(ELAB_PARTS),$(BUILD)/elab/$(1)/$(part).il)
-	EW_ELAB_STEP=top EW_ELAB_PARTS="$(ELAB_PARTS)" $(call ELAB_RUN,$(1)) -l $(BUILD)/elab/$(1)/top.log
-	@echo "elab $(1): no latch, loop, undriven or multiply driven net"
-endef
-$(foreach build,$(BUILDS),$(eval $(call ELAB_RULE,$(build))))
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
+	  read_slang -DSYNTHESIS -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top; \
+	  hierarchy -check -top ew_top; proc; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================
 # Formal proofs
@@ -199,11 +187,17 @@ mutants:
 	$(PYTHON) tools/mutants.py run --table dv/mutants/table.csv --suite dv/tests/suite.txt \
 	  --known doc/known_issues.rst --build $(BUILD)/mutants --jobs $(JOBS)
 
+# The flat default build does not fit one synthesis run, so units are
+# synthesized and timed alone, one after another (make synth UNIT=ew_sched)
+SYN_UNITS  := ew_out_mac ew_score_row ew_softmax_exp2 ew_merge_lane ew_softmax_sum \
+              ew_cmd_proc ew_csr ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_write_path
+UNIT       ?= $(SYN_UNITS)
+
 synth:
-	$(MAKE) -C syn synth EW_BUILD=default BUILD=$(CURDIR)/$(BUILD)/synth
+	$(MAKE) -C syn synth EW_BUILD=default UNIT="$(UNIT)" BUILD=$(abspath $(BUILD))/synth
 
 pnr:
-	$(MAKE) -C syn pnr BUILD=$(CURDIR)/$(BUILD)/pnr
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
 clean:
 	rm -rf $(BUILD)
