@@ -20,6 +20,7 @@ flow-home:
 synth: flow-home
 	@mkdir -p $(BUILD)
 	for unit in $(UNIT); do \
+	  rm -f $(BUILD)/reports/asap7/englewood/$$unit/ew_timing.rpt; \
 	  TMPDIR=/tmp $(FLOW) DESIGN_NAME=$$unit synth > $(BUILD)/$$unit.log 2>&1 && \
 	  TMPDIR=/tmp $(FLOW) DESIGN_NAME=$$unit run RUN_SCRIPT=$(CURDIR)/timing.tcl \
 	    RUN_LOG_NAME_STEM=ew_timing >> $(BUILD)/$$unit.log 2>&1 || \
