@@ -5,7 +5,8 @@
 
 SHELL      := /bin/bash
 BUILD      := build
-JOBS       ?= 4
+JOBS       ?= $(shell nproc)
+VJOBS      ?= 2
 SEED       ?= 1
 
 VERILATOR  ?= verilator
@@ -21,7 +22,7 @@ MODEL_SRC  := dv/model/ew_numerics.cpp dv/model/ew_model.cpp
 VLT_WAIVE  := lint/waivers.vlt
 
 VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
-              --x-initial unique -O2 --threads 1 -j $(JOBS) \
+              --x-initial unique -O2 --threads 1 -j $(VJOBS) \
               -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
 
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write
@@ -30,7 +31,13 @@ UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_w
 
 all: lint test elab
 
-ci: lint test elab formal mutants
+# The single-threaded checks and the testbench builds share the make job
+# slots. The suite and the mutants each start one process per core, so they
+# run alone to keep every test inside its time-out.
+ci:
+	$(MAKE) lint elab formal $(TEST_BINS)
+	$(MAKE) test
+	$(MAKE) mutants
 
 # =============================================================================
 # Lint
@@ -92,7 +99,7 @@ TEST_BINS := $(BUILD)/model/test_model $(BUILD)/model/libewmodel.so \
              $(BUILD)/unit/kv_fetch_small/Vtb_kv_fetch $(BUILD)/tb/Vtb_top
 
 test: $(TEST_BINS)
-	tools/run_suite.sh dv/tests/suite.txt doc/known_issues.rst $(BUILD)/suite
+	SUITE_JOBS=$(JOBS) tools/run_suite.sh dv/tests/suite.txt doc/known_issues.rst $(BUILD)/suite
 
 accuracy: $(BUILD)/model/libewmodel.so
 	$(PYTHON) dv/ref/accuracy.py --sweep full
@@ -101,8 +108,9 @@ accuracy: $(BUILD)/model/libewmodel.so
 # Elaboration checks
 # =============================================================================
 
-# Elaboration reads the default build, which has every unit at full size; the
-# other builds differ only in table sizes and take the same 14 minutes.
+# Elaboration reads the default build, which has every unit at full size. Most
+# of its time is the check pass on the query loader and the softmax unit, so
+# the run overlaps the testbench builds in make ci.
 elab: elab-default
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
@@ -126,14 +134,16 @@ FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv
 FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv
 FV_SBY     := $(SBY) -f --sequential
 
-formal: formal-lint
-	@mkdir -p $(BUILD)/formal
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_fifo dv/formal/ew_fifo.sby depth2 depth3
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_skid dv/formal/ew_skid.sby
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_kv_fetch_plan dv/formal/ew_kv_fetch_plan.sby
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_rd_mgr dv/formal/ew_rd_mgr.sby port0 port1 cover
-	$(FV_SBY) --prefix $(BUILD)/formal/ew_kv_fetch dv/formal/ew_kv_fetch.sby bmc cover
+# One run per sby task, so the tasks of one file can run side by side
+FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan. ew_rd_mgr.port0 \
+              ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover
+
+formal: $(addprefix formal-run-,$(FV_RUNS)) formal-lint
 	@echo "formal: all proofs passed"
+
+formal-run-%:
+	@mkdir -p $(BUILD)/formal
+	$(FV_SBY) --prefix $(BUILD)/formal/$(basename $*) dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
 
 # The same properties in their concurrent form, compiled by Verilator. The
 # property modules observe internal nets, so unused-signal warnings are off.
@@ -177,11 +187,17 @@ mutants:
 	$(PYTHON) tools/mutants.py run --table dv/mutants/table.csv --suite dv/tests/suite.txt \
 	  --known doc/known_issues.rst --build $(BUILD)/mutants --jobs $(JOBS)
 
+# The flat default build does not fit one synthesis run, so units are
+# synthesized and timed alone, one after another (make synth UNIT=ew_sched)
+SYN_UNITS  := ew_out_mac ew_score_row ew_softmax_exp2 ew_merge_lane ew_softmax_sum \
+              ew_cmd_proc ew_csr ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_write_path
+UNIT       ?= $(SYN_UNITS)
+
 synth:
-	$(MAKE) -C syn synth EW_BUILD=default BUILD=$(CURDIR)/$(BUILD)/synth
+	$(MAKE) -C syn synth EW_BUILD=default UNIT="$(UNIT)" BUILD=$(abspath $(BUILD))/synth
 
 pnr:
-	$(MAKE) -C syn pnr BUILD=$(CURDIR)/$(BUILD)/pnr
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
 clean:
 	rm -rf $(BUILD)
