@@ -43,7 +43,12 @@ ci:
 # Lint
 # =============================================================================
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-tb
+
+# The top-level testbench, against the default build
+lint-tb:
+	$(VERILATOR) --lint-only -Wall --timing --assert $(VLT_WAIVE) -f $(RTL_F) $(SIM_MODELS) -f dv/tb/ew_tb.f --top-module tb_top
+	@echo "lint tb: clean"
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top-module ew_top

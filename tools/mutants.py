@@ -170,8 +170,11 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     half = args.count // 2
-    for units, kind, count in ((CONTROL_UNITS, "control", half),
-                               (DATAPATH_UNITS, "datapath", args.count - half)):
+    groups = ((CONTROL_UNITS, "control", half), (DATAPATH_UNITS, "datapath", args.count - half))
+    if args.kind:
+        # Replacement rows for rows that left the table, drawn from one kind
+        groups = [(units, kind, args.count) for units, kind, _ in groups if kind == args.kind]
+    for units, kind, count in groups:
         for unit, share in shares(units, count):
             pool = [c for c in candidates([unit], kind)
                     if tuple(c.split("\t")[2:4]) not in taken]
@@ -257,6 +260,7 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(pool.map(lambda row: run_one(row, args, tests), todo))
     unlisted = 0
+    undecided = 0
     for row in rows:
         status = results.get(row["id"], "not run: its test is not in the suite or is a known issue")
         name = f"mutant_{int(row['id']):02d}"
@@ -265,9 +269,14 @@ def run(args):
                 status += " (listed)"
             else:
                 unlisted += 1
+        elif status != "killed" and not status.startswith("not run"):
+            # A time-out decides nothing, and a row that no longer builds or
+            # whose line is gone must leave the table
+            undecided += 1
         print(f"{name} {row['unit']:12s} {row['kind']:8s} {row['test']:20s} {status}")
-    print(f"mutants: {len(todo)} run, {len(skipped)} not run, {unlisted} unlisted survivors")
-    return 0 if unlisted == 0 else 1
+    print(f"mutants: {len(todo)} run, {len(skipped)} not run, {unlisted} unlisted survivors, "
+          f"{undecided} undecided")
+    return 0 if unlisted == 0 and undecided == 0 else 1
 
 
 def main():
@@ -277,6 +286,7 @@ def main():
     drawing.add_argument("--table", required=True)
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, default=1)
+    drawing.add_argument("--kind", choices=["control", "datapath"])
     running = sub.add_parser("run")
     running.add_argument("--table", required=True)
     running.add_argument("--suite", required=True)
