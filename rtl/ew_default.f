@@ -9,6 +9,9 @@ rtl/ew_csr.sv
 rtl/ew_exp2_coarse_table.sv
 rtl/ew_exp2_fine_table.sv
 rtl/ew_fifo.sv
+rtl/ew_fp8_kscale.sv
+rtl/ew_fp8_scale.sv
+rtl/ew_fp8_vscale.sv
 rtl/ew_fp_add32.sv
 rtl/ew_fp_rescale.sv
 rtl/ew_kv_fetch.sv

@@ -11,7 +11,9 @@ module ew_kv_stage
     parameter type     stage_done_t = ew_stage_done_t,
     parameter type     stage_page_t = ew_stage_page_t,
     parameter type     kchunk_t     = ew_kchunk_t,
-    parameter type     vchunk_t     = ew_vchunk_t
+    parameter type     vchunk_t     = ew_vchunk_t,
+    parameter type     rd_req_t     = ew_rd_req_t,
+    parameter type     rd_rsp_t     = ew_rd_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,10 +29,19 @@ module ew_kv_stage
     output logic        [1:0]      stage_free_valid_o,
     output logic        [1:0][5:0] stage_free_units_o,
 
-    // Key chunks
-    output logic    key_valid_o,
-    input  logic    key_ready_i,
-    output kchunk_t key_o,
+    // FP8 scale reads
+    output logic                scale_req_valid_o,
+    input  logic                scale_req_ready_i,
+    output rd_req_t             scale_req_o,
+    input  logic    [1:0]       scale_rsp_valid_i,
+    input  rd_rsp_t [1:0]       scale_rsp_i,
+
+    // Key chunks, with the page's K and V scales
+    output logic        key_valid_o,
+    input  logic        key_ready_i,
+    output kchunk_t     key_o,
+    output logic [31:0] key_kscale_o,
+    output logic [31:0] key_vscale_o,
 
     // Value chunks
     output logic    val_valid_o,
@@ -69,7 +80,9 @@ module ew_kv_stage
     end
   end
 
-  assign stage_page_ready_o = run_q && !held[KEYS][INDEX_W] && !held[VALUES][INDEX_W];
+  logic scale_room;
+
+  assign stage_page_ready_o = run_q && !held[KEYS][INDEX_W] && !held[VALUES][INDEX_W] && scale_room;
   assign page_push          = stage_page_valid_i && stage_page_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,6 +101,55 @@ module ew_kv_stage
     if (page_push) begin
       page_q[wr_ptr_q[INDEX_W-1:0]] <= stage_page_i;
     end
+  end
+
+  // ===========================================================================
+  // FP8 scales
+  // ===========================================================================
+
+  logic       key_hold;
+  logic       key_bad;
+  logic [1:0] key_resp;
+
+  if (CFG.fp8_en) begin : g_scale
+    ew_fp8_scale #(
+        .DEPTH   (PAGE_DEPTH),
+        .rd_req_t(rd_req_t),
+        .rd_rsp_t(rd_rsp_t)
+    ) u_scale (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .page_push_i       (page_push),
+        .page_room_o       (scale_room),
+        .page_index_i      (wr_ptr_q[INDEX_W-1:0]),
+        .page_want_i       (stage_page_i.job.fp8 && (stage_page_i.unit_count != '0)),
+        .page_scale_base_i (stage_page_i.job.scale_base),
+        .page_ppage_i      (stage_page_i.job.ppage),
+        .page_scale_shift_i(stage_page_i.job.scale_shift),
+        .req_valid_o       (scale_req_valid_o),
+        .req_ready_i       (scale_req_ready_i),
+        .req_o             (scale_req_o),
+        .rsp_valid_i       (scale_rsp_valid_i),
+        .rsp_i             (scale_rsp_i),
+        .key_index_i       (issue_ptr[KEYS][INDEX_W-1:0]),
+        .key_hold_o        (key_hold),
+        .key_bad_o         (key_bad),
+        .key_resp_o        (key_resp),
+        .out_index_i       (retire_ptr[KEYS][INDEX_W-1:0]),
+        .out_kscale_o      (key_kscale_o),
+        .out_vscale_o      (key_vscale_o)
+    );
+  end else begin : g_no_scale
+    logic unused_scale;
+    assign unused_scale      = ^{scale_req_ready_i, scale_rsp_valid_i, scale_rsp_i};
+    assign scale_room        = 1'b1;
+    assign scale_req_valid_o = 1'b0;
+    assign scale_req_o       = '0;
+    assign key_hold          = 1'b0;
+    assign key_bad           = 1'b0;
+    assign key_resp          = '0;
+    assign key_kscale_o      = 32'h3F80_0000;
+    assign key_vscale_o      = 32'h3F80_0000;
   end
 
   // ===========================================================================
@@ -137,6 +199,9 @@ module ew_kv_stage
         .rec_dcode_i     (rec.job.dcode),
         .rec_fp8_i       (rec.job.fp8),
         .rec_err_ok_i    (rec.job.err == EW_ST_OK),
+        .rec_hold_i      ((s == KEYS) && key_hold),
+        .rec_bad_i       ((s == KEYS) && key_bad),
+        .rec_resp_i      ((s == KEYS) ? key_resp : 2'b00),
         .out_valid_o     (out_valid[s]),
         .out_ready_i     (out_ready[s]),
         .out_tok_o       (out_tok[s]),

@@ -11,14 +11,14 @@ module ew_kv_stage_e4m3 #(
 );
 
   // Every E4M3 value is exact in BF16. Subnormals become normals with biased
-  // exponent 118 to 120, and S.1111.111 becomes the canonical NaN with its sign.
+  // exponent 118 to 120, and S.1111.111 of either sign becomes the canonical NaN.
   function automatic logic [15:0] to_bf16(input logic [7:0] x);
     logic       sign;
     logic [3:0] exponent;
     logic [2:0] mantissa;
     {sign, exponent, mantissa} = x;
     if (exponent == 4'hF && mantissa == 3'h7) begin
-      return {sign, 15'h7FC0};
+      return 16'h7FC0;
     end else if (exponent != 4'h0) begin
       return {sign, 8'(exponent) + 8'd120, mantissa, 4'b0};
     end else if (mantissa[2]) begin

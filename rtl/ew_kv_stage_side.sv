@@ -30,6 +30,9 @@ module ew_kv_stage_side
     input  logic [          1:0] rec_dcode_i,
     input  logic                 rec_fp8_i,
     input  logic                 rec_err_ok_i,
+    input  logic                 rec_hold_i,
+    input  logic                 rec_bad_i,
+    input  logic [          1:0] rec_resp_i,
 
     // Chunk stream
     output logic            out_valid_o,
@@ -188,8 +191,8 @@ module ew_kv_stage_side
 
   // A unit that finished with an error or stale marks the rest of the page
   // nodata. The decision is taken at chunk 0 and held for the token.
-  assign page_bad   = |(bad_q & page_units);
-  assign page_resp  = {|(resp_hi_q & page_units), |(resp_lo_q & page_units)};
+  assign page_bad   = |(bad_q & page_units) || rec_bad_i;
+  assign page_resp  = {|(resp_hi_q & page_units), |(resp_lo_q & page_units)} | rec_resp_i;
   assign chunk_bad  = (chunk_q == '0) ? page_bad : tok_bad_q;
   assign chunk_resp = (chunk_q == '0) ? page_resp : tok_resp_q;
   assign nodata     = empty_page || chunk_bad;
@@ -202,7 +205,7 @@ module ew_kv_stage_side
     end
   end
 
-  assign issue        = rec_valid && tok_ready && (nodata || !(|conflict)) && s1_ready;
+  assign issue        = rec_valid && tok_ready && !rec_hold_i && (nodata || !(|conflict)) && s1_ready;
   assign release_page = issue && last_chunk && last_tok && !empty_page;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -18,6 +18,8 @@ module ew_score_array
   input  logic                                         key_valid_i,
   output logic                                         key_ready_o,
   input  kchunk_t                                      key_i,
+  input  logic [31:0]                                  key_kscale_i,
+  input  logic [31:0]                                  key_vscale_i,
 
   // Query store
   input  logic                                         q_valid_i,
@@ -33,13 +35,15 @@ module ew_score_array
   // Scores
   output logic                                         score_valid_o,
   input  logic                                         score_ready_i,
-  output score_t                                       score_o
+  output score_t                                       score_o,
+  output logic [31:0]                                  score_vscale_o
 );
 
   // Output queue entries, one per token in flight. Eight cover the seven
   // cycles from stage 0 to the queue head, so an always-ready consumer sees one
-  // score per cycle.
-  localparam int CREDITS  = 8;
+  // score per cycle. The FP8 K scale adds four cycles.
+  localparam int KSTAGES  = CFG.fp8_en ? 4 : 0;
+  localparam int CREDITS  = 8 + KSTAGES;
   localparam int CREDIT_W = $clog2(CREDITS + 1);
   localparam int LAST_TOK = EW_TOKENS - 1;
 
@@ -100,22 +104,33 @@ module ew_score_array
   // Stage 0: input slice and query store reads
   // ===========================================================================
 
-  logic    slice_ready;
-  logic    s0_valid;
-  kchunk_t s0;
-  logic    advance;
+  typedef struct packed {
+    kchunk_t     key;
+    logic [31:0] kscale;
+    logic [31:0] vscale;
+  } key_entry_t;
+
+  logic       slice_ready;
+  logic       s0_valid;
+  key_entry_t key_entry;
+  key_entry_t s0_entry;
+  kchunk_t    s0;
+  logic       advance;
+
+  assign key_entry = '{key: key_i, kscale: key_kscale_i, vscale: key_vscale_i};
+  assign s0        = s0_entry.key;
 
   ew_skid #(
-    .T (kchunk_t)
+    .T (key_entry_t)
   ) u_key_slice (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .in_valid_i  (key_valid_i && run_q),
     .in_ready_o  (slice_ready),
-    .in_i        (key_i),
+    .in_i        (key_entry),
     .out_valid_o (s0_valid),
     .out_ready_i (advance),
-    .out_o       (s0)
+    .out_o       (s0_entry)
   );
 
   assign key_ready_o = slice_ready && run_q;
@@ -126,10 +141,15 @@ module ew_score_array
   logic [CREDIT_W-1:0] credits_q;
   logic                q_match;
   logic                credit_ok;
+  logic                s0_fp8;
+  logic                fp8_busy;
 
+  // A BF16 chunk waits while FP8 tokens are still in the longer pipeline, so
+  // scores leave in order
+  assign s0_fp8    = CFG.fp8_en && s0.job.fp8;
   assign q_match   = q_valid_i && (q_info_i.cmd == s0.job.cmd) && (q_info_i.pass == s0.job.pass);
   assign credit_ok = !s0.tok_end || (credits_q != CREDIT_W'(CREDITS));
-  assign advance   = s0_valid && q_match && credit_ok;
+  assign advance   = s0_valid && q_match && credit_ok && (s0_fp8 || !fp8_busy);
 
   assign q_release_o = advance && s0.tok_end && (s0.tok == 4'(LAST_TOK)) && s0.job.pass_last;
 
@@ -138,6 +158,8 @@ module ew_score_array
   // ===========================================================================
 
   logic                            s1_valid_q;
+  logic [31:0]                     s1_kscale_q;
+  logic [31:0]                     s1_vscale_q;
   logic                            s1_first_q;
   logic                            s1_end_q;
   score_t                          s1_side_q;
@@ -177,6 +199,8 @@ module ew_score_array
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
+      s1_kscale_q <= s0_entry.kscale;
+      s1_vscale_q <= s0_entry.vscale;
       s1_first_q <= (s0.chunk == 2'd0);
       s1_end_q   <= s0.tok_end;
       s1_side_q  <= side0;
@@ -227,6 +251,9 @@ module ew_score_array
   score_t                         s2_side_q;
   score_t                         s3_side_q;
   score_t                         s4_side_q;
+  logic [1:0][31:0]               s2_scale_q;
+  logic [1:0][31:0]               s3_scale_q;
+  logic [1:0][31:0]               s4_scale_q;
   plan_t [EW_ROWS-1:0]             s2_plan_q;
   plan_t [EW_ROWS-1:0]             s3_plan_q;
   plan_t [EW_ROWS-1:0]             s4_plan_q;
@@ -252,6 +279,7 @@ module ew_score_array
       s2_end_q   <= s1_end_q;
       s2_knf_q   <= key_nonfinite1;
       s2_side_q  <= s1_side_q;
+      s2_scale_q <= {s1_vscale_q, s1_kscale_q};
       s2_plan_q <= plan1;
       s2_live_q  <= s1_live_q;
     end
@@ -260,6 +288,7 @@ module ew_score_array
       s3_end_q   <= s2_end_q;
       s3_knf_q   <= s2_knf_q;
       s3_side_q  <= s2_side_q;
+      s3_scale_q <= s2_scale_q;
       s3_plan_q <= s2_plan_q;
       s3_live_q  <= s2_live_q;
     end
@@ -268,6 +297,7 @@ module ew_score_array
       s4_end_q   <= s3_end_q;
       s4_knf_q   <= s3_knf_q;
       s4_side_q  <= s3_side_q;
+      s4_scale_q <= s3_scale_q;
       s4_plan_q <= s3_plan_q;
       s4_live_q  <= s3_live_q;
     end
@@ -281,6 +311,7 @@ module ew_score_array
   logic                    s5_end_q;
   logic                    s5_knf_q;
   score_t                  s5_side_q;
+  logic [1:0][31:0]        s5_scale_q;
   plan_t [EW_ROWS-1:0]      s5_plan_q;
   logic [EW_ROWS-1:0]      s5_live_q;
 
@@ -297,6 +328,7 @@ module ew_score_array
       s5_end_q   <= s4_end_q;
       s5_knf_q   <= s4_first_q ? s4_knf_q : (s5_knf_q | s4_knf_q);
       s5_side_q  <= s4_side_q;
+      s5_scale_q <= s4_scale_q;
       s5_plan_q <= s4_plan_q;
       s5_live_q  <= s4_live_q;
     end
@@ -337,6 +369,7 @@ module ew_score_array
   logic                    s6_valid_q;
   logic                    s6_knf_q;
   score_t                  s6_side_q;
+  logic [1:0][31:0]        s6_scale_q;
   plan_t [EW_ROWS-1:0]      s6_plan_q;
   logic [EW_ROWS-1:0]      s6_live_q;
 
@@ -352,6 +385,7 @@ module ew_score_array
     if (s5_emit) begin
       s6_knf_q   <= s5_knf_q;
       s6_side_q  <= s5_side_q;
+      s6_scale_q <= s5_scale_q;
       s6_plan_q <= s5_plan_q;
       s6_live_q  <= s5_live_q;
     end
@@ -378,14 +412,98 @@ module ew_score_array
     );
   end
 
-  // FP8 pages add the two K scale stages (section 4.3) between here and the
-  // output queue. The BF16 path has none.
+  // ===========================================================================
+  // FP8 K scale stages
+  // ===========================================================================
+
+  typedef struct packed {
+    score_t      score;
+    logic [31:0] vscale;
+  } out_entry_t;
+
+  logic        s6_fp8;
+  logic        out_valid;
+  out_entry_t  out_entry;
+
+  assign s6_fp8 = CFG.fp8_en && s6_side_q.job.fp8;
+
+  if (CFG.fp8_en) begin : g_kscale
+    logic   [KSTAGES-1:0]                   k_valid_q;
+    score_t [KSTAGES-1:0]                   k_side_q;
+    logic   [KSTAGES-1:0][31:0]             k_vscale_q;
+    logic   [EW_ROWS-1:0][EW_SCORE_W-1:0]   k1_score_q;
+    logic   [31:0]                          k1_kscale_q;
+    logic   [EW_ROWS-1:0][EW_SCORE_W-1:0]   scaled;
+    score_t                                 k_out;
+    logic                                   k_bad;
+
+    // A nonfinite K scale makes every live row nonfinite, and the softmax
+    // keeps it only for rows that see a token
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        k_valid_q <= '0;
+      end else begin
+        k_valid_q <= {k_valid_q[KSTAGES-2:0], s6_valid_q && s6_fp8};
+      end
+    end
+
+    assign k_bad = fp32_nonfinite(s6_scale_q[0]);
+
+    always_ff @(posedge clk_i) begin
+      if (s6_valid_q && s6_fp8) begin
+        k1_score_q           <= converted6;
+        k1_kscale_q          <= s6_scale_q[0];
+        k_side_q[0]          <= score6;
+        k_side_q[0].nonfinite <= score6.nonfinite | ({EW_ROWS{k_bad}} & s6_live_q);
+        k_vscale_q[0]        <= s6_scale_q[1];
+      end
+      for (int k = 1; k < KSTAGES; k++) begin
+        if (k_valid_q[k-1]) begin
+          k_side_q[k]   <= k_side_q[k-1];
+          k_vscale_q[k] <= k_vscale_q[k-1];
+        end
+      end
+    end
+
+    for (genvar row = 0; row < EW_ROWS; row++) begin : g_row_scale
+      ew_fp8_kscale u_kscale (
+        .clk_i    (clk_i),
+        .valid_i  (k_valid_q[2:0]),
+        .score_i  (k1_score_q[row]),
+        .kscale_i (k1_kscale_q),
+        .score_o  (scaled[row])
+      );
+    end
+
+    always_comb begin
+      k_out       = k_side_q[KSTAGES-1];
+      k_out.score = scaled;
+    end
+
+    assign out_valid = (s6_valid_q && !s6_fp8) || k_valid_q[KSTAGES-1];
+    assign out_entry = k_valid_q[KSTAGES-1] ? '{score: k_out, vscale: k_vscale_q[KSTAGES-1]}
+                                            : '{score: score6, vscale: s6_scale_q[1]};
+    assign fp8_busy  = (s1_valid_q && s1_side_q.job.fp8) || (s2_valid_q && s2_side_q.job.fp8)
+                       || (s3_valid_q && s3_side_q.job.fp8) || (s4_valid_q && s4_side_q.job.fp8)
+                       || (s5_valid_q && s5_side_q.job.fp8) || (s6_valid_q && s6_fp8)
+                       || (k_valid_q != '0);
+
+`ifndef SYNTHESIS
+    a_one_source : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s6_valid_q && !s6_fp8 && k_valid_q[KSTAGES-1]));
+`endif
+  end else begin : g_no_kscale
+    assign out_valid = s6_valid_q;
+    assign out_entry = '{score: score6, vscale: s6_scale_q[1]};
+    assign fp8_busy  = 1'b0;
+  end
 
   // ===========================================================================
   // Output queue and credits
   // ===========================================================================
 
   logic                score_pop;
+  out_entry_t          queue_head;
 
   // Read only by the assertions, so unused when they are compiled out
   /* verilator lint_off UNUSEDSIGNAL */
@@ -394,19 +512,22 @@ module ew_score_array
   /* verilator lint_on UNUSEDSIGNAL */
 
   ew_fifo #(
-    .T     (score_t),
+    .T     (out_entry_t),
     .DEPTH (CREDITS)
   ) u_score_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .in_valid_i  (s6_valid_q),
+    .in_valid_i  (out_valid),
     .in_ready_o  (fifo_ready),
-    .in_i        (score6),
+    .in_i        (out_entry),
     .out_valid_o (score_valid_o),
     .out_ready_i (score_ready_i),
-    .out_o       (score_o),
+    .out_o       (queue_head),
     .count_o     (fifo_count)
   );
+
+  assign score_o        = queue_head.score;
+  assign score_vscale_o = queue_head.vscale;
 
   assign score_pop = score_valid_o && score_ready_i;
 
@@ -469,7 +590,7 @@ module ew_score_array
     credits_q <= CREDIT_W'(CREDITS));
 
   a_fifo_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s6_valid_q |-> fifo_ready);
+    out_valid |-> fifo_ready);
 
   a_credit_cover : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fifo_count <= credits_q);

@@ -14,9 +14,10 @@ module ew_softmax
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic   score_valid_i,
-    output logic   score_ready_o,
-    input  score_t score_i,
+    input  logic        score_valid_i,
+    output logic        score_ready_o,
+    input  score_t      score_i,
+    input  logic [31:0] score_vscale_i,
 
     output logic  prob_valid_o,
     input  logic  prob_ready_i,
@@ -37,6 +38,7 @@ module ew_softmax
   localparam int RS_CNT_W = $clog2(RS_DEPTH + 1);
   localparam int STAGES = 6;
   localparam int OUT = STAGES - 1;
+  localparam int VSTAGES = 3;
   localparam logic [TOK_W-1:0] LAST_TOK = TOK_W'(TOKENS - 1);
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = '1;
 
@@ -49,6 +51,7 @@ module ew_softmax
     logic [ROWS-1:0]              m_valid;
     logic [ROWS-1:0][SHIFT_W-1:0] shift;
     logic [ROWS-1:0]              nan;
+    logic [31:0]                  vscale;
   } page_meta_t;
 
   typedef logic [ROWS-1:0][EW_SCORE_W-1:0] score_row_t;
@@ -76,6 +79,7 @@ module ew_softmax
   ew_status_e                                         pass_err_q;
   logic        [          31:0]                       pass_detail_q;
   ew_job_t                                            wjob_q;
+  logic        [          31:0]                       wvscale_q;
   logic                                               score_fire;
   logic                                               page_in_end;
   logic                                               end_half_q;
@@ -108,6 +112,7 @@ module ew_softmax
   logic        [  ROWS-1:0] end2_seen_q;
   logic        [  ROWS-1:0] end2_nan_q;
   ew_job_t                  end2_job_q;
+  logic        [      31:0] end2_vscale_q;
 
   // The next page's first score can arrive in the sample cycle, so the sticky
   // pass state is restarted there and the new score merged on top.
@@ -156,7 +161,8 @@ module ew_softmax
       buf_score_q[wsel_q][score_i.tok] <= score_i.score;
       buf_vis_q[wsel_q][score_i.tok]   <= score_i.vis;
       if (score_i.tok == '0) begin
-        wjob_q <= score_i.job;
+        wjob_q    <= score_i.job;
+        wvscale_q <= score_vscale_i;
       end
       for (int r = 0; r < ROWS; r++) begin
         if (score_i.vis[r] && ((score_i.tok == '0) || !page_seen_q[r] || ($signed(
@@ -187,6 +193,7 @@ module ew_softmax
       end2_seen_q <= page_seen_q;
       end2_nan_q  <= pass_nan_q;
       end2_job_q  <= end1_job;
+      end2_vscale_q <= wvscale_q;
       for (int r = 0; r < ROWS; r++) begin
         end2_ceil_q[r] <= CEIL_W'($signed(page_max_q[r][EW_SCORE_W-1:EW_SCORE_FRAC])) +
             CEIL_W'(page_max_q[r][EW_SCORE_FRAC-1:0] != '0);
@@ -206,6 +213,7 @@ module ew_softmax
     meta_new     = '0;
     meta_new.job = end2_job_q;
     meta_new.nan = end2_nan_q;
+    meta_new.vscale = end2_vscale_q;
     for (int r = 0; r < ROWS; r++) begin
       m_word_t rise;
       rise            = EW_M_W'(end2_ceil_q[r]) - m_q[r];
@@ -254,15 +262,21 @@ module ew_softmax
   logic       [  STAGES-1:0][TOK_W-1:0] stage_tok_q;
   logic       [  STAGES-1:0]            stage_half_q;
   logic       [  STAGES-1:0][ ROWS-1:0] stage_vis_q;
+  logic       [  STAGES-1:0]            stage_fp8_q;
   page_meta_t                           issued_q      [2];
   logic                                 rowst_push;
   logic                                 rowst_pop;
 
   // A pass's last page may start only when its row state has a place to go
   assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
+  logic                                 fp8_busy;
+  logic                                 out_valid;
+
+  // A BF16 token waits while FP8 tokens are in the longer output pipeline
   assign can_issue   = full_q[rsel_q] && meta_ok_q[rsel_q]
-                       && ((rtok_q != '0) || !meta_q[rsel_q].job.pass_last || rs_room);
-  assign advance = !stage_valid_q[OUT] || prob_ready_i;
+                       && ((rtok_q != '0) || !meta_q[rsel_q].job.pass_last || rs_room)
+                       && (meta_q[rsel_q].job.fp8 || !fp8_busy);
+  assign advance = !out_valid || prob_ready_i;
   assign issue = can_issue && advance;
   assign issue_first = issue && (rtok_q == '0);
   assign issue_last = issue && (rtok_q == LAST_TOK);
@@ -305,6 +319,7 @@ module ew_softmax
       stage_tok_q  <= {stage_tok_q[STAGES-2:0], rtok_q};
       stage_half_q <= {stage_half_q[STAGES-2:0], rsel_q};
       stage_vis_q  <= {stage_vis_q[STAGES-2:0], buf_vis_q[rsel_q][rtok_q]};
+      stage_fp8_q  <= {stage_fp8_q[STAGES-2:0], CFG.fp8_en && meta_q[rsel_q].job.fp8};
     end
     if (issue_first) begin
       issued_q[rsel_q] <= meta_q[rsel_q];
@@ -332,24 +347,84 @@ module ew_softmax
   // Output fields loaded with the last exp2 stage
   ew_job_t                         out_job_q;
   logic    [ROWS-1:0][SHIFT_W-1:0] out_shift_q;
+  logic    [    31:0]              out_vscale_q;
+  prob_t                           bf16_prob;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      out_job_q   <= issued_q[stage_half_q[OUT-1]].job;
-      out_shift_q <= issued_q[stage_half_q[OUT-1]].shift;
+      out_job_q    <= issued_q[stage_half_q[OUT-1]].job;
+      out_shift_q  <= issued_q[stage_half_q[OUT-1]].shift;
+      out_vscale_q <= issued_q[stage_half_q[OUT-1]].vscale;
     end
   end
 
   always_comb begin
-    prob_o         = '0;
-    prob_o.job     = out_job_q;
-    prob_o.tok     = stage_tok_q[OUT];
-    prob_o.p       = p;
-    prob_o.vis     = stage_vis_q[OUT];
-    prob_o.rescale = out_shift_q;
+    bf16_prob         = '0;
+    bf16_prob.job     = out_job_q;
+    bf16_prob.tok     = stage_tok_q[OUT];
+    bf16_prob.p       = p;
+    bf16_prob.vis     = stage_vis_q[OUT];
+    bf16_prob.rescale = out_shift_q;
   end
 
-  assign prob_valid_o = stage_valid_q[OUT];
+  // ===========================================================================
+  // FP8 V scale stages
+  // ===========================================================================
+
+  if (CFG.fp8_en) begin : g_vscale
+    logic  [VSTAGES-1:0] v_valid_q;
+    prob_t [VSTAGES-1:0] v_prob_q;
+    logic  [ROWS-1:0][EW_X40_W-1:0] pv;
+    prob_t               fp8_prob;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        v_valid_q <= '0;
+      end else if (advance) begin
+        v_valid_q <= {v_valid_q[VSTAGES-2:0], stage_valid_q[OUT] && stage_fp8_q[OUT]};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        v_prob_q <= {v_prob_q[VSTAGES-2:0], bf16_prob};
+      end
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      ew_fp8_vscale u_vscale (
+          .clk_i    (clk_i),
+          .advance_i(advance),
+          .p_i      (p[r]),
+          .vis_i    (stage_vis_q[OUT][r]),
+          .vscale_i (out_vscale_q),
+          .pv_o     (pv[r])
+      );
+    end
+
+    always_comb begin
+      fp8_prob   = v_prob_q[VSTAGES-1];
+      fp8_prob.p = pv;
+    end
+
+    assign out_valid = (stage_valid_q[OUT] && !stage_fp8_q[OUT]) || v_valid_q[VSTAGES-1];
+    assign prob_o    = v_valid_q[VSTAGES-1] ? fp8_prob : bf16_prob;
+    assign fp8_busy  = ((stage_valid_q & stage_fp8_q) != '0) || (v_valid_q != '0);
+
+`ifndef SYNTHESIS
+    a_one_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(stage_valid_q[OUT] && !stage_fp8_q[OUT] && v_valid_q[VSTAGES-1]));
+`endif
+  end else begin : g_no_vscale
+    logic unused_vscale;
+    assign unused_vscale = ^{out_vscale_q, stage_fp8_q};
+    assign out_valid     = stage_valid_q[OUT];
+    assign prob_o        = bf16_prob;
+    assign fp8_busy      = 1'b0;
+  end
+
+  assign prob_valid_o = out_valid;
 
   // ===========================================================================
   // Running sum and row state
@@ -463,7 +538,7 @@ module ew_softmax
       (prob_valid_o && !prob_o.vis[r]) |-> (prob_o.p[r] == '0));
     a_sum_input :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (prob_valid_o && !prob_o.vis[r]) |-> (p24[r] == '0));
+      (stage_valid_q[OUT] && !stage_vis_q[OUT][r]) |-> (p24[r] == '0));
 
     // A visible score never lies above the row's running maximum
     a_below_max :

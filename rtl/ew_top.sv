@@ -141,12 +141,15 @@ module ew_top
   logic                                                 key_valid;
   logic                                                 key_ready;
   ew_kchunk_t                                           key;
+  logic                 [31:0]                          key_kscale;
+  logic                 [31:0]                          key_vscale;
   logic                                                 val_valid;
   logic                                                 val_ready;
   ew_vchunk_t                                           val;
   logic                                                 score_valid;
   logic                                                 score_ready;
   ew_score_t                                            score;
+  logic                 [31:0]                          score_vscale;
   logic                                                 prob_valid;
   logic                                                 prob_ready;
   ew_prob_t                                             prob;
@@ -380,7 +383,9 @@ module ew_top
       .stage_done_t(ew_stage_done_t),
       .stage_page_t(ew_stage_page_t),
       .kchunk_t    (ew_kchunk_t),
-      .vchunk_t    (ew_vchunk_t)
+      .vchunk_t    (ew_vchunk_t),
+      .rd_req_t    (ew_rd_req_t),
+      .rd_rsp_t    (ew_rd_rsp_t)
   ) u_kv_stage (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -393,9 +398,16 @@ module ew_top
       .stage_page_i      (stage_page),
       .stage_free_valid_o(stage_free_valid),
       .stage_free_units_o(stage_free_units),
+      .scale_req_valid_o (cl_req_valid[EW_CL_SCALE]),
+      .scale_req_ready_i (cl_req_ready[EW_CL_SCALE]),
+      .scale_req_o       (cl_req[EW_CL_SCALE]),
+      .scale_rsp_valid_i (cl_rsp_valid[EW_CL_SCALE]),
+      .scale_rsp_i       (cl_rsp),
       .key_valid_o       (key_valid),
       .key_ready_i       (key_ready),
       .key_o             (key),
+      .key_kscale_o      (key_kscale),
+      .key_vscale_o      (key_vscale),
       .val_valid_o       (val_valid),
       .val_ready_i       (val_ready),
       .val_o             (val)
@@ -448,6 +460,8 @@ module ew_top
       .key_valid_i  (key_valid),
       .key_ready_o  (key_ready),
       .key_i        (key),
+      .key_kscale_i (key_kscale),
+      .key_vscale_i (key_vscale),
       .q_valid_i    (q_valid),
       .q_info_i     (q_info),
       .q_chunk_sel_o(q_chunk_sel),
@@ -459,7 +473,8 @@ module ew_top
       .q_release_o  (q_release),
       .score_valid_o(score_valid),
       .score_ready_i(score_ready),
-      .score_o      (score)
+      .score_o      (score),
+      .score_vscale_o(score_vscale)
   );
 
   // ===========================================================================
@@ -477,6 +492,7 @@ module ew_top
       .score_valid_i(score_valid),
       .score_ready_o(score_ready),
       .score_i      (score),
+      .score_vscale_i(score_vscale),
       .prob_valid_o (prob_valid),
       .prob_ready_i (prob_ready),
       .prob_o       (prob),
@@ -572,9 +588,7 @@ module ew_top
       .bready_o    (m_axi_wr_bready_o)
   );
 
-  // Scale and append clients are not driven on the BF16 path
-  assign cl_req_valid[EW_CL_SCALE]  = 1'b0;
-  assign cl_req[EW_CL_SCALE]        = '0;
+  // The append client is not built
   assign cl_req_valid[EW_CL_APPEND] = 1'b0;
   assign cl_req[EW_CL_APPEND]       = '0;
 

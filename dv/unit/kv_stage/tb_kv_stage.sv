@@ -51,6 +51,13 @@ module tb_kv_stage;
   logic                      val_valid;
   logic                      val_ready;
   ew_vchunk_t                val;
+  logic                      scale_req_valid;
+  logic                      scale_req_ready;
+  ew_rd_req_t                scale_req;
+  logic           [1:0]      scale_rsp_valid;
+  ew_rd_rsp_t     [1:0]      scale_rsp;
+  logic           [31:0]     key_kscale;
+  logic           [31:0]     key_vscale;
 
   ew_kv_stage #(
       .CFG         (CFG),
@@ -71,9 +78,16 @@ module tb_kv_stage;
       .stage_page_i      (stage_page),
       .stage_free_valid_o(stage_free_valid),
       .stage_free_units_o(stage_free_units),
+      .scale_req_valid_o (scale_req_valid),
+      .scale_req_ready_i (scale_req_ready),
+      .scale_req_o       (scale_req),
+      .scale_rsp_valid_i (scale_rsp_valid),
+      .scale_rsp_i       (scale_rsp),
       .key_valid_o       (key_valid),
       .key_ready_i       (key_ready),
       .key_o             (key),
+      .key_kscale_o      (key_kscale),
+      .key_vscale_o      (key_vscale),
       .val_valid_o       (val_valid),
       .val_ready_i       (val_ready),
       .val_o             (val)
@@ -159,12 +173,33 @@ module tb_kv_stage;
     logic [63:0] b;
     e = int'(x[6:3]);
     m = int'(x[2:0]);
-    if (e == 15 && m == 7) return {x[7], 15'h7FC0};
+    if (e == 15 && m == 7) return 16'h7FC0;
     if (e == 0 && m == 0) return {x[7], 15'h0000};
     if (e == 0) v = real'(m) / 512.0;
     else v = (1.0 + real'(m) / 8.0) * (2.0 ** (e - 7));
     b = $realtobits(v);
     return {x[7], 8'(int'(b[62:52]) - 1023 + 127), b[51:45]};
+  endfunction
+
+  // One 64-bit word of the scale table line at a 64-byte aligned address
+  function automatic logic [63:0] scale_word(logic [EW_ADDR_W-1:0] line, int word);
+    return {mix(line[31:0], 32'(line[47:32]) + 32'(word), 77), mix(line[31:0] ^ 32'(word), 5, 99)};
+  endfunction
+
+  function automatic logic [EW_ADDR_W-1:0] scale_addr(ew_job_t job);
+    return job.scale_base + (EW_ADDR_W'(job.ppage) << job.scale_shift);
+  endfunction
+
+  function automatic logic [EW_ADDR_W-1:0] scale_line(ew_job_t job);
+    logic [EW_ADDR_W-1:0] a;
+    a = scale_addr(job);
+    return {a[EW_ADDR_W-1:6], 6'd0};
+  endfunction
+
+  function automatic logic [63:0] scale_pair(ew_job_t job);
+    logic [EW_ADDR_W-1:0] a;
+    a = scale_addr(job);
+    return scale_word(scale_line(job), int'(a[5:3]));
   endfunction
 
   // ===========================================================================
@@ -183,6 +218,9 @@ module tb_kv_stage;
     bit      all_out    [2];
     bit      nodata_on  [2];
     bit      tok_nodata [2];
+    bit      want_scale;
+    int      scale_fault;
+    int      scale_at;
   endclass
 
   page_c pages[$];
@@ -233,6 +271,9 @@ module tb_kv_stage;
   bit single_land;
   bit late_fault;
   int fault_delay;
+  int scale_ready_pct;
+  int scale_fault_pct;
+  int scale_latency_max;
   bit driving;
 
   // ===========================================================================
@@ -275,7 +316,49 @@ module tb_kv_stage;
   int     key_ready_run;
   int     errors;
 
+  typedef struct {
+    int page;
+    int tag;
+    int due;
+  } scale_rsp_t;
+
+  int         scale_order_q[$];
+  scale_rsp_t scale_due_q  [$];
+  int         scales_landed;
+
+  function automatic void drive_scales();
+    scale_req_ready = chance(scale_ready_pct);
+    for (int port = 0; port < 2; port++) begin
+      scale_rsp_valid[port] = 1'b0;
+      scale_rsp[port]       = ew_rd_rsp_t'({16{rnd()}});
+    end
+    for (int port = 0; port < 2; port++) begin
+      for (int i = 0; i < scale_due_q.size(); i++) begin
+        if (scale_due_q[i].due <= cycle && chance(70)) begin
+          page_c                p;
+          logic [EW_ADDR_W-1:0] line;
+          p    = pages[scale_due_q[i].page];
+          line = scale_line(p.job);
+          scale_rsp_valid[port]     = 1'b1;
+          scale_rsp[port].tag       = EW_TAG_W'(scale_due_q[i].tag);
+          scale_rsp[port].beat      = 2'd0;
+          scale_rsp[port].last      = 1'b1;
+          scale_rsp[port].resp      = (p.scale_fault == F_SLVERR) ? EW_RESP_SLVERR :
+                                      (p.scale_fault == F_DECERR) ? EW_RESP_DECERR : EW_RESP_OKAY;
+          for (int w = 0; w < 8; w++) scale_rsp[port].data[64*w+:64] = scale_word(line, w);
+          p.scale_at    = cycle;
+          last_progress = cycle;
+          scales_landed++;
+          scale_due_q.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
   function automatic void clear_model();
+    scale_order_q.delete();
+    scale_due_q.delete();
     pages.delete();
     burst_q.delete();
     done_q.delete();
@@ -315,6 +398,9 @@ module tb_kv_stage;
       p.job.err = chance(50) ? EW_ST_PAGEFAULT : EW_ST_RDERR;
     end
     p.unit_count = empty ? 0 : token_bytes(p) * 16 / 256;
+    p.want_scale = CFG.fp8_en && fp8 && (p.unit_count != 0);
+    p.scale_fault = (p.want_scale && chance(scale_fault_pct)) ? 1 + rnd_below(2) : F_GOOD;
+    p.scale_at = -1;
     for (int s = 0; s < 2; s++) begin
       p.base[s]       = 0;
       p.all_out[s]    = 1'b0;
@@ -489,6 +575,7 @@ module tb_kv_stage;
       drive_beats();
       drive_dones();
       drive_ready();
+      drive_scales();
     end
   end
 
@@ -555,6 +642,31 @@ module tb_kv_stage;
           token_resp |= r;
         end
       end
+    end
+    if (side == 0 && p.scale_fault != F_GOOD) begin
+      logic [1:0] r;
+      r = (p.scale_fault == F_SLVERR) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+      page_fault = 1'b1;
+      token_fault = 1'b1;
+      page_resp |= r;
+      token_resp |= r;
+    end
+    if (side == 0) begin
+      logic [31:0] want_k;
+      logic [31:0] want_v;
+      logic [63:0] pair;
+      want_k = 32'h3F80_0000;
+      want_v = 32'h3F80_0000;
+      if (p.want_scale && p.scale_fault == F_GOOD) begin
+        pair   = scale_pair(p.job);
+        want_k = pair[31:0];
+        want_v = pair[63:32];
+      end
+      if (key_kscale != want_k || key_vscale != want_v)
+        fail($sformatf("%s: scales %h %h, expected %h %h", tag, key_kscale, key_vscale, want_k,
+                       want_v));
+      if (p.want_scale && (p.scale_at < 0 || p.scale_at >= cycle - 1))
+        fail($sformatf("%s: delivered before its scales landed", tag));
     end
     if (p.unit_count > 0) begin
       for (int u = first_unit; u <= last_unit; u++) begin
@@ -668,6 +780,26 @@ module tb_kv_stage;
       if (stage_page_valid && stage_page_ready) begin
         record_taken  = 1'b1;
         last_progress = cycle;
+        if (pages[next_record].want_scale) scale_order_q.push_back(next_record);
+      end
+      if (scale_req_valid && scale_req_ready) begin
+        scale_rsp_t r;
+        page_c      p;
+        if (scale_order_q.size() == 0) begin
+          fail("scale read with no FP8 page waiting");
+        end else begin
+          r.page = scale_order_q.pop_front();
+          p      = pages[r.page];
+          r.tag  = int'(scale_req.tag);
+          r.due  = cycle + rnd_below(scale_latency_max + 1);
+          if (scale_req.addr != scale_line(p.job) || scale_req.len != 2'd0)
+            fail($sformatf("page %0d: scale read at %h len %0d, expected %h", r.page,
+                           scale_req.addr, scale_req.len, scale_addr(p.job)));
+          foreach (scale_due_q[i]) begin
+            if (scale_due_q[i].tag == r.tag) fail($sformatf("scale tag %0d reused in flight", r.tag));
+          end
+          scale_due_q.push_back(r);
+        end
       end
       if (key_valid && key_ready) begin
         check_chunk(0, key.job, key.tok, key.chunk, key.tok_end, key.nodata, key.kexp, key.data);
@@ -709,11 +841,15 @@ module tb_kv_stage;
     single_land  = 1'b0;
     late_fault   = 1'b0;
     fault_delay  = 0;
+    scale_ready_pct   = 70;
+    scale_fault_pct   = 5;
+    scale_latency_max = 80;
   endfunction
 
   function automatic bit finished();
     return next_alloc == pages.size() && out_page[0] == pages.size() && out_page[1] == pages.size() &&
-           used[0] == 0 && used[1] == 0 && burst_q.size() == 0 && done_q.size() == 0;
+           used[0] == 0 && used[1] == 0 && burst_q.size() == 0 && done_q.size() == 0 &&
+           scale_order_q.size() == 0 && scale_due_q.size() == 0;
   endfunction
 
   task automatic run_until_done(string name);
@@ -733,6 +869,8 @@ module tb_kv_stage;
     stage_page_valid = 1'b0;
     key_ready        = 1'b0;
     val_ready        = 1'b0;
+    scale_req_ready  = 1'b0;
+    scale_rsp_valid  = '0;
   endtask
 
   task automatic measure_throughput(string name, int dcode, bit fp8, int count);
@@ -744,6 +882,9 @@ module tb_kv_stage;
     alloc_pct  = 100;
     record_pct = 100;
     land_pct   = 100;
+    scale_ready_pct   = 100;
+    scale_fault_pct   = 0;
+    scale_latency_max = 0;
     for (int i = 0; i < count; i++) add_page(dcode, fp8, 1'b0, 0, 0);
     run_until_done(name);
     for (int s = 0; s < 2; s++) begin
@@ -785,6 +926,9 @@ module tb_kv_stage;
     stage_page_valid = 1'b0;
     key_ready        = 1'b0;
     val_ready        = 1'b0;
+    scale_req_ready  = 1'b0;
+    scale_rsp_valid  = '0;
+    scales_landed    = 0;
     // Start high so that the reset has an edge
     rst_n            = 1'b1;
     #1;
@@ -885,6 +1029,7 @@ module tb_kv_stage;
     stage_wr_valid   = '0;
     stage_done_valid = '0;
     stage_page_valid = 1'b0;
+    scale_rsp_valid  = '0;
     clear_model();
     default_settings();
     record_pct = 100;
@@ -892,6 +1037,8 @@ module tb_kv_stage;
     run_until_done("after reset");
 
     idle_inputs();
+    $display("%0d scale entries landed", scales_landed);
+    if (CFG.fp8_en && scales_landed == 0) fail("no FP8 scale read was made");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

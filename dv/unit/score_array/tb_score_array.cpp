@@ -56,3 +56,7 @@ extern "C" int tb_max_exp16(const svBitVecVal *k, int d) {
 extern "C" long long tb_qscale(int q_bf16, int c_fp32) {
   return (long long)ew_k_qscale(uint16_t(q_bf16), uint32_t(c_fp32));
 }
+
+extern "C" long long tb_score_scale(long long s, int ks_fp32) {
+  return (long long)ew_k_score_scale(int64_t(s), uint32_t(ks_fp32));
+}

@@ -18,6 +18,7 @@ module tb_score_array;
   import "DPI-C" function int tb_max_exp40(input qrow_t q, input int d);
   import "DPI-C" function int tb_max_exp16(input krow_t k, input int d);
   import "DPI-C" function longint tb_qscale(input int q_bf16, input int c_fp32);
+  import "DPI-C" function longint tb_score_scale(input longint s, input int ks_fp32);
 
   // ===========================================================================
   // Settings
@@ -27,6 +28,7 @@ module tb_score_array;
   localparam int MAX_PAGES  = 4;
   localparam int WATCHDOG   = 200000;
   localparam int LATENCY    = 8;
+  localparam int FP8_LATENCY = LATENCY + 4;
 
   typedef enum int {
     V_NORMAL,
@@ -77,6 +79,9 @@ module tb_score_array;
   logic                                         score_valid;
   logic                                         score_ready;
   ew_score_t                                    score;
+  logic [31:0]                                  key_kscale;
+  logic [31:0]                                  key_vscale;
+  logic [31:0]                                  score_vscale;
 
   ew_score_array #(
     .CFG      (EW_CFG_DEFAULT),
@@ -89,6 +94,8 @@ module tb_score_array;
     .key_valid_i   (key_valid),
     .key_ready_o   (key_ready),
     .key_i         (key),
+    .key_kscale_i  (key_kscale),
+    .key_vscale_i  (key_vscale),
     .q_valid_i     (q_valid),
     .q_info_i      (q_info),
     .q_chunk_sel_o (q_chunk_sel),
@@ -100,7 +107,8 @@ module tb_score_array;
     .q_release_o   (q_release),
     .score_valid_o (score_valid),
     .score_ready_i (score_ready),
-    .score_o       (score)
+    .score_o       (score),
+    .score_vscale_o(score_vscale)
   );
 
   // ===========================================================================
@@ -352,6 +360,29 @@ module tb_score_array;
   endfunction
 
   // One pass with its pages, chunks and expected scores
+  // K scales: near one, wide, tiny, huge, zero, negative and nonfinite
+  int fp8_percent;
+  int fp8_tokens;
+  int seen_fp8_sat;
+  logic [63:0] chunk_scale_q[$];
+  logic [31:0] expect_vs_q[$];
+
+  function automatic logic [31:0] gen_kscale();
+    logic [31:0] x;
+    x = {rnd()};
+    case (rnd_below(10))
+      0, 1, 2: x[30:23] = 8'(120 + rnd_below(14));
+      3: x[30:23] = 8'(rnd_below(256));
+      4: x[30:23] = 8'(60 + rnd_below(30));
+      5: x[30:23] = 8'(150 + rnd_below(30));
+      6: x[30:0] = '0;
+      7: x[30:23] = 8'hFF;
+      8: x = 32'h3F80_0000;
+      default: x = 32'hBF80_0000;
+    endcase
+    return x;
+  endfunction
+
   function automatic void gen_pass(int dcode, vmode_e q_mode, vmode_e k_mode, int pages,
                                    int rows, bit pass_last_cmd);
     int          slot;
@@ -397,8 +428,10 @@ module tb_score_array;
 
     // Pages
     for (int page = 0; page < pages; page++) begin
-      int err_tok;
-      bit nodata_page;
+      int          err_tok;
+      bit          nodata_page;
+      logic [31:0] page_ks;
+      logic [31:0] page_vs;
       job            = '0;
       job.cmd        = EW_CMD_W'(cmd_slot);
       job.pass       = EW_PASS_W'(pass_in_cmd);
@@ -416,6 +449,9 @@ module tb_score_array;
       job.rows       = 4'(rows);
       job.o_addr     = {rnd(), rnd()};
       job.err        = EW_ST_OK;
+      job.fp8        = chance(fp8_percent);
+      page_ks        = job.fp8 ? gen_kscale() : 32'h3F80_0000;
+      page_vs        = job.fp8 ? {rnd()} : 32'h3F80_0000;
       // A read error can land on any token of a page
       err_tok     = chance(10) ? rnd_below(16) : 16;
       nodata_page = chance(8);
@@ -462,6 +498,7 @@ module tb_score_array;
           kc.kexp    = 8'(kexp);
           for (int lane = 0; lane < EW_LANES; lane++) kc.data[lane] = krow[64 * chunk + lane];
           chunk_q.push_back(kc);
+          chunk_scale_q.push_back({page_vs, page_ks});
         end
 
         exp_score     = '0;
@@ -474,13 +511,20 @@ module tb_score_array;
         for (int row = 0; row < EW_ROWS; row++) begin
           exp_score.score[row]     = EW_SCORE_W'(tb_score(qrow[row], krow, d));
           count_kills(qrow[row], krow, d, int'(qexp_tab[slot][row]), kexp, exp_score.score[row]);
+          if (job.fp8) begin
+            exp_score.score[row] = EW_SCORE_W'(tb_score_scale(longint'($signed(exp_score.score[row])),
+                                                              page_ks));
+          end
           if (row < rows && q_mode == V_BOUND && mode == V_BOUND && !nodata) begin
             check_bound(row, exp_score.score[row]);
           end
           exp_score.vis[row]       = (row < rows) && !nodata && mask_tab[slot][page][row][tok];
-          exp_score.nonfinite[row] = (row < rows) && (qnf_tab[slot][row] || key_nonfinite);
+          exp_score.nonfinite[row] = (row < rows) && (qnf_tab[slot][row] || key_nonfinite ||
+                                                      (job.fp8 && (&page_ks[30:23])));
         end
         expect_q.push_back(exp_score);
+        expect_vs_q.push_back(page_vs);
+        if (job.fp8) fp8_tokens++;
         job_err_tab.push_back(tok_job.err);
         tokens_sent++;
       end
@@ -537,12 +581,17 @@ module tb_score_array;
       score_ready <= 1'b0;
       key_valid   <= traffic_en && (chunk_q.size() != 0);
       key         <= (chunk_q.size() != 0) ? chunk_q[0] : 'x;
+      key_kscale  <= (chunk_q.size() != 0) ? chunk_scale_q[0][31:0] : 'x;
+      key_vscale  <= (chunk_q.size() != 0) ? chunk_scale_q[0][63:32] : 'x;
     end else begin
       // Score check
       if (score_valid && score_ready) begin
         ew_score_t want;
         if (expect_q.size() == 0) $fatal(1, "score with nothing expected");
         want = expect_q.pop_front();
+        if (score_vscale !== expect_vs_q.pop_front()) $fatal(1, "V scale mismatch");
+        if (want.job.fp8 && (want.score[0] == {1'b0, {(EW_SCORE_W - 1) {1'b1}}} ||
+                             want.score[0] == {1'b1, {(EW_SCORE_W - 1) {1'b0}}})) seen_fp8_sat++;
         if (score !== want) begin
           for (int row = 0; row < EW_ROWS; row++) begin
             $display("row %0d got %h vis %b nf %b, want %h vis %b nf %b", row,
@@ -571,15 +620,20 @@ module tb_score_array;
       // Key driver
       if (key_valid && key_ready) begin
         void'(chunk_q.pop_front());
+        void'(chunk_scale_q.pop_front());
         if (first_key_cycle < 0) first_key_cycle <= cycle;
       end
       if (!key_valid || key_ready) begin
         if (traffic_en && chunk_q.size() != 0 && !chance(gap_percent)) begin
-          key_valid <= 1'b1;
-          key       <= chunk_q[0];
+          key_valid  <= 1'b1;
+          key        <= chunk_q[0];
+          key_kscale <= chunk_scale_q[0][31:0];
+          key_vscale <= chunk_scale_q[0][63:32];
         end else begin
-          key_valid <= 1'b0;
-          key       <= 'x;
+          key_valid  <= 1'b0;
+          key        <= 'x;
+          key_kscale <= 'x;
+          key_vscale <= 'x;
         end
       end
 
@@ -652,6 +706,9 @@ module tb_score_array;
     seen_nonfinite    = 0;
     seen_query_err    = 0;
     seen_other_buffer = 0;
+    fp8_percent       = 0;
+    fp8_tokens        = 0;
+    seen_fp8_sat      = 0;
 
     // Reset falls after time zero so the asynchronous reset sees an edge
     #1 rst_n = 1'b0;
@@ -669,6 +726,21 @@ module tb_score_array;
              first_score_cycle - first_key_cycle, throughput_tokens, throughput_cycles);
     if (first_score_cycle - first_key_cycle != LATENCY) $fatal(1, "latency changed");
     if (throughput_cycles > throughput_tokens + LATENCY + 1) $fatal(1, "chunk rate below one");
+
+    // FP8 K scale at full rate, D = 64
+    fp8_percent = 100;
+    throughput_tokens = tokens_sent;
+    first_key_cycle   = -1;
+    first_score_cycle = -1;
+    for (int n = 0; n < 4; n++) gen_pass(0, V_NORMAL, V_NORMAL, 3, 8, 1'b1);
+    throughput_tokens = tokens_sent - throughput_tokens;
+    drain("full rate FP8 D=64");
+    throughput_cycles = last_score_cycle - first_key_cycle + 1;
+    $display("MEASURE score_array FP8 latency %0d cycles key chunk to score, %0d tokens in %0d cycles at D=64",
+             first_score_cycle - first_key_cycle, throughput_tokens, throughput_cycles);
+    if (first_score_cycle - first_key_cycle != FP8_LATENCY) $fatal(1, "FP8 latency changed");
+    if (throughput_cycles > throughput_tokens + FP8_LATENCY + 1) $fatal(1, "FP8 chunk rate below one");
+    fp8_percent = 40;
 
     // Directed value classes at every head dimension
     for (int dcode = 0; dcode < 3; dcode++) begin
@@ -706,6 +778,8 @@ module tb_score_array;
     rst_n <= 1'b0;
     @(posedge clk);
     chunk_q.delete();
+    chunk_scale_q.delete();
+    expect_vs_q.delete();
     expect_q.delete();
     job_err_tab.delete();
     qcur   = passes;
@@ -733,6 +807,8 @@ module tb_score_array;
         seen_kill46 == 0 || seen_bound == 0) begin
       $fatal(1, "a directed class was never reached");
     end
+    $display("%0d FP8 tokens, %0d FP8 row 0 scores saturated", fp8_tokens, seen_fp8_sat);
+    if (fp8_tokens == 0 || seen_fp8_sat == 0) $fatal(1, "an FP8 class was never reached");
     $display("TEST PASSED");
     $finish;
   end

@@ -33,6 +33,10 @@ module tb_softmax;
     output int vis
   );
   import "DPI-C" function void sm_prob_pop();
+  import "DPI-C" function longint sm_mul40(
+    input longint p,
+    input int vs
+  );
   import "DPI-C" function int sm_rows_front(
     input int row,
     output int err,
@@ -103,6 +107,7 @@ module tb_softmax;
   logic         score_valid;
   logic         score_ready;
   ew_score_t    score;
+  logic [31:0]  score_vscale;
   logic         prob_valid;
   logic         prob_ready;
   ew_prob_t     prob;
@@ -121,6 +126,7 @@ module tb_softmax;
       .score_valid_i(score_valid),
       .score_ready_o(score_ready),
       .score_i      (score),
+      .score_vscale_i(score_vscale),
       .prob_valid_o (prob_valid),
       .prob_ready_i (prob_ready),
       .prob_o       (prob),
@@ -137,6 +143,11 @@ module tb_softmax;
   // ===========================================================================
 
   ew_score_t in_q            [   $];
+  logic [31:0] in_vs_q       [$];
+  logic [31:0] page_vs_q     [$];
+  int        fp8_pct;
+  int        hit_pv_nonfinite;
+  int        hit_pv_scaled;
   ew_job_t   page_q          [   $];
   ew_job_t   pass_q          [   $];
   longint    level           [ROWS];
@@ -254,6 +265,22 @@ module tb_softmax;
   endfunction
 
   // Adds one pass of pages to the input queue and to the model
+  // V scales: near one, any exponent, tiny, zero, negative and nonfinite
+  function automatic logic [31:0] gen_vscale();
+    logic [31:0] x;
+    x = $urandom();
+    case ($urandom_range(9))
+      0, 1, 2, 3: x[30:23] = 8'($urandom_range(110, 140));
+      4: x[30:23] = 8'($urandom_range(255));
+      5: x[30:23] = 8'($urandom_range(1, 70));
+      6: x[30:0] = '0;
+      7: x[30:23] = 8'hFF;
+      8: x = {1'b0, 8'hFF, 23'd0};
+      default: x[30:23] = 8'($urandom_range(200, 254));
+    endcase
+    return x;
+  endfunction
+
   task automatic gen_pass(int pages, bit nonfinite_mode, bit error_mode, int only_kind = K_ANY);
     logic    [ROWS-1:0] row_on;
     int                 err_at;
@@ -279,6 +306,7 @@ module tb_softmax;
     pass_count++;
 
     for (int page = 0; page < pages; page++) begin
+      logic [31:0] page_vs;
       int     kind;
       longint page_max [ROWS];
       bit     page_seen[ROWS];
@@ -322,6 +350,9 @@ module tb_softmax;
         page_max[r]  = 0;
         lone_tok[r]  = int'($urandom_range(TOKENS - 1));
       end
+      job.fp8        = (int'($urandom_range(99)) < fp8_pct);
+      page_vs        = job.fp8 ? gen_vscale() : 32'h3F80_0000;
+      page_vs_q.push_back(page_vs);
       job.lpage      = EW_LPAGE_W'(lpage_count);
       job.part_first = (page == 0);
       job.part_last  = (page == pages - 1);
@@ -360,6 +391,7 @@ module tb_softmax;
         end
         sm_token(tok, int'(job.pass_last), int'(job.err), int'(job.err_detail));
         in_q.push_back(item);
+        in_vs_q.push_back(page_vs);
       end
 
       for (int r = 0; r < ROWS; r++) begin
@@ -380,8 +412,9 @@ module tb_softmax;
       score_valid <= 1'b0;
     end else if (!score_valid || score_ready) begin
       if ((in_q.size() != 0) && (int'($urandom_range(99)) >= gap_pct)) begin
-        score       <= in_q.pop_front();
-        score_valid <= 1'b1;
+        score        <= in_q.pop_front();
+        score_vscale <= in_vs_q.pop_front();
+        score_valid  <= 1'b1;
       end else begin
         score_valid <= 1'b0;
       end
@@ -433,6 +466,11 @@ module tb_softmax;
           errors++;
           break;
         end
+        if ((page_q.size() != 0) && page_q[0].fp8) begin
+          p = (vis != 0) ? sm_mul40(p, page_vs_q[0]) : 64'd0;
+          if (&p[38:31]) hit_pv_nonfinite++;
+          else if (vis != 0 && page_vs_q[0] != 32'h3F80_0000) hit_pv_scaled++;
+        end
         if ((prob.p[r] != EW_X40_W'(p)) || (int'(prob.rescale[r]) != shift) || (int'(prob.vis[r]) != vis)
             || (int'(prob.tok) != tok)) begin
           if (errors < 20) begin
@@ -457,7 +495,10 @@ module tb_softmax;
         $display("ERROR: ", "prob job fields differ from the page sent, lpage %0d", prob.job.lpage);
         errors++;
       end
-      if (prob.tok == 4'(TOKENS - 1) && (page_q.size() != 0)) void'(page_q.pop_front());
+      if (prob.tok == 4'(TOKENS - 1) && (page_q.size() != 0)) begin
+        void'(page_q.pop_front());
+        void'(page_vs_q.pop_front());
+      end
       probs_checked++;
       sm_prob_pop();
     end
@@ -541,6 +582,9 @@ module tb_softmax;
     gap_pct         = 0;
     prob_ready_pct  = 100;
     rowst_ready_pct = 100;
+    fp8_pct         = 0;
+    hit_pv_nonfinite = 0;
+    hit_pv_scaled   = 0;
     sm_reset();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -567,6 +611,33 @@ module tb_softmax;
       $display("latency: last score of a page in to first p out, %0d cycles",
                prob_cycles[0] - page_end_cycles[0]);
     end
+
+    // The same stream with FP8 values
+    fp8_pct = 100;
+    in_cycles.delete();
+    prob_cycles.delete();
+    page_end_cycles.delete();
+    gen_pass(8, 1'b0, 1'b0);
+    wait_idle();
+    begin
+      int stalls;
+      stalls = 0;
+      for (int n = 1; n < in_cycles.size(); n++) begin
+        if (in_cycles[n] != in_cycles[n-1] + 1) stalls++;
+      end
+      for (int n = 1; n < prob_cycles.size(); n++) begin
+        if (prob_cycles[n] != prob_cycles[n-1] + 1) stalls++;
+      end
+      if ((stalls != 0) || (in_cycles.size() != 8 * TOKENS) || (prob_cycles.size() != 8 * TOKENS))
+      begin
+        $display("ERROR: ", "FP8 streaming: %0d bubbles over %0d inputs and %0d outputs", stalls,
+                 in_cycles.size(), prob_cycles.size());
+        errors++;
+      end
+      $display("FP8 latency: last score of a page in to first p out, %0d cycles",
+               prob_cycles[0] - page_end_cycles[0]);
+    end
+    fp8_pct = 40;
 
     // One visible token per row in one-page passes, so l equals its p24
     repeat (40) gen_pass(1, 1'b0, 1'b0, K_LONE);
@@ -603,7 +674,9 @@ module tb_softmax;
     repeat (int'($urandom_range(40, 120))) @(posedge clk);
     rst_n = 1'b0;
     in_q.delete();
+    in_vs_q.delete();
     page_q.delete();
+    page_vs_q.delete();
     pass_q.delete();
     sm_reset();
     repeat (3) @(posedge clk);
@@ -617,7 +690,9 @@ module tb_softmax;
     $display("checked %0d probabilities and %0d row states", probs_checked, rows_checked);
     $display("covered: %0d flushed p, %0d rescales, %0d clearing rescales, %0d row states with NaN",
              hit_flush, hit_shift, hit_clear, hit_nan);
-    if ((hit_flush == 0) || (hit_shift == 0) || (hit_clear == 0) || (hit_nan == 0)) begin
+    $display("covered: %0d scaled pv, %0d nonfinite pv", hit_pv_scaled, hit_pv_nonfinite);
+    if ((hit_flush == 0) || (hit_shift == 0) || (hit_clear == 0) || (hit_nan == 0)
+        || (hit_pv_scaled == 0) || (hit_pv_nonfinite == 0)) begin
       $display("ERROR: a cover point was not reached");
       errors++;
     end

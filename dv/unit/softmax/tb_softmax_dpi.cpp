@@ -249,6 +249,10 @@ void sm_rows_pop() {
   if (!g_rows.empty()) g_rows.pop_front();
 }
 
+long long sm_mul40(long long p, int vs) {
+  return (long long)ew_k_mul40(uint64_t(p), uint32_t(vs));
+}
+
 int sm_pending() { return int(g_probs.size() + g_rows.size()); }
 
 int sm_covers() { return kCovers; }
