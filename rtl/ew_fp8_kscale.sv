@@ -34,15 +34,15 @@ module ew_fp8_kscale
   logic signed [EXP_W-1:0] exponent;
 
   // Zero and nonfinite scales give a zero score, the latter flagged by the caller
-  assign zero       = (kscale_i[30:23] == 8'd0) || (kscale_i[30:23] == 8'hFF);
+  assign zero = (kscale_i[30:23] == 8'd0) || (kscale_i[30:23] == 8'hFF);
   assign multiplier = kscale_i[31] ? -signed'({2'b01, kscale_i[22:0]}) : signed'({2'b01, kscale_i[22:0]});
-  assign exponent   = signed'({1'b0, kscale_i[30:23]}) - EXP_W'(150);
+  assign exponent = signed'({1'b0, kscale_i[30:23]}) - EXP_W'(150);
 
   // ===========================================================================
   // k1: partial products
   // ===========================================================================
 
-  logic signed [16:0] score_part [3];
+  logic signed [16:0] score_part[3];
   logic signed [12:0] mult_lo;
   logic signed [12:0] mult_hi;
 
@@ -52,9 +52,9 @@ module ew_fp8_kscale
   assign mult_lo       = signed'({1'b0, multiplier[11:0]});
   assign mult_hi       = multiplier[24:12];
 
-  logic signed [29:0] k1_lo_q [3];
-  logic signed [29:0] k1_hi_q [3];
-  logic               k1_zero_q;
+  logic signed [     29:0] k1_lo_q   [3];
+  logic signed [     29:0] k1_hi_q   [3];
+  logic                    k1_zero_q;
   logic signed [EXP_W-1:0] k1_exp_q;
 
   always_ff @(posedge clk_i) begin
@@ -72,8 +72,8 @@ module ew_fp8_kscale
   // k2: one sum per score part
   // ===========================================================================
 
-  logic signed [42:0] k2_part_q [3];
-  logic               k2_zero_q;
+  logic signed [     42:0] k2_part_q [3];
+  logic                    k2_zero_q;
   logic signed [EXP_W-1:0] k2_exp_q;
 
   always_ff @(posedge clk_i) begin
@@ -90,7 +90,7 @@ module ew_fp8_kscale
   // k3: exact product
   // ===========================================================================
 
-  logic signed [P_W-1:0]   k3_prod_q;
+  logic signed [  P_W-1:0] k3_prod_q;
   logic                    k3_zero_q;
   logic signed [EXP_W-1:0] k3_exp_q;
 
@@ -108,12 +108,12 @@ module ew_fp8_kscale
 
   // The product is shifted by the scale exponent. A right shift is arithmetic,
   // so the result is truncated toward minus infinity.
-  logic                    left;
-  logic [6:0]              amount;
-  logic [6:0]              spill;
-  logic signed [P_W-1:0]   above;
-  logic signed [P_W-1:0]   shifted;
-  logic                    overflow;
+  logic                  left;
+  logic        [    6:0] amount;
+  logic        [    6:0] spill;
+  logic signed [P_W-1:0] above;
+  logic signed [P_W-1:0] shifted;
+  logic                  overflow;
 
   always_comb begin
     left   = (k3_exp_q >= 0);
@@ -128,8 +128,8 @@ module ew_fp8_kscale
     end
   end
 
-  assign above    = k3_prod_q >>> spill;
-  assign shifted  = left ? (k3_prod_q <<< amount) : (k3_prod_q >>> amount);
+  assign above = k3_prod_q >>> spill;
+  assign shifted = left ? (k3_prod_q <<< amount) : (k3_prod_q >>> amount);
   assign overflow = (left && (k3_exp_q > EXP_W'(LEFT_MAX)) && (k3_prod_q != '0))
                     || !((above == '0) || (above == '1));
 

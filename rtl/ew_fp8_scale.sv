@@ -6,10 +6,10 @@
 module ew_fp8_scale
   import ew_pkg::*;
 #(
-    parameter int unsigned DEPTH    = 32,
-    parameter type         rd_req_t = ew_rd_req_t,
-    parameter type         rd_rsp_t = ew_rd_rsp_t,
-    localparam int unsigned INDEX_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH    = 32,
+    parameter  type         rd_req_t = ew_rd_req_t,
+    parameter  type         rd_rsp_t = ew_rd_rsp_t,
+    localparam int unsigned INDEX_W  = $clog2(DEPTH)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,11 +24,11 @@ module ew_fp8_scale
     input  logic [          5:0] page_scale_shift_i,
 
     // Scale client of the fetch engine
-    output logic                  req_valid_o,
-    input  logic                  req_ready_i,
-    output rd_req_t               req_o,
-    input  logic    [1:0]         rsp_valid_i,
-    input  rd_rsp_t [1:0]         rsp_i,
+    output logic          req_valid_o,
+    input  logic          req_ready_i,
+    output rd_req_t       req_o,
+    input  logic    [1:0] rsp_valid_i,
+    input  rd_rsp_t [1:0] rsp_i,
 
     // Record at the key side
     input  logic [INDEX_W-1:0] key_index_i,
@@ -54,9 +54,9 @@ module ew_fp8_scale
   // Request queue
   // ===========================================================================
 
-  req_entry_t                        push_entry;
-  req_entry_t                        head;
-  logic                              queue_ready;
+  req_entry_t                       push_entry;
+  req_entry_t                       head;
+  logic                             queue_ready;
   logic       [$clog2(QUEUE+1)-1:0] queue_count;
   logic       [      EW_ADDR_W-1:0] entry_addr;
 
@@ -96,12 +96,12 @@ module ew_fp8_scale
   // Scale store
   // ===========================================================================
 
-  logic [DEPTH-1:0]        want_q;
-  logic [DEPTH-1:0]        landed_q;
-  logic [DEPTH-1:0]        bad_q;
-  logic [DEPTH-1:0][1:0]   resp_q;
-  logic [DEPTH-1:0][2:0]   word_q;
-  logic [DEPTH-1:0][63:0]  pair_q;
+  logic [DEPTH-1:0]       want_q;
+  logic [DEPTH-1:0]       landed_q;
+  logic [DEPTH-1:0]       bad_q;
+  logic [DEPTH-1:0][ 1:0] resp_q;
+  logic [DEPTH-1:0][ 2:0] word_q;
+  logic [DEPTH-1:0][63:0] pair_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,7 +184,9 @@ module ew_fp8_scale
 
   a_req_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (req_valid_o && !req_ready_i) |=> (req_valid_o && $stable(req_o)));
+    (req_valid_o && !req_ready_i) |=> (req_valid_o && $stable(
+      req_o
+  )));
 `endif
 
 endmodule

@@ -89,7 +89,7 @@ module ew_fp8_vscale
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       e2_prod_q <= (56'(e1_hh_q) << 28) + (56'(e1_hl_q) << 16) + (56'(e1_lh_q) << 12) + 56'(e1_ll_q);
-      e2_exp_q  <= e1_exp_q;
+      e2_exp_q <= e1_exp_q;
       e2_sign_q <= e1_sign_q;
       e2_kind_q <= e1_kind_q;
     end
@@ -99,13 +99,13 @@ module ew_fp8_vscale
   // e3: rounding to a 32-bit significand
   // ===========================================================================
 
-  logic               top;
-  logic        [31:0] sig;
-  logic               round_bit;
-  logic               sticky;
-  logic        [32:0] rounded;
-  logic signed [10:0] exponent;
-  logic [EW_X40_W-1:0] pv;
+  logic                       top;
+  logic        [        31:0] sig;
+  logic                       round_bit;
+  logic                       sticky;
+  logic        [        32:0] rounded;
+  logic signed [        10:0] exponent;
+  logic        [EW_X40_W-1:0] pv;
 
   assign top       = e2_prod_q[55];
   assign sig       = top ? e2_prod_q[55:24] : e2_prod_q[54:23];

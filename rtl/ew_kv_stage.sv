@@ -30,18 +30,18 @@ module ew_kv_stage
     output logic        [1:0][5:0] stage_free_units_o,
 
     // FP8 scale reads
-    output logic                scale_req_valid_o,
-    input  logic                scale_req_ready_i,
-    output rd_req_t             scale_req_o,
-    input  logic    [1:0]       scale_rsp_valid_i,
-    input  rd_rsp_t [1:0]       scale_rsp_i,
+    output logic          scale_req_valid_o,
+    input  logic          scale_req_ready_i,
+    output rd_req_t       scale_req_o,
+    input  logic    [1:0] scale_rsp_valid_i,
+    input  rd_rsp_t [1:0] scale_rsp_i,
 
     // Key chunks, with the page's K and V scales
-    output logic        key_valid_o,
-    input  logic        key_ready_i,
-    output kchunk_t     key_o,
-    output logic [31:0] key_kscale_o,
-    output logic [31:0] key_vscale_o,
+    output logic           key_valid_o,
+    input  logic           key_ready_i,
+    output kchunk_t        key_o,
+    output logic    [31:0] key_kscale_o,
+    output logic    [31:0] key_vscale_o,
 
     // Value chunks
     output logic    val_valid_o,
@@ -83,7 +83,7 @@ module ew_kv_stage
   logic scale_room;
 
   assign stage_page_ready_o = run_q && !held[KEYS][INDEX_W] && !held[VALUES][INDEX_W] && scale_room;
-  assign page_push          = stage_page_valid_i && stage_page_ready_o;
+  assign page_push = stage_page_valid_i && stage_page_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -205,7 +205,7 @@ module ew_kv_stage_side
     end
   end
 
-  assign issue        = rec_valid && tok_ready && !rec_hold_i && (nodata || !(|conflict)) && s1_ready;
+  assign issue = rec_valid && tok_ready && !rec_hold_i && (nodata || !(|conflict)) && s1_ready;
   assign release_page = issue && last_chunk && last_tok && !empty_page;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -14,10 +14,10 @@ module ew_softmax
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic        score_valid_i,
-    output logic        score_ready_o,
-    input  score_t      score_i,
-    input  logic [31:0] score_vscale_i,
+    input  logic          score_valid_i,
+    output logic          score_ready_o,
+    input  score_t        score_i,
+    input  logic   [31:0] score_vscale_i,
 
     output logic  prob_valid_o,
     input  logic  prob_ready_i,
@@ -108,7 +108,7 @@ module ew_softmax
   logic                     end1_q;
   logic                     end2_q;
   logic                     end2_half_q;
-  logic signed [CEIL_W-1:0] end2_ceil_q  [ROWS];
+  logic signed [CEIL_W-1:0] end2_ceil_q   [ROWS];
   logic        [  ROWS-1:0] end2_seen_q;
   logic        [  ROWS-1:0] end2_nan_q;
   ew_job_t                  end2_job_q;
@@ -191,8 +191,8 @@ module ew_softmax
     if (end1_q) begin
       end2_half_q <= end_half_q;
       end2_seen_q <= page_seen_q;
-      end2_nan_q  <= pass_nan_q;
-      end2_job_q  <= end1_job;
+      end2_nan_q <= pass_nan_q;
+      end2_job_q <= end1_job;
       end2_vscale_q <= wvscale_q;
       for (int r = 0; r < ROWS; r++) begin
         end2_ceil_q[r] <= CEIL_W'($signed(page_max_q[r][EW_SCORE_W-1:EW_SCORE_FRAC])) +
@@ -210,9 +210,9 @@ module ew_softmax
   logic       [ROWS-1:0] m_valid_next;
 
   always_comb begin
-    meta_new     = '0;
-    meta_new.job = end2_job_q;
-    meta_new.nan = end2_nan_q;
+    meta_new        = '0;
+    meta_new.job    = end2_job_q;
+    meta_new.nan    = end2_nan_q;
     meta_new.vscale = end2_vscale_q;
     for (int r = 0; r < ROWS; r++) begin
       m_word_t rise;
@@ -269,8 +269,8 @@ module ew_softmax
 
   // A pass's last page may start only when its row state has a place to go
   assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
-  logic                                 fp8_busy;
-  logic                                 out_valid;
+  logic fp8_busy;
+  logic out_valid;
 
   // A BF16 token waits while FP8 tokens are in the longer output pipeline
   assign can_issue   = full_q[rsel_q] && meta_ok_q[rsel_q]
@@ -372,10 +372,10 @@ module ew_softmax
   // ===========================================================================
 
   if (CFG.fp8_en) begin : g_vscale
-    logic  [VSTAGES-1:0] v_valid_q;
-    prob_t [VSTAGES-1:0] v_prob_q;
-    logic  [ROWS-1:0][EW_X40_W-1:0] pv;
-    prob_t               fp8_prob;
+    logic  [VSTAGES-1:0]               v_valid_q;
+    prob_t [VSTAGES-1:0]               v_prob_q;
+    logic  [   ROWS-1:0][EW_X40_W-1:0] pv;
+    prob_t                             fp8_prob;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

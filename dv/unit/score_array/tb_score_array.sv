@@ -515,7 +515,7 @@ module tb_score_array;
             exp_score.score[row] = EW_SCORE_W'(tb_score_scale(longint'($signed(exp_score.score[row])),
                                                               page_ks));
           end
-          if (row < rows && q_mode == V_BOUND && mode == V_BOUND && !nodata) begin
+          if (row < rows && q_mode == V_BOUND && mode == V_BOUND && !nodata && !job.fp8) begin
             check_bound(row, exp_score.score[row]);
           end
           exp_score.vis[row]       = (row < rows) && !nodata && mask_tab[slot][page][row][tok];

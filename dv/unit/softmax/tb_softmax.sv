@@ -101,19 +101,19 @@ module tb_softmax;
       "m rise over 255"
   };
 
-  logic         clk;
-  logic         rst_n;
+  logic                clk;
+  logic                rst_n;
 
-  logic         score_valid;
-  logic         score_ready;
-  ew_score_t    score;
-  logic [31:0]  score_vscale;
-  logic         prob_valid;
-  logic         prob_ready;
-  ew_prob_t     prob;
-  logic         rowst_valid;
-  logic         rowst_ready;
-  ew_rowstate_t rowst;
+  logic                score_valid;
+  logic                score_ready;
+  ew_score_t           score;
+  logic         [31:0] score_vscale;
+  logic                prob_valid;
+  logic                prob_ready;
+  ew_prob_t            prob;
+  logic                rowst_valid;
+  logic                rowst_ready;
+  ew_rowstate_t        rowst;
 
   ew_softmax #(
       .CFG       (EW_CFG_DEFAULT),
@@ -121,18 +121,18 @@ module tb_softmax;
       .prob_t    (ew_prob_t),
       .rowstate_t(ew_rowstate_t)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .score_valid_i(score_valid),
-      .score_ready_o(score_ready),
-      .score_i      (score),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .score_valid_i (score_valid),
+      .score_ready_o (score_ready),
+      .score_i       (score),
       .score_vscale_i(score_vscale),
-      .prob_valid_o (prob_valid),
-      .prob_ready_i (prob_ready),
-      .prob_o       (prob),
-      .rowst_valid_o(rowst_valid),
-      .rowst_ready_i(rowst_ready),
-      .rowst_o      (rowst)
+      .prob_valid_o  (prob_valid),
+      .prob_ready_i  (prob_ready),
+      .prob_o        (prob),
+      .rowst_valid_o (rowst_valid),
+      .rowst_ready_i (rowst_ready),
+      .rowst_o       (rowst)
   );
 
   initial clk = 1'b0;
@@ -142,32 +142,32 @@ module tb_softmax;
   // Stimulus
   // ===========================================================================
 
-  ew_score_t in_q            [   $];
-  logic [31:0] in_vs_q       [$];
-  logic [31:0] page_vs_q     [$];
-  int        fp8_pct;
-  int        hit_pv_nonfinite;
-  int        hit_pv_scaled;
-  ew_job_t   page_q          [   $];
-  ew_job_t   pass_q          [   $];
-  longint    level           [ROWS];
-  longint    anchor          [ROWS];
-  int        lone_tok        [ROWS];
-  longint    pass_m          [ROWS];
-  bit        pass_seen       [ROWS];
-  int        pass_count;
-  int        lpage_count;
-  int        gap_pct;
-  int        prob_ready_pct;
-  int        rowst_ready_pct;
-  int        errors;
-  int        probs_checked;
-  int        hit_flush;
-  int        hit_shift;
-  int        hit_clear;
-  int        hit_nan;
-  int        rows_checked;
-  longint    cycle;
+  ew_score_t        in_q             [   $];
+  logic      [31:0] in_vs_q          [   $];
+  logic      [31:0] page_vs_q        [   $];
+  int               fp8_pct;
+  int               hit_pv_nonfinite;
+  int               hit_pv_scaled;
+  ew_job_t          page_q           [   $];
+  ew_job_t          pass_q           [   $];
+  longint           level            [ROWS];
+  longint           anchor           [ROWS];
+  int               lone_tok         [ROWS];
+  longint           pass_m           [ROWS];
+  bit               pass_seen        [ROWS];
+  int               pass_count;
+  int               lpage_count;
+  int               gap_pct;
+  int               prob_ready_pct;
+  int               rowst_ready_pct;
+  int               errors;
+  int               probs_checked;
+  int               hit_flush;
+  int               hit_shift;
+  int               hit_clear;
+  int               hit_nan;
+  int               rows_checked;
+  longint           cycle;
 
   function automatic longint clamp_score(longint value);
     if (value > SCORE_MAX) return SCORE_MAX;
@@ -269,7 +269,9 @@ module tb_softmax;
   function automatic logic [31:0] gen_vscale();
     logic [31:0] x;
     x = $urandom();
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0, 1, 2, 3: x[30:23] = 8'($urandom_range(110, 140));
       4: x[30:23] = 8'($urandom_range(255));
       5: x[30:23] = 8'($urandom_range(1, 70));
@@ -306,10 +308,10 @@ module tb_softmax;
     pass_count++;
 
     for (int page = 0; page < pages; page++) begin
-      logic [31:0] page_vs;
-      int     kind;
-      longint page_max [ROWS];
-      bit     page_seen[ROWS];
+      logic   [31:0] page_vs;
+      int            kind;
+      longint        page_max [ROWS];
+      bit            page_seen[ROWS];
       kind = (only_kind == K_ANY) ? int'($urandom_range(K_KINDS - 1)) : only_kind;
       if (kind == K_RISING) begin
         for (int r = 0; r < ROWS; r++) begin
@@ -350,8 +352,8 @@ module tb_softmax;
         page_max[r]  = 0;
         lone_tok[r]  = int'($urandom_range(TOKENS - 1));
       end
-      job.fp8        = (int'($urandom_range(99)) < fp8_pct);
-      page_vs        = job.fp8 ? gen_vscale() : 32'h3F80_0000;
+      job.fp8 = (int'($urandom_range(99)) < fp8_pct);
+      page_vs = job.fp8 ? gen_vscale() : 32'h3F80_0000;
       page_vs_q.push_back(page_vs);
       job.lpage      = EW_LPAGE_W'(lpage_count);
       job.part_first = (page == 0);
@@ -573,18 +575,18 @@ module tb_softmax;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors          = 0;
-    probs_checked   = 0;
-    rows_checked    = 0;
-    cycle           = 0;
-    pass_count      = 0;
-    lpage_count     = 0;
-    gap_pct         = 0;
-    prob_ready_pct  = 100;
-    rowst_ready_pct = 100;
-    fp8_pct         = 0;
+    errors           = 0;
+    probs_checked    = 0;
+    rows_checked     = 0;
+    cycle            = 0;
+    pass_count       = 0;
+    lpage_count      = 0;
+    gap_pct          = 0;
+    prob_ready_pct   = 100;
+    rowst_ready_pct  = 100;
+    fp8_pct          = 0;
     hit_pv_nonfinite = 0;
-    hit_pv_scaled   = 0;
+    hit_pv_scaled    = 0;
     sm_reset();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
