@@ -335,6 +335,7 @@ module tb_kv_fetch;
   int          drv_cmd_left;
   int          drv_dcode;
   bit          drv_fp8;
+  int          fp8_records;
   int          drv_shift;
   logic [47:0] drv_kbase;
   logic [47:0] drv_vbase;
@@ -682,6 +683,7 @@ module tb_kv_fetch;
       if (t.job.err != EW_ST_OK || !t.job.ppage_ok) begin
         if (r.unit_count != 0) fail("error job with units");
       end else begin
+        if (r.job.fp8) fp8_records++;
         if (32'(r.unit_count) != t.unit_count)
           fail($sformatf("units %0d, expected %0d", r.unit_count, t.unit_count));
         if (32'(r.k_unit) != k_head || 32'(r.v_unit) != v_head) begin
@@ -966,6 +968,8 @@ module tb_kv_fetch;
                  cmds.size(), aborts.size(), cl_done, cycle);
         $display("error bursts %0d, stale bursts %0d, jobs discarded after abort %0d", n_err_done,
                  n_stale, n_rec_aborted);
+        $display("FP8 pages issued %0d", fp8_records);
+        if (cmds.size() >= 8 && fp8_records == 0) fail("no FP8 page was issued");
         if (reset_mid) begin
           $display(
               "after reset: first job taken %0d, first client read taken %0d cycles after release",
@@ -980,6 +984,7 @@ module tb_kv_fetch;
   end
 
   initial begin
+    fp8_records           = 0;
     first_cl_after_reset  = -1;
     first_job_after_reset = -1;
     window_start          = -1;

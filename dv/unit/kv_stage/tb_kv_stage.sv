@@ -959,6 +959,7 @@ module tb_kv_stage;
     measure_throughput("bf16 d256", 2, 1'b0, UNITS / 32);
     if (CFG.fp8_en) begin
       measure_throughput("fp8 d64", 0, 1'b1, UNITS / 4);
+      measure_throughput("fp8 d128", 1, 1'b1, UNITS / 8);
       measure_throughput("fp8 d256", 2, 1'b1, UNITS / 16);
     end
 
