@@ -266,11 +266,11 @@ module ew_softmax
   page_meta_t                           issued_q      [2];
   logic                                 rowst_push;
   logic                                 rowst_pop;
+  logic                                 fp8_busy;
+  logic                                 out_valid;
 
   // A pass's last page may start only when its row state has a place to go
   assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
-  logic fp8_busy;
-  logic out_valid;
 
   // A BF16 token waits while FP8 tokens are in the longer output pipeline
   assign can_issue   = full_q[rsel_q] && meta_ok_q[rsel_q]
