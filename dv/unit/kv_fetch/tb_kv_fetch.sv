@@ -334,6 +334,8 @@ module tb_kv_fetch;
   int          drv_idx;
   int          drv_cmd_left;
   int          drv_dcode;
+  bit          drv_fp8;
+  int          fp8_records;
   int          drv_shift;
   logic [47:0] drv_kbase;
   logic [47:0] drv_vbase;
@@ -365,6 +367,7 @@ module tb_kv_fetch;
       slot_cmd[nc.slot] = cmds.size() - 1;
       drv_cmd_left = nc.n_jobs;
       drv_dcode = (dcode_fixed >= 0) ? dcode_fixed : $urandom_range(2);
+      drv_fp8   = ($urandom_range(99) < 40);
       drv_shift = 13 + $urandom_range(1);
       drv_kbase = K_REGION + (48'(cmds.size() % 16) << 36) + (48'($urandom_range(24'hffffff)) << 9);
       drv_vbase = V_REGION + (48'(cmds.size() % 16) << 36) + (48'($urandom_range(24'hffffff)) << 9);
@@ -385,6 +388,7 @@ module tb_kv_fetch;
     j.part_last   = j.cmd_last;
     j.pass_last   = j.cmd_last;
     j.dcode       = 2'(drv_dcode);
+    j.fp8         = drv_fp8;
     j.rows        = 4'(1 + $urandom_range(7));
     j.bt_base     = 48'($urandom());
     j.k_base      = drv_kbase;
@@ -413,7 +417,8 @@ module tb_kv_fetch;
     t.job         = j;
     t.cmd_seq     = c;
     t.taken       = -1;
-    t.unit_count  = 8 << drv_dcode;
+    // FP8 blocks are half the size, in the same 256-byte bursts
+    t.unit_count  = (drv_fp8 ? 4 : 8) << drv_dcode;
     t.kaddr       = j.k_base + (48'(j.ppage) << j.page_shift);
     t.vaddr       = j.v_base + (48'(j.ppage) << j.page_shift);
     t.recorded    = 1'b0;
@@ -678,6 +683,7 @@ module tb_kv_fetch;
       if (t.job.err != EW_ST_OK || !t.job.ppage_ok) begin
         if (r.unit_count != 0) fail("error job with units");
       end else begin
+        if (r.job.fp8) fp8_records++;
         if (32'(r.unit_count) != t.unit_count)
           fail($sformatf("units %0d, expected %0d", r.unit_count, t.unit_count));
         if (32'(r.k_unit) != k_head || 32'(r.v_unit) != v_head) begin
@@ -962,6 +968,8 @@ module tb_kv_fetch;
                  cmds.size(), aborts.size(), cl_done, cycle);
         $display("error bursts %0d, stale bursts %0d, jobs discarded after abort %0d", n_err_done,
                  n_stale, n_rec_aborted);
+        $display("FP8 pages issued %0d", fp8_records);
+        if (cmds.size() >= 8 && fp8_records == 0) fail("no FP8 page was issued");
         if (reset_mid) begin
           $display(
               "after reset: first job taken %0d, first client read taken %0d cycles after release",
@@ -976,6 +984,7 @@ module tb_kv_fetch;
   end
 
   initial begin
+    fp8_records           = 0;
     first_cl_after_reset  = -1;
     first_job_after_reset = -1;
     window_start          = -1;
