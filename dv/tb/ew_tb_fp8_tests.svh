@@ -43,6 +43,8 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
       "fp8_nan":          t_fp8_nan();
       "fp8_scales":       t_fp8_scales();
       "fp8_largest":      t_fp8_largest();
+      "fp8_errors":       t_fp8_errors();
+      "fp8_reset_mid":    t_fp8_reset_mid();
       "fp8_back2back":    t_fp8_back2back();
       "fp8_random":       t_fp8_random();
       "fp8_meas_256":     t_fp8_measure("fp8_256_g8_d128", 1, 256, 1450);
@@ -64,23 +66,34 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
     return c;
   endfunction
 
-  // Builds and queues one FP8 command and checks the outcome the model expects
   task submit_fp8(ew_tb_fp8_cmd c, bit doorbell = 1'b1);
     c.build(env.mem, env.alloc);
+    queue_fp8(c, doorbell);
+  endtask
+
+  // Queues a built FP8 command and checks that the model gives the status the
+  // case was built for
+  task queue_fp8(ew_tb_fp8_cmd c, bit doorbell = 1'b1, bit [2:0] want = EW_ST_OK);
     env.submit(c, doorbell);
     fp8_cmds.push_back(c);
     if (!fp8_built && (c.status() != 32'(EW_ST_INVALID) || !c.rec[1][6])) begin
       $fatal(1, "test: %s expects status %0d detail %h without the FP8 option", c.describe(),
              c.status(), c.rec[1]);
     end
-    if (fp8_built && c.fault_lpage < 0 && c.status() != 0) begin
-      $fatal(1, "test: the model rejects %s with status %0d detail %h", c.describe(), c.status(),
-             c.rec[1]);
+    if (fp8_built && c.status() != 32'(want)) begin
+      $fatal(1, "test: %s gives status %0d detail %h in the model, built for status %0d",
+             c.describe(), c.status(), c.rec[1], want);
     end
   endtask
 
-  task run_fp8(ew_tb_fp8_cmd c);
+  // A NaN flag of 0 or 1 is what the case was built to give, and the model
+  // must agree before the engine is compared with it
+  task run_fp8(ew_tb_fp8_cmd c, int nan_flag = -1);
     submit_fp8(c);
+    if (fp8_built && nan_flag >= 0 && c.rec[0][24] != 1'(nan_flag)) begin
+      $fatal(1, "test: %s was built for NaN flag %0d, the model gives %0d", c.describe(), nan_flag,
+             c.rec[0][24]);
+    end
     env.wait_all();
   endtask
 
@@ -262,13 +275,13 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
       // Visible key NaN: every row turns NaN
       c = fcmd(4, 1, dcode, 100);
       c.key_spots.push_back(spot(37, stim_range(dim - 1), ew_tb_fp8_cmd::FP8_NAN_POS));
-      run_fp8(c);
+      run_fp8(c, 1);
 
       // Visible value NaN: one column turns NaN
       c = fcmd(2, 1, dcode, 100);
       c.value_spots.push_back(spot(5, 17, ew_tb_fp8_cmd::FP8_NAN_NEG));
       c.value_spots.push_back(spot(99, dim - 1, ew_tb_fp8_cmd::FP8_NAN_POS));
-      run_fp8(c);
+      run_fp8(c, 1);
 
       // NaN key and value on a new token that no tree row sees
       c = fcmd(2, 4, dcode, 40);
@@ -276,14 +289,14 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
       c.tree = '{8'h01, 8'h03, 8'h0B, 8'h09, 8'h00, 8'h00, 8'h00, 8'h00};
       c.key_spots.push_back(spot(38, 0, ew_tb_fp8_cmd::FP8_NAN_NEG));
       c.value_spots.push_back(spot(38, dim - 1, ew_tb_fp8_cmd::FP8_NAN_POS));
-      run_fp8(c);
+      run_fp8(c, 0);
 
       // NaN on token 3 of a causal mask, which only the last token's rows see
       c = fcmd(2, 4, dcode, 40);
       c.mask_mode = int'(EW_MASK_CAUSAL);
       c.key_spots.push_back(spot(39, 3, ew_tb_fp8_cmd::FP8_NAN_POS));
       c.value_spots.push_back(spot(39, 4, ew_tb_fp8_cmd::FP8_NAN_NEG));
-      run_fp8(c);
+      run_fp8(c, 1);
 
       // NaN before a window that starts mid-page, and past L on the tail page
       c = fcmd(2, 1, dcode, 123);
@@ -291,7 +304,7 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
       c.window    = 50;
       c.key_spots.push_back(spot(72, 1, ew_tb_fp8_cmd::FP8_NAN_POS));
       c.value_spots.push_back(spot(64, 2, ew_tb_fp8_cmd::FP8_NAN_NEG));
-      run_fp8(c);
+      run_fp8(c, 0);
     end
     finish_fp8();
   endtask
@@ -301,7 +314,7 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
   // ===========================================================================
 
   task scale_cmd(int unsigned dcode, int unsigned len, int unsigned page, bit [31:0] ks,
-                 bit [31:0] vs, bit set_k, bit set_v);
+                 bit [31:0] vs, bit set_k, bit set_v, bit nan_flag);
     ew_tb_fp8_cmd c = fcmd(4, 1, dcode, len);
     int unsigned  pages = (len - 1) / EW_TOKENS + 1;
     c.kscale = new[pages];
@@ -312,7 +325,7 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
     end
     if (set_k) c.kscale[page] = ks;
     if (set_v) c.vscale[page] = vs;
-    run_fp8(c);
+    run_fp8(c, int'(nan_flag));
   endtask
 
   task t_fp8_scales();
@@ -320,19 +333,19 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
     setup();
     for (int unsigned dcode = 0; dcode <= 2; dcode++) begin
       // Zero and flushed scales
-      scale_cmd(dcode, 60, 1, '0, '0, 1'b1, 1'b0);
-      scale_cmd(dcode, 60, 2, '0, FP32_NEG_ZERO, 1'b0, 1'b1);
-      scale_cmd(dcode, 60, 0, FP32_NEG_ZERO, FP32_MIN_SUB, 1'b1, 1'b1);
-      scale_cmd(dcode, 60, 3, FP32_MIN_SUB, FP32_NEG_MAX_SUB, 1'b1, 1'b1);
+      scale_cmd(dcode, 60, 1, '0, '0, 1'b1, 1'b0, 1'b0);
+      scale_cmd(dcode, 60, 2, '0, FP32_NEG_ZERO, 1'b0, 1'b1, 1'b0);
+      scale_cmd(dcode, 60, 0, FP32_NEG_ZERO, FP32_MIN_SUB, 1'b1, 1'b1, 1'b0);
+      scale_cmd(dcode, 60, 3, FP32_MIN_SUB, FP32_NEG_MAX_SUB, 1'b1, 1'b1, 1'b0);
 
       // Nonfinite K scales make the rows NaN
-      scale_cmd(dcode, 60, 0, FP32_POS_INF, '0, 1'b1, 1'b0);
-      scale_cmd(dcode, 60, 3, FP32_QNAN, '0, 1'b1, 1'b0);
+      scale_cmd(dcode, 60, 0, FP32_POS_INF, '0, 1'b1, 1'b0, 1'b1);
+      scale_cmd(dcode, 60, 3, FP32_QNAN, '0, 1'b1, 1'b0, 1'b1);
 
       // Nonfinite V scales make the columns NaN
-      scale_cmd(dcode, 60, 1, '0, FP32_NEG_INF, 1'b0, 1'b1);
-      scale_cmd(dcode, 60, 2, '0, FP32_SNAN, 1'b0, 1'b1);
-      scale_cmd(dcode, 60, 2, FP32_NEG_NAN, FP32_POS_INF, 1'b1, 1'b1);
+      scale_cmd(dcode, 60, 1, '0, FP32_NEG_INF, 1'b0, 1'b1, 1'b1);
+      scale_cmd(dcode, 60, 2, '0, FP32_SNAN, 1'b0, 1'b1, 1'b1);
+      scale_cmd(dcode, 60, 2, FP32_NEG_NAN, FP32_POS_INF, 1'b1, 1'b1, 1'b1);
     end
 
     // Every page at zero scales
@@ -340,14 +353,14 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
     c.scale_mode = ew_tb_fp8_cmd::SCALE_FIXED;
     c.ks_fixed = '0;
     c.vs_fixed = '0;
-    run_fp8(c);
+    run_fp8(c, 0);
 
     // Negative power-of-two scales
     c = fcmd(2, 2, 0, 80);
     c.scale_mode = ew_tb_fp8_cmd::SCALE_FIXED;
     c.ks_fixed = 32'hBF00_0000;
     c.vs_fixed = 32'hC080_0000;
-    run_fp8(c);
+    run_fp8(c, 0);
 
     // Nonfinite scales on a page that no row sees: the new tokens fill page 1
     // and the tree hides all of them
@@ -360,7 +373,87 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
     c.vscale[0] = FP32_ONE;
     c.kscale[1] = FP32_QNAN;
     c.vscale[1] = FP32_POS_INF;
-    run_fp8(c);
+    run_fp8(c, 0);
+    finish_fp8();
+  endtask
+
+  // ===========================================================================
+  // Errors and descriptor rules
+  // ===========================================================================
+
+  // Scale entries on their own 64-byte lines, so an error range hits one page
+  task t_fp8_errors();
+    ew_tb_fp8_cmd       c   [11];
+    bit           [2:0] want[11];
+    setup();
+    foreach (c[i]) begin
+      c[i] = fcmd((i % 2 == 1) ? 8 : 2, (i == 3) ? 2 : 1, i % 3, 180);
+      c[i].scale_shift = 6;
+      want[i] = EW_ST_OK;
+    end
+    c[3].fault_lpage = 4;
+    want[3] = EW_ST_PAGEFAULT;
+    foreach (c[i]) c[i].build(env.mem, env.alloc);
+
+    // SLVERR on the scale entry of logical page 5, DECERR on the first page's
+    err_scale(c[1], 5, EW_RESP_SLVERR);
+    err_scale(c[2], 0, EW_RESP_DECERR);
+    want[1] = EW_ST_RDERR;
+    want[2] = EW_ST_RDERR;
+
+    // Errors on one burst of a value block and of a key block
+    err_fp8_block(c[4], c[4].v_base, 7, c[4].block_bytes / 256 - 1, EW_RESP_SLVERR);
+    err_fp8_block(c[5], c[5].k_base, 2, 0, EW_RESP_DECERR);
+    want[4] = EW_ST_RDERR;
+    want[5] = EW_ST_RDERR;
+
+    // Page stride below the FP8 block, a misaligned scale table and a scale
+    // table above the 48-bit space
+    c[6].words[EW_DW_SHAPE][21:16] = c[6].words[EW_DW_SHAPE][21:16] - 6'd1;
+    c[7].words[EW_DW_SBASE] = c[7].words[EW_DW_SBASE] + 32'h4;
+    c[8].words[EW_DW_SBASE+1] = c[8].words[EW_DW_SBASE+1] | 32'h0001_0000;
+    want[6] = EW_ST_INVALID;
+    want[7] = EW_ST_INVALID;
+    want[8] = EW_ST_INVALID;
+
+    foreach (c[i]) queue_fp8(c[i], 1'b0, want[i]);
+    env.ring_doorbell();
+    env.wait_all();
+    finish_fp8();
+  endtask
+
+  function void err_scale(ew_tb_fp8_cmd c, int unsigned lpage, bit [1:0] resp);
+    longint unsigned a = c.scale_base + (longint'(c.ppage[lpage]) << c.scale_shift);
+    env.mem.add_read_error(a, a + 8, resp);
+  endfunction
+
+  function void err_fp8_block(ew_tb_fp8_cmd c, longint unsigned base, int unsigned lpage,
+                              int unsigned burst, bit [1:0] resp);
+    longint unsigned a = base + (longint'(c.ppage[lpage]) << c.page_shift) + 256 * burst;
+    env.mem.add_read_error(a, a + 256, resp);
+  endfunction
+
+  // FP8 commands in flight at a reset, BUILD read in the first cycle after it
+  task t_fp8_reset_mid();
+    bit [31:0] after;
+    int unsigned at = stim_range(1500, 300);
+    setup();
+    for (int i = 0; i < 4; i++) submit_fp8(fcmd(8, 2, i % 3, 200), 1'b0);
+    env.ring_doorbell();
+    env.wait_cycles(at);
+    if (env.sb.outstanding() == 0) $fatal(1, "test: no command in flight at the reset");
+    $display("test: reset at cycle %0d with %0d commands and %0d reads in flight", env.now(),
+             env.sb.outstanding(), env.rd[0].outstanding() + env.rd[1].outstanding());
+
+    env.reset_dut(6);
+    fp8_cmds.delete();
+    env.csr.read(EW_CSR_BUILD, after);
+    if (after != build_bits)
+      $fatal(1, "test: BUILD reads %h after reset, %h before", after, build_bits);
+
+    env.init_rings();
+    run_fp8(fcmd(4, 2, 1, 150));
+    run_fp8(fcmd(8, 1, 0, 40));
     finish_fp8();
   endtask
 
