@@ -115,9 +115,9 @@ errors coincide, ``ERR_CODE`` keeps a record write error first, then the high
 ring, then the normal ring.
 
 ``BUILD`` reports an option only when the build configures it and the RTL
-implements it. The FP8 path and the append writer are not implemented, so bits
-0 and 1 read 0 in every build. Bit 2 reads 1 in the default build and 0 in the
-minimal and small builds. A descriptor that asks for an option whose ``BUILD``
+implements it. The append writer is not implemented, so bit 1 reads 0 in every
+build. Bits 0 and 2 read 1 in the default build and 0 in the minimal and small
+builds, so ``BUILD`` reads 0x5 in the default build. A descriptor that asks for an option whose ``BUILD``
 bit is 0 fails rule 5 (tree mask) or rule 6 (FP8 or append flag) of section 3.3.
 
 ``STAT_DONE``, ``STAT_ERR`` and ``STAT_SAT`` are 32-bit live counts that stop

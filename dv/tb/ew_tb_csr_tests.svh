@@ -5,7 +5,7 @@
 
 class ew_tb_csr_tests extends ew_tb_tests;
 
-  localparam bit [31:0] BUILD_DEFAULT = 32'h0000_0004;
+  localparam bit [31:0] BUILD_DEFAULT = 32'h0000_0005;
   localparam int unsigned CSR_STALL_PCT = 30;
   localparam int unsigned BUSY_SLACK = 4;  // cycles per descriptor at each end of busy
   localparam bit [31:0] BAD_SIZES[5] = '{0, 17, 31, 33, 32'hFFFF_FFFF};
@@ -680,8 +680,9 @@ class ew_tb_csr_tests extends ew_tb_tests;
 
     // Errors on normal commands, the page fault past the inline pages
     c[3].fault_lpage = 6;
-    c[5].fp8         = 1'b1;
+    c[5].append      = 1'b1;
     c[6].append      = 1'b1;
+    c[6].fp8         = 1'b1;
     foreach (c[i]) env.build(c[i]);
     err_block(c[2], c[2].k_base, 0, 2, (batch % 2 == 0) ? EW_RESP_SLVERR : EW_RESP_DECERR);
     env.mem.add_write_error(c[0].o_addr, c[0].o_addr + 64, EW_RESP_SLVERR);
@@ -801,8 +802,8 @@ class ew_tb_csr_tests extends ew_tb_tests;
     setup();
     for (int i = 0; i < 6; i++) begin
       ew_tb_cmd x = cmd(2, 2, i % 3, 33 + 20 * i);
-      x.fp8    = (i % 3 != 1);
-      x.append = (i % 3 != 0);
+      x.fp8    = (i % 3 == 2);
+      x.append = (i % 3 != 1);
       c.push_back(x);
       c.push_back(cmd(1, 2, i % 3, 25));
     end
@@ -815,8 +816,8 @@ class ew_tb_csr_tests extends ew_tb_tests;
       env.build(c[i]);
       env.submit(c[i], 1'b0);
 
-      // The model follows BUILD, and BUILD must not offer FP8 or append
-      if ((c[i].fp8 || c[i].append) && (c[i].status() != 32'(EW_ST_INVALID) || !c[i].rec[1][6])) begin
+      // The model follows BUILD, and BUILD must not offer append
+      if (c[i].append && (c[i].status() != 32'(EW_ST_INVALID) || !c[i].rec[1][6])) begin
         $fatal(1, "test: %s with FP8 %0d append %0d expects status %0d detail %h", c[i].describe(),
                c[i].fp8, c[i].append, c[i].status(), c[i].rec[1]);
       end
