@@ -11,9 +11,12 @@ module ew_fp8_kscale
     // Stage valids of the caller's pipeline, k1 to k3
     input logic [2:0] valid_i,
 
-    input  logic [EW_SCORE_W-1:0] score_i,
-    input  logic [          31:0] kscale_i,
-    output logic [EW_SCORE_W-1:0] score_o
+    // Score and the decoded scale (zero_i for zero and nonfinite scales)
+    input  logic        [EW_SCORE_W-1:0] score_i,
+    input  logic signed [          24:0] mult_i,
+    input  logic signed [           8:0] exp_i,
+    input  logic                         zero_i,
+    output logic        [EW_SCORE_W-1:0] score_o
 );
 
   localparam int W = EW_SCORE_W;
@@ -25,18 +28,13 @@ module ew_fp8_kscale
   localparam logic [W-1:0] SCORE_MAX = {1'b0, {(W - 1) {1'b1}}};
   localparam logic [W-1:0] SCORE_MIN = {1'b1, {(W - 1) {1'b0}}};
 
-  // ===========================================================================
-  // Scale decode
-  // ===========================================================================
-
   logic                    zero;
   logic signed [  M_W-1:0] multiplier;
   logic signed [EXP_W-1:0] exponent;
 
-  // Zero and nonfinite scales give a zero score, the latter flagged by the caller
-  assign zero = (kscale_i[30:23] == 8'd0) || (kscale_i[30:23] == 8'hFF);
-  assign multiplier = kscale_i[31] ? -signed'({2'b01, kscale_i[22:0]}) : signed'({2'b01, kscale_i[22:0]});
-  assign exponent = signed'({1'b0, kscale_i[30:23]}) - EXP_W'(150);
+  assign zero       = zero_i;
+  assign multiplier = mult_i;
+  assign exponent   = exp_i;
 
   // ===========================================================================
   // k1: partial products

@@ -84,7 +84,8 @@ module ew_fp8_scale
       .count_o    (queue_count)
   );
 
-  // One beat from the 64-byte line that holds the entry
+  // One beat from the start of the 64-byte line that holds the entry. A read
+  // error anywhere in that line therefore fails the page.
   always_comb begin
     req_o      = '0;
     req_o.addr = {head.addr[EW_ADDR_W-1:6], 6'd0};

@@ -432,13 +432,15 @@ module ew_score_array
     score_t [KSTAGES-1:0]                   k_side_q;
     logic   [KSTAGES-1:0][31:0]             k_vscale_q;
     logic   [EW_ROWS-1:0][EW_SCORE_W-1:0]   k1_score_q;
-    logic   [31:0]                          k1_kscale_q;
+    logic signed [24:0]                     k1_mult_q;
+    logic signed [8:0]                      k1_exp_q;
+    logic                                   k1_zero_q;
     logic   [EW_ROWS-1:0][EW_SCORE_W-1:0]   scaled;
     score_t                                 k_out;
     logic                                   k_bad;
 
     // A nonfinite K scale makes every live row nonfinite, and the softmax
-    // keeps it only for rows that see a token
+    // keeps it only for rows that see a token. The scale is decoded into k1.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         k_valid_q <= '0;
@@ -452,7 +454,10 @@ module ew_score_array
     always_ff @(posedge clk_i) begin
       if (s6_valid_q && s6_fp8) begin
         k1_score_q           <= converted6;
-        k1_kscale_q          <= s6_scale_q[0];
+        k1_mult_q            <= s6_scale_q[0][31] ? -signed'({2'b01, s6_scale_q[0][22:0]})
+                                                  : signed'({2'b01, s6_scale_q[0][22:0]});
+        k1_exp_q             <= signed'({1'b0, s6_scale_q[0][30:23]}) - 9'sd150;
+        k1_zero_q            <= (s6_scale_q[0][30:23] == 8'd0) || k_bad;
         k_side_q[0]          <= score6;
         k_side_q[0].nonfinite <= score6.nonfinite | ({EW_ROWS{k_bad}} & s6_live_q);
         k_vscale_q[0]        <= s6_scale_q[1];
@@ -470,7 +475,9 @@ module ew_score_array
         .clk_i    (clk_i),
         .valid_i  (k_valid_q[2:0]),
         .score_i  (k1_score_q[row]),
-        .kscale_i (k1_kscale_q),
+        .mult_i   (k1_mult_q),
+        .exp_i    (k1_exp_q),
+        .zero_i   (k1_zero_q),
         .score_o  (scaled[row])
       );
     end
