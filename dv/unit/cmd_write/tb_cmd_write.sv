@@ -27,9 +27,9 @@ module tb_cmd_write;
   localparam longint CRING_BASE = 64'h0000_1234_0003_0000;
   localparam longint OUT_BASE = 64'h0000_0042_0000_0000;
 
-  // Options as BUILD reports them: the FP8 path and the append writer are not
-  // built in any configuration
-  localparam bit [2:0] BUILD_BITS = {CFG.tree_en, 1'b0, 1'b0};
+  // Options as BUILD reports them: the append writer is not built in any
+  // configuration
+  localparam bit [2:0] BUILD_BITS = {CFG.tree_en && EW_HAS_TREE, 1'b0, CFG.fp8_en && EW_HAS_FP8};
 
   // Reference model, used for the validation detail of invalid descriptors
   import "DPI-C" function void ew_model_reset();
