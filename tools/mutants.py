@@ -173,7 +173,9 @@ def draw(args):
     groups = ((CONTROL_UNITS, "control", half), (DATAPATH_UNITS, "datapath", args.count - half))
     if args.kind:
         # Replacement rows for rows that left the table, drawn from one kind
-        groups = [(units, kind, args.count) for units, kind, _ in groups if kind == args.kind]
+        # and, when given, from the units that lost them
+        groups = [(args.units.split(",") if args.units else units, kind, args.count)
+                  for units, kind, _ in groups if kind == args.kind]
     for units, kind, count in groups:
         for unit, share in shares(units, count):
             pool = [c for c in candidates([unit], kind)
@@ -287,6 +289,7 @@ def main():
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, default=1)
     drawing.add_argument("--kind", choices=["control", "datapath"])
+    drawing.add_argument("--units")
     running = sub.add_parser("run")
     running.add_argument("--table", required=True)
     running.add_argument("--suite", required=True)
