@@ -16,55 +16,94 @@ failing the suite.
 10.1 Features not built
 -----------------------
 
-* The FP8 key and value path (E4M3 conversion on staging reads, K scale on the
-  score, V scale folded into p, scale-table reads) is specified and modeled but
-  not built in the RTL. The default build still reports the FP8 option in
-  ``BUILD`` and accepts FP8 descriptors, whose results are wrong.
-* The append writer is specified and modeled but not built. Append descriptors
-  are accepted and the append flag is ignored.
+* The append writer is specified and modeled but not built. ``BUILD`` bit 1
+  reads 0, append descriptors complete with the invalid-command status (rule 6),
+  and ``STAT_SAT`` and ``STAT_SAT_ELEMS`` stay 0.
 * Preemption, the suspend store and the starvation limit are specified (section
   2.3) but not built. High-class commands are served ahead of queued normal
-  commands without suspending a running one.
+  commands without suspending a running one, ``STARVE_LIMIT`` and
+  ``STARVE_PAGES`` have no effect, and ``STAT_PREEMPT`` and ``STAT_RESUME`` stay
+  0. The wide accumulator makes a suspend image 16 KB (61 bits per element,
+  stored as 64), against the 8 rows by 256 FP32 of the requirements (design
+  review row 21).
 * Split-K partitions and the merge bank are not built. The RTL computes every
   pass as one partition, so a descriptor whose partition size (or
   ``PART_DEFAULT``) is smaller than the pass gives results that differ from the
-  model by rounding.
-* Coverage is measured by ``make coverage`` outside CI (96.9% of line and
-  branch points under the top-level tests, section 8.6). It is not in CI because
-  it takes about 35 minutes, and the test plan's cover points are not written,
-  so that part of the coverage target is unmet.
+  model.
+
+10.2 Checks not run or not complete
+-----------------------------------
+
+* Coverage is measured by ``make coverage`` outside CI. The last figure (96.9%
+  of line and branch points, section 8.6) was taken before the wide number
+  pipeline, the statistics and the FP8 path, and was not measured again. The
+  test plan's cover points are not written.
 * Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
   every accepted command completes exactly once, that every page is consumed
   once per pass in block-table order, and the high-priority bound are not
   proved. The two-port proof of the fetch engine is bounded at depth 16.
-* ``make synth`` and ``make pnr`` were not run, so no timing, area or
-  gate-level result exists. The stage rules of section 6 were followed by
-  design and are not checked by timing.
-* Elaboration runs on the default build only (section 8.1).
+* ``make pnr`` was not run, and the flat design was not synthesized. ``make
+  synth`` synthesizes and times units one at a time before placement, without
+  wire parasitics (section 6.5). ``make synth UNIT=ew_kv_stage`` stops at the
+  flow's 4,096-bit memory check on a 32 x 453-bit array, and its figures were
+  taken with ``SYNTH_MEMORY_MAX_BITS=16384`` given on the command line.
+* Three paths fail timing when their unit is synthesized alone, all between a
+  port and an FP32 adder: ``ew_merge_lane`` from ``dcode_i`` through the first
+  partial-sum adder (-452 ps), and ``ew_softmax_sum`` from ``p_i`` through the
+  first tree adder (-312 ps) and from the running-sum adder to ``l_o`` (-345
+  ps). They fail against the SDC's external budget of 30% of the period, while
+  in the top level each of these ports is driven from or taken into a register
+  of the neighbouring unit. No top-level timing run confirms that, and no RTL
+  change was made.
+* The FP8 K-scale and V-scale stages and the finalize stages of the wide
+  pipeline after the latest changes have not been timed.
+* Elaboration runs on the default build only, as one flat run of about 12
+  minutes, most of it in the query loader's array multiplexers.
 * Mutant 9 is waived as equivalent by reasoning, without a proof by eqy or
   mcy. An eqy run on mutant 16 had not finished after 17 minutes and was stopped,
   so it is waived by reasoning as well.
 
-10.2 Failing tests
+10.3 Failing tests
 ------------------
 
-* ``top_random8`` and ``top_random10``: the engine matches the model bit for
-  bit, but one output in each run is beyond 4 BF16 ULP of float64 attention
-  (26.7 ULP at tag 267, row 23, column 51, and 25.2 ULP at tag 269, row 1,
-  column 128), which fails the accuracy bound. Both outputs nearly cancel, at
-  about 10^-6 of the spread of their column, where FP32 accumulation and the
-  24-bit q' and p leave errors of the size of the output itself (section 6.3).
+* ``top_fp8_random2``: the engine matches the model bit for bit, but two
+  outputs of tag 265 miss the accuracy bound (177.8 ULP at row 19, column 7,
+  and 2.7 ULP at row 20, column 35). The token with the largest score has an
+  exact FP8 zero value in those columns, so each output comes from tokens whose
+  p lies below the 2^-64 flush floor of section 4.4, which float64 keeps.
 
-10.3 Targets
+10.4 Targets
 ------------
 
 * First high-priority key read within 96 cycles with 15 normal commands queued:
   not measured, because preemption and the reserved high-class entries are not
   built.
-* FP8 4,096-token context within 9,197 cycles: not measured, because the FP8
-  path is not built.
 
-* Accuracy, BF16 at D = 64 with 131,072 tokens (``make accuracy``, seed 1, G =
-  8, T = 1): 99.80% of outputs within 1 BF16 ULP against the 99.9% target, one
-  nearly cancelling output of 512 at 2.5 ULP (section 6.3). The miss comes from
-  FP32 accumulation, and no width change was made.
+10.5 Weaknesses found by probes and reviews
+-------------------------------------------
+
+* A probe fault that dropped the exponent raise of the first operand in
+  ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a
+  48-bit mantissa, which a BF16 output almost never shows, and no test looks at
+  the wide add's result directly.
+* The rounding carry of p in the exponential cannot occur with the committed
+  tables (y is at most 2^41 - 356), so unit_softmax reports that cover point
+  as unreachable.
+* The limit counters of unit_score_array and unit_query_load count when
+  a case is generated, not when it is checked.
+* No test reaches the saturation of a statistics counter. The three stall
+  counters are checked exactly only by unit_cmd_write, and at the top level
+  only against the busy count. The staging-stall counter counts refusals at the
+  fetch engine's input, not at the planner's allocation stage.
+* An FP8 scale entry is read as its whole 64-byte line, so a read error anywhere
+  in the line fails the page, while the model fails only pages whose 8-byte
+  entry overlaps the error. The tests inject errors over whole lines only. A
+  scale read error completes the command with a read error but does not stop
+  its later reads, as a key or value read error does.
+* The float64 check of FP8 commands applies to power-of-two, zero and flushed
+  scales only. Commands with other FP32 scales, NaN on a visible token,
+  nonfinite scales or saturated scores are compared with the model alone,
+  because the accuracy script reads the cache as BF16 with one scale per
+  position.
+* What the low bits of the ring base registers read is not specified, and the
+  tests check only the fields above the alignment.
