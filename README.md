@@ -2,8 +2,8 @@
 
 Englewood-PAE is a paged-KV-cache decode attention engine. It computes scaled
 dot-product attention with an online softmax for one sequence, one KV head and
-up to eight query rows at a time, streaming BF16 keys and values from a paged
-cache once through two 512-bit AXI4 read ports. It has 1,024 multipliers, runs
+up to eight query rows at a time, streaming BF16 or FP8 E4M3 keys and values
+from a paged cache once through two 512-bit AXI4 read ports. It has 1,024 multipliers, runs
 on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
 `doc/index.rst`), and the register header for software is `sw/ew_regs.h`.
 
@@ -27,21 +27,23 @@ on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
 
 ## Features
 
-- BF16 queries, keys and values; head dimension 64, 128 or 256; G = 1 to 8
-  query heads per KV head and T = 1 to 8 query tokens, served in passes of
-  eight rows.
+- BF16 queries; BF16 or FP8 E4M3 keys and values with per-page, per-head
+  scales; head dimension 64, 128 or 256; G = 1 to 8 query heads per KV head and
+  T = 1 to 8 query tokens, served in passes of eight rows.
 - Contexts of 1 to 131,072 tokens in 16-token pages, with the first four pages
   inline in the descriptor and an 8-line block-table cache.
 - Causal, tree, sliding-window and tail masks.
-- Bit-accurate number pipeline (datasheet section 4), defined by the C++ model
-  in `dv/model` and checked bit for bit at unit and top level.
-- Two command rings, a completion ring, a level interrupt, and errors (page
-  fault, read error, write error, invalid descriptor) that complete only the
-  command concerned.
+- Bit-accurate number pipeline (datasheet section 4): exact q', 56-bit exact
+  score sums, a two-table exponential, 32-bit p and 61-bit wide accumulators,
+  defined by the C++ model in `dv/model` and checked bit for bit at unit and top
+  level.
+- Two command rings, a completion ring, a level interrupt, 64-bit statistics
+  counters with a snapshot rule, and errors (page fault, read error, write
+  error, invalid descriptor) that complete only the command concerned.
 
-The FP8 path, the append writer, preemption with the suspend store and split-K
-merging are specified and modeled but not built in the RTL. They and every other
-open item are listed in `doc/known_issues.rst`.
+The append writer, preemption with the suspend store and split-K merging are
+specified and modeled but not built in the RTL, and `BUILD` reports only what is
+built. They and every other open item are listed in `doc/known_issues.rst`.
 
 ## Build and test
 
@@ -52,7 +54,7 @@ g++ and Python 3.11.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
-| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds | yes |
+| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds, and the top-level testbench | yes |
 | `make test`     | model, unit and top-level tests of `dv/tests/suite.txt`          | yes   |
 | `make elab`     | Yosys elaboration: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
@@ -60,24 +62,30 @@ g++ and Python 3.11.
 | `make coverage` | line and branch coverage of the RTL under the top-level tests    | no    |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
-| `make synth`    | OpenROAD flow synthesis of the default build                     | no    |
+| `make synth`    | OpenROAD flow synthesis and timing, unit by unit (`UNIT=...`)    | no    |
 | `make pnr`      | OpenROAD flow to layout of the small build                       | no    |
 
 ## Measured results
 
 Memory read latency 200 cycles, write-response latency 100 cycles, no
-backpressure, BF16, G = 8.
+backpressure, G = 8, BF16 unless FP8 is named.
 
 | figure                                         | limit  | measured | target |
 |------------------------------------------------|--------|----------|--------|
 | 256-token context, D = 128, acceptance to record AW | 1,450 | 1,445 | `make test` (`top_meas_256`) |
 | 4,096-token context, D = 128                   | 18,044 | 16,813   | `make test` (`top_meas_4k_d128`) |
-| 4,096-token context, D = 64                    | none   | 8,665    | `make test` (`top_meas_4k_d64`) |
+| 4,096-token context, D = 64                    | none   | 8,670    | `make test` (`top_meas_4k_d64`) |
 | 4,096-token context, D = 256                   | none   | 33,262   | `make test` (`top_meas_4k_d256`) |
 | 256-token context, write-response latency 200  | none   | 1,545    | `make test` (`top_meas_256_b200`) |
-| outputs within 1 BF16 ULP of float64 (model)   | 99.9%  | section 6.3 of the datasheet | `make accuracy` |
-| RTL line and branch points covered by top-level tests | 90% | 96.9% | `make coverage` |
+| FP8, 256-token context, D = 128                | 1,450  | 1,038    | `make test` (`top_fp8_meas_256`) |
+| FP8, 4,096-token context, D = 128              | 9,197  | 8,898    | `make test` (`top_fp8_meas_4k_d128`) |
+| FP8, 4,096-token context, D = 64               | none   | 4,872    | `make test` (`top_fp8_meas_4k_d64`) |
+| FP8, 4,096-token context, D = 256              | none   | 17,117   | `make test` (`top_fp8_meas_4k_d256`) |
+| outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
+| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, three port paths fail | `make synth` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
-design and is reported for information. Synthesis, layout and timing have not
-been run.
+design and is reported for information. Synthesis covers units one at a time
+(the flat design does not fit one run), and layout has not been run. Line and
+branch coverage (`make coverage`, 96.9% before the current number formats and
+statistics) was not measured again.
