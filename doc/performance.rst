@@ -120,3 +120,43 @@ distance is 0.500 ULP. No output of either measurement misses the target.
 --------------------
 
 .. include:: measured.rst
+
+6.5 Synthesis and timing
+------------------------
+
+``make synth`` synthesizes and times units one at a time in the OpenROAD flow
+for ASAP7, at the slow corner (WC) with the 3.0 ns clock and the project's SDC,
+because the flat default build does not fit one synthesis run. The replicated
+cells (one output-array MAC, one score-array row, one exponential and one merge
+lane) are synthesized alone. Timing is taken before placement, without wire
+parasitics and with reset recovery checks off, so the slack is optimistic. The
+results are listed below, with the worst setup slack of register-to-register
+paths and of paths from a unit input to a register.
+
+=====================  ===========  ==========  ============  ============  =============================
+unit                   cells        area um2    reg to reg    in to reg     run
+=====================  ===========  ==========  ============  ============  =============================
+``ew_out_mac``         6,280        760.3       1,882.7 ps    1,007.7 ps    wide accumulator
+``ew_softmax_exp2``    28,197       3,141.9     1,631.0 ps    1,106.9 ps    coarse and fine tables
+``ew_merge_lane``      15,555       1,846.0     1,301.1 ps    301.9 ps      wide partial sums
+``ew_score_row``       159,673      19,595.6    1,100.5 ps    304.8 ps      32 x 8 products
+``ew_softmax_sum``     15,256       1,716.0     478.1 ps      -312.4 ps     FP32 page sums
+``ew_cmd_proc``        60,987       8,573.3     1,752.3 ps    983.6 ps      with the CSR block
+``ew_csr``             4,031        548.4       2,037.5 ps    1,249.3 ps
+``ew_sched``           5,952        911.8       1,968.3 ps    1,162.0 ps
+``ew_bt_walker``       38,231       4,953.4     2,078.3 ps    1,439.0 ps
+``ew_kv_fetch``        43,805       6,080.0     1,890.8 ps    1,174.3 ps
+``ew_kv_stage``        237,162      76,792.9    1,229.8 ps    473.5 ps      RAM macros as black boxes
+``ew_write_path``      9,559        1,367.1     2,205.7 ps    1,454.6 ps
+=====================  ===========  ==========  ============  ============  =============================
+
+The datapath cells grew with the number formats of section 4. Before them, the
+same flow gave 5,809 cells (681.5 um2) for ``ew_out_mac``, 12,910 cells
+(1,400.3 um2) for ``ew_softmax_exp2``, 10,742 cells (1,238.0 um2) for
+``ew_merge_lane`` and 127,739 cells (15,634.5 um2) for ``ew_score_row``. The
+output array holds 512 MACs and the score array 8 rows, so the wide pipeline
+adds about 0.24 million cells to the output array and about 0.26 million to the score
+array. The control units were synthesized before the statistics counters and
+the FP8 path were added, and ``ew_softmax_sum`` has an output path to ``l_o``
+that fails at -344.9 ps against the SDC's output budget. The failing paths are
+listed in section 10.
