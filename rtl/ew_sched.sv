@@ -16,11 +16,11 @@ module ew_sched
 
     input  logic        cmd_valid_i,
     output logic        cmd_ready_o,
-    // The tag, append fields and partition size are not needed here.
+    // The tag and append fields are not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmd_t        cmd_i,
-    input  logic [15:0] part_default_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [15:0] part_default_i,
 
     output logic  pass_valid_o,
     input  logic  pass_ready_i,
@@ -43,6 +43,7 @@ module ew_sched
   localparam int WSTART_W = 34;  // L - T - W + 1, signed
   localparam int QSTEP_W = 13;  // 8 rows x 2D bytes
   localparam int PAGE_CMP_W = EW_LPAGE_W + 1;
+  localparam int PART_W = 16;
 
   localparam logic [EW_LEN_W-1:0] WINDOW_MAX = EW_LEN_W'(1 << 17);
   localparam logic [ROWS_W-1:0] PASS_ROWS = ROWS_W'(CFG.rows);
@@ -70,6 +71,8 @@ module ew_sched
   logic          [  INLINE_W-1:0]       inline_q;
   logic          [EW_LPAGE_W-1:0]       lpage_q;
   logic          [ EW_PASS_W-1:0]       pass_q;
+  logic          [EW_LPAGE_W-1:0]       part_q;
+  logic          [    PART_W-1:0]       part_page_q;
   logic          [    ROWS_W-1:0]       rows_left_q;
   logic          [           2:0]       tok_q;
   logic          [           2:0]       head_q;
@@ -95,6 +98,7 @@ module ew_sched
   logic          [           5:0]       page_shift_q;
   logic          [           5:0]       scale_shift_q;
   logic          [   QSTEP_W-1:0]       qstep_q;
+  logic          [    PART_W-1:0]       part_size_q;
 
   // Derived page bounds
   logic          [EW_LPAGE_W-1:0]       first_page_q;
@@ -166,6 +170,7 @@ module ew_sched
       page_shift_q  <= cmd_i.desc.page_shift;
       scale_shift_q <= cmd_i.desc.scale_shift;
       qstep_q       <= QSTEP_BASE << cmd_i.desc.dcode;
+      part_size_q   <= (cmd_i.desc.part_pages != '0) ? cmd_i.desc.part_pages : part_default_i;
       last_page_q   <= len_in_m1[EW_LPAGE_W+3:4];
       tok_last_q    <= len_in_m1[3:0];
       first_page_q  <= first_in;
@@ -185,6 +190,7 @@ module ew_sched
   logic       cmd_end;
   logic       last_pass;
   logic [3:0] pass_rows;
+  logic       part_end;
   logic       use_inline;
   logic       step_head_wrap;
 
@@ -199,6 +205,10 @@ module ew_sched
   // An abort ends the current pass at the next job, and that job ends the command
   assign pass_end = (lpage_q == last_page_q) || aborted_q;
   assign cmd_end = pass_end && (last_pass || aborted_q);
+
+  // Partitions of P pages counted from the pass's first page. P = 0 leaves the
+  // pass whole.
+  assign part_end = pass_end || ((part_size_q != '0) && (part_page_q == part_size_q - 1'b1));
   assign use_inline = (inline_q < INLINE_N) && !aborted_q;
 
   assign step_head_wrap = ({1'b0, head_q} + 4'd1) == groups_q;
@@ -215,6 +225,8 @@ module ew_sched
       inline_q     <= '0;
       lpage_q      <= '0;
       pass_q       <= '0;
+      part_q       <= '0;
+      part_page_q  <= '0;
       rows_left_q  <= '0;
       tok_q        <= '0;
       head_q       <= '0;
@@ -232,6 +244,8 @@ module ew_sched
         inline_q     <= '0;
         lpage_q      <= first_in;
         pass_q       <= '0;
+        part_q       <= '0;
+        part_page_q  <= '0;
         rows_left_q  <= rows_total;
         tok_q        <= '0;
         head_q       <= '0;
@@ -266,13 +280,21 @@ module ew_sched
           inline_q     <= '0;
           lpage_q      <= first_page_q;
           pass_q       <= pass_q + 1'b1;
+          part_q       <= '0;
+          part_page_q  <= '0;
           rows_left_q  <= rows_left_q - PASS_ROWS;
           if (cmd_end) begin
             state_q <= SCHED_IDLE;
           end
         end else begin
-          part_first_q <= 1'b0;
+          part_first_q <= part_end;
           lpage_q      <= lpage_q + 1'b1;
+          if (part_end) begin
+            part_q      <= part_q + 1'b1;
+            part_page_q <= '0;
+          end else begin
+            part_page_q <= part_page_q + 1'b1;
+          end
           if (inline_q != INLINE_N) begin
             inline_q <= inline_q + 1'b1;
           end
@@ -345,7 +367,7 @@ module ew_sched
     job_d             = '0;
     job_d.cmd         = slot_q;
     job_d.pass        = pass_q;
-    job_d.part        = '0;
+    job_d.part        = part_q;
     job_d.lpage       = lpage_q;
     job_d.lpage_end   = last_page_q;
     job_d.ppage       = use_inline ? inline_page_q[inline_q[1:0]] : '0;
@@ -354,7 +376,7 @@ module ew_sched
     job_d.tok_hi      = (lpage_q == last_page_q) ? tok_last_q : 4'd15;
     job_d.cmd_first   = cmd_first_q;
     job_d.part_first  = part_first_q;
-    job_d.part_last   = pass_end;
+    job_d.part_last   = part_end;
     job_d.pass_last   = pass_end;
     job_d.cmd_last    = cmd_end;
     job_d.high        = high_q;
@@ -409,6 +431,10 @@ module ew_sched
     (state_q == SCHED_RUN) |-> (rows_left_q != '0));
   a_inline_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     inline_q <= INLINE_N);
+  a_part_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((state_q == SCHED_RUN) && (part_size_q != '0)) |-> (part_page_q < part_size_q));
+  a_part_first : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SCHED_RUN) |-> (part_first_q == (part_page_q == '0)));
 `endif
   // verilog_format: on
 

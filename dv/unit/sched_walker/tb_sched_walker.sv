@@ -14,6 +14,7 @@ module tb_sched_walker;
   localparam int SLOTS = 1 << EW_CMD_W;
   localparam longint MAX_CYCLE = 400000;
   localparam int STALL_MAX = 4000;
+  localparam logic [15:0] PART_DEFAULT = 16'd64;
 
   // ===========================================================================
   // Clock, reset and knobs
@@ -76,7 +77,7 @@ module tb_sched_walker;
       .cmd_valid_i   (cmd_valid),
       .cmd_ready_o   (cmd_ready),
       .cmd_i         (cmd),
-      .part_default_i(16'd64),
+      .part_default_i(PART_DEFAULT),
       .pass_valid_o  (pass_valid),
       .pass_ready_i  (pass_ready),
       .pass_o        (pass),
@@ -218,7 +219,9 @@ module tb_sched_walker;
     longint   wstart;
     longint   dim;
     int       jidx;
+    longint   part_size;
     d           = c.cmd.desc;
+    part_size   = (d.part_pages != '0) ? longint'(d.part_pages) : longint'(PART_DEFAULT);
     groups      = int'(d.groups);
     tokens      = int'(d.tokens);
     rows_all    = groups * tokens;
@@ -256,32 +259,33 @@ module tb_sched_walker;
       for (longint pg = first; pg <= last_page; pg++) begin
         ew_job_t e;
         longint  idx;
-        idx           = pg - first;
-        e             = '0;
-        e.cmd         = c.cmd.slot;
-        e.pass        = EW_PASS_W'(p);
-        e.lpage       = EW_LPAGE_W'(pg);
-        e.lpage_end   = EW_LPAGE_W'(last_page);
-        e.tok_lo      = (d.window_en && wstart > 0 && pg == wstart / 16) ? 4'(wstart % 16) : 4'd0;
-        e.tok_hi      = (pg == last_page) ? 4'((len - 1) % 16) : 4'd15;
-        e.cmd_first   = (jidx == 0);
-        e.part_first  = (pg == first);
-        e.part_last   = (pg == last_page);
-        e.pass_last   = (pg == last_page);
-        e.cmd_last    = (pg == last_page) && (p == passes - 1);
-        e.high        = c.cmd.high;
-        e.dcode       = d.dcode;
-        e.fp8         = d.fp8;
-        e.rows        = 4'(rows);
-        e.bt_base     = d.bt_base;
-        e.k_base      = d.k_base;
-        e.v_base      = d.v_base;
-        e.scale_base  = d.scale_base;
-        e.page_shift  = d.page_shift;
+        idx = pg - first;
+        e = '0;
+        e.cmd = c.cmd.slot;
+        e.pass = EW_PASS_W'(p);
+        e.lpage = EW_LPAGE_W'(pg);
+        e.lpage_end = EW_LPAGE_W'(last_page);
+        e.tok_lo = (d.window_en && wstart > 0 && pg == wstart / 16) ? 4'(wstart % 16) : 4'd0;
+        e.tok_hi = (pg == last_page) ? 4'((len - 1) % 16) : 4'd15;
+        e.cmd_first = (jidx == 0);
+        e.part = (part_size == 0) ? '0 : EW_LPAGE_W'(idx / part_size);
+        e.part_first = (part_size == 0) ? (pg == first) : (idx % part_size == 0);
+        e.part_last = (pg == last_page) || ((part_size != 0) && (idx % part_size == part_size - 1));
+        e.pass_last = (pg == last_page);
+        e.cmd_last = (pg == last_page) && (p == passes - 1);
+        e.high = c.cmd.high;
+        e.dcode = d.dcode;
+        e.fp8 = d.fp8;
+        e.rows = 4'(rows);
+        e.bt_base = d.bt_base;
+        e.k_base = d.k_base;
+        e.v_base = d.v_base;
+        e.scale_base = d.scale_base;
+        e.page_shift = d.page_shift;
         e.scale_shift = d.scale_shift;
-        e.o_addr      = d.o_addr + EW_ADDR_W'(longint'(p) * 16 * dim);
-        e.lse_addr    = d.lse_addr + EW_ADDR_W'(32 * p);
-        e.err         = EW_ST_OK;
+        e.o_addr = d.o_addr + EW_ADDR_W'(longint'(p) * 16 * dim);
+        e.lse_addr = d.lse_addr + EW_ADDR_W'(32 * p);
+        e.err = EW_ST_OK;
         if (idx < 4) begin
           e.ppage    = d.inline_page[idx];
           e.ppage_ok = 1'b1;
@@ -753,6 +757,10 @@ module tb_sched_walker;
       if ($urandom_range(9) == 0) set_window(c, 64'hFFFF_0000);
       else set_window(c, longint'($urandom_range(int'(len) + 40, 1)));
     end
+    pick = $urandom_range(99);
+    if (pick < 10) c.desc.part_pages = 16'd1;
+    else if (pick < 20) c.desc.part_pages = 16'($urandom_range(5, 2));
+    else if (pick < 30) c.desc.part_pages = 16'($urandom_range(40, 6));
     fill_table(c);
     first       = longint'(c.desc.first_page);
     last_page   = (len - 1) / 16;
