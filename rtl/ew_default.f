@@ -22,6 +22,7 @@ rtl/ew_merge_fin.sv
 rtl/ew_merge_lane.sv
 rtl/ew_merge_prep.sv
 rtl/ew_out_array.sv
+rtl/ew_out_bank.sv
 rtl/ew_out_mac.sv
 rtl/ew_query_load.sv
 rtl/ew_query_mask.sv

@@ -18,13 +18,33 @@ module ew_out_array
     output logic  prob_ready_o,
     input  prob_t prob_i,
 
+    // Partition merge terms, held with prob_i
+    input logic [EW_ROWS-1:0]                  part_seen_i,
+    input logic [EW_ROWS-1:0]                  bank_seen_i,
+    input logic [EW_ROWS-1:0][EW_WACC_EXP_W:0] bank_shift_i,
+    input logic [EW_ROWS-1:0][EW_WACC_EXP_W:0] part_shift_i,
+
     input  logic    val_valid_i,
     output logic    val_ready_o,
     input  vchunk_t val_i,
 
     output logic   drain_valid_o,
     input  logic   drain_ready_i,
-    output drain_t drain_o
+    output drain_t drain_o,
+
+    // Merge bank save, one row and accumulator a beat, read while presented
+    input  logic                    save_valid_i,
+    output logic                    save_ready_o,
+    input  logic     [         2:0] save_row_i,
+    input  logic     [         1:0] save_acc_i,
+    output ew_wacc_t [EW_LANES-1:0] save_data_o,
+
+    // Merge bank restore
+    input  logic                    restore_valid_i,
+    output logic                    restore_ready_o,
+    input  logic     [         2:0] restore_row_i,
+    input  logic     [         1:0] restore_acc_i,
+    input  ew_wacc_t [EW_LANES-1:0] restore_data_i
 );
 
   localparam int ROWS = EW_ROWS;
@@ -45,7 +65,9 @@ module ew_out_array
   // ===========================================================================
 
   logic       draining_q;
+  logic       merging_q;
   logic       fire;
+  logic       part_end;
   logic       pass_end;
   logic       token_first;
   logic [1:0] acc_index;
@@ -62,10 +84,12 @@ module ew_out_array
     end
   end
 
-  assign fire         = live_q && prob_valid_i && val_valid_i && !draining_q;
-  assign val_ready_o  = fire;
+  assign fire = live_q && prob_valid_i && val_valid_i && !draining_q && !merging_q;
+  assign val_ready_o = fire;
   assign prob_ready_o = fire && val_i.tok_end;
-  assign pass_end     = fire && val_i.tok_end && (val_i.tok == LAST_TOK) && val_i.job.pass_last;
+  assign part_end = fire && val_i.tok_end && (val_i.tok == LAST_TOK)
+                    && (val_i.job.part_last || val_i.job.pass_last);
+  assign pass_end = part_end && val_i.job.pass_last;
 
   // Accumulator of the chunk, and whether it is the page's first visit there
   always_comb begin
@@ -112,6 +136,40 @@ module ew_out_array
   end
 
   // ===========================================================================
+  // Partition merge
+  // ===========================================================================
+
+  // A partition merges into the bank over four cycles, one accumulator index
+  // a cycle in the drain's order, so it starts in the cycle after the last
+  // chunk as the drain does. The first partition of a pass that is also its
+  // last skips the merge and drains the accumulators directly.
+  logic                             bank_used_q;
+  logic                             merge_start;
+  logic                             drain_after_q;
+  logic [     1:0]                  merge_acc_q;
+  logic [ROWS-1:0]                  merge_seen_q;
+  logic [ROWS-1:0]                  merge_bank_seen_q;
+  logic [ROWS-1:0][EW_WACC_EXP_W:0] merge_bank_shift_q;
+  logic [ROWS-1:0][EW_WACC_EXP_W:0] merge_part_shift_q;
+  logic                             merge_last;
+  logic                             restore_fire;
+
+  assign merge_start = part_end && (bank_used_q || !val_i.job.pass_last);
+  assign merge_last = merging_q && (merge_acc_q == 2'd3);
+  assign restore_ready_o = live_q && !draining_q && !merging_q;
+  assign restore_fire = restore_valid_i && restore_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (merge_start) begin
+      merge_seen_q       <= part_seen_i;
+      merge_bank_seen_q  <= bank_seen_i;
+      merge_bank_shift_q <= bank_shift_i;
+      merge_part_shift_q <= part_shift_i;
+      drain_after_q      <= val_i.job.pass_last;
+    end
+  end
+
+  // ===========================================================================
   // Drain control
   // ===========================================================================
 
@@ -148,6 +206,9 @@ module ew_out_array
   // for the drain, which reads them in the same order one per cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      merging_q     <= 1'b0;
+      merge_acc_q   <= '0;
+      bank_used_q   <= 1'b0;
       draining_q    <= 1'b0;
       drain_row_q   <= '0;
       drain_acc_q   <= '0;
@@ -158,8 +219,21 @@ module ew_out_array
         pass_err_q    <= err_now;
         pass_detail_q <= detail_now;
       end
-      if (pass_end) begin
+      if (merge_start) begin
+        merging_q <= 1'b1;
+      end else if (pass_end) begin
         draining_q <= 1'b1;
+      end
+      if (merging_q) begin
+        merge_acc_q <= merge_acc_q + 1'b1;
+      end
+      if (merge_last) begin
+        merging_q   <= 1'b0;
+        bank_used_q <= 1'b1;
+        draining_q  <= drain_after_q;
+      end
+      if (restore_fire) begin
+        bank_used_q <= 1'b1;
       end
       if (drain_fire) begin
         drain_acc_q <= drain_acc_q + 1'b1;
@@ -168,6 +242,7 @@ module ew_out_array
         end
         if (drain_last) begin
           draining_q    <= 1'b0;
+          bank_used_q   <= 1'b0;
           drain_row_q   <= '0;
           drain_acc_q   <= '0;
           pass_err_q    <= EW_ST_OK;
@@ -190,9 +265,34 @@ module ew_out_array
   // ===========================================================================
 
   ew_wacc_t [ROWS-1:0][LANES-1:0] acc;
+  ew_wacc_t [ROWS-1:0][LANES-1:0] bank;
+  logic     [     1:0]            acc_read;
+  logic     [     1:0]            bank_read;
+  logic     [     2:0]            bank_row;
+
+  assign acc_read  = merging_q ? merge_acc_q : drain_acc_q;
+  assign bank_read = draining_q ? drain_acc_q : save_acc_i;
+  assign bank_row  = draining_q ? drain_row_q : save_row_i;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar n = 0; n < LANES; n++) begin : g_lane
+      ew_out_bank u_bank (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .merge_i       (merging_q),
+          .merge_acc_i   (merge_acc_q),
+          .part_seen_i   (merge_seen_q[r]),
+          .bank_seen_i   (merge_bank_seen_q[r]),
+          .bank_shift_i  (merge_bank_shift_q[r]),
+          .part_shift_i  (merge_part_shift_q[r]),
+          .acc_i         (acc[r][n]),
+          .restore_i     (restore_fire && (restore_row_i == 3'(r))),
+          .restore_acc_i (restore_acc_i),
+          .restore_data_i(restore_data_i[n]),
+          .read_acc_i    (bank_read),
+          .bank_o        (bank[r][n])
+      );
+
       ew_out_mac u_mac (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -205,7 +305,7 @@ module ew_out_array
           .v_i        (op_v_q[n]),
           .write_i    (stage_valid_q[STAGES-1]),
           .write_acc_i(stage_acc_q[STAGES-1]),
-          .drain_acc_i(drain_acc_q),
+          .drain_acc_i(acc_read),
           .acc_o      (acc[r][n])
       );
     end
@@ -217,10 +317,12 @@ module ew_out_array
     drain_o.row  = drain_row_q;
     drain_o.acc  = drain_acc_q;
     drain_o.last = drain_last;
-    drain_o.data = acc[drain_row_q];
+    drain_o.data = bank_used_q ? bank[bank_row] : acc[drain_row_q];
   end
 
   assign drain_valid_o = draining_q;
+  assign save_ready_o  = live_q && !draining_q && !merging_q;
+  assign save_data_o   = bank[bank_row];
 
   // ===========================================================================
   // Assertions
@@ -229,9 +331,11 @@ module ew_out_array
 `ifndef SYNTHESIS
   logic [       1:0] chunk_q;
   logic [STAGES-1:0] pending_write;
+  logic [STAGES-1:0] pending_merge;
 
   for (genvar s = 0; s < STAGES; s++) begin : g_pending
     assign pending_write[s] = stage_valid_q[s] && (stage_acc_q[s] == drain_acc_q);
+    assign pending_merge[s] = stage_valid_q[s] && (stage_acc_q[s] == merge_acc_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,7 +364,18 @@ module ew_out_array
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stage_valid_q[0] && stage_valid_q[2]) |-> (stage_acc_q[0] != stage_acc_q[2]));
   a_drain_no_fire :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> !fire);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (draining_q || merging_q) |-> !fire);
+  a_merge_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merging_q |-> (pending_merge == '0));
+  a_save_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (save_valid_i && !save_ready_o) |=> save_valid_i);
+  a_merge_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(merging_q && draining_q));
+  a_merge_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      merging_q
+  ) |-> (merge_acc_q == 2'd0));
   a_drain_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> (pending_write == '0));
   a_drain_start :

@@ -24,7 +24,13 @@ module ew_softmax
 
     output logic      rowst_valid_o,
     input  logic      rowst_ready_i,
-    output rowstate_t rowst_o
+    output rowstate_t rowst_o,
+
+    // Partition merge terms, held with the last token of a partition
+    output logic [EW_ROWS-1:0]                  part_seen_o,
+    output logic [EW_ROWS-1:0]                  bank_seen_o,
+    output logic [EW_ROWS-1:0][EW_WACC_EXP_W:0] bank_shift_o,
+    output logic [EW_ROWS-1:0][EW_WACC_EXP_W:0] part_shift_o
 );
 
   localparam int ROWS = EW_ROWS;
@@ -39,6 +45,9 @@ module ew_softmax
   localparam int OUT = STAGES - 1;
   localparam logic [TOK_W-1:0] LAST_TOK = TOK_W'(TOKENS - 1);
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = '1;
+  localparam int MERGE_W = EW_WACC_EXP_W + 1;
+  localparam int M_DIFF_W = EW_M_W + 1;
+  localparam logic [MERGE_W-1:0] MERGE_CLEAR = MERGE_W'(1 << (EW_WACC_EXP_W));
 
   typedef logic signed [EW_M_W-1:0] m_word_t;
 
@@ -52,6 +61,17 @@ module ew_softmax
   } page_meta_t;
 
   typedef logic [ROWS-1:0][EW_SCORE_W-1:0] score_row_t;
+
+  // Merge of a finished partition into the bank, with the bank state after it
+  typedef struct packed {
+    logic [ROWS-1:0]              part_seen;
+    logic [ROWS-1:0]              bank_seen;
+    logic [ROWS-1:0][MERGE_W-1:0] bank_shift;
+    logic [ROWS-1:0][MERGE_W-1:0] part_shift;
+    logic                         merge_any;
+    logic [ROWS-1:0][EW_M_W-1:0]  bank_m;
+    logic [ROWS-1:0]              bank_valid;
+  } merge_code_t;
 
   if (CFG.rows != ROWS) begin : g_rows_check
     $error("ew_softmax: rows must match the stream types");
@@ -226,7 +246,7 @@ module ew_softmax
     if (!rst_ni) begin
       m_valid_q <= '0;
     end else if (end2_q) begin
-      m_valid_q <= end2_job_q.pass_last ? '0 : m_valid_next;
+      m_valid_q <= end2_job_q.part_last ? '0 : m_valid_next;
     end
   end
 
@@ -240,23 +260,108 @@ module ew_softmax
   end
 
   // ===========================================================================
+  // Partition merge terms and the bank's running maximum
+  // ===========================================================================
+
+  logic                   end3_q;
+  logic                   end3_half_q;
+  logic                   end3_part_last_q;
+  logic                   end3_pass_last_q;
+  m_word_t                end3_m_q         [ROWS];
+  logic        [ROWS-1:0] end3_seen_q;
+  m_word_t                bank_m_q         [ROWS];
+  logic        [ROWS-1:0] bank_seen_q;
+  merge_code_t            code_new;
+  merge_code_t            code_q           [   2];
+
+  function automatic logic [MERGE_W-1:0] merge_shift(input logic signed [M_DIFF_W-1:0] rise);
+    return (rise >= $signed(M_DIFF_W'(MERGE_CLEAR))) ? MERGE_CLEAR : rise[MERGE_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end3_q <= 1'b0;
+    end else begin
+      end3_q <= end2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end2_q) begin
+      end3_half_q      <= end2_half_q;
+      end3_part_last_q <= end2_job_q.part_last;
+      end3_pass_last_q <= end2_job_q.pass_last;
+      end3_seen_q      <= m_valid_next;
+      for (int r = 0; r < ROWS; r++) begin
+        end3_m_q[r] <= m_next[r];
+      end
+    end
+  end
+
+  // A row that saw no token in the partition keeps the bank. The first
+  // partition that saw one is copied. Later ones are scaled to the larger
+  // maximum and added.
+  always_comb begin
+    code_new = '0;
+    for (int r = 0; r < ROWS; r++) begin
+      logic signed [M_DIFF_W-1:0] up;
+      logic signed [M_DIFF_W-1:0] down;
+      up                     = M_DIFF_W'(end3_m_q[r]) - M_DIFF_W'(bank_m_q[r]);
+      down                   = M_DIFF_W'(bank_m_q[r]) - M_DIFF_W'(end3_m_q[r]);
+      code_new.part_seen[r]  = end3_part_last_q && end3_seen_q[r];
+      code_new.bank_seen[r]  = bank_seen_q[r];
+      code_new.bank_m[r]     = bank_m_q[r];
+      code_new.bank_valid[r] = bank_seen_q[r] || code_new.part_seen[r];
+      if (code_new.part_seen[r] && !bank_seen_q[r]) begin
+        code_new.bank_m[r] = end3_m_q[r];
+      end else if (code_new.part_seen[r] && (up > 0)) begin
+        code_new.bank_m[r]     = end3_m_q[r];
+        code_new.bank_shift[r] = merge_shift(up);
+      end else if (code_new.part_seen[r]) begin
+        code_new.part_shift[r] = merge_shift(down);
+      end
+    end
+    code_new.merge_any = ((code_new.part_seen & bank_seen_q) != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_seen_q <= '0;
+    end else if (end3_q && end3_part_last_q) begin
+      bank_seen_q <= end3_pass_last_q ? '0 : code_new.bank_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end3_q) begin
+      code_q[end3_half_q] <= code_new;
+      if (end3_part_last_q) begin
+        for (int r = 0; r < ROWS; r++) begin
+          bank_m_q[r] <= code_new.bank_m[r];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Read side: issue, exp2 pipeline and output
   // ===========================================================================
 
-  logic       [RS_CNT_W-1:0]            rs_count_q;
-  logic                                 rs_room;
-  logic                                 can_issue;
-  logic                                 advance;
-  logic                                 issue;
-  logic                                 issue_last;
-  logic                                 issue_first;
-  logic       [  STAGES-1:0]            stage_valid_q;
-  logic       [  STAGES-1:0][TOK_W-1:0] stage_tok_q;
-  logic       [  STAGES-1:0]            stage_half_q;
-  logic       [  STAGES-1:0][ ROWS-1:0] stage_vis_q;
-  page_meta_t                           issued_q      [2];
-  logic                                 rowst_push;
-  logic                                 rowst_pop;
+  logic        [RS_CNT_W-1:0]            rs_count_q;
+  logic                                  rs_room;
+  logic                                  can_issue;
+  logic                                  advance;
+  logic                                  issue;
+  logic                                  issue_last;
+  logic                                  issue_first;
+  logic        [  STAGES-1:0]            stage_valid_q;
+  logic        [  STAGES-1:0][TOK_W-1:0] stage_tok_q;
+  logic        [  STAGES-1:0]            stage_half_q;
+  logic        [  STAGES-1:0][ ROWS-1:0] stage_vis_q;
+  page_meta_t                            issued_q      [2];
+  merge_code_t                           issued_code_q [2];
+  logic                                  rowst_push;
+  logic                                  rowst_pop;
 
   // A pass's last page may start only when its row state has a place to go
   assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
@@ -309,6 +414,11 @@ module ew_softmax
     if (issue_first) begin
       issued_q[rsel_q] <= meta_q[rsel_q];
     end
+    // The merge terms come a cycle after the page state and are first used
+    // by the last token, so they are taken at its issue
+    if (issue_last) begin
+      issued_code_q[rsel_q] <= code_q[rsel_q];
+    end
   end
 
   // Eight exponentials per cycle
@@ -332,11 +442,19 @@ module ew_softmax
   // Output fields loaded with the last exp2 stage
   ew_job_t                         out_job_q;
   logic    [ROWS-1:0][SHIFT_W-1:0] out_shift_q;
+  logic    [ROWS-1:0]              out_part_seen_q;
+  logic    [ROWS-1:0]              out_bank_seen_q;
+  logic    [ROWS-1:0][MERGE_W-1:0] out_bank_shift_q;
+  logic    [ROWS-1:0][MERGE_W-1:0] out_part_shift_q;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      out_job_q   <= issued_q[stage_half_q[OUT-1]].job;
+      out_job_q <= issued_q[stage_half_q[OUT-1]].job;
       out_shift_q <= issued_q[stage_half_q[OUT-1]].shift;
+      out_part_seen_q <= issued_code_q[stage_half_q[OUT-1]].part_seen;
+      out_bank_seen_q <= issued_code_q[stage_half_q[OUT-1]].bank_seen;
+      out_bank_shift_q <= issued_code_q[stage_half_q[OUT-1]].bank_shift;
+      out_part_shift_q <= issued_code_q[stage_half_q[OUT-1]].part_shift;
     end
   end
 
@@ -350,16 +468,24 @@ module ew_softmax
   end
 
   assign prob_valid_o = stage_valid_q[OUT];
+  assign part_seen_o  = out_part_seen_q;
+  assign bank_seen_o  = out_bank_seen_q;
+  assign bank_shift_o = out_bank_shift_q;
+  assign part_shift_o = out_part_shift_q;
 
   // ===========================================================================
   // Running sum and row state
   // ===========================================================================
 
-  logic                        sum_event_q;
-  logic                        page_out_end;
-  page_meta_t                  sum_meta_q;
-  logic       [ROWS-1:0]       l_valid;
-  logic       [ROWS-1:0][31:0] l;
+  logic                         sum_event_q;
+  logic                         page_out_end;
+  // The row state takes m from the bank, not from the page
+  /* verilator lint_off UNUSEDSIGNAL */
+  page_meta_t                   sum_meta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  merge_code_t                  sum_code_q;
+  logic        [ROWS-1:0]       l_valid;
+  logic        [ROWS-1:0][31:0] l;
 
   // Each token is summed once, in the cycle after it enters the output stage
   assign page_out_end = advance && stage_valid_q[OUT-1] && (stage_tok_q[OUT-1] == LAST_TOK);
@@ -375,20 +501,31 @@ module ew_softmax
   always_ff @(posedge clk_i) begin
     if (page_out_end) begin
       sum_meta_q <= issued_q[stage_half_q[OUT-1]];
+      sum_code_q <= issued_code_q[stage_half_q[OUT-1]];
     end
   end
 
+  // The sum's rescale clears from 255 on
+  function automatic logic [SHIFT_W-1:0] sum_shift(input logic [MERGE_W-1:0] shift);
+    return (shift > MERGE_W'(SHIFT_MAX)) ? SHIFT_MAX : shift[SHIFT_W-1:0];
+  endfunction
+
   for (genvar r = 0; r < ROWS; r++) begin : g_sum
     ew_softmax_sum u_sum (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .p_valid_i(sum_event_q),
-        .tok_i    (stage_tok_q[OUT]),
-        .p_i      (p24[r]),
-        .shift_i  (sum_meta_q.shift[r]),
-        .clear_i  (sum_meta_q.job.pass_last),
-        .l_valid_o(l_valid[r]),
-        .l_o      (l[r])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .p_valid_i   (sum_event_q),
+        .tok_i       (stage_tok_q[OUT]),
+        .p_i         (p24[r]),
+        .shift_i     (sum_meta_q.shift[r]),
+        .clear_i     (sum_meta_q.job.part_last),
+        .part_seen_i (sum_code_q.part_seen[r]),
+        .bank_seen_i (sum_code_q.bank_seen[r]),
+        .bank_shift_i(sum_shift(sum_code_q.bank_shift[r])),
+        .part_shift_i(sum_shift(sum_code_q.part_shift[r])),
+        .merge_any_i (sum_code_q.merge_any),
+        .l_valid_o   (l_valid[r]),
+        .l_o         (l[r])
     );
   end
 
@@ -399,10 +536,12 @@ module ew_softmax
   always_comb begin
     rowst_new         = '0;
     rowst_new.job     = sum_meta_q.job;
-    rowst_new.m       = sum_meta_q.m;
-    rowst_new.m_valid = sum_meta_q.m_valid;
-    rowst_new.l       = l;
-    rowst_new.nan     = sum_meta_q.nan;
+    rowst_new.m_valid = sum_code_q.bank_valid;
+    for (int r = 0; r < ROWS; r++) begin
+      rowst_new.m[r] = sum_code_q.bank_valid[r] ? sum_code_q.bank_m[r] : '0;
+      rowst_new.l[r] = sum_code_q.bank_valid[r] ? l[r] : '0;
+    end
+    rowst_new.nan = sum_meta_q.nan;
   end
 
   assign rowst_push = l_valid[0] && sum_meta_q.job.pass_last;

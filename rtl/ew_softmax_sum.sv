@@ -11,6 +11,11 @@ module ew_softmax_sum (
     input  logic [31:0] p_i,
     input  logic [ 7:0] shift_i,
     input  logic        clear_i,
+    input  logic        part_seen_i,
+    input  logic        bank_seen_i,
+    input  logic [ 7:0] bank_shift_i,
+    input  logic [ 7:0] part_shift_i,
+    input  logic        merge_any_i,
     output logic        l_valid_o,
     output logic [31:0] l_o
 );
@@ -154,8 +159,74 @@ module ew_softmax_sum (
     end
   end
 
-  assign l_valid_o = page_valid_q;
-  assign l_o       = updated;
+  // ===========================================================================
+  // Merge into the bank at the end of a partition
+  // ===========================================================================
+
+  logic        bank_add;
+  logic        merge1_q;
+  logic        merge2_q;
+  logic [31:0] bank_q;
+  logic [31:0] bank_scaled;
+  logic [31:0] part_scaled;
+  logic [31:0] bank_scaled_q;
+  logic [31:0] part_scaled_q;
+  logic [31:0] merged;
+
+  assign bank_add = part_seen_i && bank_seen_i;
+
+  ew_fp_rescale u_rescale_bank (
+      .x_i    (bank_q),
+      .shift_i(bank_shift_i),
+      .y_o    (bank_scaled)
+  );
+
+  ew_fp_rescale u_rescale_part (
+      .x_i    (sum_q),
+      .shift_i(part_shift_i),
+      .y_o    (part_scaled)
+  );
+
+  ew_fp_add32 u_add_bank (
+      .a_i  (bank_scaled_q),
+      .b_i  (part_scaled_q),
+      .sum_o(merged)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge1_q <= 1'b0;
+      merge2_q <= 1'b0;
+    end else begin
+      merge1_q <= page_valid_q && clear_i && merge_any_i;
+      merge2_q <= merge1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (page_valid_q && clear_i && part_seen_i && !bank_seen_i) begin
+      bank_q <= updated;
+    end
+    if (merge1_q) begin
+      bank_scaled_q <= bank_scaled;
+      part_scaled_q <= part_scaled;
+    end
+    if (merge2_q && bank_add) begin
+      bank_q <= merged;
+    end
+  end
+
+  // A partition end with no add in any row reports at once, so a pass of one
+  // partition adds no cycle
+  always_comb begin
+    if (merge_any_i) begin
+      l_valid_o = merge2_q;
+      l_o       = bank_add ? merged : bank_q;
+    end else begin
+      l_valid_o = page_valid_q && clear_i;
+      l_o       = (part_seen_i && !bank_seen_i) ? updated : bank_q;
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -188,7 +259,9 @@ module ew_softmax_sum (
   a_p_positive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_valid_i |-> !p_i[31]);
   a_l_positive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l_valid_o |-> !l_o[31]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (l_valid_o && (part_seen_i || bank_seen_i)) |-> !l_o[31]);
+  a_merge_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge1_q || merge2_q) |-> !page_valid_q);
 `endif
 
 endmodule

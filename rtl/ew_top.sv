@@ -157,6 +157,19 @@ module ew_top
   logic                                                 drain_ready;
   ew_drain_t                                            drain;
 
+  // Partition merge terms beside the probabilities
+  logic           [   EW_ROWS-1:0]                      part_seen;
+  logic           [   EW_ROWS-1:0]                      bank_seen;
+  logic           [   EW_ROWS-1:0][EW_WACC_EXP_W:0]     bank_shift;
+  logic           [   EW_ROWS-1:0][EW_WACC_EXP_W:0]     part_shift;
+
+  // Merge bank save and restore, reserved for the suspend store
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                 bank_save_ready;
+  ew_wacc_t       [  EW_LANES-1:0]                      bank_save_data;
+  logic                                                 bank_restore_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Query store
   logic                                                 q_valid;
   ew_qinfo_t                                            q_info;
@@ -482,7 +495,11 @@ module ew_top
       .prob_o       (prob),
       .rowst_valid_o(rowst_valid),
       .rowst_ready_i(rowst_ready),
-      .rowst_o      (rowst)
+      .rowst_o      (rowst),
+      .part_seen_o  (part_seen),
+      .bank_seen_o  (bank_seen),
+      .bank_shift_o (bank_shift),
+      .part_shift_o (part_shift)
   );
 
   // ===========================================================================
@@ -495,17 +512,31 @@ module ew_top
       .vchunk_t(ew_vchunk_t),
       .drain_t (ew_drain_t)
   ) u_out_array (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .prob_valid_i (prob_valid),
-      .prob_ready_o (prob_ready),
-      .prob_i       (prob),
-      .val_valid_i  (val_valid),
-      .val_ready_o  (val_ready),
-      .val_i        (val),
-      .drain_valid_o(drain_valid),
-      .drain_ready_i(drain_ready),
-      .drain_o      (drain)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .prob_valid_i   (prob_valid),
+      .prob_ready_o   (prob_ready),
+      .prob_i         (prob),
+      .val_valid_i    (val_valid),
+      .val_ready_o    (val_ready),
+      .val_i          (val),
+      .drain_valid_o  (drain_valid),
+      .drain_ready_i  (drain_ready),
+      .drain_o        (drain),
+      .part_seen_i    (part_seen),
+      .bank_seen_i    (bank_seen),
+      .bank_shift_i   (bank_shift),
+      .part_shift_i   (part_shift),
+      .save_valid_i   (1'b0),
+      .save_ready_o   (bank_save_ready),
+      .save_row_i     (3'd0),
+      .save_acc_i     (2'd0),
+      .save_data_o    (bank_save_data),
+      .restore_valid_i(1'b0),
+      .restore_ready_o(bank_restore_ready),
+      .restore_row_i  (3'd0),
+      .restore_acc_i  (2'd0),
+      .restore_data_i ('0)
   );
 
   // ===========================================================================

@@ -63,6 +63,16 @@ module tb_out_array;
     input int acc,
     input bit [EW_LANES*EW_WACC_W-1:0] data
   );
+  import "DPI-C" function void oa_part_code(
+    input int row,
+    input int part_seen,
+    input int bank_seen,
+    input int bank_shift,
+    input int part_shift
+  );
+  import "DPI-C" function void oa_part_end(input int pass_last);
+  import "DPI-C" function int oa_bank_written(input int row);
+  import "DPI-C" function void oa_merge_counts();
   import "DPI-C" function int oa_pending();
   import "DPI-C" function int oa_drains_pending();
   import "DPI-C" function int oa_limits();
@@ -91,23 +101,50 @@ module tb_out_array;
   logic         wr_ready;
   ew_wr_req_t   wr;
 
+  // Partition merge terms, held with the probabilities
+  typedef struct packed {
+    logic [ROWS-1:0]                  part_seen;
+    logic [ROWS-1:0]                  bank_seen;
+    logic [ROWS-1:0][EW_WACC_EXP_W:0] bank_shift;
+    logic [ROWS-1:0][EW_WACC_EXP_W:0] part_shift;
+  } side_t;
+
+  side_t                side;
+  logic                 save_ready;
+  ew_wacc_t [LANES-1:0] save_data;
+  logic                 restore_ready;
+
   ew_out_array #(
       .CFG     (EW_CFG_DEFAULT),
       .prob_t  (ew_prob_t),
       .vchunk_t(ew_vchunk_t),
       .drain_t (ew_drain_t)
   ) u_out_array (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .prob_valid_i (prob_valid),
-      .prob_ready_o (prob_ready),
-      .prob_i       (prob),
-      .val_valid_i  (val_valid),
-      .val_ready_o  (val_ready),
-      .val_i        (val),
-      .drain_valid_o(drain_valid),
-      .drain_ready_i(drain_ready),
-      .drain_o      (drain)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .prob_valid_i   (prob_valid),
+      .prob_ready_o   (prob_ready),
+      .prob_i         (prob),
+      .val_valid_i    (val_valid),
+      .val_ready_o    (val_ready),
+      .val_i          (val),
+      .drain_valid_o  (drain_valid),
+      .drain_ready_i  (drain_ready),
+      .drain_o        (drain),
+      .part_seen_i    (side.part_seen),
+      .bank_seen_i    (side.bank_seen),
+      .bank_shift_i   (side.bank_shift),
+      .part_shift_i   (side.part_shift),
+      .save_valid_i   (1'b0),
+      .save_ready_o   (save_ready),
+      .save_row_i     (3'd0),
+      .save_acc_i     (2'd0),
+      .save_data_o    (save_data),
+      .restore_valid_i(1'b0),
+      .restore_ready_o(restore_ready),
+      .restore_row_i  (3'd0),
+      .restore_acc_i  (2'd0),
+      .restore_data_i ('0)
   );
 
   ew_merge_fin #(
@@ -146,6 +183,7 @@ module tb_out_array;
   } case_e;
 
   ew_prob_t     prob_q         [$];
+  side_t        side_q         [$];
   ew_vchunk_t   val_q          [$];
   ew_rowstate_t rowst_q        [$];
   int           gap_pct;
@@ -217,7 +255,20 @@ module tb_out_array;
     endcase
   endfunction
 
-  task automatic gen_pass(int force_dcode = -1, case_e kind = CASE_RANDOM, bit allow_err = 1'b1);
+  // Distance between the bank's and the partition's maxima
+  function automatic int rand_merge_distance();
+    case ($urandom_range(
+        9
+    ))
+      0: return 4096;
+      1: return 2000 + int'($urandom_range(100));
+      2, 3: return int'($urandom_range(4, 60));
+      default: return int'($urandom_range(3));
+    endcase
+  endfunction
+
+  task automatic gen_pass(int force_dcode = -1, case_e kind = CASE_RANDOM, bit allow_err = 1'b1,
+                          int force_pages = 0, int part_size = 0);
     ew_job_t                                     job;
     int                                          pages;
     int                                          dcode;
@@ -229,6 +280,8 @@ module tb_out_array;
     ew_rowstate_t                                rs;
     logic         [ROWS-1:0][EW_X40_W-1:0]       base_p;
     logic         [     3:0][   LANES-1:0][15:0] base_v;
+    logic         [ROWS-1:0]                     seen_part;
+    logic         [ROWS-1:0]                     seen_bank;
 
     pages = int'($urandom_range(1, 3));
     dcode = (force_dcode < 0) ? int'($urandom_range(2)) : force_dcode;
@@ -262,8 +315,11 @@ module tb_out_array;
       end
       default: ;
     endcase
-    chunks   = 1 << dcode;
+    if (force_pages > 0) pages = force_pages;
+    chunks = 1 << dcode;
     err_page = int'($urandom_range(pages - 1));
+    seen_part = '0;
+    seen_bank = '0;
 
     for (int r = 0; r < ROWS; r++) begin
       base_p[r]                = rand_p(CASE_RANDOM);
@@ -293,9 +349,11 @@ module tb_out_array;
 
     for (int page = 0; page < pages; page++) begin
       logic [ROWS-1:0][7:0] shift;
-      job.lpage      = EW_LPAGE_W'(pass_count * 16 + page);
-      job.part_first = (page == 0);
-      job.pass_last  = (page == pages - 1);
+      job.lpage = EW_LPAGE_W'(pass_count * 16 + page);
+      job.part_first = (part_size == 0) ? (page == 0) : (page % part_size == 0);
+      job.part_last  = (page == pages - 1) || ((part_size != 0) && (page % part_size == part_size - 1));
+      job.part = (part_size == 0) ? '0 : EW_LPAGE_W'(page / part_size);
+      job.pass_last = (page == pages - 1);
       if (err_pass && (page >= err_page)) begin
         job.err        = EW_ST_RDERR;
         job.err_detail = 32'd2;
@@ -313,7 +371,9 @@ module tb_out_array;
 
       for (int tok = 0; tok < TOKENS; tok++) begin
         ew_prob_t item;
+        side_t    terms;
         item         = '0;
+        terms        = '0;
         item.job     = job;
         item.tok     = 4'(tok);
         item.rescale = shift;
@@ -345,7 +405,25 @@ module tb_out_array;
           if (!item.vis[r]) item.p[r] = '0;
           oa_stage_p(r, longint'(item.p[r]), int'(item.vis[r]));
         end
+        seen_part |= item.vis;
+
+        // Merge terms of the partition ride on its last token
+        if (job.part_last && (tok == TOKENS - 1)) begin
+          terms.part_seen = seen_part;
+          terms.bank_seen = seen_bank;
+          for (int r = 0; r < ROWS; r++) begin
+            int distance;
+            distance = rand_merge_distance();
+            if (seen_part[r] && seen_bank[r]) begin
+              if ($urandom_range(1) == 0) terms.bank_shift[r] = (EW_WACC_EXP_W + 1)'(distance);
+              else terms.part_shift[r] = (EW_WACC_EXP_W + 1)'(distance);
+            end
+            oa_part_code(r, int'(terms.part_seen[r]), int'(terms.bank_seen[r]),
+                         int'(terms.bank_shift[r]), int'(terms.part_shift[r]));
+          end
+        end
         prob_q.push_back(item);
+        side_q.push_back(terms);
         for (int c = 0; c < chunks; c++) begin
           ew_vchunk_t chunk;
           chunk         = '0;
@@ -377,6 +455,11 @@ module tb_out_array;
         end
         oa_token(tok);
       end
+      if (job.part_last) begin
+        oa_part_end(int'(job.pass_last));
+        seen_bank |= seen_part;
+        seen_part = '0;
+      end
     end
 
     rs     = '0;
@@ -384,9 +467,10 @@ module tb_out_array;
     for (int r = 0; r < ROWS; r++) begin
       rs.l[r] = {1'b0, 8'(126 + $urandom_range(17)), 23'($urandom())};
       if (kind == CASE_TIE) rs.l[r][22:0] = '0;
-      rs.m[r]       = EW_M_W'($signed(int'($urandom_range(2000)) - 1000));
-      rs.m_valid[r] = (kind != CASE_RANDOM) || ($urandom_range(7) != 0);
-      rs.nan[r]     = nonfinite_mode && ($urandom_range(7) == 0);
+      rs.m[r] = EW_M_W'($signed(int'($urandom_range(2000)) - 1000));
+      rs.m_valid[r] = ((kind != CASE_RANDOM) || ($urandom_range(7) != 0)) &&
+          (oa_bank_written(r) != 0);
+      rs.nan[r] = nonfinite_mode && ($urandom_range(7) == 0);
       oa_row_state(r, rs.l[r], int'($signed(rs.m[r])), int'(rs.m_valid[r]), int'(rs.nan[r]));
     end
     rowst_q.push_back(rs);
@@ -407,6 +491,7 @@ module tb_out_array;
         prob_valid <= 1'b0;
         if ((prob_q.size() != 0) && (int'($urandom_range(99)) >= gap_pct)) begin
           prob       <= prob_q.pop_front();
+          side       <= side_q.pop_front();
           prob_valid <= 1'b1;
         end
       end
@@ -475,6 +560,17 @@ module tb_out_array;
     end
   end
 
+  // Cycles with the array held for a partition merge
+  longint merge_cycles;
+  longint merge_starts;
+  logic   merging_seen_q;
+
+  always @(posedge clk) begin
+    merging_seen_q <= u_out_array.merging_q;
+    if (u_out_array.merging_q) merge_cycles++;
+    if (u_out_array.merging_q && !merging_seen_q) merge_starts++;
+  end
+
   task automatic wait_idle();
     int quiet;
     quiet = 0;
@@ -492,6 +588,8 @@ module tb_out_array;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors            = 0;
+    merge_cycles      = 0;
+    merge_starts      = 0;
     beats_checked     = 0;
     drains_checked    = 0;
     cycle             = 0;
@@ -543,6 +641,29 @@ module tb_out_array;
     repeat (20) gen_pass();
     wait_idle();
 
+    // Split-K partitions of 1, 2, 3 and 5 pages, then random sizes
+    nonfinite_mode = 1'b0;
+    gap_pct        = 10;
+    wr_ready_pct   = 80;
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      gen_pass(dcode, CASE_RANDOM, 1'b0, 5, 1);
+      gen_pass(dcode, CASE_RANDOM, 1'b0, 6, 2);
+      gen_pass(dcode, CASE_RANDOM, 1'b0, 7, 3);
+      gen_pass(dcode, CASE_BIG, 1'b0, 4, 1);
+      gen_pass(dcode, CASE_FLOOR, 1'b0, 12, 5);
+    end
+    repeat (30) begin
+      gen_pass(-1, CASE_RANDOM, 1'b1, int'($urandom_range(1, 8)), int'($urandom_range(1, 4)));
+    end
+    nonfinite_mode = 1'b1;
+    repeat (10) begin
+      gen_pass(-1, CASE_RANDOM, 1'b1, int'($urandom_range(2, 6)), int'($urandom_range(1, 3)));
+    end
+    wait_idle();
+    oa_merge_counts();
+    $display("partition merges take %0d cycles each over %0d boundaries",
+             (merge_starts == 0) ? 0 : merge_cycles / merge_starts, merge_starts);
+
     // Reset in mid-traffic, then traffic from the first cycle after it
     nonfinite_mode = 1'b0;
     gap_pct        = 10;
@@ -551,6 +672,7 @@ module tb_out_array;
     repeat (int'($urandom_range(60, 200))) @(posedge clk);
     rst_n = 1'b0;
     prob_q.delete();
+    side_q.delete();
     val_q.delete();
     rowst_q.delete();
     oa_reset();

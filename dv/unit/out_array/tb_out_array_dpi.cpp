@@ -42,6 +42,14 @@ struct Slot {
 };
 
 uint64_t g_acc[kRows][kAccs * kLanes];
+uint64_t g_bank[kRows][kAccs * kLanes];
+bool g_bank_used = false;
+bool g_bank_written[kRows];
+int g_part_seen[kRows];
+int g_bank_seen[kRows];
+int g_bank_shift[kRows];
+int g_part_shift[kRows];
+long g_merges[3];
 int g_shift[kRows];
 uint64_t g_p[kRows];
 int g_vis[kRows];
@@ -63,6 +71,7 @@ std::deque<Beat> g_beats;
 struct DrainBeat {
   int row;
   int acc;
+  bool undefined;  // the row saw no token in the pass, so its image is free
   uint64_t data[kLanes];
 };
 std::deque<DrainBeat> g_drains;
@@ -155,7 +164,7 @@ bool finalize_row(int r, uint16_t *out, uint32_t *lse) {
     *lse = 0xFF800000u;
     return false;
   }
-  const uint64_t *b = g_acc[r];
+  const uint64_t *b = g_bank_used ? g_bank[r] : g_acc[r];
   bool nan = false;
   for (int e = 0; e < g_dim; e++) {
     int c = e / kLanes;
@@ -197,7 +206,47 @@ void oa_pass_begin(int cmd, int dcode, int rows, int64_t o_addr, int64_t lse_add
   g_cmd_last = cmd_last;
   for (int r = 0; r < kRows; r++) {
     for (int i = 0; i < kAccs * kLanes; i++) g_acc[r][i] = ew_k_wacc_fresh();
+    g_bank_written[r] = false;
   }
+  g_bank_used = false;
+}
+
+void oa_part_code(int row, int part_seen, int bank_seen, int bank_shift, int part_shift) {
+  g_part_seen[row] = part_seen;
+  g_bank_seen[row] = bank_seen;
+  g_bank_shift[row] = bank_shift;
+  g_part_shift[row] = part_shift;
+}
+
+// Partition end: keep, copy or scaled add into the bank, then fresh
+// accumulators. The last partition of a pass that never used the bank is
+// drained from the accumulators.
+void oa_part_end(int pass_last) {
+  if (pass_last && !g_bank_used) return;
+  for (int r = 0; r < kRows; r++) {
+    if (!g_part_seen[r]) {
+      g_merges[0]++;
+    } else if (!g_bank_seen[r]) {
+      memcpy(g_bank[r], g_acc[r], sizeof(g_bank[r]));
+      g_bank_written[r] = true;
+      g_merges[1]++;
+    } else {
+      for (int i = 0; i < kAccs * kLanes; i++) {
+        g_bank[r][i] = ew_k_wacc_add(ew_k_wacc_scale(g_bank[r][i], g_bank_shift[r]),
+                                     ew_k_wacc_scale(g_acc[r][i], g_part_shift[r]));
+      }
+      g_merges[2]++;
+    }
+    for (int i = 0; i < kAccs * kLanes; i++) g_acc[r][i] = ew_k_wacc_fresh();
+  }
+  g_bank_used = true;
+}
+
+// Whether the row's bank holds a partition of this pass
+int oa_bank_written(int row) { return g_bank_used ? int(g_bank_written[row]) : 1; }
+
+void oa_merge_counts() {
+  printf("partition merges: %ld keep, %ld copy, %ld add\n", g_merges[0], g_merges[1], g_merges[2]);
 }
 
 void oa_page_shift(int row, int shift) { g_shift[row] = shift; }
@@ -247,7 +296,10 @@ void oa_pass_end(int err, int detail) {
       DrainBeat beat;
       beat.row = r;
       beat.acc = a;
-      for (int n = 0; n < kLanes; n++) beat.data[n] = g_acc[r][a * kLanes + n];
+      beat.undefined = g_bank_used && !g_bank_written[r];
+      for (int n = 0; n < kLanes; n++) {
+        beat.data[n] = g_bank_used ? g_bank[r][a * kLanes + n] : g_acc[r][a * kLanes + n];
+      }
       g_drains.push_back(beat);
     }
   }
@@ -364,6 +416,7 @@ int oa_check_drain(int row, int acc, const svBitVecVal *data) {
     printf("ERROR: drain beat row %d acc %d, expected row %d acc %d\n", row, acc, e.row, e.acc);
     return 1;
   }
+  if (e.undefined) return 0;
   int bad = 0;
   for (int n = 0; n < kLanes; n++) {
     uint64_t seen = 0;

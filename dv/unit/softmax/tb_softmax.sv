@@ -33,6 +33,14 @@ module tb_softmax;
     output int vis
   );
   import "DPI-C" function void sm_prob_pop();
+  import "DPI-C" function void sm_page_part(input int part_last);
+  import "DPI-C" function int sm_merge_front(
+    input  int row,
+    output int part_seen,
+    output int bank_seen,
+    output int bank_shift,
+    output int part_shift
+  );
   import "DPI-C" function int sm_rows_front(
     input int row,
     output int err,
@@ -97,18 +105,22 @@ module tb_softmax;
       "m rise over 255"
   };
 
-  logic         clk;
-  logic         rst_n;
+  logic                                     clk;
+  logic                                     rst_n;
 
-  logic         score_valid;
-  logic         score_ready;
-  ew_score_t    score;
-  logic         prob_valid;
-  logic         prob_ready;
-  ew_prob_t     prob;
-  logic         rowst_valid;
-  logic         rowst_ready;
-  ew_rowstate_t rowst;
+  logic                                     score_valid;
+  logic                                     score_ready;
+  ew_score_t                                score;
+  logic                                     prob_valid;
+  logic                                     prob_ready;
+  ew_prob_t                                 prob;
+  logic                                     rowst_valid;
+  logic                                     rowst_ready;
+  ew_rowstate_t                             rowst;
+  logic         [ROWS-1:0]                  part_seen;
+  logic         [ROWS-1:0]                  bank_seen;
+  logic         [ROWS-1:0][EW_WACC_EXP_W:0] bank_shift;
+  logic         [ROWS-1:0][EW_WACC_EXP_W:0] part_shift;
 
   ew_softmax #(
       .CFG       (EW_CFG_DEFAULT),
@@ -126,7 +138,11 @@ module tb_softmax;
       .prob_o       (prob),
       .rowst_valid_o(rowst_valid),
       .rowst_ready_i(rowst_ready),
-      .rowst_o      (rowst)
+      .rowst_o      (rowst),
+      .part_seen_o  (part_seen),
+      .bank_seen_o  (bank_seen),
+      .bank_shift_o (bank_shift),
+      .part_shift_o (part_shift)
   );
 
   initial clk = 1'b0;
@@ -254,7 +270,8 @@ module tb_softmax;
   endfunction
 
   // Adds one pass of pages to the input queue and to the model
-  task automatic gen_pass(int pages, bit nonfinite_mode, bit error_mode, int only_kind = K_ANY);
+  task automatic gen_pass(int pages, bit nonfinite_mode, bit error_mode, int only_kind = K_ANY,
+                          int part_size = 0);
     logic    [ROWS-1:0] row_on;
     int                 err_at;
     int                 err_code;
@@ -322,11 +339,13 @@ module tb_softmax;
         page_max[r]  = 0;
         lone_tok[r]  = int'($urandom_range(TOKENS - 1));
       end
-      job.lpage      = EW_LPAGE_W'(lpage_count);
-      job.part_first = (page == 0);
-      job.part_last  = (page == pages - 1);
-      job.pass_last  = (page == pages - 1);
-      job.cmd_last   = (page == pages - 1) && ($urandom_range(1) == 0);
+      job.lpage = EW_LPAGE_W'(lpage_count);
+      job.part_first = (part_size == 0) ? (page == 0) : (page % part_size == 0);
+      job.part_last  = (page == pages - 1) || ((part_size != 0) && (page % part_size == part_size - 1));
+      job.part = (part_size == 0) ? '0 : EW_LPAGE_W'(page / part_size);
+      job.pass_last = (page == pages - 1);
+      sm_page_part(int'(job.part_last));
+      job.cmd_last = (page == pages - 1) && ($urandom_range(1) == 0);
       lpage_count++;
       page_q.push_back(job);
       if (page == pages - 1) pass_q.push_back(job);
@@ -451,6 +470,29 @@ module tb_softmax;
           errors++;
         end
       end
+      for (int r = 0; r < ROWS; r++) begin
+        int exp_part_seen;
+        int exp_bank_seen;
+        int exp_bank_shift;
+        int exp_part_shift;
+        if (sm_merge_front(
+                r, exp_part_seen, exp_bank_seen, exp_bank_shift, exp_part_shift
+            ) != 0) begin
+          if ((int'(part_seen[r]) != exp_part_seen) || (int'(bank_seen[r]) != exp_bank_seen)
+              || (int'(bank_shift[r]) != exp_bank_shift) || (int'(part_shift[r]) != exp_part_shift))
+          begin
+            $display(
+                "ERROR: ",
+                "merge terms lpage %0d row %0d: seen %0d bank %0d shifts %0d %0d, expected %0d %0d %0d %0d",
+                prob.job.lpage, r, part_seen[r], bank_seen[r], bank_shift[r], part_shift[r],
+                exp_part_seen, exp_bank_seen, exp_bank_shift, exp_part_shift);
+            errors++;
+          end
+          if (exp_part_seen != 0 && exp_bank_seen != 0) merge_adds++;
+          if (exp_bank_shift == 4096 || exp_part_shift == 4096) merge_clears++;
+          if (r == 0) merges_checked++;
+        end
+      end
       if ((page_q.size() == 0) || (prob.job.lpage != page_q[0].lpage)
           || (prob.job.cmd != page_q[0].cmd) || (prob.job.pass != page_q[0].pass)
           || (prob.job.pass_last != page_q[0].pass_last)) begin
@@ -512,6 +554,10 @@ module tb_softmax;
   // Sequence
   // ===========================================================================
 
+  int merges_checked;
+  int merge_adds;
+  int merge_clears;
+
   task automatic wait_idle();
     int quiet;
     quiet = 0;
@@ -533,6 +579,9 @@ module tb_softmax;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors          = 0;
+    merges_checked  = 0;
+    merge_adds      = 0;
+    merge_clears    = 0;
     probs_checked   = 0;
     rows_checked    = 0;
     cycle           = 0;
@@ -594,6 +643,28 @@ module tb_softmax;
     repeat (300) @(posedge clk);
     rowst_ready_pct = 100;
     wait_idle();
+
+    // Split-K partitions of 1, 2, 3 and 5 pages, then random sizes
+    gap_pct         = 10;
+    prob_ready_pct  = 80;
+    rowst_ready_pct = 60;
+    gen_pass(6, 1'b0, 1'b0, K_ANY, 1);
+    gen_pass(6, 1'b0, 1'b0, K_ANY, 2);
+    gen_pass(7, 1'b0, 1'b0, K_ANY, 3);
+    gen_pass(11, 1'b0, 1'b0, K_ANY, 5);
+    repeat (4) gen_pass(6, 1'b0, 1'b0, K_STEP, 1);
+    repeat (4) gen_pass(6, 1'b0, 1'b0, K_EXTREME, 2);
+    for (int n = 0; n < 30; n++) begin
+      gen_pass(int'($urandom_range(1, 8)), ($urandom_range(4) == 0), ($urandom_range(5) == 0),
+               K_ANY, int'($urandom_range(1, 4)));
+    end
+    wait_idle();
+    $display("checked %0d partition ends, %0d row merges with an add, %0d with a clearing shift",
+             merges_checked, merge_adds, merge_clears);
+    if ((merge_adds == 0) || (merge_clears == 0)) begin
+      $display("ERROR: partition merge cases not reached");
+      errors++;
+    end
 
     // Reset in mid-traffic, then a score in the first cycle after it
     gap_pct         = 10;

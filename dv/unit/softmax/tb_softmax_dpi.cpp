@@ -22,6 +22,12 @@ struct ProbRecord {
   int shift[kRows];
   int vis[kRows];
   uint32_t cover[kRows];
+  // Merge terms, on the last token of a partition
+  bool merge;
+  int part_seen[kRows];
+  int bank_seen[kRows];
+  int bank_shift[kRows];
+  int part_shift[kRows];
 };
 
 struct RowRecord {
@@ -38,7 +44,13 @@ struct Row {
   int32_t m = 0;
   uint32_t l = 0;
   bool nan = false;
+  bool bank_seen = false;
+  int32_t bank_m = 0;
+  uint32_t bank_l = 0;
 };
+
+// Merge shift as carried to the output array, saturated where any shift clears
+int merge_shift(int32_t k) { return k > 4096 ? 4096 : int(k); }
 
 // Scores of the page being collected
 struct Page {
@@ -71,6 +83,7 @@ int64_t g_stage_score[kRows];
 int g_stage_vis[kRows];
 int g_stage_nonfinite[kRows];
 int g_pass_err = 0;
+bool g_part_last = false;
 uint32_t g_pass_detail = 0;
 std::deque<ProbRecord> g_probs;
 std::deque<RowRecord> g_rows;
@@ -107,7 +120,9 @@ uint32_t token_cover(int64_t x, uint64_t p, uint32_t p24) {
 // One page per section 4.4, row by row
 void finish_page(bool pass_last) {
   ProbRecord rec[kTokens];
+  bool part_last = g_part_last || pass_last;
   for (int t = 0; t < kTokens; t++) {
+    rec[t].merge = part_last && (t == kTokens - 1);
     rec[t].tok = t;
     rec[t].err = g_pass_err;
     rec[t].detail = g_pass_detail;
@@ -159,6 +174,33 @@ void finish_page(bool pass_last) {
       row.m = m_new;
       row.seen = true;
     }
+
+    // Partition end, as the model's merge
+    ProbRecord &last = rec[kTokens - 1];
+    last.part_seen[r] = part_last && row.seen;
+    last.bank_seen[r] = row.bank_seen;
+    last.bank_shift[r] = 0;
+    last.part_shift[r] = 0;
+    if (part_last && row.seen) {
+      if (!row.bank_seen) {
+        row.bank_seen = true;
+        row.bank_m = row.m;
+        row.bank_l = row.l;
+      } else {
+        int32_t m_top = row.m > row.bank_m ? row.m : row.bank_m;
+        int32_t kb = m_top - row.bank_m;
+        int32_t kp = m_top - row.m;
+        last.bank_shift[r] = merge_shift(kb);
+        last.part_shift[r] = merge_shift(kp);
+        row.bank_l = ew_k_add32(ew_k_rescale(row.bank_l, kb), ew_k_rescale(row.l, kp));
+        row.bank_m = m_top;
+      }
+    }
+    if (part_last) {
+      row.seen = false;
+      row.m = 0;
+      row.l = 0;
+    }
   }
   for (int t = 0; t < kTokens; t++) g_probs.push_back(rec[t]);
 
@@ -167,9 +209,9 @@ void finish_page(bool pass_last) {
     rs.err = g_pass_err;
     rs.detail = g_pass_detail;
     for (int r = 0; r < kRows; r++) {
-      rs.m[r] = g_row[r].seen ? g_row[r].m : 0;
-      rs.m_valid[r] = g_row[r].seen;
-      rs.l[r] = g_row[r].l;
+      rs.m[r] = g_row[r].bank_seen ? g_row[r].bank_m : 0;
+      rs.m_valid[r] = g_row[r].bank_seen;
+      rs.l[r] = g_row[r].bank_l;
       rs.nan[r] = g_row[r].nan;
       g_row[r] = Row();
     }
@@ -189,6 +231,19 @@ void sm_reset() {
   g_pass_detail = 0;
   g_probs.clear();
   g_rows.clear();
+}
+
+void sm_page_part(int part_last) { g_part_last = part_last != 0; }
+
+// Merge terms of the oldest expected probability; 0 when it carries none
+int sm_merge_front(int row, int *part_seen, int *bank_seen, int *bank_shift, int *part_shift) {
+  if (g_probs.empty() || !g_probs.front().merge) return 0;
+  const ProbRecord &rec = g_probs.front();
+  *part_seen = rec.part_seen[row];
+  *bank_seen = rec.bank_seen[row];
+  *bank_shift = rec.bank_shift[row];
+  *part_shift = rec.part_shift[row];
+  return 1;
 }
 
 void sm_score(int row, int64_t score, int vis, int nonfinite) {

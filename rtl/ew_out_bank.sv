@@ -1,0 +1,94 @@
+// =============================================================================
+// ew_out_bank.sv
+// Merge bank entries of one row and lane
+// =============================================================================
+
+module ew_out_bank
+  import ew_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Merge of one accumulator of a finished partition
+    input logic                       merge_i,
+    input logic     [            1:0] merge_acc_i,
+    input logic                       part_seen_i,
+    input logic                       bank_seen_i,
+    input logic     [EW_WACC_EXP_W:0] bank_shift_i,
+    input logic     [EW_WACC_EXP_W:0] part_shift_i,
+    input ew_wacc_t                   acc_i,
+
+    // Restore of one entry
+    input logic           restore_i,
+    input logic     [1:0] restore_acc_i,
+    input ew_wacc_t       restore_data_i,
+
+    // Drain and save
+    input  logic     [1:0] read_acc_i,
+    output ew_wacc_t       bank_o
+);
+
+  localparam int ACCS = 4;
+  localparam int EXP_W = EW_WACC_EXP_W;
+  localparam int DIFF_W = EXP_W + 2;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  ew_wacc_t bank_q[ACCS];
+
+  // Exponent lowered by n, or cleared when it would pass the floor
+  function automatic ew_wacc_t scale(input ew_wacc_t value, input logic [EXP_W:0] shift);
+    diff_t    lowered;
+    ew_wacc_t result;
+    lowered = diff_t'($signed(value.exp)) - diff_t'({1'b0, shift});
+    result  = value;
+    if (!value.nan) begin
+      if (lowered < diff_t'(EW_WACC_EXP_MIN)) begin
+        result.man = '0;
+        result.exp = EW_WACC_EXP_MIN;
+      end else begin
+        result.exp = lowered[EXP_W-1:0];
+      end
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Scale and wide add
+  // ===========================================================================
+
+  ew_wacc_t bank_scaled;
+  ew_wacc_t part_scaled;
+  ew_wacc_t sum;
+
+  assign bank_scaled = scale(bank_q[merge_acc_i], bank_shift_i);
+  assign part_scaled = scale(acc_i, part_shift_i);
+
+  ew_wacc_add u_add (
+      .x_i  (bank_scaled),
+      .y_i  (part_scaled),
+      .sum_o(sum)
+  );
+
+  always_ff @(posedge clk_i) begin
+    for (int a = 0; a < ACCS; a++) begin
+      if (merge_i && part_seen_i && (merge_acc_i == 2'(a))) begin
+        bank_q[a] <= bank_seen_i ? sum : acc_i;
+      end else if (restore_i && (restore_acc_i == 2'(a))) begin
+        bank_q[a] <= restore_data_i;
+      end
+    end
+  end
+
+  assign bank_o = bank_q[read_acc_i];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_merge_or_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_i && restore_i));
+`endif
+
+endmodule
