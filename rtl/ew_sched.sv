@@ -16,11 +16,12 @@ module ew_sched
 
     input  logic        cmd_valid_i,
     output logic        cmd_ready_o,
-    // The tag and append fields are not needed here.
+    // The tag and append fields are not needed here, and the command check
+    // has already put the default partition size into the descriptor.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmd_t        cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [15:0] part_default_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic  pass_valid_o,
     input  logic  pass_ready_i,
@@ -170,7 +171,7 @@ module ew_sched
       page_shift_q  <= cmd_i.desc.page_shift;
       scale_shift_q <= cmd_i.desc.scale_shift;
       qstep_q       <= QSTEP_BASE << cmd_i.desc.dcode;
-      part_size_q   <= (cmd_i.desc.part_pages != '0) ? cmd_i.desc.part_pages : part_default_i;
+      part_size_q   <= cmd_i.desc.part_pages;
       last_page_q   <= len_in_m1[EW_LPAGE_W+3:4];
       tok_last_q    <= len_in_m1[3:0];
       first_page_q  <= first_in;
