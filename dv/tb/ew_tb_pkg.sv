@@ -127,5 +127,6 @@ package ew_tb_pkg;
   `include "ew_tb_env.svh"
   `include "ew_tb_tests.svh"
   `include "ew_tb_csr_tests.svh"
+  `include "ew_tb_splitk.svh"
 
 endpackage

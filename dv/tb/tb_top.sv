@@ -131,7 +131,7 @@ module tb_top;
 
   initial begin
     ew_tb_env              env;
-    ew_tb_csr_tests        tests;
+    ew_tb_splitk_tests     tests;
     string                 name;
     int unsigned           seed;
     int unsigned           latency;
