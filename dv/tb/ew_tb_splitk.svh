@@ -177,25 +177,27 @@ class ew_tb_splitk_tests extends ew_tb_csr_tests;
     case (index)
       // The last page holds only the newest token, which rows 0 to 6 do not see
       0: begin
-        c = part_cmd(1, 8, 1, 33, pages);
+        c = part_cmd(1, 8, 1, 161, pages);
         c.mask_mode = int'(EW_MASK_CAUSAL);
       end
 
-      // The first fetched page is seen by tokens 0 and 1 only
+      // The window starts at token 12 of page 12, so tokens 4 to 7 do not see
+      // the first page, and token 0 does not see the last
       1: begin
-        c = part_cmd(2, 8, 1, 40, pages);
+        c = part_cmd(2, 8, 1, 311, pages);
         c.window_en = 1'b1;
-        c.window    = 3;
+        c.window    = 100;
       end
 
       // New tokens across a page boundary, with a tree that hides one page or
-      // the other, and token 5 seeing nothing
+      // the other, and token 5 seeing only the context
       2: begin
-        c = part_cmd(2, 8, 0, 20, pages);
+        c = part_cmd(2, 8, 0, 164, pages);
         c.mask_mode = int'(EW_MASK_TREE);
         c.tree = '{8'h01, 8'h03, 8'h05, 8'h0F, 8'h10, 8'h00, 8'hF0, 8'hC0};
       end
 
+      // As above in a two-token window, where token 5 sees nothing
       3: begin
         c = part_cmd(1, 8, 2, 20, pages);
         c.mask_mode = int'(EW_MASK_TREE);
@@ -213,19 +215,18 @@ class ew_tb_splitk_tests extends ew_tb_csr_tests;
         foreach (c.tree[i]) c.tree[i] = (i % 2 == 0) ? 8'(1 << i) : 8'hFE & ~8'(1 << i);
       end
 
-      // Windows that end before later partitions of a causal pass
+      // Causal window from token 12 of page 7, and token 0 ending on page 11
       5: begin
-        c = part_cmd(8, 8, 0, 70, pages);
+        c = part_cmd(8, 8, 0, 199, pages);
         c.mask_mode = int'(EW_MASK_CAUSAL);
         c.window_en = 1'b1;
-        c.window    = 4;
+        c.window    = 68;
       end
 
+      // Tokens 0 to 4 do not see page 20
       default: begin
-        c = part_cmd(4, 8, 1, 95, pages);
+        c = part_cmd(4, 8, 1, 323, pages);
         c.mask_mode = int'(EW_MASK_CAUSAL);
-        c.window_en = 1'b1;
-        c.window    = 20;
       end
     endcase
     return c;
