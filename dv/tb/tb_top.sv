@@ -130,11 +130,12 @@ module tb_top;
   // ===========================================================================
 
   initial begin
-    ew_tb_env    env;
-    ew_tb_tests  tests;
-    string       name;
-    int unsigned seed;
-    int unsigned latency;
+    ew_tb_env              env;
+    ew_tb_splitk_tests     tests;
+    string                 name;
+    int unsigned           seed;
+    int unsigned           latency;
+    bit             [31:0] build;
 
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=name given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -164,11 +165,37 @@ module tb_top;
     env.wait_cycles(4);
     env.csr.expect_reg(EW_CSR_ID, EW_ID_VALUE);
     env.csr.expect_reg(EW_CSR_VERSION, EW_VERSION_VALUE);
-    env.csr.expect_reg(EW_CSR_BUILD, 32'h7, 32'h7);
+
+    // The model validates descriptors against the options the engine reports
+    env.csr.read(EW_CSR_BUILD, build);
+    tb_model_set_build(int'(build[0]), int'(build[1]), int'(build[2]));
+    $display("build: BUILD reads %h", build);
 
     tests.run(name);
     $display("TEST PASSED");
     $finish;
+  end
+
+  // ===========================================================================
+  // Handshake trace
+  // ===========================================================================
+
+  longint unsigned trace_from;
+  longint unsigned trace_to;
+
+  initial begin
+    if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = 0;
+  end
+
+  always @(posedge clk) begin
+    if (cycle >= trace_from && cycle < trace_to) begin
+      $display("trace %0d csr aw %b%b w %b%b b %b%b ar %b%b r %b%b wr aw %b%b %h w %b%b%b b %b%b",
+               cycle, axil_if.awvalid, axil_if.awready, axil_if.wvalid, axil_if.wready,
+               axil_if.bvalid, axil_if.bready, axil_if.arvalid, axil_if.arready, axil_if.rvalid,
+               axil_if.rready, wr_if.awvalid, wr_if.awready, wr_if.awaddr, wr_if.wvalid,
+               wr_if.wready, wr_if.wlast, wr_if.bvalid, wr_if.bready);
+    end
   end
 
   // ===========================================================================
