@@ -47,7 +47,10 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
 
   longint unsigned scale_base;
   bit float64 = 1'b1;  // cleared where the float64 reference does not apply
+  // Set by the FP8 tests through a class handle, which the linter does not follow
+  /* verilator lint_off UNUSEDSIGNAL */
   bit dumped = 1'b0;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function new(bit [15:0] tag_value, int unsigned groups_value, int unsigned tokens_value,
                int unsigned dcode_value, int unsigned len_value);
@@ -62,9 +65,12 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
   // Number formats
   // ===========================================================================
 
+  // These look at some fields only, so the other bits are unused
+  /* verilator lint_off UNUSEDSIGNAL */
   static function bit fp8_is_nan(bit [7:0] x);
     return x[6:0] == 7'h7F;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   static function real pow2_real(int p);
     return $bitstoreal({1'b0, 11'(1023 + p), 52'b0});
@@ -83,9 +89,11 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
     return fp32_to_real(x);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   static function bit fp32_finite(bit [31:0] x);
     return x[30:23] != 8'hFF;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A scale whose dequantized values are exact in BF16
   static function bit scale_exact(bit [31:0] x);

@@ -129,6 +129,6 @@ package ew_tb_pkg;
   `include "ew_tb_csr_tests.svh"
   `include "ew_tb_fp8_cmd.svh"
   `include "ew_tb_fp8_tests.svh"
-  `include "ew_tb_splitk.svh"
+  `include "ew_tb_splitk_tests.svh"
 
 endpackage

@@ -1,5 +1,5 @@
 // =============================================================================
-// ew_tb_splitk.svh
+// ew_tb_splitk_tests.svh
 // Split-K partition tests
 // =============================================================================
 
@@ -28,6 +28,7 @@ class ew_tb_splitk_tests extends ew_tb_fp8_tests;
       "splitk_many_rows":   t_many_rows();
       "splitk_random":      t_splitk_random();
       "splitk_meas_4k_p4":  t_splitk_measure();
+      "splitk_fp8":         t_splitk_fp8();
       default:              super.run(test_name);
     endcase
   endtask
@@ -369,6 +370,32 @@ class ew_tb_splitk_tests extends ew_tb_fp8_tests;
         $fatal(1, "test: P = %0d took %0d cycles, limit %0d", pages[i], cycles[i], MEAS_LIMIT);
       end
     end
+  endtask
+
+  // FP8 partitions, where the merge terms follow the longer FP8 output
+  // pipeline, alone and queued behind BF16 partitions
+  task t_splitk_fp8();
+    ew_tb_fp8_cmd f;
+    ew_tb_cmd     b;
+    setup();
+    for (int i = 0; i < 6; i++) begin
+      f = fcmd(1 + (3 * i) % 8, 1 + i % 2, i % 3, 70 + 61 * i);
+      f.part_pages = 16'(1 + i % 3);
+      $display("test: tag %0d partitions of %0d pages", f.tag, f.part_pages);
+      run_fp8(f);
+    end
+    for (int i = 0; i < 4; i++) begin
+      b = part_cmd(2, 1, i % 3, 100 + 37 * i, 1 + i % 2);
+      env.build(b);
+      env.submit(b, 1'b0);
+      f = fcmd(4, 1, (i + 1) % 3, 120 + 29 * i);
+      f.part_pages = 16'(2 + i % 2);
+      f.build(env.mem, env.alloc);
+      queue_fp8(f, 1'b0);
+    end
+    env.ring_doorbell();
+    env.wait_all();
+    finish_fp8();
   endtask
 
 endclass
