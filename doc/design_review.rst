@@ -33,8 +33,9 @@ here that is listed in section 10 does not yet pass.
      - Key and value slots of 4 KB are allocated independently as a ring of
        256-byte units, small blocks pack into one slot, and key units are freed
        once scored.
-     - ``top_meas_4k_d64``, ``top_meas_4k_d128``, ``top_meas_4k_d256``
-       (BF16); FP8 throughput is not built
+     - ``top_meas_4k_d64``, ``top_meas_4k_d128``, ``top_meas_4k_d256``,
+       ``top_fp8_meas_4k_d64``, ``top_fp8_meas_4k_d128``,
+       ``top_fp8_meas_4k_d256``
    * - 2
      - 256-token context: the plan's terms summed to 1,441 cycles, and the last
        page waited for all its bursts before a 32-cycle value pass and a
@@ -90,14 +91,16 @@ here that is listed in section 10 does not yet pass.
      - medium
      - A merge bank of 8 x 256 FP32 in the output array, merged in place in
        about 8 to 12 cycles.
-     - ``model_unit`` (split-K against one partition); merge bank not built
+     - ``model_unit`` (split-K against one partition), ``top_splitk_p1`` to
+       ``top_splitk_p5``, ``top_splitk_meas_4k_p4``, ``top_splitk_fp8``
    * - 9
      - FP8, D = 128: four inline pages cover 128 cycles of port time but the
        first block-table line lands at about 205, an 80-cycle gap budgeted as 8.
      - medium
      - The first block-table line read issues when the command's first job
        arrives, and the gap is in the FP8 budget.
-     - ``unit_sched_walker`` (line read at the first job); FP8 run not built
+     - ``unit_sched_walker`` (line read at the first job),
+       ``top_fp8_meas_4k_d128``
    * - 10
      - A suspended normal task behind a continuous stream of high commands never
        resumed.

@@ -26,10 +26,6 @@ failing the suite.
   0. The wide accumulator makes a suspend image 16 KB (61 bits per element,
   stored as 64), against the 8 rows by 256 FP32 of the requirements (design
   review row 21).
-* Split-K partitions and the merge bank are not built. The RTL computes every
-  pass as one partition, so a descriptor whose partition size (or
-  ``PART_DEFAULT``) is smaller than the pass gives results that differ from the
-  model.
 
 10.2 Checks not run or not complete
 -----------------------------------
@@ -107,3 +103,16 @@ failing the suite.
   position.
 * What the low bits of the ring base registers read is not specified, and the
   tests check only the fields above the alignment.
+* The block-table walker takes ``part_first`` as the start of a pass, so it
+  restarts its read-ahead at every partition. Results are unaffected and the
+  4,096-token figure with partitions of four pages moves by 2 cycles.
+* The rule that the first partition to see a token is copied into the bank
+  rather than added to an empty one changes a result only when an accumulator
+  is at 2^45 or more, and no test forces that.
+* What a ``PART_DEFAULT`` of 0 means is not specified. The model and the RTL
+  both treat it as one partition per pass, and no test writes it.
+* Only the output array's merge bank has a save and restore port. The softmax
+  unit's bank maximum, seen flags and running sum have none yet, which the
+  suspend store will need.
+* The bank merge puts a four-to-one read, the exponent scaling and the whole
+  wide add in one stage, which has not been timed.

@@ -17,6 +17,7 @@ figure                                             limit     measured  test
 4,096 tokens, D = 64                               none      8,670     ``top_meas_4k_d64``
 4,096 tokens, D = 256                              none      33,262    ``top_meas_4k_d256``
 256 tokens, D = 128, write-response latency 200    none      1,545     ``top_meas_256_b200``
+4,096 tokens, D = 128, partitions of 4 pages       18,044    16,815    ``top_splitk_meas_4k_p4``
 FP8, 256 tokens, D = 128                           1,450     1,038     ``top_fp8_meas_256``
 FP8, 4,096 tokens, D = 128                         9,197     8,898     ``top_fp8_meas_4k_d128``
 FP8, 4,096 tokens, D = 64                          none      4,872     ``top_fp8_meas_4k_d64``

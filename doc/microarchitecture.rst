@@ -54,8 +54,11 @@ job's ``o_addr`` and ``lse_addr`` are already offset to the pass's first row
 (``o_addr + 2 x 8p x D`` and ``lse_addr + 32p``). The row's query token and head
 are stepped by counters across passes.
 
-In this release a pass is one partition: ``part`` is 0, and ``part_first`` and
-``part_last`` mark the first and last page of the pass.
+A pass is cut into partitions of P pages counted from its first fetched page,
+where P is the descriptor's partition size after the command check has put
+``PART_DEFAULT`` in place of 0 (a P of 0 left by a ``PART_DEFAULT`` of 0 makes
+the pass one partition). ``part`` numbers the partitions of the pass, and
+``part_first`` and ``part_last`` mark each partition's first and last page.
 
 The scheduler accepts a command only when idle, and the command's first job is
 valid two cycles after the handshake. Pass request p is presented no later than

@@ -219,8 +219,7 @@ the bank unchanged. Later partitions are merged with ``M_new = max(M, m_p)``::
 
 for each of the four accumulators of each lane. ``scale(z, n)`` with n >= 0 of
 any size leaves a NaN accumulator unchanged, clears it (``man = 0``,
-``exp = -2048``) when ``exp - n < -2048`` and otherwise lowers ``exp`` by n. The
-RTL of this release computes every pass as one partition (section 10).
+``exp = -2048``) when ``exp - n < -2048`` and otherwise lowers ``exp`` by n.
 
 The suspend image holds the same 61-bit accumulators, stored as 64 bits, so one
 image of 8 rows by 256 elements takes 16 KB.

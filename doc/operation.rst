@@ -81,10 +81,18 @@ A pass is cut into partitions of the descriptor's partition size, or of
 ``PART_DEFAULT`` pages (reset value 64) when the descriptor gives 0. Every
 partition starts from fresh running state and is merged into the row's merge
 bank at its end (section 4.6). Partitions depend only on the descriptor and the
-CSR, never on scheduling, so results are reproducible. In this release the RTL
-runs every pass as one partition. Descriptors whose partition size is smaller
-than the pass are computed as one partition, which differs from the model
-(section 10).
+CSR, never on scheduling, so results are reproducible.
+
+The softmax unit restarts m and l at every partition end and forms the merge
+terms of each row in the model's order (skip a row that saw no token, copy the
+first partition that saw one, otherwise scale both to the larger maximum and
+add), and merges the running sum L itself. The output array merges its
+accumulators into the merge bank in place at each partition end, one
+accumulator index per cycle over every row and lane, so a boundary stalls it
+for four cycles. A pass of one partition skips the merge and drains the
+accumulators directly, and finalize otherwise reads the bank. The bank has a
+save and restore port of one accumulator index of one row per beat, which the
+suspend store will use.
 
 2.5 Append
 ----------

@@ -93,5 +93,6 @@ small          ``rtl/ew_small.f``    8 tracker entries per port, 16 KB staging, 
 =============  ====================  ==========================================================
 
 The build options select what descriptors may ask for (section 3.3). In this
-release the FP8 path, the append writer and preemption are specified and modeled
-but not built in the RTL, as section 10 lists.
+release the append writer and preemption are specified and modeled but not
+built in the RTL, as section 10 lists, and ``BUILD`` reports only the options
+that are built.

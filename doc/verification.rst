@@ -96,6 +96,16 @@ test                     what it checks
                          backpressure, writes while busy, ring halt and resume, ``BUILD`` and the
                          descriptors it refuses, a read and a write in the first cycle after reset, and
                          the statistics against the testbench's own port counts across snapshots
+``top_fp8_*``            FP8 at D = 64, 128 and 256, G and T mixes, one-token context, one-token tail page,
+                         window starting mid-page, causal and tree masks, NaN codes on seen and masked
+                         tokens, zero, subnormal, negative and nonfinite scales, 448, scale and block
+                         read errors, reset in mid-traffic, FP8 and BF16 queued together, random mixes and
+                         the FP8 targets. Commands with power-of-two, zero or flushed scales also go to the
+                         float64 check on dequantized data
+``top_splitk_*``         partitions of 1, 2, 3 and 5 pages, the ``PART_DEFAULT`` CSR and its write while
+                         busy, rows that see no token in some partitions, windows starting mid-page,
+                         several passes, FP8 partitions, random partition sizes and the 4,096-token target
+                         with partitions of four pages
 ``top_num_*``            the number formats at their limits: largest and smallest query, key and value
                          exponents, softmax scales that overflow or flush q', one dominant token, scores
                          past saturation, every token masked but one, a column that nearly cancels
@@ -122,8 +132,6 @@ The cases below are planned for features that are specified but not built
   page is in flight (the counterexample of the preemption Murphi model).
 * Appends at L = 1, L = 20 and across a page boundary with two inverse scales
   (row 16), and a high command with append under the latency test.
-* FP8 throughput at 4,096 tokens and FP8 NaN encodings at the top level.
-* Split-K with small partitions, merge compared bit for bit with the model.
 
 8.4 Model checking and formal proofs
 ------------------------------------

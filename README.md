@@ -33,6 +33,9 @@ on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
 - Contexts of 1 to 131,072 tokens in 16-token pages, with the first four pages
   inline in the descriptor and an 8-line block-table cache.
 - Causal, tree, sliding-window and tail masks.
+- Split-K partitions of the descriptor's size (or the `PART_DEFAULT` CSR),
+  merged by log-sum-exp into an in-place merge bank in four cycles per
+  boundary.
 - Bit-accurate number pipeline (datasheet section 4): exact q', 56-bit exact
   score sums, a two-table exponential, 32-bit p and 61-bit wide accumulators,
   defined by the C++ model in `dv/model` and checked bit for bit at unit and top
@@ -41,9 +44,8 @@ on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
   counters with a snapshot rule, and errors (page fault, read error, write
   error, invalid descriptor) that complete only the command concerned.
 
-The append writer, preemption with the suspend store and split-K merging are
-specified and modeled but not built in the RTL, and `BUILD` reports only what is
-built. They and every other open item are listed in `doc/known_issues.rst`.
+The append writer and preemption with the suspend store are specified and
+modeled but not built in the RTL, and `BUILD` reports only what is built. They and every other open item are listed in `doc/known_issues.rst`.
 
 ## Build and test
 
@@ -77,6 +79,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | 4,096-token context, D = 64                    | none   | 8,670    | `make test` (`top_meas_4k_d64`) |
 | 4,096-token context, D = 256                   | none   | 33,262   | `make test` (`top_meas_4k_d256`) |
 | 256-token context, write-response latency 200  | none   | 1,545    | `make test` (`top_meas_256_b200`) |
+| 4,096-token context, D = 128, partitions of 4 pages | 18,044 | 16,815 | `make test` (`top_splitk_meas_4k_p4`) |
 | FP8, 256-token context, D = 128                | 1,450  | 1,038    | `make test` (`top_fp8_meas_256`) |
 | FP8, 4,096-token context, D = 128              | 9,197  | 8,898    | `make test` (`top_fp8_meas_4k_d128`) |
 | FP8, 4,096-token context, D = 64               | none   | 4,872    | `make test` (`top_fp8_meas_4k_d64`) |
