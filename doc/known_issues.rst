@@ -43,16 +43,19 @@ failing the suite.
   wire parasitics (section 6.5). ``make synth UNIT=ew_kv_stage`` stops at the
   flow's 4,096-bit memory check on a 32 x 453-bit array, and its figures were
   taken with ``SYNTH_MEMORY_MAX_BITS=16384`` given on the command line.
-* Three paths fail timing when their unit is synthesized alone, all between a
-  port and an FP32 adder: ``ew_merge_lane`` from ``dcode_i`` through the first
-  partial-sum adder (-452 ps), and ``ew_softmax_sum`` from ``p_i`` through the
-  first tree adder (-312 ps) and from the running-sum adder to ``l_o`` (-345
-  ps). They fail against the SDC's external budget of 30% of the period, while
-  in the top level each of these ports is driven from or taken into a register
-  of the neighbouring unit. No top-level timing run confirms that, and no RTL
-  change was made.
-* The FP8 K-scale and V-scale stages and the finalize stages of the wide
-  pipeline after the latest changes have not been timed.
+* Two paths of ``ew_softmax_sum`` fail timing when the unit is synthesized
+  alone, both between a port and an FP32 adder: from ``p_i`` through the first
+  tree adder (-312.4 ps) and from the running-sum adder to ``l_o`` (-344.9 ps).
+  They fail against the SDC's external budget of 30% of the period, while in the
+  top level each of these ports is driven from or taken into a register of the
+  softmax unit. No top-level timing run confirms that, and no RTL change was
+  tried. The figures predate the split-K changes to that unit. A third path of
+  the same kind in ``ew_merge_lane`` (-452.1 ps) passes after the wide pipeline
+  (+301.9 ps).
+* The control units were synthesized before the statistics counters, the FP8
+  path and split-K were added, and were not synthesized again.
+* The FP8 K-scale and V-scale stages, the merge bank and the split-K changes to
+  the softmax unit have not been timed.
 * Elaboration runs on the default build only, as one flat run of about 12
   minutes, most of it in the query loader's array multiplexers.
 * Mutant 9 is waived as equivalent by reasoning, without a proof by eqy or
