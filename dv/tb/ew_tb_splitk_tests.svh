@@ -377,6 +377,8 @@ class ew_tb_splitk_tests extends ew_tb_fp8_tests;
   task t_splitk_fp8();
     ew_tb_fp8_cmd f;
     ew_tb_cmd     b;
+    env.csr.read(EW_CSR_BUILD, build_bits);
+    fp8_built = build_bits[0];
     setup();
     for (int i = 0; i < 6; i++) begin
       f = fcmd(1 + (3 * i) % 8, 1 + i % 2, i % 3, 70 + 61 * i);
