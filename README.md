@@ -49,10 +49,12 @@ modeled but not built in the RTL, and `BUILD` reports only what is built. They a
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint test elab formal mutants`. CI runs
-it through `.ci/run`, which also installs the Python packages it needs (NumPy
-and ml-dtypes). The tools are Verilator 5.052, slang, Yosys with `read_slang`,
-g++ and Python 3.11.
+The test command is `make ci`, which runs lint, elaboration, the formal proofs
+and the testbench builds side by side, then the test suite (its lines in
+parallel) and then the mutants. CI runs it through `.ci/run` as `make -j $(nproc)
+ci`, after installing the Python packages it needs (NumPy and ml-dtypes). The
+tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++ and
+Python 3.11.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
