@@ -23,7 +23,8 @@ CI runs ``make ci``, which is the targets listed below.
 ==============  ==========================================================================
 target          what it runs
 ==============  ==========================================================================
-``lint``        Verilator ``-Wall`` and slang ``-Werror`` on the default, minimal and small builds
+``lint``        Verilator ``-Wall`` and slang ``-Werror`` on the default, minimal and small builds, and
+                Verilator ``-Wall`` on the top-level testbench
 ``test``        every line of ``dv/tests/suite.txt`` (model, unit and top-level tests)
 ``elab``        Yosys with ``read_slang`` on the default build: no latch, logic loop, undriven
                 or multiply driven net
@@ -172,9 +173,14 @@ the test that must catch it. ``make mutants`` applies every row to a copy of the
 tree, rebuilds that test and runs it. A failing test, including its cycle
 watchdog, kills the mutant, while a build error or a wall-clock time-out does
 not. A survivor fails the target unless it is waived in the table with its
-reason.
+reason, and so does a time-out or a row that no longer builds or whose line is
+gone, because such a row must leave the table.
 
-Of the 30 rows, 27 were killed on the first run. Mutant 11 (the abort pulse
+Rows 25, 27 and 29 left the table when the wide number pipeline removed their
+lines, and rows 31 to 33 were drawn in the same units to replace them
+(``tools/mutants.py draw --kind datapath --units``). Rows whose lines moved keep
+their text and carry the new line number. Of the original 30 rows, 27 were
+killed on the first run. Mutant 11 (the abort pulse
 ANDed over the two ports) survived because no check looked at the abort pulse,
 and ``unit_kv_fetch`` now checks that every failing burst aborts its command in
 the cycle of its done record. Mutants 9 and 16 are waived as equivalent, with
