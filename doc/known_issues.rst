@@ -26,10 +26,6 @@ failing the suite.
   0. The wide accumulator makes a suspend image 16 KB (61 bits per element,
   stored as 64), against the 8 rows by 256 FP32 of the requirements (design
   review row 21).
-* Split-K partitions and the merge bank are not built. The RTL computes every
-  pass as one partition, so a descriptor whose partition size (or
-  ``PART_DEFAULT``) is smaller than the pass gives results that differ from the
-  model.
 
 10.2 Checks not run or not complete
 -----------------------------------
@@ -47,16 +43,19 @@ failing the suite.
   wire parasitics (section 6.5). ``make synth UNIT=ew_kv_stage`` stops at the
   flow's 4,096-bit memory check on a 32 x 453-bit array, and its figures were
   taken with ``SYNTH_MEMORY_MAX_BITS=16384`` given on the command line.
-* Three paths fail timing when their unit is synthesized alone, all between a
-  port and an FP32 adder: ``ew_merge_lane`` from ``dcode_i`` through the first
-  partial-sum adder (-452 ps), and ``ew_softmax_sum`` from ``p_i`` through the
-  first tree adder (-312 ps) and from the running-sum adder to ``l_o`` (-345
-  ps). They fail against the SDC's external budget of 30% of the period, while
-  in the top level each of these ports is driven from or taken into a register
-  of the neighbouring unit. No top-level timing run confirms that, and no RTL
-  change was made.
-* The FP8 K-scale and V-scale stages and the finalize stages of the wide
-  pipeline after the latest changes have not been timed.
+* Two paths of ``ew_softmax_sum`` fail timing when the unit is synthesized
+  alone, both between a port and an FP32 adder: from ``p_i`` through the first
+  tree adder (-312.4 ps) and from the running-sum adder to ``l_o`` (-344.9 ps).
+  They fail against the SDC's external budget of 30% of the period, while in the
+  top level each of these ports is driven from or taken into a register of the
+  softmax unit. No top-level timing run confirms that, and no RTL change was
+  tried. The figures predate the split-K changes to that unit. A third path of
+  the same kind in ``ew_merge_lane`` (-452.1 ps) passes after the wide pipeline
+  (+301.9 ps).
+* The control units were synthesized before the statistics counters, the FP8
+  path and split-K were added, and were not synthesized again.
+* The FP8 K-scale and V-scale stages, the merge bank and the split-K changes to
+  the softmax unit have not been timed.
 * Elaboration runs on the default build only, as one flat run of about 12
   minutes, most of it in the query loader's array multiplexers.
 * Mutant 9 is waived as equivalent by reasoning, without a proof by eqy or
@@ -107,3 +106,16 @@ failing the suite.
   position.
 * What the low bits of the ring base registers read is not specified, and the
   tests check only the fields above the alignment.
+* The block-table walker takes ``part_first`` as the start of a pass, so it
+  restarts its read-ahead at every partition. Results are unaffected and the
+  4,096-token figure with partitions of four pages moves by 2 cycles.
+* The rule that the first partition to see a token is copied into the bank
+  rather than added to an empty one changes a result only when an accumulator
+  is at 2^45 or more, and no test forces that.
+* What a ``PART_DEFAULT`` of 0 means is not specified. The model and the RTL
+  both treat it as one partition per pass, and no test writes it.
+* Only the output array's merge bank has a save and restore port. The softmax
+  unit's bank maximum, seen flags and running sum have none yet, which the
+  suspend store will need.
+* The bank merge puts a four-to-one read, the exponent scaling and the whole
+  wide add in one stage, which has not been timed.

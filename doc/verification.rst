@@ -23,7 +23,8 @@ CI runs ``make ci``, which is the targets listed below.
 ==============  ==========================================================================
 target          what it runs
 ==============  ==========================================================================
-``lint``        Verilator ``-Wall`` and slang ``-Werror`` on the default, minimal and small builds
+``lint``        Verilator ``-Wall`` and slang ``-Werror`` on the default, minimal and small builds, and
+                Verilator ``-Wall`` on the top-level testbench
 ``test``        every line of ``dv/tests/suite.txt`` (model, unit and top-level tests)
 ``elab``        Yosys with ``read_slang`` on the default build: no latch, logic loop, undriven
                 or multiply driven net
@@ -96,6 +97,16 @@ test                     what it checks
                          backpressure, writes while busy, ring halt and resume, ``BUILD`` and the
                          descriptors it refuses, a read and a write in the first cycle after reset, and
                          the statistics against the testbench's own port counts across snapshots
+``top_fp8_*``            FP8 at D = 64, 128 and 256, G and T mixes, one-token context, one-token tail page,
+                         window starting mid-page, causal and tree masks, NaN codes on seen and masked
+                         tokens, zero, subnormal, negative and nonfinite scales, 448, scale and block
+                         read errors, reset in mid-traffic, FP8 and BF16 queued together, random mixes and
+                         the FP8 targets. Commands with power-of-two, zero or flushed scales also go to the
+                         float64 check on dequantized data
+``top_splitk_*``         partitions of 1, 2, 3 and 5 pages, the ``PART_DEFAULT`` CSR and its write while
+                         busy, rows that see no token in some partitions, windows starting mid-page,
+                         several passes, FP8 partitions, random partition sizes and the 4,096-token target
+                         with partitions of four pages
 ``top_num_*``            the number formats at their limits: largest and smallest query, key and value
                          exponents, softmax scales that overflow or flush q', one dominant token, scores
                          past saturation, every token masked but one, a column that nearly cancels
@@ -122,8 +133,6 @@ The cases below are planned for features that are specified but not built
   page is in flight (the counterexample of the preemption Murphi model).
 * Appends at L = 1, L = 20 and across a page boundary with two inverse scales
   (row 16), and a high command with append under the latency test.
-* FP8 throughput at 4,096 tokens and FP8 NaN encodings at the top level.
-* Split-K with small partitions, merge compared bit for bit with the model.
 
 8.4 Model checking and formal proofs
 ------------------------------------
@@ -164,9 +173,14 @@ the test that must catch it. ``make mutants`` applies every row to a copy of the
 tree, rebuilds that test and runs it. A failing test, including its cycle
 watchdog, kills the mutant, while a build error or a wall-clock time-out does
 not. A survivor fails the target unless it is waived in the table with its
-reason.
+reason, and so does a time-out or a row that no longer builds or whose line is
+gone, because such a row must leave the table.
 
-Of the 30 rows, 27 were killed on the first run. Mutant 11 (the abort pulse
+Rows 25, 27 and 29 left the table when the wide number pipeline removed their
+lines, and rows 31 to 33 were drawn in the same units to replace them
+(``tools/mutants.py draw --kind datapath --units``). Rows whose lines moved keep
+their text and carry the new line number. Of the original 30 rows, 27 were
+killed on the first run. Mutant 11 (the abort pulse
 ANDed over the two ports) survived because no check looked at the abort pulse,
 and ``unit_kv_fetch`` now checks that every failing burst aborts its command in
 the cycle of its done record. Mutants 9 and 16 are waived as equivalent, with
