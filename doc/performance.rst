@@ -155,8 +155,8 @@ same flow gave 5,809 cells (681.5 um2) for ``ew_out_mac``, 12,910 cells
 (1,400.3 um2) for ``ew_softmax_exp2``, 10,742 cells (1,238.0 um2) for
 ``ew_merge_lane`` and 127,739 cells (15,634.5 um2) for ``ew_score_row``. The
 output array holds 512 MACs and the score array 8 rows, so the wide pipeline
-adds about 0.24 million cells to the output array and about 0.26 million to the score
-array. The control units were synthesized before the statistics counters and
-the FP8 path were added, and ``ew_softmax_sum`` has an output path to ``l_o``
-that fails at -344.9 ps against the SDC's output budget. The failing paths are
-listed in section 10.
+adds about 0.24 million cells to the output array and about 0.26 million to
+the score array. The control units and ``ew_softmax_sum`` were synthesized before the statistics
+counters, the FP8 path and split-K were added. ``ew_softmax_sum`` also has an
+output path to ``l_o`` that fails at -344.9 ps against the SDC's output budget.
+The failing paths are listed in section 10.
