@@ -500,9 +500,11 @@ module ew_score_array
       !(s6_valid_q && !s6_fp8 && k_valid_q[KSTAGES-1]));
 `endif
   end else begin : g_no_kscale
-    assign out_valid = s6_valid_q;
-    assign out_entry = '{score: score6, vscale: s6_scale_q[1]};
-    assign fp8_busy  = 1'b0;
+    logic unused_kscale;
+    assign unused_kscale = ^{s6_scale_q[0], s6_fp8};
+    assign out_valid     = s6_valid_q;
+    assign out_entry     = '{score: score6, vscale: s6_scale_q[1]};
+    assign fp8_busy      = 1'b0;
   end
 
   // ===========================================================================
