@@ -392,7 +392,45 @@ package ew_pkg;
     logic [EW_ADDR_W-1:0]  lse_addr;     // already offset to the pass's first row
     ew_status_e            err;          // first error seen on this command
     logic [31:0]           err_detail;
+    logic                  susp;         // suspend marker, carries no page
+    logic                  resume;       // first job of a resumed task
+    logic [1:0]            susp_slot;    // store slot of the accumulator image
+    logic                  susp_bank;    // a merge bank image is stored too
+    logic [1:0]            susp_bank_slot;
   } ew_job_t;
+
+  // ===========================================================================
+  // Preemption
+  // ===========================================================================
+
+  // Suspend point of the running normal task, fixed by the output array
+  typedef struct packed {
+    logic                  valid;
+    logic                  none;       // no page of cmd reached the output array
+    logic                  kept;       // the store already holds this cut's images
+    logic [EW_CMD_W-1:0]   cmd;
+    logic [EW_PASS_W-1:0]  pass;
+    logic [EW_LPAGE_W-1:0] part;
+    logic [EW_LPAGE_W-1:0] lpage;
+    logic                  part_last;
+    logic                  pass_last;
+    logic                  cmd_last;
+  } ew_cut_t;
+
+  // First key burst of a high command, read ahead of its page job
+  typedef struct packed {
+    logic [EW_CMD_W-1:0]  cmd;
+    logic [EW_ADDR_W-1:0] addr;
+  } ew_hoist_t;
+
+  // A job after the cut, or the marker, of the suspended command
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic job_stale(input ew_cut_t cut, input ew_job_t job);
+    logic after;
+    after = (job.pass > cut.pass) || ((job.pass == cut.pass) && (job.lpage > cut.lpage));
+    return cut.valid && !job.high && (job.cmd == cut.cmd) && (job.susp || cut.none || after);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Read client port of the fetch engine
