@@ -16,6 +16,13 @@ export VERILOG_FILES      = $(shell sed -n 's#^rtl/#$(REPO)/rtl/#p' $(REPO)/rtl/
 export VERILOG_DEFINES    = -DSYNTHESIS $(shell sed -n 's/^+define+/-D/p' $(REPO)/rtl/ew_$(EW_BUILD).f)
 export SDC_FILE           = $(REPO)/syn/constraint.sdc
 
+# Timing wrappers place a unit between the registers that drive and take its
+# ports in the parent, which is too large to synthesize here
+WRAPPER_UNITS             := ew_softmax_sum_syn
+ifneq ($(filter $(DESIGN_NAME),$(WRAPPER_UNITS)),)
+export VERILOG_FILES      += $(REPO)/syn/$(DESIGN_NAME).sv
+endif
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
@@ -27,6 +34,14 @@ export ADDER_MAP_FILE     :=
 ROM_UNITS                 := ew_softmax_exp2 ew_softmax ew_merge_prep ew_merge_fin ew_top
 ifneq ($(filter $(DESIGN_NAME),$(ROM_UNITS)),)
 export SYNTH_MEMORY_MAX_BITS = 65536
+endif
+
+# The KV stage's 32 x 453-bit page records are read at four pointers in one
+# cycle (issue and retire of each side), which neither macro type serves, so
+# the array stays in flops and is allowed past the RAM limit
+FLOP_ARRAY_UNITS          := ew_kv_stage
+ifneq ($(filter $(DESIGN_NAME),$(FLOP_ARRAY_UNITS)),)
+export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
 # Macros and corners
