@@ -40,22 +40,20 @@ failing the suite.
   proved. The two-port proof of the fetch engine is bounded at depth 16.
 * ``make pnr`` was not run, and the flat design was not synthesized. ``make
   synth`` synthesizes and times units one at a time before placement, without
-  wire parasitics (section 6.5). ``make synth UNIT=ew_kv_stage`` stops at the
-  flow's 4,096-bit memory check on a 32 x 453-bit array, and its figures were
-  taken with ``SYNTH_MEMORY_MAX_BITS=16384`` given on the command line.
-* Two paths of ``ew_softmax_sum`` fail timing when the unit is synthesized
-  alone, both between a port and an FP32 adder: from ``p_i`` through the first
-  tree adder (-312.4 ps) and from the running-sum adder to ``l_o`` (-344.9 ps).
-  They fail against the SDC's external budget of 30% of the period, while in the
-  top level each of these ports is driven from or taken into a register of the
-  softmax unit. No top-level timing run confirms that, and no RTL change was
-  tried. The figures predate the split-K changes to that unit. A third path of
-  the same kind in ``ew_merge_lane`` (-452.1 ps) passes after the wide pipeline
-  (+301.9 ps).
-* The control units were synthesized before the statistics counters, the FP8
-  path and split-K were added, and were not synthesized again.
-* The FP8 K-scale and V-scale stages, the merge bank and the split-K changes to
-  the softmax unit have not been timed.
+  wire parasitics (section 6.5).
+* ``ew_out_bank`` fails timing at -64.3 ps when synthesized alone, from
+  ``merge_acc_i`` through the four-to-one bank read, the exponent scaling and
+  the wide add into ``bank_q``. In the output array that select is one register
+  with a fan-out of 512 banks and 512 MACs, which the SDC's external budget of
+  30% of the period stands for, and no run times the output array.
+* ``ew_softmax_sum`` synthesized alone fails its port budget on two paths, from
+  ``p_i`` through the first tree adder (-312.4 ps) and from the partition merge
+  adder to ``l_o`` (-448.8 ps). It is timed inside ``ew_softmax_sum_syn``, whose
+  registers stand for those of the softmax unit (worst path +386.4 ps), and the
+  softmax unit itself has not been synthesized.
+* The scheduler, block-table walker, fetch engine, staging and command
+  processor were synthesized before the statistics counters, the FP8 path and
+  split-K were added, and were not synthesized again.
 * Elaboration runs on the default build only, as one flat run of about 12
   minutes, most of it in the query loader's array multiplexers.
 * Mutant 9 is waived as equivalent by reasoning, without a proof by eqy or
@@ -117,5 +115,3 @@ failing the suite.
 * Only the output array's merge bank has a save and restore port. The softmax
   unit's bank maximum, seen flags and running sum have none yet, which the
   suspend store will need.
-* The bank merge puts a four-to-one read, the exponent scaling and the whole
-  wide add in one stage, which has not been timed.

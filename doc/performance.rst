@@ -126,29 +126,64 @@ distance is 0.500 ULP. No output of either measurement misses the target.
 
 ``make synth`` synthesizes and times units one at a time in the OpenROAD flow
 for ASAP7, at the slow corner (WC) with the 3.0 ns clock and the project's SDC,
-because the flat default build does not fit one synthesis run. The replicated
-cells (one output-array MAC, one score-array row, one exponential and one merge
-lane) are synthesized alone. Timing is taken before placement, without wire
-parasitics and with reset recovery checks off, so the slack is optimistic. The
-results are listed below, with the worst setup slack of register-to-register
-paths and of paths from a unit input to a register.
+because the flat default build does not fit one synthesis run. The SDC places
+an external delay of 30% of the period on every unit port. The replicated cells
+(one output-array MAC, one score-array row, one exponential, one merge lane and
+one merge bank) are synthesized alone. Every port of the row sum
+(``ew_softmax_sum``) is one FP32 add from a register of the softmax unit, so the
+row sum is synthesized inside ``ew_softmax_sum_syn``, which drives its inputs
+from registers and writes ``l_o`` into a register as the row-state FIFO does.
+Timing is taken before placement, without wire parasitics and with reset
+recovery checks off, so the slack is optimistic.
 
-=====================  ===========  ==========  ============  ============  =============================
-unit                   cells        area um2    reg to reg    in to reg     run
-=====================  ===========  ==========  ============  ============  =============================
-``ew_out_mac``         6,280        760.3       1,882.7 ps    1,007.7 ps    wide accumulator
-``ew_softmax_exp2``    28,197       3,141.9     1,631.0 ps    1,106.9 ps    coarse and fine tables
-``ew_merge_lane``      15,555       1,846.0     1,301.1 ps    301.9 ps      wide partial sums
-``ew_score_row``       159,673      19,595.6    1,100.5 ps    304.8 ps      32 x 8 products
-``ew_softmax_sum``     15,256       1,716.0     478.1 ps      -312.4 ps     FP32 page sums
-``ew_cmd_proc``        60,987       8,573.3     1,752.3 ps    983.6 ps      with the CSR block
-``ew_csr``             4,031        548.4       2,037.5 ps    1,249.3 ps
-``ew_sched``           5,952        911.8       1,968.3 ps    1,162.0 ps
-``ew_bt_walker``       38,231       4,953.4     2,078.3 ps    1,439.0 ps
-``ew_kv_fetch``        43,805       6,080.0     1,890.8 ps    1,174.3 ps
-``ew_kv_stage``        237,162      76,792.9    1,229.8 ps    473.5 ps      RAM macros as black boxes
-``ew_write_path``      9,559        1,367.1     2,205.7 ps    1,454.6 ps
-=====================  ===========  ==========  ============  ============  =============================
+The results are listed below, as the worst setup slack of each path group. The
+figures were measured by ``make synth UNIT=<unit>``.
+
+======================  ========  ==========  ==========  ==========  ==========  ==========
+unit                    cells     area um2    reg to reg  in to reg   reg to out  in to out
+======================  ========  ==========  ==========  ==========  ==========  ==========
+``ew_out_mac``          6,280     760.3       1,882.7     1,007.7     not kept    not kept
+``ew_out_bank``         4,892     546.6       776.4       -64.3       1,841.1     937.5
+``ew_softmax_exp2``     28,197    3,141.9     1,631.0     1,106.9     not kept    not kept
+``ew_softmax_sum_syn``  18,985    2,163.5     386.4       2,020.0     1,950.7     none
+``ew_merge_lane``       15,555    1,846.0     1,301.1     301.9       not kept    not kept
+``ew_score_row``        159,673   19,595.6    1,100.5     304.8       not kept    not kept
+``ew_fp8_kscale``       11,963    1,400.2     1,787.2     836.8       781.0       none
+``ew_fp8_vscale``       6,181     743.3       1,739.8     908.9       1,950.6     none
+``ew_cmd_proc``         60,987    8,573.3     1,752.3     983.6       not kept    not kept
+``ew_cmd_check``        6,012     797.5       2,742.3     1,350.9     1,568.0     541.3
+``ew_cmd_cpl``          3,392     475.7       2,550.3     1,741.8     1,675.1     923.5
+``ew_csr``              4,243     569.0       2,016.6     1,415.4     1,196.2     none
+``ew_sched``            5,952     911.8       1,968.3     1,162.0     not kept    not kept
+``ew_bt_walker``        38,231    4,953.4     2,078.3     1,439.0     not kept    not kept
+``ew_kv_fetch``         43,805    6,080.0     1,890.8     1,174.3     not kept    not kept
+``ew_rd_mgr``           15,813    2,146.3     2,031.3     1,266.1     1,744.3     1,053.6
+``ew_rd_tracker``       12,218    1,607.5     2,319.7     1,497.8     1,701.6     659.7
+``ew_kv_stage``         237,162   76,792.9    1,229.8     473.5       not kept    not kept
+``ew_fp8_scale``        20,007    2,499.6     2,264.7     1,269.8     1,601.2     666.5
+``ew_write_path``       9,606     1,344.4     2,177.8     1,499.5     1,716.7     1,051.9
+======================  ========  ==========  ==========  ==========  ==========  ==========
+
+Slacks are in picoseconds, and "none" marks a group without paths. The rows
+that give output slacks were measured on the current RTL. The rows of
+``ew_out_mac``, ``ew_softmax_exp2``, ``ew_merge_lane`` and ``ew_score_row``
+come from an earlier run after the wide number pipeline, which kept only two
+groups, and were not run again. The rows of
+``ew_cmd_proc``, ``ew_sched``, ``ew_bt_walker``, ``ew_kv_fetch`` and
+``ew_kv_stage`` predate the statistics counters, the FP8 path and split-K. The
+32 x 453-bit page array of ``ew_kv_stage`` is read at four pointers in one
+cycle, which no platform macro serves, so the flow configuration lets that unit
+keep it in flops.
+
+Synthesized alone, ``ew_softmax_sum`` (18,797 cells, 2,116.5 um2) misses the
+port budget on two paths: from ``p_i`` through the first tree adder
+(-312.4 ps) and from the partition merge adder to ``l_o`` (-448.8 ps). Inside
+``ew_softmax_sum_syn`` both paths start or end at a register and pass, and the
+worst path of the unit is the merge add into the row-state register
+(+386.4 ps). ``ew_out_bank`` misses its port budget by 64.3 ps from
+``merge_acc_i`` through the four-to-one bank read, the exponent scaling and the
+wide add. In the output array that select comes from one register that drives
+all 512 banks and MACs, which no run has timed.
 
 The datapath cells grew with the number formats of section 4. Before them, the
 same flow gave 5,809 cells (681.5 um2) for ``ew_out_mac``, 12,910 cells
@@ -156,7 +191,4 @@ same flow gave 5,809 cells (681.5 um2) for ``ew_out_mac``, 12,910 cells
 ``ew_merge_lane`` and 127,739 cells (15,634.5 um2) for ``ew_score_row``. The
 output array holds 512 MACs and the score array 8 rows, so the wide pipeline
 adds about 0.24 million cells to the output array and about 0.26 million to
-the score array. The control units and ``ew_softmax_sum`` were synthesized before the statistics
-counters, the FP8 path and split-K were added. ``ew_softmax_sum`` also has an
-output path to ``l_o`` that fails at -344.9 ps against the SDC's output budget.
-The failing paths are listed in section 10.
+the score array. The failing paths are listed in section 10.

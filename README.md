@@ -87,10 +87,11 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | FP8, 4,096-token context, D = 64               | none   | 4,872    | `make test` (`top_fp8_meas_4k_d64`) |
 | FP8, 4,096-token context, D = 256              | none   | 17,117   | `make test` (`top_fp8_meas_4k_d256`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
-| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, three port paths fail | `make synth` |
+| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, one port path of `ew_out_bank` fails (-64.3 ps) | `make synth` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information. Synthesis covers units one at a time
-(the flat design does not fit one run), and layout has not been run. Line and
-branch coverage (`make coverage`, 96.9% before the current number formats and
-statistics) was not measured again.
+(the flat design does not fit one run), five control units predate the FP8
+path and split-K, and layout has not been run. Line and branch coverage
+(`make coverage`, 96.9% before the current number formats and statistics) was
+not measured again.
