@@ -171,9 +171,9 @@ come from an earlier run after the wide number pipeline, which kept only two
 groups, and were not run again. The rows of
 ``ew_cmd_proc``, ``ew_sched``, ``ew_bt_walker``, ``ew_kv_fetch`` and
 ``ew_kv_stage`` predate the statistics counters, the FP8 path and split-K. The
-32 x 453-bit page array of ``ew_kv_stage`` is read at four pointers in one
-cycle, which no platform macro serves, so the flow configuration lets that unit
-keep it in flops.
+page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read at four
+pointers in one cycle, which no platform macro serves, so the flow
+configuration lets that unit keep it in flops.
 
 Synthesized alone, ``ew_softmax_sum`` (18,797 cells, 2,116.5 um2) misses the
 port budget on two paths: from ``p_i`` through the first tree adder

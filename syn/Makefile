@@ -3,13 +3,13 @@
 # OpenROAD flow runs, outside CI
 # =============================================================================
 
-BUILD    ?= $(CURDIR)/../build/pnr
-EW_BUILD ?= small
-UNIT     ?= ew_top
-PYTHON   ?= python3
+BUILD     ?= $(CURDIR)/../build/pnr
+EW_BUILD  ?= small
+UNIT      ?= ew_top
+PYTHON    ?= python3
 SYN_CORES ?= $(shell nproc)
-FLOW     := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
-            WORK_HOME=$(BUILD) EW_BUILD=$(EW_BUILD) NUM_CORES=$(SYN_CORES)
+FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
+             WORK_HOME=$(BUILD) EW_BUILD=$(EW_BUILD) NUM_CORES=$(SYN_CORES)
 
 .PHONY: synth pnr flow-home
 

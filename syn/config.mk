@@ -36,9 +36,9 @@ ifneq ($(filter $(DESIGN_NAME),$(ROM_UNITS)),)
 export SYNTH_MEMORY_MAX_BITS = 65536
 endif
 
-# The KV stage's 32 x 453-bit page records are read at four pointers in one
-# cycle (issue and retire of each side), which neither macro type serves, so
-# the array stays in flops and is allowed past the RAM limit
+# The KV stage's 32 page records are read at four pointers in one cycle (issue
+# and retire of each side), which neither macro type serves, so the array stays
+# in flops. The limit holds records of up to 512 bits (460 now).
 FLOP_ARRAY_UNITS          := ew_kv_stage
 ifneq ($(filter $(DESIGN_NAME),$(FLOP_ARRAY_UNITS)),)
 export SYNTH_MEMORY_MAX_BITS = 16384
