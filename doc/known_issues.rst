@@ -46,11 +46,11 @@ failing the suite.
   the wide add into ``bank_q``. In the output array that select is one register
   with a fan-out of 512 banks and 512 MACs, which the SDC's external budget of
   30% of the period stands for, and no run times the output array.
-* ``ew_softmax_sum`` synthesized alone fails its port budget on two paths, from
-  ``p_i`` through the first tree adder (-312.4 ps) and from the partition merge
-  adder to ``l_o`` (-448.8 ps). It is timed inside ``ew_softmax_sum_syn``, whose
-  registers stand for those of the softmax unit (worst path +386.4 ps), and the
-  softmax unit itself has not been synthesized.
+* ``ew_softmax_sum`` synthesized alone fails its port budget from ``p_i``
+  through the first tree adder (-312.4 ps) and from the running-sum and
+  partition merge adders to ``l_o`` (worst -448.8 ps). It is timed inside
+  ``ew_softmax_sum_syn``, whose registers stand for those of the softmax unit
+  (worst path +386.4 ps), and the softmax unit itself has not been synthesized.
 * The scheduler, block-table walker, fetch engine, staging and command
   processor were synthesized before the statistics counters, the FP8 path and
   split-K were added, and were not synthesized again.

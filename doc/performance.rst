@@ -176,11 +176,11 @@ pointers in one cycle, which no platform macro serves, so the flow
 configuration lets that unit keep it in flops.
 
 Synthesized alone, ``ew_softmax_sum`` (18,797 cells, 2,116.5 um2) misses the
-port budget on two paths: from ``p_i`` through the first tree adder
-(-312.4 ps) and from the partition merge adder to ``l_o`` (-448.8 ps). Inside
-``ew_softmax_sum_syn`` both paths start or end at a register and pass, and the
-worst path of the unit is the merge add into the row-state register
-(+386.4 ps). ``ew_out_bank`` misses its port budget by 64.3 ps from
+port budget from ``p_i`` through the first tree adder (-312.4 ps) and from both
+the running-sum adder and the partition merge adder to ``l_o`` (worst
+-448.8 ps). Inside ``ew_softmax_sum_syn`` these paths start or end at a
+register and pass, and the worst path of the unit is the merge add into the
+row-state register (+386.4 ps). ``ew_out_bank`` misses its port budget by 64.3 ps from
 ``merge_acc_i`` through the four-to-one bank read, the exponent scaling and the
 wide add. In the output array that select comes from one register that drives
 all 512 banks and MACs, which no run has timed.
