@@ -180,10 +180,12 @@ port budget from ``p_i`` through the first tree adder (-312.4 ps) and from both
 the running-sum adder and the partition merge adder to ``l_o`` (worst
 -448.8 ps). Inside ``ew_softmax_sum_syn`` these paths start or end at a
 register and pass, and the worst path of the unit is the merge add into the
-row-state register (+386.4 ps). ``ew_out_bank`` misses its port budget by 64.3 ps from
-``merge_acc_i`` through the four-to-one bank read, the exponent scaling and the
-wide add. In the output array that select comes from one register that drives
-all 512 banks and MACs, which no run has timed.
+row-state register (+386.4 ps).
+
+``ew_out_bank`` misses its port budget by 64.3 ps from ``merge_acc_i`` through
+the four-to-one bank read, the exponent scaling and the wide add. In the output
+array that select comes from one register that drives all 512 banks and MACs,
+which no run has timed.
 
 The datapath cells grew with the number formats of section 4. Before them, the
 same flow gave 5,809 cells (681.5 um2) for ``ew_out_mac``, 12,910 cells
