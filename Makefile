@@ -43,7 +43,15 @@ ci:
 # Lint
 # =============================================================================
 
-lint: $(addprefix lint-,$(BUILDS)) lint-tb
+lint: $(addprefix lint-,$(BUILDS)) lint-tb lint-syn
+
+# The timing wrapper of the row sum, which only the synthesis flow reads
+SYN_WRAP_F := rtl/ew_pkg.sv rtl/ew_fp_add32.sv rtl/ew_fp_rescale.sv rtl/ew_softmax_sum.sv \
+              syn/ew_softmax_sum_syn.sv
+lint-syn:
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) $(SYN_WRAP_F) --top-module ew_softmax_sum_syn
+	$(SLANG) -q -Werror $(SYN_WRAP_F) --top ew_softmax_sum_syn
+	@echo "lint syn wrapper: clean"
 
 # The top-level testbench, against the default build
 lint-tb:
