@@ -32,7 +32,9 @@ module ew_bt_walker
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic [(1<<EW_CMD_W)-1:0] abort_i,
-    output logic [(1<<EW_CMD_W)-1:0] abort_o
+    output logic [(1<<EW_CMD_W)-1:0] abort_o,
+
+    input ew_cut_t cut_i
 );
 
   // ===========================================================================
@@ -108,6 +110,7 @@ module ew_bt_walker
   logic                                   head_hit;
   ew_status_e                             slot_err;
   logic       [         31:0]             slot_detail;
+  logic                                   head_stale;
   logic                                   head_bypass;
   logic                                   head_go;
   logic                                   head_fault;
@@ -132,15 +135,19 @@ module ew_bt_walker
     end
   end
 
+  // A stale job or the marker goes on untranslated, with no line read and no fault
+  assign head_stale = job_stale(cut_i, head_q);
   assign head_bypass = head_q.ppage_ok || (head_q.err != EW_ST_OK)
-                    || (err_q[head_slot] != EW_ST_OK);
+                    || (err_q[head_slot] != EW_ST_OK) || head_stale;
   assign out_free = !skid_valid_q;
   assign head_go = head_valid_q && out_free && (head_bypass || head_hit);
 
   always_comb begin
     head_out   = head_q;
     head_fault = 1'b0;
-    if (head_q.err != EW_ST_OK) begin
+    if (head_stale) begin
+      head_out = head_q;
+    end else if (head_q.err != EW_ST_OK) begin
       head_out.ppage_ok = 1'b0;
     end else if (slot_err != EW_ST_OK) begin
       head_out.err        = slot_err;
@@ -167,13 +174,18 @@ module ew_bt_walker
   // ===========================================================================
 
   logic job_take;
+  logic job_in_stale;
   logic cmd_start;
   logic pass_start;
 
+  // A resumed task starts its read-ahead like a new command, because the
+  // lines of the commands that ran in between have replaced its own.
   assign job_ready_o = run_q && (!head_valid_q || head_go);
-  assign job_take    = job_valid_i && job_ready_o;
-  assign cmd_start   = job_take && job_i.cmd_first;
-  assign pass_start  = job_take && job_i.part_first;
+  assign job_take = job_valid_i && job_ready_o;
+  assign job_in_stale = job_stale(cut_i, job_i);
+  assign cmd_start = job_take && !job_in_stale && (job_i.cmd_first || job_i.resume);
+  assign pass_start   = job_take && !job_in_stale
+                     && ((job_i.part_first && (job_i.part == '0)) || job_i.resume);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,10 +271,13 @@ module ew_bt_walker
         detail_q[head_slot] <= '0;
       end
 
+      // A resumed task keeps the error it may have taken while suspended
       if (cmd_start) begin
-        open_q[job_i.cmd]   <= 1'b1;
-        err_q[job_i.cmd]    <= EW_ST_OK;
-        detail_q[job_i.cmd] <= '0;
+        open_q[job_i.cmd] <= 1'b1;
+        if (job_i.cmd_first) begin
+          err_q[job_i.cmd]    <= EW_ST_OK;
+          detail_q[job_i.cmd] <= '0;
+        end
       end
     end
   end
@@ -274,6 +289,7 @@ module ew_bt_walker
   // ===========================================================================
 
   // A pass starts on inline pages, so its first line read is for page lpage + 4.
+  // A task resumed past its inline pages reads from its own first page.
   logic [EW_LPAGE_W:0] start_page;
   logic [   REQ_W-1:0] start_line;
   logic [   REQ_W-1:0] start_end_line;
@@ -281,14 +297,20 @@ module ew_bt_walker
   logic [   REQ_W-1:0] head_line_w;
   logic                head_wants;
   logic                head_behind;
+  logic                head_held;
 
-  assign start_page = {1'b0, job_i.lpage} + INLINE_PAGES;
+  assign start_page = {1'b0, job_i.lpage} + ((job_i.resume && !job_i.ppage_ok) ? '0 : INLINE_PAGES);
   assign start_line = start_page[EW_LPAGE_W:4];
   assign start_end_line = REQ_W'(job_i.lpage_end[EW_LPAGE_W-1:4]);
   assign head_end_line = REQ_W'(head_q.lpage_end[EW_LPAGE_W-1:4]);
   assign head_line_w = REQ_W'(head_line);
   assign head_wants = head_valid_q && !head_bypass;
-  assign head_behind = (next_line_q < head_line_w) || (next_line_q > head_line_w + REQ_W'(AHEAD));
+  // The range also moves back when the head's own line was passed over while
+  // a dropped fill kept its cache slot busy.
+  assign head_held = (line_valid_q[head_cslot] || line_pend_q[head_cslot])
+                  && (line_tag_q[head_cslot] == head_line);
+  assign head_behind = (next_line_q < head_line_w) || (next_line_q > head_line_w + REQ_W'(AHEAD))
+                    || ((next_line_q > head_line_w) && !head_held);
 
   function automatic logic [REQ_W-1:0] ahead_limit(input logic [REQ_W-1:0] line,
                                                    input logic [REQ_W-1:0] end_line);
@@ -444,7 +466,13 @@ module ew_bt_walker
   a_err_untranslated : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (job_valid_o && (job_o.err != EW_ST_OK)) |-> !job_o.ppage_ok);
   a_ok_translated : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (job_valid_o && (job_o.err == EW_ST_OK)) |-> job_o.ppage_ok);
+    (job_valid_o && (job_o.err == EW_ST_OK) && !job_stale(cut_i, job_o)) |-> job_o.ppage_ok);
+  a_stale_no_fault : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (head_go && head_stale) |-> !head_fault);
+  a_stale_no_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (head_valid_q && head_stale) |-> !head_wants);
+  a_marker_untouched : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (head_go && head_q.susp) |-> (head_out == head_q));
   a_abort_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(abort_o));
   a_fill_owned0 : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -47,6 +47,8 @@ module ew_cmd_proc
     input  logic        cmd_ready_i,
     output cmd_t        cmd_o,
     output logic [15:0] part_default_o,
+    output logic [31:0] starve_limit_o,
+    output logic [15:0] starve_pages_o,
 
     // Completions
     input  logic        done_valid_i,
@@ -140,6 +142,8 @@ module ew_cmd_proc
       .rec_sat_i       (retire_sat),
       .busy_i          (busy),
       .part_default_o  (part_default_o),
+      .starve_limit_o  (starve_limit_o),
+      .starve_pages_o  (starve_pages_o),
       .irq_o           (irq_o),
       .stat_snapshot_o (stat_snapshot_o),
       .stat_clear_o    (stat_clear_o),
@@ -254,7 +258,8 @@ module ew_cmd_proc
 
   assign queue_room     = q_in_ready;
 
-  // High commands go to the scheduler first
+  // A queued high command is offered ahead of the normal one, even while the
+  // scheduler runs a normal command, because it takes high commands separately.
   assign cmd_valid_o    = |q_out_valid;
   assign cmd_o          = q_out_valid[1] ? q_out[1] : q_out[0];
   assign q_out_ready[1] = cmd_ready_i;

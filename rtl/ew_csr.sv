@@ -54,6 +54,8 @@ module ew_csr
 
     input  logic        busy_i,
     output logic [15:0] part_default_o,
+    output logic [31:0] starve_limit_o,
+    output logic [15:0] starve_pages_o,
     output logic        irq_o,
 
     // Statistics
@@ -505,6 +507,8 @@ module ew_csr
   end
 
   assign part_default_o = part_default_q;
+  assign starve_limit_o = starve_limit_q;
+  assign starve_pages_o = starve_pages_q;
   assign irq_o          = irq_q;
 
   // Statistics snapshot and clear

@@ -31,7 +31,36 @@ module ew_sched
     input  logic job_ready_i,
     output job_t job_o,
 
-    input logic [(1<<EW_CMD_W)-1:0] abort_i
+    input logic [(1<<EW_CMD_W)-1:0] abort_i,
+
+    // Starvation limits from the CSRs
+    input logic [31:0] starve_limit_i,
+    input logic [15:0] starve_pages_i,
+
+    // Suspend handshake with the output array and the suspend store
+    output logic                   susp_req_o,
+    output logic    [EW_CMD_W-1:0] susp_cmd_o,
+    input  ew_cut_t                cut_i,
+    output logic                   cut_clear_o,
+    input  logic                   marker_done_i,
+    input  logic                   page_done_i,
+    // Only the slot, class and last-page flag of a finished page are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_t                   page_done_job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   save_done_i,
+    input  logic    [         1:0] save_slot_i,
+    input  logic                   save_bank_i,
+    input  logic    [         1:0] save_bank_slot_i,
+
+    // First key burst of an accepted high command
+    output logic      hoist_valid_o,
+    input  logic      hoist_ready_i,
+    output ew_hoist_t hoist_o,
+
+    // Statistics events
+    output logic stat_preempt_o,
+    output logic stat_resume_o
 );
 
   // ===========================================================================
@@ -118,7 +147,31 @@ module ew_sched
   // Command acceptance
   // ===========================================================================
 
-  logic                                 cmd_take;
+  // A high command waits in the pending register until the active context is
+  // free. A resumed task is reloaded from its own saved command.
+  logic                                 hp_valid_q;
+  cmd_t                                 hp_cmd_q;
+  logic                                 task_live_q;
+  logic                                 task_aborted_q;
+  cmd_t                                 task_cmd_q;
+  logic                                 susp_q;
+  logic                                 sus_busy_q;
+  logic                                 marker_pend_q;
+  logic                                 guard_q;
+  logic          [          15:0]       guard_emit_q;
+  logic                                 starved;
+
+  logic                                 high_ready;
+  logic                                 norm_ready;
+  logic                                 high_take;
+  logic                                 norm_take;
+  logic                                 hp_load;
+  logic                                 resume_load;
+  logic                                 susp_go;
+  logic                                 resume_due;
+  logic                                 load;
+  cmd_t                                 ld_cmd;
+
   logic          [  EW_LEN_W-1:0]       len_in;
   logic          [  EW_LEN_W-2:0]       len_in_m1;
   logic signed   [  WSTART_W-1:0]       win_start;
@@ -131,55 +184,119 @@ module ew_sched
   logic          [  EW_LEN_W-1:0]       window_clamp;
   logic          [EW_LPAGE_W-1:0]       first_in;
 
-  assign cmd_ready_o = run_q && (state_q == SCHED_IDLE);
-  assign cmd_take = cmd_valid_i && cmd_ready_o;
+  assign high_ready = run_q && !hp_valid_q && (!hoist_valid_o || hoist_ready_i);
+  assign norm_ready = run_q && (state_q == SCHED_IDLE) && !hp_valid_q && !susp_q && !sus_busy_q
+                   && !marker_pend_q;
 
-  assign len_in = cmd_i.desc.len[EW_LEN_W-1:0];
+  assign cmd_ready_o = cmd_i.high ? high_ready : norm_ready;
+  assign high_take = cmd_valid_i && cmd_i.high && high_ready;
+  assign norm_take = cmd_valid_i && !cmd_i.high && norm_ready;
+
+  // Suspend the running task for a pending high command
+  assign susp_go = hp_valid_q && task_live_q && !task_aborted_q && !susp_q && !sus_busy_q
+                && !guard_q && !marker_pend_q;
+
+  assign resume_due = susp_q && !sus_busy_q && !marker_pend_q && (state_q == SCHED_IDLE)
+                   && (starved || (!hp_valid_q && !(cmd_valid_i && cmd_i.high)));
+  assign resume_load = resume_due && !norm_take;
+  assign hp_load = hp_valid_q && (state_q == SCHED_IDLE) && !marker_pend_q && !susp_go
+                && !resume_due;
+  assign load = norm_take || hp_load || resume_load;
+
+  always_comb begin
+    if (resume_load) begin
+      ld_cmd = task_cmd_q;
+    end else if (hp_load) begin
+      ld_cmd = hp_cmd_q;
+    end else begin
+      ld_cmd = cmd_i;
+    end
+  end
+
+  assign len_in = ld_cmd.desc.len[EW_LEN_W-1:0];
   assign len_in_m1 = len_in[EW_LEN_W-2:0] - 1'b1;
 
   // First position any row can see under the window
   assign len_wide = WSTART_W'(len_in);
-  assign tokens_wide = WSTART_W'(cmd_i.desc.tokens);
-  assign window_wide = WSTART_W'(cmd_i.desc.window);
+  assign tokens_wide = WSTART_W'(ld_cmd.desc.tokens);
+  assign window_wide = WSTART_W'(ld_cmd.desc.window);
   assign win_start = $signed(len_wide - tokens_wide - window_wide + WSTART_W'(1));
 
-  assign first_over = {cmd_i.desc.first_page, 4'h0} >= {2'b00, len_in};
-  assign rows_total = ROWS_W'(cmd_i.desc.groups * cmd_i.desc.tokens);
-  assign window_over = cmd_i.desc.window > 32'(WINDOW_MAX);
-  assign window_clamp = window_over ? WINDOW_MAX : cmd_i.desc.window[EW_LEN_W-1:0];
-  assign first_in = first_over ? len_in_m1[EW_LPAGE_W+3:4] : cmd_i.desc.first_page[EW_LPAGE_W-1:0];
+  assign first_over = {ld_cmd.desc.first_page, 4'h0} >= {2'b00, len_in};
+  assign rows_total = ROWS_W'(ld_cmd.desc.groups * ld_cmd.desc.tokens);
+  assign window_over = ld_cmd.desc.window > 32'(WINDOW_MAX);
+  assign window_clamp = window_over ? WINDOW_MAX : ld_cmd.desc.window[EW_LEN_W-1:0];
+  assign first_in = first_over ? len_in_m1[EW_LPAGE_W+3:4] : ld_cmd.desc.first_page[EW_LPAGE_W-1:0];
 
   always_ff @(posedge clk_i) begin
-    if (cmd_take) begin
-      slot_q        <= cmd_i.slot;
-      high_q        <= cmd_i.high;
-      dcode_q       <= cmd_i.desc.dcode;
-      fp8_q         <= cmd_i.desc.fp8;
-      groups_q      <= cmd_i.desc.groups;
-      tokens_q      <= cmd_i.desc.tokens;
+    if (load) begin
+      slot_q        <= ld_cmd.slot;
+      high_q        <= ld_cmd.high;
+      dcode_q       <= ld_cmd.desc.dcode;
+      fp8_q         <= ld_cmd.desc.fp8;
+      groups_q      <= ld_cmd.desc.groups;
+      tokens_q      <= ld_cmd.desc.tokens;
       len_q         <= len_in;
-      mask_mode_q   <= cmd_i.desc.mask_mode;
-      window_en_q   <= cmd_i.desc.window_en;
+      mask_mode_q   <= ld_cmd.desc.mask_mode;
+      window_en_q   <= ld_cmd.desc.window_en;
       window_q      <= window_clamp;
-      tree_q        <= cmd_i.desc.tree;
-      scale_c_q     <= cmd_i.desc.scale_c;
-      inline_page_q <= cmd_i.desc.inline_page;
-      bt_base_q     <= cmd_i.desc.bt_base;
-      k_base_q      <= cmd_i.desc.k_base;
-      v_base_q      <= cmd_i.desc.v_base;
-      scale_base_q  <= cmd_i.desc.scale_base;
-      page_shift_q  <= cmd_i.desc.page_shift;
-      scale_shift_q <= cmd_i.desc.scale_shift;
-      qstep_q       <= QSTEP_BASE << cmd_i.desc.dcode;
-      part_size_q   <= cmd_i.desc.part_pages;
+      tree_q        <= ld_cmd.desc.tree;
+      scale_c_q     <= ld_cmd.desc.scale_c;
+      inline_page_q <= ld_cmd.desc.inline_page;
+      bt_base_q     <= ld_cmd.desc.bt_base;
+      k_base_q      <= ld_cmd.desc.k_base;
+      v_base_q      <= ld_cmd.desc.v_base;
+      scale_base_q  <= ld_cmd.desc.scale_base;
+      page_shift_q  <= ld_cmd.desc.page_shift;
+      scale_shift_q <= ld_cmd.desc.scale_shift;
+      qstep_q       <= QSTEP_BASE << ld_cmd.desc.dcode;
+      part_size_q   <= ld_cmd.desc.part_pages;
       last_page_q   <= len_in_m1[EW_LPAGE_W+3:4];
       tok_last_q    <= len_in_m1[3:0];
       first_page_q  <= first_in;
-      win_on_q      <= cmd_i.desc.window_en && (win_start > 0);
+      win_on_q      <= ld_cmd.desc.window_en && (win_start > 0);
       win_page_q    <= win_start[PAGE_CMP_W+3:4];
       win_tok_q     <= win_start[3:0];
     end
+    if (high_take) begin
+      hp_cmd_q <= cmd_i;
+    end
+    if (norm_take) begin
+      task_cmd_q <= cmd_i;
+    end
   end
+
+  // ===========================================================================
+  // Resume point
+  // ===========================================================================
+
+  // The slot and valid bit of the held cut are known from the suspend itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  ew_cut_t                  cut_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     seek_q;
+  logic                     seek_pos_q;
+  logic                     resume_q;
+  logic    [ EW_PASS_W-1:0] seek_pass;
+  logic    [EW_LPAGE_W-1:0] seek_page;
+  logic    [EW_LPAGE_W-1:0] part_prod_q;
+  logic    [EW_LPAGE_W-1:0] seek_part_page;
+  logic    [EW_LPAGE_W-1:0] seek_index;
+  logic                     seek_fresh;
+  logic                     seek_skip;
+
+  // The cut is stable for the whole suspension, so the partition start of the
+  // cut page is formed long before it is needed.
+  always_ff @(posedge clk_i) begin
+    part_prod_q <= EW_LPAGE_W'(cut_q.part * task_cmd_q.desc.part_pages);
+  end
+
+  assign seek_fresh = cut_q.none || cut_q.pass_last;
+  assign seek_pass = cut_q.none ? '0 : cut_q.pass_last ? cut_q.pass + 1'b1 : cut_q.pass;
+  assign seek_page = seek_fresh ? first_page_q : cut_q.lpage + 1'b1;
+  assign seek_index = seek_page - first_page_q;
+  assign seek_part_page = seek_index - part_prod_q;
+  assign seek_skip = seek_q && (pass_q != seek_pass) && (step_q == '0);
 
   // ===========================================================================
   // Pass and job sequencing
@@ -187,6 +304,7 @@ module ew_sched
 
   logic       pass_start;
   logic       job_emit;
+  logic       marker_emit;
   logic       pass_end;
   logic       cmd_end;
   logic       last_pass;
@@ -194,13 +312,21 @@ module ew_sched
   logic       part_end;
   logic       use_inline;
   logic       step_head_wrap;
+  logic       guard_hold;
 
   assign last_pass = (rows_left_q <= PASS_ROWS);
   assign pass_rows = last_pass ? rows_left_q[3:0] : PASS_ROWS[3:0];
 
-  assign pass_start = (state_q == SCHED_RUN) && !pass_open_q && (step_q == '0)
+  // A starved task stops after its guaranteed pages while a high command waits
+  assign guard_hold = guard_q && hp_valid_q && !aborted_q && !high_q
+                   && (guard_emit_q >= starve_pages_i);
+
+  assign marker_emit = marker_pend_q && (!job_valid_o || job_ready_i);
+  assign pass_start = (state_q == SCHED_RUN) && !seek_q && !pass_open_q && (step_q == '0)
+                   && !guard_hold && !marker_pend_q && !susp_go
                    && (!pass_valid_o || pass_ready_i);
-  assign job_emit   = (state_q == SCHED_RUN) && (pass_open_q || pass_start)
+  assign job_emit   = (state_q == SCHED_RUN) && !seek_q && (pass_open_q || pass_start)
+                   && !guard_hold && !marker_pend_q && !susp_go
                    && (!job_valid_o || job_ready_i);
 
   // An abort ends the current pass at the next job, and that job ends the command
@@ -231,15 +357,18 @@ module ew_sched
       rows_left_q  <= '0;
       tok_q        <= '0;
       head_q       <= '0;
+      seek_q       <= 1'b0;
+      seek_pos_q   <= 1'b0;
+      resume_q     <= 1'b0;
     end else begin
       run_q <= 1'b1;
 
-      // Command start
-      if (cmd_take) begin
+      // Command start, or reload of the suspended task
+      if (load) begin
         state_q      <= SCHED_RUN;
-        aborted_q    <= 1'b0;
+        aborted_q    <= resume_load && task_aborted_q;
         pass_open_q  <= 1'b0;
-        cmd_first_q  <= 1'b1;
+        cmd_first_q  <= !resume_load;
         part_first_q <= 1'b1;
         step_q       <= '0;
         inline_q     <= '0;
@@ -250,6 +379,9 @@ module ew_sched
         rows_left_q  <= rows_total;
         tok_q        <= '0;
         head_q       <= '0;
+        seek_q       <= resume_load;
+        seek_pos_q   <= 1'b0;
+        resume_q     <= resume_load;
       end
 
       if ((state_q == SCHED_RUN) && abort_i[slot_q]) begin
@@ -257,9 +389,9 @@ module ew_sched
       end
 
       // Row counters step one row a cycle toward the next pass
-      if (pass_start) begin
+      if (pass_start || seek_skip) begin
         step_q <= PASS_STEPS;
-      end else if ((step_q != '0) && !cmd_take) begin
+      end else if ((step_q != '0) && !load) begin
         step_q <= step_q - 1'b1;
         if (step_head_wrap) begin
           head_q <= '0;
@@ -269,12 +401,32 @@ module ew_sched
         end
       end
 
+      // Resume point, then whole passes skipped up to it
+      if (seek_q && !load) begin
+        if (!seek_pos_q) begin
+          seek_pos_q <= 1'b1;
+          lpage_q <= seek_page;
+          part_q       <= (seek_fresh || !cut_q.part_last) ? (seek_fresh ? '0 : cut_q.part)
+                                                          : cut_q.part + 1'b1;
+          part_page_q <= (seek_fresh || cut_q.part_last) ? '0 : PART_W'(seek_part_page);
+          part_first_q <= seek_fresh || cut_q.part_last || (seek_part_page == '0);
+          inline_q <= (seek_index >= EW_LPAGE_W'(INLINE_N)) ? INLINE_N : INLINE_W'(seek_index);
+        end
+        if (seek_skip) begin
+          pass_q      <= pass_q + 1'b1;
+          rows_left_q <= rows_left_q - PASS_ROWS;
+        end else if (seek_pos_q && (pass_q == seek_pass) && (step_q == '0)) begin
+          seek_q <= 1'b0;
+        end
+      end
+
       if (pass_start) begin
         pass_open_q <= 1'b1;
       end
 
       if (job_emit) begin
         cmd_first_q <= 1'b0;
+        resume_q    <= 1'b0;
         if (pass_end) begin
           pass_open_q  <= 1'b0;
           part_first_q <= 1'b1;
@@ -301,19 +453,218 @@ module ew_sched
           end
         end
       end
+
+      // The suspended task leaves the active context at once
+      if (susp_go && !high_q) begin
+        state_q <= SCHED_IDLE;
+        seek_q  <= 1'b0;
+      end
     end
   end
 
   // Per-pass addresses
   always_ff @(posedge clk_i) begin
-    if (cmd_take) begin
-      q_addr_q   <= cmd_i.desc.q_addr;
-      o_addr_q   <= cmd_i.desc.o_addr;
-      lse_addr_q <= cmd_i.desc.lse_addr;
-    end else if (job_emit && pass_end) begin
+    if (load) begin
+      q_addr_q   <= ld_cmd.desc.q_addr;
+      o_addr_q   <= ld_cmd.desc.o_addr;
+      lse_addr_q <= ld_cmd.desc.lse_addr;
+    end else if ((job_emit && pass_end) || seek_skip) begin
       q_addr_q   <= q_addr_q + EW_ADDR_W'(qstep_q);
       o_addr_q   <= o_addr_q + EW_ADDR_W'(qstep_q);
       lse_addr_q <= lse_addr_q + LSE_STEP;
+    end
+  end
+
+  // ===========================================================================
+  // Suspend and resume
+  // ===========================================================================
+
+  logic                 cut_got_q;
+  logic                 marker_seen_q;
+  logic                 save_seen_q;
+  logic                 save_need;
+  logic                 clear_go;
+  logic                 task_page_done;
+  logic [          1:0] susp_slot_q;
+  logic                 susp_bank_q;
+  logic [          1:0] susp_bank_slot_q;
+  logic                 starve_on_q;
+  logic [         31:0] starve_cnt_q;
+  logic [         15:0] pages_q;
+  logic                 pages_met;
+  logic                 starve_clear;
+  logic [EW_PASS_W-1:0] marker_pass_q;
+  logic                 marker_last_q;
+  logic [EW_PASS_W-1:0] task_pass_q;
+
+  assign save_need = !(cut_q.none || cut_q.kept || cut_q.pass_last || cut_q.cmd_last);
+  assign clear_go = sus_busy_q && cut_got_q && marker_seen_q && (save_seen_q || !save_need);
+  assign task_page_done = page_done_i && !page_done_job_i.high
+                       && (page_done_job_i.cmd == task_cmd_q.slot) && task_live_q;
+  assign starved = starve_on_q && (starve_cnt_q > starve_limit_i);
+  assign pages_met = pages_q >= starve_pages_i;
+  assign starve_clear = starve_on_q && !susp_q && pages_met && !resume_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hp_valid_q       <= 1'b0;
+      task_live_q      <= 1'b0;
+      task_aborted_q   <= 1'b0;
+      susp_q           <= 1'b0;
+      sus_busy_q       <= 1'b0;
+      marker_pend_q    <= 1'b0;
+      guard_q          <= 1'b0;
+      guard_emit_q     <= '0;
+      cut_got_q        <= 1'b0;
+      marker_seen_q    <= 1'b0;
+      save_seen_q      <= 1'b0;
+      cut_q            <= '0;
+      susp_slot_q      <= '0;
+      susp_bank_q      <= 1'b0;
+      susp_bank_slot_q <= '0;
+      starve_on_q      <= 1'b0;
+      starve_cnt_q     <= '0;
+      pages_q          <= '0;
+      marker_pass_q    <= '0;
+      marker_last_q    <= 1'b0;
+      task_pass_q      <= '0;
+      susp_req_o       <= 1'b0;
+      susp_cmd_o       <= '0;
+      cut_clear_o      <= 1'b0;
+      stat_preempt_o   <= 1'b0;
+      stat_resume_o    <= 1'b0;
+    end else begin
+      susp_req_o     <= susp_go;
+      cut_clear_o    <= clear_go;
+      stat_preempt_o <= susp_go;
+      stat_resume_o  <= resume_load;
+
+      // Pending high command
+      if (high_take) begin
+        hp_valid_q <= 1'b1;
+      end else if (hp_load) begin
+        hp_valid_q <= 1'b0;
+      end
+
+      // Running task
+      if (job_emit && !high_q) begin
+        task_pass_q <= pass_q;
+      end
+      if (task_live_q && abort_i[task_cmd_q.slot]) begin
+        task_aborted_q <= 1'b1;
+      end
+      if (task_page_done && page_done_job_i.cmd_last) begin
+        task_live_q <= 1'b0;
+      end
+
+      // Suspend request and marker
+      if (susp_go) begin
+        susp_q        <= 1'b1;
+        sus_busy_q    <= 1'b1;
+        marker_pend_q <= 1'b1;
+        cut_got_q     <= 1'b0;
+        marker_seen_q <= 1'b0;
+        save_seen_q   <= 1'b0;
+        susp_cmd_o    <= task_cmd_q.slot;
+        if (!starve_on_q || starve_clear) begin
+          starve_on_q  <= 1'b1;
+          starve_cnt_q <= '0;
+        end
+        marker_pass_q <= (!high_q && pass_open_q) ? pass_q : task_pass_q;
+        marker_last_q <= !high_q && pass_open_q && !seek_q;
+      end
+      if (marker_emit) begin
+        marker_pend_q <= 1'b0;
+      end
+
+      // Cut, marker and save reports
+      if (sus_busy_q && cut_i.valid && !cut_got_q) begin
+        cut_got_q <= 1'b1;
+        cut_q     <= cut_i;
+      end
+      if (sus_busy_q && marker_done_i) begin
+        marker_seen_q <= 1'b1;
+      end
+      if (sus_busy_q && save_done_i) begin
+        save_seen_q      <= 1'b1;
+        susp_slot_q      <= save_slot_i;
+        susp_bank_q      <= save_bank_i;
+        susp_bank_slot_q <= save_bank_slot_i;
+      end
+      if (clear_go) begin
+        sus_busy_q <= 1'b0;
+        if (cut_q.cmd_last) begin
+          susp_q <= 1'b0;
+        end
+        if (cut_q.none || cut_q.pass_last) begin
+          susp_bank_q <= 1'b0;
+        end
+      end
+
+      // A task whose timer has run out, at its resume or while it runs, keeps
+      // its guaranteed pages before it can be suspended again.
+      if (resume_load) begin
+        susp_q       <= 1'b0;
+        guard_q      <= starved;
+        guard_emit_q <= '0;
+        pages_q      <= '0;
+      end else begin
+        if (starved && !susp_q && task_live_q) begin
+          guard_q <= 1'b1;
+        end else if (!starve_on_q) begin
+          guard_q <= 1'b0;
+        end
+        if (job_emit && !high_q && guard_q && (guard_emit_q != '1)) begin
+          guard_emit_q <= guard_emit_q + 1'b1;
+        end
+      end
+      if (task_page_done && !susp_q && (pages_q != '1)) begin
+        pages_q <= pages_q + 1'b1;
+      end
+      if (starve_clear && !susp_go) begin
+        starve_on_q <= 1'b0;
+        guard_q     <= 1'b0;
+      end else if (starve_on_q && (starve_cnt_q != '1)) begin
+        starve_cnt_q <= starve_cnt_q + 1'b1;
+      end
+      if (task_page_done && page_done_job_i.cmd_last) begin
+        starve_on_q <= 1'b0;
+        guard_q     <= 1'b0;
+      end
+
+      // A new normal command replaces the task record, whatever else happens
+      if (norm_take) begin
+        task_live_q    <= 1'b1;
+        task_aborted_q <= 1'b0;
+        guard_q        <= 1'b0;
+        starve_on_q    <= 1'b0;
+        starve_cnt_q   <= '0;
+        pages_q        <= '0;
+        susp_bank_q    <= 1'b0;
+        task_pass_q    <= '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // First key request
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hoist_valid_o <= 1'b0;
+    end else if (high_take) begin
+      hoist_valid_o <= 1'b1;
+    end else if (hoist_ready_i) begin
+      hoist_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (high_take) begin
+      hoist_o.cmd <= cmd_i.slot;
+      hoist_o.addr <= cmd_i.desc.k_base
+                    + (EW_ADDR_W'(cmd_i.desc.inline_page[0]) << cmd_i.desc.page_shift);
     end
   end
 
@@ -365,41 +716,63 @@ module ew_sched
   job_t job_d;
 
   always_comb begin
-    job_d             = '0;
-    job_d.cmd         = slot_q;
-    job_d.pass        = pass_q;
-    job_d.part        = part_q;
-    job_d.lpage       = lpage_q;
-    job_d.lpage_end   = last_page_q;
-    job_d.ppage       = use_inline ? inline_page_q[inline_q[1:0]] : '0;
-    job_d.ppage_ok    = use_inline;
-    job_d.tok_lo      = (win_on_q && (win_page_q == PAGE_CMP_W'(lpage_q))) ? win_tok_q : 4'd0;
-    job_d.tok_hi      = (lpage_q == last_page_q) ? tok_last_q : 4'd15;
-    job_d.cmd_first   = cmd_first_q;
-    job_d.part_first  = part_first_q;
-    job_d.part_last   = part_end;
-    job_d.pass_last   = pass_end;
-    job_d.cmd_last    = cmd_end;
-    job_d.high        = high_q;
-    job_d.dcode       = dcode_q;
-    job_d.fp8         = fp8_q;
-    job_d.rows        = pass_rows;
-    job_d.bt_base     = bt_base_q;
-    job_d.k_base      = k_base_q;
-    job_d.v_base      = v_base_q;
-    job_d.scale_base  = scale_base_q;
-    job_d.page_shift  = page_shift_q;
-    job_d.scale_shift = scale_shift_q;
-    job_d.o_addr      = o_addr_q;
-    job_d.lse_addr    = lse_addr_q;
-    job_d.err         = EW_ST_OK;
-    job_d.err_detail  = '0;
+    job_d                = '0;
+    job_d.cmd            = slot_q;
+    job_d.pass           = pass_q;
+    job_d.part           = part_q;
+    job_d.lpage          = lpage_q;
+    job_d.lpage_end      = last_page_q;
+    job_d.ppage          = use_inline ? inline_page_q[inline_q[1:0]] : '0;
+    job_d.ppage_ok       = use_inline;
+    job_d.tok_lo         = (win_on_q && (win_page_q == PAGE_CMP_W'(lpage_q))) ? win_tok_q : 4'd0;
+    job_d.tok_hi         = (lpage_q == last_page_q) ? tok_last_q : 4'd15;
+    job_d.cmd_first      = cmd_first_q;
+    job_d.part_first     = part_first_q;
+    job_d.part_last      = part_end;
+    job_d.pass_last      = pass_end;
+    job_d.cmd_last       = cmd_end;
+    job_d.high           = high_q;
+    job_d.dcode          = dcode_q;
+    job_d.fp8            = fp8_q;
+    job_d.rows           = pass_rows;
+    job_d.bt_base        = bt_base_q;
+    job_d.k_base         = k_base_q;
+    job_d.v_base         = v_base_q;
+    job_d.scale_base     = scale_base_q;
+    job_d.page_shift     = page_shift_q;
+    job_d.scale_shift    = scale_shift_q;
+    job_d.o_addr         = o_addr_q;
+    job_d.lse_addr       = lse_addr_q;
+    job_d.err            = EW_ST_OK;
+    job_d.err_detail     = '0;
+    job_d.resume         = resume_q;
+    job_d.susp_slot      = resume_q ? susp_slot_q : 2'd0;
+    job_d.susp_bank      = resume_q && susp_bank_q;
+    job_d.susp_bank_slot = resume_q ? susp_bank_slot_q : 2'd0;
+
+    // The marker keeps the task's identity and carries no page
+    if (marker_pend_q) begin
+      job_d.pass           = marker_pass_q;
+      job_d.ppage          = '0;
+      job_d.ppage_ok       = 1'b0;
+      job_d.cmd_first      = 1'b0;
+      job_d.part_first     = 1'b0;
+      job_d.part_last      = 1'b0;
+      job_d.pass_last      = marker_last_q;
+      job_d.cmd_last       = 1'b0;
+      job_d.high           = 1'b0;
+      job_d.susp           = 1'b1;
+      job_d.resume         = 1'b0;
+      job_d.susp_slot      = '0;
+      job_d.susp_bank      = 1'b0;
+      job_d.susp_bank_slot = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_valid_o <= 1'b0;
-    end else if (job_emit) begin
+    end else if (job_emit || marker_emit) begin
       job_valid_o <= 1'b1;
     end else if (job_ready_i) begin
       job_valid_o <= 1'b0;
@@ -407,7 +780,7 @@ module ew_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_emit) begin
+    if (job_emit || marker_emit) begin
       job_o <= job_d;
     end
   end
@@ -422,20 +795,48 @@ module ew_sched
     (job_valid_o && !job_ready_i) |=> (job_valid_o && $stable(job_o)));
   a_pass_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pass_valid_o && !pass_ready_i) |=> (pass_valid_o && $stable(pass_o)));
-  a_cmd_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_take |-> (state_q == SCHED_IDLE));
+  a_hoist_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hoist_valid_o && !hoist_ready_i) |=> (hoist_valid_o && $stable(hoist_o)));
+  a_load_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load |-> (state_q == SCHED_IDLE));
+  a_load_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({norm_take, hp_load, resume_load}));
   a_job_in_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_emit |-> (pass_open_q || pass_start));
   a_page_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == SCHED_RUN) |-> (lpage_q <= last_page_q));
+    (state_q == SCHED_RUN && !seek_q) |-> (lpage_q <= last_page_q));
   a_rows_left : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == SCHED_RUN) |-> (rows_left_q != '0));
   a_inline_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     inline_q <= INLINE_N);
   a_part_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((state_q == SCHED_RUN) && (part_size_q != '0)) |-> (part_page_q < part_size_q));
+    ((state_q == SCHED_RUN) && !seek_q && (part_size_q != '0)) |-> (part_page_q < part_size_q));
   a_part_first : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == SCHED_RUN) |-> (part_first_q == (part_page_q == '0)));
+    (state_q == SCHED_RUN && !seek_q) |-> (part_first_q == (part_page_q == '0)));
+
+  // One suspend at a time, and a marker exactly once per suspend
+  a_susp_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    susp_go |-> !susp_q && !sus_busy_q && !marker_pend_q);
+  a_marker_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    marker_emit |=> !marker_pend_q);
+  a_marker_after_req : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    susp_req_o |-> marker_pend_q);
+  a_marker_before_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_go |-> !marker_pend_q);
+
+  // No normal job between the request and the cut clear, except the marker
+  a_no_normal_job : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (job_emit && sus_busy_q) |-> high_q);
+  a_marker_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    marker_emit |-> !job_emit);
+
+  // Resume only after the cut is cleared, with nothing left to save
+  a_resume_cleared : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resume_load |-> !sus_busy_q && susp_q && !cut_q.cmd_last);
+  a_resume_job : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (job_emit && resume_q) |-> !high_q && !cmd_first_q && !sus_busy_q);
+  a_clear_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cut_clear_o |-> !sus_busy_q);
 `endif
   // verilog_format: on
 

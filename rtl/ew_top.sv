@@ -117,6 +117,28 @@ module ew_top
   logic           [          15:0]                      part_default;
   logic           [     SLOTS-1:0]                      abort_walk;
   logic           [     SLOTS-1:0]                      abort_fetch;
+  logic           [          31:0]                      starve_limit;
+  logic           [          15:0]                      starve_pages;
+
+  // Preemption
+  logic                                                 sched_cmd_valid;
+  logic                                                 sched_cmd_ready;
+  logic                                                 susp_req;
+  logic           [  EW_CMD_W-1:0]                      susp_cmd;
+  ew_cut_t                                              cut;
+  logic                                                 cut_clear;
+  logic                                                 marker_done;
+  logic                                                 page_done;
+  ew_job_t                                              page_done_job;
+  logic                                                 save_done;
+  logic           [           1:0]                      save_slot;
+  logic                                                 save_bank;
+  logic           [           1:0]                      save_bank_slot;
+  logic                                                 hoist_valid;
+  logic                                                 hoist_ready;
+  ew_hoist_t                                            hoist;
+  logic                                                 stat_preempt;
+  logic                                                 stat_resume;
 
   // Page jobs
   logic                                                 sched_job_valid;
@@ -218,6 +240,46 @@ module ew_top
   logic                                                 stat_stage_stall;
 
   // ===========================================================================
+  // Preemption stand-in
+  // ===========================================================================
+
+  // The output array, fetch engine and suspend store of this build have no
+  // cut, marker or first-key ports. Until they do, a high command is held
+  // while a normal command is being cut into jobs, and a page counts as done
+  // when its job leaves the scheduler, so no task is ever suspended.
+  logic normal_emit_q;
+  logic high_hold;
+
+  assign high_hold       = cmd.high && normal_emit_q;
+  assign sched_cmd_valid = cmd_valid && !high_hold;
+  assign cmd_ready       = sched_cmd_ready && !high_hold;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      normal_emit_q <= 1'b0;
+    end else if (cmd_valid && cmd_ready && !cmd.high) begin
+      normal_emit_q <= 1'b1;
+    end else if (sched_job_valid && sched_job_ready && !sched_job.high && sched_job.cmd_last) begin
+      normal_emit_q <= 1'b0;
+    end
+  end
+
+  assign cut            = '0;
+  assign marker_done    = 1'b0;
+  assign page_done      = sched_job_valid && sched_job_ready && !sched_job.high;
+  assign page_done_job  = sched_job;
+  assign save_done      = 1'b0;
+  assign save_slot      = '0;
+  assign save_bank      = 1'b0;
+  assign save_bank_slot = '0;
+  assign hoist_ready    = 1'b1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            standin_unused;
+  assign standin_unused = ^{cut_clear, susp_cmd, hoist_valid, hoist};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
   // Command processor
   // ===========================================================================
 
@@ -257,6 +319,8 @@ module ew_top
       .cmd_ready_i         (cmd_ready),
       .cmd_o               (cmd),
       .part_default_o      (part_default),
+      .starve_limit_o      (starve_limit),
+      .starve_pages_o      (starve_pages),
       .done_valid_i        (done_valid),
       .done_ready_o        (done_ready),
       .done_i              (done),
@@ -293,17 +357,35 @@ module ew_top
   ) u_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_ready_o   (cmd_ready),
-      .cmd_i         (cmd),
-      .part_default_i(part_default),
-      .pass_valid_o  (pass_valid),
-      .pass_ready_i  (pass_ready),
-      .pass_o        (pass),
-      .job_valid_o   (sched_job_valid),
-      .job_ready_i   (sched_job_ready),
-      .job_o         (sched_job),
-      .abort_i       (abort_walk | abort_fetch)
+      .cmd_valid_i     (sched_cmd_valid),
+      .cmd_ready_o     (sched_cmd_ready),
+      .cmd_i           (cmd),
+      .part_default_i  (part_default),
+      .pass_valid_o    (pass_valid),
+      .pass_ready_i    (pass_ready),
+      .pass_o          (pass),
+      .job_valid_o     (sched_job_valid),
+      .job_ready_i     (sched_job_ready),
+      .job_o           (sched_job),
+      .abort_i         (abort_walk | abort_fetch),
+      .starve_limit_i  (starve_limit),
+      .starve_pages_i  (starve_pages),
+      .susp_req_o      (susp_req),
+      .susp_cmd_o      (susp_cmd),
+      .cut_i           (cut),
+      .cut_clear_o     (cut_clear),
+      .marker_done_i   (marker_done),
+      .page_done_i     (page_done),
+      .page_done_job_i (page_done_job),
+      .save_done_i     (save_done),
+      .save_slot_i     (save_slot),
+      .save_bank_i     (save_bank),
+      .save_bank_slot_i(save_bank_slot),
+      .hoist_valid_o   (hoist_valid),
+      .hoist_ready_i   (hoist_ready),
+      .hoist_o         (hoist),
+      .stat_preempt_o  (stat_preempt),
+      .stat_resume_o   (stat_resume)
   );
 
   // ===========================================================================
@@ -330,7 +412,8 @@ module ew_top
       .rd_rsp_valid_i(cl_rsp_valid[EW_CL_BT]),
       .rd_rsp_i      (cl_rsp),
       .abort_i       (abort_fetch),
-      .abort_o       (abort_walk)
+      .abort_o       (abort_walk),
+      .cut_i         (cut)
   );
 
   // ===========================================================================
@@ -639,7 +722,6 @@ module ew_top
   };
   assign w_handshake = m_axi_wr_wvalid_o && m_axi_wr_wready_i;
 
-  // Preemption is not built, so its two counters see no events
   ew_stats u_stats (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -647,8 +729,8 @@ module ew_top
       .retire_high_i   (stat_retire_high),
       .retire_status_i (stat_retire_status),
       .retire_sat_i    (stat_retire_sat),
-      .preempt_i       (1'b0),
-      .resume_i        (1'b0),
+      .preempt_i       (stat_preempt),
+      .resume_i        (stat_resume),
       .rd_kv_burst_i   (ar_handshake & stat_ar_page),
       .rd_beat_i       (r_handshake),
       .wr_beat_i       (w_handshake),
@@ -736,6 +818,10 @@ module ew_top
     (m_axi_wr_awlen_o <= 8'd3) && (m_axi_wr_awsize_o == 3'd6) && (m_axi_wr_awburst_o == 2'b01)
     && (m_axi_wr_awid_o == '0) && (m_axi_wr_awaddr_o[5:0] == '0)
     && ({2'b00, m_axi_wr_awaddr_o[7:6]} + {2'b00, m_axi_wr_awlen_o[1:0]} <= 4'd3));
+
+  // The stand-in never lets a task be suspended
+  a_standin_no_suspend :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !susp_req);
 
   // R and B are always taken once out of reset
   a_ready_live :

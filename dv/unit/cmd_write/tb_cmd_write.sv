@@ -99,6 +99,8 @@ module tb_cmd_write;
   logic                                     cmd_ready;
   ew_cmd_t                                  cmd;
   logic       [         15:0]               part_default;
+  logic       [         31:0]               starve_limit;
+  logic       [         15:0]               starve_pages;
   logic                                     done_valid;
   logic                                     done_ready;
   ew_done_t                                 done;
@@ -182,6 +184,8 @@ module tb_cmd_write;
       .cmd_ready_i         (cmd_ready),
       .cmd_o               (cmd),
       .part_default_o      (part_default),
+      .starve_limit_o      (starve_limit),
+      .starve_pages_o      (starve_pages),
       .done_valid_i        (done_valid),
       .done_ready_o        (done_ready),
       .done_i              (done),

@@ -46,25 +46,45 @@ module tb_sched_walker;
   // Units under test
   // ===========================================================================
 
-  logic                   cmd_valid;
-  logic                   cmd_ready;
-  ew_cmd_t                cmd;
-  logic                   pass_valid;
-  logic                   pass_ready;
-  ew_pass_t               pass;
-  logic                   sj_valid;
-  logic                   sj_ready;
-  ew_job_t                sj;
-  logic                   wj_valid;
-  logic                   wj_ready;
-  ew_job_t                wj;
-  logic                   rq_valid;
-  logic                   rq_ready;
-  ew_rd_req_t             rq;
-  logic       [      1:0] rs_valid;
-  ew_rd_rsp_t [      1:0] rs;
-  logic       [SLOTS-1:0] abort_walk;
-  logic       [SLOTS-1:0] abort_fetch;
+  logic                      cmd_valid;
+  logic                      cmd_ready;
+  ew_cmd_t                   cmd;
+  logic                      pass_valid;
+  logic                      pass_ready;
+  ew_pass_t                  pass;
+  logic                      sj_valid;
+  logic                      sj_ready;
+  ew_job_t                   sj;
+  logic                      wj_valid;
+  logic                      wj_ready;
+  ew_job_t                   wj;
+  logic                      rq_valid;
+  logic                      rq_ready;
+  ew_rd_req_t                rq;
+  logic       [         1:0] rs_valid;
+  ew_rd_rsp_t [         1:0] rs;
+  logic       [   SLOTS-1:0] abort_walk;
+  logic       [   SLOTS-1:0] abort_fetch;
+
+  // Preemption side, driven by the output array model below
+  logic       [        31:0] starve_limit;
+  logic       [        15:0] starve_pages;
+  logic                      susp_req;
+  logic       [EW_CMD_W-1:0] susp_cmd;
+  ew_cut_t                   cut;
+  logic                      cut_clear;
+  logic                      marker_done;
+  logic                      page_done;
+  ew_job_t                   page_done_job;
+  logic                      save_done;
+  logic       [         1:0] save_slot;
+  logic                      save_bank;
+  logic       [         1:0] save_bank_slot;
+  logic                      hoist_valid;
+  logic                      hoist_ready;
+  ew_hoist_t                 hoist;
+  logic                      stat_preempt;
+  logic                      stat_resume;
 
   ew_sched #(
       .CFG   (CFG),
@@ -72,19 +92,37 @@ module tb_sched_walker;
       .pass_t(ew_pass_t),
       .job_t (ew_job_t)
   ) u_sched (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_ready_o   (cmd_ready),
-      .cmd_i         (cmd),
-      .part_default_i(PART_DEFAULT),
-      .pass_valid_o  (pass_valid),
-      .pass_ready_i  (pass_ready),
-      .pass_o        (pass),
-      .job_valid_o   (sj_valid),
-      .job_ready_i   (sj_ready),
-      .job_o         (sj),
-      .abort_i       (abort_walk | abort_fetch)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cmd_valid_i     (cmd_valid),
+      .cmd_ready_o     (cmd_ready),
+      .cmd_i           (cmd),
+      .part_default_i  (PART_DEFAULT),
+      .pass_valid_o    (pass_valid),
+      .pass_ready_i    (pass_ready),
+      .pass_o          (pass),
+      .job_valid_o     (sj_valid),
+      .job_ready_i     (sj_ready),
+      .job_o           (sj),
+      .abort_i         (abort_walk | abort_fetch),
+      .starve_limit_i  (starve_limit),
+      .starve_pages_i  (starve_pages),
+      .susp_req_o      (susp_req),
+      .susp_cmd_o      (susp_cmd),
+      .cut_i           (cut),
+      .cut_clear_o     (cut_clear),
+      .marker_done_i   (marker_done),
+      .page_done_i     (page_done),
+      .page_done_job_i (page_done_job),
+      .save_done_i     (save_done),
+      .save_slot_i     (save_slot),
+      .save_bank_i     (save_bank),
+      .save_bank_slot_i(save_bank_slot),
+      .hoist_valid_o   (hoist_valid),
+      .hoist_ready_i   (hoist_ready),
+      .hoist_o         (hoist),
+      .stat_preempt_o  (stat_preempt),
+      .stat_resume_o   (stat_resume)
   );
 
   ew_bt_walker #(
@@ -107,7 +145,8 @@ module tb_sched_walker;
       .rd_rsp_valid_i(rs_valid),
       .rd_rsp_i      (rs),
       .abort_i       (abort_fetch),
-      .abort_o       (abort_walk)
+      .abort_o       (abort_walk),
+      .cut_i         (cut)
   );
 
   // ===========================================================================
@@ -193,8 +232,8 @@ module tb_sched_walker;
 
   class exp_cmd;
     ew_cmd_t           cmd;
-    ew_job_t           jobs        [$];
-    ew_pass_t          passes      [$];
+    ew_job_t           jobs                                             [$];
+    ew_pass_t          passes                                           [$];
     int                fault_idx;
     int                abort_after;
     longint            abort_edge;
@@ -205,6 +244,26 @@ module tb_sched_walker;
     bit                err_seen;
     ew_status_e        err_code;
     logic       [31:0] err_detail;
+    // Preemption bookkeeping
+    int                pres_pass;
+    int                done_idx;  // last job accumulated by the model
+    int                cut_idx;  // job of the cut page, -1 for none
+    bit                suspended;  // between the cut and the resume job
+    bit                cleared;  // the cut was cleared, resume may come
+    bit                resume_pass_due;
+    int                resume_pass;
+    bit                saved;  // the store holds images of this task
+    logic       [ 1:0] slot_acc;
+    bit                slot_bank;
+    logic       [ 1:0] slot_bank_idx;
+    int                pages_since_resume;
+    bit                starve_checked;
+    longint            first_susp;
+    bit                starve_on;
+    int                model_pages;
+    bit                rtl_suspended;
+    int                suspends;
+    int                resumes;
   endclass
 
   function automatic void build_expect(exp_cmd c);
@@ -316,41 +375,120 @@ module tb_sched_walker;
   // Command driver
   // ===========================================================================
 
-  ew_cmd_t cmd_q        [$];
-  int      abort_plan_q [$];
-  exp_cmd  all_q        [$];
-  int      job_cmd_idx;
-  int      pass_cmd_idx;
-  int      accepted;
-  int      finished;
+  // Commands wait by class, and a queued high command is offered ahead of a
+  // normal one, replacing it while it waits, as the command processor does.
+  typedef struct {
+    ew_cmd_t cmd;
+    int      abort_after;
+  } pend_cmd_t;
+
+  pend_cmd_t norm_q     [    $];
+  pend_cmd_t high_q     [    $];
+  pend_cmd_t offered;
+  exp_cmd    by_slot    [SLOTS];
+  exp_cmd    all_q      [    $];
+  int        accepted;
+  int        finished;
+  int        high_takes;
+  ew_hoist_t hoist_exp_q[    $];
+
+  // A slot is reused only once its last pass request has been taken too
+  function automatic int free_slot();
+    for (int s = 0; s < SLOTS; s++) begin
+      if (by_slot[s] == null) return s;
+      if (by_slot[s].done && by_slot[s].pass_count == by_slot[s].final_pass + 1) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic int queued();
+    return norm_q.size() + high_q.size();
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_valid <= 1'b0;
     end else begin
+      bit offer_new;
+      offer_new = 1'b0;
       if (cmd_valid && cmd_ready) begin
         exp_cmd c;
-        c             = new();
-        c.cmd         = cmd;
-        c.abort_after = abort_plan_q.pop_front();
-        c.abort_edge  = -1;
-        c.out_count   = 0;
-        c.pass_count  = 0;
-        c.final_pass  = -1;
-        c.done        = 1'b0;
-        c.err_seen    = 1'b0;
+        c               = new();
+        c.cmd           = cmd;
+        c.abort_after   = offered.abort_after;
+        c.abort_edge    = -1;
+        c.out_count     = 0;
+        c.pass_count    = 0;
+        c.final_pass    = -1;
+        c.done          = 1'b0;
+        c.err_seen      = 1'b0;
+        c.pres_pass     = -1;
+        c.done_idx      = -1;
+        c.cut_idx       = -1;
+        c.suspended     = 1'b0;
+        c.cleared       = 1'b0;
+        c.saved         = 1'b0;
+        c.starve_on     = 1'b0;
+        c.model_pages   = 0;
+        c.rtl_suspended = 1'b0;
+        c.suspends      = 0;
+        c.resumes       = 0;
         build_expect(c);
         all_q.push_back(c);
+        by_slot[cmd.slot] = c;
         accepted++;
+        if (cmd.high) begin
+          ew_hoist_t h;
+          h.cmd  = cmd.slot;
+          h.addr = cmd.desc.k_base + (EW_ADDR_W'(cmd.desc.inline_page[0]) << cmd.desc.page_shift);
+          hoist_exp_q.push_back(h);
+          high_takes++;
+        end
+        offer_new = 1'b1;
+      end else if (!cmd_valid) begin
+        offer_new = 1'b1;
+      end else if (!cmd.high && high_q.size() > 0) begin
+        // The waiting normal command goes back to the head of its queue
+        norm_q.push_front(offered);
+        offer_new = 1'b1;
       end
-      if (!cmd_valid || cmd_ready) begin
-        if (cmd_q.size() > 0 && $urandom_range(99) >= cmd_gap_pct) begin
-          cmd       <= cmd_q.pop_front();
+      if (offer_new) begin
+        int s;
+        s = free_slot();
+        if (s >= 0 && queued() > 0 && ($urandom_range(
+                99
+            ) >= cmd_gap_pct || high_q.size() > 0)) begin
+          offered = (high_q.size() > 0) ? high_q.pop_front() : norm_q.pop_front();
+          offered.cmd.slot = EW_CMD_W'(s);
+          cmd       <= offered.cmd;
           cmd_valid <= 1'b1;
         end else begin
           cmd_valid <= 1'b0;
         end
       end
+    end
+  end
+
+  // First key requests, one per high command in acceptance order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hoist_ready <= 1'b0;
+    end else begin
+      if (hoist_valid && hoist_ready) begin
+        if (hoist_exp_q.size() == 0) begin
+          $display("ERROR %0d: first key request with no high command", cycle);
+          errors++;
+        end else begin
+          ew_hoist_t h;
+          h = hoist_exp_q.pop_front();
+          if (hoist != h) begin
+            $display("ERROR %0d: first key request cmd %0d addr %h, expected cmd %0d addr %h",
+                     cycle, hoist.cmd, hoist.addr, h.cmd, h.addr);
+            errors++;
+          end
+        end
+      end
+      hoist_ready <= ($urandom_range(99) < hoist_pct);
     end
   end
 
@@ -367,9 +505,6 @@ module tb_sched_walker;
   endfunction
 
   logic pass_hold;
-  int   pres_cmd;
-  int   pres_pass;
-  int   sched_cmd;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -377,24 +512,24 @@ module tb_sched_walker;
       pass_hold  <= 1'b0;
     end else begin
       if (pass_valid && !pass_hold) begin
-        if (pass.pass == 0) begin
-          pres_cmd++;
-          pres_pass = 0;
-        end else begin
-          pres_pass = int'(pass.pass);
-        end
+        exp_cmd c;
+        c = by_slot[pass.cmd];
+        if (c != null) c.pres_pass = int'(pass.pass);
       end
       if (pass_valid && pass_ready) begin
         exp_cmd c;
-        if (pass.pass == 0) pass_cmd_idx++;
-        if (pass_cmd_idx < 1 || pass_cmd_idx > all_q.size()) begin
+        c = by_slot[pass.cmd];
+        if (c == null) begin
           $display("ERROR %0d: pass request for no accepted command", cycle);
           errors++;
         end else begin
-          c = all_q[pass_cmd_idx-1];
+          if (c.resume_pass_due && int'(pass.pass) == c.resume_pass) begin
+            c.pass_count      = c.resume_pass;
+            c.resume_pass_due = 1'b0;
+          end
           if (int'(pass.pass) != c.pass_count || c.pass_count >= c.passes.size()) begin
-            $display("ERROR %0d: pass %0d out of order (expected %0d)", cycle, pass.pass,
-                     c.pass_count);
+            $display("ERROR %0d: cmd %0d pass %0d out of order (expected %0d)", cycle, pass.cmd,
+                     pass.pass, c.pass_count);
             errors++;
           end else if (pass != c.passes[c.pass_count]) begin
             $display("ERROR %0d: pass %0d fields", cycle, pass.pass);
@@ -409,10 +544,12 @@ module tb_sched_walker;
       pass_ready <= ($urandom_range(99) < pass_ready_pct);
 
       // A job leaves the scheduler only after its pass request was presented
-      if (sj_valid && sj_ready) begin
-        if (sj.cmd_first) sched_cmd++;
-        if (!(pres_cmd > sched_cmd || (pres_cmd == sched_cmd && pres_pass >= int'(sj.pass)))) begin
-          $display("ERROR %0d: job of pass %0d before its pass request", cycle, sj.pass);
+      if (sj_valid && sj_ready && !sj.susp) begin
+        exp_cmd c;
+        c = by_slot[sj.cmd];
+        if (c == null || c.pres_pass < int'(sj.pass)) begin
+          $display("ERROR %0d: job of cmd %0d pass %0d before its pass request", cycle, sj.cmd,
+                   sj.pass);
           errors++;
         end
       end
@@ -436,7 +573,9 @@ module tb_sched_walker;
     $display("      first %0d pf %0d pl %0d passl %0d last %0d high %0d d %0d fp8 %0d rows %0d",
              j.cmd_first, j.part_first, j.part_last, j.pass_last, j.cmd_last, j.high, j.dcode,
              j.fp8, j.rows);
-    $display("      o %h lse %h err %0d detail %h", j.o_addr, j.lse_addr, j.err, j.err_detail);
+    $display("      o %h lse %h err %0d detail %h susp %0d resume %0d slots %0d %0d/%0d", j.o_addr,
+             j.lse_addr, j.err, j.err_detail, j.susp, j.resume, j.susp_slot, j.susp_bank,
+             j.susp_bank_slot);
   endfunction
 
   task automatic job_error(string what, ew_job_t got, ew_job_t exp_job);
@@ -449,7 +588,7 @@ module tb_sched_walker;
   function automatic bit core_match(ew_job_t a, ew_job_t e);
     return a.cmd == e.cmd && a.pass == e.pass && a.part == e.part && a.lpage == e.lpage
         && a.lpage_end == e.lpage_end && a.tok_lo == e.tok_lo && a.tok_hi == e.tok_hi
-        && a.cmd_first == e.cmd_first && a.part_first == e.part_first && a.high == e.high
+        && a.part_first == e.part_first && a.high == e.high
         && a.dcode == e.dcode && a.fp8 == e.fp8 && a.rows == e.rows && a.bt_base == e.bt_base
         && a.k_base == e.k_base && a.v_base == e.v_base && a.scale_base == e.scale_base
         && a.page_shift == e.page_shift && a.scale_shift == e.scale_shift
@@ -460,23 +599,94 @@ module tb_sched_walker;
   int n_lineerr;
   int n_abort;
   int n_early;
+  int n_stale;
+  int n_marker;
+  int n_resume;
+  int n_kept;
+  int n_none;
+  int n_guard;
 
-  task automatic check_job(ew_job_t a, longint seen);
+  // Output array model: the cut, the marker and the page completions
+  typedef struct {
+    ew_job_t job;
+    int      idx;
+  } oa_ent_t;
+
+  oa_ent_t oa_q          [$];
+  int      oa_pct;
+  int      hoist_pct;
+  int      save_delay;
+  int      marker_delay;
+  bit      susp_open;
+  exp_cmd  susp_task;
+  exp_cmd  last_susp;
+  bit      marker_at_oa;
+  bit      save_pending;
+  int      n_susp_req;
+  int      n_preempt;
+  int      n_resume_stat;
+  int      n_clear;
+
+  // Returns 1 when the job is the marker or lies after the cut
+  task automatic check_job(ew_job_t a, longint seen, output int idx, output bit stale);
     exp_cmd  c;
     ew_job_t e;
     int      j;
-    if (job_cmd_idx >= all_q.size()) begin
+    idx   = -1;
+    stale = job_stale(cut, a);
+    c     = by_slot[a.cmd];
+    if (c == null) begin
       job_error("job with no accepted command", a, a);
       return;
     end
-    c = all_q[job_cmd_idx];
-    j = c.out_count;
+    if (a.susp) begin
+      if (!stale || a.high || a.ppage_ok || a.cmd_first || a.part_last || a.cmd_last
+          || a.resume || susp_task != c) begin
+        job_error("marker fields", a, a);
+      end
+      return;
+    end
+    // A resume job that a new cut has made stale already is checked as stale
+    if (a.resume) begin
+      if (!stale) begin
+        if (!c.cleared) job_error("resume before the cut was cleared", a, a);
+        c.cleared            = 1'b0;
+        c.suspended          = 1'b0;
+        c.pages_since_resume = 0;
+        n_resume++;
+        if (c.saved && (a.susp_slot != c.slot_acc || a.susp_bank != c.slot_bank
+            || (c.slot_bank && a.susp_bank_slot != c.slot_bank_idx))) begin
+          job_error("resume slots", a, a);
+        end else if (!c.saved && a.susp_bank) begin
+          job_error("resume with a bank image that was not saved", a, a);
+        end
+      end
+      c.out_count = c.cut_idx + 1;
+    end else if (c.suspended && !stale) begin
+      job_error("job of a suspended task before its resume", a, a);
+    end
+    j   = c.out_count;
+    idx = j;
     if (j >= c.jobs.size()) begin
       job_error("job beyond the command's last page", a, a);
       return;
     end
     e = c.jobs[j];
-    if (!core_match(a, e)) job_error("job fields", a, e);
+    if (!core_match(a, e) || (a.cmd_first != (e.cmd_first && !a.resume))) begin
+      job_error("job fields", a, e);
+    end
+    // A fault taken in the cycle before the cut was registered stays with the
+    // command, and the same page would fault again on resume.
+    if (stale) begin
+      n_stale++;
+      c.out_count++;
+      if (a.err != EW_ST_OK && !c.err_seen) begin
+        c.err_seen   = 1'b1;
+        c.err_code   = a.err;
+        c.err_detail = a.err_detail;
+      end
+      return;
+    end
 
     // Pass and command ends
     if (a.cmd_last) begin
@@ -519,9 +729,6 @@ module tb_sched_walker;
     if (a.cmd_last) begin
       if (!e.cmd_last) n_early++;
       c.final_pass = int'(a.pass);
-      c.done       = 1'b1;
-      job_cmd_idx++;
-      finished++;
     end
   endtask
 
@@ -534,14 +741,21 @@ module tb_sched_walker;
       abort_fetch <= '0;
       if (wj_valid && !wj_hold) wj_seen = cycle;
       if (wj_valid && wj_ready) begin
-        exp_cmd c;
-        c = (job_cmd_idx < all_q.size()) ? all_q[job_cmd_idx] : null;
-        check_job(wj, wj_seen);
+        exp_cmd  c;
+        oa_ent_t ent;
+        int      idx;
+        bit      stale;
+        c = by_slot[wj.cmd];
+        check_job(wj, wj_seen, idx, stale);
         jobs_out++;
         last_progress = cycle;
+        ent.job = wj;
+        ent.idx = idx;
+        if (!stale || wj.susp) oa_q.push_back(ent);
 
         // Fetch-side abort a few cycles after a planned number of jobs of the command
-        if (c != null && !c.done && c.abort_after > 0 && c.out_count == c.abort_after) begin
+        if (c != null && !c.done && !stale && c.abort_after > 0 && c.out_count == c.abort_after)
+        begin
           abort_cmd   = c;
           abort_delay = $urandom_range(6);
         end
@@ -563,24 +777,228 @@ module tb_sched_walker;
   end
 
   // ===========================================================================
+  // Output array and suspend store model
+  // ===========================================================================
+
+  // Pages are accumulated in job order after a random delay. The cut is the
+  // last page of the task accumulated when the request arrives.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cut            <= '0;
+      marker_done    <= 1'b0;
+      page_done      <= 1'b0;
+      page_done_job  <= '0;
+      save_done      <= 1'b0;
+      save_slot      <= '0;
+      save_bank      <= 1'b0;
+      save_bank_slot <= '0;
+      oa_q.delete();
+      susp_open    = 1'b0;
+      susp_task    = null;
+      marker_at_oa = 1'b0;
+      save_pending = 1'b0;
+    end else begin
+      marker_done <= 1'b0;
+      page_done   <= 1'b0;
+      save_done   <= 1'b0;
+
+      if (stat_preempt) n_preempt++;
+      if (stat_resume) n_resume_stat++;
+
+      // Accumulate one page
+      if (oa_q.size() > 0 && $urandom_range(99) < oa_pct) begin
+        oa_ent_t ent;
+        exp_cmd  c;
+        ent = oa_q.pop_front();
+        c   = by_slot[ent.job.cmd];
+        if (ent.job.susp) begin
+          n_marker++;
+          marker_at_oa = 1'b1;
+          marker_delay = $urandom_range(5);
+        end else if (!job_stale(cut, ent.job) && c != null) begin
+          page_done     <= 1'b1;
+          page_done_job <= ent.job;
+          c.done_idx = ent.idx;
+          c.pages_since_resume++;
+          if (ent.job.cmd_last) begin
+            c.done = 1'b1;
+            finished++;
+          end
+        end
+      end
+
+      // Suspend request: the cut follows in the next cycle
+      if (susp_req) begin
+        exp_cmd  c;
+        ew_cut_t k;
+        n_susp_req++;
+        c = by_slot[susp_cmd];
+        if (susp_open || c == null || c.cmd.high) begin
+          $display("ERROR %0d: suspend request for cmd %0d while one is open or for no task",
+                   cycle, susp_cmd);
+          errors++;
+        end else begin
+          if (c.starve_on && (cycle - 1 - c.first_susp > longint'(starve_limit) + 2)
+              && c.model_pages < int'(starve_pages)) begin
+            $display("ERROR %0d: starved task suspended after %0d of %0d guaranteed pages", cycle,
+                     c.model_pages, starve_pages, " (timer from %0d)", c.first_susp);
+            errors++;
+          end
+          k       = '0;
+          k.valid = 1'b1;
+          k.cmd   = susp_cmd;
+          if (c.done_idx < 0) begin
+            k.none = 1'b1;
+            n_none++;
+          end else begin
+            ew_job_t d;
+            d           = c.jobs[c.done_idx];
+            k.pass      = d.pass;
+            k.lpage     = d.lpage;
+            k.part      = d.part;
+            k.part_last = d.part_last;
+            k.pass_last = d.pass_last;
+            k.cmd_last  = d.cmd_last;
+            k.kept      = c.saved && (c.done_idx == c.cut_idx);
+            if (k.kept) n_kept++;
+          end
+          cut <= k;
+          c.cut_idx   = c.done_idx;
+          c.suspended = 1'b1;
+          c.cleared   = 1'b0;
+          c.suspends++;
+          if (!c.starve_on) begin
+            c.starve_on  = 1'b1;
+            c.first_susp = cycle - 1;
+          end
+          c.rtl_suspended = 1'b1;
+          susp_open    = 1'b1;
+          susp_task    = c;
+          last_susp    = c;
+          marker_at_oa = 1'b0;
+          save_pending = !(k.none || k.kept || k.pass_last || k.cmd_last);
+          if (!k.kept) c.saved = save_pending;
+          if (save_pending) begin
+            c.slot_acc      = 2'($urandom_range(2));
+            c.slot_bank     = (k.part != 0) || k.part_last;
+            c.slot_bank_idx = 2'((int'(c.slot_acc) + 1 + $urandom_range(1)) % 3);
+          end
+          save_delay = $urandom_range(40, 2);
+          if (c.cut_idx + 1 < c.jobs.size()) c.resume_pass = int'(c.jobs[c.cut_idx+1].pass);
+        end
+      end
+
+      // Marker and save reports
+      if (susp_open && marker_at_oa) begin
+        if (marker_delay == 0) begin
+          marker_done <= 1'b1;
+          marker_at_oa = 1'b0;
+        end else begin
+          marker_delay--;
+        end
+      end
+      if (susp_open && save_pending) begin
+        if (save_delay == 0) begin
+          save_done      <= 1'b1;
+          save_slot      <= susp_task.slot_acc;
+          save_bank      <= susp_task.slot_bank;
+          save_bank_slot <= susp_task.slot_bank_idx;
+          save_pending = 1'b0;
+        end else begin
+          save_delay--;
+        end
+      end
+
+      // The scheduler ends the suspend
+      if (cut_clear) begin
+        n_clear++;
+        if (!susp_open || save_pending || marker_at_oa || (n_marker != n_clear)) begin
+          $display("ERROR %0d: cut cleared before the marker and the save were reported", cycle);
+          errors++;
+        end
+        cut <= '0;
+        susp_open = 1'b0;
+        if (susp_task != null) begin
+          exp_cmd c;
+          c = susp_task;
+          if (c.cut_idx >= 0 && c.jobs[c.cut_idx].cmd_last) begin
+            c.suspended = 1'b0;
+          end else begin
+            c.cleared         = 1'b1;
+            c.resume_pass_due = 1'b1;
+            c.pres_pass       = -1;
+          end
+        end
+        susp_task = null;
+      end
+
+      // The starvation timer of the model, cleared after guaranteed pages
+      if (page_done && !page_done_job.high && by_slot[page_done_job.cmd] != null) begin
+        by_slot[page_done_job.cmd].model_pages++;
+      end
+      if (stat_resume && last_susp != null) begin
+        if (last_susp.starve_on && (cycle - 1 - last_susp.first_susp > longint'(starve_limit))) begin
+          n_guard++;
+        end
+        last_susp.model_pages   = 0;
+        last_susp.rtl_suspended = 1'b0;
+      end
+      foreach (by_slot[s]) begin
+        if (by_slot[s] != null && by_slot[s].starve_on && !by_slot[s].rtl_suspended
+            && by_slot[s].model_pages >= int'(starve_pages)) begin
+          by_slot[s].starve_on = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Reset behaviour
   // ===========================================================================
 
   always @(posedge clk) begin
     if ($test$plusargs("trace")) begin
       if (rq_valid && rq_ready) $display("%0d RQ addr %h tag %h", cycle, rq.addr, rq.tag);
+      if (cmd_valid && cmd_ready) $display("%0d CMD slot %0d high %0d", cycle, cmd.slot, cmd.high);
+      if (pass_valid && pass_ready)
+        $display("%0d PASS cmd %0d pass %0d", cycle, pass.cmd, pass.pass);
+      if (susp_req) $display("%0d SUSP cmd %0d", cycle, susp_cmd);
+      if (cut.valid)
+        $display(
+            "%0d CUT none %0d kept %0d pass %0d lpage %0d",
+            cycle,
+            cut.none,
+            cut.kept,
+            cut.pass,
+            cut.lpage
+        );
+      if (marker_done) $display("%0d MARKER_DONE", cycle);
+      if (save_done) $display("%0d SAVE_DONE", cycle);
+      if (cut_clear) $display("%0d CUT_CLEAR", cycle);
+      if (page_done)
+        $display(
+            "%0d PAGE_DONE cmd %0d pass %0d lpage %0d last %0d",
+            cycle,
+            page_done_job.cmd,
+            page_done_job.pass,
+            page_done_job.lpage,
+            page_done_job.cmd_last
+        );
       for (int k = 0; k < 2; k++)
       if (rs_valid[k]) $display("%0d RS%0d tag %h", cycle, k, rs[k].tag);
       if (sj_valid && sj_ready)
         $display(
-            "%0d SJ cmd %0d pass %0d lpage %0d ok %0d f%0d l%0d",
+            "%0d SJ cmd %0d pass %0d lpage %0d ok %0d f%0d l%0d h%0d s%0d r%0d",
             cycle,
             sj.cmd,
             sj.pass,
             sj.lpage,
             sj.ppage_ok,
             sj.cmd_first,
-            sj.cmd_last
+            sj.cmd_last,
+            sj.high,
+            sj.susp,
+            sj.resume
         );
       if (wj_valid && wj_ready)
         $display(
@@ -667,16 +1085,18 @@ module tb_sched_walker;
   endfunction
 
   task automatic push_cmd(ew_cmd_t c, int abort_after);
-    cmd_q.push_back(c);
-    abort_plan_q.push_back(abort_after);
+    pend_cmd_t p;
+    p.cmd         = c;
+    p.abort_after = abort_after;
+    if (c.high) high_q.push_back(p);
+    else norm_q.push_back(p);
   endtask
 
   task automatic wait_idle(string phase);
     longint start;
     start         = cycle;
     last_progress = cycle;
-    while (cmd_q.size() != 0 || cmd_valid || finished != accepted
-           || pass_cmd_idx != accepted || !all_passes_in()) begin
+    while (queued() != 0 || cmd_valid || finished != accepted || !all_passes_in()) begin
       @(posedge clk);
       if (cycle - last_progress > longint'(STALL_MAX)) begin
         $display("ERROR %0d: no job for %0d cycles in %s (accepted %0d finished %0d)", cycle,
@@ -715,15 +1135,12 @@ module tb_sched_walker;
   task automatic flush_board();
     abort_cmd = null;
     all_q.delete();
-    cmd_q.delete();
-    abort_plan_q.delete();
-    job_cmd_idx  = 0;
-    pass_cmd_idx = 0;
-    accepted     = 0;
-    finished     = 0;
-    sched_cmd    = 0;
-    pres_cmd     = 0;
-    pres_pass    = 0;
+    norm_q.delete();
+    high_q.delete();
+    hoist_exp_q.delete();
+    foreach (by_slot[s]) by_slot[s] = null;
+    accepted = 0;
+    finished = 0;
   endtask
 
   task automatic do_reset(int hold);
@@ -734,7 +1151,8 @@ module tb_sched_walker;
   endtask
 
   // Random command of a given kind: 0 plain, 1 page fault, 2 line error, 3 fetch abort
-  task automatic random_cmd(int slot, int kind);
+  // Class: -1 random, 0 normal, 1 high
+  task automatic random_cmd(int slot, int kind, int cls = -1);
     ew_cmd_t c;
     int      groups;
     int      tokens;
@@ -776,11 +1194,55 @@ module tb_sched_walker;
       abort_after = $urandom_range(int'((last_page - first + 1) * ((groups * tokens + 7) / 8)), 1);
       if (abort_after > 1) abort_after--;
     end
+    if (cls >= 0) c.high = 1'(cls);
     push_cmd(c, abort_after);
   endtask
 
+  // Long normal task of several passes and partitions
+  task automatic long_normal(int kind);
+    ew_cmd_t c;
+    longint  base;
+    longint  len;
+    int      pick;
+    base = new_table();
+    len  = longint'($urandom_range(2400, 200));
+    c    = base_cmd(0, $urandom_range(8, 1), $urandom_range(8, 1), len, base);
+    c.high = 1'b0;
+    pick = $urandom_range(3);
+    if (pick == 0) c.desc.part_pages = 16'd1;
+    else if (pick == 1) c.desc.part_pages = 16'($urandom_range(7, 2));
+    else if (pick == 2) c.desc.part_pages = 16'($urandom_range(40, 8));
+    if ($urandom_range(3) == 0) set_window(c, longint'($urandom_range(int'(len), 1)));
+    fill_table(c);
+    if (kind == 1 && (len - 1) / 16 >= longint'(c.desc.first_page) + 4) begin
+      bt_mem[base+4*longint'($urandom_range(int'((len-1)/16), int'(c.desc.first_page)+4))] = '1;
+    end
+    push_cmd(c, (kind == 3) ? $urandom_range(40, 2) : 0);
+  endtask
+
+  // Short high command of one to three pages
+  task automatic short_high();
+    ew_cmd_t c;
+    longint  base;
+    base = new_table();
+    c    = base_cmd(0, $urandom_range(4, 1), 1, longint'($urandom_range(48, 1)), base);
+    c.high = 1'b1;
+    fill_table(c);
+    push_cmd(c, 0);
+  endtask
+
+  // High commands arrive at random times while the normal ones run
+  task automatic high_stream(int count, int gap_min, int gap_max);
+    for (int i = 0; i < count; i++) begin
+      repeat ($urandom_range(gap_max, gap_min)) @(posedge clk);
+      short_high();
+    end
+  endtask
+
   task automatic set_knobs(int job_pct, int pass_pct, int rd_pct, int lmin, int lmax, int rsp,
-                           int gap);
+                           int gap, int oa = 70, int hst = 60);
+    oa_pct         = oa;
+    hoist_pct      = hst;
     job_ready_pct  = job_pct;
     pass_ready_pct = pass_pct;
     rd_ready_pct   = rd_pct;
@@ -819,9 +1281,22 @@ module tb_sched_walker;
     slot        = 0;
     flush_board();
     set_knobs(80, 60, 70, 4, 40, 80, 30);
+    starve_limit  = 32'd10000;
+    starve_pages  = 16'd16;
+    n_stale       = 0;
+    n_marker      = 0;
+    n_resume      = 0;
+    n_kept        = 0;
+    n_none        = 0;
+    n_guard       = 0;
+    n_susp_req    = 0;
+    n_preempt     = 0;
+    n_resume_stat = 0;
+    n_clear       = 0;
+    high_takes    = 0;
 
     // Start high so that the assertion is an edge whatever the initial state
-    rst_n = 1'b1;
+    rst_n         = 1'b1;
     #1;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -870,7 +1345,7 @@ module tb_sched_walker;
     flush_board();
 
     // Throughput on hits, one translation per cycle
-    set_knobs(100, 100, 100, 10, 10, 100, 0);
+    set_knobs(100, 100, 100, 10, 10, 100, 0, 100);
     base = new_table();
     c    = base_cmd(0, 1, 1, 16 * 400, base);
     fill_table(c);
@@ -892,7 +1367,7 @@ module tb_sched_walker;
 
     // Read-ahead across passes: every pass restarts at the first page, so the
     // walker must move its read-ahead back instead of missing on every line
-    set_knobs(100, 100, 100, 10, 10, 100, 0);
+    set_knobs(100, 100, 100, 10, 10, 100, 0, 100);
     base = new_table();
     c    = base_cmd(0, 8, 3, 16 * 200, base);
     fill_table(c);
@@ -945,6 +1420,40 @@ module tb_sched_walker;
     check_passes("longest");
     flush_board();
 
+    // Preemption of long normal tasks by short high commands
+    set_knobs(70, 60, 70, 2, 40, 70, 10, 40, 50);
+    fork
+      for (int i = 0; i < 16; i++) long_normal(0);
+      high_stream(60, 20, 400);
+    join
+    wait_idle("preempt");
+    check_passes("preempt");
+    flush_board();
+
+    // The same with faults, line errors and fetch aborts on the normal tasks
+    set_knobs(60, 60, 70, 2, 60, 60, 10, 30, 30);
+    fork
+      for (int i = 0; i < 16; i++) long_normal(i % 4);
+      high_stream(50, 10, 300);
+    join
+    wait_idle("preempt errors");
+    check_passes("preempt errors");
+    flush_board();
+
+    // Back-to-back high commands against a short starvation limit
+    set_knobs(80, 80, 80, 2, 20, 80, 0, 50, 80);
+    starve_limit = 32'd150;
+    starve_pages = 16'd3;
+    fork
+      for (int i = 0; i < 4; i++) long_normal(0);
+      high_stream(150, 1, 30);
+    join
+    wait_idle("starve");
+    check_passes("starve");
+    starve_limit = 32'd10000;
+    starve_pages = 16'd16;
+    flush_board();
+
     // Reset in mid-traffic, then a command in the first cycle after reset
     set_knobs(70, 60, 70, 2, 60, 70, 0);
     for (int i = 0; i < 6; i++) begin
@@ -962,6 +1471,19 @@ module tb_sched_walker;
 
     $display("covered: %0d page faults, %0d line errors, %0d fetch aborts, %0d early ends",
              n_pagefault, n_lineerr, n_abort, n_early);
+    $display(
+        "covered: %0d suspends, %0d markers, %0d stale jobs, %0d resumes, %0d kept, %0d none, %0d guarded",
+        n_susp_req, n_marker, n_stale, n_resume, n_kept, n_none, n_guard);
+    if (n_preempt != n_susp_req || n_resume_stat < n_resume || n_marker != n_susp_req) begin
+      $display(
+          "ERROR: %0d preempt pulses, %0d resume pulses, %0d markers for %0d suspends and %0d resume jobs",
+          n_preempt, n_resume_stat, n_marker, n_susp_req, n_resume);
+      errors++;
+    end
+    if (n_susp_req < 20 || n_stale < 5 || n_resume < 10 || n_guard < 1 || n_none < 1) begin
+      $display("ERROR: too few preemption cases reached");
+      errors++;
+    end
     if (n_pagefault < 5 || n_lineerr < 5 || n_abort < 5 || n_early < 5) begin
       $display("ERROR: too few error cases reached");
       errors++;
