@@ -41,18 +41,26 @@ names its slot. The slot is freed when the completion record's B response
 returns. A descriptor that fails validation takes no slot. Its record is queued
 directly.
 
+The normal ring may hold at most three slots, so one is always left for the
+high class, and each ring has at most one descriptor read in flight. The high
+ring's read is chosen first, its landed descriptor is checked first, and a
+queued high command is offered to the scheduler ahead of the normal queue even
+while a normal command runs. An offered normal command is replaced by a high
+command that is queued behind it. The command processor also passes
+``STARVE_LIMIT`` and ``STARVE_PAGES`` to the scheduler.
+
 5.2 Scheduler
 -------------
 
-The scheduler takes one command at a time. For each pass of up to eight rows it
-first emits a pass request to the query loader, then one page job per page from
-the first fetched page to the last, then moves to the next pass. The first four
-jobs of every pass carry the descriptor's inline physical pages with
-``ppage_ok`` set. The first job of a command has ``cmd_first`` set, the last job
-of a pass ``pass_last``, and the last job of the command ``cmd_last``. The
-job's ``o_addr`` and ``lse_addr`` are already offset to the pass's first row
-(``o_addr + 2 x 8p x D`` and ``lse_addr + 32p``). The row's query token and head
-are stepped by counters across passes.
+The scheduler cuts one command at a time into passes and page jobs. For each
+pass of up to eight rows it first emits a pass request to the query loader,
+then one page job per page from the first fetched page to the last, then moves
+to the next pass. The first four jobs of every pass carry the descriptor's
+inline physical pages with ``ppage_ok`` set. The first job of a command has
+``cmd_first`` set, the last job of a pass ``pass_last``, and the last job of the
+command ``cmd_last``. The job's ``o_addr`` and ``lse_addr`` are already offset
+to the pass's first row (``o_addr + 2 x 8p x D`` and ``lse_addr + 32p``). The
+row's query token and head are stepped by counters across passes.
 
 A pass is cut into partitions of P pages counted from its first fetched page,
 where P is the descriptor's partition size after the command check has put
@@ -60,17 +68,78 @@ where P is the descriptor's partition size after the command check has put
 the pass one partition). ``part`` numbers the partitions of the pass, and
 ``part_first`` and ``part_last`` mark each partition's first and last page.
 
-The scheduler accepts a command only when idle, and the command's first job is
-valid two cycles after the handshake. Pass request p is presented no later than
-pass p's first job, and jobs do not wait for the pass request to be taken. The
-row counters step one row per cycle, so a pass of fewer than eight pages can
-delay the next pass request by up to eight cycles.
+A normal command is accepted only when the scheduler is idle, no high command
+waits and no task is suspended. Its first job is valid two cycles after the
+handshake. A high command is accepted whenever the one-entry high register is
+empty and the previous first-key request has been taken, even while a normal
+command is being cut into jobs. At acceptance the scheduler presents the
+first-key request (``ew_hoist_t``) with the address
+``k_base + (inline_page[0] << page_shift)``. The high command is loaded into
+the job sequencer once the sequencer is free, so high commands run one at a
+time in acceptance order. Pass request p is presented no later than pass p's
+first job, and jobs do not wait for the pass request to be taken. The row
+counters step one row per cycle, so a pass of fewer than eight pages can delay
+the next pass request by up to eight cycles.
 
 When ``abort_i`` names the running command, the scheduler turns the command's
 next job into its end job (``pass_last``, ``part_last`` and ``cmd_last`` set,
 ``ppage_ok`` clear). When the abort falls between passes, the next pass request
 is still sent and is followed by the end job, so every pass request is matched
-by a pass end downstream. An abort naming another slot is ignored.
+by a pass end downstream. An abort naming another slot is ignored, except that
+an abort of a suspended task is kept and makes its first resumed job the end
+job.
+
+5.2.1 Suspend and resume
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler keeps a record of the running task: its descriptor, whether it is
+live (cleared by ``page_done_i`` for its ``cmd_last`` page), aborted or
+suspended. A waiting high command suspends a live task that is not aborted,
+not already suspended and not inside its guaranteed pages. The suspend follows
+the steps below.
+
+#. ``susp_req_o`` pulses with ``susp_cmd_o`` two cycles after the high
+   command's acceptance. No job of the task is emitted from the cycle before.
+#. The marker job is emitted next (``susp`` set, the task's slot, its open pass
+   with ``pass_last`` set when that pass is open, otherwise its last pass).
+#. The high command is loaded and its jobs follow the marker.
+#. The cut is taken from ``cut_i`` while it is valid. ``cut_clear_o`` pulses
+   once ``marker_done_i`` and ``save_done_i`` have been seen. ``save_done_i`` is
+   not awaited when the cut has ``none``, ``kept``, ``pass_last`` or
+   ``cmd_last`` set. The slots reported with ``save_done_i`` are kept for the
+   resume, and a ``kept`` cut leaves the slots of the earlier save in place.
+
+A task whose cut has ``cmd_last`` set is complete and is not resumed. Otherwise
+the task is reloaded from its saved descriptor when the cut is cleared, the
+sequencer is idle, and no high command waits in the scheduler or is offered by
+the command processor. The resume point is formed from the cut as the table
+below gives.
+
+==========================  ================  ================  =====================
+cut                         pass              first page        partition
+==========================  ================  ================  =====================
+``none``                    0                 first fetched     0
+``pass_last``               ``pass + 1``      first fetched     0
+``part_last``               ``pass``          ``lpage + 1``     ``part + 1``
+other                       ``pass``          ``lpage + 1``     ``part``
+==========================  ================  ================  =====================
+
+Earlier passes are skipped at the pace of the row counters (nine cycles each),
+with the pass addresses stepped as for an emitted pass, and the page index within the
+partition is ``lpage + 1 - first - part x P`` from a product formed while the
+task is suspended. The resumed pass is requested again, and its first job has
+``resume`` set, ``cmd_first`` clear, ``susp_slot``, and ``susp_bank`` with
+``susp_bank_slot`` when a bank image was saved.
+
+The starvation timer counts cycles from the task's first suspension and is
+cleared when ``page_done_i`` has reported ``STARVE_PAGES`` pages of the task
+since its last resume, or when the task ends. While the timer exceeds
+``STARVE_LIMIT`` the task resumes even with a high command waiting, and a task
+that is running with an expired timer cannot be suspended. A waiting high
+command then holds the task's jobs after ``STARVE_PAGES`` jobs since the
+resume, and the suspend follows once those pages are complete. A
+``STARVE_PAGES`` of 0 gives no guaranteed pages. ``stat_preempt_o`` pulses for
+every suspend and ``stat_resume_o`` for every resume.
 
 5.3 Block-table walker
 ----------------------
@@ -88,7 +157,17 @@ and n + 2 when they lie within the pass (``lpage_end``).
 The cache is direct-mapped by line number modulo the line count, and each
 line has at most one fill outstanding. A line whose fill was dropped is filled
 again only after that fill lands. Every pass's first job starts the reads from
-the line of its fifth page. The walker adds two cycles of latency.
+the line of its fifth page, and the read-ahead moves back to the line of the
+job being translated when that line was passed over while its cache slot was
+busy. The walker adds two cycles of latency.
+
+A job that ``ew_pkg::job_stale`` marks against ``cut_i`` (a job after the cut,
+or the suspend marker) is forwarded unchanged, with no line read, no fault and
+no change to the read-ahead. A ``resume`` job is treated like the first job of
+a command for the cache (every line invalid) but keeps any error the slot has
+taken. Its read-ahead starts at its own line when it is past the inline pages.
+A job translated in the cycle before the cut is registered can still fault,
+and the same page faults again when the task resumes.
 
 An all-ones entry, or an error response on the line read, makes the job a
 fault: ``err`` is set to page fault (detail: the logical page) or read error

@@ -46,33 +46,47 @@ never low.
 2.3 Preemption and the suspend store
 ------------------------------------
 
-This section specifies preemption. It is not built in this release (section
-10), and high-class commands are served ahead of queued normal commands without
-suspending a running one.
+The running task is the most recently accepted normal command whose last page
+has not yet been accumulated by the output array. When a high-class command is
+accepted while a running task exists, the scheduler suspends the task at the
+next page boundary. It stops emitting the task's jobs at once, asks the output
+array for the suspend point (the cut) and emits one suspend marker job behind
+the task's last job. The cut is the page whose values the output array is
+accumulating, or the last page it finished when it is between pages. Jobs of
+the task after the cut are stale. Every unit passes a stale job on without work
+(the walker without translation, the fetch engine without reads), their beats
+land and are dropped, and their staging units are freed at once. The high
+command's first key burst is requested at acceptance from its first inline
+page and issues from a tracker entry reserved for the high class.
 
-When a high-class descriptor is accepted while a normal task runs, the
-scheduler fixes the suspend point at the page whose values the output array is
-accumulating, or at the last page it finished when it is between pages. Reads of
-later pages become stale at once: their beats land and are dropped, and their
-staging slots are freed. The high command's first key read uses its first
-inline page and a tracker entry reserved for the high class. The output array
-finishes the suspend-point page, and merge and finalize saves the accumulators,
-the merge bank when the task has finished partitions, and each row's m and l
-into the three-slot suspend store. The normal task resumes after the last queued
-high command, restores its images, refetches its query and its pages from the
-page after the suspend point, and produces the same bits as an uninterrupted
-run.
+The output array finishes the cut page. Merge and finalize then moves the
+accumulators, the merge bank when the pass has merged a partition, and each
+row's softmax state into the three-slot suspend store. Nothing is saved when no
+page of the task had been accumulated, when the cut page ends a pass, or when
+the store already holds the images of the same cut. The suspend ends when the
+marker has reached the output array and the save is complete. Only the marker
+and high-class jobs leave the scheduler until then.
 
-A suspended task must not starve. Its suspension timer starts at its first
-suspension and keeps running across resumes that complete no page. When the
-timer passes ``STARVE_LIMIT`` the task resumes ahead of the next queued high
-command and completes ``STARVE_PAGES`` pages before it can be suspended again.
-The timer is cleared only when those pages are complete. A high command accepted
-during those pages lands its first key burst in a dedicated 256-byte buffer
-outside the staging slots, so its first read still issues within the bound, and
-its remaining page reads issue only after the guaranteed pages have been
-fetched. This keeps the slots, which are allocated in fetch order and freed in
-consumption order, from holding a page that cannot be consumed.
+High commands run one at a time in acceptance order and are never suspended.
+The task resumes once no high command is running or queued. It refetches the
+query of the pass it was in and restarts from the page after the cut (from the
+next pass when the cut page ended a pass, and from the first pass when nothing
+had been accumulated). Its first job carries ``resume`` and the store slots of
+its images, and the softmax unit and the output array restore the images when
+that job reaches them. A resumed task produces the same bits as an
+uninterrupted one, because partitions depend only on the descriptor and every
+merge is done in the same order.
+
+A suspended task must not starve. Its timer starts at its first suspension,
+keeps running across resumes, and is cleared once the task has completed
+``STARVE_PAGES`` pages after a resume. When the timer passes ``STARVE_LIMIT``
+cycles the task resumes ahead of the next queued high command, and it cannot be
+suspended again until it has completed ``STARVE_PAGES`` pages after that
+resume. A high command accepted during those pages still has its first key
+burst issued at once into a dedicated 256-byte buffer outside the staging
+slots. Its jobs follow the guaranteed pages, which keeps the slots, allocated
+in fetch order and freed in consumption order, from holding a page that cannot
+be consumed. ``STAT_PREEMPT`` counts suspends and ``STAT_RESUME`` counts resumes.
 
 2.4 Split-K partitions
 ----------------------
