@@ -60,7 +60,9 @@ module ew_fp8_scale
   logic       [$clog2(QUEUE+1)-1:0] queue_count;
   logic       [      EW_ADDR_W-1:0] entry_addr;
 
-  assign page_room_o = queue_ready;
+  // A record slot is not reused while its scale read is out, because a stale
+  // page retires without waiting for it.
+  assign page_room_o = queue_ready && !(want_q[page_index_i] && !landed_q[page_index_i]);
   assign entry_addr  = page_scale_base_i + (EW_ADDR_W'(page_ppage_i) << page_scale_shift_i);
 
   always_comb begin

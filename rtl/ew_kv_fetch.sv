@@ -23,6 +23,12 @@ module ew_kv_fetch
     output logic job_ready_o,
     input  job_t job_i,
 
+    // Suspend cut and first key read of a high command
+    input  ew_cut_t   cut_i,
+    input  logic      hoist_valid_i,
+    output logic      hoist_ready_o,
+    input  ew_hoist_t hoist_i,
+
     // Read clients
     input  logic    [EW_CLIENTS-1:0]      cl_req_valid_i,
     output logic    [EW_CLIENTS-1:0]      cl_req_ready_o,
@@ -101,6 +107,14 @@ module ew_kv_fetch
     end
   end
 
+  logic                 first_valid;
+  logic [ EW_CMD_W-1:0] first_cmd;
+  logic [EW_ADDR_W-1:0] first_kaddr;
+  logic [EW_UNIT_W-1:0] first_unit;
+  logic                 first_need;
+  logic                 first_take;
+  logic                 first_skip;
+
   ew_kv_fetch_plan #(
       .CFG         (CFG),
       .job_t       (job_t),
@@ -120,9 +134,158 @@ module ew_kv_fetch
       .blk_o       (blk),
       .blk_ready_i (&blk_ready),
       .blk_idle_i  (&blk_empty),
-      .abort_i     (abort_o),
-      .abort_resp_i(abort_resp)
+      .abort_i      (abort_o),
+      .abort_resp_i (abort_resp),
+      .cut_i        (cut_i),
+      .first_valid_o(first_valid),
+      .first_cmd_o  (first_cmd),
+      .first_kaddr_o(first_kaddr),
+      .first_unit_o (first_unit),
+      .first_need_o (first_need),
+      .first_take_o (first_take),
+      .first_skip_i (first_skip)
   );
+
+  // ===========================================================================
+  // Read-ahead key buffer
+  // ===========================================================================
+
+  localparam int unsigned HOIST_BEATS = EW_BURST_B / (EW_DATA_W / 8);
+
+  logic                                  hoist_busy_q;
+  logic                                  hoist_sent_q;
+  logic                                  hoist_landed_q;
+  logic                                  hoist_bound_q;
+  logic                                  hoist_drop_q;
+  logic                                  hoist_stale_q;
+  logic          [        EW_CMD_W-1:0]  hoist_cmd_q;
+  logic          [       EW_ADDR_W-1:0]  hoist_addr_q;
+  logic          [       EW_UNIT_W-1:0]  hoist_unit_q;
+  logic          [                 1:0]  hoist_count_q;
+  logic          [                 1:0]  hoist_resp_q;
+  logic          [                 1:0]  hoist_replay_q;
+  logic          [HOIST_BEATS-1:0][EW_DATA_W-1:0] hoist_buf_q;
+  logic          [        EW_SLOTS-1:0]  hoist_seen_q;
+
+  logic                                  hoist_take;
+  logic                                  hoist_keep;
+  logic                                  hoist_ar_valid;
+  logic                                  hoist_ar_ready;
+  logic                                  hoist_beat;
+  logic                                  hoist_last;
+  logic          [                 1:0]  hoist_beat_resp;
+  logic          [       EW_DATA_W-1:0]  hoist_data;
+  logic                                  hoist_match;
+  logic                                  hoist_bind;
+  logic                                  hoist_unbind;
+  logic                                  replay_valid;
+  logic                                  replay_ready;
+  logic                                  replay_stale;
+  logic                                  replay_end;
+  logic                                  hoist_free;
+  logic                                  hoist_late;
+  logic                                  run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // A request whose first job has already gone by is taken and dropped, so a
+  // late request never holds the buffer.
+  assign hoist_ready_o  = run_q && !hoist_busy_q;
+  assign hoist_take     = hoist_valid_i && hoist_ready_o;
+  assign hoist_late     = first_take && first_valid && !hoist_match;
+  assign hoist_keep     = hoist_take && !hoist_seen_q[hoist_i.cmd]
+                          && !(hoist_late && (first_cmd == hoist_i.cmd));
+  assign hoist_ar_valid = hoist_busy_q && !hoist_sent_q;
+
+  assign hoist_match    = hoist_busy_q && !hoist_bound_q && !hoist_drop_q && first_valid
+                          && (first_cmd == hoist_cmd_q);
+  assign first_skip     = hoist_match && first_need && (first_kaddr == hoist_addr_q);
+  assign hoist_bind     = first_take && first_skip;
+  assign hoist_unbind   = first_take && hoist_match && !first_skip;
+
+  assign replay_valid   = hoist_busy_q && hoist_bound_q && hoist_landed_q;
+  assign replay_stale   = hoist_stale_q || abort_o[hoist_cmd_q];
+  assign replay_end     = replay_valid && replay_ready && (hoist_replay_q == 2'(HOIST_BEATS - 1));
+  assign hoist_free     = replay_end || (hoist_busy_q && hoist_drop_q && hoist_landed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hoist_busy_q   <= 1'b0;
+      hoist_sent_q   <= 1'b0;
+      hoist_landed_q <= 1'b0;
+      hoist_bound_q  <= 1'b0;
+      hoist_drop_q   <= 1'b0;
+      hoist_stale_q  <= 1'b0;
+      hoist_count_q  <= '0;
+      hoist_resp_q   <= '0;
+      hoist_replay_q <= '0;
+      hoist_seen_q   <= '0;
+    end else begin
+      if (hoist_keep) begin
+        hoist_busy_q   <= 1'b1;
+        hoist_sent_q   <= 1'b0;
+        hoist_landed_q <= 1'b0;
+        hoist_bound_q  <= 1'b0;
+        hoist_drop_q   <= 1'b0;
+        hoist_stale_q  <= 1'b0;
+        hoist_count_q  <= '0;
+        hoist_resp_q   <= EW_RESP_OKAY;
+        hoist_replay_q <= '0;
+      end else if (hoist_free) begin
+        hoist_busy_q <= 1'b0;
+      end
+      if (hoist_ar_valid && hoist_ar_ready) begin
+        hoist_sent_q <= 1'b1;
+      end
+      if (hoist_beat) begin
+        hoist_count_q <= hoist_count_q + 2'd1;
+        if (hoist_beat_resp > hoist_resp_q) begin
+          hoist_resp_q <= hoist_beat_resp;
+        end
+        if (hoist_last) begin
+          hoist_landed_q <= 1'b1;
+        end
+      end
+      if (hoist_bind) begin
+        hoist_bound_q <= 1'b1;
+      end
+      if (hoist_unbind) begin
+        hoist_drop_q <= 1'b1;
+      end
+      if ((hoist_bound_q || hoist_bind) && abort_o[hoist_cmd_q]) begin
+        hoist_stale_q <= 1'b1;
+      end
+      if (replay_valid && replay_ready) begin
+        hoist_replay_q <= hoist_replay_q + 2'd1;
+      end
+      for (int c = 0; c < EW_SLOTS; c++) begin
+        if (hoist_take && (hoist_i.cmd == EW_CMD_W'(c))) begin
+          hoist_seen_q[c] <= 1'b0;
+        end else if (hoist_late && (first_cmd == EW_CMD_W'(c))) begin
+          hoist_seen_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hoist_keep) begin
+      hoist_cmd_q  <= hoist_i.cmd;
+      hoist_addr_q <= hoist_i.addr;
+    end
+    if (hoist_bind) begin
+      hoist_unit_q <= first_unit;
+    end
+    if (hoist_beat) begin
+      hoist_buf_q[hoist_count_q] <= hoist_data;
+    end
+  end
 
   // ===========================================================================
   // Client arbitration
@@ -153,6 +316,21 @@ module ew_kv_fetch
 
   logic [1:0][EW_CLIENTS-1:0] rsp_valid;
   logic [1:0]                 trk_stall;
+  logic [1:0]                 port_hoist_ready;
+  logic [1:0]                 port_hoist_beat;
+  logic [1:0]                 port_hoist_last;
+  logic [1:0][           1:0] port_hoist_resp;
+  logic [1:0][EW_DATA_W-1:0]  port_hoist_data;
+  logic [1:0]                 port_replay_ready;
+
+  // The read-ahead burst and its replay use port 0, the port of a key
+  // block's first unit
+  assign hoist_ar_ready  = port_hoist_ready[0];
+  assign hoist_beat      = port_hoist_beat[0];
+  assign hoist_last      = port_hoist_last[0];
+  assign hoist_beat_resp = port_hoist_resp[0];
+  assign hoist_data      = port_hoist_data[0];
+  assign replay_ready    = port_replay_ready[0];
 
   for (genvar p = 0; p < 2; p++) begin : g_port
     ew_rd_mgr #(
@@ -175,6 +353,23 @@ module ew_kv_fetch
         .cl_ready_o        (port_cl_ready[p]),
         .abort_i           (abort_o),
         .abort_code_i      (abort_code),
+        .cut_i             (cut_i),
+        .hoist_ar_valid_i  ((p == 0) && hoist_ar_valid),
+        .hoist_ar_ready_o  (port_hoist_ready[p]),
+        .hoist_ar_addr_i   (hoist_addr_q),
+        .hoist_ar_cmd_i    (hoist_cmd_q),
+        .hoist_beat_o      (port_hoist_beat[p]),
+        .hoist_last_o      (port_hoist_last[p]),
+        .hoist_resp_o      (port_hoist_resp[p]),
+        .hoist_data_o      (port_hoist_data[p]),
+        .replay_valid_i    ((p == 0) && replay_valid),
+        .replay_ready_o    (port_replay_ready[p]),
+        .replay_unit_i     (hoist_unit_q),
+        .replay_beat_i     (hoist_replay_q),
+        .replay_data_i     (hoist_buf_q[hoist_replay_q]),
+        .replay_resp_i     (hoist_resp_q),
+        .replay_stale_i    (replay_stale),
+        .replay_cmd_i      (hoist_cmd_q),
         .arid_o            (arid_o[p]),
         .araddr_o          (araddr_o[p]),
         .arlen_o           (arlen_o[p]),
@@ -257,6 +452,21 @@ module ew_kv_fetch
   a_stage_free_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (32'(stage_free_q[0]) == 32'(u_plan.kfree_q)) && (32'(stage_free_q[1]) == 32'(u_plan.vfree_q)));
+  a_hoist_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hoist_free |-> hoist_busy_q && (hoist_bound_q != hoist_drop_q));
+  a_replay_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    replay_end |=> !hoist_busy_q);
+  a_hoist_landed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hoist_beat |-> hoist_busy_q && hoist_sent_q && !hoist_landed_q);
+  a_hoist_bind_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (hoist_bind || hoist_unbind) |->
+    !hoist_bound_q && !hoist_drop_q);
+  a_hoist_unused_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !port_hoist_beat[1] && !port_hoist_ready[1]);
   a_abort_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (abort_o != '0) |=> (abort_o & $past(
       abort_o

@@ -34,7 +34,19 @@ module ew_kv_fetch_plan
 
     // Page burst errors
     input logic [EW_SLOTS-1:0] abort_i,
-    input logic [         1:0] abort_resp_i
+    input logic [         1:0] abort_resp_i,
+
+    // Suspend cut
+    input ew_cut_t cut_i,
+
+    // First job of a high command, against the read-ahead buffer
+    output logic                 first_valid_o,
+    output logic [ EW_CMD_W-1:0] first_cmd_o,
+    output logic [EW_ADDR_W-1:0] first_kaddr_o,
+    output logic [EW_UNIT_W-1:0] first_unit_o,
+    output logic                 first_need_o,
+    output logic                 first_take_o,
+    input  logic                 first_skip_i
 );
 
   localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
@@ -170,7 +182,11 @@ module ew_kv_fetch_plan
   logic                 k_cand;
   logic                 k_push;
 
-  assign need  = alloc_ok_q && !alloc_aborted;
+  logic alloc_cut;
+
+  // Jobs after the cut and the suspend marker issue no read
+  assign alloc_cut = job_stale(cut_i, alloc_job_q) || alloc_job_q.susp;
+  assign need      = alloc_ok_q && !alloc_aborted && !alloc_cut;
   assign space = (kfree_q >= FREE_W'(alloc_units_q)) && (vfree_q >= FREE_W'(alloc_units_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,6 +228,8 @@ module ew_kv_fetch_plan
     kblk.side       = 1'b0;
     kblk.cmd        = alloc_cmd;
     kblk.high       = alloc_job_q.high;
+    kblk.pass       = alloc_job_q.pass;
+    kblk.lpage      = alloc_job_q.lpage;
     kblk.addr       = alloc_kaddr_q;
     kblk.unit       = khead_q;
     kblk.unit_count = alloc_units_q;
@@ -220,7 +238,16 @@ module ew_kv_fetch_plan
     vblk.side       = 1'b1;
     vblk.addr       = alloc_vaddr_q;
     vblk.unit       = vhead_q;
+
+    kblk.skip       = first_skip_i;
   end
+
+  assign first_valid_o = alloc_valid_q && alloc_job_q.cmd_first && alloc_job_q.high;
+  assign first_cmd_o   = alloc_cmd;
+  assign first_kaddr_o = alloc_kaddr_q;
+  assign first_unit_o  = khead_q;
+  assign first_need_o  = need;
+  assign first_take_o  = alloc_take;
 
   assign k_cand     = alloc_valid_q && need && space && rec_ready && !vdue_valid_q;
   assign k_push     = k_cand && blk_ready_i;
@@ -337,6 +364,11 @@ module ew_kv_fetch_plan
   a_first_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (alloc_take && alloc_job_q.cmd_first) |-> !open_q[alloc_cmd]);
+  a_skip_high_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (k_cand && first_skip_i) |-> first_valid_o && need);
+  a_no_cut_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k_push |-> !alloc_cut);
   a_ring_pow2 :
   assert property (@(posedge clk_i)
     ((RING_UNITS & (RING_UNITS - 1)) == 0) && (RING_UNITS <= (1 << EW_UNIT_W)));

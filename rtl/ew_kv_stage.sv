@@ -29,6 +29,9 @@ module ew_kv_stage
     output logic        [1:0]      stage_free_valid_o,
     output logic        [1:0][5:0] stage_free_units_o,
 
+    // Suspend cut
+    input ew_cut_t cut_i,
+
     // FP8 scale reads
     output logic          scale_req_valid_o,
     input  logic          scale_req_ready_i,
@@ -199,6 +202,7 @@ module ew_kv_stage
         .rec_dcode_i     (rec.job.dcode),
         .rec_fp8_i       (rec.job.fp8),
         .rec_err_ok_i    (rec.job.err == EW_ST_OK),
+        .rec_stale_i     (job_stale(cut_i, rec.job) || rec.job.susp),
         .rec_hold_i      ((s == KEYS) && key_hold),
         .rec_bad_i       ((s == KEYS) && key_bad),
         .rec_resp_i      ((s == KEYS) ? key_resp : 2'b00),

@@ -30,6 +30,7 @@ module ew_kv_stage_side
     input  logic [          1:0] rec_dcode_i,
     input  logic                 rec_fp8_i,
     input  logic                 rec_err_ok_i,
+    input  logic                 rec_stale_i,
     input  logic                 rec_hold_i,
     input  logic                 rec_bad_i,
     input  logic [          1:0] rec_resp_i,
@@ -102,8 +103,11 @@ module ew_kv_stage_side
         resp_hi_q <= resp_hi_q & ~page_units;
         resp_lo_q <= resp_lo_q & ~page_units;
       end
+      // A burst that was out when the cut came can finish as its stale page
+      // is released, so its done is masked off the freed units.
       for (int p = 0; p < 2; p++) begin
-        if (done_valid_i[p] && done_i[p].side == SIDE) begin
+        if (done_valid_i[p] && done_i[p].side == SIDE &&
+            !(release_page && page_units[done_i[p].unit[UNIT_W-1:0]])) begin
           done_q[done_i[p].unit[UNIT_W-1:0]] <= 1'b1;
           bad_q[done_i[p].unit[UNIT_W-1:0]] <= done_i[p].stale || (done_i[p].resp != EW_RESP_OKAY);
           resp_hi_q[done_i[p].unit[UNIT_W-1:0]] <= done_i[p].resp[1];
@@ -145,6 +149,8 @@ module ew_kv_stage_side
   logic [       1:0] conflict;
   logic              s1_ready;
   logic              issue;
+  logic              cut_token;
+  logic              load;
 
   // Reduced builds use fewer unit bits
   logic              unused_unit;
@@ -205,8 +211,13 @@ module ew_kv_stage_side
     end
   end
 
-  assign issue = rec_valid && tok_ready && !rec_hold_i && (nodata || !(|conflict)) && s1_ready;
-  assign release_page = issue && last_chunk && last_tok && !empty_page;
+  // A stale page ends with one nodata token 15 in place of its remaining
+  // tokens, once any token it has started is finished, and needs no data.
+  assign cut_token = rec_valid && rec_stale_i && (chunk_q == '0) && s1_ready;
+  assign issue = rec_valid && !cut_token && tok_ready && !rec_hold_i && (nodata || !(|conflict))
+                 && s1_ready;
+  assign load = issue || cut_token;
+  assign release_page = ((issue && last_chunk && last_tok) || cut_token) && !empty_page;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,6 +226,10 @@ module ew_kv_stage_side
       chunk_q     <= '0;
       tok_bad_q   <= 1'b0;
       tok_resp_q  <= '0;
+    end else if (cut_token) begin
+      issue_ptr_q <= issue_ptr_q + 1'b1;
+      tok_q       <= '0;
+      chunk_q     <= '0;
     end else if (issue) begin
       tok_bad_q  <= chunk_bad;
       tok_resp_q <= chunk_resp;
@@ -282,6 +297,7 @@ module ew_kv_stage_side
   // Read data is held in the macros while this stage waits, because no read
   // issues until it moves on.
   logic              s1_valid_q;
+  logic              s1_cut_q;
   logic [       3:0] s1_tok_q;
   logic [       1:0] s1_chunk_q;
   logic              s1_tok_end_q;
@@ -302,24 +318,25 @@ module ew_kv_stage_side
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else if (s1_ready) begin
-      s1_valid_q <= issue;
+      s1_valid_q <= load;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue && s1_ready) begin
-      s1_tok_q       <= tok_q;
-      s1_chunk_q     <= chunk_q;
-      s1_tok_end_q   <= last_chunk;
-      s1_page_end_q  <= last_chunk && last_tok;
-      s1_nodata_q    <= nodata;
-      s1_err_q       <= nodata && rec_err_ok_i;
-      s1_detail_q    <= empty_page ? 2'b00 : chunk_resp;
+    if (load && s1_ready) begin
+      s1_tok_q       <= cut_token ? LAST_TOK : tok_q;
+      s1_chunk_q     <= cut_token ? 2'((3'd1 << rec_dcode_i) - 3'd1) : chunk_q;
+      s1_tok_end_q   <= last_chunk || cut_token;
+      s1_page_end_q  <= (last_chunk && last_tok) || cut_token;
+      s1_nodata_q    <= nodata || cut_token;
+      s1_err_q       <= nodata && rec_err_ok_i && !cut_token;
+      s1_detail_q    <= (empty_page || cut_token) ? 2'b00 : chunk_resp;
       s1_fp8_q       <= fp8;
       s1_select_q    <= read_beat[2:0];
       s1_tok_beat_q  <= tok_beat;
       s1_tok_beats_q <= tok_beats;
       s1_units_q     <= rec_units_i;
+      s1_cut_q       <= cut_token;
     end
   end
 
@@ -393,6 +410,7 @@ module ew_kv_stage_side
   // ===========================================================================
 
   logic                  s2_valid_q;
+  logic                  s2_cut_q;
   logic      [      3:0] s2_tok_q;
   logic      [      1:0] s2_chunk_q;
   logic                  s2_tok_end_q;
@@ -430,6 +448,7 @@ module ew_kv_stage_side
       s2_detail_q   <= s1_detail_q;
       s2_kexp_q     <= s1_kexp;
       s2_units_q    <= s1_units_q;
+      s2_cut_q      <= s1_cut_q;
       s2_data_q     <= s1_data;
     end
   end
@@ -480,13 +499,18 @@ module ew_kv_stage_side
     end
   end
 
+  a_cut_token_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (out_valid_o && s2_cut_q) |-> (next_chunk_q == '0) && (s2_tok_q == LAST_TOK) && s2_tok_end_q
+                                  && s2_page_end_q && s2_nodata_q && !s2_err_q);
+
   for (genvar p = 0; p < 2; p++) begin : g_done_checks
     a_done_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (done_valid_i[p] && done_i[p].side == SIDE) |-> !done_q[done_i[p].unit[UNIT_W-1:0]]);
     a_done_not_released :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (done_valid_i[p] && done_i[p].side == SIDE && release_page) |->
+      (done_valid_i[p] && done_i[p].side == SIDE && release_page && !cut_token) |->
       !page_units[done_i[p].unit[UNIT_W-1:0]]);
   end
 
@@ -511,7 +535,7 @@ module ew_kv_stage_side
 
   a_token_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o |-> (s2_tok_q == next_tok_q && s2_chunk_q == next_chunk_q));
+    (out_valid_o && !s2_cut_q) |-> (s2_tok_q == next_tok_q && s2_chunk_q == next_chunk_q));
 
   a_retire_behind_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

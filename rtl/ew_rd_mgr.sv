@@ -29,8 +29,29 @@ module ew_rd_mgr
     input  logic    [EW_CL_W-1:0] cl_client_i,
     output logic                  cl_ready_o,
 
-    input logic [EW_SLOTS-1:0]      abort_i,
-    input logic [EW_SLOTS-1:0][1:0] abort_code_i,
+    input logic    [EW_SLOTS-1:0]      abort_i,
+    input logic    [EW_SLOTS-1:0][1:0] abort_code_i,
+    input ew_cut_t                     cut_i,
+
+    // Read-ahead key burst, issued ahead of every other read of this port
+    input  logic                 hoist_ar_valid_i,
+    output logic                 hoist_ar_ready_o,
+    input  logic [EW_ADDR_W-1:0] hoist_ar_addr_i,
+    input  logic [ EW_CMD_W-1:0] hoist_ar_cmd_i,
+    output logic                 hoist_beat_o,
+    output logic                 hoist_last_o,
+    output logic [          1:0] hoist_resp_o,
+    output logic [EW_DATA_W-1:0] hoist_data_o,
+
+    // Replay of the read-ahead buffer into a staging unit
+    input  logic                 replay_valid_i,
+    output logic                 replay_ready_o,
+    input  logic [EW_UNIT_W-1:0] replay_unit_i,
+    input  logic [          1:0] replay_beat_i,
+    input  logic [EW_DATA_W-1:0] replay_data_i,
+    input  logic [          1:0] replay_resp_i,
+    input  logic                 replay_stale_i,
+    input  logic [ EW_CMD_W-1:0] replay_cmd_i,
 
     // AR channel
     output logic [  EW_ID_W-1:0] arid_o,
@@ -143,12 +164,21 @@ module ew_rd_mgr
   logic [ EW_CMD_W-1:0] gen_cmd_q;
   logic                 gen_high_q;
   logic                 gen_stale_q;
+  logic [EW_PASS_W-1:0] gen_pass_q;
+  logic [EW_LPAGE_W-1:0] gen_lpage_q;
+  logic                 gen_drop;
+  logic                 gen_skip;
   logic                 gen_load;
   logic                 page_go;
   logic                 client_go;
 
-  // This port takes every other burst of a block, starting at unit PORT
-  assign gen_load  = (queue_count_q != '0) && (!gen_valid_q || (page_go && (gen_left_q == 5'd1)));
+  // This port takes every other burst of a block, starting at unit PORT. A
+  // block cut off by a suspend is dropped whole, with no AR, since the
+  // staging buffer frees its units without waiting for data.
+  assign gen_drop  = gen_valid_q && cut_drop(cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q);
+  assign gen_skip  = queue_head.skip && (PORT == 0);
+  assign gen_load  = (queue_count_q != '0) &&
+                     (!gen_valid_q || gen_drop || (page_go && (gen_left_q == 5'd1)));
   assign queue_pop = gen_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,19 +186,24 @@ module ew_rd_mgr
       gen_valid_q <= 1'b0;
     end else if (gen_load) begin
       gen_valid_q <= 1'b1;
-    end else if (page_go && (gen_left_q == 5'd1)) begin
+    end else if (gen_drop || (page_go && (gen_left_q == 5'd1))) begin
       gen_valid_q <= 1'b0;
     end
   end
 
+  // The read-ahead burst is the first unit of its key block, on port 0
   always_ff @(posedge clk_i) begin
     if (gen_load) begin
-      gen_addr_q  <= queue_head.addr | EW_ADDR_W'(PORT * EW_BURST_B);
-      gen_unit_q  <= (queue_head.unit + EW_UNIT_W'(PORT)) & RING_MASK;
-      gen_left_q  <= queue_head.unit_count[5:1];
+      gen_addr_q  <= (queue_head.addr | EW_ADDR_W'(PORT * EW_BURST_B))
+                     + (gen_skip ? EW_ADDR_W'(STEP_B) : '0);
+      gen_unit_q  <= (queue_head.unit + EW_UNIT_W'(PORT) + (gen_skip ? EW_UNIT_W'(2) : '0))
+                     & RING_MASK;
+      gen_left_q  <= queue_head.unit_count[5:1] - 5'(gen_skip);
       gen_side_q  <= queue_head.side;
       gen_cmd_q   <= queue_head.cmd;
       gen_high_q  <= queue_head.high;
+      gen_pass_q  <= queue_head.pass;
+      gen_lpage_q <= queue_head.lpage;
       gen_stale_q <= queue_head.stale || abort_i[queue_head.cmd];
     end else begin
       if (page_go) begin
@@ -190,26 +225,34 @@ module ew_rd_mgr
   logic                        trk_free_ok;
   logic          [EW_ID_W-1:0] trk_free_idx;
   logic                        trk_normal_ok;
+  logic                        trk_high_ok;
   ew_trk_entry_t               alloc_entry;
   logic                        ar_valid_q;
+  logic                        hoist_go;
 
-  // Clients are normal class and win over page data at this port
-  assign ar_free = !ar_valid_q || arready_i;
-  assign cl_ready_o = ar_free && trk_normal_ok;
-  assign client_go = cl_valid_i && cl_ready_o;
-  assign page_go    = gen_valid_q && ar_free && !client_go &&
-                      (gen_high_q ? trk_free_ok : trk_normal_ok);
+  // The read-ahead burst goes first. Clients are normal class and win over
+  // page data at this port.
+  assign ar_free          = !ar_valid_q || arready_i;
+  assign hoist_go         = hoist_ar_valid_i && ar_free && trk_free_ok;
+  assign hoist_ar_ready_o = hoist_go;
+  assign cl_ready_o       = ar_free && trk_normal_ok && !hoist_ar_valid_i;
+  assign client_go        = cl_valid_i && cl_ready_o;
+  assign page_go          = gen_valid_q && ar_free && !client_go && !hoist_ar_valid_i && !gen_drop
+                            && (gen_high_q ? trk_high_ok : trk_normal_ok);
 
   always_comb begin
     alloc_entry        = '0;
-    alloc_entry.page   = !client_go;
+    alloc_entry.page   = page_go;
+    alloc_entry.hoist  = hoist_go;
     alloc_entry.client = cl_client_i;
     alloc_entry.tag    = cl_req_i.tag;
-    alloc_entry.high   = !client_go && gen_high_q;
+    alloc_entry.high   = hoist_go || (page_go && gen_high_q);
     alloc_entry.side   = gen_side_q;
     alloc_entry.unit   = gen_unit_q;
-    alloc_entry.cmd    = gen_cmd_q;
-    alloc_entry.stale  = !client_go && gen_stale_q;
+    alloc_entry.cmd    = hoist_go ? hoist_ar_cmd_i : gen_cmd_q;
+    alloc_entry.pass   = gen_pass_q;
+    alloc_entry.lpage  = gen_lpage_q;
+    alloc_entry.stale  = page_go && gen_stale_q;
     alloc_entry.len    = client_go ? cl_req_i.len : PAGE_LEN;
   end
 
@@ -217,7 +260,7 @@ module ew_rd_mgr
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
     end else if (ar_free) begin
-      ar_valid_q <= client_go || page_go;
+      ar_valid_q <= hoist_go || client_go || page_go;
     end
   end
 
@@ -226,13 +269,13 @@ module ew_rd_mgr
   logic [EW_CMD_W-1:0] ar_cmd_q;
 
   always_ff @(posedge clk_i) begin
-    if (client_go || page_go) begin
-      arid_o   <= trk_free_idx;
-      araddr_o <= client_go ? cl_req_i.addr : gen_addr_q;
-      arlen_o  <= 8'(alloc_entry.len);
-      ar_page_q <= page_go;
-      ar_key_q  <= page_go && !gen_side_q && !gen_stale_q && !abort_i[gen_cmd_q];
-      ar_cmd_q  <= gen_cmd_q;
+    if (hoist_go || client_go || page_go) begin
+      arid_o    <= trk_free_idx;
+      araddr_o  <= hoist_go ? hoist_ar_addr_i : (client_go ? cl_req_i.addr : gen_addr_q);
+      arlen_o   <= 8'(alloc_entry.len);
+      ar_page_q <= hoist_go || page_go;
+      ar_key_q  <= hoist_go || (page_go && !gen_side_q && !gen_stale_q && !abort_i[gen_cmd_q]);
+      ar_cmd_q  <= alloc_entry.cmd;
     end
   end
 
@@ -240,8 +283,9 @@ module ew_rd_mgr
   assign stat_ar_page_o   = ar_page_q;
   assign stat_ar_key_o    = ar_key_q;
   assign stat_ar_cmd_o    = ar_cmd_q;
-  assign stat_trk_stall_o = ar_free && ((cl_valid_i && !trk_normal_ok) ||
-                            (gen_valid_q && !client_go && !(gen_high_q ? trk_free_ok : trk_normal_ok)));
+  assign stat_trk_stall_o = ar_free && ((hoist_ar_valid_i && !trk_free_ok) ||
+                            (cl_valid_i && !trk_normal_ok) || (gen_valid_q && !client_go &&
+                            !gen_drop && !(gen_high_q ? trk_high_ok : trk_normal_ok)));
 
   assign arvalid_o = ar_valid_q;
   assign arsize_o  = SIZE_64B;
@@ -266,18 +310,20 @@ module ew_rd_mgr
   ) u_tracker (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .alloc_i      (client_go || page_go),
+      .alloc_i      (hoist_go || client_go || page_go),
       .alloc_entry_i(alloc_entry),
       .free_ok_o    (trk_free_ok),
       .free_idx_o   (trk_free_idx),
       .normal_ok_o  (trk_normal_ok),
+      .high_ok_o    (trk_high_ok),
       .rd_idx_i     (rid_i),
       .rd_entry_o   (rd_entry),
       .rd_held_o    (rd_held),
       .beat_i       (beat),
       .last_i       (rlast_i),
       .resp_i       (resp_all),
-      .abort_i      (abort_i)
+      .abort_i      (abort_i),
+      .cut_i        (cut_i)
   );
 
   // ===========================================================================
@@ -297,10 +343,23 @@ module ew_rd_mgr
   logic                  stale_q;
   logic                  last_q;
   logic [  EW_TAG_W-1:0] tag_q;
+  logic                  hoist_q;
+  logic                  drop_now;
+  logic                  replay_go;
+  logic [           1:0] replay_resp;
 
   // DECERR outranks SLVERR, which outranks OKAY
   assign resp_all  = (rresp_i > rd_entry.resp) ? rresp_i : rd_entry.resp;
   assign stale_now = rd_entry.page && (rd_entry.stale || abort_i[rd_entry.cmd]);
+  assign drop_now  = rd_entry.page && (rd_entry.drop || cut_drop(
+      cut_i, rd_entry.high, rd_entry.cmd, rd_entry.pass, rd_entry.lpage
+  ));
+
+  // The replay takes the landing register in cycles with no R beat
+  assign replay_ready_o = run_q && !rvalid_i;
+  assign replay_go      = replay_valid_i && replay_ready_o;
+  assign replay_resp    = (replay_stale_i && (abort_code_i[replay_cmd_i] > replay_resp_i)) ?
+                          abort_code_i[replay_cmd_i] : replay_resp_i;
 
   // A stale burst reports its command's abort code, so a page emptied by the
   // abort carries the same detail as the failing burst, whichever comes first
@@ -313,16 +372,23 @@ module ew_rd_mgr
       done_valid_q <= 1'b0;
       rsp_valid_q  <= '0;
       kill_q       <= '0;
+      hoist_q      <= 1'b0;
     end else begin
-      wr_valid_q   <= beat && rd_entry.page && !stale_now;
-      done_valid_q <= beat && rd_entry.page && rlast_i;
+      wr_valid_q   <= (beat && rd_entry.page && !stale_now && !drop_now)
+                      || (replay_go && !replay_stale_i);
+      done_valid_q <= (beat && rd_entry.page && rlast_i && !drop_now)
+                      || (replay_go && (replay_beat_i == PAGE_LEN));
       rsp_valid_q  <= '0;
       kill_q       <= '0;
-      if (beat && !rd_entry.page) begin
+      hoist_q      <= beat && rd_entry.hoist;
+      if (beat && !rd_entry.page && !rd_entry.hoist) begin
         rsp_valid_q[rd_entry.client] <= 1'b1;
       end
-      if (beat && rd_entry.page && rlast_i && !stale_now && resp_all[1]) begin
+      if (beat && rd_entry.page && rlast_i && !stale_now && !drop_now && resp_all[1]) begin
         kill_q[rd_entry.cmd] <= 1'b1;
+      end
+      if (replay_go && (replay_beat_i == PAGE_LEN) && !replay_stale_i && replay_resp_i[1]) begin
+        kill_q[replay_cmd_i] <= 1'b1;
       end
     end
   end
@@ -338,6 +404,15 @@ module ew_rd_mgr
       stale_q     <= stale_now;
       last_q      <= rlast_i;
       tag_q       <= rd_entry.tag;
+    end else if (replay_go) begin
+      data_q      <= replay_data_i;
+      side_q      <= 1'b0;
+      unit_q      <= replay_unit_i;
+      beat_q      <= replay_beat_i;
+      resp_q      <= replay_resp;
+      beat_resp_q <= replay_resp_i;
+      stale_q     <= replay_stale_i;
+      last_q      <= (replay_beat_i == PAGE_LEN);
     end
   end
 
@@ -366,6 +441,10 @@ module ew_rd_mgr
   assign cl_rsp_valid_o     = rsp_valid_q;
   assign kill_o             = kill_q;
   assign kill_resp_o        = resp_q;
+  assign hoist_beat_o       = hoist_q;
+  assign hoist_last_o       = last_q;
+  assign hoist_resp_o       = beat_resp_q;
+  assign hoist_data_o       = data_q;
 
   // ===========================================================================
   // Assertions
@@ -399,9 +478,25 @@ module ew_rd_mgr
                    (blk_i.unit[0] == 1'b0) && (blk_i.addr[8:0] == '0));
   a_client_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (beat && !rd_entry.page) |-> !rd_entry.high);
+    (beat && !rd_entry.page && !rd_entry.hoist) |-> !rd_entry.high);
   a_one_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(client_go && page_go));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({hoist_go, client_go, page_go}));
+  a_no_dropped_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (beat && drop_now) |=> !stage_wr_valid_o && !stage_done_valid_o && (kill_o == '0));
+  a_no_dropped_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) page_go |-> !cut_drop(
+      cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q
+  ));
+  a_hoist_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hoist_ar_valid_i |-> (PORT == 0) && (hoist_ar_addr_i[8:0] == '0));
+  a_replay_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    replay_valid_i |-> (PORT == 0) && (replay_unit_i[0] == 1'b0));
+  a_skip_leaves_bursts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (gen_load && gen_skip) |-> (queue_head.unit_count[5:1] > 5'd1));
 `endif
 
 endmodule

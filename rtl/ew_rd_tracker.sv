@@ -18,6 +18,7 @@ module ew_rd_tracker
     output logic                        free_ok_o,
     output logic          [EW_ID_W-1:0] free_idx_o,
     output logic                        normal_ok_o,
+    output logic                        high_ok_o,
 
     // Lookup and update by RID
     input  logic          [EW_ID_W-1:0] rd_idx_i,
@@ -28,7 +29,8 @@ module ew_rd_tracker
     input  logic          [        1:0] resp_i,
 
     // Stale marking
-    input logic [EW_SLOTS-1:0] abort_i
+    input logic    [EW_SLOTS-1:0] abort_i,
+    input ew_cut_t                cut_i
 );
 
   localparam int unsigned ENTRIES = CFG.trk_entries;
@@ -46,7 +48,10 @@ module ew_rd_tracker
   logic          [EW_ID_W-1:0] next_idx;
   logic          [  CNT_W-1:0] held_normal_q;
   logic          [  CNT_W-1:0] held_high_q;
+  logic          [  CNT_W-1:0] held_hoist_q;
   logic                        release_high;
+  logic                        release_hoist;
+  logic                        spare_ok;
   logic          [  IDX_W-1:0] rd_slot;
 
   // ===========================================================================
@@ -93,12 +98,17 @@ module ew_rd_tracker
   // Entries
   // ===========================================================================
 
+  // A drop mark is never cleared before the burst's last beat, because a unit
+  // of a dropped page can be handed to another page while the burst is out.
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < int'(ENTRIES); e++) begin
       if (alloc_hot[e]) begin
         entry_q[e] <= alloc_entry_i;
         entry_q[e].stale <= alloc_entry_i.stale ||
                             (alloc_entry_i.page && abort_i[alloc_entry_i.cmd]);
+        entry_q[e].drop <= alloc_entry_i.drop || (alloc_entry_i.page && cut_drop(
+            cut_i, alloc_entry_i.high, alloc_entry_i.cmd, alloc_entry_i.pass, alloc_entry_i.lpage
+        ));
         entry_q[e].beat <= '0;
         entry_q[e].resp <= EW_RESP_OKAY;
       end else begin
@@ -108,6 +118,11 @@ module ew_rd_tracker
         end
         if (entry_q[e].page && abort_i[entry_q[e].cmd]) begin
           entry_q[e].stale <= 1'b1;
+        end
+        if (entry_q[e].page && cut_drop(
+                cut_i, entry_q[e].high, entry_q[e].cmd, entry_q[e].pass, entry_q[e].lpage
+            )) begin
+          entry_q[e].drop <= 1'b1;
         end
       end
     end
@@ -126,23 +141,31 @@ module ew_rd_tracker
   // Per-class occupancy
   // ===========================================================================
 
-  assign release_high = rd_entry_o.high;
+  assign release_high  = rd_entry_o.high && !rd_entry_o.hoist;
+  assign release_hoist = rd_entry_o.hoist;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_normal_q <= '0;
       held_high_q   <= '0;
+      held_hoist_q  <= '0;
     end else begin
       held_normal_q <= held_normal_q
                        + CNT_W'(alloc_i && !alloc_entry_i.high)
-                       - CNT_W'(beat_i && last_i && !release_high);
+                       - CNT_W'(beat_i && last_i && !release_high && !release_hoist);
       held_high_q   <= held_high_q
-                       + CNT_W'(alloc_i && alloc_entry_i.high)
+                       + CNT_W'(alloc_i && alloc_entry_i.high && !alloc_entry_i.hoist)
                        - CNT_W'(beat_i && last_i && release_high);
+      held_hoist_q  <= held_hoist_q
+                       + CNT_W'(alloc_i && alloc_entry_i.hoist)
+                       - CNT_W'(beat_i && last_i && release_hoist);
     end
   end
 
-  assign normal_ok_o = free_ok_q && (held_normal_q < CNT_W'(CFG.trk_normal));
+  // Page data and client reads leave one entry for the read-ahead burst
+  assign spare_ok    = (32'(held_normal_q) + 32'(held_high_q)) < (ENTRIES - 1);
+  assign normal_ok_o = free_ok_q && spare_ok && (held_normal_q < CNT_W'(CFG.trk_normal));
+  assign high_ok_o   = free_ok_q && spare_ok;
 
   // ===========================================================================
   // Assertions
@@ -158,9 +181,17 @@ module ew_rd_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_normal_q <= CNT_W'(CFG.trk_normal));
   a_held_sum :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(held_normal_q) + 32'(held_high_q) == ENTRIES - $countones(
+    32'(held_normal_q) + 32'(held_high_q) + 32'(held_hoist_q) == ENTRIES - $countones(
       free_q
   ));
+  a_hoist_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_hoist_q <= CNT_W'(1));
+  a_hoist_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(held_normal_q) + 32'(held_high_q) < ENTRIES);
+  a_hoist_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i && alloc_entry_i.hoist |-> alloc_entry_i.high && !alloc_entry_i.page);
   a_size :
   assert property (@(posedge clk_i) ENTRIES <= (1 << EW_ID_W) && CFG.trk_normal <= ENTRIES);
 `endif

@@ -42,6 +42,12 @@ module tb_kv_fetch;
   longint      reset_release;
 
   initial begin
+    cut         = '0;
+    hoist_valid = 1'b0;
+    hoist       = '0;
+  end
+
+  initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
   end
@@ -132,6 +138,10 @@ module tb_kv_fetch;
   logic           [           1:0]                stage_free_valid;
   logic           [           1:0][          5:0] stage_free_units;
   logic           [     SLOTS-1:0]                abort;
+  ew_cut_t                                        cut;
+  logic                                           hoist_valid;
+  logic                                           hoist_ready;
+  ew_hoist_t                                      hoist;
   int unsigned                                    mem_outstanding  [2];
   longint                                         mem_beats        [2];
 
@@ -143,6 +153,10 @@ module tb_kv_fetch;
       .job_valid_i       (job_valid),
       .job_ready_o       (job_ready),
       .job_i             (job),
+      .cut_i             (cut),
+      .hoist_valid_i     (hoist_valid),
+      .hoist_ready_o     (hoist_ready),
+      .hoist_i           (hoist),
       .cl_req_valid_i    (cl_req_valid),
       .cl_req_ready_o    (cl_req_ready),
       .cl_req_i          (cl_req),

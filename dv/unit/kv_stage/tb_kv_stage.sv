@@ -33,6 +33,7 @@ module tb_kv_stage;
   logic clk;
   logic rst_n;
 
+  initial cut = '0;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -58,6 +59,7 @@ module tb_kv_stage;
   ew_rd_rsp_t     [1:0]      scale_rsp;
   logic           [31:0]     key_kscale;
   logic           [31:0]     key_vscale;
+  ew_cut_t                   cut;
 
   ew_kv_stage #(
       .CFG         (CFG),
@@ -78,6 +80,7 @@ module tb_kv_stage;
       .stage_page_i      (stage_page),
       .stage_free_valid_o(stage_free_valid),
       .stage_free_units_o(stage_free_units),
+      .cut_i             (cut),
       .scale_req_valid_o (scale_req_valid),
       .scale_req_ready_i (scale_req_ready),
       .scale_req_o       (scale_req),
@@ -394,6 +397,7 @@ module tb_kv_stage;
     p.job.dcode = 2'(dcode);
     p.job.fp8   = fp8;
     p.job.err   = EW_ST_OK;
+    p.job.susp  = 1'b0;
     if (chance(job_err_pct)) begin
       p.job.err = chance(50) ? EW_ST_PAGEFAULT : EW_ST_RDERR;
     end
