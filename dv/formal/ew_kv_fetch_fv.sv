@@ -63,6 +63,7 @@ module ew_kv_fetch_fv
   logic [1:0][EW_CMD_W-1:0] stat_ar_cmd;
   logic                     stat_trk_stall;
   logic                     stat_stage_stall;
+  logic                     hoist_ready;
 
   ew_kv_fetch #(
       .CFG(CFG)
@@ -72,6 +73,10 @@ module ew_kv_fetch_fv
       .job_valid_i       (job_valid_i),
       .job_ready_o       (job_ready),
       .job_i             (job_i),
+      .cut_i             ('0),
+      .hoist_valid_i     (1'b0),
+      .hoist_ready_o     (hoist_ready),
+      .hoist_i           ('0),
       .cl_req_valid_i    (cl_req_valid_i),
       .cl_req_ready_o    (cl_req_ready),
       .cl_req_i          (cl_req_i),
@@ -117,6 +122,10 @@ module ew_kv_fetch_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb if (init_q) assume (!rst_ni);
+
+  // The cut and the first key request are tied inactive in this proof, and
+  // no job is a suspend marker
+  always_comb assume (!job_valid_i || !job_i.susp);
 `endif
 
   logic                                 live_q;

@@ -40,6 +40,12 @@ module ew_kv_fetch_plan_fv
   ew_stage_page_t page;
   logic           blk_valid;
   ew_fetch_blk_t  blk;
+  logic                 first_valid;
+  logic [ EW_CMD_W-1:0] first_cmd;
+  logic [EW_ADDR_W-1:0] first_kaddr;
+  logic [EW_UNIT_W-1:0] first_unit;
+  logic                 first_need;
+  logic                 first_take;
 
   ew_kv_fetch_plan #(
       .CFG(CFG)
@@ -58,8 +64,16 @@ module ew_kv_fetch_plan_fv
       .blk_o       (blk),
       .blk_ready_i (blk_ready_i),
       .blk_idle_i  (blk_idle_i),
-      .abort_i     (abort_i),
-      .abort_resp_i(abort_resp_i)
+      .abort_i      (abort_i),
+      .abort_resp_i (abort_resp_i),
+      .cut_i        ('0),
+      .first_valid_o(first_valid),
+      .first_cmd_o  (first_cmd),
+      .first_kaddr_o(first_kaddr),
+      .first_unit_o (first_unit),
+      .first_need_o (first_need),
+      .first_take_o (first_take),
+      .first_skip_i (1'b0)
   );
 
   // ===========================================================================
@@ -72,6 +86,10 @@ module ew_kv_fetch_plan_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb if (init_q) assume (!rst_ni);
+
+  // The cut and the read-ahead skip are tied inactive in this proof, and no
+  // job is a suspend marker
+  always_comb assume (!job_valid_i || !job_i.susp);
 `endif
 
   logic    live_q;

@@ -87,6 +87,12 @@ module ew_rd_mgr_fv
   logic                              stat_ar_key;
   logic           [    EW_CMD_W-1:0] stat_ar_cmd;
   logic                              stat_trk_stall;
+  logic                              hoist_ar_ready;
+  logic                              hoist_beat;
+  logic                              hoist_last;
+  logic           [             1:0] hoist_resp;
+  logic           [   EW_DATA_W-1:0] hoist_data;
+  logic                              replay_ready;
 
   ew_rd_mgr #(
       .CFG (CFG),
@@ -104,6 +110,23 @@ module ew_rd_mgr_fv
       .cl_ready_o        (cl_ready),
       .abort_i           (abort_i),
       .abort_code_i      (abort_code_i),
+      .cut_i             ('0),
+      .hoist_ar_valid_i  (1'b0),
+      .hoist_ar_ready_o  (hoist_ar_ready),
+      .hoist_ar_addr_i   ('0),
+      .hoist_ar_cmd_i    ('0),
+      .hoist_beat_o      (hoist_beat),
+      .hoist_last_o      (hoist_last),
+      .hoist_resp_o      (hoist_resp),
+      .hoist_data_o      (hoist_data),
+      .replay_valid_i    (1'b0),
+      .replay_ready_o    (replay_ready),
+      .replay_unit_i     ('0),
+      .replay_beat_i     ('0),
+      .replay_data_i     ('0),
+      .replay_resp_i     ('0),
+      .replay_stale_i    (1'b0),
+      .replay_cmd_i      ('0),
       .arid_o            (arid),
       .araddr_o          (araddr),
       .arlen_o           (arlen),
@@ -141,6 +164,10 @@ module ew_rd_mgr_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb if (init_q) assume (!rst_ni);
+
+  // The cut and the read-ahead burst are tied inactive in this proof, and no
+  // block skips its first burst
+  always_comb assume (!blk_valid_i || !blk_i.skip);
 `endif
 
   logic                 live_q;

@@ -33,7 +33,6 @@ module tb_kv_stage;
   logic clk;
   logic rst_n;
 
-  initial cut = '0;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -224,6 +223,10 @@ module tb_kv_stage;
     bit      want_scale;
     int      scale_fault;
     int      scale_at;
+    bit      stale;
+    bit      must_cut;
+    bit      wait_cut;
+    bit      wait_clear;
   endclass
 
   page_c pages[$];
@@ -296,6 +299,14 @@ module tb_kv_stage;
   burst_t done_q        [$];
 
   int     cycle;
+  int     cut_cmd;
+  int     cut_marker;
+  int     cut_wait;
+  bit     cut_planned;
+  bit     cut_cleared;
+  int     cut_tokens    [2];
+  int     cut_purged;
+  int     cut_inflight;
   int     last_progress;
   int     next_alloc;
   int     next_record;
@@ -360,6 +371,9 @@ module tb_kv_stage;
   endfunction
 
   function automatic void clear_model();
+    cut_planned = 1'b0;
+    cut_cleared = 1'b0;
+    cut         = '0;
     scale_order_q.delete();
     scale_due_q.delete();
     pages.delete();
@@ -405,6 +419,10 @@ module tb_kv_stage;
     p.want_scale = CFG.fp8_en && fp8 && (p.unit_count != 0);
     p.scale_fault = (p.want_scale && chance(scale_fault_pct)) ? 1 + rnd_below(2) : F_GOOD;
     p.scale_at = -1;
+    p.stale      = 1'b0;
+    p.must_cut   = 1'b0;
+    p.wait_cut   = 1'b0;
+    p.wait_clear = 1'b0;
     for (int s = 0; s < 2; s++) begin
       p.base[s]       = 0;
       p.all_out[s]    = 1'b0;
@@ -439,6 +457,14 @@ module tb_kv_stage;
     page_c p;
     if (next_alloc >= pages.size() || !chance(alloc_pct)) return;
     p = pages[next_alloc];
+    if (p.wait_cut && !cut.valid) return;
+    if (p.wait_clear && (cut.valid || !cut_cleared)) return;
+    // The fetch engine reads nothing for a job after the cut
+    if (p.stale) begin
+      p.unit_count = 0;
+      p.want_scale = 1'b0;
+      p.must_cut   = 1'b1;
+    end
     if (p.unit_count > UNITS - used[0] || p.unit_count > UNITS - used[1]) return;
     for (int s = 0; s < 2; s++) begin
       p.base[s] = head[s];
@@ -572,6 +598,126 @@ module tb_kv_stage;
     end
   endfunction
 
+  // ===========================================================================
+  // Suspend cut
+  // ===========================================================================
+
+  // The cut page is the page of the cut command whose values are being
+  // delivered, else the last one whose values are out, as the output array
+  // fixes it.
+  function automatic void raise_cut();
+    int v;
+    int cut_page;
+    v        = out_page[1];
+    cut_page = -1;
+    if (v < pages.size() && int'(pages[v].job.cmd) == cut_cmd && !pages[v].job.susp &&
+        (out_tok[1] != 0 || out_chunk[1] != 0)) begin
+      cut_page = v;
+    end else begin
+      for (int i = 0; i < v && i < pages.size(); i++) begin
+        if (int'(pages[i].job.cmd) == cut_cmd && !pages[i].job.susp && !pages[i].job.high)
+          cut_page = i;
+      end
+    end
+    cut       = '0;
+    cut.valid = 1'b1;
+    cut.cmd   = EW_CMD_W'(cut_cmd);
+    cut.none  = (cut_page < 0);
+    if (cut_page >= 0) begin
+      cut.pass  = pages[cut_page].job.pass;
+      cut.lpage = pages[cut_page].job.lpage;
+    end
+    foreach (pages[i]) begin
+      if ((job_stale(cut, pages[i].job) || pages[i].job.susp) && !pages[i].wait_clear)
+        pages[i].stale = 1'b1;
+    end
+
+    // Bursts of stale pages stop here. This cycle's beats and dones stay, as
+    // the fetch engine's landing register holds them.
+    for (int i = burst_q.size() - 1; i >= 0; i--) begin
+      if (pages[burst_q[i].page].stale) begin
+        burst_q.delete(i);
+        dones_total--;
+        cut_purged++;
+      end
+    end
+    for (int i = done_q.size() - 1; i >= 0; i--) begin
+      if (pages[done_q[i].page].stale) begin
+        done_q.delete(i);
+        dones_total--;
+        cut_purged++;
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (stage_done_valid[port] || stage_wr_valid[port]) cut_inflight++;
+    end
+    $display("cut at cycle %0d: cmd %0d none %0d lpage %0d, value side on page %0d", cycle,
+             cut_cmd, cut.none, cut.lpage, v);
+  endfunction
+
+  function automatic void drive_cut();
+    if (!cut_planned) return;
+    if (!cut.valid && !cut_cleared && next_alloc < pages.size() && pages[next_alloc].wait_cut) begin
+      if (cut_wait > 0) cut_wait--;
+      else raise_cut();
+    end
+    if (cut.valid && out_page[0] > cut_marker && out_page[1] > cut_marker) begin
+      cut         = '0;
+      cut_cleared = 1'b1;
+    end
+  endfunction
+
+  // Pages of command 2 ahead, the cut command 1 with its last pages in flight
+  // when the cut comes, the marker, high command 3, then command 1 resumed
+  function automatic void add_preempt_pages(int ahead, int victim, int in_flight, int high,
+                                            int resumed, int wait_cycles);
+    int first;
+    cut_planned = 1'b1;
+    cut_cleared = 1'b0;
+    cut_cmd     = 1;
+    cut_wait    = wait_cycles;
+    for (int i = 0; i < ahead + victim + 1 + high + resumed; i++) begin
+      page_c p;
+      bit    fp8;
+      fp8 = CFG.fp8_en && chance(40);
+      add_page(rnd_below(3), fp8, chance(8), 10, 5);
+      p          = pages[pages.size()-1];
+      p.job.high = 1'b0;
+      p.job.pass = '0;
+      if (i < ahead) begin
+        p.job.cmd   = 2'd2;
+        p.job.lpage = EW_LPAGE_W'(i);
+      end else if (i < ahead + victim) begin
+        p.job.cmd      = 2'd1;
+        p.job.lpage    = EW_LPAGE_W'(i - ahead);
+        p.wait_cut     = (i >= ahead + victim - in_flight);
+      end else if (i == ahead + victim) begin
+        p.job           = '0;
+        p.job.cmd       = 2'd1;
+        p.job.susp      = 1'b1;
+        p.job.pass_last = chance(50);
+        p.unit_count    = 0;
+        p.want_scale    = 1'b0;
+        p.scale_fault   = F_GOOD;
+        p.dcode         = 0;
+        p.fp8           = 1'b0;
+        p.stale         = 1'b1;
+        p.must_cut      = 1'b1;
+        p.wait_cut      = 1'b1;
+        cut_marker      = pages.size() - 1;
+      end else if (i < ahead + victim + 1 + high) begin
+        p.job.cmd   = 2'd3;
+        p.job.high  = 1'b1;
+        p.job.lpage = EW_LPAGE_W'(i - ahead - victim - 1);
+      end else begin
+        first          = ahead + victim + 1 + high;
+        p.job.cmd      = 2'd1;
+        p.job.lpage    = EW_LPAGE_W'(victim + i - first);
+        p.wait_clear   = 1'b1;
+      end
+    end
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n && driving) begin
       allocate();
@@ -580,6 +726,7 @@ module tb_kv_stage;
       drive_dones();
       drive_ready();
       drive_scales();
+      drive_cut();
     end
   end
 
@@ -615,6 +762,17 @@ module tb_kv_stage;
     nchunks = 1 << p.dcode;
     tag = $sformatf("side %0d page %0d tok %0d chunk %0d", side, out_page[side], out_tok[side],
                     out_chunk[side]);
+
+    // One nodata token 15 ends a stale page, its job unchanged
+    if (p.stale && out_chunk[side] == 0 && tok == 4'd15 && int'(chunk) == nchunks - 1 && tok_end &&
+        nodata && data == '0 && kexp == 8'h00 && job == p.job) begin
+      cut_tokens[side]++;
+      p.all_out[side] = 1'b1;
+      out_tok[side]   = 0;
+      out_page[side]++;
+      return;
+    end
+    if (p.must_cut) fail($sformatf("%s: stale page without its single token", tag));
 
     if (int'(tok) != out_tok[side] || int'(chunk) != out_chunk[side])
       fail($sformatf("%s: got tok %0d chunk %0d", tag, tok, chunk));
@@ -851,7 +1009,7 @@ module tb_kv_stage;
   endfunction
 
   function automatic bit finished();
-    return next_alloc == pages.size() && out_page[0] == pages.size() && out_page[1] == pages.size() &&
+    return !cut.valid && next_alloc == pages.size() && out_page[0] == pages.size() && out_page[1] == pages.size() &&
            used[0] == 0 && used[1] == 0 && burst_q.size() == 0 && done_q.size() == 0 &&
            scale_order_q.size() == 0 && scale_due_q.size() == 0;
   endfunction
@@ -933,6 +1091,10 @@ module tb_kv_stage;
     scale_req_ready  = 1'b0;
     scale_rsp_valid  = '0;
     scales_landed    = 0;
+    cut_tokens[0]    = 0;
+    cut_tokens[1]    = 0;
+    cut_purged       = 0;
+    cut_inflight     = 0;
     // Start high so that the reset has an edge
     rst_n            = 1'b1;
     #1;
@@ -1019,6 +1181,26 @@ module tb_kv_stage;
       add_random_pages(120, 80, 5);
       run_until_done(s == 0 ? "keys far behind" : "values far behind");
     end
+
+    // Suspend cuts at random points: pages in flight, partly delivered on the
+    // key side, values ahead of keys, and the marker alone
+    for (int i = 0; i < 16; i++) begin
+      int victim;
+      idle_inputs();
+      clear_model();
+      default_settings();
+      ready_pct[0] = (i % 4 == 0) ? 30 : 90;
+      ready_pct[1] = (i % 4 == 1) ? 30 : 80;
+      land_pct     = 60 + rnd_below(40);
+      done_delay   = rnd_below(12);
+      victim       = (i == 15) ? 0 : 1 + rnd_below(8);
+      add_preempt_pages(rnd_below(4), victim, (victim == 0) ? 0 : rnd_below(3), 1 + rnd_below(4),
+                        rnd_below(4), 50 + rnd_below(600));
+      run_until_done($sformatf("cut %0d", i));
+    end
+    $display("cut tokens: key %0d, value %0d; stale bursts dropped %0d, in flight at the cut %0d",
+             cut_tokens[0], cut_tokens[1], cut_purged, cut_inflight);
+    if (cut_tokens[0] < 16 || cut_tokens[1] < 16) fail("a cut phase delivered no stale token");
 
     // Reset in mid traffic, then a clean run
     idle_inputs();
