@@ -18,6 +18,7 @@ package ew_kv_fetch_pkg;
     logic                  high;
     logic                  stale;
     logic                  skip;        // first key burst already read ahead
+    logic                  drop;        // after the cut, issues nothing
     logic [EW_PASS_W-1:0]  pass;
     logic [EW_LPAGE_W-1:0] lpage;
     logic [EW_ADDR_W-1:0]  addr;

@@ -288,6 +288,13 @@ module ew_kv_fetch_plan
     end
   end
 
+  // A waiting value block keeps its drop mark after the cut is cleared
+  logic vpend_cut;
+  logic vdue_cut;
+
+  assign vpend_cut = cut_drop(cut_i, vpend_q.high, vpend_q.cmd, vpend_q.pass, vpend_q.lpage);
+  assign vdue_cut  = cut_drop(cut_i, vdue_q.high, vdue_q.cmd, vdue_q.pass, vdue_q.lpage);
+
   always_ff @(posedge clk_i) begin
     if (k_push) begin
       vpend_q <= vblk;
@@ -295,12 +302,21 @@ module ew_kv_fetch_plan
       if (abort_i[vpend_q.cmd]) begin
         vdue_q.stale <= 1'b1;
       end
+      if (vpend_cut) begin
+        vdue_q.drop <= 1'b1;
+      end
     end else begin
       if (abort_i[vpend_q.cmd]) begin
         vpend_q.stale <= 1'b1;
       end
       if (abort_i[vdue_q.cmd]) begin
         vdue_q.stale <= 1'b1;
+      end
+      if (vpend_cut) begin
+        vpend_q.drop <= 1'b1;
+      end
+      if (vdue_cut) begin
+        vdue_q.drop <= 1'b1;
       end
     end
   end

@@ -146,8 +146,16 @@ module ew_rd_mgr
       if (queue_push && (queue_wr_q == i[0])) begin
         queue_q[i]       <= blk_i;
         queue_q[i].stale <= blk_i.stale || abort_i[blk_i.cmd];
-      end else if (abort_i[queue_q[i].cmd]) begin
-        queue_q[i].stale <= 1'b1;
+        queue_q[i].drop  <= blk_i.drop || cut_drop(cut_i, blk_i.high, blk_i.cmd, blk_i.pass,
+                                                   blk_i.lpage);
+      end else begin
+        if (abort_i[queue_q[i].cmd]) begin
+          queue_q[i].stale <= 1'b1;
+        end
+        if (cut_drop(cut_i, queue_q[i].high, queue_q[i].cmd, queue_q[i].pass, queue_q[i].lpage))
+        begin
+          queue_q[i].drop <= 1'b1;
+        end
       end
     end
   end
@@ -167,6 +175,7 @@ module ew_rd_mgr
   logic [EW_PASS_W-1:0] gen_pass_q;
   logic [EW_LPAGE_W-1:0] gen_lpage_q;
   logic                 gen_drop;
+  logic                 gen_drop_q;
   logic                 gen_skip;
   logic                 gen_load;
   logic                 page_go;
@@ -175,7 +184,8 @@ module ew_rd_mgr
   // This port takes every other burst of a block, starting at unit PORT. A
   // block cut off by a suspend is dropped whole, with no AR, since the
   // staging buffer frees its units without waiting for data.
-  assign gen_drop  = gen_valid_q && cut_drop(cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q);
+  assign gen_drop  = gen_valid_q && (gen_drop_q ||
+                     cut_drop(cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q));
   assign gen_skip  = queue_head.skip && (PORT == 0);
   assign gen_load  = (queue_count_q != '0) &&
                      (!gen_valid_q || gen_drop || (page_go && (gen_left_q == 5'd1)));
@@ -204,6 +214,7 @@ module ew_rd_mgr
       gen_high_q  <= queue_head.high;
       gen_pass_q  <= queue_head.pass;
       gen_lpage_q <= queue_head.lpage;
+      gen_drop_q  <= queue_head.drop;
       gen_stale_q <= queue_head.stale || abort_i[queue_head.cmd];
     end else begin
       if (page_go) begin
@@ -485,7 +496,7 @@ module ew_rd_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (beat && drop_now) |=> !stage_wr_valid_o && !stage_done_valid_o && (kill_o == '0));
   a_no_dropped_issue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) page_go |-> !cut_drop(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) page_go |-> !gen_drop_q && !cut_drop(
       cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q
   ));
   a_hoist_port :

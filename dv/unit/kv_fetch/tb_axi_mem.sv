@@ -71,7 +71,7 @@ module tb_axi_mem
       beats_o <= 0;
     end else begin
       // Entries held by the block: outstanding bursts plus an AR not yet taken
-      if (bursts.size() + (arvalid_i ? 1 : 0) > NORMAL) begin
+      if (bursts.size() + (arvalid_i ? 1 : 0) > ((held_limit != 0) ? held_limit : NORMAL)) begin
         fail($sformatf("%0d entries held, limit %0d", bursts.size() + arvalid_i, NORMAL));
       end
 

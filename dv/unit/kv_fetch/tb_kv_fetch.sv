@@ -38,6 +38,8 @@ module tb_kv_fetch;
   int unsigned cmd_jobs_max;
   bit          strict_order;
   bit          reset_mid;
+  bit          preempt;
+  int unsigned episodes;
   longint      reset_at;
   longint      reset_release;
 
@@ -66,6 +68,8 @@ module tb_kv_fetch;
     cmd_jobs_max   = 0;
     strict_order   = 1'b1;
     reset_mid      = 1'b0;
+    preempt        = 1'b0;
+    episodes       = 0;
     max_cycles     = 1000000;
     case (test_name)
       "main": begin
@@ -95,6 +99,27 @@ module tb_kv_fetch;
           err_salt     = seed;
           reset_mid    = 1'b1;
           n_jobs       = 300;
+        end
+      end
+      // Suspend cuts with reads outstanding, then a high command whose first
+      // key burst is read ahead
+      "preempt", "preempt_rand": begin
+        preempt      = 1'b1;
+        episodes     = 24;
+        strict_order = 1'b0;
+        n_jobs     = 1000000;
+        held_limit = CFG.trk_entries;
+        if (test_name == "preempt_rand") begin
+          lat_min        = 1;
+          lat_max        = 60;
+          ar_ready_pct   = 70;
+          r_valid_pct    = 80;
+          client_pct     = 30;
+          rec_ready_pct  = 70;
+          free_delay_max = 40;
+        end else begin
+          lat_min = 200;
+          lat_max = 200;
         end
       end
       default: $fatal(1, "unknown test %s", test_name);
@@ -234,6 +259,9 @@ module tb_kv_fetch;
     bit          issued;       // record carried units
     int          sides_freed;
     bit          complete;
+    bit          stale;        // after the cut page, or the marker
+    int          k_unit;
+    int          v_unit;
   } tjob_t;
 
   typedef struct {
@@ -242,6 +270,12 @@ module tb_kv_fetch;
     int     n_jobs;
     longint abort_cycle;
     bit     seen_aborted;
+    int          dcode;
+    bit          fp8;
+    int          shift;
+    logic [47:0] kbase;
+    logic [47:0] vbase;
+    bit          high;
   } tcmd_t;
 
   typedef struct {
@@ -439,9 +473,282 @@ module tb_kv_fetch;
     t.issued      = 1'b0;
     t.sides_freed = 0;
     t.complete    = 1'b0;
+    t.stale       = 1'b0;
+    t.k_unit      = -1;
+    t.v_unit      = -1;
     jobs.push_back(t);
     drv_cmd_left--;
   endfunction
+
+  // ===========================================================================
+  // Preemption episodes
+  // ===========================================================================
+
+  // Command X runs, the cut comes with its reads outstanding, a few of its
+  // jobs are still in flight, then the marker, high command H with its first
+  // key burst read ahead, and X resumed after the cut is cleared.
+  typedef enum int {
+    EP_START,
+    EP_VICTIM,
+    EP_CUT,
+    EP_HIGH,
+    EP_CLEAR,
+    EP_RESUME,
+    EP_END
+  } ep_state_e;
+
+  typedef enum int {
+    HOIST_NORMAL,
+    HOIST_WRONG,
+    HOIST_LATE,
+    HOIST_ERROR,
+    HOIST_NONE
+  } hoist_mode_e;
+
+  ep_state_e   ep_state;
+  hoist_mode_e ep_hoist;
+  int          ep_count;
+  int          ep_x;
+  int          ep_h;
+  int          ep_pages;
+  int          ep_before;
+  int          ep_flight;
+  int          ep_cut_page;
+  int          ep_next;
+  int          ep_wait;
+  int          ep_h0;
+  int          ep_marker;
+  bit          ep_marked;
+  longint      cut_cycle;
+  logic [47:0] hoist_addr;
+  bit          hoist_pending;
+  bit          hoist_sent;
+  longint      hoist_accept;
+  int          hoist_ars;
+  int          hoist_lat_max;
+  int          n_hoists;
+  int          n_hoist_replays;
+  int          n_stale_recs;
+  int          n_stale_units;
+  int          n_stale_late;
+  int          n_stale_reused;
+  bit          hoist_ar_seen;
+  logic [47:0] first_kaddr;
+  int          first_kaddr_ars;
+
+  function automatic bit all_complete();
+    foreach (jobs[j]) if (!jobs[j].complete) return 1'b0;
+    return (rec_idx == jobs.size()) && (blocks[0].size() == 0) && (blocks[1].size() == 0);
+  endfunction
+
+  function automatic int new_cmd(input int slot, input bit high, input int pages);
+    tcmd_t nc;
+    nc.slot         = slot;
+    nc.first_job    = jobs.size();
+    nc.n_jobs       = pages;
+    nc.abort_cycle  = -1;
+    nc.seen_aborted = 1'b0;
+    nc.dcode        = $urandom_range(2);
+    nc.fp8          = ($urandom_range(99) < 40);
+    nc.shift        = 13 + $urandom_range(1);
+    nc.kbase = K_REGION + (48'(cmds.size() % 16) << 36) + (48'($urandom_range(24'hffffff)) << 9);
+    nc.vbase = V_REGION + (48'(cmds.size() % 16) << 36) + (48'($urandom_range(24'hffffff)) << 9);
+    nc.high         = high;
+    cmds.push_back(nc);
+    slot_cmd[slot] = cmds.size() - 1;
+    return cmds.size() - 1;
+  endfunction
+
+  function automatic void push_job(input int c, input int lpage, input bit first, input bit last,
+                                   input bit marker, input bit resume);
+    tjob_t   t;
+    ew_job_t j;
+    j             = '0;
+    j.cmd         = EW_CMD_W'(cmds[c].slot);
+    j.lpage       = EW_LPAGE_W'(lpage);
+    j.lpage_end   = EW_LPAGE_W'(cmds[c].n_jobs - 1);
+    j.ppage       = ((32'(jobs.size()) * 32'd40503) + 32'(seed) * 32'd7) & 32'hf_ffff;
+    j.ppage_ok    = !marker;
+    j.tok_lo      = 4'($urandom_range(15));
+    j.tok_hi      = 4'($urandom_range(15));
+    j.cmd_first   = first;
+    j.part_first  = first;
+    j.cmd_last    = last;
+    j.part_last   = last;
+    j.pass_last   = last || (marker && ($urandom_range(1) == 1));
+    j.high        = cmds[c].high;
+    j.dcode       = marker ? 2'd0 : 2'(cmds[c].dcode);
+    j.fp8         = !marker && cmds[c].fp8;
+    j.rows        = 4'(1 + $urandom_range(7));
+    j.k_base      = cmds[c].kbase;
+    j.v_base      = cmds[c].vbase;
+    j.scale_base  = 48'($urandom());
+    j.page_shift  = 6'(cmds[c].shift);
+    j.scale_shift = 6'($urandom_range(63));
+    j.err         = EW_ST_OK;
+    j.susp        = marker;
+    j.resume      = resume;
+    t.job         = j;
+    t.cmd_seq     = c;
+    t.taken       = -1;
+    t.unit_count  = marker ? 0 : (cmds[c].fp8 ? 4 : 8) << cmds[c].dcode;
+    t.kaddr       = j.k_base + (48'(j.ppage) << j.page_shift);
+    t.vaddr       = j.v_base + (48'(j.ppage) << j.page_shift);
+    t.recorded    = 1'b0;
+    t.issued      = 1'b0;
+    t.sides_freed = 0;
+    t.complete    = 1'b0;
+    t.stale       = marker;
+    t.k_unit      = -1;
+    t.v_unit      = -1;
+    jobs.push_back(t);
+  endfunction
+
+  function automatic void end_episode();
+    if (first_kaddr_ars != 1)
+      fail($sformatf("episode %0d: first key burst read %0d times", ep_count, first_kaddr_ars));
+    if (ep_hoist == HOIST_NORMAL || ep_hoist == HOIST_ERROR) begin
+      if (!hoist_ar_seen) fail($sformatf("episode %0d: first key burst not read ahead", ep_count));
+      else n_hoist_replays++;
+    end
+    if ((ep_hoist == HOIST_LATE || ep_hoist == HOIST_NONE) && hoist_ar_seen)
+      fail("read-ahead burst for a late request");
+    err_addr = '1;
+    ep_h0    = -1;
+  endfunction
+
+  function automatic void raise_cut();
+    ew_cut_t c;
+    c       = '0;
+    c.valid = 1'b1;
+    c.cmd   = EW_CMD_W'(cmds[ep_x].slot);
+    c.none  = (ep_cut_page < 0);
+    c.lpage = EW_LPAGE_W'((ep_cut_page < 0) ? 0 : ep_cut_page);
+    foreach (jobs[j]) begin
+      if (jobs[j].cmd_seq == ep_x && job_stale(c, jobs[j].job)) jobs[j].stale = 1'b1;
+    end
+    cut       <= c;
+    cut_cycle = cycle;
+  endfunction
+
+  // One step of the episode: at most one job pushed
+  function automatic void preempt_step();
+    case (ep_state)
+      EP_START: begin
+        if (ep_count > 0 && all_complete() && ep_h0 >= 0) begin
+          end_episode();
+        end
+        if (ep_count == int'(episodes) && ep_h0 < 0) begin
+          ep_state = EP_END;
+          n_jobs   = jobs.size();
+        end else if (all_complete() && !hoist_pending && ep_h0 < 0) begin
+          ep_x        = new_cmd((2 * ep_count) % SLOTS, 1'b0, 4 + $urandom_range(16));
+          ep_pages    = cmds[ep_x].n_jobs;
+          ep_before   = 1 + $urandom_range(ep_pages - 2);
+          ep_flight   = $urandom_range(2);
+          if (ep_before + ep_flight > ep_pages - 1) ep_flight = ep_pages - 1 - ep_before;
+          ep_cut_page = int'($urandom_range(ep_before)) - 1;
+          ep_next     = 0;
+          ep_hoist    = hoist_mode_e'(ep_count % 4);
+          ep_state    = EP_VICTIM;
+        end
+      end
+      EP_VICTIM: begin
+        push_job(ep_x, ep_next, ep_next == 0, 1'b0, 1'b0, 1'b0);
+        ep_next++;
+        if (ep_next == ep_before) begin
+          ep_wait  = $urandom_range(300);
+          ep_state = EP_CUT;
+        end
+      end
+      EP_CUT: begin
+        if (ep_wait > 0) begin
+          ep_wait--;
+        end else begin
+          logic [31:0] ppage;
+          raise_cut();
+          ep_h   = new_cmd((2 * ep_count + 1) % SLOTS, 1'b1, 1 + $urandom_range(3));
+          ep_h0  = jobs.size() + (ep_before + ep_flight - ep_next) + 1;
+          ppage  = ((32'(ep_h0) * 32'd40503) + 32'(seed) * 32'd7) & 32'hf_ffff;
+          hoist_addr = cmds[ep_h].kbase + (48'(ppage) << cmds[ep_h].shift);
+          first_kaddr     = hoist_addr;
+          first_kaddr_ars = 0;
+          hoist_ar_seen   = 1'b0;
+          hoist_accept    = -1;
+          if (ep_hoist == HOIST_ERROR) err_addr = hoist_addr;
+          if (ep_hoist == HOIST_WRONG) hoist_addr = hoist_addr ^ (48'd1 << 24);
+          hoist_pending = (ep_hoist != HOIST_NONE);
+          hoist_sent    = 1'b0;
+          ep_marked     = 1'b0;
+          ep_state      = EP_HIGH;
+        end
+      end
+      EP_HIGH: begin
+        if (ep_next < ep_before + ep_flight) begin
+          push_job(ep_x, ep_next, 1'b0, 1'b0, 1'b0, 1'b0);
+          jobs[jobs.size()-1].stale = 1'b1;
+          ep_next++;
+        end else if (!ep_marked) begin
+          push_job(ep_x, 0, 1'b0, 1'b0, 1'b1, 1'b0);
+          ep_marker = jobs.size() - 1;
+          ep_marked = 1'b1;
+        end else begin
+          int k;
+          k = jobs.size() - ep_h0;
+          if (k == 0) cmds[ep_h].first_job = ep_h0;
+          push_job(ep_h, k, k == 0, k == cmds[ep_h].n_jobs - 1, 1'b0, 1'b0);
+          if (k == 0 && jobs[ep_h0].kaddr != ((ep_hoist == HOIST_WRONG) ?
+                                              (hoist_addr ^ (48'd1 << 24)) : hoist_addr)) begin
+            fail("first key address of the high command mispredicted");
+          end
+          if (k == cmds[ep_h].n_jobs - 1) ep_state = EP_CLEAR;
+        end
+      end
+      EP_CLEAR: begin
+        bit stale_held;
+        stale_held = 1'b0;
+        for (int s = 0; s < 2; s++) begin
+          foreach (blocks[s][i]) if (jobs[blocks[s][i].job_idx].stale) stale_held = 1'b1;
+        end
+        if (rec_idx > ep_marker && !stale_held) begin
+          cut       <= '0;
+          ep_next   = ep_cut_page + 1;
+          ep_state  = EP_RESUME;
+        end
+      end
+      EP_RESUME: begin
+        push_job(ep_x, ep_next, 1'b0, ep_next == ep_pages - 1, 1'b0, ep_next == ep_cut_page + 1);
+        ep_next++;
+        if (ep_next == ep_pages) begin
+          ep_count++;
+          ep_state = EP_START;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // First key request at the high command's acceptance, or after its first
+  // job has gone by
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hoist_valid <= 1'b0;
+    end else begin
+      if (hoist_valid && hoist_ready) begin
+        hoist_valid  <= 1'b0;
+        hoist_accept = cycle;
+        n_hoists++;
+      end
+      if (hoist_pending && !hoist_sent &&
+          (ep_hoist != HOIST_LATE || (ep_h0 < jobs.size() && jobs[ep_h0].recorded))) begin
+        hoist_valid    <= 1'b1;
+        hoist.cmd      <= EW_CMD_W'(cmds[ep_h].slot);
+        hoist.addr     <= hoist_addr;
+        hoist_sent     = 1'b1;
+        hoist_pending  = 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,9 +759,17 @@ module tb_kv_fetch;
       drv_idx        = 0;
       drv_cmd_left   = 0;
       jobs_presented = 0;
-      new_job();
-      job       <= jobs[0].job;
-      job_valid <= 1'b1;
+      ep_state       = EP_START;
+      ep_count       = 0;
+      ep_marker      = -1;
+      hoist_pending  = 1'b0;
+      if (preempt) begin
+        job_valid <= 1'b0;
+      end else begin
+        new_job();
+        job       <= jobs[0].job;
+        job_valid <= 1'b1;
+      end
     end else begin
       if (job_valid && job_ready) begin
         if (reset_done && first_job_after_reset < 0 && drv_idx == 0) begin
@@ -464,7 +779,10 @@ module tb_kv_fetch;
         drv_idx++;
         job_valid <= 1'b0;
       end
-      if ((!job_valid || job_ready) && drv_idx == jobs.size() && jobs.size() < n_jobs &&
+      if (preempt && (!job_valid || job_ready) && drv_idx == jobs.size()) begin
+        preempt_step();
+      end
+      if (!preempt && (!job_valid || job_ready) && drv_idx == jobs.size() && jobs.size() < n_jobs &&
           $urandom_range(
               99
           ) >= gap_pct) begin
@@ -594,14 +912,26 @@ module tb_kv_fetch;
     end
   end
 
-  // Client wins over page data: a waiting client's port loads no page AR
+  // Client wins over normal page data: a waiting client's port loads no
+  // normal page AR. High page data may take an entry the client may not.
   logic [1:0] cl_wait_q;
   logic [1:0] ar_free_q;
+
+  function automatic bit high_page_addr(input logic [47:0] a);
+    for (int j = drv_idx - 1; j >= 0 && j >= drv_idx - 64; j--) begin
+      if (jobs[j].job.high && ((a >= jobs[j].kaddr && a < jobs[j].kaddr + 48'(jobs[j].unit_count * 256)) ||
+          (a >= jobs[j].vaddr && a < jobs[j].vaddr + 48'(jobs[j].unit_count * 256)))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       if (rst_n && cycle > 2 && cl_wait_q[p] && ar_free_q[p] && arvalid[p] &&
-          ((araddr[p] & CL_REGION) == 0)) begin
+          ((araddr[p] & CL_REGION) == 0) && !(hoist_sent && araddr[p] == hoist_addr) &&
+          !high_page_addr(araddr[p])) begin
         fail($sformatf("port %0d loaded a page AR while a client waited", p));
       end
       ar_free_q[p] <= !arvalid[p] || arready[p];
@@ -616,10 +946,34 @@ module tb_kv_fetch;
   // AR monitor
   // ===========================================================================
 
+  // Page ARs by ID, for the stale landings
+  logic   [47:0] ar_addr_of    [2] [64];
+  int            ar_job_of     [2] [64];
+  longint        ar_load_cycle [2];
+  logic   [ 1:0] ar_taken_q;
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < 2; p++) begin
+        if (arvalid[p] && (ar_taken_q[p] || cycle < 3)) ar_load_cycle[p] = cycle;
+        ar_taken_q[p] <= !arvalid[p] || arready[p];
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (arvalid[p] && arready[p]) ar_job_of[p][arid[p]] = -1;
         if (arvalid[p] && arready[p] && ((araddr[p] & CL_REGION) == 0)) begin
+          ar_addr_of[p][arid[p]] = araddr[p];
+          if (preempt && ep_h0 >= 0 && araddr[p] == first_kaddr) first_kaddr_ars++;
+        end
+        if (arvalid[p] && arready[p] && ((araddr[p] & CL_REGION) == 0) && hoist_sent &&
+            !hoist_ar_seen && p == 0 && araddr[p] == hoist_addr &&
+            (ep_hoist == HOIST_NORMAL || ep_hoist == HOIST_WRONG || ep_hoist == HOIST_ERROR)) begin
+          // The read-ahead burst, ahead of its job
+          hoist_ar_seen = 1'b1;
+          if (hoist_accept < 0) fail("read-ahead AR before its request was taken");
+          if (cycle - hoist_accept > hoist_lat_max) hoist_lat_max = int'(cycle - hoist_accept);
+          $display("[%0d] episode %0d: first key request mode %0d, AR %0d cycles after it was taken, %0d bursts out on port 0",
+                   cycle, ep_count, ep_hoist, cycle - hoist_accept, mem_outstanding[0]);
+        end else if (arvalid[p] && arready[p] && ((araddr[p] & CL_REGION) == 0)) begin
           int side;
           int hit;
           side = ((araddr[p] & V_REGION) != 0) ? 1 : 0;
@@ -633,6 +987,9 @@ module tb_kv_fetch;
             end
           end
           if (hit < 0) fail($sformatf("AR %h matches no recent job", araddr[p]));
+          if (jobs[hit].stale && cut.valid && ar_load_cycle[p] > cut_cycle + 1)
+            fail($sformatf("job %0d after the cut issued a read", hit));
+          ar_job_of[p][arid[p]] = hit;
           if (!first_ar.exists(hit)) begin
             first_ar[hit][0][0] = -1;
             first_ar[hit][0][1] = -1;
@@ -646,9 +1003,35 @@ module tb_kv_fetch;
     end
   end
 
+  // A beat of a stale burst looked up after the cut lands nowhere
+  logic [1:0] drop_expect_q;
+  int         drop_job_q   [2];
+
+  always @(posedge clk) begin
+    if (rst_n && preempt) begin
+      for (int p = 0; p < 2; p++) begin
+        if (drop_expect_q[p] && (stage_wr_valid[p] || stage_done_valid[p]))
+          fail($sformatf("port %0d: beat of job %0d, cut off by the suspend at cycle %0d, landed",
+                         p, drop_job_q[p], cut_cycle));
+        drop_job_q[p] = ar_job_of[p][rid[p]];
+        drop_expect_q[p] <= rvalid[p] && rready[p] && ar_job_of[p][rid[p]] >= 0 &&
+                            jobs[ar_job_of[p][rid[p]]].stale && cycle >= cut_cycle + 1;
+        if (rvalid[p] && rready[p] && rlast[p] && ar_job_of[p][rid[p]] >= 0) begin
+          int j;
+          j = ar_job_of[p][rid[p]];
+          if (jobs[j].stale && cycle > cut_cycle + 1) begin
+            n_stale_late++;
+            if (jobs[j].sides_freed > 0) n_stale_reused++;
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Staging sink
   // ===========================================================================
+
 
   int free_wait[2];
   int free_pending[2];
@@ -675,6 +1058,29 @@ module tb_kv_fetch;
     t = jobs[rec_idx];
     c = cmds[t.cmd_seq];
     e = t.job;
+
+    // A stale job keeps its record in order. Its units are reserved only if
+    // its key block went out before the cut.
+    if (t.stale) begin
+      n_stale_recs++;
+      if (r.job != t.job) fail($sformatf("stale record %0d job fields differ", rec_idx));
+      if (r.unit_count != 0) begin
+        if (t.job.susp) fail("marker record with units");
+        if (t.taken < 0 || t.taken > cut_cycle + 1)
+          fail($sformatf("job %0d taken after the cut reserved units", rec_idx));
+        if (32'(r.unit_count) != t.unit_count) fail("stale record units");
+        if (32'(r.k_unit) != k_head || 32'(r.v_unit) != v_head) fail("stale record unit heads");
+        blocks[0].push_back('{job_idx: rec_idx, unit: k_head, unit_count: t.unit_count});
+        blocks[1].push_back('{job_idx: rec_idx, unit: v_head, unit_count: t.unit_count});
+        k_head = (k_head + t.unit_count) % RING;
+        v_head = (v_head + t.unit_count) % RING;
+        jobs[rec_idx].issued = 1'b1;
+      end
+      jobs[rec_idx].recorded = 1'b1;
+      if (!jobs[rec_idx].issued) jobs[rec_idx].complete = 1'b1;
+      rec_idx++;
+      return;
+    end
     aborted_must = (t.job.err == EW_ST_OK) &&
                    ((c.abort_cycle >= 0 && c.abort_cycle < t.taken) || c.seen_aborted);
     aborted_ok = (t.job.err == EW_ST_OK) && (c.abort_cycle >= 0);
@@ -719,6 +1125,23 @@ module tb_kv_fetch;
   function automatic void check_block(input int s, input tblk_t b);
     tjob_t t;
     t = jobs[b.job_idx];
+    if (t.stale) begin
+      for (int i = 0; i < int'(b.unit_count); i++) begin
+        int u;
+        u = (b.unit + i) % RING;
+        for (int bt = 0; bt < 4; bt++) begin
+          if (w_count[s][u][bt] != 0 && w_cycle[s][u][bt] > cut_cycle + 1)
+            fail($sformatf("job %0d side %0d unit %0d: beat landed after the cut", b.job_idx, s, u));
+        end
+        if (d_count[s][u] != 0 && d_cycle[s][u] > cut_cycle + 1)
+          fail($sformatf("job %0d side %0d unit %0d: done after the cut", b.job_idx, s, u));
+        clear_unit(s, u);
+      end
+      n_stale_units++;
+      jobs[b.job_idx].sides_freed++;
+      if (jobs[b.job_idx].sides_freed == 2) jobs[b.job_idx].complete = 1'b1;
+      return;
+    end
     for (int i = 0; i < int'(b.unit_count); i++) begin
       int            u;
       logic   [47:0] a;
@@ -846,6 +1269,7 @@ module tb_kv_fetch;
           if (stage_wr[p].offset[8] != p[0]) fail("beat landed on the other port's half");
           if (w_count[s][u][bt] != 0)
             fail($sformatf("side %0d unit %0d beat %0d written twice", s, u, bt));
+
           w_count[s][u][bt]++;
           w_cycle[s][u][bt] = cycle;
           w_data[s][u][bt]  = stage_wr[p].data;
@@ -859,6 +1283,7 @@ module tb_kv_fetch;
           if (u >= int'(RING)) fail("done unit past the ring");
           if (stage_done[p].unit[0] != p[0]) fail("done on the other port");
           if (d_count[s][u] != 0) fail($sformatf("side %0d unit %0d done twice", s, u));
+
           if (stage_done[p].stale && stage_wr_valid[p] && (32'(stage_wr[p].offset) >> 8) == u) begin
             fail("stale done with a written beat");
           end
@@ -884,6 +1309,8 @@ module tb_kv_fetch;
           for (int i = 0; i < int'(b.unit_count); i++) begin
             if (d_count[s][(b.unit+i)%RING] == 0) all_done = 1'b0;
           end
+          // A stale page is freed without its data, as the staging buffer does
+          if (jobs[b.job_idx].stale && cut.valid && cycle > cut_cycle + 1) all_done = 1'b1;
           if (all_done && free_wait[s] < 0) free_wait[s] = $urandom_range(free_delay_max);
           if (all_done && free_wait[s] == 0) begin
             check_block(s, b);
@@ -983,6 +1410,16 @@ module tb_kv_fetch;
         $display("error bursts %0d, stale bursts %0d, jobs discarded after abort %0d", n_err_done,
                  n_stale, n_rec_aborted);
         $display("FP8 pages issued %0d", fp8_records);
+        if (preempt) begin
+          $display("cuts %0d: stale records %0d, stale blocks freed %0d, stale bursts landing after the cut %0d, after their units were freed %0d",
+                   ep_count, n_stale_recs, n_stale_units, n_stale_late, n_stale_reused);
+          $display("first key requests %0d, replays %0d, request to AR at most %0d cycles",
+                   n_hoists, n_hoist_replays, hoist_lat_max);
+          if (ep_count != int'(episodes)) fail("episodes not all run");
+          if (n_stale_units == 0 || n_stale_late == 0) fail("no cut with reads outstanding");
+          if (n_hoist_replays == 0) fail("no first key burst replayed");
+          if (ar_ready_pct == 100 && hoist_lat_max > 4) fail("first key AR later than 4 cycles");
+        end
         if (cmds.size() >= 8 && fp8_records == 0) fail("no FP8 page was issued");
         if (reset_mid) begin
           $display(
@@ -999,6 +1436,18 @@ module tb_kv_fetch;
 
   initial begin
     fp8_records           = 0;
+    n_hoists              = 0;
+    n_hoist_replays       = 0;
+    hoist_lat_max         = 0;
+    n_stale_recs          = 0;
+    n_stale_units         = 0;
+    n_stale_late          = 0;
+    n_stale_reused        = 0;
+    ep_h0                 = -1;
+    hoist_sent            = 1'b0;
+    hoist_addr            = '1;
+    first_kaddr           = '1;
+    cut_cycle             = 0;
     first_cl_after_reset  = -1;
     first_job_after_reset = -1;
     window_start          = -1;

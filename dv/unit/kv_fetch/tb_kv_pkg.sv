@@ -24,6 +24,8 @@ package tb_kv_pkg;
   bit interleave = 1'b1;
   int unsigned err_permille = 0;  // bursts answered with SLVERR or DECERR
   int unsigned err_salt = 0;
+  logic [47:0] err_addr = '1;  // one burst answered with SLVERR on its first beat
+  int unsigned held_limit = 0;  // entries the test may see held, 0 for the normal share
 
   // ===========================================================================
   // Memory contents
@@ -58,6 +60,7 @@ package tb_kv_pkg;
                                            input int unsigned beat);
     logic [31:0] h;
     int unsigned bad_beat;
+    if (addr == err_addr) return (beat == 0) ? 2'b10 : 2'b00;
     if (err_permille == 0) return 2'b00;
     h = mix32(addr[39:8] ^ mix32(32'(addr[47:40]) ^ err_salt));
     if ((h % 1000) >= err_permille) return 2'b00;
