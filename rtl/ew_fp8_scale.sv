@@ -60,9 +60,6 @@ module ew_fp8_scale
   logic       [$clog2(QUEUE+1)-1:0] queue_count;
   logic       [      EW_ADDR_W-1:0] entry_addr;
 
-  // A record slot is not reused while its scale read is out, because a stale
-  // page retires without waiting for it.
-  assign page_room_o = queue_ready && !(want_q[page_index_i] && !landed_q[page_index_i]);
   assign entry_addr  = page_scale_base_i + (EW_ADDR_W'(page_ppage_i) << page_scale_shift_i);
 
   always_comb begin
@@ -105,6 +102,12 @@ module ew_fp8_scale
   logic [DEPTH-1:0][ 1:0] resp_q;
   logic [DEPTH-1:0][ 2:0] word_q;
   logic [DEPTH-1:0][63:0] pair_q;
+  logic                   slot_pending;
+
+  // A record slot is not reused while its scale read is out, because a stale
+  // page retires without waiting for it.
+  assign slot_pending = want_q[page_index_i] && !landed_q[page_index_i];
+  assign page_room_o  = queue_ready && !slot_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -332,6 +332,10 @@ module ew_kv_fetch
   assign hoist_data      = port_hoist_data[0];
   assign replay_ready    = port_replay_ready[0];
 
+  logic unused_port1;
+  assign unused_port1 = ^{port_hoist_last[1], port_hoist_resp[1], port_hoist_data[1],
+                          port_replay_ready[1]};
+
   for (genvar p = 0; p < 2; p++) begin : g_port
     ew_rd_mgr #(
         .CFG         (CFG),

@@ -501,10 +501,10 @@ module ew_rd_mgr
   ));
   a_hoist_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hoist_ar_valid_i |-> (PORT == 0) && (hoist_ar_addr_i[8:0] == '0));
+    !(hoist_ar_valid_i && ((PORT != 0) || (hoist_ar_addr_i[8:0] != '0))));
   a_replay_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    replay_valid_i |-> (PORT == 0) && (replay_unit_i[0] == 1'b0));
+    !(replay_valid_i && ((PORT != 0) || replay_unit_i[0])));
   a_skip_leaves_bursts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (gen_load && gen_skip) |-> (queue_head.unit_count[5:1] > 5'd1));

@@ -546,6 +546,12 @@ module ew_rd_mgr_fv
         gen_ok = 1'b0;
       end
     end
+    // With the cut and the read-ahead burst tied off, no drop, skip or
+    // read-ahead state is ever set
+    gen_ok = gen_ok && !u_dut.gen_drop_q && (u_dut.u_tracker.held_hoist_q == '0) && !u_dut.hoist_q;
+    for (int i = 0; i < 2; i++) begin
+      if (u_dut.queue_q[i].drop || u_dut.queue_q[i].skip) gen_ok = 1'b0;
+    end
     queue_ok = 1'b1;
     if (gen_valid) begin
       gen_ok = gen_ok && (blocks_pop_count == 3'(queue_count) + 3'd1) &&
@@ -570,6 +576,7 @@ module ew_rd_mgr_fv
   always_comb begin
     entries_ok = 1'b1;
     for (int e = 0; e < int'(ENTRIES); e++) begin
+      if (u_dut.u_tracker.entry_q[e].drop || u_dut.u_tracker.entry_q[e].hoist) entries_ok = 1'b0;
       if (out_q[e]) begin
         entries_ok = entries_ok && entry_match(bursts_q[e], u_dut.u_tracker.entry_q[e]) &&
                      (beats_q[e] == u_dut.u_tracker.entry_q[e].beat);
@@ -622,7 +629,7 @@ module ew_rd_mgr_fv
       c_page_last   : cover (stage_wr_valid && (stage_wr.offset[7:6] == 2'd3));
       c_client_last : cover ((cl_rsp_valid != '0) && cl_rsp.last);
       c_stale_done  : cover (stage_done_valid && stage_done.stale);
-      c_entries_full: cover (held_q == '1);
+      c_entries_full: cover ((held_normal + held_high) == CNT_W'(ENTRIES - 1));
       c_normal_full : cover ((held_normal == CNT_W'(NORMAL)) && (held_high != '0));
     end
   end
@@ -635,7 +642,8 @@ module ew_rd_mgr_fv
   c_stale_done :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stage_done_valid && stage_done.stale);
   c_entries_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) held_q == '1);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (held_normal + held_high) == CNT_W'(ENTRIES - 1));
   c_normal_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (held_normal == CNT_W'(NORMAL)) && (held_high != '0));
@@ -700,6 +708,7 @@ module ew_rd_mgr_fv
       f_normal_bound: assert (held_normal <= CNT_W'(NORMAL));
       f_high_bound  : assert (held_high <= CNT_W'(ENTRIES));
       f_total_bound : assert ((held_normal + held_high) == ref_held);
+      f_spare_entry : assert ((held_normal + held_high) <= CNT_W'(ENTRIES - 1));
 
       // Landing
       f_rsp_route  : assert (cl_rsp_valid == land_rsp);
@@ -750,6 +759,9 @@ module ew_rd_mgr_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_high <= CNT_W'(ENTRIES));
   a_total_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (held_normal + held_high) == ref_held);
+  a_spare_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (held_normal + held_high) <= CNT_W'(ENTRIES - 1));
   a_rsp_route :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cl_rsp_valid == land_rsp);
   a_rsp_fields :
