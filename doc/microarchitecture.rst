@@ -112,11 +112,18 @@ block of the current page is issued without waiting.
 
 Each burst goes to the read port selected by bit 8 of its address, so a port
 writes only its own half of the staging banks. A burst issues only when its port
-has a free tracker entry (at most ``trk_normal`` held by the normal class) and
-its block has staging space. Staging space is a ring of 256-byte units per side,
-allocated in fetch order when a block's first burst issues and freed in
-consumption order by ``stage_free`` pulses from the staging buffer. Each port
-issues at most one AR per cycle. ARID is the tracker entry index.
+has a free tracker entry and its block has staging space. Staging space is a
+ring of 256-byte units per side, allocated in fetch order when a block's first
+burst issues and freed in consumption order by ``stage_free`` pulses from the
+staging buffer. Each port issues at most one AR per cycle. ARID is the tracker
+entry index.
+
+The tracker entries of a port are shared by three classes. The normal class
+(normal page data and every client read) may hold ``trk_normal`` entries. High
+page data may take any free entry. Page data and client reads together leave
+one entry free at all times, and only the first key read of a high command
+(below) may take it. Client reads are counted in the normal class, so they
+never hold a reserved entry.
 
 Client reads (descriptors, block-table lines, query rows) win over page data at
 the port their address selects. A client response is delivered on the port it
@@ -133,6 +140,75 @@ bit 8 of its address, so each manager writes only its own half of the banks. A j
 error produces a staging page record with ``unit_count = 0`` and issues nothing. An
 error response on a page burst is reported with its ``stage_done`` record, and
 the fetch engine pulses ``abort_o`` for the command.
+
+5.4.1 Suspend cut
+~~~~~~~~~~~~~~~~~
+
+While ``cut_i.valid`` is set, a job for which ``job_stale(cut_i, job)`` holds,
+and the suspend marker, reserves no units and issues no read. Its staging page
+record still goes to the staging buffer in job order, with ``unit_count = 0``
+and the job unchanged. A stale page whose key block had already gone out keeps
+the units it reserved, and the staging buffer frees them.
+
+Page data of a stale page is marked for drop wherever it is held. The marks take
+effect in the first cycle the cut is seen, which is never later than the cycle
+in which the staging buffer releases the page's units, and they stay set after
+the cut is cleared.
+The places and their effect are listed below.
+
+=========================  ===================================================
+place                      effect of the drop mark
+=========================  ===================================================
+waiting value block        the block goes to the managers and is discarded
+manager block queue        the block is discarded by the burst generator
+burst generator            the rest of the block is discarded with no AR
+tracker entry              beats and the done record are discarded, no abort
+=========================  ===================================================
+
+An AR already presented stays presented until it is taken, and its entry is
+marked like any other. A dropped burst's entry is freed by its last beat, so a
+beat of a dropped burst can never land in a unit that has been given to
+another page. Dropped bursts are never reported as errors.
+
+5.4.2 First key read
+~~~~~~~~~~~~~~~~~~~~
+
+The first key burst of a high command is read ahead of its page job. The
+request is accepted whenever the read-ahead buffer is empty. Its ports are
+listed below.
+
+=================  =========  ==============  ==================================
+port               direction  type            meaning
+=================  =========  ==============  ==================================
+``cut_i``          in         ``ew_cut_t``    suspend cut from the output array
+``hoist_valid_i``  in         1               first key request
+``hoist_ready_o``  out        1               request taken
+``hoist_i``        in         ``ew_hoist_t``  command slot and burst address
+=================  =========  ==============  ==================================
+
+The address must be the first burst of a key block, so it is 512-byte aligned
+and the burst goes to port 0. The burst is issued ahead of every other read of
+port 0 from the spare tracker entry, and its four beats land in a 256-byte
+buffer outside the staging banks. When the command's first job (``cmd_first``
+and ``high``) reaches allocation with the same slot and key block address, the
+key block's first burst is skipped by port 0's generator and the buffer is
+bound to the block's first unit. Once the burst has landed, the buffer is
+replayed into that unit as four stage writes and one done record, through port
+0's landing register in cycles with no R beat on port 0. The done record
+carries the burst's response, and an error response aborts the command as on
+any page burst. A replay of a command aborted before it is replayed writes no
+data and reports a stale done.
+
+The buffer is released after its replay. A request whose first job needs no
+read or has a different address is dropped when the burst has landed, and the
+job reads all its bursts. A request that arrives after its command's first job
+has gone by is taken and dropped at once with no read, so a late request never
+holds the buffer. The dropped state is kept per slot until the next request for
+that slot, so a slot's high command must always send its request. With
+``arready`` high, the AR handshake of the burst follows the acceptance of the
+request by 2 cycles, and by at most 5 cycles with ``arready`` low 30% of the
+time, while a normal command holds its full share of entries (``make test``,
+tests ``unit_kv_fetch_preempt1`` and ``unit_kv_fetch_prand*``).
 
 5.5 KV staging buffer
 ---------------------
@@ -153,6 +229,19 @@ key chunk carries the token's largest key exponent field, formed from the beats
 as they land. A page record with ``unit_count = 0``, or a page whose bursts returned
 an error, is delivered as 16 tokens with ``nodata`` set, zero data and the job's
 ``err`` filled in. A block's units are freed when its last chunk has been read.
+
+A stale page (``job_stale(cut_i, job)``) or the suspend marker holds no slot.
+When such a record reaches a side's issue stage, the side delivers one token
+for it with ``nodata`` set, ``tok = 15``, ``chunk = D / 64 - 1``, ``tok_end``
+set, zero data and the job unchanged, and releases the page's units without
+waiting for their data. A token whose first chunk was already delivered is
+completed first, and a page whose 16 tokens were all delivered on a side gets
+nothing more on that side. The units are freed when the single token is taken,
+so frees stay in ring order behind the live pages ahead. A done record that was
+already on its way when the cut came and that names a unit released in the
+same cycle is ignored. FP8 scale reads of stale pages are not waited for. Their
+responses are still accepted, and a page record slot is not reused until its
+scale read has returned.
 
 5.6 Query loader and score array
 --------------------------------
