@@ -60,7 +60,7 @@ module ew_fp8_scale
   logic       [$clog2(QUEUE+1)-1:0] queue_count;
   logic       [      EW_ADDR_W-1:0] entry_addr;
 
-  assign entry_addr  = page_scale_base_i + (EW_ADDR_W'(page_ppage_i) << page_scale_shift_i);
+  assign entry_addr = page_scale_base_i + (EW_ADDR_W'(page_ppage_i) << page_scale_shift_i);
 
   always_comb begin
     push_entry       = '0;

@@ -76,17 +76,17 @@ module ew_kv_fetch
   // Intake and allocation
   // ===========================================================================
 
-  logic                              blk_valid;
-  ew_fetch_blk_t                     blk;
-  logic          [1:0]               blk_ready;
-  logic          [1:0]               blk_empty;
-  logic                              blk_push;
-  logic          [1:0][EW_SLOTS-1:0] kill;
-  logic          [1:0][         1:0] kill_resp;
-  logic          [1:0]               abort_resp;
+  logic                                       blk_valid;
+  ew_fetch_blk_t                              blk;
+  logic          [         1:0]               blk_ready;
+  logic          [         1:0]               blk_empty;
+  logic                                       blk_push;
+  logic          [         1:0][EW_SLOTS-1:0] kill;
+  logic          [         1:0][         1:0] kill_resp;
+  logic          [         1:0]               abort_resp;
 
-  logic          [EW_SLOTS-1:0][1:0] abort_code_q;
-  logic          [EW_SLOTS-1:0][1:0] abort_code;
+  logic          [EW_SLOTS-1:0][         1:0] abort_code_q;
+  logic          [EW_SLOTS-1:0][         1:0] abort_code;
 
   assign blk_push   = blk_valid && (&blk_ready);
   assign abort_o    = kill[0] | kill[1];
@@ -120,20 +120,20 @@ module ew_kv_fetch
       .job_t       (job_t),
       .stage_page_t(stage_page_t)
   ) u_plan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .job_valid_i (job_valid_i),
-      .job_ready_o (job_ready_o),
-      .job_i       (job_i),
-      .page_valid_o(stage_page_valid_o),
-      .page_ready_i(stage_page_ready_i),
-      .page_o      (stage_page_o),
-      .free_valid_i(stage_free_valid_i),
-      .free_units_i(stage_free_units_i),
-      .blk_valid_o (blk_valid),
-      .blk_o       (blk),
-      .blk_ready_i (&blk_ready),
-      .blk_idle_i  (&blk_empty),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_valid_i  (job_valid_i),
+      .job_ready_o  (job_ready_o),
+      .job_i        (job_i),
+      .page_valid_o (stage_page_valid_o),
+      .page_ready_i (stage_page_ready_i),
+      .page_o       (stage_page_o),
+      .free_valid_i (stage_free_valid_i),
+      .free_units_i (stage_free_units_i),
+      .blk_valid_o  (blk_valid),
+      .blk_o        (blk),
+      .blk_ready_i  (&blk_ready),
+      .blk_idle_i   (&blk_empty),
       .abort_i      (abort_o),
       .abort_resp_i (abort_resp),
       .cut_i        (cut_i),
@@ -158,14 +158,14 @@ module ew_kv_fetch
   logic                                  hoist_bound_q;
   logic                                  hoist_drop_q;
   logic                                  hoist_stale_q;
-  logic          [        EW_CMD_W-1:0]  hoist_cmd_q;
-  logic          [       EW_ADDR_W-1:0]  hoist_addr_q;
-  logic          [       EW_UNIT_W-1:0]  hoist_unit_q;
-  logic          [                 1:0]  hoist_count_q;
-  logic          [                 1:0]  hoist_resp_q;
-  logic          [                 1:0]  hoist_replay_q;
-  logic          [HOIST_BEATS-1:0][EW_DATA_W-1:0] hoist_buf_q;
-  logic          [        EW_SLOTS-1:0]  hoist_seen_q;
+  logic [   EW_CMD_W-1:0]                hoist_cmd_q;
+  logic [  EW_ADDR_W-1:0]                hoist_addr_q;
+  logic [  EW_UNIT_W-1:0]                hoist_unit_q;
+  logic [            1:0]                hoist_count_q;
+  logic [            1:0]                hoist_resp_q;
+  logic [            1:0]                hoist_replay_q;
+  logic [HOIST_BEATS-1:0][EW_DATA_W-1:0] hoist_buf_q;
+  logic [   EW_SLOTS-1:0]                hoist_seen_q;
 
   logic                                  hoist_take;
   logic                                  hoist_keep;
@@ -173,8 +173,8 @@ module ew_kv_fetch
   logic                                  hoist_ar_ready;
   logic                                  hoist_beat;
   logic                                  hoist_last;
-  logic          [                 1:0]  hoist_beat_resp;
-  logic          [       EW_DATA_W-1:0]  hoist_data;
+  logic [            1:0]                hoist_beat_resp;
+  logic [  EW_DATA_W-1:0]                hoist_data;
   logic                                  hoist_match;
   logic                                  hoist_bind;
   logic                                  hoist_unbind;
@@ -196,23 +196,23 @@ module ew_kv_fetch
 
   // A request whose first job has already gone by is taken and dropped, so a
   // late request never holds the buffer.
-  assign hoist_ready_o  = run_q && !hoist_busy_q;
-  assign hoist_take     = hoist_valid_i && hoist_ready_o;
-  assign hoist_late     = first_take && first_valid && !hoist_match;
+  assign hoist_ready_o = run_q && !hoist_busy_q;
+  assign hoist_take = hoist_valid_i && hoist_ready_o;
+  assign hoist_late = first_take && first_valid && !hoist_match;
   assign hoist_keep     = hoist_take && !hoist_seen_q[hoist_i.cmd]
                           && !(hoist_late && (first_cmd == hoist_i.cmd));
   assign hoist_ar_valid = hoist_busy_q && !hoist_sent_q;
 
   assign hoist_match    = hoist_busy_q && !hoist_bound_q && !hoist_drop_q && first_valid
                           && (first_cmd == hoist_cmd_q);
-  assign first_skip     = hoist_match && first_need && (first_kaddr == hoist_addr_q);
-  assign hoist_bind     = first_take && first_skip;
-  assign hoist_unbind   = first_take && hoist_match && !first_skip;
+  assign first_skip = hoist_match && first_need && (first_kaddr == hoist_addr_q);
+  assign hoist_bind = first_take && first_skip;
+  assign hoist_unbind = first_take && hoist_match && !first_skip;
 
-  assign replay_valid   = hoist_busy_q && hoist_bound_q && hoist_landed_q;
-  assign replay_stale   = hoist_stale_q || abort_o[hoist_cmd_q];
-  assign replay_end     = replay_valid && replay_ready && (hoist_replay_q == 2'(HOIST_BEATS - 1));
-  assign hoist_free     = replay_end || (hoist_busy_q && hoist_drop_q && hoist_landed_q);
+  assign replay_valid = hoist_busy_q && hoist_bound_q && hoist_landed_q;
+  assign replay_stale = hoist_stale_q || abort_o[hoist_cmd_q];
+  assign replay_end = replay_valid && replay_ready && (hoist_replay_q == 2'(HOIST_BEATS - 1));
+  assign hoist_free = replay_end || (hoist_busy_q && hoist_drop_q && hoist_landed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,7 +320,7 @@ module ew_kv_fetch
   logic [1:0]                 port_hoist_beat;
   logic [1:0]                 port_hoist_last;
   logic [1:0][           1:0] port_hoist_resp;
-  logic [1:0][EW_DATA_W-1:0]  port_hoist_data;
+  logic [1:0][ EW_DATA_W-1:0] port_hoist_data;
   logic [1:0]                 port_replay_ready;
 
   // The read-ahead burst and its replay use port 0, the port of a key
@@ -423,7 +423,7 @@ module ew_kv_fetch
 
   logic [1:0][STAGE_FREE_W-1:0] stage_free_q;
   logic                         key_alloc;
-  logic      [             5:0] job_units;
+  logic [5:0]                   job_units;
   logic                         job_needs;
 
   assign key_alloc = blk_push && !blk.side;
@@ -460,8 +460,7 @@ module ew_kv_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hoist_free |-> hoist_busy_q && (hoist_bound_q != hoist_drop_q));
   a_replay_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    replay_end |=> !hoist_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_end |=> !hoist_busy_q);
   a_hoist_landed_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hoist_beat |-> hoist_busy_q && hoist_sent_q && !hoist_landed_q);

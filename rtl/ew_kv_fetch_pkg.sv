@@ -28,28 +28,27 @@ package ew_kv_fetch_pkg;
 
   // Landing place of one outstanding burst
   typedef struct packed {
-    logic                 page;
-    logic [EW_CL_W-1:0]   client;
-    logic [EW_TAG_W-1:0]  tag;
-    logic                 high;
-    logic                 side;
-    logic [EW_UNIT_W-1:0] unit;
-    logic [EW_CMD_W-1:0]  cmd;
-    logic                 stale;
-    logic                 drop;    // cut off by a suspend, beats and done discarded
-    logic                 hoist;   // first key burst into the read-ahead buffer
+    logic                  page;
+    logic [EW_CL_W-1:0]    client;
+    logic [EW_TAG_W-1:0]   tag;
+    logic                  high;
+    logic                  side;
+    logic [EW_UNIT_W-1:0]  unit;
+    logic [EW_CMD_W-1:0]   cmd;
+    logic                  stale;
+    logic                  drop;    // cut off by a suspend, beats and done discarded
+    logic                  hoist;   // first key burst into the read-ahead buffer
     logic [EW_PASS_W-1:0]  pass;
     logic [EW_LPAGE_W-1:0] lpage;
-    logic [1:0]           len;
-    logic [1:0]           beat;
-    logic [1:0]           resp;
+    logic [1:0]            len;
+    logic [1:0]            beat;
+    logic [1:0]            resp;
   } ew_trk_entry_t;
 
   // Page data of a job after the cut
-  function automatic logic cut_drop(input ew_cut_t cut, input logic high,
-                                    input logic [EW_CMD_W-1:0] cmd,
-                                    input logic [EW_PASS_W-1:0] pass,
-                                    input logic [EW_LPAGE_W-1:0] lpage);
+  function automatic logic cut_drop(
+      input ew_cut_t cut, input logic high, input logic [EW_CMD_W-1:0] cmd,
+      input logic [EW_PASS_W-1:0] pass, input logic [EW_LPAGE_W-1:0] lpage);
     ew_job_t job;
     job       = '0;
     job.high  = high;

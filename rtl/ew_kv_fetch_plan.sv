@@ -182,12 +182,12 @@ module ew_kv_fetch_plan
   logic                 k_cand;
   logic                 k_push;
 
-  logic alloc_cut;
+  logic                 alloc_cut;
 
   // Jobs after the cut and the suspend marker issue no read
   assign alloc_cut = job_stale(cut_i, alloc_job_q) || alloc_job_q.susp;
   assign need      = alloc_ok_q && !alloc_aborted && !alloc_cut;
-  assign space = (kfree_q >= FREE_W'(alloc_units_q)) && (vfree_q >= FREE_W'(alloc_units_q));
+  assign space     = (kfree_q >= FREE_W'(alloc_units_q)) && (vfree_q >= FREE_W'(alloc_units_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,11 +249,11 @@ module ew_kv_fetch_plan
   assign first_need_o  = need;
   assign first_take_o  = alloc_take;
 
-  assign k_cand     = alloc_valid_q && need && space && rec_ready && !vdue_valid_q;
-  assign k_push     = k_cand && blk_ready_i;
-  assign vdue_push  = vdue_valid_q && blk_ready_i;
-  assign vpend_push = vpend_valid_q && !vdue_valid_q && !k_cand && blk_idle_i && blk_ready_i;
-  assign alloc_take = alloc_valid_q && rec_ready && (!need || k_push);
+  assign k_cand        = alloc_valid_q && need && space && rec_ready && !vdue_valid_q;
+  assign k_push        = k_cand && blk_ready_i;
+  assign vdue_push     = vdue_valid_q && blk_ready_i;
+  assign vpend_push    = vpend_valid_q && !vdue_valid_q && !k_cand && blk_idle_i && blk_ready_i;
+  assign alloc_take    = alloc_valid_q && rec_ready && (!need || k_push);
 
   always_comb begin
     blk_valid_o = 1'b0;
@@ -329,10 +329,10 @@ module ew_kv_fetch_plan
   logic        [$clog2(REC_DEPTH+1)-1:0] rec_count;
 
   always_comb begin
-    rec        = '0;
-    rec.job    = alloc_job_q;
-    rec.k_unit = khead_q;
-    rec.v_unit = vhead_q;
+    rec            = '0;
+    rec.job        = alloc_job_q;
+    rec.k_unit     = khead_q;
+    rec.v_unit     = vhead_q;
     rec.unit_count = need ? alloc_units_q : '0;
     if ((alloc_job_q.err == EW_ST_OK) && alloc_aborted) begin
       rec.job.err        = EW_ST_RDERR;

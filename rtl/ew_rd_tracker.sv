@@ -141,7 +141,7 @@ module ew_rd_tracker
   // Per-class occupancy
   // ===========================================================================
 
-  assign release_high  = rd_entry_o.high && !rd_entry_o.hoist;
+  assign release_high = rd_entry_o.high && !rd_entry_o.hoist;
   assign release_hoist = rd_entry_o.hoist;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,10 +1,13 @@
 [tasks]
 bmc
 cover
+hoist
 
 [options]
 bmc: mode bmc
 bmc: depth 16
+hoist: mode bmc
+hoist: depth 16
 cover: mode cover
 cover: depth 24
 timeout 1800
@@ -13,7 +16,9 @@ timeout 1800
 smtbmc boolector
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv
+bmc: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv
+cover: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv
+hoist: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv -G HOIST=1
 prep -top ew_kv_fetch_fv
 memory_map
 opt -fast

@@ -7,13 +7,17 @@ module ew_kv_fetch_fv
   import ew_pkg::*;
   import ew_kv_fetch_pkg::*;
 #(
-    parameter ew_cfg_t CFG = EW_CFG_SMALL
+    parameter ew_cfg_t CFG   = EW_CFG_SMALL,
+    parameter bit      HOIST = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic    job_valid_i,
     input ew_job_t job_i,
+
+    input logic      hoist_valid_i,
+    input ew_hoist_t hoist_i,
 
     input logic       [EW_CLIENTS-1:0] cl_req_valid_i,
     input ew_rd_req_t [EW_CLIENTS-1:0] cl_req_i,
@@ -64,6 +68,10 @@ module ew_kv_fetch_fv
   logic                     stat_trk_stall;
   logic                     stat_stage_stall;
   logic                     hoist_ready;
+  logic                     hoist_valid;
+
+  // The first key request is driven only in the read-ahead proof
+  assign hoist_valid = HOIST && hoist_valid_i;
 
   ew_kv_fetch #(
       .CFG(CFG)
@@ -74,9 +82,9 @@ module ew_kv_fetch_fv
       .job_ready_o       (job_ready),
       .job_i             (job_i),
       .cut_i             ('0),
-      .hoist_valid_i     (1'b0),
+      .hoist_valid_i     (hoist_valid),
       .hoist_ready_o     (hoist_ready),
-      .hoist_i           ('0),
+      .hoist_i           (hoist_i),
       .cl_req_valid_i    (cl_req_valid_i),
       .cl_req_ready_o    (cl_req_ready),
       .cl_req_i          (cl_req_i),
@@ -123,8 +131,8 @@ module ew_kv_fetch_fv
 
   always_comb if (init_q) assume (!rst_ni);
 
-  // The cut and the first key request are tied inactive in this proof, and
-  // no job is a suspend marker
+  // The cut is tied inactive in these proofs, the first key request in all
+  // but the read-ahead proof, and no job is a suspend marker
   always_comb assume (!job_valid_i || !job_i.susp);
 `endif
 
@@ -238,10 +246,31 @@ module ew_kv_fetch_fv
   // Environment
   // ===========================================================================
 
-  logic job_legal;
-  logic cl_legal;
-  logic free_legal;
-  logic r_legal;
+  logic      job_legal;
+  logic      cl_legal;
+  logic      free_legal;
+  logic      r_legal;
+  logic      hoist_legal;
+  logic      hoist_wait_q;
+  ew_hoist_t hoist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hoist_wait_q <= 1'b0;
+    end else begin
+      hoist_wait_q <= hoist_valid && !hoist_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hoist_q <= hoist_i;
+  end
+
+  // A request is held until taken and names a key block's first burst. The
+  // read-ahead proof keeps port 0's ARREADY high.
+  assign hoist_legal = !HOIST || ((!(live_q && hoist_wait_q) ||
+                                   (hoist_valid_i && (hoist_i == hoist_q))) &&
+                                  (hoist_i.addr[8:0] == '0) && arready_i[0]);
 
   assign job_legal = (!(live_q && job_wait_q) || (job_valid_i && (job_i == job_q))) &&
                      (!job_valid_i || ((job_i.dcode != 2'd3) && (job_i.page_shift >= 6'd9) &&
@@ -278,12 +307,14 @@ module ew_kv_fetch_fv
     m_cl_legal   : assume (cl_legal);
     m_free_legal : assume (free_legal);
     m_r_legal    : assume (r_legal);
+    m_hoist_legal: assume (hoist_legal);
   end
 `else
   m_job_legal  : assume property (@(posedge clk_i) job_legal);
   m_cl_legal   : assume property (@(posedge clk_i) cl_legal);
   m_free_legal : assume property (@(posedge clk_i) free_legal);
   m_r_legal    : assume property (@(posedge clk_i) r_legal);
+  m_hoist_legal: assume property (@(posedge clk_i) hoist_legal);
 `endif
 
   // ===========================================================================
@@ -318,6 +349,44 @@ module ew_kv_fetch_fv
   logic [1:0] land_one;
   logic       grant_legal;
 
+  // With ARREADY high, the AR of a kept request is taken HOIST_BOUND cycles
+  // after the request's handshake at the latest
+  localparam logic [3:0] HOIST_BOUND = 4'd2;
+
+  logic                 replay_q;
+  logic                 hoist_pend_q;
+  logic [          3:0] hoist_age_q;
+  logic [EW_ADDR_W-1:0] hoist_addr_q;
+  logic                 hoist_bound;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q     <= 1'b0;
+      hoist_pend_q <= 1'b0;
+      hoist_age_q  <= '0;
+    end else begin
+      replay_q <= u_dut.replay_valid && u_dut.replay_ready;
+      if (u_dut.hoist_keep) begin
+        hoist_pend_q <= 1'b1;
+        hoist_age_q  <= 4'd1;
+      end else if (arvalid[0] && arready_i[0] && (araddr[0] == hoist_addr_q)) begin
+        hoist_pend_q <= 1'b0;
+      end else if (hoist_pend_q && (hoist_age_q != '1)) begin
+        hoist_age_q <= hoist_age_q + 4'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.hoist_keep) begin
+      hoist_addr_q <= hoist_i.addr;
+    end
+  end
+
+  assign hoist_bound = !hoist_pend_q || (hoist_age_q < HOIST_BOUND) ||
+                       ((hoist_age_q == HOIST_BOUND) && arvalid[0] &&
+                        (araddr[0] == hoist_addr_q));
+
   assign reset_quiet = (arvalid == '0) && (rready == '0) && !job_ready &&
                        (cl_req_ready == '0) && (stage_wr_valid == '0) &&
                        (stage_done_valid == '0) && !stage_page_valid && (cl_rsp_valid == '0);
@@ -333,7 +402,7 @@ module ew_kv_fetch_fv
                      (arlen[p] == arlen_q[p]));
       land_one[p] = 1'b1;
       if (stage_wr_valid[p] || stage_done_valid[p]) begin
-        land_one[p] = beat_q[p];
+        land_one[p] = beat_q[p] || ((p == 0) && replay_q);
       end
       for (int c = 0; c < EW_CLIENTS; c++) begin
         if (cl_rsp_valid[c][p] && (!beat_q[p] || stage_wr_valid[p])) begin
@@ -357,6 +426,7 @@ module ew_kv_fetch_fv
       f_rready      : assert (!live_q || (rready == 2'b11));
       f_grant_legal : assert (grant_legal);
       f_land_one    : assert (land_one == 2'b11);
+      f_hoist_bound : assert (hoist_bound);
     end
   end
 `else
@@ -378,6 +448,8 @@ module ew_kv_fetch_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_legal);
   a_land_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) land_one == 2'b11);
+  a_hoist_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hoist_bound);
 `endif
 
 endmodule
