@@ -632,6 +632,29 @@ module tb_kv_stage;
         pages[i].stale = 1'b1;
     end
 
+    // A done of the oldest stale page goes out in the cut's own cycle where a
+    // port is free, as one looked up just before the cut would
+    for (int port = 0; port < 2; port++) begin
+      int pick;
+      pick = -1;
+      if (stage_done_valid[port]) continue;
+      foreach (done_q[i]) begin
+        if ((done_q[i].unit % 2) == port && pages[done_q[i].page].stale &&
+            (pick < 0 || done_q[i].page < done_q[pick].page)) begin
+          pick = i;
+        end
+      end
+      if (pick >= 0) begin
+        stage_done_valid[port]   = 1'b1;
+        stage_done[port]         = '0;
+        stage_done[port].side    = 1'(done_q[pick].side);
+        stage_done[port].unit    = EW_UNIT_W'(done_q[pick].unit);
+        pages[done_q[pick].page].done_at[done_q[pick].side][done_q[pick].rel] = cycle;
+        dones_driven++;
+        done_q.delete(pick);
+      end
+    end
+
     // Bursts of stale pages stop here. This cycle's beats and dones stay, as
     // the fetch engine's landing register holds them.
     for (int i = burst_q.size() - 1; i >= 0; i--) begin
@@ -1184,7 +1207,7 @@ module tb_kv_stage;
 
     // Suspend cuts at random points: pages in flight, partly delivered on the
     // key side, values ahead of keys, and the marker alone
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < 40; i++) begin
       int victim;
       idle_inputs();
       clear_model();
@@ -1193,14 +1216,14 @@ module tb_kv_stage;
       ready_pct[1] = (i % 4 == 1) ? 30 : 80;
       land_pct     = 60 + rnd_below(40);
       done_delay   = rnd_below(12);
-      victim       = (i == 15) ? 0 : 1 + rnd_below(8);
+      victim       = (i % 10 == 9) ? 0 : 1 + rnd_below(8);
       add_preempt_pages(rnd_below(4), victim, (victim == 0) ? 0 : rnd_below(3), 1 + rnd_below(4),
                         rnd_below(4), 50 + rnd_below(600));
       run_until_done($sformatf("cut %0d", i));
     end
     $display("cut tokens: key %0d, value %0d; stale bursts dropped %0d, in flight at the cut %0d",
              cut_tokens[0], cut_tokens[1], cut_purged, cut_inflight);
-    if (cut_tokens[0] < 16 || cut_tokens[1] < 16) fail("a cut phase delivered no stale token");
+    if (cut_tokens[0] < 40 || cut_tokens[1] < 40) fail("a cut phase delivered no stale token");
 
     // Reset in mid traffic, then a clean run
     idle_inputs();
