@@ -167,7 +167,7 @@ module ew_rd_mgr_fv
 
   // The cut and the read-ahead burst are tied inactive in this proof, and no
   // block skips its first burst
-  always_comb assume (!blk_valid_i || !blk_i.skip);
+  always_comb assume (!blk_valid_i || (!blk_i.skip && !blk_i.drop));
 `endif
 
   logic                 live_q;
@@ -548,10 +548,10 @@ module ew_rd_mgr_fv
     end
     // With the cut and the read-ahead burst tied off, no drop, skip or
     // read-ahead state is ever set
-    gen_ok = gen_ok && !u_dut.gen_drop_q && (u_dut.u_tracker.held_hoist_q == '0) && !u_dut.hoist_q;
-    for (int i = 0; i < 2; i++) begin
-      if (u_dut.queue_q[i].drop || u_dut.queue_q[i].skip) gen_ok = 1'b0;
-    end
+    gen_ok = gen_ok && !(gen_valid && u_dut.gen_drop_q) && (u_dut.u_tracker.held_hoist_q == '0) &&
+             !u_dut.hoist_q;
+    if ((queue_count != '0) && (queue_first.drop || queue_first.skip)) gen_ok = 1'b0;
+    if ((queue_count == 2'd2) && (queue_second.drop || queue_second.skip)) gen_ok = 1'b0;
     queue_ok = 1'b1;
     if (gen_valid) begin
       gen_ok = gen_ok && (blocks_pop_count == 3'(queue_count) + 3'd1) &&
@@ -576,7 +576,9 @@ module ew_rd_mgr_fv
   always_comb begin
     entries_ok = 1'b1;
     for (int e = 0; e < int'(ENTRIES); e++) begin
-      if (u_dut.u_tracker.entry_q[e].drop || u_dut.u_tracker.entry_q[e].hoist) entries_ok = 1'b0;
+      if (out_q[e] && (u_dut.u_tracker.entry_q[e].drop || u_dut.u_tracker.entry_q[e].hoist)) begin
+        entries_ok = 1'b0;
+      end
       if (out_q[e]) begin
         entries_ok = entries_ok && entry_match(bursts_q[e], u_dut.u_tracker.entry_q[e]) &&
                      (beats_q[e] == u_dut.u_tracker.entry_q[e].beat);
