@@ -87,6 +87,12 @@ module ew_rd_mgr_fv
   logic                              stat_ar_key;
   logic           [    EW_CMD_W-1:0] stat_ar_cmd;
   logic                              stat_trk_stall;
+  logic                              hoist_ar_ready;
+  logic                              hoist_beat;
+  logic                              hoist_last;
+  logic           [             1:0] hoist_resp;
+  logic           [   EW_DATA_W-1:0] hoist_data;
+  logic                              replay_ready;
 
   ew_rd_mgr #(
       .CFG (CFG),
@@ -104,6 +110,23 @@ module ew_rd_mgr_fv
       .cl_ready_o        (cl_ready),
       .abort_i           (abort_i),
       .abort_code_i      (abort_code_i),
+      .cut_i             ('0),
+      .hoist_ar_valid_i  (1'b0),
+      .hoist_ar_ready_o  (hoist_ar_ready),
+      .hoist_ar_addr_i   ('0),
+      .hoist_ar_cmd_i    ('0),
+      .hoist_beat_o      (hoist_beat),
+      .hoist_last_o      (hoist_last),
+      .hoist_resp_o      (hoist_resp),
+      .hoist_data_o      (hoist_data),
+      .replay_valid_i    (1'b0),
+      .replay_ready_o    (replay_ready),
+      .replay_unit_i     ('0),
+      .replay_beat_i     ('0),
+      .replay_data_i     ('0),
+      .replay_resp_i     ('0),
+      .replay_stale_i    (1'b0),
+      .replay_cmd_i      ('0),
       .arid_o            (arid),
       .araddr_o          (araddr),
       .arlen_o           (arlen),
@@ -141,6 +164,10 @@ module ew_rd_mgr_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb if (init_q) assume (!rst_ni);
+
+  // The cut and the read-ahead burst are tied inactive in this proof, and no
+  // block skips its first burst
+  always_comb assume (!blk_valid_i || (!blk_i.skip && !blk_i.drop));
 `endif
 
   logic                 live_q;
@@ -519,6 +546,12 @@ module ew_rd_mgr_fv
         gen_ok = 1'b0;
       end
     end
+    // With the cut and the read-ahead burst tied off, no drop, skip or
+    // read-ahead state is ever set
+    gen_ok = gen_ok && !(gen_valid && u_dut.gen_drop_q) && (u_dut.u_tracker.held_hoist_q == '0) &&
+             !u_dut.hoist_q;
+    if ((queue_count != '0) && (queue_first.drop || queue_first.skip)) gen_ok = 1'b0;
+    if ((queue_count == 2'd2) && (queue_second.drop || queue_second.skip)) gen_ok = 1'b0;
     queue_ok = 1'b1;
     if (gen_valid) begin
       gen_ok = gen_ok && (blocks_pop_count == 3'(queue_count) + 3'd1) &&
@@ -543,6 +576,9 @@ module ew_rd_mgr_fv
   always_comb begin
     entries_ok = 1'b1;
     for (int e = 0; e < int'(ENTRIES); e++) begin
+      if (out_q[e] && (u_dut.u_tracker.entry_q[e].drop || u_dut.u_tracker.entry_q[e].hoist)) begin
+        entries_ok = 1'b0;
+      end
       if (out_q[e]) begin
         entries_ok = entries_ok && entry_match(bursts_q[e], u_dut.u_tracker.entry_q[e]) &&
                      (beats_q[e] == u_dut.u_tracker.entry_q[e].beat);
@@ -595,7 +631,7 @@ module ew_rd_mgr_fv
       c_page_last   : cover (stage_wr_valid && (stage_wr.offset[7:6] == 2'd3));
       c_client_last : cover ((cl_rsp_valid != '0) && cl_rsp.last);
       c_stale_done  : cover (stage_done_valid && stage_done.stale);
-      c_entries_full: cover (held_q == '1);
+      c_entries_full: cover ((held_normal + held_high) == CNT_W'(ENTRIES - 1));
       c_normal_full : cover ((held_normal == CNT_W'(NORMAL)) && (held_high != '0));
     end
   end
@@ -608,7 +644,8 @@ module ew_rd_mgr_fv
   c_stale_done :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stage_done_valid && stage_done.stale);
   c_entries_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) held_q == '1);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (held_normal + held_high) == CNT_W'(ENTRIES - 1));
   c_normal_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (held_normal == CNT_W'(NORMAL)) && (held_high != '0));
@@ -673,6 +710,7 @@ module ew_rd_mgr_fv
       f_normal_bound: assert (held_normal <= CNT_W'(NORMAL));
       f_high_bound  : assert (held_high <= CNT_W'(ENTRIES));
       f_total_bound : assert ((held_normal + held_high) == ref_held);
+      f_spare_entry : assert ((held_normal + held_high) <= CNT_W'(ENTRIES - 1));
 
       // Landing
       f_rsp_route  : assert (cl_rsp_valid == land_rsp);
@@ -723,6 +761,9 @@ module ew_rd_mgr_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_high <= CNT_W'(ENTRIES));
   a_total_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (held_normal + held_high) == ref_held);
+  a_spare_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (held_normal + held_high) <= CNT_W'(ENTRIES - 1));
   a_rsp_route :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cl_rsp_valid == land_rsp);
   a_rsp_fields :
