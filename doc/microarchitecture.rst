@@ -184,6 +184,14 @@ reaches its end. The score array takes eight cycles from a key chunk to its
 token's score and raises ``q_release`` as the last chunk of a pass enters its
 first stage, so the next buffer is current without a bubble.
 
+While a cut is held (section 5.9), the score array passes chunks of stale jobs
+on without waiting for their query, because a stale page's pass may already have
+been released. The chunk that releases a query still waits for it. Every last
+chunk of a job with ``pass_last`` releases the query, stale or not and the
+marker included, so every pass request is matched by exactly one release. The
+closing token of a stale page may follow part of a token, and its score is
+dropped by the softmax unit.
+
 5.7 Online softmax, output array, merge and finalize
 ----------------------------------------------------
 
@@ -223,6 +231,65 @@ probability, one cycle from a pass's last value chunk to its first drain beat,
 and six to ten cycles (D = 256 to 64) from the first drain beat to the first
 write beat.
 
+**Cut.** The output array registers the cut (``ew_cut_t``) in the cycle after
+``susp_req`` and holds it until ``cut_clear``. The cut page is the page of the
+suspended command whose values are being accumulated, including a page whose
+first token is taken in the ``susp_req`` cycle, or else the last page of that
+command the array finished. The array records the last finished page of each
+command slot and whether the suspend store holds that slot's images. A resumed
+task that has finished no page since its resume gets the cut of its previous
+suspend with ``kept`` set. Its open page is then dropped and a restore in
+progress is abandoned. ``none`` is set when no page of the command has been
+taken.
+
+**Stale tokens and the save.** Stale probabilities and stale value chunks are
+taken and dropped on each input on its own. The cut page completes normally,
+with its partition merge when it ends a partition. When the cut needs a save
+(none of ``none``, ``kept``, ``pass_last`` and ``cmd_last`` set), the array then
+holds its inputs and sends the task's images on the drain stream with
+``job.susp`` set. The accumulators of all eight rows go first, unless the cut
+page ended a partition, and the merge bank follows when it holds a partition,
+with ``job.susp_bank`` set on its beats. ``last`` marks the final beat of the
+save. ``marker_done`` pulses once the marker has arrived on both inputs, and
+``page_done`` pulses with ``page_done_job`` after the last token of every page
+that is not stale.
+
+**Restore.** When the first token of a ``resume`` job reaches the output array
+and the job continues a partition or names a bank image, the array waits for
+its pipeline and any drain to finish and sends the job on ``restore_req``. It
+then takes one restore beat per row and accumulator index, into the
+accumulators or, with ``restore_bank``, into the merge bank, until
+``restore_last``. A job that starts a partition without a bank image starts
+fresh and needs no restore.
+
+**Softmax unit.** The softmax unit drops scores of stale jobs. A stale page in
+its buffer that has not started is discarded, and a stale page that is partly
+issued runs out and its probabilities are dropped by the output array. Running
+state that belongs to the cut command returns to its fresh value at the cut,
+which is the state every following command starts from. The marker leaves as one probability
+(p = 0, no visible row, no rescale) after the pages ahead of it. Stale tokens and
+the marker are not added to the running sum.
+
+The running sum has no load port, so the unit sets it with pages of its own,
+fed into the sum between pages while issue waits. A flush page follows every
+marker. It completes a page cut short with zeros and clears the sum. The row
+state to save is taken at the end of the cut page's sum: m, valid and the
+pass's NaN and error flags from the page record, l from the sum's running value
+at that page end (zero after a partition end), and the split-K bank terms (bank
+maximum, bank seen and bank sum). It leaves on the row state stream with
+``job.susp`` set and the bank terms on ``rowst_bank_m``, ``rowst_bank_l`` and
+``rowst_bank_seen``. Before the first score of a ``resume`` job that continues a
+partition or names a bank image, the unit loads m, valid, the flags and the
+bank terms from the store. Once the pages ahead of the resume page have been
+issued, it feeds a bank page, which carries the bank sum
+as its first token and clears, and a running page, which carries the running
+sum as its first token. Both sums are positive or zero and every other token is
+an exact zero, so the tree returns them unchanged.
+
+**Merge and finalize.** Drain beats and row states marked ``susp`` go to the
+suspend store on ``susp_*`` and ``susp_rowst_*``, and nothing is written for
+them.
+
 5.8 Write path
 --------------
 
@@ -233,3 +300,47 @@ it sends ``ew_done_t``, with write error status and the response code when any B
 of the command was SLVERR or DECERR and the command had no earlier error. It
 writes completion records from the command processor as one beat with the
 record's 32 strobes and pulses ``rec_done`` when its B returns.
+
+5.9 Suspend store
+-----------------
+
+The suspend store (``ew_susp_store``) holds three slots of one 16 KB image each
+in 24 ``fakeram7_64x256`` macros behind ``ew_sram_1p``. Six rows of four macros
+give a 1,024-bit word, which is one quarter of a drain beat (16 lanes of
+``ew_wacc_t``, each stored as 64 bits). Slot s holds word ``{row, acc, quarter}``
+of its image at address ``128 x s`` onward. A drain beat is written in four
+cycles and a restore beat is read in four, so an image moves in 128 cycles. The
+row state and the split-K bank terms are held in flops.
+
+A save takes the lowest free slot for each image at the image's first beat (row
+0, accumulator 0) and records the owning command slot. ``save_done`` pulses once
+the beat marked ``last`` is written and the row state has arrived, and
+``save_slot``, ``save_bank`` and ``save_bank_slot`` then name the slots used.
+The images and the row state are released when a page of the owning command
+completes while no cut is held, which is the resumed task's first page after its
+resume or the end of the command. One suspended task holds at most two images,
+so a third is never needed. The assertions ``a_slot_free`` and ``a_two_images``
+fail if one is. A new cut abandons a restore in progress.
+
+The unit's ports beyond clock and reset are listed below.
+
+=======================  =========  ==================  ==========================================
+port                     direction  peer                meaning
+=======================  =========  ==================  ==========================================
+``cut_i``                in         output array        cut, held until ``cut_clear``
+``save_valid_i``         in         merge and finalize  image beat ``save_i`` (``ew_drain_t``) marked ``susp``
+``save_ready_o``         out        merge and finalize  image beat taken
+``rowst_valid_i``        in         merge and finalize  row state ``rowst_i`` marked ``susp``, with ``bank_m_i``, ``bank_l_i`` and ``bank_seen_i``
+``rowst_ready_o``        out        merge and finalize  row state taken
+``save_done_o``          out        scheduler           pulse, the cut's images and row state are stored
+``save_slot_o``          out        scheduler           slot of the accumulator image, held
+``save_bank_o``          out        scheduler           a bank image is stored, held
+``save_bank_slot_o``     out        scheduler           slot of the bank image, held
+``page_done_i``          in         output array        page completion with ``page_done_job_i``, which frees the images
+``restore_req_valid_i``  in         output array        the resume job ``restore_req_i`` asks for its images
+``restore_req_ready_o``  out        output array        request taken
+``restore_valid_o``      out        output array        restore beat ``restore_data_o`` for ``restore_row_o`` and ``restore_acc_o``, into the bank when ``restore_bank_o`` is set
+``restore_ready_i``      in         output array        restore beat taken
+``restore_last_o``       out        output array        last beat of the restore
+``rowst_valid_o``        out        online softmax      row state ``rowst_o`` held, with ``bank_m_o``, ``bank_l_o`` and ``bank_seen_o``
+=======================  =========  ==================  ==========================================

@@ -45,6 +45,7 @@ rtl/ew_softmax_exp2.sv
 rtl/ew_softmax_sum.sv
 rtl/ew_sram_1p.sv
 rtl/ew_stats.sv
+rtl/ew_susp_store.sv
 rtl/ew_top.sv
 rtl/ew_wacc_add.sv
 rtl/ew_write_path.sv

@@ -22,9 +22,25 @@ module ew_merge_fin
     output logic      rowst_ready_o,
     input  rowstate_t rowst_i,
 
+    // Split-K bank terms, held with a row state marked susp
+    input logic [EW_ROWS-1:0][EW_M_W-1:0] rowst_bank_m_i,
+    input logic [EW_ROWS-1:0][      31:0] rowst_bank_l_i,
+    input logic [EW_ROWS-1:0]             rowst_bank_seen_i,
+
     output logic    wr_valid_o,
     input  logic    wr_ready_i,
-    output wr_req_t wr_o
+    output wr_req_t wr_o,
+
+    // Suspend images and row state toward the suspend store
+    output logic                                susp_valid_o,
+    input  logic                                susp_ready_i,
+    output drain_t                              susp_o,
+    output logic                                susp_rowst_valid_o,
+    input  logic                                susp_rowst_ready_i,
+    output rowstate_t                           susp_rowst_o,
+    output logic      [EW_ROWS-1:0][EW_M_W-1:0] susp_bank_m_o,
+    output logic      [EW_ROWS-1:0][      31:0] susp_bank_l_o,
+    output logic      [EW_ROWS-1:0]             susp_bank_seen_o
 );
 
   localparam int ROWS = EW_ROWS;
@@ -113,8 +129,17 @@ module ew_merge_fin
     end
   end
 
-  assign rowst_ready_o = live_q && !rs_valid_q;
-  assign rs_load       = rowst_valid_i && rowst_ready_o;
+  // A row state marked susp goes to the suspend store and nowhere else
+  logic rowst_susp;
+
+  assign rowst_susp         = rowst_i.job.susp;
+  assign rowst_ready_o      = rowst_susp ? (live_q && susp_rowst_ready_i) : (live_q && !rs_valid_q);
+  assign rs_load            = rowst_valid_i && rowst_ready_o && !rowst_susp;
+  assign susp_rowst_valid_o = live_q && rowst_valid_i && rowst_susp;
+  assign susp_rowst_o       = rowst_i;
+  assign susp_bank_m_o      = rowst_bank_m_i;
+  assign susp_bank_l_o      = rowst_bank_l_i;
+  assign susp_bank_seen_o   = rowst_bank_seen_i;
 
   // The row sequence starts in the cycle after the load, when rs_q holds the
   // new row state
@@ -213,10 +238,17 @@ module ew_merge_fin
     need = (WQ_CNT_W + 1)'(produce) + (drain_i.last ? (WQ_CNT_W + 1)'(2) : '0);
   end
 
-  assign drain_ready_o = rs_valid_q && (tail_q == TAIL_IDLE) && rc_ok_q[drain_i.row]
+  // Suspend images bypass finalize and write nothing to memory
+  logic drain_susp;
+
+  assign drain_susp = drain_i.job.susp;
+  assign drain_ready_o = drain_susp ? (live_q && susp_ready_i)
+                       : rs_valid_q && (tail_q == TAIL_IDLE) && rc_ok_q[drain_i.row]
                          && ((WQ_CNT_W + 1)'(wq_count) + (WQ_CNT_W + 1)'(reserved_q) + need
                              <= (WQ_CNT_W + 1)'(WQ_DEPTH));
-  assign drain_fire = drain_valid_i && drain_ready_o;
+  assign drain_fire = drain_valid_i && drain_ready_o && !drain_susp;
+  assign susp_valid_o = live_q && drain_valid_i && drain_susp;
+  assign susp_o = drain_i;
 
   always_comb begin
     meta_in = '0;
@@ -580,6 +612,11 @@ module ew_merge_fin
     (wr_valid_o && !wr_ready_i) |=> (wr_valid_o && $stable(
       wr_o
   )));
+  a_no_susp_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rs_valid_q || wq_push) |-> !job.susp);
+  a_susp_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (susp_valid_o && !susp_ready_i) |=> susp_valid_o);
   a_lse_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (tail_q == TAIL_LSE) |-> (5'(job.lse_addr[5:2]) + 5'(job.rows) <= 5'd16));

@@ -39,12 +39,28 @@ module ew_out_array
     input  logic     [         1:0] save_acc_i,
     output ew_wacc_t [EW_LANES-1:0] save_data_o,
 
-    // Merge bank restore
+    // Restore of accumulators and merge bank, requested by a resume job
+    output logic                    restore_req_valid_o,
+    input  logic                    restore_req_ready_i,
+    output ew_job_t                 restore_req_o,
     input  logic                    restore_valid_i,
     output logic                    restore_ready_o,
+    input  logic                    restore_bank_i,
+    input  logic                    restore_last_i,
     input  logic     [         2:0] restore_row_i,
     input  logic     [         1:0] restore_acc_i,
-    input  ew_wacc_t [EW_LANES-1:0] restore_data_i
+    input  ew_wacc_t [EW_LANES-1:0] restore_data_i,
+
+    // Suspend point
+    input  logic                   susp_req_i,
+    input  logic    [EW_CMD_W-1:0] susp_cmd_i,
+    input  logic                   cut_clear_i,
+    output ew_cut_t                cut_o,
+    output logic                   marker_done_o,
+
+    // Page completions
+    output logic    page_done_o,
+    output ew_job_t page_done_job_o
 );
 
   localparam int ROWS = EW_ROWS;
@@ -64,17 +80,28 @@ module ew_out_array
   // Pairing of probabilities and value chunks
   // ===========================================================================
 
-  logic       draining_q;
-  logic       merging_q;
-  logic       fire;
-  logic       part_end;
-  logic       pass_end;
-  logic       token_first;
-  logic [1:0] acc_index;
-  logic [5:0] token_chunk;
+  logic                 draining_q;
+  logic                 merging_q;
+  logic                 saving_q;
+  logic                 save_due_q;
+  logic                 restore_hold;
+  logic                 cut_open;
+  logic    [STAGES-1:0] stage_valid_q;
+  logic                 fire;
+  logic                 fire_last;
+  logic                 part_end;
+  logic                 pass_end;
+  logic                 token_first;
+  logic    [       1:0] acc_index;
+  logic    [       5:0] token_chunk;
+  ew_cut_t              cut_q;
+  logic                 prob_stale;
+  logic                 val_stale;
+  logic                 prob_drop;
+  logic                 val_drop;
 
   // Inputs are refused through reset and accepted from the first cycle after it
-  logic       live_q;
+  logic                 live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,11 +111,20 @@ module ew_out_array
     end
   end
 
-  assign fire = live_q && prob_valid_i && val_valid_i && !draining_q && !merging_q;
-  assign val_ready_o = fire;
-  assign prob_ready_o = fire && val_i.tok_end;
-  assign part_end = fire && val_i.tok_end && (val_i.tok == LAST_TOK)
-                    && (val_i.job.part_last || val_i.job.pass_last);
+  // Stale tokens are dropped on each input on their own
+  assign prob_stale = job_stale(cut_q, prob_i.job);
+  assign val_stale = job_stale(cut_q, val_i.job);
+  assign prob_drop = live_q && prob_valid_i && prob_stale;
+  assign val_drop = live_q && val_valid_i && val_stale;
+
+  // Tokens wait while the task's state is saved, from the end of the cut page
+  assign fire = live_q && prob_valid_i && val_valid_i && !prob_stale && !val_stale
+                && !draining_q && !merging_q && !saving_q && !(save_due_q && !cut_open)
+                && !restore_hold;
+  assign val_ready_o = fire || val_drop;
+  assign prob_ready_o = (fire && val_i.tok_end) || prob_drop;
+  assign fire_last = fire && val_i.tok_end && (val_i.tok == LAST_TOK);
+  assign part_end = fire_last && (val_i.job.part_last || val_i.job.pass_last);
   assign pass_end = part_end && val_i.job.pass_last;
 
   // Accumulator of the chunk, and whether it is the page's first visit there
@@ -103,10 +139,216 @@ module ew_out_array
   end
 
   // ===========================================================================
+  // Suspend point
+  // ===========================================================================
+
+  localparam int SLOTS = 1 << EW_CMD_W;
+
+  // Page record of a slot, held in the cut format
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ew_cut_t page_record(input ew_job_t job);
+    ew_cut_t record;
+    record           = '0;
+    record.valid     = 1'b1;
+    record.cmd       = job.cmd;
+    record.pass      = job.pass;
+    record.part      = job.part;
+    record.lpage     = job.lpage;
+    record.part_last = job.part_last;
+    record.pass_last = job.pass_last;
+    record.cmd_last  = job.cmd_last;
+    return record;
+  endfunction
+
+  function automatic logic same_page(input ew_cut_t record, input ew_job_t job);
+    return (record.cmd == job.cmd) && (record.pass == job.pass) && (record.lpage == job.lpage);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ew_cut_t [SLOTS-1:0] last_q;
+  logic    [SLOTS-1:0] kept_q;
+  logic                page_open_q;
+  ew_job_t             page_job_q;
+  logic                bank_used_q;
+  logic                restoring_q;
+  logic                restored_q;
+  logic                prob_marker_q;
+  logic                val_marker_q;
+  logic                marker_done_q;
+  logic                page_done_q;
+  ew_job_t             page_done_job_q;
+  ew_cut_t             cut_new;
+  logic                save_need;
+  logic                save_acc_q;
+  logic                fire_c;
+  logic                open_c;
+  logic                page_open_next;
+  ew_job_t             page_job_next;
+  logic                prob_marker_next;
+  logic                val_marker_next;
+
+  assign fire_c = fire && (val_i.job.cmd == susp_cmd_i) && !val_i.job.high;
+  assign open_c = page_open_q && (page_job_q.cmd == susp_cmd_i) && !page_job_q.high;
+
+  // A resumed task that has finished no page since its resume keeps the cut
+  // of its last suspend, because the store still holds those images
+  always_comb begin
+    cut_new       = '0;
+    cut_new.valid = 1'b1;
+    cut_new.cmd   = susp_cmd_i;
+    if (fire_c && fire_last) begin
+      cut_new = page_record(val_i.job);
+    end else if (kept_q[susp_cmd_i]) begin
+      cut_new      = last_q[susp_cmd_i];
+      cut_new.kept = 1'b1;
+    end else if (fire_c) begin
+      cut_new = page_record(val_i.job);
+    end else if (open_c) begin
+      cut_new = page_record(page_job_q);
+    end else if (last_q[susp_cmd_i].valid) begin
+      cut_new = last_q[susp_cmd_i];
+    end else begin
+      cut_new.none = 1'b1;
+    end
+    save_need = !(cut_new.none || cut_new.kept || cut_new.pass_last || cut_new.cmd_last);
+  end
+
+  always_comb begin
+    page_open_next = page_open_q;
+    page_job_next  = page_job_q;
+    if (fire) begin
+      page_open_next = !fire_last;
+      page_job_next  = val_i.job;
+    end
+  end
+
+  assign cut_open = page_open_q && same_page(cut_q, page_job_q) && !page_job_q.high;
+  assign prob_marker_next = prob_marker_q || (prob_drop && prob_i.job.susp);
+  assign val_marker_next = val_marker_q || (val_drop && val_i.job.susp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q         <= '0;
+      last_q        <= '0;
+      kept_q        <= '0;
+      page_open_q   <= 1'b0;
+      save_due_q    <= 1'b0;
+      save_acc_q    <= 1'b0;
+      prob_marker_q <= 1'b0;
+      val_marker_q  <= 1'b0;
+      marker_done_q <= 1'b0;
+      page_done_q   <= 1'b0;
+    end else begin
+      page_open_q   <= page_open_next;
+      page_done_q   <= fire_last;
+      marker_done_q <= prob_marker_next && val_marker_next;
+      prob_marker_q <= prob_marker_next && !val_marker_next;
+      val_marker_q  <= val_marker_next && !prob_marker_next;
+      if (fire_last) begin
+        last_q[val_i.job.cmd] <= page_record(val_i.job);
+        if (val_i.job.cmd_last) begin
+          last_q[val_i.job.cmd].valid <= 1'b0;
+        end
+        if (!cut_q.valid) begin
+          kept_q[val_i.job.cmd] <= 1'b0;
+        end
+      end
+      if (susp_req_i) begin
+        cut_q              <= cut_new;
+        save_due_q         <= save_need;
+        save_acc_q         <= save_need && !cut_new.part_last;
+        kept_q[susp_cmd_i] <= save_need || cut_new.kept;
+        // The open page of a resumed task is abandoned with its restore
+        if (job_stale(cut_new, page_job_next)) begin
+          page_open_q <= 1'b0;
+        end
+      end else if (cut_clear_i) begin
+        cut_q.valid <= 1'b0;
+      end
+      if (save_due_q && !cut_open && !merging_q && !draining_q) begin
+        save_due_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    page_job_q <= page_job_next;
+    if (fire_last) begin
+      page_done_job_q <= val_i.job;
+    end
+  end
+
+  assign cut_o           = cut_q;
+  assign marker_done_o   = marker_done_q;
+  assign page_done_o     = page_done_q;
+  assign page_done_job_o = page_done_job_q;
+
+  // ===========================================================================
+  // Restore before the first token of a resume job
+  // ===========================================================================
+
+  logic    restore_due;
+  logic    restore_start;
+  logic    restore_fire;
+  logic    restore_req_q;
+  ew_job_t restore_job_q;
+  ew_job_t head_job;
+  logic    head_resume;
+
+  // A job that starts a new partition without a bank image starts fresh
+  always_comb begin
+    head_job = val_valid_i ? val_i.job : prob_i.job;
+    head_resume = ((val_valid_i && !val_stale) || (prob_valid_i && !prob_stale))
+                  && head_job.resume && (!head_job.part_first || head_job.susp_bank);
+  end
+
+  assign restore_due = live_q && head_resume && !restored_q;
+  assign restore_hold = restore_due || restoring_q;
+  assign restore_start = restore_due && !restoring_q && !draining_q && !merging_q && !saving_q
+                         && !save_due_q && (stage_valid_q == '0);
+  assign restore_req_valid_o = restore_req_q;
+  assign restore_req_o = restore_job_q;
+  assign restore_ready_o = live_q && restoring_q && !restore_req_q;
+  assign restore_fire = restore_valid_i && restore_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restoring_q   <= 1'b0;
+      restore_req_q <= 1'b0;
+      restored_q    <= 1'b0;
+    end else begin
+      if (restore_start) begin
+        restoring_q   <= 1'b1;
+        restore_req_q <= 1'b1;
+      end
+      if (restore_req_valid_o && restore_req_ready_i) begin
+        restore_req_q <= 1'b0;
+      end
+      if (restore_fire && restore_last_i) begin
+        restoring_q <= 1'b0;
+        restored_q  <= 1'b1;
+      end
+      if (fire_last && val_i.job.resume) begin
+        restored_q <= 1'b0;
+      end
+      if (susp_req_i && kept_q[susp_cmd_i] && !(fire_c && fire_last)) begin
+        restoring_q   <= 1'b0;
+        restore_req_q <= 1'b0;
+        restored_q    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (restore_start) begin
+      restore_job_q <= head_job;
+    end
+  end
+
+  // ===========================================================================
   // Operation register and stage tracking
   // ===========================================================================
 
-  logic      [STAGES-1:0]               stage_valid_q;
   logic      [STAGES-1:0][         1:0] stage_acc_q;
   logic                                 op_touch_q;
   logic                                 op_fresh_q;
@@ -143,7 +385,6 @@ module ew_out_array
   // a cycle in the drain's order, so it starts in the cycle after the last
   // chunk as the drain does. The first partition of a pass that is also its
   // last skips the merge and drains the accumulators directly.
-  logic                             bank_used_q;
   logic                             merge_start;
   logic                             drain_after_q;
   logic [     1:0]                  merge_acc_q;
@@ -152,12 +393,9 @@ module ew_out_array
   logic [ROWS-1:0][EW_WACC_EXP_W:0] merge_bank_shift_q;
   logic [ROWS-1:0][EW_WACC_EXP_W:0] merge_part_shift_q;
   logic                             merge_last;
-  logic                             restore_fire;
 
   assign merge_start = part_end && (bank_used_q || !val_i.job.pass_last);
-  assign merge_last = merging_q && (merge_acc_q == 2'd3);
-  assign restore_ready_o = live_q && !draining_q && !merging_q;
-  assign restore_fire = restore_valid_i && restore_ready_o;
+  assign merge_last  = merging_q && (merge_acc_q == 2'd3);
 
   always_ff @(posedge clk_i) begin
     if (merge_start) begin
@@ -170,21 +408,30 @@ module ew_out_array
   end
 
   // ===========================================================================
-  // Drain control
+  // Drain and save control
   // ===========================================================================
 
   logic       [ 2:0] drain_row_q;
   logic       [ 1:0] drain_acc_q;
   logic              drain_last;
+  logic              image_last;
   logic              drain_fire;
+  logic              save_start;
+  logic              save_bank_q;
   ew_job_t           drain_job_q;
+  ew_job_t           save_job;
   ew_status_e        pass_err_q;
   logic       [31:0] pass_detail_q;
   ew_status_e        err_now;
   logic       [31:0] detail_now;
 
   assign drain_last = (drain_row_q == 3'(pass_rows(drain_job_q.rows) - 1)) && (drain_acc_q == 2'd3);
-  assign drain_fire = draining_q && drain_ready_i;
+  assign image_last = (drain_row_q == 3'(ROWS - 1)) && (drain_acc_q == 2'd3);
+  assign drain_fire = (draining_q || saving_q) && drain_ready_i;
+
+  // The save starts once the cut page and its merge are done, from the first
+  // accumulator as a drain does
+  assign save_start = save_due_q && !cut_open && !merging_q && !draining_q;
 
   // First error of the pass, from either stream
   always_comb begin
@@ -210,6 +457,8 @@ module ew_out_array
       merge_acc_q   <= '0;
       bank_used_q   <= 1'b0;
       draining_q    <= 1'b0;
+      saving_q      <= 1'b0;
+      save_bank_q   <= 1'b0;
       drain_row_q   <= '0;
       drain_acc_q   <= '0;
       pass_err_q    <= EW_ST_OK;
@@ -232,15 +481,19 @@ module ew_out_array
         bank_used_q <= 1'b1;
         draining_q  <= drain_after_q;
       end
-      if (restore_fire) begin
+      if (restore_fire && restore_bank_i) begin
         bank_used_q <= 1'b1;
+      end
+      if (save_start) begin
+        saving_q    <= 1'b1;
+        save_bank_q <= !save_acc_q;
       end
       if (drain_fire) begin
         drain_acc_q <= drain_acc_q + 1'b1;
         if (drain_acc_q == 2'd3) begin
           drain_row_q <= drain_row_q + 1'b1;
         end
-        if (drain_last) begin
+        if (draining_q && drain_last) begin
           draining_q    <= 1'b0;
           bank_used_q   <= 1'b0;
           drain_row_q   <= '0;
@@ -248,6 +501,20 @@ module ew_out_array
           pass_err_q    <= EW_ST_OK;
           pass_detail_q <= '0;
         end
+        // The task's state has left, so the bank is free for the next one
+        if (saving_q && image_last) begin
+          if (!save_bank_q && bank_used_q) begin
+            save_bank_q <= 1'b1;
+          end else begin
+            saving_q    <= 1'b0;
+            save_bank_q <= 1'b0;
+            bank_used_q <= 1'b0;
+          end
+        end
+      end
+      if (susp_req_i && kept_q[susp_cmd_i] && !(fire_c && fire_last)
+          && (restoring_q || restored_q)) begin
+        bank_used_q <= 1'b0;
       end
     end
   end
@@ -258,6 +525,18 @@ module ew_out_array
       drain_job_q.err        <= err_now;
       drain_job_q.err_detail <= detail_now;
     end
+  end
+
+  always_comb begin
+    save_job           = '0;
+    save_job.cmd       = cut_q.cmd;
+    save_job.pass      = cut_q.pass;
+    save_job.part      = cut_q.part;
+    save_job.lpage     = cut_q.lpage;
+    save_job.part_last = cut_q.part_last;
+    save_job.rows      = 4'(ROWS);
+    save_job.susp      = 1'b1;
+    save_job.susp_bank = save_bank_q;
   end
 
   // ===========================================================================
@@ -271,8 +550,8 @@ module ew_out_array
   logic     [     2:0]            bank_row;
 
   assign acc_read  = merging_q ? merge_acc_q : drain_acc_q;
-  assign bank_read = draining_q ? drain_acc_q : save_acc_i;
-  assign bank_row  = draining_q ? drain_row_q : save_row_i;
+  assign bank_read = (draining_q || saving_q) ? drain_acc_q : save_acc_i;
+  assign bank_row  = (draining_q || saving_q) ? drain_row_q : save_row_i;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar n = 0; n < LANES; n++) begin : g_lane
@@ -286,7 +565,7 @@ module ew_out_array
           .bank_shift_i  (merge_bank_shift_q[r]),
           .part_shift_i  (merge_part_shift_q[r]),
           .acc_i         (acc[r][n]),
-          .restore_i     (restore_fire && (restore_row_i == 3'(r))),
+          .restore_i     (restore_fire && restore_bank_i && (restore_row_i == 3'(r))),
           .restore_acc_i (restore_acc_i),
           .restore_data_i(restore_data_i[n]),
           .read_acc_i    (bank_read),
@@ -294,34 +573,41 @@ module ew_out_array
       );
 
       ew_out_mac u_mac (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .read_acc_i (stage_acc_q[0]),
-          .touch_i    (op_touch_q),
-          .fresh_i    (op_fresh_q),
-          .shift_i    (op_shift_q[r]),
-          .p_i        (op_p_q[r]),
-          .vis_i      (op_vis_q[r]),
-          .v_i        (op_v_q[n]),
-          .write_i    (stage_valid_q[STAGES-1]),
-          .write_acc_i(stage_acc_q[STAGES-1]),
-          .drain_acc_i(acc_read),
-          .acc_o      (acc[r][n])
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .read_acc_i    (stage_acc_q[0]),
+          .touch_i       (op_touch_q),
+          .fresh_i       (op_fresh_q),
+          .shift_i       (op_shift_q[r]),
+          .p_i           (op_p_q[r]),
+          .vis_i         (op_vis_q[r]),
+          .v_i           (op_v_q[n]),
+          .write_i       (stage_valid_q[STAGES-1]),
+          .write_acc_i   (stage_acc_q[STAGES-1]),
+          .restore_i     (restore_fire && !restore_bank_i && (restore_row_i == 3'(r))),
+          .restore_acc_i (restore_acc_i),
+          .restore_data_i(restore_data_i[n]),
+          .drain_acc_i   (acc_read),
+          .acc_o         (acc[r][n])
       );
     end
   end
 
   always_comb begin
     drain_o      = '0;
-    drain_o.job  = drain_job_q;
+    drain_o.job  = saving_q ? save_job : drain_job_q;
     drain_o.row  = drain_row_q;
     drain_o.acc  = drain_acc_q;
-    drain_o.last = drain_last;
-    drain_o.data = bank_used_q ? bank[bank_row] : acc[drain_row_q];
+    drain_o.last = saving_q ? (image_last && (save_bank_q || !bank_used_q)) : drain_last;
+    if (saving_q) begin
+      drain_o.data = save_bank_q ? bank[bank_row] : acc[drain_row_q];
+    end else begin
+      drain_o.data = bank_used_q ? bank[bank_row] : acc[drain_row_q];
+    end
   end
 
-  assign drain_valid_o = draining_q;
-  assign save_ready_o  = live_q && !draining_q && !merging_q;
+  assign drain_valid_o = draining_q || saving_q;
+  assign save_ready_o  = live_q && !draining_q && !merging_q && !saving_q;
   assign save_data_o   = bank[bank_row];
 
   // ===========================================================================
@@ -377,7 +663,8 @@ module ew_out_array
       merging_q
   ) |-> (merge_acc_q == 2'd0));
   a_drain_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> (pending_write == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (draining_q || saving_q) |-> (pending_write == '0));
   a_drain_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       draining_q
@@ -393,6 +680,30 @@ module ew_out_array
   a_val_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (val_valid_i && !val_ready_o) |=> val_valid_i);
+
+  // Suspend and restore
+  a_one_suspend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) susp_req_i |-> !cut_q.valid);
+  a_marker_after_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((prob_valid_i && prob_i.job.susp) || (val_valid_i && val_i.job.susp)) |-> cut_q.valid);
+  a_nothing_after_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && cut_q.valid && !val_i.job.high && (val_i.job.cmd == cut_q.cmd))
+    |-> !cut_q.kept && same_page(
+      cut_q, val_i.job
+  ));
+  a_save_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    saving_q |-> !draining_q && !merging_q && !restoring_q && !fire);
+  a_save_image :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) save_start |-> save_acc_q || bank_used_q);
+  a_restore_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    restore_fire |-> (stage_valid_q == '0) && !draining_q && !merging_q && !saving_q);
+  a_clear_after_marker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cut_clear_i |-> cut_q.valid && !save_due_q && !saving_q);
 `endif
 
 endmodule

@@ -22,6 +22,11 @@ module ew_out_mac
     input logic       write_i,
     input logic [1:0] write_acc_i,
 
+    // Restore of one accumulator from a suspend image
+    input logic           restore_i,
+    input logic     [1:0] restore_acc_i,
+    input ew_wacc_t       restore_data_i,
+
     // Drain
     input  logic     [1:0] drain_acc_i,
     output ew_wacc_t       acc_o
@@ -213,6 +218,8 @@ module ew_out_mac
         acc_q[a].nan <= s2_nan_q;
         acc_q[a].exp <= s2_exp_q;
         acc_q[a].man <= sum[MAN_W-1:0];
+      end else if (restore_i && (restore_acc_i == 2'(a))) begin
+        acc_q[a] <= restore_data_i;
       end
     end
   end
@@ -224,6 +231,8 @@ module ew_out_mac
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_write_or_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_i && restore_i));
   a_sum_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> (sum[MAN_W] == sum[MAN_W-1]));
   a_exp_fits :

@@ -14,6 +14,11 @@ module ew_score_array
   input  logic                                         clk_i,
   input  logic                                         rst_ni,
 
+  // Suspend point, only its stale test is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ew_cut_t                                      cut_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Key chunks
   input  logic                                         key_valid_i,
   output logic                                         key_ready_o,
@@ -146,12 +151,21 @@ module ew_score_array
 
   // A BF16 chunk waits while FP8 tokens are still in the longer pipeline, so
   // scores leave in order
+  // A stale chunk runs without its query, which may already be released,
+  // except the chunk that releases it. Its score is dropped by the softmax.
+  logic s0_stale;
+  logic s0_release;
+  logic q_present;
+
+  assign s0_stale   = job_stale(cut_i, s0.job);
+  assign s0_release = s0.tok_end && (s0.tok == 4'(LAST_TOK)) && s0.job.pass_last;
   assign s0_fp8    = CFG.fp8_en && s0.job.fp8;
-  assign q_match   = q_valid_i && (q_info_i.cmd == s0.job.cmd) && (q_info_i.pass == s0.job.pass);
+  assign q_present = q_valid_i && (q_info_i.cmd == s0.job.cmd) && (q_info_i.pass == s0.job.pass);
+  assign q_match   = q_present || (s0_stale && !s0_release);
   assign credit_ok = !s0.tok_end || (credits_q != CREDIT_W'(CREDITS));
   assign advance   = s0_valid && q_match && credit_ok && (s0_fp8 || !fp8_busy);
 
-  assign q_release_o = advance && s0.tok_end && (s0.tok == 4'(LAST_TOK)) && s0.job.pass_last;
+  assign q_release_o = advance && s0_release;
 
   // ===========================================================================
   // Stage 1: key decode and query capture
@@ -587,10 +601,18 @@ module ew_score_array
     (score_valid_o && !score_ready_i) |=> (score_valid_o && $stable(score_o)));
 
   a_rows_agree : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    advance |-> (q_info_i.rows == s0.job.rows));
+    (advance && q_present) |-> (q_info_i.rows == s0.job.rows));
 
+  // Every pass request is matched by one release, stale or not
+  a_release_query : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    q_release_o |-> q_present);
+
+  a_live_query : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (advance && !s0_stale) |-> q_present);
+
+  // The closing token of a stale page may follow part of a token
   a_chunk_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    advance |-> (s0.chunk == next_chunk_q));
+    (advance && !s0_stale) |-> (s0.chunk == next_chunk_q));
 
   a_chunk_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
     advance |-> (s0.tok_end == (3'(s0.chunk) == chunks_of(s0.job.dcode) - 3'd1)));

@@ -112,7 +112,43 @@ module tb_out_array;
   side_t                side;
   logic                 save_ready;
   ew_wacc_t [LANES-1:0] save_data;
-  logic                 restore_ready;
+
+  // Suspend point and the suspend store
+  logic                              susp_req;
+  logic     [EW_CMD_W-1:0]           susp_cmd;
+  logic                              cut_clear;
+  ew_cut_t                           cut;
+  logic                              marker_done;
+  logic                              page_done;
+  ew_job_t                           page_done_job;
+  logic                              restore_req_valid;
+  logic                              restore_req_ready;
+  ew_job_t                           restore_req;
+  logic                              restore_valid;
+  logic                              restore_ready;
+  logic                              restore_bank;
+  logic                              restore_last;
+  logic     [2:0]                    restore_row;
+  logic     [1:0]                    restore_acc;
+  ew_wacc_t [LANES-1:0]              restore_data;
+  logic                              susp_valid;
+  logic                              susp_ready;
+  ew_drain_t                         susp_beat;
+  logic                              susp_rowst_valid;
+  logic                              susp_rowst_ready;
+  ew_rowstate_t                      susp_rowst;
+  logic     [ROWS-1:0][EW_M_W-1:0]   susp_bank_m;
+  logic     [ROWS-1:0][31:0]         susp_bank_l;
+  logic     [ROWS-1:0]               susp_bank_seen;
+  logic                              save_done;
+  logic     [1:0]                    save_slot;
+  logic                              save_bank;
+  logic     [1:0]                    save_bank_slot;
+  logic                              held_valid;
+  ew_rowstate_t                      held_rowst;
+  logic     [ROWS-1:0][EW_M_W-1:0]   held_bank_m;
+  logic     [ROWS-1:0][31:0]         held_bank_l;
+  logic     [ROWS-1:0]               held_bank_seen;
 
   ew_out_array #(
       .CFG     (EW_CFG_DEFAULT),
@@ -140,11 +176,23 @@ module tb_out_array;
       .save_row_i     (3'd0),
       .save_acc_i     (2'd0),
       .save_data_o    (save_data),
-      .restore_valid_i(1'b0),
-      .restore_ready_o(restore_ready),
-      .restore_row_i  (3'd0),
-      .restore_acc_i  (2'd0),
-      .restore_data_i ('0)
+      .restore_req_valid_o(restore_req_valid),
+      .restore_req_ready_i(restore_req_ready),
+      .restore_req_o      (restore_req),
+      .restore_valid_i    (restore_valid),
+      .restore_ready_o    (restore_ready),
+      .restore_bank_i     (restore_bank),
+      .restore_last_i     (restore_last),
+      .restore_row_i      (restore_row),
+      .restore_acc_i      (restore_acc),
+      .restore_data_i     (restore_data),
+      .susp_req_i         (susp_req),
+      .susp_cmd_i         (susp_cmd),
+      .cut_clear_i        (cut_clear),
+      .cut_o              (cut),
+      .marker_done_o      (marker_done),
+      .page_done_o        (page_done),
+      .page_done_job_o    (page_done_job)
   );
 
   ew_merge_fin #(
@@ -161,9 +209,61 @@ module tb_out_array;
       .rowst_valid_i(rowst_valid),
       .rowst_ready_o(rowst_ready),
       .rowst_i      (rowst),
+      .rowst_bank_m_i    ('0),
+      .rowst_bank_l_i    ('0),
+      .rowst_bank_seen_i ('0),
       .wr_valid_o   (wr_valid),
       .wr_ready_i   (wr_ready),
-      .wr_o         (wr)
+      .wr_o         (wr),
+      .susp_valid_o      (susp_valid),
+      .susp_ready_i      (susp_ready),
+      .susp_o            (susp_beat),
+      .susp_rowst_valid_o(susp_rowst_valid),
+      .susp_rowst_ready_i(susp_rowst_ready),
+      .susp_rowst_o      (susp_rowst),
+      .susp_bank_m_o     (susp_bank_m),
+      .susp_bank_l_o     (susp_bank_l),
+      .susp_bank_seen_o  (susp_bank_seen)
+  );
+
+  ew_susp_store #(
+      .CFG       (EW_CFG_DEFAULT),
+      .drain_t   (ew_drain_t),
+      .rowstate_t(ew_rowstate_t)
+  ) u_store (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cut_i              (cut),
+      .save_valid_i       (susp_valid),
+      .save_ready_o       (susp_ready),
+      .save_i             (susp_beat),
+      .rowst_valid_i      (susp_rowst_valid),
+      .rowst_ready_o      (susp_rowst_ready),
+      .rowst_i            (susp_rowst),
+      .bank_m_i           (susp_bank_m),
+      .bank_l_i           (susp_bank_l),
+      .bank_seen_i        (susp_bank_seen),
+      .save_done_o        (save_done),
+      .save_slot_o        (save_slot),
+      .save_bank_o        (save_bank),
+      .save_bank_slot_o   (save_bank_slot),
+      .page_done_i        (page_done),
+      .page_done_job_i    (page_done_job),
+      .restore_req_valid_i(restore_req_valid),
+      .restore_req_ready_o(restore_req_ready),
+      .restore_req_i      (restore_req),
+      .restore_valid_o    (restore_valid),
+      .restore_ready_i    (restore_ready),
+      .restore_bank_o     (restore_bank),
+      .restore_last_o     (restore_last),
+      .restore_row_o      (restore_row),
+      .restore_acc_o      (restore_acc),
+      .restore_data_o     (restore_data),
+      .rowst_valid_o      (held_valid),
+      .rowst_o            (held_rowst),
+      .bank_m_o           (held_bank_m),
+      .bank_l_o           (held_bank_l),
+      .bank_seen_o        (held_bank_seen)
   );
 
   initial clk = 1'b0;
@@ -186,6 +286,13 @@ module tb_out_array;
   side_t        side_q         [$];
   ew_vchunk_t   val_q          [$];
   ew_rowstate_t rowst_q        [$];
+
+  // A pass generated ahead of its turn, for the suspend cases
+  bit           defer;
+  ew_prob_t     d_prob_q       [$];
+  side_t        d_side_q       [$];
+  ew_vchunk_t   d_val_q        [$];
+  ew_rowstate_t d_rowst_q      [$];
   int           gap_pct;
   int           wr_ready_pct;
   int           pass_count;
@@ -194,6 +301,11 @@ module tb_out_array;
   int           drains_checked;
   bit           nonfinite_mode;
   longint       cycle;
+  int           susp_cases;
+  int           susp_none;
+  int           susp_kept;
+  int           susp_part_end;
+  int           susp_bank;
 
   function automatic logic [15:0] rand_value(case_e kind);
     logic [15:0] v;
@@ -268,7 +380,8 @@ module tb_out_array;
   endfunction
 
   task automatic gen_pass(int force_dcode = -1, case_e kind = CASE_RANDOM, bit allow_err = 1'b1,
-                          int force_pages = 0, int part_size = 0);
+                          int force_pages = 0, int part_size = 0, int force_cmd = -1,
+                          bit high = 1'b0);
     ew_job_t                                     job;
     int                                          pages;
     int                                          dcode;
@@ -336,7 +449,8 @@ module tb_out_array;
     end
 
     job          = '0;
-    job.cmd      = EW_CMD_W'($urandom());
+    job.cmd      = (force_cmd < 0) ? EW_CMD_W'($urandom()) : EW_CMD_W'(force_cmd);
+    job.high     = high;
     job.pass     = EW_PASS_W'(pass_count);
     job.dcode    = 2'(dcode);
     job.rows     = 4'(rows);
@@ -422,8 +536,13 @@ module tb_out_array;
                          int'(terms.bank_shift[r]), int'(terms.part_shift[r]));
           end
         end
-        prob_q.push_back(item);
-        side_q.push_back(terms);
+        if (defer) begin
+          d_prob_q.push_back(item);
+          d_side_q.push_back(terms);
+        end else begin
+          prob_q.push_back(item);
+          side_q.push_back(terms);
+        end
         for (int c = 0; c < chunks; c++) begin
           ew_vchunk_t chunk;
           chunk         = '0;
@@ -451,7 +570,8 @@ module tb_out_array;
             endcase
             oa_stage_v(c * LANES + n, int'(chunk.data[n]));
           end
-          val_q.push_back(chunk);
+          if (defer) d_val_q.push_back(chunk);
+          else val_q.push_back(chunk);
         end
         oa_token(tok);
       end
@@ -473,7 +593,8 @@ module tb_out_array;
       rs.nan[r] = nonfinite_mode && ($urandom_range(7) == 0);
       oa_row_state(r, rs.l[r], int'($signed(rs.m[r])), int'(rs.m_valid[r]), int'(rs.nan[r]));
     end
-    rowst_q.push_back(rs);
+    if (defer) d_rowst_q.push_back(rs);
+    else rowst_q.push_back(rs);
     oa_pass_end(int'(job.err), int'(job.err_detail));
   endtask
 
@@ -518,7 +639,7 @@ module tb_out_array;
     if (cycle > WATCHDOG) begin
       $fatal(1, "watchdog: %0d cycles, %0d requests due", cycle, oa_pending());
     end
-    if (rst_n && drain_valid && drain_ready) begin
+    if (rst_n && drain_valid && drain_ready && !drain.job.susp) begin
       errors += oa_check_drain(int'(drain.row), int'(drain.acc), drain.data);
       drains_checked++;
     end
@@ -583,11 +704,263 @@ module tb_out_array;
     end
   endtask
 
+  // ===========================================================================
+  // Suspend and resume
+  // ===========================================================================
+
+  // The trigger raises susp_req in the cycle after the armed token is taken
+  bit          trig_armed;
+  bit          trig_now;
+  bit          trig_hit;
+  int          trig_cmd;
+  int          trig_lpage;
+  int          trig_tok;
+  int          marker_count;
+  int          save_count;
+  int          restore_count;
+  bit          case_saved;
+  logic  [1:0] saved_slot;
+  logic        saved_bank;
+  logic  [1:0] saved_bank_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      susp_req <= 1'b0;
+      trig_hit <= 1'b0;
+    end else begin
+      susp_req <= 1'b0;
+      if (!trig_armed) trig_hit <= 1'b0;
+      if (trig_armed && !trig_hit
+          && (trig_now || (u_out_array.fire && (int'(val.job.cmd) == trig_cmd)
+                           && (int'(val.job.lpage) == trig_lpage) && (int'(val.tok) == trig_tok)))) begin
+        susp_req <= 1'b1;
+        susp_cmd <= EW_CMD_W'(trig_cmd);
+        trig_hit <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && marker_done) marker_count++;
+    if (rst_n && restore_req_valid && restore_req_ready) restore_count++;
+    if (rst_n && save_done) begin
+      save_count++;
+      saved_slot      <= save_slot;
+      saved_bank      <= save_bank;
+      saved_bank_slot <= save_bank_slot;
+    end
+  end
+
+  function automatic bit after_cut(ew_cut_t c, ew_job_t job);
+    return c.none || (job.pass > c.pass) || ((job.pass == c.pass) && (job.lpage > c.lpage));
+  endfunction
+
+  // Marker tokens on both inputs
+  task automatic push_marker(ew_job_t base);
+    ew_prob_t   item;
+    ew_vchunk_t chunk;
+    item              = '0;
+    item.job          = base;
+    item.job.susp     = 1'b1;
+    item.job.ppage_ok = 1'b0;
+    item.job.resume   = 1'b0;
+    item.tok          = 4'(TOKENS - 1);
+    prob_q.push_back(item);
+    side_q.push_back('0);
+    chunk         = '0;
+    chunk.job     = item.job;
+    chunk.tok     = 4'(TOKENS - 1);
+    chunk.chunk   = 2'(chunks_of(base.dcode) - 3'd1);
+    chunk.tok_end = 1'b1;
+    chunk.nodata  = 1'b1;
+    val_q.push_back(chunk);
+  endtask
+
+  // Wait for the cut and the marker, save the row state, clear the cut
+  task automatic finish_cut(ew_job_t base, output ew_cut_t seen, input bit expect_kept);
+    int  marks;
+    int  saves;
+    int  waited;
+    bit  need;
+    marks  = marker_count;
+    saves  = save_count;
+    waited = 0;
+    while (!cut.valid) @(posedge clk);
+    seen = cut;
+    trig_armed = 1'b0;
+    trig_now   = 1'b0;
+    if (seen.kept != expect_kept) begin
+      $display("ERROR: cut kept %0d, expected %0d", seen.kept, expect_kept);
+      errors++;
+    end
+    need = !(seen.none || seen.kept || seen.pass_last || seen.cmd_last);
+    if (need) begin
+      ew_rowstate_t rs;
+      rs          = '0;
+      rs.job      = base;
+      rs.job.susp = 1'b1;
+      rowst_q.push_back(rs);
+    end
+    push_marker(base);
+    while ((marker_count == marks) || (need && (save_count == saves))) begin
+      @(posedge clk);
+      if (++waited > 20000) $fatal(1, "suspend of command %0d never finished", base.cmd);
+    end
+    if (need) case_saved = 1'b1;
+    if (!need && (save_count != saves)) begin
+      $display("ERROR: a save was reported for a cut that needs none");
+      errors++;
+    end
+    @(posedge clk);
+    #1 cut_clear = 1'b1;
+    @(posedge clk);
+    #1 cut_clear = 1'b0;
+    susp_cases++;
+    if (seen.none) susp_none++;
+    if (seen.kept) susp_kept++;
+    if (need && seen.part_last) susp_part_end++;
+    if (need && saved_bank) susp_bank++;
+  endtask
+
+  // Resumed jobs of the task, from the page after the cut
+  task automatic push_resume(ew_prob_t cp[$], side_t cs[$], ew_vchunk_t cv[$], ew_cut_t seen);
+    bit first_set;
+    int first_lpage;
+    first_set = 1'b0;
+    foreach (cp[i]) begin
+      ew_prob_t item;
+      item = cp[i];
+      if (!after_cut(seen, item.job)) continue;
+      if (!first_set) begin
+        first_set   = 1'b1;
+        first_lpage = int'(item.job.lpage);
+      end
+      if (int'(item.job.lpage) == first_lpage) begin
+        item.job.resume         = 1'b1;
+        item.job.susp_slot      = saved_slot;
+        item.job.susp_bank      = case_saved && saved_bank;
+        item.job.susp_bank_slot = saved_bank_slot;
+      end
+      prob_q.push_back(item);
+      side_q.push_back(cs[i]);
+    end
+    foreach (cv[i]) begin
+      ew_vchunk_t chunk;
+      chunk = cv[i];
+      if (!after_cut(seen, chunk.job)) continue;
+      if (int'(chunk.job.lpage) == first_lpage) begin
+        chunk.job.resume         = 1'b1;
+        chunk.job.susp_slot      = saved_slot;
+        chunk.job.susp_bank      = case_saved && saved_bank;
+        chunk.job.susp_bank_slot = saved_bank_slot;
+      end
+      val_q.push_back(chunk);
+    end
+  endtask
+
+  // A normal pass is suspended for a high pass and resumed. With twice set it
+  // is suspended again before its first resumed page ends, which keeps the
+  // images, and resumed once more after a second high pass.
+  task automatic gen_susp(int dcode, int pages, int part_size, bit none_case, bit twice);
+    ew_prob_t     hp[$], h2p[$], cp[$];
+    side_t        hs[$], h2s[$], cs[$];
+    ew_vchunk_t   hv[$], h2v[$], cv[$];
+    ew_rowstate_t hr[$], h2r[$], cr[$];
+    int           ccmd;
+    int           page;
+    ew_cut_t      seen;
+    ew_cut_t      seen2;
+
+    wait_idle();
+    case_saved = 1'b0;
+    ccmd  = int'($urandom_range(3));
+    defer = 1'b1;
+    gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 3)), int'($urandom_range(0, 2)),
+             (ccmd + 1) % 4, 1'b1);
+    hp = d_prob_q; hs = d_side_q; hv = d_val_q; hr = d_rowst_q;
+    d_prob_q.delete(); d_side_q.delete(); d_val_q.delete(); d_rowst_q.delete();
+    if (twice) begin
+      gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 2)), 0, (ccmd + 2) % 4, 1'b1);
+      h2p = d_prob_q; h2s = d_side_q; h2v = d_val_q; h2r = d_rowst_q;
+      d_prob_q.delete(); d_side_q.delete(); d_val_q.delete(); d_rowst_q.delete();
+    end
+    gen_pass(dcode, CASE_RANDOM, 1'b0, pages, part_size, ccmd, 1'b0);
+    cp = d_prob_q; cs = d_side_q; cv = d_val_q; cr = d_rowst_q;
+    d_prob_q.delete(); d_side_q.delete(); d_val_q.delete(); d_rowst_q.delete();
+    defer = 1'b0;
+    // Only the pass's last page ends the command
+    foreach (cp[i]) if (!cp[i].job.pass_last) cp[i].job.cmd_last = 1'b0;
+    foreach (cv[i]) if (!cv[i].job.pass_last) cv[i].job.cmd_last = 1'b0;
+
+    trig_cmd = ccmd;
+    if (none_case) begin
+      trig_now   = 1'b1;
+      trig_armed = 1'b1;
+      while (!cut.valid) @(posedge clk);
+    end else begin
+      page       = int'($urandom_range(pages - 2));
+      trig_tok   = (page <= pages - 3) ? int'($urandom_range(TOKENS - 1))
+                                       : int'($urandom_range(TOKENS - 2));
+      trig_lpage = int'(cp[page*TOKENS].job.lpage);
+      trig_armed = 1'b1;
+    end
+    foreach (cp[i]) begin
+      prob_q.push_back(cp[i]);
+      side_q.push_back(cs[i]);
+    end
+    foreach (cv[i]) val_q.push_back(cv[i]);
+    finish_cut(cp[0].job, seen, 1'b0);
+
+    foreach (hp[i]) begin
+      prob_q.push_back(hp[i]);
+      side_q.push_back(hs[i]);
+    end
+    foreach (hv[i]) val_q.push_back(hv[i]);
+    foreach (hr[i]) rowst_q.push_back(hr[i]);
+
+    if (twice) begin
+      ew_prob_t first;
+      foreach (cp[i]) begin
+        if (after_cut(seen, cp[i].job)) begin
+          first = cp[i];
+          break;
+        end
+      end
+      trig_lpage = int'(first.job.lpage);
+      trig_tok   = int'($urandom_range(TOKENS - 2));
+      trig_armed = 1'b1;
+      push_resume(cp, cs, cv, seen);
+      finish_cut(cp[0].job, seen2, !seen.none);
+      foreach (h2p[i]) begin
+        prob_q.push_back(h2p[i]);
+        side_q.push_back(h2s[i]);
+      end
+      foreach (h2v[i]) val_q.push_back(h2v[i]);
+      foreach (h2r[i]) rowst_q.push_back(h2r[i]);
+    end
+
+    push_resume(cp, cs, cv, twice ? seen2 : seen);
+    foreach (cr[i]) rowst_q.push_back(cr[i]);
+    wait_idle();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors            = 0;
+    defer             = 1'b0;
+    trig_armed        = 1'b0;
+    trig_now          = 1'b0;
+    cut_clear         = 1'b0;
+    susp_cases        = 0;
+    susp_none         = 0;
+    susp_kept         = 0;
+    susp_part_end     = 0;
+    susp_bank         = 0;
+    marker_count      = 0;
+    save_count        = 0;
+    restore_count     = 0;
     merge_cycles      = 0;
     merge_starts      = 0;
     beats_checked     = 0;
@@ -663,6 +1036,27 @@ module tb_out_array;
     oa_merge_counts();
     $display("partition merges take %0d cycles each over %0d boundaries",
              (merge_starts == 0) ? 0 : merge_cycles / merge_starts, merge_starts);
+
+    // Suspend at random tokens, at partition ends, before any page, and twice
+    gap_pct      = 10;
+    wr_ready_pct = 80;
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      gen_susp(dcode, 3, 0, 1'b0, 1'b0);
+      gen_susp(dcode, 6, 2, 1'b0, 1'b0);
+      gen_susp(dcode, 5, 1, 1'b0, 1'b0);
+      gen_susp(dcode, 4, 0, 1'b1, 1'b0);
+      gen_susp(dcode, 5, 2, 1'b0, 1'b1);
+    end
+    repeat (15) begin
+      gap_pct = int'($urandom_range(30));
+      gen_susp(int'($urandom_range(2)), int'($urandom_range(2, 7)), int'($urandom_range(0, 3)),
+               ($urandom_range(7) == 0), ($urandom_range(3) == 0));
+    end
+    $display("suspends: %0d, of which %0d before any page, %0d kept, %0d at a partition end, %0d with a bank image, %0d restores",
+             susp_cases, susp_none, susp_kept, susp_part_end, susp_bank, restore_count);
+    if ((susp_none == 0) || (susp_kept == 0) || (susp_bank == 0) || (restore_count == 0)) begin
+      $fatal(1, "a suspend case was never reached");
+    end
 
     // Reset in mid-traffic, then traffic from the first cycle after it
     nonfinite_mode = 1'b0;

@@ -91,6 +91,7 @@ module tb_score_array;
   ) u_dut (
     .clk_i         (clk),
     .rst_ni        (rst_n),
+    .cut_i         (stale_cut),
     .key_valid_i   (key_valid),
     .key_ready_o   (key_ready),
     .key_i         (key),
@@ -179,6 +180,11 @@ module tb_score_array;
 
   ew_kchunk_t chunk_q[$];
   ew_score_t  expect_q[$];
+
+  // Suspend point of the stale cases, and their scores, which are not checked
+  ew_cut_t    stale_cut;
+  int         stale_seen;
+  int         stale_due;
 
   int cmd_slot;
   int pass_in_cmd;
@@ -538,6 +544,55 @@ module tb_score_array;
     end
   endfunction
 
+  // A pass of three pages cut after its first page: one part of the second
+  // page arrives, then the staging buffer's closing token of that page and
+  // the marker, whose pass is still open, so the marker frees the query
+  function automatic void gen_stale_pass(int dcode);
+    int         first_chunk;
+    int         first_expect;
+    int         chunks;
+    int         partial;
+    ew_kchunk_t closing;
+    ew_kchunk_t marker;
+    logic [63:0] scale;
+    first_chunk  = chunk_q.size();
+    first_expect = expect_q.size();
+    gen_pass(dcode, V_NORMAL, V_NORMAL, 3, 1 + rnd_below(8), 1'b1);
+    chunks  = 1 << dcode;
+    partial = rnd_below(EW_TOKENS * chunks);
+    closing = chunk_q[first_chunk+EW_TOKENS*chunks];
+    scale   = chunk_scale_q[first_chunk+EW_TOKENS*chunks];
+    stale_cut           = '0;
+    stale_cut.valid     = 1'b1;
+    stale_cut.cmd       = chunk_q[first_chunk].job.cmd;
+    stale_cut.pass      = chunk_q[first_chunk].job.pass;
+    stale_cut.lpage     = chunk_q[first_chunk].job.lpage;
+    while (chunk_q.size() > first_chunk + EW_TOKENS * chunks + partial) begin
+      void'(chunk_q.pop_back());
+      void'(chunk_scale_q.pop_back());
+    end
+    while (expect_q.size() > first_expect + EW_TOKENS) begin
+      void'(expect_q.pop_back());
+      void'(expect_vs_q.pop_back());
+      void'(job_err_tab.pop_back());
+    end
+    closing.tok     = 4'(EW_TOKENS - 1);
+    closing.chunk   = 2'(chunks - 1);
+    closing.tok_end = 1'b1;
+    closing.nodata  = 1'b1;
+    closing.data    = '0;
+    chunk_q.push_back(closing);
+    chunk_scale_q.push_back(scale);
+    marker               = closing;
+    marker.job.susp      = 1'b1;
+    marker.job.pass_last = 1'b1;
+    marker.job.cmd_last  = 1'b0;
+    marker.job.ppage_ok  = 1'b0;
+    chunk_q.push_back(marker);
+    chunk_scale_q.push_back(scale);
+    stale_due = partial / chunks + 2;
+  endfunction
+
   // One command of one to three passes
   function automatic void gen_cmd(int dcode, vmode_e q_mode, vmode_e k_mode);
     int npass;
@@ -585,7 +640,9 @@ module tb_score_array;
       key_vscale  <= (chunk_q.size() != 0) ? chunk_scale_q[0][63:32] : 'x;
     end else begin
       // Score check
-      if (score_valid && score_ready) begin
+      if (score_valid && score_ready && job_stale(stale_cut, score.job)) begin
+        stale_seen <= stale_seen + 1;
+      end else if (score_valid && score_ready) begin
         ew_score_t want;
         if (expect_q.size() == 0) $fatal(1, "score with nothing expected");
         want = expect_q.pop_front();
@@ -676,6 +733,9 @@ module tb_score_array;
     if ($value$plusargs("seed=%d", seed)) rng_state = rng_state ^ (32'(seed) * 32'h9E37_79B9);
 
     rst_n             = 1'b1;
+    stale_cut         = '0;
+    stale_seen        = 0;
+    stale_due         = 0;
     key_valid         = 1'b0;
     score_ready       = 1'b0;
     traffic_en        = 1'b0;
@@ -768,6 +828,18 @@ module tb_score_array;
     gap_percent   = 5;
     for (int n = 0; n < 6; n++) gen_cmd(rnd_below(3), V_MODES, V_MODES);
     drain("heavy backpressure");
+
+    // Stale pages and the marker after a cut
+    for (int n = 0; n < 9; n++) begin
+      stale_seen = 0;
+      gen_stale_pass(n % 3);
+      drain("stale pages and marker");
+      if (stale_seen != stale_due) $fatal(1, "%0d stale scores, expected %0d", stale_seen, stale_due);
+      if (qcur != passes) $fatal(1, "the marker did not free the query buffer");
+      stale_cut = '0;
+      gen_cmd(rnd_below(3), V_MODES, V_MODES);
+      drain("after a cut");
+    end
 
     // Reset in mid-traffic, then traffic from the first cycle after reset
     ready_percent = 70;

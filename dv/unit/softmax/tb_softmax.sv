@@ -127,6 +127,17 @@ module tb_softmax;
   logic         [ROWS-1:0][EW_WACC_EXP_W:0] part_shift;
   logic         [31:0]                      score_vscale;
 
+  // Suspend point and the row state held for a resume
+  ew_cut_t                                  cut;
+  logic         [ROWS-1:0][EW_M_W-1:0]      rowst_bank_m;
+  logic         [ROWS-1:0][31:0]            rowst_bank_l;
+  logic         [ROWS-1:0]                  rowst_bank_seen;
+  logic                                     held_valid;
+  ew_rowstate_t                             held_rowst;
+  logic         [ROWS-1:0][EW_M_W-1:0]      held_bank_m;
+  logic         [ROWS-1:0][31:0]            held_bank_l;
+  logic         [ROWS-1:0]                  held_bank_seen;
+
   ew_softmax #(
       .CFG       (EW_CFG_DEFAULT),
       .score_t   (ew_score_t),
@@ -135,6 +146,7 @@ module tb_softmax;
   ) dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .cut_i        (cut),
       .score_valid_i(score_valid),
       .score_ready_o(score_ready),
       .score_i      (score),
@@ -148,7 +160,15 @@ module tb_softmax;
       .part_seen_o  (part_seen),
       .bank_seen_o  (bank_seen),
       .bank_shift_o (bank_shift),
-      .part_shift_o (part_shift)
+      .part_shift_o (part_shift),
+      .rowst_bank_m_o     (rowst_bank_m),
+      .rowst_bank_l_o     (rowst_bank_l),
+      .rowst_bank_seen_o  (rowst_bank_seen),
+      .restore_valid_i    (held_valid),
+      .restore_rowst_i    (held_rowst),
+      .restore_bank_m_i   (held_bank_m),
+      .restore_bank_l_i   (held_bank_l),
+      .restore_bank_seen_i(held_bank_seen)
   );
 
   initial clk = 1'b0;
@@ -159,6 +179,9 @@ module tb_softmax;
   // ===========================================================================
 
   ew_score_t        in_q             [   $];
+  bit               hold_gen;
+  ew_score_t        hold_q           [   $];
+  logic      [31:0] hold_vs_q        [   $];
   logic      [31:0] in_vs_q          [   $];
   logic      [31:0] page_vs_q        [   $];
   int               fp8_pct;
@@ -300,7 +323,7 @@ module tb_softmax;
   endfunction
 
   task automatic gen_pass(int pages, bit nonfinite_mode, bit error_mode, int only_kind = K_ANY,
-                          int part_size = 0);
+                          int part_size = 0, int force_cmd = -1, bit high = 1'b0);
     logic    [ROWS-1:0] row_on;
     int                 err_at;
     int                 err_code;
@@ -319,7 +342,8 @@ module tb_softmax;
     end
 
     job      = '0;
-    job.cmd  = EW_CMD_W'($urandom());
+    job.cmd  = (force_cmd < 0) ? EW_CMD_W'($urandom()) : EW_CMD_W'(force_cmd);
+    job.high = high;
     job.pass = EW_PASS_W'(pass_count);
     job.rows = 4'd8;
     pass_count++;
@@ -411,8 +435,13 @@ module tb_softmax;
           sm_score(r, value, int'(vis), int'(nonfinite));
         end
         sm_token(tok, int'(job.pass_last), int'(job.err), int'(job.err_detail));
-        in_q.push_back(item);
-        in_vs_q.push_back(page_vs);
+        if (hold_gen) begin
+          hold_q.push_back(item);
+          hold_vs_q.push_back(page_vs);
+        end else begin
+          in_q.push_back(item);
+          in_vs_q.push_back(page_vs);
+        end
       end
 
       for (int r = 0; r < ROWS; r++) begin
@@ -427,6 +456,21 @@ module tb_softmax;
   // ===========================================================================
   // Drivers
   // ===========================================================================
+
+  typedef logic [4*ROWS+2*ROWS*EW_WACC_EXP_W-1:0] side_t;
+
+  // Results of a high pass that overtook a suspended one, checked after it
+  bit           defer_on;
+  ew_prob_t     defer_prob_q [$];
+  side_t        defer_side_q [$];
+  ew_rowstate_t defer_rowst_q[$];
+  int           stale_probs;
+  int           marker_probs;
+  int           saves_seen;
+  int           susp_rows_seen;
+  int           susp_cmd;
+  bit           debug;
+  int           debug_from;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,15 +511,19 @@ module tb_softmax;
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && prob_valid && prob_ready) begin
+  task automatic check_prob(input ew_prob_t prob, input side_t side);
+    logic [ROWS-1:0]                  part_seen;
+    logic [ROWS-1:0]                  bank_seen;
+    logic [ROWS-1:0][EW_WACC_EXP_W:0] bank_shift;
+    logic [ROWS-1:0][EW_WACC_EXP_W:0] part_shift;
+    begin
       int              tok;
       int              err;
       int              detail;
       longint unsigned p;
       int              shift;
       int              vis;
-      prob_cycles.push_back(cycle);
+      {part_seen, bank_seen, bank_shift, part_shift} = side;
       for (int r = 0; r < ROWS; r++) begin
         if (prob.vis[r] && (prob.p[r] == '0)) hit_flush++;
         if (prob.rescale[r] == 8'd255) hit_clear++;
@@ -546,10 +594,25 @@ module tb_softmax;
       probs_checked++;
       sm_prob_pop();
     end
-  end
+  endtask
 
   always @(posedge clk) begin
-    if (rst_n && rowst_valid && rowst_ready) begin
+    if (rst_n && prob_valid && prob_ready) begin
+      prob_cycles.push_back(cycle);
+      if (job_stale(cut, prob.job)) begin
+        stale_probs++;
+        if (prob.job.susp) marker_probs++;
+      end else if (defer_on && prob.job.high) begin
+        defer_prob_q.push_back(prob);
+        defer_side_q.push_back({part_seen, bank_seen, bank_shift, part_shift});
+      end else begin
+        check_prob(prob, {part_seen, bank_seen, bank_shift, part_shift});
+      end
+    end
+  end
+
+  task automatic check_rowst(input ew_rowstate_t rowst);
+    begin
       int          err;
       int          detail;
       int          m;
@@ -569,8 +632,8 @@ module tb_softmax;
             )) != m))) begin
           $display(
               "ERROR: ",
-              "row state pass %0d row %0d: m %0d valid %0d l %08h nan %0d, expected m %0d valid %0d l %08h nan %0d",
-              rowst.job.pass, r, int'($signed(rowst.m[r])), rowst.m_valid[r], rowst.l[r],
+              "row state cmd %0d high %0d pass %0d row %0d: m %0d valid %0d l %08h nan %0d, expected m %0d valid %0d l %08h nan %0d",
+              rowst.job.cmd, rowst.job.high, rowst.job.pass, r, int'($signed(rowst.m[r])), rowst.m_valid[r], rowst.l[r],
               rowst.nan[r], m, m_valid, l, nan);
           errors++;
         end
@@ -591,6 +654,24 @@ module tb_softmax;
       rows_checked++;
       sm_rows_pop();
     end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && rowst_valid && rowst_ready) begin
+      if (rowst.job.susp) begin
+        held_valid     <= 1'b1;
+        held_rowst     <= rowst;
+        held_bank_m    <= rowst_bank_m;
+        held_bank_l    <= rowst_bank_l;
+        held_bank_seen <= rowst_bank_seen;
+        saves_seen++;
+      end else if (defer_on && rowst.job.high) begin
+        defer_rowst_q.push_back(rowst);
+      end else begin
+        check_rowst(rowst);
+        if (rowst.job.cmd == EW_CMD_W'(susp_cmd) && !rowst.job.high) susp_rows_seen++;
+      end
+    end
   end
 
   // ===========================================================================
@@ -600,6 +681,191 @@ module tb_softmax;
   int merges_checked;
   int merge_adds;
   int merge_clears;
+
+  // ===========================================================================
+  // Suspend and resume
+  // ===========================================================================
+
+  // The cut is the page of the last probability taken, fixed in the cycle
+  // after the armed token is taken, as the output array does
+  bit trig_armed;
+  bit trig_now;
+  bit trig_hit;
+  int trig_lpage;
+  int trig_tok;
+  logic cut_clear;
+  int susp_cases;
+  int susp_restores;
+  int susp_part_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut      <= '0;
+      trig_hit <= 1'b0;
+    end else begin
+      if (!trig_armed) trig_hit <= 1'b0;
+      if (cut_clear) cut.valid <= 1'b0;
+      if (trig_armed && !trig_hit && trig_now) begin
+        cut       <= '0;
+        cut.valid <= 1'b1;
+        cut.none  <= 1'b1;
+        cut.cmd   <= EW_CMD_W'(susp_cmd);
+        trig_hit  <= 1'b1;
+      end else if (trig_armed && !trig_hit && prob_valid && prob_ready
+                   && (int'(prob.job.cmd) == susp_cmd) && !prob.job.high
+                   && (int'(prob.job.lpage) == trig_lpage) && (int'(prob.tok) == trig_tok)) begin
+        cut           <= '0;
+        cut.valid     <= 1'b1;
+        cut.cmd       <= prob.job.cmd;
+        cut.pass      <= prob.job.pass;
+        cut.part      <= prob.job.part;
+        cut.lpage     <= prob.job.lpage;
+        cut.part_last <= prob.job.part_last;
+        cut.pass_last <= prob.job.pass_last;
+        cut.cmd_last  <= prob.job.cmd_last;
+        trig_hit      <= 1'b1;
+      end
+    end
+  end
+
+  // Trace of the suspend machinery, with +debug
+  always @(posedge clk) begin
+    if (debug && rst_n && (susp_cases >= debug_from)) begin
+      if (dut.cut_rise) $display("%0d cut rise dirty %0d", cycle, dut.dirty);
+      if (dut.issue_marker) $display("%0d marker issue", cycle);
+      if (dut.flush_start) $display("%0d flush start tok %0d empty %0d", cycle, dut.sum_tok_q, dut.sum_empty_q);
+      if (dut.fill_start) $display("%0d fill start", cycle);
+      if (dut.fill_end) $display("%0d fill end kind %0d", cycle, dut.fill_kind_q);
+      if (dut.save_push) $display("%0d save push l0 %08h", cycle, dut.done_l_q[0]);
+      if (dut.restore_due) $display("%0d restore", cycle);
+      if (dut.sum_valid && (dut.sum_tok == 4'd15)) $display("%0d sum page end fill %0d job cmd %0d lpage %0d part_last %0d", cycle, dut.fill_active_q, dut.sum_meta_q.job.cmd, dut.sum_meta_q.job.lpage, dut.sum_meta_q.job.part_last);
+      if (dut.done_pipe_q[3]) $display("%0d sum page l0 %08h", cycle, dut.l[0]);
+      if (dut.sum_valid && dut.fill_active_q) $display("%0d fill tok %0d p0 %08h", cycle, dut.sum_tok, dut.sum_p[0]);
+      if (dut.sum_valid && !dut.fill_active_q) $display("%0d sum tok %0d p0 %08h", cycle, dut.sum_tok, dut.sum_p[0]);
+    end
+  end
+
+  // A normal pass is cut for a high pass and resumed from the page after
+  // the cut, with the row state the softmax unit saved
+  task automatic gen_susp(int pages, int part_size, bit none_case);
+    ew_score_t   cq[$], hq[$];
+    logic [31:0] cvq[$], hvq[$];
+    ew_score_t   marker;
+    int          page;
+    int          marks;
+    int          saves;
+    int          rows_seen;
+    int          waited;
+    bit          need;
+    bit          first_set;
+    int          first_lpage;
+    ew_cut_t     seen;
+
+    wait_idle();
+    susp_cmd = int'($urandom_range(3));
+    hold_gen = 1'b1;
+    gen_pass(pages, 1'b0, 1'b0, K_ANY, part_size, susp_cmd, 1'b0);
+    cq = hold_q; cvq = hold_vs_q;
+    hold_q.delete(); hold_vs_q.delete();
+    gen_pass(int'($urandom_range(1, 3)), 1'b0, 1'b0, K_ANY, int'($urandom_range(0, 2)),
+             (susp_cmd + 1) % 4, 1'b1);
+    hq = hold_q; hvq = hold_vs_q;
+    hold_q.delete(); hold_vs_q.delete();
+    hold_gen = 1'b0;
+    defer_on = 1'b1;
+    rows_seen = susp_rows_seen;
+
+    if (none_case) begin
+      trig_now   = 1'b1;
+      trig_armed = 1'b1;
+    end else begin
+      page       = int'($urandom_range(pages - 2));
+      trig_tok   = int'($urandom_range(TOKENS - 1));
+      trig_lpage = int'(cq[page*TOKENS].job.lpage);
+      trig_armed = 1'b1;
+    end
+    foreach (cq[i]) begin
+      in_q.push_back(cq[i]);
+      in_vs_q.push_back(cvq[i]);
+    end
+    while (!cut.valid) @(posedge clk);
+    seen       = cut;
+    trig_armed = 1'b0;
+    trig_now   = 1'b0;
+    need       = !(seen.none || seen.pass_last || seen.cmd_last);
+
+    // The marker follows every stale score, and the high pass follows it
+    marker          = '0;
+    marker.job      = cq[0].job;
+    marker.job.susp = 1'b1;
+    marker.tok      = 4'(TOKENS - 1);
+    marks           = marker_probs;
+    saves           = saves_seen;
+    in_q.push_back(marker);
+    in_vs_q.push_back(32'h3F80_0000);
+    foreach (hq[i]) begin
+      in_q.push_back(hq[i]);
+      in_vs_q.push_back(hvq[i]);
+    end
+    waited = 0;
+    while ((marker_probs == marks) || (need && (saves_seen == saves))) begin
+      @(posedge clk);
+      if (++waited > 20000) $fatal(1, "suspend of command %0d never finished", susp_cmd);
+    end
+    if (!need && (saves_seen != saves)) begin
+      $display("ERROR: a row state was saved for a cut that needs none");
+      errors++;
+    end
+    @(posedge clk);
+    #1 cut_clear = 1'b1;
+    @(posedge clk);
+    #1 cut_clear = 1'b0;
+    susp_cases++;
+    if (need && seen.part_last) susp_part_end++;
+    if (debug) begin
+      $display("suspend %0d: cmd %0d pages %0d part %0d cut none %0d lpage %0d part %0d part_last %0d, first lpage %0d",
+               susp_cases, susp_cmd, pages, part_size, seen.none, seen.lpage, seen.part,
+               seen.part_last, cq[0].job.lpage);
+      for (int r = 0; r < ROWS; r++) begin
+        $display("  held row %0d: m %0d valid %0d l %08h bank m %0d l %08h seen %0d", r,
+                 int'($signed(held_rowst.m[r])), held_rowst.m_valid[r], held_rowst.l[r],
+                 int'($signed(held_bank_m[r])), held_bank_l[r], held_bank_seen[r]);
+      end
+    end
+
+    // Resumed pages
+    first_set = 1'b0;
+    foreach (cq[i]) begin
+      ew_score_t item;
+      item = cq[i];
+      if (!(seen.none || (item.job.pass > seen.pass)
+            || ((item.job.pass == seen.pass) && (item.job.lpage > seen.lpage)))) continue;
+      if (!first_set) begin
+        first_set   = 1'b1;
+        first_lpage = int'(item.job.lpage);
+        if (need && (!item.job.part_first || (seen.part != '0) || seen.part_last)) susp_restores++;
+      end
+      if (int'(item.job.lpage) == first_lpage) begin
+        item.job.resume    = 1'b1;
+        item.job.susp_bank = !seen.none && ((seen.part != '0) || seen.part_last);
+      end
+      in_q.push_back(item);
+      in_vs_q.push_back(cvq[i]);
+    end
+
+    // The high pass's results are checked once the resumed pass is done
+    waited = 0;
+    while (susp_rows_seen == rows_seen) begin
+      @(posedge clk);
+      if (++waited > 40000) $fatal(1, "resumed command %0d never finished", susp_cmd);
+    end
+    defer_on = 1'b0;
+    while (defer_prob_q.size() != 0) begin
+      check_prob(defer_prob_q.pop_front(), defer_side_q.pop_front());
+    end
+    while (defer_rowst_q.size() != 0) check_rowst(defer_rowst_q.pop_front());
+    wait_idle();
+  endtask
 
   task automatic wait_idle();
     int quiet;
@@ -622,6 +888,22 @@ module tb_softmax;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors          = 0;
+    debug           = $test$plusargs("debug");
+    if (!$value$plusargs("debug_from=%d", debug_from)) debug_from = 0;
+    hold_gen        = 1'b0;
+    defer_on        = 1'b0;
+    trig_armed      = 1'b0;
+    trig_now        = 1'b0;
+    cut_clear       = 1'b0;
+    held_valid      = 1'b0;
+    stale_probs     = 0;
+    marker_probs    = 0;
+    saves_seen      = 0;
+    susp_rows_seen  = 0;
+    susp_cmd        = 0;
+    susp_cases      = 0;
+    susp_restores   = 0;
+    susp_part_end   = 0;
     merges_checked  = 0;
     merge_adds      = 0;
     merge_clears    = 0;
@@ -736,6 +1018,27 @@ module tb_softmax;
              merges_checked, merge_adds, merge_clears);
     if ((merge_adds == 0) || (merge_clears == 0)) begin
       $display("ERROR: partition merge cases not reached");
+      errors++;
+    end
+
+    // Suspend at random tokens with split-K partitions and FP8 pages, and
+    // before any page
+    gap_pct         = 10;
+    prob_ready_pct  = 80;
+    rowst_ready_pct = 70;
+    fp8_pct         = 50;
+    gen_susp(4, 0, 1'b0);
+    gen_susp(6, 2, 1'b0);
+    gen_susp(5, 1, 1'b0);
+    gen_susp(3, 0, 1'b1);
+    for (int n = 0; n < 24; n++) begin
+      gap_pct = int'($urandom_range(30));
+      gen_susp(int'($urandom_range(2, 8)), int'($urandom_range(0, 3)), ($urandom_range(7) == 0));
+    end
+    $display("suspends: %0d, %0d resumed with a restore, %0d cut at a partition end, %0d stale probabilities dropped, %0d markers",
+             susp_cases, susp_restores, susp_part_end, stale_probs, marker_probs);
+    if ((susp_restores == 0) || (susp_part_end == 0) || (marker_probs != susp_cases)) begin
+      $display("ERROR: a suspend case was not reached");
       errors++;
     end
 
