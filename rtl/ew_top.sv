@@ -101,183 +101,174 @@ module ew_top
   // ===========================================================================
 
   // Read clients
-  logic           [EW_CLIENTS-1:0]                      cl_req_valid;
-  logic           [EW_CLIENTS-1:0]                      cl_req_ready;
-  ew_rd_req_t     [EW_CLIENTS-1:0]                      cl_req;
-  logic           [EW_CLIENTS-1:0][          1:0]       cl_rsp_valid;
-  ew_rd_rsp_t     [           1:0]                      cl_rsp;
+  logic           [EW_CLIENTS-1:0]                                cl_req_valid;
+  logic           [EW_CLIENTS-1:0]                                cl_req_ready;
+  ew_rd_req_t     [EW_CLIENTS-1:0]                                cl_req;
+  logic           [EW_CLIENTS-1:0][            1:0]               cl_rsp_valid;
+  ew_rd_rsp_t     [           1:0]                                cl_rsp;
 
   // Commands and passes
-  logic                                                 cmd_valid;
-  logic                                                 cmd_ready;
-  ew_cmd_t                                              cmd;
-  logic                                                 pass_valid;
-  logic                                                 pass_ready;
-  ew_pass_t                                             pass;
-  logic           [          15:0]                      part_default;
-  logic           [     SLOTS-1:0]                      abort_walk;
-  logic           [     SLOTS-1:0]                      abort_fetch;
-  logic           [          31:0]                      starve_limit;
-  logic           [          15:0]                      starve_pages;
+  logic                                                           cmd_valid;
+  logic                                                           cmd_ready;
+  ew_cmd_t                                                        cmd;
+  logic                                                           pass_valid;
+  logic                                                           pass_ready;
+  ew_pass_t                                                       pass;
+  logic           [          15:0]                                part_default;
+  logic           [     SLOTS-1:0]                                abort_walk;
+  logic           [     SLOTS-1:0]                                abort_fetch;
+  logic           [          31:0]                                starve_limit;
+  logic           [          15:0]                                starve_pages;
 
   // Preemption
-  logic                                                 sched_cmd_valid;
-  logic                                                 sched_cmd_ready;
-  logic                                                 susp_req;
-  logic           [  EW_CMD_W-1:0]                      susp_cmd;
-  ew_cut_t                                              cut;
-  logic                                                 cut_clear;
-  logic                                                 marker_done;
-  logic                                                 page_done;
-  ew_job_t                                              page_done_job;
-  logic                                                 save_done;
-  logic           [           1:0]                      save_slot;
-  logic                                                 save_bank;
-  logic           [           1:0]                      save_bank_slot;
-  logic                                                 hoist_valid;
-  logic                                                 hoist_ready;
-  ew_hoist_t                                            hoist;
-  logic                                                 stat_preempt;
-  logic                                                 stat_resume;
+  logic                                                           sched_cmd_valid;
+  logic                                                           sched_cmd_ready;
+  logic                                                           susp_req;
+  logic           [  EW_CMD_W-1:0]                                susp_cmd;
+  ew_cut_t                                                        cut;
+  logic                                                           cut_clear;
+  logic                                                           marker_done;
+  logic                                                           page_done;
+  ew_job_t                                                        page_done_job;
+  logic                                                           save_done;
+  logic           [           1:0]                                save_slot;
+  logic                                                           save_bank;
+  logic           [           1:0]                                save_bank_slot;
+  logic                                                           hoist_valid;
+  logic                                                           hoist_ready;
+  ew_hoist_t                                                      hoist;
+  logic                                                           stat_preempt;
+  logic                                                           stat_resume;
+
+  // Suspend images
+  logic                                                           susp_save_valid;
+  logic                                                           susp_save_ready;
+  ew_drain_t                                                      susp_save;
+  logic                                                           susp_rowst_valid;
+  logic                                                           susp_rowst_ready;
+  ew_rowstate_t                                                   susp_rowst;
+  logic           [   EW_ROWS-1:0][     EW_M_W-1:0]               susp_bank_m;
+  logic           [   EW_ROWS-1:0][           31:0]               susp_bank_l;
+  logic           [   EW_ROWS-1:0]                                susp_bank_seen;
+  logic           [   EW_ROWS-1:0][     EW_M_W-1:0]               rowst_bank_m;
+  logic           [   EW_ROWS-1:0][           31:0]               rowst_bank_l;
+  logic           [   EW_ROWS-1:0]                                rowst_bank_seen;
+  logic                                                           restore_req_valid;
+  logic                                                           restore_req_ready;
+  ew_job_t                                                        restore_req;
+  logic                                                           restore_valid;
+  logic                                                           restore_ready;
+  logic                                                           restore_bank;
+  logic                                                           restore_last;
+  logic           [           2:0]                                restore_row;
+  logic           [           1:0]                                restore_acc;
+  ew_wacc_t       [  EW_LANES-1:0]                                restore_data;
+  logic                                                           restore_rowst_valid;
+  ew_rowstate_t                                                   restore_rowst;
+  logic           [   EW_ROWS-1:0][     EW_M_W-1:0]               restore_bank_m;
+  logic           [   EW_ROWS-1:0][           31:0]               restore_bank_l;
+  logic           [   EW_ROWS-1:0]                                restore_bank_seen;
 
   // Page jobs
-  logic                                                 sched_job_valid;
-  logic                                                 sched_job_ready;
-  ew_job_t                                              sched_job;
-  logic                                                 walk_job_valid;
-  logic                                                 walk_job_ready;
-  ew_job_t                                              walk_job;
+  logic                                                           sched_job_valid;
+  logic                                                           sched_job_ready;
+  ew_job_t                                                        sched_job;
+  logic                                                           walk_job_valid;
+  logic                                                           walk_job_ready;
+  ew_job_t                                                        walk_job;
 
   // Staging
-  logic           [           1:0]                      stage_wr_valid;
-  ew_stage_wr_t   [           1:0]                      stage_wr;
-  logic           [           1:0]                      stage_done_valid;
-  ew_stage_done_t [           1:0]                      stage_done;
-  logic                                                 stage_page_valid;
-  logic                                                 stage_page_ready;
-  ew_stage_page_t                                       stage_page;
-  logic           [           1:0]                      stage_free_valid;
-  logic           [           1:0][          5:0]       stage_free_units;
+  logic           [           1:0]                                stage_wr_valid;
+  ew_stage_wr_t   [           1:0]                                stage_wr;
+  logic           [           1:0]                                stage_done_valid;
+  ew_stage_done_t [           1:0]                                stage_done;
+  logic                                                           stage_page_valid;
+  logic                                                           stage_page_ready;
+  ew_stage_page_t                                                 stage_page;
+  logic           [           1:0]                                stage_free_valid;
+  logic           [           1:0][            5:0]               stage_free_units;
 
   // Compute streams
-  logic                                                 key_valid;
-  logic                                                 key_ready;
-  ew_kchunk_t                                           key;
-  logic                 [31:0]                          key_kscale;
-  logic                 [31:0]                          key_vscale;
-  logic                                                 val_valid;
-  logic                                                 val_ready;
-  ew_vchunk_t                                           val;
-  logic                                                 score_valid;
-  logic                                                 score_ready;
-  ew_score_t                                            score;
-  logic                 [31:0]                          score_vscale;
-  logic                                                 prob_valid;
-  logic                                                 prob_ready;
-  ew_prob_t                                             prob;
-  logic                                                 rowst_valid;
-  logic                                                 rowst_ready;
-  ew_rowstate_t                                         rowst;
-  logic                                                 drain_valid;
-  logic                                                 drain_ready;
-  ew_drain_t                                            drain;
+  logic                                                           key_valid;
+  logic                                                           key_ready;
+  ew_kchunk_t                                                     key;
+  logic           [          31:0]                                key_kscale;
+  logic           [          31:0]                                key_vscale;
+  logic                                                           val_valid;
+  logic                                                           val_ready;
+  ew_vchunk_t                                                     val;
+  logic                                                           score_valid;
+  logic                                                           score_ready;
+  ew_score_t                                                      score;
+  logic           [          31:0]                                score_vscale;
+  logic                                                           prob_valid;
+  logic                                                           prob_ready;
+  ew_prob_t                                                       prob;
+  logic                                                           rowst_valid;
+  logic                                                           rowst_ready;
+  ew_rowstate_t                                                   rowst;
+  logic                                                           drain_valid;
+  logic                                                           drain_ready;
+  ew_drain_t                                                      drain;
 
   // Partition merge terms beside the probabilities
-  logic           [   EW_ROWS-1:0]                      part_seen;
-  logic           [   EW_ROWS-1:0]                      bank_seen;
-  logic           [   EW_ROWS-1:0][EW_WACC_EXP_W:0]     bank_shift;
-  logic           [   EW_ROWS-1:0][EW_WACC_EXP_W:0]     part_shift;
+  logic           [   EW_ROWS-1:0]                                part_seen;
+  logic           [   EW_ROWS-1:0]                                bank_seen;
+  logic           [   EW_ROWS-1:0][EW_WACC_EXP_W:0]               bank_shift;
+  logic           [   EW_ROWS-1:0][EW_WACC_EXP_W:0]               part_shift;
 
   // Merge bank save and restore, reserved for the suspend store
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                 bank_save_ready;
-  ew_wacc_t       [  EW_LANES-1:0]                      bank_save_data;
-  logic                                                 bank_restore_ready;
+  logic                                                           bank_save_ready;
+  ew_wacc_t       [  EW_LANES-1:0]                                bank_save_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Query store
-  logic                                                 q_valid;
-  ew_qinfo_t                                            q_info;
-  logic           [           1:0]                      q_chunk_sel;
-  logic           [   EW_ROWS-1:0][ EW_LANES-1:0][EW_X40_W-1:0] q_chunk;
-  logic           [   EW_ROWS-1:0][          7:0]       q_exp;
-  logic           [   EW_ROWS-1:0]                      q_nonfinite;
-  logic           [EW_LPAGE_W-1:0]                      mask_lpage;
-  logic           [   EW_ROWS-1:0][EW_TOKENS-1:0]       mask;
-  logic                                                 q_release;
+  logic                                                           q_valid;
+  ew_qinfo_t                                                      q_info;
+  logic           [           1:0]                                q_chunk_sel;
+  logic           [   EW_ROWS-1:0][   EW_LANES-1:0][EW_X40_W-1:0] q_chunk;
+  logic           [   EW_ROWS-1:0][            7:0]               q_exp;
+  logic           [   EW_ROWS-1:0]                                q_nonfinite;
+  logic           [EW_LPAGE_W-1:0]                                mask_lpage;
+  logic           [   EW_ROWS-1:0][  EW_TOKENS-1:0]               mask;
+  logic                                                           q_release;
 
   // Writes and completions
-  logic                                                 wr_valid;
-  logic                                                 wr_ready;
-  ew_wr_req_t                                           wr;
-  logic                                                 done_valid;
-  logic                                                 done_ready;
-  ew_done_t                                             done;
-  logic                                                 rec_valid;
-  logic                                                 rec_ready;
-  ew_rec_t                                              rec;
-  logic                                                 rec_done;
-  logic           [           1:0]                      rec_resp;
+  logic                                                           wr_valid;
+  logic                                                           wr_ready;
+  ew_wr_req_t                                                     wr;
+  logic                                                           done_valid;
+  logic                                                           done_ready;
+  ew_done_t                                                       done;
+  logic                                                           rec_valid;
+  logic                                                           rec_ready;
+  ew_rec_t                                                        rec;
+  logic                                                           rec_done;
+  logic           [           1:0]                                rec_resp;
 
   // Statistics
-  logic                                                 stat_busy;
-  logic                                                 stat_accept_high;
-  logic           [  EW_CMD_W-1:0]                      stat_accept_slot;
-  logic                                                 stat_retire;
-  logic                                                 stat_retire_high;
-  logic           [           7:0]                      stat_retire_status;
-  logic           [          31:0]                      stat_retire_sat;
-  logic                                                 stat_slot_free;
-  logic           [  EW_CMD_W-1:0]                      stat_free_slot;
-  logic                                                 stat_snapshot;
-  logic                                                 stat_clear;
-  logic           [          11:2]                      stat_addr;
-  logic           [          31:0]                      stat_data;
-  logic           [           1:0]                      stat_ar_page;
-  logic           [           1:0]                      stat_ar_key;
-  logic           [           1:0][ EW_CMD_W-1:0]       stat_ar_cmd;
-  logic                                                 stat_trk_stall;
-  logic                                                 stat_stage_stall;
+  logic                                                           stat_busy;
+  logic                                                           stat_accept_high;
+  logic           [  EW_CMD_W-1:0]                                stat_accept_slot;
+  logic                                                           stat_retire;
+  logic                                                           stat_retire_high;
+  logic           [           7:0]                                stat_retire_status;
+  logic           [          31:0]                                stat_retire_sat;
+  logic                                                           stat_slot_free;
+  logic           [  EW_CMD_W-1:0]                                stat_free_slot;
+  logic                                                           stat_snapshot;
+  logic                                                           stat_clear;
+  logic           [          11:2]                                stat_addr;
+  logic           [          31:0]                                stat_data;
+  logic           [           1:0]                                stat_ar_page;
+  logic           [           1:0]                                stat_ar_key;
+  logic           [           1:0][   EW_CMD_W-1:0]               stat_ar_cmd;
+  logic                                                           stat_trk_stall;
+  logic                                                           stat_stage_stall;
 
-  // ===========================================================================
-  // Preemption stand-in
-  // ===========================================================================
-
-  // The output array, fetch engine and suspend store of this build have no
-  // cut, marker or first-key ports. Until they do, a high command is held
-  // while a normal command is being cut into jobs, and a page counts as done
-  // when its job leaves the scheduler, so no task is ever suspended.
-  logic normal_emit_q;
-  logic high_hold;
-
-  assign high_hold       = cmd.high && normal_emit_q;
-  assign sched_cmd_valid = cmd_valid && !high_hold;
-  assign cmd_ready       = sched_cmd_ready && !high_hold;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      normal_emit_q <= 1'b0;
-    end else if (cmd_valid && cmd_ready && !cmd.high) begin
-      normal_emit_q <= 1'b1;
-    end else if (sched_job_valid && sched_job_ready && !sched_job.high && sched_job.cmd_last) begin
-      normal_emit_q <= 1'b0;
-    end
-  end
-
-  assign cut            = '0;
-  assign marker_done    = 1'b0;
-  assign page_done      = sched_job_valid && sched_job_ready && !sched_job.high;
-  assign page_done_job  = sched_job;
-  assign save_done      = 1'b0;
-  assign save_slot      = '0;
-  assign save_bank      = 1'b0;
-  assign save_bank_slot = '0;
-  assign hoist_ready    = 1'b1;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            standin_unused;
-  assign standin_unused = ^{cut_clear, susp_cmd, hoist_valid, hoist};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign sched_cmd_valid = cmd_valid;
+  assign cmd_ready       = sched_cmd_ready;
 
   // ===========================================================================
   // Command processor
@@ -355,8 +346,8 @@ module ew_top
       .pass_t(ew_pass_t),
       .job_t (ew_job_t)
   ) u_sched (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
       .cmd_valid_i     (sched_cmd_valid),
       .cmd_ready_o     (sched_cmd_ready),
       .cmd_i           (cmd),
@@ -431,6 +422,10 @@ module ew_top
   ) u_kv_fetch (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
+      .cut_i             (cut),
+      .hoist_valid_i     (hoist_valid),
+      .hoist_ready_o     (hoist_ready),
+      .hoist_i           (hoist),
       .job_valid_i       (walk_job_valid),
       .job_ready_o       (walk_job_ready),
       .job_i             (walk_job),
@@ -485,6 +480,7 @@ module ew_top
   ) u_kv_stage (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
+      .cut_i             (cut),
       .stage_wr_valid_i  (stage_wr_valid),
       .stage_wr_i        (stage_wr),
       .stage_done_valid_i(stage_done_valid),
@@ -551,25 +547,26 @@ module ew_top
       .kchunk_t(ew_kchunk_t),
       .score_t (ew_score_t)
   ) u_score_array (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .key_valid_i  (key_valid),
-      .key_ready_o  (key_ready),
-      .key_i        (key),
-      .key_kscale_i (key_kscale),
-      .key_vscale_i (key_vscale),
-      .q_valid_i    (q_valid),
-      .q_info_i     (q_info),
-      .q_chunk_sel_o(q_chunk_sel),
-      .q_chunk_i    (q_chunk),
-      .q_exp_i      (q_exp),
-      .q_nonfinite_i(q_nonfinite),
-      .mask_lpage_o (mask_lpage),
-      .mask_i       (mask),
-      .q_release_o  (q_release),
-      .score_valid_o(score_valid),
-      .score_ready_i(score_ready),
-      .score_o      (score),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cut_i         (cut),
+      .key_valid_i   (key_valid),
+      .key_ready_o   (key_ready),
+      .key_i         (key),
+      .key_kscale_i  (key_kscale),
+      .key_vscale_i  (key_vscale),
+      .q_valid_i     (q_valid),
+      .q_info_i      (q_info),
+      .q_chunk_sel_o (q_chunk_sel),
+      .q_chunk_i     (q_chunk),
+      .q_exp_i       (q_exp),
+      .q_nonfinite_i (q_nonfinite),
+      .mask_lpage_o  (mask_lpage),
+      .mask_i        (mask),
+      .q_release_o   (q_release),
+      .score_valid_o (score_valid),
+      .score_ready_i (score_ready),
+      .score_o       (score),
       .score_vscale_o(score_vscale)
   );
 
@@ -583,22 +580,31 @@ module ew_top
       .prob_t    (ew_prob_t),
       .rowstate_t(ew_rowstate_t)
   ) u_softmax (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .score_valid_i(score_valid),
-      .score_ready_o(score_ready),
-      .score_i      (score),
-      .score_vscale_i(score_vscale),
-      .prob_valid_o (prob_valid),
-      .prob_ready_i (prob_ready),
-      .prob_o       (prob),
-      .rowst_valid_o(rowst_valid),
-      .rowst_ready_i(rowst_ready),
-      .rowst_o      (rowst),
-      .part_seen_o  (part_seen),
-      .bank_seen_o  (bank_seen),
-      .bank_shift_o (bank_shift),
-      .part_shift_o (part_shift)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .score_valid_i      (score_valid),
+      .score_ready_o      (score_ready),
+      .score_i            (score),
+      .score_vscale_i     (score_vscale),
+      .prob_valid_o       (prob_valid),
+      .prob_ready_i       (prob_ready),
+      .prob_o             (prob),
+      .rowst_valid_o      (rowst_valid),
+      .rowst_ready_i      (rowst_ready),
+      .rowst_o            (rowst),
+      .part_seen_o        (part_seen),
+      .bank_seen_o        (bank_seen),
+      .bank_shift_o       (bank_shift),
+      .part_shift_o       (part_shift),
+      .cut_i              (cut),
+      .rowst_bank_m_o     (rowst_bank_m),
+      .rowst_bank_l_o     (rowst_bank_l),
+      .rowst_bank_seen_o  (rowst_bank_seen),
+      .restore_valid_i    (restore_rowst_valid),
+      .restore_rowst_i    (restore_rowst),
+      .restore_bank_m_i   (restore_bank_m),
+      .restore_bank_l_i   (restore_bank_l),
+      .restore_bank_seen_i(restore_bank_seen)
   );
 
   // ===========================================================================
@@ -611,31 +617,43 @@ module ew_top
       .vchunk_t(ew_vchunk_t),
       .drain_t (ew_drain_t)
   ) u_out_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .prob_valid_i   (prob_valid),
-      .prob_ready_o   (prob_ready),
-      .prob_i         (prob),
-      .val_valid_i    (val_valid),
-      .val_ready_o    (val_ready),
-      .val_i          (val),
-      .drain_valid_o  (drain_valid),
-      .drain_ready_i  (drain_ready),
-      .drain_o        (drain),
-      .part_seen_i    (part_seen),
-      .bank_seen_i    (bank_seen),
-      .bank_shift_i   (bank_shift),
-      .part_shift_i   (part_shift),
-      .save_valid_i   (1'b0),
-      .save_ready_o   (bank_save_ready),
-      .save_row_i     (3'd0),
-      .save_acc_i     (2'd0),
-      .save_data_o    (bank_save_data),
-      .restore_valid_i(1'b0),
-      .restore_ready_o(bank_restore_ready),
-      .restore_row_i  (3'd0),
-      .restore_acc_i  (2'd0),
-      .restore_data_i ('0)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .prob_valid_i       (prob_valid),
+      .prob_ready_o       (prob_ready),
+      .prob_i             (prob),
+      .val_valid_i        (val_valid),
+      .val_ready_o        (val_ready),
+      .val_i              (val),
+      .drain_valid_o      (drain_valid),
+      .drain_ready_i      (drain_ready),
+      .drain_o            (drain),
+      .part_seen_i        (part_seen),
+      .bank_seen_i        (bank_seen),
+      .bank_shift_i       (bank_shift),
+      .part_shift_i       (part_shift),
+      .save_valid_i       (1'b0),
+      .save_ready_o       (bank_save_ready),
+      .save_row_i         (3'd0),
+      .save_acc_i         (2'd0),
+      .save_data_o        (bank_save_data),
+      .restore_req_valid_o(restore_req_valid),
+      .restore_req_ready_i(restore_req_ready),
+      .restore_req_o      (restore_req),
+      .restore_valid_i    (restore_valid),
+      .restore_ready_o    (restore_ready),
+      .restore_bank_i     (restore_bank),
+      .restore_last_i     (restore_last),
+      .restore_row_i      (restore_row),
+      .restore_acc_i      (restore_acc),
+      .restore_data_i     (restore_data),
+      .susp_req_i         (susp_req),
+      .susp_cmd_i         (susp_cmd),
+      .cut_clear_i        (cut_clear),
+      .cut_o              (cut),
+      .marker_done_o      (marker_done),
+      .page_done_o        (page_done),
+      .page_done_job_o    (page_done_job)
   );
 
   // ===========================================================================
@@ -648,17 +666,73 @@ module ew_top
       .rowstate_t(ew_rowstate_t),
       .wr_req_t  (ew_wr_req_t)
   ) u_merge_fin (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .drain_valid_i(drain_valid),
-      .drain_ready_o(drain_ready),
-      .drain_i      (drain),
-      .rowst_valid_i(rowst_valid),
-      .rowst_ready_o(rowst_ready),
-      .rowst_i      (rowst),
-      .wr_valid_o   (wr_valid),
-      .wr_ready_i   (wr_ready),
-      .wr_o         (wr)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .drain_valid_i     (drain_valid),
+      .drain_ready_o     (drain_ready),
+      .drain_i           (drain),
+      .rowst_valid_i     (rowst_valid),
+      .rowst_ready_o     (rowst_ready),
+      .rowst_i           (rowst),
+      .rowst_bank_m_i    (rowst_bank_m),
+      .rowst_bank_l_i    (rowst_bank_l),
+      .rowst_bank_seen_i (rowst_bank_seen),
+      .susp_valid_o      (susp_save_valid),
+      .susp_ready_i      (susp_save_ready),
+      .susp_o            (susp_save),
+      .susp_rowst_valid_o(susp_rowst_valid),
+      .susp_rowst_ready_i(susp_rowst_ready),
+      .susp_rowst_o      (susp_rowst),
+      .susp_bank_m_o     (susp_bank_m),
+      .susp_bank_l_o     (susp_bank_l),
+      .susp_bank_seen_o  (susp_bank_seen),
+      .wr_valid_o        (wr_valid),
+      .wr_ready_i        (wr_ready),
+      .wr_o              (wr)
+  );
+
+  // ===========================================================================
+  // Suspend store
+  // ===========================================================================
+
+  ew_susp_store #(
+      .CFG       (CFG),
+      .drain_t   (ew_drain_t),
+      .rowstate_t(ew_rowstate_t)
+  ) u_susp_store (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cut_i              (cut),
+      .save_valid_i       (susp_save_valid),
+      .save_ready_o       (susp_save_ready),
+      .save_i             (susp_save),
+      .rowst_valid_i      (susp_rowst_valid),
+      .rowst_ready_o      (susp_rowst_ready),
+      .rowst_i            (susp_rowst),
+      .bank_m_i           (susp_bank_m),
+      .bank_l_i           (susp_bank_l),
+      .bank_seen_i        (susp_bank_seen),
+      .save_done_o        (save_done),
+      .save_slot_o        (save_slot),
+      .save_bank_o        (save_bank),
+      .save_bank_slot_o   (save_bank_slot),
+      .page_done_i        (page_done),
+      .page_done_job_i    (page_done_job),
+      .restore_req_valid_i(restore_req_valid),
+      .restore_req_ready_o(restore_req_ready),
+      .restore_req_i      (restore_req),
+      .restore_valid_o    (restore_valid),
+      .restore_ready_i    (restore_ready),
+      .restore_bank_o     (restore_bank),
+      .restore_last_o     (restore_last),
+      .restore_row_o      (restore_row),
+      .restore_acc_o      (restore_acc),
+      .restore_data_o     (restore_data),
+      .rowst_valid_o      (restore_rowst_valid),
+      .rowst_o            (restore_rowst),
+      .bank_m_o           (restore_bank_m),
+      .bank_l_o           (restore_bank_l),
+      .bank_seen_o        (restore_bank_seen)
   );
 
   // ===========================================================================
@@ -818,10 +892,6 @@ module ew_top
     (m_axi_wr_awlen_o <= 8'd3) && (m_axi_wr_awsize_o == 3'd6) && (m_axi_wr_awburst_o == 2'b01)
     && (m_axi_wr_awid_o == '0) && (m_axi_wr_awaddr_o[5:0] == '0)
     && ({2'b00, m_axi_wr_awaddr_o[7:6]} + {2'b00, m_axi_wr_awlen_o[1:0]} <= 4'd3));
-
-  // The stand-in never lets a task be suspended
-  a_standin_no_suspend :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !susp_req);
 
   // R and B are always taken once out of reset
   a_ready_live :
