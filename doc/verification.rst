@@ -110,6 +110,7 @@ test                     what it checks
 ``top_num_*``            the number formats at their limits: largest and smallest query, key and value
                          exponents, softmax scales that overflow or flush q', one dominant token, scores
                          past saturation, every token masked but one, a column that nearly cancels
+``top_preempt_*``        preemption, suspend points, starvation and the first key read bound (section 8.7)
 =======================  ================================================================================
 
 8.3 Cases for parts not built
@@ -118,19 +119,6 @@ test                     what it checks
 The cases below are planned for features that are specified but not built
 (section 10). Each becomes a test when its feature lands.
 
-* A high command (G = 8, D = 256, with append) accepted while a normal one holds
-  its 56 entries per port, first key read measured against 96 cycles.
-* Preemption at every phase (between pages, mid-key, mid-value, values not yet
-  issued, AR backpressure), outputs compared bit for bit with an uninterrupted
-  run.
-* A high command accepted during a resumed task's guaranteed pages, with the
-  slots full, completing without deadlock (design review row 13).
-* High commands spaced so that the high queue empties between them, with the
-  suspended task completing within the starvation limit (row 14).
-* A continuous stream of high commands, every command completing exactly once
-  (row 10).
-* Preemption that frees staging units at once while a burst of the preempted
-  page is in flight (the counterexample of the preemption Murphi model).
 * Appends at L = 1, L = 20 and across a page boundary with two inverse scales
   (row 16), and a high command with append under the latency test.
 
@@ -199,3 +187,86 @@ that the top-level tests never write) and the staging buffer's FP8 exponent
 path (84.4%). The unit testbenches are not counted. The target is not in CI yet,
 because the instrumented build and its runs take about 35 minutes, and the test
 plan's cover points are not written (section 10).
+
+8.7 Preemption tests
+--------------------
+
+The preemption tests are listed below.
+
+=============================  ==========================================================================
+test                           what it checks
+=============================  ==========================================================================
+``top_preempt_lat_*``          first key read of a G = 8 high command (BF16 and FP8 at D = 64, 128 and
+                               256, and a BF16 window starting mid-page) while a 100-page normal command
+                               streams with its tracker share in flight and 15 normal commands wait in
+                               the ring, against 96 cycles (``MEASURE`` lines)
+``top_preempt_phases``         score and output arrays on different pages, between pages, the first
+                               page, mid-page at D = 256 and the last page
+``top_preempt_backpressure``   three suspend points with 40% AR backpressure and out-of-order returns
+``top_preempt_splitk``         the second split-K partition, and the second pass of 16-row and 12-row
+                               commands
+``top_preempt_restore``        a second high command accepted as the task resumes, before it finishes a
+                               page
+``top_preempt_stale_late``     the counterexample of the preemption Murphi model: the normal command's
+                               bursts held from its first key burst, the high command accepted before
+                               any lands, and the stale bursts returned after the high command's first
+                               page has landed
+``top_preempt_errors``         page faults past the suspend point and inside the read-ahead, read errors
+                               on a refetched page and on the first page after the cut, an error
+                               response on a stale burst only (which must be dropped), a read error of
+                               the high command while a task is suspended
+``top_preempt_reset``          reset while a task is suspended, a CSR read in the first cycle after it,
+                               the starvation registers and counters at reset values, then a new
+                               preempted pair
+``top_preempt_starve_stream``  28 high commands queued back to back behind one normal command, with
+                               ``STARVE_LIMIT`` 1,500 and ``STARVE_PAGES`` 4
+``top_preempt_starve_window``  a high command accepted during the guaranteed pages, with
+                               ``STARVE_LIMIT`` 800 and ``STARVE_PAGES`` 8
+``top_preempt_spaced``         ten high commands, each let in as the task resumes, with ``STARVE_LIMIT``
+                               2,500 and ``STARVE_PAGES`` 4
+``top_preempt_random*``        normal and high commands of drawn shapes and partitions at drawn times,
+                               drawn starvation limits, 25% backpressure and out-of-order returns
+=============================  ==========================================================================
+
+The memory model can hold the bursts of an address range until the test
+releases them, add latency to them, and return an error response that the C++
+model is not told of. The preemption tests use these hooks to place the
+suspend point. A test holds the value bursts of page n from a chosen burst on,
+waits until the bursts before them (and, where the two arrays must be on
+different pages, the keys of page n + 1) have landed, and only then releases
+the read of the high descriptor, which is accepted a cycle later. The task is
+then cut at page n when at least one token of it has landed, and at page n - 1
+otherwise.
+
+Every preemption test compares each command's outputs, LSE and completion
+record bit for bit with the model of an uninterrupted run, and checks the
+following at the ports:
+
+* Every high command's first key read, the AR of the first 256 bytes of its
+  first inline page's key block, comes within 96 cycles of its descriptor's
+  last R beat, except under backpressure, and the worst latency equals
+  ``STAT_HIGH_LAT_MAX``.
+* From 64 cycles after the acceptance (the scheduler takes the descriptor a few
+  cycles after it lands) until the high command's last key burst, the task
+  issues no key burst, and no value burst of a page after the suspend point.
+* The task's first key burst after that is burst 0 of the page after the
+  suspend point, or of its first page when nothing of it had been accumulated.
+* ``STAT_PREEMPT`` and ``STAT_RESUME`` equal the number of suspensions. A task
+  cut at its last page has nothing to resume, and section 2.3 does not say
+  whether that counts a resume, so either count is accepted there. Where the
+  count depends on timing (starvation and random tests), ``STAT_RESUME`` must
+  equal ``STAT_PREEMPT`` once every command has completed.
+
+Section 2.3 gives no cycle bound for the completion of a task behind a stream
+of high commands, so the starvation tests check its ordering rule as seen at
+the ports. A pause of more than 400 cycles in the task's page reads counts as
+a suspension, and the reads between two pauses form a run. The timer is taken
+to start at the end of the run before the first pause and to be cleared by a
+run that reads at least ``STARVE_PAGES`` pages. Every pause must end within
+``STARVE_LIMIT`` plus the longest page-read span of any high command plus 600
+cycles of the timer start, and a run that starts more than ``STARVE_LIMIT`` plus
+300 cycles after it must read at least ``STARVE_PAGES`` pages. The stream test
+also checks that the normal command completes before the last high command. In
+``top_preempt_starve_window`` the page reads of the high commands, other than
+their first key burst, must follow the key and value reads of the guaranteed
+pages.

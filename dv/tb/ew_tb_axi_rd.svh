@@ -12,7 +12,15 @@ class ew_tb_axi_rd;
     int unsigned      beat;
     longint unsigned  due;
     bit [1:0]         resp;
+    int               hold;
   } burst_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned addr;
+    int unsigned     len;
+    bit [1:0]        resp;
+  } xfer_t;
 
   virtual ew_tb_axi_if vif;
   ew_tb_mem            mem;
@@ -34,6 +42,8 @@ class ew_tb_axi_rd;
   longint unsigned     beat_cycles                                     [         $];
   longint unsigned     ar_since;  // first cycle of the current ARVALID
   bit                  ar_waiting;
+  xfer_t               ar_log                                          [         $];
+  xfer_t               done_log                                        [         $];
 
   function new(virtual ew_tb_axi_if port_vif, ew_tb_mem memory, ew_tb_scoreboard board,
                int unsigned index);
@@ -90,6 +100,7 @@ class ew_tb_axi_rd;
       sb.on_read_beat(addr, b.beat == b.len, now);
       b.beat++;
       if (b.beat > b.len) begin
+        done_log.push_back('{cycle: now, addr: b.addr, len: b.len, resp: b.resp});
         id_busy[b.id] = 1'b0;
         pending.delete(current);
         current = -1;
@@ -122,8 +133,8 @@ class ew_tb_axi_rd;
     b.addr = 64'(vif.araddr);
     b.len  = 32'(vif.arlen);
     b.beat = 0;
-    b.due  = now + 64'(latency) - 1;
     bytes  = 64 * (64'(b.len) + 1);
+    b.due  = now + 64'(latency) - 1 + 64'(mem.read_delay(b.addr, bytes));
 
     if (vif.arburst !== 2'b01) $fatal(1, "rd%0d: ARBURST %0d is not INCR", port, vif.arburst);
     if (vif.arsize !== 3'd6) $fatal(1, "rd%0d: ARSIZE %0d is not 6", port, vif.arsize);
@@ -140,6 +151,9 @@ class ew_tb_axi_rd;
     id_busy[b.id] = 1'b1;
     sb.on_read_ar(port[0], b.addr, b.len, ar_since, now);
     b.resp = mem.read_resp(b.addr, bytes);
+    if (b.resp == EW_RESP_OKAY) b.resp = mem.glitch_resp(b.addr, bytes);
+    b.hold = mem.hold_of(b.addr, bytes);
+    ar_log.push_back('{cycle: now, addr: b.addr, len: b.len, resp: b.resp});
     pending.push_back(b);
     bursts++;
   endfunction
@@ -151,7 +165,7 @@ class ew_tb_axi_rd;
     line_t data;
 
     foreach (pending[i]) begin
-      if (pending[i].due <= now) ready.push_back(i);
+      if (pending[i].due <= now && !mem.held(pending[i].hold)) ready.push_back(i);
     end
     if (current >= 0 && !interleave) begin
       choice = current;

@@ -124,6 +124,21 @@ class ew_tb_cmd;
     return offset < 64'(block_bytes) && offset[7:0] == 0;
   endfunction
 
+  function longint unsigned key_block(int unsigned lpage);
+    return k_base + (longint'(ppage[lpage]) << page_shift);
+  endfunction
+
+  function longint unsigned value_block(int unsigned lpage);
+    return v_base + (longint'(ppage[lpage]) << page_shift);
+  endfunction
+
+  // Logical page of a K or V burst this command fetches, -1 for other reads
+  function int page_of(longint unsigned addr, int unsigned arlen, bit key);
+    longint unsigned base = key ? k_base : v_base;
+    if (!kv_burst(addr, arlen, key)) return -1;
+    return int'(fetched[int'((addr - base) >> page_shift)]);
+  endfunction
+
   // Writes the descriptor, runs the model on it and keeps the expected record
   function void place(ew_tb_mem mem, longint unsigned addr);
     desc_addr = addr;

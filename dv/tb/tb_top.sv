@@ -8,6 +8,8 @@ module tb_top;
   import ew_pkg::*;
   import ew_tb_pkg::*;
 
+  `include "ew_tb_preempt_tests.svh"
+
   logic            clk;
   longint unsigned cycle;
 
@@ -131,7 +133,7 @@ module tb_top;
 
   initial begin
     ew_tb_env              env;
-    ew_tb_splitk_tests     tests;
+    ew_tb_preempt_tests    tests;
     string                 name;
     int unsigned           seed;
     int unsigned           latency;
