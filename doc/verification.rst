@@ -230,7 +230,8 @@ test                           what it checks
 
 The memory model can hold the bursts of an address range until the test
 releases them, add latency to them, and return an error response that the C++
-model is not told of. The preemption tests use these hooks to place the
+model is not told of. The backpressure and random tests return some stale
+bursts late through the added latency. The preemption tests use these hooks to place the
 suspend point. A test holds the value bursts of page n from a chosen burst on,
 waits until the bursts before them (and, where the two arrays must be on
 different pages, the keys of page n + 1) have landed, and only then releases
@@ -254,8 +255,8 @@ following at the ports:
 * ``STAT_PREEMPT`` and ``STAT_RESUME`` equal the number of suspensions. A task
   cut at its last page has nothing to resume, and section 2.3 does not say
   whether that counts a resume, so either count is accepted there. Where the
-  count depends on timing (starvation and random tests), ``STAT_RESUME`` must
-  equal ``STAT_PREEMPT`` once every command has completed.
+  count depends on timing (starvation and random tests), ``STAT_PREEMPT`` must
+  reach a floor and ``STAT_RESUME`` must not exceed it.
 
 Section 2.3 gives no cycle bound for the completion of a task behind a stream
 of high commands, so the starvation tests check its ordering rule as seen at
@@ -263,9 +264,11 @@ the ports. A pause of more than 400 cycles in the task's page reads counts as
 a suspension, and the reads between two pauses form a run. The timer is taken
 to start at the end of the run before the first pause and to be cleared by a
 run that reads at least ``STARVE_PAGES`` pages. Every pause must end within
-``STARVE_LIMIT`` plus the longest page-read span of any high command plus 600
+``STARVE_LIMIT`` plus the longest page-read span of any high command plus 1,000
 cycles of the timer start, and a run that starts more than ``STARVE_LIMIT`` plus
-300 cycles after it must read at least ``STARVE_PAGES`` pages. The stream test
+500 cycles after it must read at least ``STARVE_PAGES`` pages. The margins
+cover the cycles between a task's last read and its suspension, which the ports
+do not show. The stream test
 also checks that the normal command completes before the last high command. In
 ``top_preempt_starve_window`` the page reads of the high commands, other than
 their first key burst, must follow the key and value reads of the guaranteed

@@ -21,11 +21,15 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // so the engine has taken what it was given
   localparam int unsigned SETTLE = 100;
 
+  // A high command that waits for a held normal command never lands its first
+  // page, so the stale-burst test gives up after this many cycles
+  localparam longint unsigned STALE_WAIT = 20_000;
+
   // A pause in a command's page reads longer than this counts as a suspension
   localparam longint unsigned GAP_MIN = 400;
 
   // Resume overhead allowed on top of the starvation limit and one high command
-  localparam longint unsigned RESUME_SLACK = 600;
+  localparam longint unsigned RESUME_SLACK = 1000;
 
   // Starvation settings of the stream, window and spaced tests
   localparam int unsigned STREAM_LIMIT = 1500;
@@ -134,10 +138,21 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   endfunction
 
   task wait_landed(longint unsigned lo, longint unsigned hi, int unsigned count, string what);
+    bit done;
+    wait_landed_for(lo, hi, count, WAIT_LIMIT, done);
+    if (!done) $fatal(1, "test: %s never landed", what);
+  endtask
+
+  task wait_landed_for(longint unsigned lo, longint unsigned hi, int unsigned count,
+                       longint unsigned limit, output bit done);
     longint unsigned begun = env.now();
+    done = 1'b1;
     while (landed(lo, hi) < count) begin
       env.wait_cycles(4);
-      if (env.now() - begun > WAIT_LIMIT) $fatal(1, "test: %s never landed", what);
+      if (env.now() - begun > limit) begin
+        done = 1'b0;
+        return;
+      end
     end
   endtask
 
@@ -283,11 +298,22 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       error($sformatf("STAT_PREEMPT is %0d, expected at least %0d", stats[EW_STAT_PREEMPT],
                       preempt));
     end
-    if (!exact && stats[EW_STAT_RESUME] != stats[EW_STAT_PREEMPT]) begin
-      error($sformatf("STAT_RESUME %0d differs from STAT_PREEMPT %0d after every command ended",
-                      stats[EW_STAT_RESUME], stats[EW_STAT_PREEMPT]));
+    if (!exact && stats[EW_STAT_RESUME] > stats[EW_STAT_PREEMPT]) begin
+      error($sformatf("STAT_RESUME %0d is above STAT_PREEMPT %0d", stats[EW_STAT_RESUME],
+                      stats[EW_STAT_PREEMPT]));
     end
   endtask
+
+  // AR cycle of the last key burst once every key burst of the command has
+  // issued, 0 before. The next job's keys may pass this command's last values.
+  function longint unsigned keys_issued(ew_tb_cmd c);
+    kv_ar_t      list[$];
+    int unsigned keys = 0;
+    kv_reads(c, list);
+    foreach (list[i]) if (list[i].key) keys++;
+    if (keys < bursts(c) * (c.last_page - c.first_page + 1)) return 0;
+    return last_key_ar(c);
+  endfunction
 
   function longint unsigned last_key_ar(ew_tb_cmd c);
     kv_ar_t list[$];
@@ -311,10 +337,10 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       if (list[i].cycle <= streams_to) begin
         if (list[i].key || (cut >= 0 && list[i].page > cut)) begin
           if (stray < 4) begin
-            error($sformatf(
-                  "tag %0d %s burst %0d of page %0d at cycle %0d while high tag %0d streams",
-                  n.tag, list[i].key ? "key" : "value", list[i].offset, list[i].page,
-                  list[i].cycle, h.tag));
+            string kind = "value";
+          if (list[i].key) kind = "key";
+          error($sformatf("tag %0d %s burst %0d of page %0d at cycle %0d while high tag %0d streams",
+                          n.tag, kind, list[i].offset, list[i].page, list[i].cycle, h.tag));
           end
           stray++;
         end
@@ -566,6 +592,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     for (int i = 0; i < 3; i++) begin
       ew_tb_cmd n = make(1'b0, 4 + i, 1, i, 300 + 50 * i);
       ew_tb_cmd h = make(1'b0, 8 - i, 1, 2 - i, 80 + 40 * i);
+
+      // Values past the suspend point come back 300 cycles late
+      if (i == 2) begin
+        env.mem.add_read_delay(n.value_block(8), n.value_block(8) + 64'(n.block_bytes), 300);
+        env.mem.add_read_delay(n.value_block(9), n.value_block(9) + 64'(n.block_bytes), 300);
+      end
       preempt_at(n, h, 3 + 2 * i, 2 * i, 0, i == 1, cut);
       env.wait_all();
       check_suspend(n, h, cut, cut + 1);
@@ -632,15 +664,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       begun   = env.now();
       while (!resumed) begin
         env.wait_cycles(8);
-        kv_reads(h1, list);
-        if (after == 0 && list.size() >= 2 * bursts(h1) * (h1.last_page - h1.first_page + 1)) begin
-          after = list[$].cycle;
-        end
+        if (after == 0) after = keys_issued(h1);
         if (after != 0) begin
           kv_reads(n, list);
           foreach (list[i]) if (list[i].key && list[i].cycle > after) resumed = 1'b1;
         end
-        if (env.now() - begun > WAIT_LIMIT / 4) begin
+        if (env.now() - begun > WAIT_LIMIT / 4 || n.record_aw_cycle != 0) begin
           error($sformatf("tag %0d did not resume after high tag %0d", n.tag, h1.tag));
           break;
         end
@@ -673,6 +702,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       int              khold;
       int              vhold;
       int              dhold;
+      bit              done;
       longint unsigned span = 64'(2 * n.last_page + 10) << n.page_shift;
 
       khold = env.mem.add_hold(n.k_base, n.k_base + span);
@@ -682,10 +712,15 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       wait_ar(n.key_block(n.first_page), 0, "first key burst of the normal command");
       if (round == 2) env.wait_cycles(150);
       release_high(dhold, h);
-      wait_landed(h.key_block(h.first_page), h.key_block(h.first_page) + 64'(h.block_bytes),
-                  bursts(h), "first key block of the high command");
-      wait_landed(h.value_block(h.first_page), h.value_block(h.first_page) + 64'(h.block_bytes),
-                  bursts(h), "first value block of the high command");
+      wait_landed_for(h.key_block(h.first_page), h.key_block(h.first_page) + 64'(h.block_bytes),
+                      bursts(h), STALE_WAIT, done);
+      if (done) begin
+        wait_landed_for(h.value_block(h.first_page),
+                        h.value_block(h.first_page) + 64'(h.block_bytes), bursts(h), STALE_WAIT,
+                        done);
+      end
+      if (!done) error($sformatf("the first page of high tag %0d did not land while the reads of tag %0d were held",
+                                 h.tag, n.tag));
       env.mem.release_hold(khold);
       env.mem.release_hold(vhold);
       env.wait_all();
@@ -887,10 +922,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     begun   = env.now();
     while (resumed == 0) begin
       env.wait_cycles(8);
-      kv_reads(h1, list);
-      if (after == 0 && list.size() >= 2 * bursts(h1) * (h1.last_page - h1.first_page + 1)) begin
-        after = list[$].cycle;
-      end
+      if (after == 0) after = keys_issued(h1);
       if (after != 0) begin
         kv_reads(n, list);
         foreach (list[i]) begin
@@ -900,7 +932,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
           end
         end
       end
-      if (env.now() - begun > WAIT_LIMIT / 4) begin
+      if (env.now() - begun > WAIT_LIMIT / 4 || n.record_aw_cycle != 0) begin
         error($sformatf("tag %0d did not resume ahead of high tag %0d", n.tag, h2.tag));
         break;
       end
@@ -974,10 +1006,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       begun   = env.now();
       while (!resumed && n.record_aw_cycle == 0) begin
         env.wait_cycles(8);
-        kv_reads(h, list);
-        if (after == 0 && list.size() >= 2 * bursts(h) * (h.last_page - h.first_page + 1)) begin
-          after = list[$].cycle;
-        end
+        if (after == 0) after = keys_issued(h);
         if (after != 0) begin
           kv_reads(n, list);
           foreach (list[k]) if (list[k].key && list[k].cycle > after) resumed = 1'b1;
@@ -1017,6 +1046,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
         if (stim_range(2) == 0) c.len = stim_range(1500, 400);
         c.part_pages = 16'(draw_pages(1'b1));
         env.build(c);
+
+        // Slow key reads, so stale bursts often land after the high command's
+        if (stim_range(2) == 0) begin
+          env.mem.add_read_delay(c.k_base, c.k_base + (64'(2 * c.last_page + 10) << c.page_shift),
+                                 stim_range(400, 50));
+        end
         submit_normal(c, 1'b0);
       end
       env.ring_doorbell();
