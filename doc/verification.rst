@@ -245,8 +245,10 @@ following at the ports:
 
 * Every high command's first key read, the AR of the first 256 bytes of its
   first inline page's key block, comes within 96 cycles of its descriptor's
-  last R beat, except under backpressure, and the worst latency equals
-  ``STAT_HIGH_LAT_MAX``.
+  last R beat, except under backpressure. ``STAT_HIGH_LAT_MAX`` must equal the
+  worst latency to the first key burst of any page, which section 3.2.1
+  defines and which is the same burst once the first inline burst issues
+  first.
 * From 64 cycles after the acceptance (the scheduler takes the descriptor a few
   cycles after it lands) until the high command's last key burst, the task
   issues no key burst, and no value burst of a page after the suspend point.

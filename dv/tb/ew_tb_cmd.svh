@@ -136,7 +136,7 @@ class ew_tb_cmd;
   function int page_of(longint unsigned addr, int unsigned arlen, bit key);
     longint unsigned base = key ? k_base : v_base;
     if (!kv_burst(addr, arlen, key)) return -1;
-    return int'(fetched[int'((addr - base) >> page_shift)]);
+    return int'(fetched[int'((addr-base)>>page_shift)]);
   endfunction
 
   // Writes the descriptor, runs the model on it and keeps the expected record

@@ -55,8 +55,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     bit              last;
   } run_t;
 
-  ew_tb_cmd    highs  [$];
-  ew_tb_cmd    normals[$];
+  ew_tb_cmd    highs         [$];
+  ew_tb_cmd    normals       [$];
   int unsigned check_errors;
   bit          bound_checked;
 
@@ -118,9 +118,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       for (int k = 0; k < 2; k++) begin
         int page = c.page_of(x.addr, x.len, k == 0);
         if (page >= 0) begin
-          list.push_back('{cycle: x.cycle, page: page, key: k == 0,
-                         offset: int'((x.addr - ((k == 0) ? c.key_block(page) :
-                                                 c.value_block(page))) >> 8)});
+          list.push_back(
+              '{cycle: x.cycle, page: page, key: k == 0,
+              offset: int'((x.addr - ((k == 0) ? c.key_block(page) : c.value_block(page))) >> 8)});
         end
       end
     end
@@ -147,7 +147,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
                        longint unsigned limit, output bit done);
     longint unsigned begun = env.now();
     done = 1'b1;
-    while (landed(lo, hi) < count) begin
+    while (landed(
+        lo, hi
+    ) < count) begin
       env.wait_cycles(4);
       if (env.now() - begun > limit) begin
         done = 1'b0;
@@ -172,7 +174,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
 
   task wait_ar(longint unsigned addr, longint unsigned after, string what);
     longint unsigned begun = env.now();
-    while (first_ar(addr, after) == 0) begin
+    while (first_ar(
+        addr, after
+    ) == 0) begin
       env.wait_cycles(4);
       if (env.now() - begun > WAIT_LIMIT) $fatal(1, "test: %s never issued", what);
     end
@@ -259,26 +263,46 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     return longint'(at - c.accept_cycle);
   endfunction
 
+  // STAT_HIGH_LAT_MAX counts to the first key burst of any page, which is the
+  // same burst when the engine issues the first inline burst first
+  function longint any_key_latency(ew_tb_cmd c);
+    kv_ar_t list[$];
+    kv_reads(c, list);
+    foreach (list[i]) begin
+      if (list[i].key && c.accepted && list[i].cycle >= c.accept_cycle) begin
+        return longint'(list[i].cycle - c.accept_cycle);
+      end
+    end
+    return -1;
+  endfunction
+
   // Every high command against the bound, and the worst against STAT_HIGH_LAT_MAX
   task check_latency(string label, bit bound);
     stats_t          stats;
     longint unsigned worst = 0;
+    longint unsigned worst_any = 0;
     foreach (highs[i]) begin
       longint cycles = latency_of(highs[i]);
+      longint any = any_key_latency(highs[i]);
+      if (any > 0 && $unsigned(any) > worst_any) worst_any = $unsigned(any);
       if (cycles < 0) continue;
       $display("test: high tag %0d first key read %0d cycles after acceptance", highs[i].tag,
                cycles);
       if ($unsigned(cycles) > worst) worst = $unsigned(cycles);
       if (bound && cycles > HIGH_BOUND) begin
-        error($sformatf("high tag %0d first key read after %0d cycles, bound %0d", highs[i].tag,
-                        cycles, HIGH_BOUND));
+        error($sformatf(
+              "high tag %0d first key read after %0d cycles, bound %0d",
+              highs[i].tag,
+              cycles,
+              HIGH_BOUND
+              ));
       end
     end
     if (label != "") $display("MEASURE %s %0d %0d", label, worst, HIGH_BOUND);
     snapshot(1'b0, stats);
     $display("test: STAT_BUSY %0d cycles", stats[EW_STAT_BUSY]);
-    if (latency_copy != worst) begin
-      error($sformatf("STAT_HIGH_LAT_MAX is %0d, testbench worst %0d", latency_copy, worst));
+    if (latency_copy != worst_any) begin
+      error($sformatf("STAT_HIGH_LAT_MAX is %0d, testbench worst %0d", latency_copy, worst_any));
     end
   endtask
 
@@ -295,19 +319,21 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       error($sformatf("STAT_RESUME is %0d, expected %0d", stats[EW_STAT_RESUME], resume));
     end
     if (!exact && stats[EW_STAT_PREEMPT] < longint'(preempt)) begin
-      error($sformatf("STAT_PREEMPT is %0d, expected at least %0d", stats[EW_STAT_PREEMPT],
-                      preempt));
+      error($sformatf("STAT_PREEMPT is %0d, expected at least %0d", stats[EW_STAT_PREEMPT], preempt
+            ));
     end
     if (!exact && stats[EW_STAT_RESUME] > stats[EW_STAT_PREEMPT]) begin
-      error($sformatf("STAT_RESUME %0d is above STAT_PREEMPT %0d", stats[EW_STAT_RESUME],
-                      stats[EW_STAT_PREEMPT]));
+      error(
+          $sformatf(
+          "STAT_RESUME %0d is above STAT_PREEMPT %0d", stats[EW_STAT_RESUME], stats[EW_STAT_PREEMPT]
+          ));
     end
   endtask
 
   // AR cycle of the last key burst once every key burst of the command has
   // issued, 0 before. The next job's keys may pass this command's last values.
   function longint unsigned keys_issued(ew_tb_cmd c);
-    kv_ar_t      list[$];
+    kv_ar_t      list     [$];
     int unsigned keys = 0;
     kv_reads(c, list);
     foreach (list[i]) if (list[i].key) keys++;
@@ -326,7 +352,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // While the high command streams, the suspended task issues no key burst
   // and no value burst past the suspend point, and it resumes at resume_page
   function void check_suspend(ew_tb_cmd n, ew_tb_cmd h, int cut, int resume_page);
-    kv_ar_t          list[$];
+    kv_ar_t          list                              [$];
     longint unsigned from = h.accept_cycle + CUT_SLACK;
     longint unsigned streams_to = last_key_ar(h);
     int              next = -1;
@@ -338,17 +364,29 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
         if (list[i].key || (cut >= 0 && list[i].page > cut)) begin
           if (stray < 4) begin
             string kind = "value";
-          if (list[i].key) kind = "key";
-          error($sformatf("tag %0d %s burst %0d of page %0d at cycle %0d while high tag %0d streams",
-                          n.tag, kind, list[i].offset, list[i].page, list[i].cycle, h.tag));
+            if (list[i].key) kind = "key";
+            error($sformatf(
+                  "tag %0d %s burst %0d of page %0d at cycle %0d while high tag %0d streams",
+                  n.tag,
+                  kind,
+                  list[i].offset,
+                  list[i].page,
+                  list[i].cycle,
+                  h.tag
+                  ));
           end
           stray++;
         end
       end else if (list[i].key && next < 0) begin
         next = list[i].page;
         if (resume_page >= 0 && (next != resume_page || list[i].offset != 0)) begin
-          error($sformatf("tag %0d resumes at page %0d burst %0d, expected page %0d burst 0",
-                          n.tag, next, list[i].offset, resume_page));
+          error($sformatf(
+                "tag %0d resumes at page %0d burst %0d, expected page %0d burst 0",
+                n.tag,
+                next,
+                list[i].offset,
+                resume_page
+                ));
         end
       end
     end
@@ -400,7 +438,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // task resumes before the next queued high command, so the pause ends within
   // one high command's span, and that run reads at least `pages` pages.
   function void check_starvation(ew_tb_cmd n, int unsigned limit, int unsigned pages);
-    run_t            runs[$];
+    run_t            runs               [$];
     longint unsigned span = high_span();
     longint unsigned due;
     longint unsigned timer = 0;
@@ -418,13 +456,24 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
         end
         due = timer + 64'(limit) + span + RESUME_SLACK;
         if (runs[i].start > due) begin
-          error($sformatf("tag %0d resumed at cycle %0d, past %0d (timer from %0d, limit %0d)",
-                          n.tag, runs[i].start, due, timer, limit));
+          error($sformatf(
+                "tag %0d resumed at cycle %0d, past %0d (timer from %0d, limit %0d)",
+                n.tag,
+                runs[i].start,
+                due,
+                timer,
+                limit
+                ));
         end
         if (runs[i].start > timer + 64'(limit) + RESUME_SLACK / 2 && !runs[i].last &&
             runs[i].pages < pages) begin
-          error($sformatf("tag %0d resumed past its limit at cycle %0d but read %0d pages, not %0d",
-                          n.tag, runs[i].start, runs[i].pages, pages));
+          error($sformatf(
+                "tag %0d resumed past its limit at cycle %0d but read %0d pages, not %0d",
+                n.tag,
+                runs[i].start,
+                runs[i].pages,
+                pages
+                ));
         end
         if (runs[i].pages >= pages) timing = 1'b0;
       end
@@ -452,12 +501,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // three are in the engine and 15 wait in the normal ring. The high command
   // is let in when the normal command holds its share of tracker entries.
   task t_latency(bit fp8, int unsigned dcode, bit windowed);
-    ew_tb_cmd    n;
-    ew_tb_cmd    h;
-    int          hold;
-    int unsigned in_flight[2];
-    bit   [31:0] head;
-    string       label;
+    ew_tb_cmd           n;
+    ew_tb_cmd           h;
+    int                 hold;
+    int unsigned        in_flight[2];
+    bit          [31:0] head;
+    string              label;
 
     env.set_latency(200, 100);
     setup(0, 1'b0, 5, 5, 2);
@@ -485,15 +534,17 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     wait_streaming(n, 700);
     env.csr.read(EW_CSR_NRING_HEAD, head);
     if ((env.ntail - head) % (1 << 5) != QUEUED_NORMAL) begin
-      error($sformatf("%0d normal commands wait in the ring, not %0d", (env.ntail - head) % 32,
-                      QUEUED_NORMAL));
+      error($sformatf(
+            "%0d normal commands wait in the ring, not %0d", (env.ntail - head) % 32, QUEUED_NORMAL
+            ));
     end
     foreach (in_flight[p]) in_flight[p] = env.rd[p].outstanding();
     release_high(hold, h);
     $display("test: %0d and %0d reads in flight at the acceptance", in_flight[0], in_flight[1]);
     if (in_flight[0] + in_flight[1] < 96) begin
-      error($sformatf("only %0d reads in flight, the normal share was not taken",
-                      in_flight[0] + in_flight[1]));
+      error($sformatf(
+            "only %0d reads in flight, the normal share was not taken", in_flight[0] + in_flight[1]
+            ));
     end
 
     env.wait_all(3_000_000);
@@ -530,8 +581,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
                   (pass + 1) * per, "values of the page before");
     end
     if (ahead && page + 1 <= n.last_page) begin
-      wait_landed(n.key_block(page + 1), n.key_block(page + 1) + 64'(n.block_bytes), (pass + 1) * per,
-                  "keys of the next page");
+      wait_landed(n.key_block(page + 1), n.key_block(page + 1) + 64'(n.block_bytes),
+                  (pass + 1) * per, "keys of the next page");
     end else begin
       env.wait_cycles(SETTLE);
     end
@@ -645,7 +696,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     int              cut;
     int              hold;
     longint unsigned after;
-    kv_ar_t          list[$];
+    kv_ar_t          list    [$];
     longint unsigned begun;
     bit              resumed;
 
@@ -715,12 +766,15 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       wait_landed_for(h.key_block(h.first_page), h.key_block(h.first_page) + 64'(h.block_bytes),
                       bursts(h), STALE_WAIT, done);
       if (done) begin
-        wait_landed_for(h.value_block(h.first_page),
-                        h.value_block(h.first_page) + 64'(h.block_bytes), bursts(h), STALE_WAIT,
-                        done);
+        wait_landed_for(h.value_block(h.first_page), h.value_block(h.first_page
+                        ) + 64'(h.block_bytes), bursts(h), STALE_WAIT, done);
       end
-      if (!done) error($sformatf("the first page of high tag %0d did not land while the reads of tag %0d were held",
-                                 h.tag, n.tag));
+      if (!done)
+        error($sformatf(
+              "the first page of high tag %0d did not land while the reads of tag %0d were held",
+              h.tag,
+              n.tag
+              ));
       env.mem.release_hold(khold);
       env.mem.release_hold(vhold);
       env.wait_all();
@@ -809,11 +863,11 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // Reset while a task is suspended, a CSR read in the first cycle after it,
   // then a new pair at once
   task t_reset();
-    ew_tb_cmd    n;
-    ew_tb_cmd    h;
-    int          cut;
-    bit   [31:0] id;
-    stats_t      stats;
+    ew_tb_cmd        n;
+    ew_tb_cmd        h;
+    int              cut;
+    bit       [31:0] id;
+    stats_t          stats;
 
     env.set_latency(200, 100);
     setup(0, 1'b0, 4, 4, 2);
@@ -895,7 +949,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     ew_tb_cmd        h3;
     int              hold;
     int              cut;
-    kv_ar_t          list[$];
+    kv_ar_t          list     [$];
     longint unsigned after;
     longint unsigned resumed;
     longint unsigned guard_end[2];
@@ -952,8 +1006,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
           guard_end[list[i].key] = list[i].cycle;
         end
       end
-      $display("test: tag %0d resumed at cycle %0d on page %0d, guaranteed keys by %0d, values by %0d",
-               n.tag, resumed, first, guard_end[1], guard_end[0]);
+      $display(
+          "test: tag %0d resumed at cycle %0d on page %0d, guaranteed keys by %0d, values by %0d",
+          n.tag, resumed, first, guard_end[1], guard_end[0]);
 
       // Keys and values each keep job order, and the next job's keys may pass
       // the values of the page before
@@ -964,8 +1019,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
           if (list[i].cycle > resumed && list[i].cycle < guard_end[list[i].key] &&
               !(list[i].key && list[i].page == int'(highs[k].first_page) &&
                 list[i].offset == 0)) begin
-            error($sformatf("high tag %0d read page %0d at cycle %0d, inside the guaranteed pages",
-                            highs[k].tag, list[i].page, list[i].cycle));
+            error($sformatf(
+                  "high tag %0d read page %0d at cycle %0d, inside the guaranteed pages",
+                  highs[k].tag,
+                  list[i].page,
+                  list[i].cycle
+                  ));
             break;
           end
         end
@@ -987,7 +1046,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     ew_tb_cmd        next;
     int              hold;
     int              cut;
-    kv_ar_t          list[$];
+    kv_ar_t          list    [$];
     longint unsigned after;
     longint unsigned begun;
     bit              resumed;
