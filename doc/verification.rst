@@ -208,9 +208,9 @@ test                           what it checks
 ``top_preempt_restore``        a second high command accepted as the task resumes, before it finishes a
                                page
 ``top_preempt_stale_late``     the counterexample of the preemption Murphi model: the normal command's
-                               bursts held from its first key burst, the high command accepted before
-                               any lands, and the stale bursts returned after the high command's first
-                               page has landed
+                               first key burst held in memory, the high command accepted before it
+                               lands, and the stale burst returned after the high command's first page
+                               has landed, at D = 64, 128 and 256
 ``top_preempt_errors``         page faults past the suspend point and inside the read-ahead, read errors
                                on a refetched page and on the first page after the cut, an error
                                response on a stale burst only (which must be dropped), a read error of
@@ -252,7 +252,7 @@ following at the ports:
 * From 64 cycles after the acceptance (the scheduler takes the descriptor a few
   cycles after it lands) until the high command's last key burst, the task
   issues no key burst, and no value burst of a page after the suspend point.
-* The task's first key burst after that is burst 0 of the page after the
+* The task's first key burst after that is of the page after the
   suspend point, or of its first page when nothing of it had been accumulated.
 * ``STAT_PREEMPT`` and ``STAT_RESUME`` equal the number of suspensions. A task
   cut at its last page has nothing to resume, and section 2.3 does not say

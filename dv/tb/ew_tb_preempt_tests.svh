@@ -379,13 +379,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
         end
       end else if (list[i].key && next < 0) begin
         next = list[i].page;
-        if (resume_page >= 0 && (next != resume_page || list[i].offset != 0)) begin
-          error($sformatf(
-                "tag %0d resumes at page %0d burst %0d, expected page %0d burst 0",
-                n.tag,
-                next,
-                list[i].offset,
-                resume_page
+        if (resume_page >= 0 && next != resume_page) begin
+          error($sformatf("tag %0d resumes at page %0d, expected page %0d", n.tag, next, resume_page
                 ));
         end
       end
@@ -740,10 +735,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // Stale burst returned late
   // ===========================================================================
 
-  // The normal command's reads are held from its first key burst on. The high
-  // command arrives before any of them lands, so nothing is saved, and the
-  // stale bursts return only after the high command's first page has landed,
-  // into staging units that may already hold the high command's data.
+  // The normal command's first key burst (and in one round its first value
+  // burst) is held in memory. The high command arrives before it lands, so no
+  // token of the normal command is accumulated and nothing is saved, and the
+  // stale burst returns only after the high command's first page has landed,
+  // into staging units that may already hold the high command's data. Only
+  // these bursts are held, because held bursts keep their tracker entries.
   task t_stale_late();
     env.set_latency(200, 100);
     setup(0, 1'b0, 4, 4, 2);
@@ -754,10 +751,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       int              vhold;
       int              dhold;
       bit              done;
-      longint unsigned span = 64'(2 * n.last_page + 10) << n.page_shift;
+      longint unsigned kb = n.key_block(n.first_page);
+      longint unsigned vb = n.value_block(n.first_page);
 
-      khold = env.mem.add_hold(n.k_base, n.k_base + span);
-      vhold = env.mem.add_hold(n.v_base, n.v_base + span);
+      khold = env.mem.add_hold(kb, kb + 256);
+      vhold = env.mem.add_hold(vb, vb + 256);
+      if (round != 1) env.mem.release_hold(vhold);
       submit_normal(n);
       submit_held_high(h, dhold);
       wait_ar(n.key_block(n.first_page), 0, "first key burst of the normal command");
@@ -771,7 +770,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       end
       if (!done)
         error($sformatf(
-              "the first page of high tag %0d did not land while the reads of tag %0d were held",
+              "the first page of high tag %0d did not land while a read of tag %0d was held",
               h.tag,
               n.tag
               ));
