@@ -499,14 +499,16 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     ew_tb_cmd           n;
     ew_tb_cmd           h;
     int                 hold;
-    int unsigned        in_flight[2];
+    int unsigned        in_flight     [2];
     bit          [31:0] head;
     string              label;
+    string              kind = "bf16";
 
+    if (fp8) kind = "fp8";
+    if (windowed) kind = "window";
+    label = $sformatf("preempt_lat_%s_d%0d", kind, 64 << dcode);
     env.set_latency(200, 100);
     setup(0, 1'b0, 5, 5, 2);
-    label = windowed ? "preempt_lat_window_d128" :
-        $sformatf("preempt_lat_%s_d%0d", fp8 ? "fp8" : "bf16", 64 << dcode);
 
     n = make(fp8, 8, 1, dcode, 1600);
     submit_normal(n, 1'b0);
