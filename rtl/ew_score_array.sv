@@ -153,6 +153,9 @@ module ew_score_array
   // scores leave in order
   // A stale chunk runs without its query, which may already be released,
   // except the chunk that releases it. Its score is dropped by the softmax.
+  // It starts a fresh sum under the largest exponent bound, because the
+  // closing token of a stale page can follow part of a token and the query
+  // in the rows is not its own.
   logic s0_stale;
   logic s0_release;
   logic q_present;
@@ -215,11 +218,11 @@ module ew_score_array
     if (advance) begin
       s1_kscale_q <= s0_entry.kscale;
       s1_vscale_q <= s0_entry.vscale;
-      s1_first_q <= (s0.chunk == 2'd0);
+      s1_first_q <= (s0.chunk == 2'd0) || s0_stale;
       s1_end_q   <= s0.tok_end;
       s1_side_q  <= side0;
       s1_kexp_q  <= s0.kexp;
-      s1_qexp_q  <= q_exp_i;
+      s1_qexp_q  <= s0_stale ? '1 : q_exp_i;
       s1_live_q  <= rows0;
       s1_key_q   <= s0.data;
     end
