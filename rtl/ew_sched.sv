@@ -149,23 +149,23 @@ module ew_sched
 
   // A high command waits in the pending register until the active context is
   // free. A resumed task is reloaded from its own saved command.
-  logic                                 hp_valid_q;
-  cmd_t                                 hp_cmd_q;
+  logic                                 high_wait_q;
+  cmd_t                                 high_cmd_q;
   logic                                 task_live_q;
   logic                                 task_aborted_q;
   cmd_t                                 task_cmd_q;
   logic                                 susp_q;
-  logic                                 sus_busy_q;
+  logic                                 susp_busy_q;
   logic                                 marker_pend_q;
   logic                                 guard_q;
   logic          [          15:0]       guard_emit_q;
   logic                                 starved;
 
   logic                                 high_ready;
-  logic                                 norm_ready;
+  logic                                 normal_ready;
   logic                                 high_take;
-  logic                                 norm_take;
-  logic                                 hp_load;
+  logic                                 normal_take;
+  logic                                 high_load;
   logic                                 resume_load;
   logic                                 susp_go;
   logic                                 resume_due;
@@ -184,30 +184,30 @@ module ew_sched
   logic          [  EW_LEN_W-1:0]       window_clamp;
   logic          [EW_LPAGE_W-1:0]       first_in;
 
-  assign high_ready = run_q && !hp_valid_q && (!hoist_valid_o || hoist_ready_i);
-  assign norm_ready = run_q && (state_q == SCHED_IDLE) && !hp_valid_q && !susp_q && !sus_busy_q
+  assign high_ready = run_q && !high_wait_q && (!hoist_valid_o || hoist_ready_i);
+  assign normal_ready = run_q && (state_q == SCHED_IDLE) && !high_wait_q && !susp_q && !susp_busy_q
                    && !marker_pend_q;
 
-  assign cmd_ready_o = cmd_i.high ? high_ready : norm_ready;
+  assign cmd_ready_o = cmd_i.high ? high_ready : normal_ready;
   assign high_take = cmd_valid_i && cmd_i.high && high_ready;
-  assign norm_take = cmd_valid_i && !cmd_i.high && norm_ready;
+  assign normal_take = cmd_valid_i && !cmd_i.high && normal_ready;
 
   // Suspend the running task for a pending high command
-  assign susp_go = hp_valid_q && task_live_q && !task_aborted_q && !susp_q && !sus_busy_q
+  assign susp_go = high_wait_q && task_live_q && !task_aborted_q && !susp_q && !susp_busy_q
                 && !guard_q && !marker_pend_q;
 
-  assign resume_due = susp_q && !sus_busy_q && !marker_pend_q && (state_q == SCHED_IDLE)
-                   && (starved || (!hp_valid_q && !(cmd_valid_i && cmd_i.high)));
-  assign resume_load = resume_due && !norm_take;
-  assign hp_load = hp_valid_q && (state_q == SCHED_IDLE) && !marker_pend_q && !susp_go
+  assign resume_due = susp_q && !susp_busy_q && !marker_pend_q && (state_q == SCHED_IDLE)
+                   && (starved || (!high_wait_q && !(cmd_valid_i && cmd_i.high)));
+  assign resume_load = resume_due && !normal_take;
+  assign high_load = high_wait_q && (state_q == SCHED_IDLE) && !marker_pend_q && !susp_go
                 && !resume_due;
-  assign load = norm_take || hp_load || resume_load;
+  assign load = normal_take || high_load || resume_load;
 
   always_comb begin
     if (resume_load) begin
       ld_cmd = task_cmd_q;
-    end else if (hp_load) begin
-      ld_cmd = hp_cmd_q;
+    end else if (high_load) begin
+      ld_cmd = high_cmd_q;
     end else begin
       ld_cmd = cmd_i;
     end
@@ -259,9 +259,9 @@ module ew_sched
       win_tok_q     <= win_start[3:0];
     end
     if (high_take) begin
-      hp_cmd_q <= cmd_i;
+      high_cmd_q <= cmd_i;
     end
-    if (norm_take) begin
+    if (normal_take) begin
       task_cmd_q <= cmd_i;
     end
   end
@@ -318,7 +318,7 @@ module ew_sched
   assign pass_rows = last_pass ? rows_left_q[3:0] : PASS_ROWS[3:0];
 
   // A starved task stops after its guaranteed pages while a high command waits
-  assign guard_hold = guard_q && hp_valid_q && !aborted_q && !high_q
+  assign guard_hold = guard_q && high_wait_q && !aborted_q && !high_q
                    && (guard_emit_q >= starve_pages_i);
 
   assign marker_emit = marker_pend_q && (!job_valid_o || job_ready_i);
@@ -498,7 +498,7 @@ module ew_sched
   logic [EW_PASS_W-1:0] task_pass_q;
 
   assign save_need = !(cut_q.none || cut_q.kept || cut_q.pass_last || cut_q.cmd_last);
-  assign clear_go = sus_busy_q && cut_got_q && marker_seen_q && (save_seen_q || !save_need);
+  assign clear_go = susp_busy_q && cut_got_q && marker_seen_q && (save_seen_q || !save_need);
   assign task_page_done = page_done_i && !page_done_job_i.high
                        && (page_done_job_i.cmd == task_cmd_q.slot) && task_live_q;
   assign starved = starve_on_q && (starve_cnt_q > starve_limit_i);
@@ -507,11 +507,11 @@ module ew_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hp_valid_q       <= 1'b0;
+      high_wait_q      <= 1'b0;
       task_live_q      <= 1'b0;
       task_aborted_q   <= 1'b0;
       susp_q           <= 1'b0;
-      sus_busy_q       <= 1'b0;
+      susp_busy_q      <= 1'b0;
       marker_pend_q    <= 1'b0;
       guard_q          <= 1'b0;
       guard_emit_q     <= '0;
@@ -541,9 +541,9 @@ module ew_sched
 
       // Pending high command
       if (high_take) begin
-        hp_valid_q <= 1'b1;
-      end else if (hp_load) begin
-        hp_valid_q <= 1'b0;
+        high_wait_q <= 1'b1;
+      end else if (high_load) begin
+        high_wait_q <= 1'b0;
       end
 
       // Running task
@@ -560,7 +560,7 @@ module ew_sched
       // Suspend request and marker
       if (susp_go) begin
         susp_q        <= 1'b1;
-        sus_busy_q    <= 1'b1;
+        susp_busy_q   <= 1'b1;
         marker_pend_q <= 1'b1;
         cut_got_q     <= 1'b0;
         marker_seen_q <= 1'b0;
@@ -578,21 +578,21 @@ module ew_sched
       end
 
       // Cut, marker and save reports
-      if (sus_busy_q && cut_i.valid && !cut_got_q) begin
+      if (susp_busy_q && cut_i.valid && !cut_got_q) begin
         cut_got_q <= 1'b1;
         cut_q     <= cut_i;
       end
-      if (sus_busy_q && marker_done_i) begin
+      if (susp_busy_q && marker_done_i) begin
         marker_seen_q <= 1'b1;
       end
-      if (sus_busy_q && save_done_i) begin
+      if (susp_busy_q && save_done_i) begin
         save_seen_q      <= 1'b1;
         susp_slot_q      <= save_slot_i;
         susp_bank_q      <= save_bank_i;
         susp_bank_slot_q <= save_bank_slot_i;
       end
       if (clear_go) begin
-        sus_busy_q <= 1'b0;
+        susp_busy_q <= 1'b0;
         if (cut_q.cmd_last) begin
           susp_q <= 1'b0;
         end
@@ -633,7 +633,7 @@ module ew_sched
       end
 
       // A new normal command replaces the task record, whatever else happens
-      if (norm_take) begin
+      if (normal_take) begin
         task_live_q    <= 1'b1;
         task_aborted_q <= 1'b0;
         guard_q        <= 1'b0;
@@ -800,7 +800,7 @@ module ew_sched
   a_load_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     load |-> (state_q == SCHED_IDLE));
   a_load_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0({norm_take, hp_load, resume_load}));
+    $onehot0({normal_take, high_load, resume_load}));
   a_job_in_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_emit |-> (pass_open_q || pass_start));
   a_page_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -816,7 +816,7 @@ module ew_sched
 
   // One suspend at a time, and a marker exactly once per suspend
   a_susp_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    susp_go |-> !susp_q && !sus_busy_q && !marker_pend_q);
+    susp_go |-> !susp_q && !susp_busy_q && !marker_pend_q);
   a_marker_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
     marker_emit |=> !marker_pend_q);
   a_marker_after_req : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -826,17 +826,17 @@ module ew_sched
 
   // No normal job between the request and the cut clear, except the marker
   a_no_normal_job : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (job_emit && sus_busy_q) |-> high_q);
+    (job_emit && susp_busy_q) |-> high_q);
   a_marker_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
     marker_emit |-> !job_emit);
 
   // Resume only after the cut is cleared, with nothing left to save
   a_resume_cleared : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    resume_load |-> !sus_busy_q && susp_q && !cut_q.cmd_last);
+    resume_load |-> !susp_busy_q && susp_q && !cut_q.cmd_last);
   a_resume_job : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (job_emit && resume_q) |-> !high_q && !cmd_first_q && !sus_busy_q);
+    (job_emit && resume_q) |-> !high_q && !cmd_first_q && !susp_busy_q);
   a_clear_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cut_clear_o |-> !sus_busy_q);
+    cut_clear_o |-> !susp_busy_q);
 `endif
   // verilog_format: on
 
