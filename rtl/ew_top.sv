@@ -121,8 +121,6 @@ module ew_top
   logic           [          15:0]                      starve_pages;
 
   // Preemption
-  logic                                                 sched_cmd_valid;
-  logic                                                 sched_cmd_ready;
   logic                                                 susp_req;
   logic           [  EW_CMD_W-1:0]                      susp_cmd;
   ew_cut_t                                              cut;
@@ -240,46 +238,6 @@ module ew_top
   logic                                                 stat_stage_stall;
 
   // ===========================================================================
-  // Preemption stand-in
-  // ===========================================================================
-
-  // The output array, fetch engine and suspend store of this build have no
-  // cut, marker or first-key ports. Until they do, a high command is held
-  // while a normal command is being cut into jobs, and a page counts as done
-  // when its job leaves the scheduler, so no task is ever suspended.
-  logic normal_emit_q;
-  logic high_hold;
-
-  assign high_hold       = cmd.high && normal_emit_q;
-  assign sched_cmd_valid = cmd_valid && !high_hold;
-  assign cmd_ready       = sched_cmd_ready && !high_hold;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      normal_emit_q <= 1'b0;
-    end else if (cmd_valid && cmd_ready && !cmd.high) begin
-      normal_emit_q <= 1'b1;
-    end else if (sched_job_valid && sched_job_ready && !sched_job.high && sched_job.cmd_last) begin
-      normal_emit_q <= 1'b0;
-    end
-  end
-
-  assign cut            = '0;
-  assign marker_done    = 1'b0;
-  assign page_done      = sched_job_valid && sched_job_ready && !sched_job.high;
-  assign page_done_job  = sched_job;
-  assign save_done      = 1'b0;
-  assign save_slot      = '0;
-  assign save_bank      = 1'b0;
-  assign save_bank_slot = '0;
-  assign hoist_ready    = 1'b1;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            standin_unused;
-  assign standin_unused = ^{cut_clear, susp_cmd, hoist_valid, hoist};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ===========================================================================
   // Command processor
   // ===========================================================================
 
@@ -357,8 +315,8 @@ module ew_top
   ) u_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .cmd_valid_i     (sched_cmd_valid),
-      .cmd_ready_o     (sched_cmd_ready),
+      .cmd_valid_i     (cmd_valid),
+      .cmd_ready_o     (cmd_ready),
       .cmd_i           (cmd),
       .part_default_i  (part_default),
       .pass_valid_o    (pass_valid),
@@ -462,6 +420,10 @@ module ew_top
       .stage_free_valid_i(stage_free_valid),
       .stage_free_units_i(stage_free_units),
       .abort_o           (abort_fetch),
+      .cut_i             (cut),
+      .hoist_valid_i     (hoist_valid),
+      .hoist_ready_o     (hoist_ready),
+      .hoist_i           (hoist),
       .stat_ar_page_o    (stat_ar_page),
       .stat_ar_key_o     (stat_ar_key),
       .stat_ar_cmd_o     (stat_ar_cmd),
@@ -506,7 +468,8 @@ module ew_top
       .key_vscale_o      (key_vscale),
       .val_valid_o       (val_valid),
       .val_ready_i       (val_ready),
-      .val_o             (val)
+      .val_o             (val),
+      .cut_i             (cut)
   );
 
   // ===========================================================================
@@ -570,7 +533,8 @@ module ew_top
       .score_valid_o(score_valid),
       .score_ready_i(score_ready),
       .score_o      (score),
-      .score_vscale_o(score_vscale)
+      .score_vscale_o(score_vscale),
+      .cut_i        (cut)
   );
 
   // ===========================================================================
@@ -598,7 +562,8 @@ module ew_top
       .part_seen_o  (part_seen),
       .bank_seen_o  (bank_seen),
       .bank_shift_o (bank_shift),
-      .part_shift_o (part_shift)
+      .part_shift_o (part_shift),
+      .cut_i        (cut)
   );
 
   // ===========================================================================
@@ -635,7 +600,14 @@ module ew_top
       .restore_ready_o(bank_restore_ready),
       .restore_row_i  (3'd0),
       .restore_acc_i  (2'd0),
-      .restore_data_i ('0)
+      .restore_data_i ('0),
+      .susp_req_i     (susp_req),
+      .susp_cmd_i     (susp_cmd),
+      .cut_clear_i    (cut_clear),
+      .cut_o          (cut),
+      .marker_done_o  (marker_done),
+      .page_done_o    (page_done),
+      .page_done_job_o(page_done_job)
   );
 
   // ===========================================================================
@@ -658,7 +630,24 @@ module ew_top
       .rowst_i      (rowst),
       .wr_valid_o   (wr_valid),
       .wr_ready_i   (wr_ready),
-      .wr_o         (wr)
+      .wr_o         (wr),
+      .cut_i        (cut)
+  );
+
+  // ===========================================================================
+  // Suspend store
+  // ===========================================================================
+
+  ew_susp_store #(
+      .CFG(CFG)
+  ) u_susp_store (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cut_i           (cut),
+      .save_done_o     (save_done),
+      .save_slot_o     (save_slot),
+      .save_bank_o     (save_bank),
+      .save_bank_slot_o(save_bank_slot)
   );
 
   // ===========================================================================
@@ -818,10 +807,6 @@ module ew_top
     (m_axi_wr_awlen_o <= 8'd3) && (m_axi_wr_awsize_o == 3'd6) && (m_axi_wr_awburst_o == 2'b01)
     && (m_axi_wr_awid_o == '0) && (m_axi_wr_awaddr_o[5:0] == '0)
     && ({2'b00, m_axi_wr_awaddr_o[7:6]} + {2'b00, m_axi_wr_awlen_o[1:0]} <= 4'd3));
-
-  // The stand-in never lets a task be suspended
-  a_standin_no_suspend :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !susp_req);
 
   // R and B are always taken once out of reset
   a_ready_live :
