@@ -307,6 +307,7 @@ module tb_kv_stage;
   int     cut_tokens    [2];
   int     cut_purged;
   int     cut_inflight;
+  int     cut_scale_late;
   int     last_progress;
   int     next_alloc;
   int     next_record;
@@ -361,6 +362,7 @@ module tb_kv_stage;
                                       (p.scale_fault == F_DECERR) ? EW_RESP_DECERR : EW_RESP_OKAY;
           for (int w = 0; w < 8; w++) scale_rsp[port].data[64*w+:64] = scale_word(line, w);
           p.scale_at    = cycle;
+          if (p.stale && p.all_out[0]) cut_scale_late++;
           last_progress = cycle;
           scales_landed++;
           scale_due_q.delete(i);
@@ -1118,6 +1120,7 @@ module tb_kv_stage;
     cut_tokens[1]    = 0;
     cut_purged       = 0;
     cut_inflight     = 0;
+    cut_scale_late   = 0;
     // Start high so that the reset has an edge
     rst_n            = 1'b1;
     #1;
@@ -1217,12 +1220,15 @@ module tb_kv_stage;
       land_pct     = 60 + rnd_below(40);
       done_delay   = rnd_below(12);
       victim       = (i % 10 == 9) ? 0 : 1 + rnd_below(8);
+      if (i % 2 == 1) scale_latency_max = 400;
       add_preempt_pages(rnd_below(4), victim, (victim == 0) ? 0 : rnd_below(3), 1 + rnd_below(4),
                         rnd_below(4), 50 + rnd_below(600));
       run_until_done($sformatf("cut %0d", i));
     end
     $display("cut tokens: key %0d, value %0d; stale bursts dropped %0d, in flight at the cut %0d",
              cut_tokens[0], cut_tokens[1], cut_purged, cut_inflight);
+    $display("scale reads of stale pages landing after their keys were retired: %0d",
+             cut_scale_late);
     if (cut_tokens[0] < 40 || cut_tokens[1] < 40) fail("a cut phase delivered no stale token");
 
     // Reset in mid traffic, then a clean run
