@@ -196,23 +196,23 @@ module ew_kv_fetch
 
   // A request whose first job has already gone by is taken and dropped, so a
   // late request never holds the buffer.
-  assign hoist_ready_o = run_q && !hoist_busy_q;
-  assign hoist_take = hoist_valid_i && hoist_ready_o;
-  assign hoist_late = first_take && first_valid && !hoist_match;
+  assign hoist_ready_o  = run_q && !hoist_busy_q;
+  assign hoist_take     = hoist_valid_i && hoist_ready_o;
+  assign hoist_late     = first_take && first_valid && !hoist_match;
   assign hoist_keep     = hoist_take && !hoist_seen_q[hoist_i.cmd]
                           && !(hoist_late && (first_cmd == hoist_i.cmd));
   assign hoist_ar_valid = hoist_busy_q && !hoist_sent_q;
 
   assign hoist_match    = hoist_busy_q && !hoist_bound_q && !hoist_drop_q && first_valid
                           && (first_cmd == hoist_cmd_q);
-  assign first_skip = hoist_match && first_need && (first_kaddr == hoist_addr_q);
-  assign hoist_bind = first_take && first_skip;
-  assign hoist_unbind = first_take && hoist_match && !first_skip;
+  assign first_skip     = hoist_match && first_need && (first_kaddr == hoist_addr_q);
+  assign hoist_bind     = first_take && first_skip;
+  assign hoist_unbind   = first_take && hoist_match && !first_skip;
 
-  assign replay_valid = hoist_busy_q && hoist_bound_q && hoist_landed_q;
-  assign replay_stale = hoist_stale_q || abort_o[hoist_cmd_q];
-  assign replay_end = replay_valid && replay_ready && (hoist_replay_q == 2'(HOIST_BEATS - 1));
-  assign hoist_free = replay_end || (hoist_busy_q && hoist_drop_q && hoist_landed_q);
+  assign replay_valid   = hoist_busy_q && hoist_bound_q && hoist_landed_q;
+  assign replay_stale   = hoist_stale_q || abort_o[hoist_cmd_q];
+  assign replay_end     = replay_valid && replay_ready && (hoist_replay_q == 2'(HOIST_BEATS - 1));
+  assign hoist_free     = replay_end || (hoist_busy_q && hoist_drop_q && hoist_landed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

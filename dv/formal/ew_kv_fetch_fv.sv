@@ -387,6 +387,15 @@ module ew_kv_fetch_fv
                        ((hoist_age_q == HOIST_BOUND) && arvalid[0] &&
                         (araddr[0] == hoist_addr_q));
 
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni && HOIST) begin
+      c_hoist_ar   : cover (hoist_pend_q && arvalid[0] && (araddr[0] == hoist_addr_q));
+      c_replay_end : cover (u_dut.replay_end);
+    end
+  end
+`endif
+
   assign reset_quiet = (arvalid == '0) && (rready == '0) && !job_ready &&
                        (cl_req_ready == '0) && (stage_wr_valid == '0) &&
                        (stage_done_valid == '0) && !stage_page_valid && (cl_rsp_valid == '0);
