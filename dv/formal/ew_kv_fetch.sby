@@ -21,7 +21,8 @@ smtbmc boolector
 [script]
 bmc: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv
 cover: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv
-hoist hoist_cover: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv -G HOIST=1
+hoist: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv -G HOIST=1
+hoist_cover: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_rd_arb.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_kv_fetch.sv ew_kv_fetch_fv.sv --top ew_kv_fetch_fv -G HOIST=1
 prep -top ew_kv_fetch_fv
 memory_map
 opt -fast
