@@ -208,7 +208,9 @@ that slot, so a slot's high command must always send its request. With
 ``arready`` high, the AR handshake of the burst follows the acceptance of the
 request by 2 cycles, and by at most 5 cycles with ``arready`` low 30% of the
 time, while a normal command holds its full share of entries (``make test``,
-tests ``unit_kv_fetch_preempt1`` and ``unit_kv_fetch_prand*``).
+tests ``unit_kv_fetch_preempt1`` and ``unit_kv_fetch_prand*``). The 2-cycle
+bound with ``arready`` high is also shown by the ``hoist`` task of the fetch
+engine's formal proof, bounded at depth 16 on the small build.
 
 5.5 KV staging buffer
 ---------------------
