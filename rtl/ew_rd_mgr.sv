@@ -186,10 +186,9 @@ module ew_rd_mgr
   // This port takes every other burst of a block, starting at unit PORT. A
   // block cut off by a suspend is dropped whole, with no AR, since the
   // staging buffer frees its units without waiting for data.
-  assign gen_drop = gen_valid_q && (gen_drop_q || cut_drop(
-      cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q
-  ));
-  assign gen_skip = queue_head.skip && (PORT == 0);
+  assign gen_drop  = gen_valid_q && (gen_drop_q ||
+                     cut_drop(cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q));
+  assign gen_skip  = queue_head.skip && (PORT == 0);
   assign gen_load  = (queue_count_q != '0) &&
                      (!gen_valid_q || gen_drop || (page_go && (gen_left_q == 5'd1)));
   assign queue_pop = gen_load;
@@ -211,13 +210,13 @@ module ew_rd_mgr
                      + (gen_skip ? EW_ADDR_W'(STEP_B) : '0);
       gen_unit_q  <= (queue_head.unit + EW_UNIT_W'(PORT) + (gen_skip ? EW_UNIT_W'(2) : '0))
                      & RING_MASK;
-      gen_left_q <= queue_head.unit_count[5:1] - 5'(gen_skip);
-      gen_side_q <= queue_head.side;
-      gen_cmd_q <= queue_head.cmd;
-      gen_high_q <= queue_head.high;
-      gen_pass_q <= queue_head.pass;
+      gen_left_q  <= queue_head.unit_count[5:1] - 5'(gen_skip);
+      gen_side_q  <= queue_head.side;
+      gen_cmd_q   <= queue_head.cmd;
+      gen_high_q  <= queue_head.high;
+      gen_pass_q  <= queue_head.pass;
       gen_lpage_q <= queue_head.lpage;
-      gen_drop_q <= queue_head.drop;
+      gen_drop_q  <= queue_head.drop;
       gen_stale_q <= queue_head.stale || abort_i[queue_head.cmd];
     end else begin
       if (page_go) begin
@@ -246,11 +245,11 @@ module ew_rd_mgr
 
   // The read-ahead burst goes first. Clients are normal class and win over
   // page data at this port.
-  assign ar_free = !ar_valid_q || arready_i;
-  assign hoist_go = hoist_ar_valid_i && ar_free && trk_free_ok;
+  assign ar_free          = !ar_valid_q || arready_i;
+  assign hoist_go         = hoist_ar_valid_i && ar_free && trk_free_ok;
   assign hoist_ar_ready_o = hoist_go;
-  assign cl_ready_o = ar_free && trk_normal_ok && !hoist_ar_valid_i;
-  assign client_go = cl_valid_i && cl_ready_o;
+  assign cl_ready_o       = ar_free && trk_normal_ok && !hoist_ar_valid_i;
+  assign client_go        = cl_valid_i && cl_ready_o;
   assign page_go          = gen_valid_q && ar_free && !client_go && !hoist_ar_valid_i && !gen_drop
                             && (gen_high_q ? trk_high_ok : trk_normal_ok);
 
@@ -294,15 +293,15 @@ module ew_rd_mgr
   end
 
   // A read that has the AR register but no tracker entry it may take
-  assign stat_ar_page_o = ar_page_q;
-  assign stat_ar_key_o = ar_key_q;
-  assign stat_ar_cmd_o = ar_cmd_q;
+  assign stat_ar_page_o   = ar_page_q;
+  assign stat_ar_key_o    = ar_key_q;
+  assign stat_ar_cmd_o    = ar_cmd_q;
   assign stat_trk_stall_o = ar_free && ((hoist_ar_valid_i && !trk_free_ok) ||
                             (cl_valid_i && !trk_normal_ok) || (gen_valid_q && !client_go &&
                             !gen_drop && !(gen_high_q ? trk_high_ok : trk_normal_ok)));
 
   assign arvalid_o = ar_valid_q;
-  assign arsize_o = SIZE_64B;
+  assign arsize_o  = SIZE_64B;
   assign arburst_o = BURST_INCR;
 
   // ===========================================================================
@@ -363,15 +362,14 @@ module ew_rd_mgr
   logic [           1:0] replay_resp;
 
   // DECERR outranks SLVERR, which outranks OKAY
-  assign resp_all = (rresp_i > rd_entry.resp) ? rresp_i : rd_entry.resp;
+  assign resp_all  = (rresp_i > rd_entry.resp) ? rresp_i : rd_entry.resp;
   assign stale_now = rd_entry.page && (rd_entry.stale || abort_i[rd_entry.cmd]);
-  assign drop_now = rd_entry.page && (rd_entry.drop || cut_drop(
-      cut_i, rd_entry.high, rd_entry.cmd, rd_entry.pass, rd_entry.lpage
-  ));
+  assign drop_now  = rd_entry.page && (rd_entry.drop ||
+                     cut_drop(cut_i, rd_entry.high, rd_entry.cmd, rd_entry.pass, rd_entry.lpage));
 
   // The replay takes the landing register in cycles with no R beat
   assign replay_ready_o = run_q && !rvalid_i;
-  assign replay_go = replay_valid_i && replay_ready_o;
+  assign replay_go      = replay_valid_i && replay_ready_o;
   assign replay_resp    = (replay_stale_i && (abort_code_i[replay_cmd_i] > replay_resp_i)) ?
                           abort_code_i[replay_cmd_i] : replay_resp_i;
 
@@ -392,9 +390,9 @@ module ew_rd_mgr
                       || (replay_go && !replay_stale_i);
       done_valid_q <= (beat && rd_entry.page && rlast_i && !drop_now)
                       || (replay_go && (replay_beat_i == PAGE_LEN));
-      rsp_valid_q <= '0;
-      kill_q <= '0;
-      hoist_q <= beat && rd_entry.hoist;
+      rsp_valid_q  <= '0;
+      kill_q       <= '0;
+      hoist_q      <= beat && rd_entry.hoist;
       if (beat && !rd_entry.page && !rd_entry.hoist) begin
         rsp_valid_q[rd_entry.client] <= 1'b1;
       end
