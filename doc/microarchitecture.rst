@@ -153,8 +153,7 @@ the units it reserved, and the staging buffer frees them.
 Page data of a stale page is marked for drop wherever it is held. The marks take
 effect in the first cycle the cut is seen, which is never later than the cycle
 in which the staging buffer releases the page's units, and they stay set after
-the cut is cleared.
-The places and their effect are listed below.
+the cut is cleared. The places and their effect are listed below.
 
 =========================  ===================================================
 place                      effect of the drop mark
@@ -174,8 +173,8 @@ another page. Dropped bursts are never reported as errors.
 ~~~~~~~~~~~~~~~~~~~~
 
 The first key burst of a high command is read ahead of its page job. The
-request is accepted whenever the read-ahead buffer is empty. Its ports are
-listed below.
+request is accepted whenever the read-ahead buffer is empty. The ports that
+the cut and the request add to the fetch engine are listed below.
 
 =================  =========  ==============  ==================================
 port               direction  type            meaning
@@ -232,7 +231,8 @@ as they land. A page record with ``unit_count = 0``, or a page whose bursts retu
 an error, is delivered as 16 tokens with ``nodata`` set, zero data and the job's
 ``err`` filled in. A block's units are freed when its last chunk has been read.
 
-A stale page (``job_stale(cut_i, job)``) or the suspend marker holds no slot.
+The staging buffer takes the cut on its own ``cut_i`` port. A stale page
+(``job_stale(cut_i, job)``) or the suspend marker holds no slot.
 When such a record reaches a side's issue stage, the side delivers one token
 for it with ``nodata`` set, ``tok = 15``, ``chunk = D / 64 - 1``, ``tok_end``
 set, zero data and the job unchanged, and releases the page's units without
