@@ -149,14 +149,17 @@ FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
 FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan. ew_rd_mgr.port0 \
-              ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover
+              ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover \
+              ew_kv_fetch.hoist ew_kv_fetch.hoist_cover
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) formal-lint
 	@echo "formal: all proofs passed"
 
+# Each task gets its own prefix, because two tasks of one file started side
+# by side under one prefix share sby's status database and can fail.
 formal-run-%:
 	@mkdir -p $(BUILD)/formal
-	$(FV_SBY) --prefix $(BUILD)/formal/$(basename $*) dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
+	$(FV_SBY) --prefix $(BUILD)/formal/$(basename $*)-$(subst .,,$(suffix $*)) dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
 
 # The same properties in their concurrent form, compiled by Verilator. The
 # property modules observe internal nets, so unused-signal warnings are off.
