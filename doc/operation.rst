@@ -68,7 +68,15 @@ marker has reached the output array and the save is complete. Only the marker
 and high-class jobs leave the scheduler until then.
 
 High commands run one at a time in acceptance order and are never suspended.
-The task resumes once no high command is running or queued. It refetches the
+The task resumes once the scheduler has emitted the last job of every queued
+high command. Its reads then follow the high command's reads in job order on
+each read port, while the two ports can each be a few bursts apart, so a
+resumed task's first bursts on one port can issue before the high command's
+last bursts on the other. A command that has already failed (page fault or read
+error) is not suspended, because its remaining jobs issue no page reads. A high
+command accepted while another high command is running or queued waits for the
+scheduler to take it, so its first key read is bounded only when no other high
+command is ahead of it. It refetches the
 query of the pass it was in and restarts from the page after the cut (from the
 next pass when the cut page ended a pass, and from the first pass when nothing
 had been accumulated). Its first job carries ``resume`` and the store slots of
