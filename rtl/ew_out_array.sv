@@ -627,6 +627,8 @@ module ew_out_array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chunk_q <= '0;
+    end else if (susp_req_i && job_stale(cut_new, page_job_next)) begin
+      chunk_q <= '0;
     end else if (fire) begin
       chunk_q <= val_i.tok_end ? '0 : chunk_q + 1'b1;
     end

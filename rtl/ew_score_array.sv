@@ -211,11 +211,13 @@ module ew_score_array
     end
   end
 
+  // A stale token's last chunk starts a new sum, because the closing token of
+  // a stale page may follow part of a token or arrive alone
   always_ff @(posedge clk_i) begin
     if (advance) begin
       s1_kscale_q <= s0_entry.kscale;
       s1_vscale_q <= s0_entry.vscale;
-      s1_first_q <= (s0.chunk == 2'd0);
+      s1_first_q <= (s0.chunk == 2'd0) || (s0_stale && s0.tok_end);
       s1_end_q   <= s0.tok_end;
       s1_side_q  <= side0;
       s1_kexp_q  <= s0.kexp;

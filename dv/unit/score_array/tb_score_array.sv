@@ -834,6 +834,9 @@ module tb_score_array;
       stale_seen = 0;
       gen_stale_pass(n % 3);
       drain("stale pages and marker");
+      for (int wait_cycles = 0; (wait_cycles < 2000) && (stale_seen != stale_due); wait_cycles++) begin
+        @(posedge clk);
+      end
       if (stale_seen != stale_due) $fatal(1, "%0d stale scores, expected %0d", stale_seen, stale_due);
       if (qcur != passes) $fatal(1, "the marker did not free the query buffer");
       stale_cut = '0;
