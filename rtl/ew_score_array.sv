@@ -153,9 +153,9 @@ module ew_score_array
   // scores leave in order
   // A stale chunk runs without its query, which may already be released,
   // except the chunk that releases it. Its score is dropped by the softmax.
-  // It starts a fresh sum under the largest exponent bound, because the
-  // closing token of a stale page can follow part of a token and the query
-  // in the rows is not its own.
+  // The closing token of a stale page can follow part of a token, so it
+  // starts a fresh sum, and every stale chunk takes the largest exponent
+  // bound because the query in the rows is not its own.
   logic s0_stale;
   logic s0_release;
   logic q_present;
@@ -214,11 +214,13 @@ module ew_score_array
     end
   end
 
+  // A stale token's last chunk starts a new sum, because the closing token of
+  // a stale page may follow part of a token or arrive alone
   always_ff @(posedge clk_i) begin
     if (advance) begin
       s1_kscale_q <= s0_entry.kscale;
       s1_vscale_q <= s0_entry.vscale;
-      s1_first_q <= (s0.chunk == 2'd0) || s0_stale;
+      s1_first_q <= (s0.chunk == 2'd0) || (s0_stale && s0.tok_end);
       s1_end_q   <= s0.tok_end;
       s1_side_q  <= side0;
       s1_kexp_q  <= s0.kexp;
