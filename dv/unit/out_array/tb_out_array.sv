@@ -109,46 +109,46 @@ module tb_out_array;
     logic [ROWS-1:0][EW_WACC_EXP_W:0] part_shift;
   } side_t;
 
-  side_t                side;
-  logic                 save_ready;
-  ew_wacc_t [LANES-1:0] save_data;
+  side_t                                   side;
+  logic                                    save_ready;
+  ew_wacc_t     [   LANES-1:0]             save_data;
 
   // Suspend point and the suspend store
-  logic                              susp_req;
-  logic     [EW_CMD_W-1:0]           susp_cmd;
-  logic                              cut_clear;
-  ew_cut_t                           cut;
-  logic                              marker_done;
-  logic                              page_done;
-  ew_job_t                           page_done_job;
-  logic                              restore_req_valid;
-  logic                              restore_req_ready;
-  ew_job_t                           restore_req;
-  logic                              restore_valid;
-  logic                              restore_ready;
-  logic                              restore_bank;
-  logic                              restore_last;
-  logic     [2:0]                    restore_row;
-  logic     [1:0]                    restore_acc;
-  ew_wacc_t [LANES-1:0]              restore_data;
-  logic                              susp_valid;
-  logic                              susp_ready;
-  ew_drain_t                         susp_beat;
-  logic                              susp_rowst_valid;
-  logic                              susp_rowst_ready;
-  ew_rowstate_t                      susp_rowst;
-  logic     [ROWS-1:0][EW_M_W-1:0]   susp_bank_m;
-  logic     [ROWS-1:0][31:0]         susp_bank_l;
-  logic     [ROWS-1:0]               susp_bank_seen;
-  logic                              save_done;
-  logic     [1:0]                    save_slot;
-  logic                              save_bank;
-  logic     [1:0]                    save_bank_slot;
-  logic                              held_valid;
-  ew_rowstate_t                      held_rowst;
-  logic     [ROWS-1:0][EW_M_W-1:0]   held_bank_m;
-  logic     [ROWS-1:0][31:0]         held_bank_l;
-  logic     [ROWS-1:0]               held_bank_seen;
+  logic                                    susp_req;
+  logic         [EW_CMD_W-1:0]             susp_cmd;
+  logic                                    cut_clear;
+  ew_cut_t                                 cut;
+  logic                                    marker_done;
+  logic                                    page_done;
+  ew_job_t                                 page_done_job;
+  logic                                    restore_req_valid;
+  logic                                    restore_req_ready;
+  ew_job_t                                 restore_req;
+  logic                                    restore_valid;
+  logic                                    restore_ready;
+  logic                                    restore_bank;
+  logic                                    restore_last;
+  logic         [         2:0]             restore_row;
+  logic         [         1:0]             restore_acc;
+  ew_wacc_t     [   LANES-1:0]             restore_data;
+  logic                                    susp_valid;
+  logic                                    susp_ready;
+  ew_drain_t                               susp_beat;
+  logic                                    susp_rowst_valid;
+  logic                                    susp_rowst_ready;
+  ew_rowstate_t                            susp_rowst;
+  logic         [    ROWS-1:0][EW_M_W-1:0] susp_bank_m;
+  logic         [    ROWS-1:0][      31:0] susp_bank_l;
+  logic         [    ROWS-1:0]             susp_bank_seen;
+  logic                                    save_done;
+  logic         [         1:0]             save_slot;
+  logic                                    save_bank;
+  logic         [         1:0]             save_bank_slot;
+  logic                                    held_valid;
+  ew_rowstate_t                            held_rowst;
+  logic         [    ROWS-1:0][EW_M_W-1:0] held_bank_m;
+  logic         [    ROWS-1:0][      31:0] held_bank_l;
+  logic         [    ROWS-1:0]             held_bank_seen;
 
   ew_out_array #(
       .CFG     (EW_CFG_DEFAULT),
@@ -156,26 +156,26 @@ module tb_out_array;
       .vchunk_t(ew_vchunk_t),
       .drain_t (ew_drain_t)
   ) u_out_array (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .prob_valid_i   (prob_valid),
-      .prob_ready_o   (prob_ready),
-      .prob_i         (prob),
-      .val_valid_i    (val_valid),
-      .val_ready_o    (val_ready),
-      .val_i          (val),
-      .drain_valid_o  (drain_valid),
-      .drain_ready_i  (drain_ready),
-      .drain_o        (drain),
-      .part_seen_i    (side.part_seen),
-      .bank_seen_i    (side.bank_seen),
-      .bank_shift_i   (side.bank_shift),
-      .part_shift_i   (side.part_shift),
-      .save_valid_i   (1'b0),
-      .save_ready_o   (save_ready),
-      .save_row_i     (3'd0),
-      .save_acc_i     (2'd0),
-      .save_data_o    (save_data),
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .prob_valid_i       (prob_valid),
+      .prob_ready_o       (prob_ready),
+      .prob_i             (prob),
+      .val_valid_i        (val_valid),
+      .val_ready_o        (val_ready),
+      .val_i              (val),
+      .drain_valid_o      (drain_valid),
+      .drain_ready_i      (drain_ready),
+      .drain_o            (drain),
+      .part_seen_i        (side.part_seen),
+      .bank_seen_i        (side.bank_seen),
+      .bank_shift_i       (side.bank_shift),
+      .part_shift_i       (side.part_shift),
+      .save_valid_i       (1'b0),
+      .save_ready_o       (save_ready),
+      .save_row_i         (3'd0),
+      .save_acc_i         (2'd0),
+      .save_data_o        (save_data),
       .restore_req_valid_o(restore_req_valid),
       .restore_req_ready_i(restore_req_ready),
       .restore_req_o      (restore_req),
@@ -201,20 +201,20 @@ module tb_out_array;
       .rowstate_t(ew_rowstate_t),
       .wr_req_t  (ew_wr_req_t)
   ) u_merge_fin (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .drain_valid_i(drain_valid),
-      .drain_ready_o(drain_ready),
-      .drain_i      (drain),
-      .rowst_valid_i(rowst_valid),
-      .rowst_ready_o(rowst_ready),
-      .rowst_i      (rowst),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .drain_valid_i     (drain_valid),
+      .drain_ready_o     (drain_ready),
+      .drain_i           (drain),
+      .rowst_valid_i     (rowst_valid),
+      .rowst_ready_o     (rowst_ready),
+      .rowst_i           (rowst),
       .rowst_bank_m_i    ('0),
       .rowst_bank_l_i    ('0),
       .rowst_bank_seen_i ('0),
-      .wr_valid_o   (wr_valid),
-      .wr_ready_i   (wr_ready),
-      .wr_o         (wr),
+      .wr_valid_o        (wr_valid),
+      .wr_ready_i        (wr_ready),
+      .wr_o              (wr),
       .susp_valid_o      (susp_valid),
       .susp_ready_i      (susp_ready),
       .susp_o            (susp_beat),
@@ -381,7 +381,7 @@ module tb_out_array;
 
   task automatic gen_pass(int force_dcode = -1, case_e kind = CASE_RANDOM, bit allow_err = 1'b1,
                           int force_pages = 0, int part_size = 0, int force_cmd = -1,
-                          bit high = 1'b0);
+                          bit high = 1'b0, bit force_cmd_last = 1'b0);
     ew_job_t                                     job;
     int                                          pages;
     int                                          dcode;
@@ -456,7 +456,7 @@ module tb_out_array;
     job.rows     = 4'(rows);
     job.o_addr   = {EW_ADDR_W'($urandom()) << 6} + EW_ADDR_W'({$urandom(), 6'd0});
     job.lse_addr = EW_ADDR_W'({$urandom(), 5'd0});
-    job.cmd_last = ($urandom_range(2) != 0);
+    job.cmd_last = force_cmd_last || ($urandom_range(2) != 0);
     pass_count++;
     oa_pass_begin(int'(job.cmd), dcode, rows, longint'(job.o_addr), longint'(job.lse_addr),
                   int'(job.cmd_last));
@@ -709,19 +709,19 @@ module tb_out_array;
   // ===========================================================================
 
   // The trigger raises susp_req in the cycle after the armed token is taken
-  bit          trig_armed;
-  bit          trig_now;
-  bit          trig_hit;
-  int          trig_cmd;
-  int          trig_lpage;
-  int          trig_tok;
-  int          marker_count;
-  int          save_count;
-  int          restore_count;
-  bit          case_saved;
-  logic  [1:0] saved_slot;
-  logic        saved_bank;
-  logic  [1:0] saved_bank_slot;
+  bit         trig_armed;
+  bit         trig_now;
+  bit         trig_hit;
+  int         trig_cmd;
+  int         trig_lpage;
+  int         trig_tok;
+  int         marker_count;
+  int         save_count;
+  int         restore_count;
+  bit         case_saved;
+  logic [1:0] saved_slot;
+  logic       saved_bank;
+  logic [1:0] saved_bank_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -778,17 +778,17 @@ module tb_out_array;
 
   // Wait for the cut and the marker, save the row state, clear the cut
   task automatic finish_cut(ew_job_t base, output ew_cut_t seen, input bit expect_kept);
-    int  marks;
-    int  saves;
-    int  waited;
-    bit  need;
+    int marks;
+    int saves;
+    int waited;
+    bit need;
     marks  = marker_count;
     saves  = save_count;
     waited = 0;
     while (!cut.valid) @(posedge clk);
     seen = cut;
     trig_armed = 1'b0;
-    trig_now   = 1'b0;
+    trig_now = 1'b0;
     if (seen.kept != expect_kept) begin
       $display("ERROR: cut kept %0d, expected %0d", seen.kept, expect_kept);
       errors++;
@@ -862,31 +862,49 @@ module tb_out_array;
   // is suspended again before its first resumed page ends, which keeps the
   // images, and resumed once more after a second high pass.
   task automatic gen_susp(int dcode, int pages, int part_size, bit none_case, bit twice);
-    ew_prob_t     hp[$], h2p[$], cp[$];
-    side_t        hs[$], h2s[$], cs[$];
-    ew_vchunk_t   hv[$], h2v[$], cv[$];
+    ew_prob_t hp[$], h2p[$], cp[$];
+    side_t hs[$], h2s[$], cs[$];
+    ew_vchunk_t hv[$], h2v[$], cv[$];
     ew_rowstate_t hr[$], h2r[$], cr[$];
-    int           ccmd;
-    int           page;
-    ew_cut_t      seen;
-    ew_cut_t      seen2;
+    int      ccmd;
+    int      page;
+    ew_cut_t seen;
+    ew_cut_t seen2;
 
     wait_idle();
     case_saved = 1'b0;
-    ccmd  = int'($urandom_range(3));
+    ccmd = int'($urandom_range(3));
     defer = 1'b1;
     gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 3)), int'($urandom_range(0, 2)),
-             (ccmd + 1) % 4, 1'b1);
-    hp = d_prob_q; hs = d_side_q; hv = d_val_q; hr = d_rowst_q;
-    d_prob_q.delete(); d_side_q.delete(); d_val_q.delete(); d_rowst_q.delete();
+             (ccmd + 1) % 4, 1'b1, 1'b1);
+    hp = d_prob_q;
+    hs = d_side_q;
+    hv = d_val_q;
+    hr = d_rowst_q;
+    d_prob_q.delete();
+    d_side_q.delete();
+    d_val_q.delete();
+    d_rowst_q.delete();
     if (twice) begin
-      gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 2)), 0, (ccmd + 2) % 4, 1'b1);
-      h2p = d_prob_q; h2s = d_side_q; h2v = d_val_q; h2r = d_rowst_q;
-      d_prob_q.delete(); d_side_q.delete(); d_val_q.delete(); d_rowst_q.delete();
+      gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 2)), 0, (ccmd + 2) % 4, 1'b1, 1'b1);
+      h2p = d_prob_q;
+      h2s = d_side_q;
+      h2v = d_val_q;
+      h2r = d_rowst_q;
+      d_prob_q.delete();
+      d_side_q.delete();
+      d_val_q.delete();
+      d_rowst_q.delete();
     end
-    gen_pass(dcode, CASE_RANDOM, 1'b0, pages, part_size, ccmd, 1'b0);
-    cp = d_prob_q; cs = d_side_q; cv = d_val_q; cr = d_rowst_q;
-    d_prob_q.delete(); d_side_q.delete(); d_val_q.delete(); d_rowst_q.delete();
+    gen_pass(dcode, CASE_RANDOM, 1'b0, pages, part_size, ccmd, 1'b0, 1'b1);
+    cp = d_prob_q;
+    cs = d_side_q;
+    cv = d_val_q;
+    cr = d_rowst_q;
+    d_prob_q.delete();
+    d_side_q.delete();
+    d_val_q.delete();
+    d_rowst_q.delete();
     defer = 1'b0;
     // Only the pass's last page ends the command
     foreach (cp[i]) if (!cp[i].job.pass_last) cp[i].job.cmd_last = 1'b0;
@@ -898,9 +916,9 @@ module tb_out_array;
       trig_armed = 1'b1;
       while (!cut.valid) @(posedge clk);
     end else begin
-      page       = int'($urandom_range(pages - 2));
-      trig_tok   = (page <= pages - 3) ? int'($urandom_range(TOKENS - 1))
-                                       : int'($urandom_range(TOKENS - 2));
+      page = int'($urandom_range(pages - 2));
+      trig_tok = (page <= pages - 3) ? int'($urandom_range(TOKENS - 1)) :
+          int'($urandom_range(TOKENS - 2));
       trig_lpage = int'(cp[page*TOKENS].job.lpage);
       trig_armed = 1'b1;
     end
@@ -1037,9 +1055,12 @@ module tb_out_array;
     $display("partition merges take %0d cycles each over %0d boundaries",
              (merge_starts == 0) ? 0 : merge_cycles / merge_starts, merge_starts);
 
-    // Suspend at random tokens, at partition ends, before any page, and twice
+    // Suspend at random tokens, at partition ends, before any page, and twice.
+    // Every slot's command ends first, as a command always does, so the array
+    // holds no page record of an earlier command.
     gap_pct      = 10;
     wr_ready_pct = 80;
+    for (int slot = 0; slot < 4; slot++) gen_pass(-1, CASE_RANDOM, 1'b0, 1, 0, slot, 1'b0, 1'b1);
     for (int dcode = 0; dcode < 3; dcode++) begin
       gen_susp(dcode, 3, 0, 1'b0, 1'b0);
       gen_susp(dcode, 6, 2, 1'b0, 1'b0);
@@ -1052,8 +1073,9 @@ module tb_out_array;
       gen_susp(int'($urandom_range(2)), int'($urandom_range(2, 7)), int'($urandom_range(0, 3)),
                ($urandom_range(7) == 0), ($urandom_range(3) == 0));
     end
-    $display("suspends: %0d, of which %0d before any page, %0d kept, %0d at a partition end, %0d with a bank image, %0d restores",
-             susp_cases, susp_none, susp_kept, susp_part_end, susp_bank, restore_count);
+    $display(
+        "suspends: %0d, of which %0d before any page, %0d kept, %0d at a partition end, %0d with a bank image, %0d restores",
+        susp_cases, susp_none, susp_kept, susp_part_end, susp_bank, restore_count);
     if ((susp_none == 0) || (susp_kept == 0) || (susp_bank == 0) || (restore_count == 0)) begin
       $fatal(1, "a suspend case was never reached");
     end

@@ -125,17 +125,17 @@ module tb_softmax;
   logic         [ROWS-1:0]                  bank_seen;
   logic         [ROWS-1:0][EW_WACC_EXP_W:0] bank_shift;
   logic         [ROWS-1:0][EW_WACC_EXP_W:0] part_shift;
-  logic         [31:0]                      score_vscale;
+  logic         [    31:0]                  score_vscale;
 
   // Suspend point and the row state held for a resume
   ew_cut_t                                  cut;
-  logic         [ROWS-1:0][EW_M_W-1:0]      rowst_bank_m;
-  logic         [ROWS-1:0][31:0]            rowst_bank_l;
+  logic         [ROWS-1:0][     EW_M_W-1:0] rowst_bank_m;
+  logic         [ROWS-1:0][           31:0] rowst_bank_l;
   logic         [ROWS-1:0]                  rowst_bank_seen;
   logic                                     held_valid;
   ew_rowstate_t                             held_rowst;
-  logic         [ROWS-1:0][EW_M_W-1:0]      held_bank_m;
-  logic         [ROWS-1:0][31:0]            held_bank_l;
+  logic         [ROWS-1:0][     EW_M_W-1:0] held_bank_m;
+  logic         [ROWS-1:0][           31:0] held_bank_l;
   logic         [ROWS-1:0]                  held_bank_seen;
 
   ew_softmax #(
@@ -144,23 +144,23 @@ module tb_softmax;
       .prob_t    (ew_prob_t),
       .rowstate_t(ew_rowstate_t)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cut_i        (cut),
-      .score_valid_i(score_valid),
-      .score_ready_o(score_ready),
-      .score_i      (score),
-      .score_vscale_i(score_vscale),
-      .prob_valid_o (prob_valid),
-      .prob_ready_i (prob_ready),
-      .prob_o       (prob),
-      .rowst_valid_o(rowst_valid),
-      .rowst_ready_i(rowst_ready),
-      .rowst_o      (rowst),
-      .part_seen_o  (part_seen),
-      .bank_seen_o  (bank_seen),
-      .bank_shift_o (bank_shift),
-      .part_shift_o (part_shift),
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cut_i              (cut),
+      .score_valid_i      (score_valid),
+      .score_ready_o      (score_ready),
+      .score_i            (score),
+      .score_vscale_i     (score_vscale),
+      .prob_valid_o       (prob_valid),
+      .prob_ready_i       (prob_ready),
+      .prob_o             (prob),
+      .rowst_valid_o      (rowst_valid),
+      .rowst_ready_i      (rowst_ready),
+      .rowst_o            (rowst),
+      .part_seen_o        (part_seen),
+      .bank_seen_o        (bank_seen),
+      .bank_shift_o       (bank_shift),
+      .part_shift_o       (part_shift),
       .rowst_bank_m_o     (rowst_bank_m),
       .rowst_bank_l_o     (rowst_bank_l),
       .rowst_bank_seen_o  (rowst_bank_seen),
@@ -461,9 +461,9 @@ module tb_softmax;
 
   // Results of a high pass that overtook a suspended one, checked after it
   bit           defer_on;
-  ew_prob_t     defer_prob_q [$];
-  side_t        defer_side_q [$];
-  ew_rowstate_t defer_rowst_q[$];
+  ew_prob_t     defer_prob_q   [$];
+  side_t        defer_side_q   [$];
+  ew_rowstate_t defer_rowst_q  [$];
   int           stale_probs;
   int           marker_probs;
   int           saves_seen;
@@ -633,8 +633,8 @@ module tb_softmax;
           $display(
               "ERROR: ",
               "row state cmd %0d high %0d pass %0d row %0d: m %0d valid %0d l %08h nan %0d, expected m %0d valid %0d l %08h nan %0d",
-              rowst.job.cmd, rowst.job.high, rowst.job.pass, r, int'($signed(rowst.m[r])), rowst.m_valid[r], rowst.l[r],
-              rowst.nan[r], m, m_valid, l, nan);
+              rowst.job.cmd, rowst.job.high, rowst.job.pass, r, int'($signed(rowst.m[r])),
+              rowst.m_valid[r], rowst.l[r], rowst.nan[r], m, m_valid, l, nan);
           errors++;
         end
         if (r == 0 && ((int'(rowst.job.err) != err)
@@ -678,9 +678,9 @@ module tb_softmax;
   // Sequence
   // ===========================================================================
 
-  int merges_checked;
-  int merge_adds;
-  int merge_clears;
+  int   merges_checked;
+  int   merge_adds;
+  int   merge_clears;
 
   // ===========================================================================
   // Suspend and resume
@@ -688,15 +688,15 @@ module tb_softmax;
 
   // The cut is the page of the last probability taken, fixed in the cycle
   // after the armed token is taken, as the output array does
-  bit trig_armed;
-  bit trig_now;
-  bit trig_hit;
-  int trig_lpage;
-  int trig_tok;
+  bit   trig_armed;
+  bit   trig_now;
+  bit   trig_hit;
+  int   trig_lpage;
+  int   trig_tok;
   logic cut_clear;
-  int susp_cases;
-  int susp_restores;
-  int susp_part_end;
+  int   susp_cases;
+  int   susp_restores;
+  int   susp_part_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -733,46 +733,61 @@ module tb_softmax;
     if (debug && rst_n && (susp_cases >= debug_from)) begin
       if (dut.cut_rise) $display("%0d cut rise dirty %0d", cycle, dut.dirty);
       if (dut.issue_marker) $display("%0d marker issue", cycle);
-      if (dut.flush_start) $display("%0d flush start tok %0d empty %0d", cycle, dut.sum_tok_q, dut.sum_empty_q);
+      if (dut.flush_start)
+        $display("%0d flush start tok %0d empty %0d", cycle, dut.sum_tok_q, dut.sum_empty_q);
       if (dut.fill_start) $display("%0d fill start", cycle);
       if (dut.fill_end) $display("%0d fill end kind %0d", cycle, dut.fill_kind_q);
       if (dut.save_push) $display("%0d save push l0 %08h", cycle, dut.done_l_q[0]);
       if (dut.restore_due) $display("%0d restore", cycle);
-      if (dut.sum_valid && (dut.sum_tok == 4'd15)) $display("%0d sum page end fill %0d job cmd %0d lpage %0d part_last %0d", cycle, dut.fill_active_q, dut.sum_meta_q.job.cmd, dut.sum_meta_q.job.lpage, dut.sum_meta_q.job.part_last);
+      if (dut.sum_valid && (dut.sum_tok == 4'd15))
+        $display(
+            "%0d sum page end fill %0d job cmd %0d lpage %0d part_last %0d",
+            cycle,
+            dut.fill_active_q,
+            dut.sum_meta_q.job.cmd,
+            dut.sum_meta_q.job.lpage,
+            dut.sum_meta_q.job.part_last
+        );
       if (dut.done_pipe_q[3]) $display("%0d sum page l0 %08h", cycle, dut.l[0]);
-      if (dut.sum_valid && dut.fill_active_q) $display("%0d fill tok %0d p0 %08h", cycle, dut.sum_tok, dut.sum_p[0]);
-      if (dut.sum_valid && !dut.fill_active_q) $display("%0d sum tok %0d p0 %08h", cycle, dut.sum_tok, dut.sum_p[0]);
+      if (dut.sum_valid && dut.fill_active_q)
+        $display("%0d fill tok %0d p0 %08h", cycle, dut.sum_tok, dut.sum_p[0]);
+      if (dut.sum_valid && !dut.fill_active_q)
+        $display("%0d sum tok %0d p0 %08h", cycle, dut.sum_tok, dut.sum_p[0]);
     end
   end
 
   // A normal pass is cut for a high pass and resumed from the page after
   // the cut, with the row state the softmax unit saved
   task automatic gen_susp(int pages, int part_size, bit none_case);
-    ew_score_t   cq[$], hq[$];
+    ew_score_t cq[$], hq[$];
     logic [31:0] cvq[$], hvq[$];
-    ew_score_t   marker;
-    int          page;
-    int          marks;
-    int          saves;
-    int          rows_seen;
-    int          waited;
-    bit          need;
-    bit          first_set;
-    int          first_lpage;
-    ew_cut_t     seen;
+    ew_score_t marker;
+    int        page;
+    int        marks;
+    int        saves;
+    int        rows_seen;
+    int        waited;
+    bit        need;
+    bit        first_set;
+    int        first_lpage;
+    ew_cut_t   seen;
 
     wait_idle();
     susp_cmd = int'($urandom_range(3));
     hold_gen = 1'b1;
     gen_pass(pages, 1'b0, 1'b0, K_ANY, part_size, susp_cmd, 1'b0);
-    cq = hold_q; cvq = hold_vs_q;
-    hold_q.delete(); hold_vs_q.delete();
+    cq  = hold_q;
+    cvq = hold_vs_q;
+    hold_q.delete();
+    hold_vs_q.delete();
     gen_pass(int'($urandom_range(1, 3)), 1'b0, 1'b0, K_ANY, int'($urandom_range(0, 2)),
              (susp_cmd + 1) % 4, 1'b1);
-    hq = hold_q; hvq = hold_vs_q;
-    hold_q.delete(); hold_vs_q.delete();
-    hold_gen = 1'b0;
-    defer_on = 1'b1;
+    hq  = hold_q;
+    hvq = hold_vs_q;
+    hold_q.delete();
+    hold_vs_q.delete();
+    hold_gen  = 1'b0;
+    defer_on  = 1'b1;
     rows_seen = susp_rows_seen;
 
     if (none_case) begin
@@ -789,10 +804,10 @@ module tb_softmax;
       in_vs_q.push_back(cvq[i]);
     end
     while (!cut.valid) @(posedge clk);
-    seen       = cut;
-    trig_armed = 1'b0;
-    trig_now   = 1'b0;
-    need       = !(seen.none || seen.pass_last || seen.cmd_last);
+    seen            = cut;
+    trig_armed      = 1'b0;
+    trig_now        = 1'b0;
+    need            = !(seen.none || seen.pass_last || seen.cmd_last);
 
     // The marker follows every stale score, and the high pass follows it
     marker          = '0;
@@ -823,9 +838,10 @@ module tb_softmax;
     susp_cases++;
     if (need && seen.part_last) susp_part_end++;
     if (debug) begin
-      $display("suspend %0d: cmd %0d pages %0d part %0d cut none %0d lpage %0d part %0d part_last %0d, first lpage %0d",
-               susp_cases, susp_cmd, pages, part_size, seen.none, seen.lpage, seen.part,
-               seen.part_last, cq[0].job.lpage);
+      $display(
+          "suspend %0d: cmd %0d pages %0d part %0d cut none %0d lpage %0d part %0d part_last %0d, first lpage %0d",
+          susp_cases, susp_cmd, pages, part_size, seen.none, seen.lpage, seen.part, seen.part_last,
+          cq[0].job.lpage);
       for (int r = 0; r < ROWS; r++) begin
         $display("  held row %0d: m %0d valid %0d l %08h bank m %0d l %08h seen %0d", r,
                  int'($signed(held_rowst.m[r])), held_rowst.m_valid[r], held_rowst.l[r],
@@ -839,7 +855,8 @@ module tb_softmax;
       ew_score_t item;
       item = cq[i];
       if (!(seen.none || (item.job.pass > seen.pass)
-            || ((item.job.pass == seen.pass) && (item.job.lpage > seen.lpage)))) continue;
+            || ((item.job.pass == seen.pass) && (item.job.lpage > seen.lpage))))
+        continue;
       if (!first_set) begin
         first_set   = 1'b1;
         first_lpage = int'(item.job.lpage);
@@ -887,35 +904,35 @@ module tb_softmax;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors          = 0;
-    debug           = $test$plusargs("debug");
+    errors = 0;
+    debug  = $test$plusargs("debug");
     if (!$value$plusargs("debug_from=%d", debug_from)) debug_from = 0;
-    hold_gen        = 1'b0;
-    defer_on        = 1'b0;
-    trig_armed      = 1'b0;
-    trig_now        = 1'b0;
-    cut_clear       = 1'b0;
-    held_valid      = 1'b0;
-    stale_probs     = 0;
-    marker_probs    = 0;
-    saves_seen      = 0;
-    susp_rows_seen  = 0;
-    susp_cmd        = 0;
-    susp_cases      = 0;
-    susp_restores   = 0;
-    susp_part_end   = 0;
-    merges_checked  = 0;
-    merge_adds      = 0;
-    merge_clears    = 0;
-    probs_checked   = 0;
-    rows_checked    = 0;
-    cycle           = 0;
-    pass_count      = 0;
-    lpage_count     = 0;
-    gap_pct         = 0;
-    prob_ready_pct  = 100;
-    rowst_ready_pct = 100;
-    fp8_pct         = 0;
+    hold_gen         = 1'b0;
+    defer_on         = 1'b0;
+    trig_armed       = 1'b0;
+    trig_now         = 1'b0;
+    cut_clear        = 1'b0;
+    held_valid       = 1'b0;
+    stale_probs      = 0;
+    marker_probs     = 0;
+    saves_seen       = 0;
+    susp_rows_seen   = 0;
+    susp_cmd         = 0;
+    susp_cases       = 0;
+    susp_restores    = 0;
+    susp_part_end    = 0;
+    merges_checked   = 0;
+    merge_adds       = 0;
+    merge_clears     = 0;
+    probs_checked    = 0;
+    rows_checked     = 0;
+    cycle            = 0;
+    pass_count       = 0;
+    lpage_count      = 0;
+    gap_pct          = 0;
+    prob_ready_pct   = 100;
+    rowst_ready_pct  = 100;
+    fp8_pct          = 0;
     hit_pv_nonfinite = 0;
     hit_pv_scaled    = 0;
     sm_reset();
@@ -1035,8 +1052,9 @@ module tb_softmax;
       gap_pct = int'($urandom_range(30));
       gen_susp(int'($urandom_range(2, 8)), int'($urandom_range(0, 3)), ($urandom_range(7) == 0));
     end
-    $display("suspends: %0d, %0d resumed with a restore, %0d cut at a partition end, %0d stale probabilities dropped, %0d markers",
-             susp_cases, susp_restores, susp_part_end, stale_probs, marker_probs);
+    $display(
+        "suspends: %0d, %0d resumed with a restore, %0d cut at a partition end, %0d stale probabilities dropped, %0d markers",
+        susp_cases, susp_restores, susp_part_end, stale_probs, marker_probs);
     if ((susp_restores == 0) || (susp_part_end == 0) || (marker_probs != susp_cases)) begin
       $display("ERROR: a suspend case was not reached");
       errors++;
