@@ -250,7 +250,8 @@ holds its inputs and sends the task's images on the drain stream with
 ``job.susp`` set. The accumulators of all eight rows go first, unless the cut
 page ended a partition, and the merge bank follows when it holds a partition,
 with ``job.susp_bank`` set on its beats. ``last`` marks the final beat of the
-save. ``marker_done`` pulses once the marker has arrived on both inputs, and
+save. The bank leaves through the drain stream, which already reads it, so the
+bank's own save port (``save_*``) is not used for a suspend. ``marker_done`` pulses once the marker has arrived on both inputs, and
 ``page_done`` pulses with ``page_done_job`` after the last token of every page
 that is not stale.
 
