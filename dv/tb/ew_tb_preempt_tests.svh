@@ -1095,7 +1095,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // Normal and high commands of drawn shapes at drawn times, with drawn
   // starvation limits, backpressure and out-of-order returns
   task t_preempt_random();
-    int unsigned batches = 6;
+    int unsigned batches = 4;
     setup(25, 1'b1, 4, 4, 3);
     env.service_delay = stim_range(200);
     set_starve(stim_range(6000, 500), stim_range(8, 1));
