@@ -24,7 +24,7 @@ const
   NUNIT        : 4;  -- staging units per side
   NTRK         : 2;  -- tracker entries
   NTRK_NORMAL  : 1;  -- entries the normal class may hold
-  NREC         : 3;  -- staging page records held
+  NREC         : NPAGE + 2;  -- never full, as in the RTL
   STARVE_PAGES : 1;
 
 type
@@ -478,9 +478,10 @@ end;
 
 -- A stale job or the marker takes a record but no unit and issues no read
 rule "fetch takes stale job"
-  jq_valid & nrec < NREC & stale_by_cut(jq)
+  jq_valid & stale_by_cut(jq)
 ==>
 begin
+  assert nrec < NREC "page record queue of the model too small";
   if !jq.marker then
     assert jq.tag.inc != inc[jq.tag.page] "live job treated as stale";
   endif;
@@ -500,7 +501,7 @@ end;
 -- first key burst is not issued again, and the buffer is replayed into the
 -- key block's first unit.
 rule "fetch takes live page"
-  jq_valid & nrec < NREC & !stale_by_cut(jq) & free[0] >= NTOK & free[1] >= NTOK
+  jq_valid & !stale_by_cut(jq) & free[0] >= NTOK & free[1] >= NTOK
   & (!is_high(jq.tag.page) | (fk.state != FK_FREE & fk.cmd + NA = jq.tag.page
                               & isundefined(fk.target)))
 ==>
@@ -508,6 +509,7 @@ var
   p : page_t;
   u : unit_t;
 begin
+  assert nrec < NREC "page record queue of the model too small";
   p := jq.tag.page;
   assert jq.tag.inc = inc[p] "dropped job reached the fetch engine as live";
   recs[nrec].marker := false;
