@@ -186,7 +186,7 @@ coverage: $(BUILD)/cov/Vtb_top
 # =============================================================================
 
 model:
-	$(MAKE) -C dv/murphi BUILD=$(CURDIR)/$(BUILD)/murphi
+	$(MAKE) -C dv/murphi BUILD=$(abspath $(BUILD))/murphi
 
 mutants:
 	$(PYTHON) tools/mutants.py run --table dv/mutants/table.csv --suite dv/tests/suite.txt \
