@@ -10,11 +10,14 @@
 --   REPLAY_EARLY  0 replays the first-key buffer into the allocated unit, 1
 --                 replays it at the ring head as soon as it lands
 --   SAVE_KEPT     0 saves nothing on a kept cut, 1 saves the accumulators again
+--   KEY_SLOT      0 lands the first key burst in the first-key buffer, 1 in a
+--                 staging block taken when the request is accepted
 const
   STALE_DONE   : 1;
   FREE_ORDER   : 0;
   REPLAY_EARLY : 0;
   SAVE_KEPT    : 0;
+  KEY_SLOT     : 0;
 
 const
   NA           : 2;  -- pages of the normal command A
@@ -105,6 +108,7 @@ var
 
   -- fetch engine
   head       : array [side_t] of unit_t;
+  tail       : array [side_t] of unit_t;
   free       : array [side_t] of ucnt_t;
   pend       : array [page_t] of array [side_t] of array [tok_t] of boolean;
   base       : array [page_t] of array [side_t] of unit_t;
@@ -114,6 +118,7 @@ var
   -- staging buffer
   owner      : array [side_t] of array [unit_t] of tag_t;
   done       : array [side_t] of array [unit_t] of boolean;
+  released   : array [side_t] of array [unit_t] of boolean;
   data       : array [side_t] of array [unit_t] of page_t;
   recs       : array [ridx_t] of rec_t;
   nrec       : rcnt_t;
@@ -220,19 +225,38 @@ begin
   done[s][u] := false;
 end;
 
-procedure free_record(i : ridx_t; s : side_t);
+procedure release_record(i : ridx_t; s : side_t);
 begin
   for t : tok_t do
-    free_unit(s, unit_at(recs[i].base[s], t));
+    released[s][unit_at(recs[i].base[s], t)] := true;
   endfor;
-  free[s] := free[s] + NTOK;
   recs[i].freed[s] := true;
   undefine recs[i].base[s];
 end;
 
--- Units are freed in ring order. A stale record frees its units as soon as
--- every record ahead has freed its own, without waiting for its tokens. A
--- record leaves once both sides have delivered and freed it.
+-- The free counter follows the ring tail, so units are freed in ring order
+-- whatever order their pages release them in.
+procedure advance_tail(s : side_t);
+var
+  more : boolean;
+begin
+  more := true;
+  for k : unit_t do
+    if more & released[s][tail[s]] then
+      if !isundefined(owner[s][tail[s]].page) then
+        free_unit(s, tail[s]);
+        free[s] := free[s] + 1;
+      endif;
+      released[s][tail[s]] := false;
+      tail[s] := (tail[s] + 1) % NUNIT;
+    else
+      more := false;
+    endif;
+  endfor;
+end;
+
+-- A stale record releases its units at once, a live one after its last token
+-- on that side. A record leaves once both sides have delivered and freed it.
 procedure settle();
 var
   n : rcnt_t;
@@ -240,12 +264,12 @@ begin
   for s : side_t do
     for i : ridx_t do
       if i < nrec then
-        if !recs[i].freed[s] & (i = 0 | recs[i - 1].freed[s])
-           & (recs[i].stale | dv[s] > i) then
-          free_record(i, s);
+        if !recs[i].freed[s] & (recs[i].stale | dv[s] > i) then
+          release_record(i, s);
         endif;
       endif;
     endfor;
+    advance_tail(s);
   endfor;
   while nrec > 0 & dv[0] > 0 & dv[1] > 0 & recs[0].freed[0] & recs[0].freed[1] do
     n := nrec - 1;
@@ -298,11 +322,13 @@ begin
   endfor;
   for s : side_t do
     head[s] := 0;
+    tail[s] := 0;
     free[s] := NUNIT;
     dv[s]   := 0;
     tok[s]  := 0;
     for u : unit_t do
       free_unit(s, u);
+      released[s][u] := false;
     endfor;
   endfor;
   for e : trk_t do
@@ -366,7 +392,11 @@ begin
         if FREE_ORDER = 1 then
           for s : side_t do
             if !recs[i].freed[s] then
-              free_record(i, s);
+              for t : tok_t do
+                free_unit(s, unit_at(recs[i].base[s], t));
+              endfor;
+              free[s] := free[s] + NTOK;
+              release_record(i, s);
             endif;
           endfor;
         endif;
@@ -452,11 +482,25 @@ end;
 -- =============================================================================
 
 rule "fetch takes first-key request"
-  h_hoist < h_acc & fk.state = FK_FREE
+  h_hoist < h_acc & fk.state = FK_FREE & (KEY_SLOT = 0 | free[0] >= NTOK)
 ==>
+var
+  u : unit_t;
 begin
   fk.state := FK_REQ;
   fk.cmd   := h_hoist;
+  if KEY_SLOT = 1 then
+    fk.target := head[0];
+    for t : tok_t do
+      u := unit_at(head[0], t);
+      assert isundefined(owner[0][u].page) "unit allocated while owned";
+      owner[0][u].page := NA + h_hoist;
+      owner[0][u].inc  := 0;
+      released[0][u]   := false;
+    endfor;
+    head[0] := (head[0] + NTOK) % NUNIT;
+    free[0] := free[0] - NTOK;
+  endif;
   h_hoist  := h_hoist + 1;
 end;
 
@@ -468,11 +512,14 @@ var
 begin
   e := free_entry();
   trk[e].busy     := true;
-  trk[e].first    := true;
+  trk[e].first    := KEY_SLOT = 0;
   trk[e].tag.page := NA + fk.cmd;
   trk[e].tag.inc  := 0;
   trk[e].side     := 0;
   trk[e].stale    := false;
+  if KEY_SLOT = 1 then
+    trk[e].unit := fk.target;
+  endif;
   fk.state        := FK_READ;
 end;
 
@@ -501,9 +548,10 @@ end;
 -- first key burst is not issued again, and the buffer is replayed into the
 -- key block's first unit.
 rule "fetch takes live page"
-  jq_valid & !stale_by_cut(jq) & free[0] >= NTOK & free[1] >= NTOK
+  jq_valid & !stale_by_cut(jq) & free[1] >= NTOK
+  & (free[0] >= NTOK | (KEY_SLOT = 1 & is_high(jq.tag.page)))
   & (!is_high(jq.tag.page) | (fk.state != FK_FREE & fk.cmd + NA = jq.tag.page
-                              & isundefined(fk.target)))
+                              & (KEY_SLOT = 1 | isundefined(fk.target))))
 ==>
 var
   p : page_t;
@@ -516,19 +564,31 @@ begin
   recs[nrec].stale  := false;
   recs[nrec].tag    := jq.tag;
   for s : side_t do
-    recs[nrec].base[s]  := head[s];
     recs[nrec].freed[s] := false;
-    base[p][s]          := head[s];
-    for t : tok_t do
-      u := unit_at(head[s], t);
-      assert isundefined(owner[s][u].page) "unit allocated while owned";
-      owner[s][u]   := jq.tag;
-      pend[p][s][t] := true;
-    endfor;
-    head[s] := (head[s] + NTOK) % NUNIT;
-    free[s] := free[s] - NTOK;
+    if s = 0 & KEY_SLOT = 1 & is_high(p) then
+      recs[nrec].base[0] := fk.target;
+      base[p][0]         := fk.target;
+      for t : tok_t do
+        pend[p][0][t] := t > 0 | fk.state = FK_REQ;
+      endfor;
+    else
+      recs[nrec].base[s] := head[s];
+      base[p][s]         := head[s];
+      for t : tok_t do
+        u := unit_at(head[s], t);
+        assert isundefined(owner[s][u].page) "unit allocated while owned";
+        owner[s][u]    := jq.tag;
+        released[s][u] := false;
+        pend[p][s][t]  := true;
+      endfor;
+      head[s] := (head[s] + NTOK) % NUNIT;
+      free[s] := free[s] - NTOK;
+    endif;
   endfor;
-  if is_high(p) then
+  if is_high(p) & KEY_SLOT = 1 then
+    undefine fk;
+    fk.state := FK_FREE;
+  elsif is_high(p) then
     cover "high page taken after its first key landed" fk.state = FK_FULL;
     cover "high page taken before its first-key read issued" fk.state = FK_REQ;
     pend[p][0][0] := false;
