@@ -6,7 +6,7 @@
 -- Rule variants. The values below are the specified rules, and each other
 -- value is a wrong rule that the model must reject.
 --   STALE_DONE    1 drops a stale burst's done report with its beats, 0 posts it
---   FREE_ORDER    0 frees stale units in ring order, 1 frees them at the cut
+--   FREE_ORDER    0 counts stale units free in ring order, 1 at the cut
 --   REPLAY_EARLY  0 replays the first-key buffer into the allocated unit, 1
 --                 replays it at the ring head as soon as it lands
 --   SAVE_KEPT     0 saves nothing on a kept cut, 1 saves the accumulators again
@@ -27,7 +27,7 @@ const
   NUNIT        : 4;  -- staging units per side
   NTRK         : 2;  -- tracker entries
   NTRK_NORMAL  : 1;  -- entries the normal class may hold
-  NREC         : NPAGE + 2;  -- never full, as in the RTL
+  NREC         : NPAGE + 2;  -- large enough never to fill
   STARVE_PAGES : 1;
 
 type
@@ -410,18 +410,16 @@ end;
 -- Scheduler
 -- =============================================================================
 
-ruleset h : hcnt_t do
-  rule "high command accepted"
-    h = h_acc & h < NH
-  ==>
-  begin
-    h_acc := h_acc + 1;
-    cover "high command accepted during guaranteed pages" running() & protect > 0;
-    cover "first-key request waits for the buffer" fk.state != FK_FREE;
-    if running() & protect = 0 then
-      register_cut();
-    endif;
-  end;
+rule "high command accepted"
+  h_acc < NH
+==>
+begin
+  h_acc := h_acc + 1;
+  cover "high command accepted during guaranteed pages" running() & protect > 0;
+  cover "first-key request waits for the buffer" fk.state != FK_FREE;
+  if running() & protect = 0 then
+    register_cut();
+  endif;
 end;
 
 rule "scheduler sends marker"
