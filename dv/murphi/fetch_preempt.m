@@ -673,6 +673,7 @@ ruleset e : trk_t do
     s := trk[e].side;
     if trk[e].first then
       assert fk.state = FK_READ "first-key burst without a request";
+      cover "first key lands during guaranteed pages" running() & protect > 0;
       fk.state := FK_FULL;
     elsif trk[e].stale & STALE_DONE = 1 then
       cover "stale burst returns after its unit is reused"
