@@ -106,8 +106,8 @@ its completion record. ``ERR_CODE[3:0]`` is 1 for a normal ring read error, 2
 for a high ring read error and 3 for a record write error. ``PART_DEFAULT`` is
 sampled when a descriptor is accepted. ``STARVE_LIMIT`` is 32 bits wide, and
 ``STARVE_PAGES`` and ``PART_DEFAULT`` are 16 bits wide. The two starvation
-limits are read by the preemption logic, which is not built yet (section 10.1),
-so they have no effect. Address bits 1 and 0 are ignored, and ``CTRL``,
+limits are sampled by the scheduler when a suspended task's timer is compared
+and when its guaranteed pages are counted (section 2.3). Address bits 1 and 0 are ignored, and ``CTRL``,
 ``IRQ_ENABLE``, ``IRQ_STATUS``, ``RESUME`` and ``STAT_CTRL`` act only when byte
 strobe 0 is set. The other RW registers take the bytes whose strobes are set.
 An interrupt event wins over a W1C clear of the same bit in the same cycle. When
@@ -180,9 +180,11 @@ LO     name                      event
 A completion record is counted by class and by status when its write's B
 handshake arrives, whether that response is OKAY or not, and records with
 status 0 are counted only by class. ``STAT_DONE`` is therefore the sum of
-``STAT_CPL_NORMAL`` and ``STAT_CPL_HIGH`` over the same interval. Preemption is
-not built yet, so ``STAT_PREEMPT`` and ``STAT_RESUME`` stay 0, and the append
-writer is not built, so ``STAT_SAT_ELEMS`` stays 0. The byte counters count
+``STAT_CPL_NORMAL`` and ``STAT_CPL_HIGH`` over the same interval.
+``STAT_PREEMPT`` counts the suspend requests of the scheduler, one per high
+command that finds a running normal task, and ``STAT_RESUME`` counts the
+resumes, so the two are equal whenever no task is suspended. The append writer
+is not built, so ``STAT_SAT_ELEMS`` stays 0. The byte counters count
 every beat whatever its response, strobes or later use, including beats of
 reads that are discarded and the 64-byte beat of each completion record. A key
 or value burst is a four-beat read at ``k_base`` or ``v_base`` plus a multiple
@@ -359,6 +361,10 @@ block table changed while in use             the order is free; software may cha
 table reused by the next command             the walker's cache is cleared at every command's first page, so new entries are seen
 append rows and page reads of those bytes    the quantized rows are patched into staging; memory reads of them are dropped
 preemption in mid-page                       the page whose values are being accumulated completes; later pages are refetched
+stale read of a suspended task               its beats land and are dropped, and its staging units may already hold another page
+page fault after the suspend point           not reported; the page is read again on resume and faults then
+two high commands queued                     served in acceptance order; only the first has the 96-cycle first-read bound
+high command while a command has failed      the failed command is not suspended and runs its remaining jobs without reads
 error in mid-command                         section 3.5
 ``CTRL.enable`` cleared while busy           commands already fetched complete; no new descriptor is fetched
 base or size written while enabled or busy   ignored
@@ -369,7 +375,9 @@ base or size written while enabled or busy   ignored
 ---------
 
 ``rst_ni`` resets every control register, clears queues, trackers, staging and
-credit counters, and returns the CSRs to their reset values. Datapath registers
+credit counters, the suspend point, the first-key buffer and the suspend
+store's valid bits, and returns the CSRs to their reset values. A task
+suspended at the reset is lost with every other accepted command. Datapath registers
 and RAM contents are not reset. While ``rst_ni`` is low, every VALID and READY
 output of the engine is low, so no port accepts a transfer. The reset is
 released through a two-flop synchronizer, and a CSR access in the first cycle

@@ -19,13 +19,9 @@ failing the suite.
 * The append writer is specified and modeled but not built. ``BUILD`` bit 1
   reads 0, append descriptors complete with the invalid-command status (rule 6),
   and ``STAT_SAT`` and ``STAT_SAT_ELEMS`` stay 0.
-* Preemption, the suspend store and the starvation limit are specified (section
-  2.3) but not built. High-class commands are served ahead of queued normal
-  commands without suspending a running one, ``STARVE_LIMIT`` and
-  ``STARVE_PAGES`` have no effect, and ``STAT_PREEMPT`` and ``STAT_RESUME`` stay
-  0. The wide accumulator makes a suspend image 16 KB (61 bits per element,
+* The wide accumulator makes a suspend image 16 KB (61 bits per element,
   stored as 64), against the 8 rows by 256 FP32 of the requirements (design
-  review row 21).
+  review row 21). The suspend store holds three such images.
 
 10.2 Checks not run or not complete
 -----------------------------------
@@ -35,9 +31,13 @@ failing the suite.
   pipeline, the statistics and the FP8 path, and was not measured again. The
   test plan's cover points are not written.
 * Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
-  every accepted command completes exactly once, that every page is consumed
-  once per pass in block-table order, and the high-priority bound are not
-  proved. The two-port proof of the fetch engine is bounded at depth 16.
+  every accepted command completes exactly once and that every page is consumed
+  once per pass in block-table order are not proved. The high-priority bound is
+  proved on the fetch engine alone (its first-key read issues within two cycles
+  of the request), bounded at depth 16, and not from descriptor acceptance. The
+  two-port proof of the fetch engine is bounded at depth 16, and every proof
+  ties the suspend cut inactive, so the drop of stale reads is covered by
+  simulation only.
 * ``make pnr`` was not run, and the flat design was not synthesized. ``make
   synth`` synthesizes and times units one at a time before placement, without
   wire parasitics (section 6.5).
@@ -72,9 +72,12 @@ failing the suite.
 10.4 Targets
 ------------
 
-* First high-priority key read within 96 cycles with 15 normal commands queued:
-  not measured, because preemption and the reserved high-class entries are not
-  built.
+* First high-priority key read within 96 cycles: met (7 cycles in every
+  ``top_preempt_lat_*`` case) for a high command with no other high command
+  running or queued. A high command accepted while another one is running or
+  queued waits until the scheduler takes it, because the scheduler holds one
+  high command and the fetch engine one first-key buffer (design review row
+  30). top_preempt_restore measures 141 cycles for such a command.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -104,14 +107,28 @@ failing the suite.
   position.
 * What the low bits of the ring base registers read is not specified, and the
   tests check only the fields above the alignment.
-* The block-table walker takes ``part_first`` as the start of a pass, so it
-  restarts its read-ahead at every partition. Results are unaffected and the
-  4,096-token figure with partitions of four pages moves by 2 cycles.
 * The rule that the first partition to see a token is copied into the bank
   rather than added to an empty one changes a result only when an accumulator
   is at 2^45 or more, and no test forces that.
 * What a ``PART_DEFAULT`` of 0 means is not specified. The model and the RTL
   both treat it as one partition per pass, and no test writes it.
-* Only the output array's merge bank has a save and restore port. The softmax
-  unit's bank maximum, seen flags and running sum have none yet, which the
-  suspend store will need.
+* High-class client reads (query and scale) are counted in the normal share of
+  tracker entries, because a client request carries no class. Only the
+  first-key burst has an entry of its own on each port.
+* The first-key replay waits for a cycle without an R beat on read port 0. It
+  cannot starve, since a full staging ring stops new reads, but its delay is
+  not bounded by a test.
+* The suspend save and the restore each move their images one after the other
+  at 128 bytes per cycle (up to 256 cycles with a merge bank), and the restore
+  starts only when the resume job reaches the output array, so every
+  preemption adds up to about 256 cycles to the suspended command (design
+  review row 35). The softmax unit reloads its running sum through the sum
+  pipeline, up to 16 cycles per suspend and 32 per resume. None of this is
+  measured.
+* An older normal command whose pages are still in the pipeline is never
+  suspended, so a high command's first values wait for its pages (design review
+  row 37).
+* The staging buffer's masking of a done record that arrives in the cycle its
+  stale page is released was caught by two of four seeds of a deliberate fault,
+  and the case of a stale page retiring before its FP8 scale lands occurs only
+  one to four times per seed.
