@@ -11,7 +11,10 @@ The plan was reviewed before design work by reviewers who had no part in it and
 who worked concrete cases through it. A second review of the plan, again by
 reading, added rows 12 to 17. A review of the revised number formats, by a
 reviewer who was given only the requirements and the draft of section 4,
-added rows 19 to 26. Each finding is listed below with its failing
+added rows 19 to 26. A review of the preemption protocol (suspend point,
+stale reads, marker job, first-key buffer, suspend store), by a reviewer given
+only the requirements, the plan, the datasheet and the protocol, added rows 27
+to 38. Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
 
@@ -61,7 +64,8 @@ here that is listed in section 10 does not yet pass.
      - high
      - The first key burst of a high command issues before its other reads,
        and one reserved entry per port is kept for high-class page data.
-     - not built (preemption, section 10); case in the test plan
+     - ``top_preempt_lat_bf16_d256`` and the other ``top_preempt_lat_*``
+       cases (7 cycles), the ``hoist`` proof of the fetch engine
    * - 5
      - Preemption while the score array is on page 9 and the output array on
        page 8: m and l already held page 9, so the saved state mixed two pages,
@@ -69,7 +73,8 @@ here that is listed in section 10 does not yet pass.
      - high
      - The suspend point is the output array's page, and the softmax unit keeps
        m and l as of every page whose p it still holds.
-     - not built (preemption); case in the test plan
+     - ``top_preempt_phases``, ``top_preempt_backpressure``,
+       ``unit_out_array``, ``unit_softmax``
    * - 6
      - Append with L = 20, T = 1: every key read waited for the append's source
        read and B response, about 310 cycles, breaking the 96-cycle bound.
@@ -107,7 +112,7 @@ here that is listed in section 10 does not yet pass.
      - medium
      - A CSR age limit after which the task resumes first and completes a
        CSR-set number of pages.
-     - not built (preemption); case in the test plan
+     - ``top_preempt_starve_stream``, ``unit_sched_walker``
    * - 11
      - 1.08 x 16,384 + 350 = 18,044.7, so the limit is 18,044 cycles, and the
        large-context budgets left out the W beats.
@@ -131,8 +136,10 @@ here that is listed in section 10 does not yet pass.
      - high
      - The waiting high command's first key burst lands in a dedicated 256-byte
        buffer, and its other page reads wait until the guaranteed pages are
-       fetched (section 2.3).
-     - not built (preemption); case in the test plan
+       fetched (section 2.3). Every high command's first key burst now takes
+       this path.
+     - ``top_preempt_starve_window``, ``unit_kv_fetch_preempt1``, Murphi
+       ``fetch_preempt`` (``KEY_SLOT`` variant)
    * - 14
      - High commands spaced so that the high queue empties between them let the
        normal task resume and be suspended again before it finishes a page,
@@ -140,7 +147,7 @@ here that is listed in section 10 does not yet pass.
      - medium
      - The timer starts at the first suspension, runs across resumes and is
        cleared only after the guaranteed pages (section 2.3).
-     - not built (preemption); case in the test plan
+     - ``top_preempt_spaced``, ``unit_sched_walker``
    * - 15
      - Beats from the two read managers can need the same one-port bank in one
        cycle while R is always accepted, so one beat is lost.
@@ -199,7 +206,7 @@ here that is listed in section 10 does not yet pass.
      - None in the formats, because the accuracy target needs the width. The
        suspend store is to be sized for 16 KB images, and the deviation is
        listed in section 10.
-     - not built (preemption)
+     - ``unit_out_array`` (save and restore through the store)
    * - 22
      - Scores saturate at 16.32, so two tokens with scores 33,424 and 39,170
        both saturate and the engine averages their values where float64 picks
@@ -239,3 +246,93 @@ here that is listed in section 10 does not yet pass.
      - low
      - Each rule is stated in section 4.
      - ``model_unit``, unit testbenches
+   * - 27
+     - A cut with nothing to save (no page accumulated, or a cut at a pass end)
+       still made the restart a resume job, so the softmax unit would load row
+       state left by another command.
+     - high
+     - A resume job restores only the images the cut saved, and a task cut
+       before its first page restarts from its first pass with fresh state.
+     - ``unit_out_array`` (cuts with nothing saved), ``top_preempt_phases``
+   * - 28
+     - A read error on a high command's first-key burst aborted the command,
+       its first job then issued nothing and the buffer was never released, so
+       the next high command's request waited for ever.
+     - high
+     - The buffer is released when its command's first job needs no read or
+       names another address, and a request whose job has passed is dropped.
+     - ``unit_kv_fetch_preempt1`` (read error on the first-key burst)
+   * - 29
+     - Errors across a suspend: an error of the cut page, or a page fault on a
+       page after the cut found just before the cut registered, could change
+       the completion status of the resumed command or leave it unfinished.
+     - high
+     - The row state carries the pass's first error through the suspend
+       store. A command that has already failed is not suspended.
+     - ``top_preempt_errors``
+   * - 30
+     - One first-key buffer: a high command accepted while another high
+       command runs waits for the buffer, far beyond 96 cycles.
+     - high
+     - None in this release. The bound is specified for a high command with no
+       other high command running or queued (section 2.3), and the case is
+       listed in section 10.
+     - ``top_preempt_restore``, ``top_preempt_starve_stream`` (measured)
+   * - 31
+     - An AR held by backpressure when the cut registers cannot be withdrawn,
+       and its beats would land in units already reused.
+     - high
+     - Every place a stale burst can sit (block queues, burst generator, AR
+       register, tracker entry) takes a drop mark in the cut's first cycle, and
+       a marked burst's beats and done record are discarded.
+     - ``unit_kv_fetch_preempt1``, ``unit_kv_fetch_prand2``,
+       ``top_preempt_backpressure``
+   * - 32
+     - The first-key replay and a landing beat of read port 0 could write the
+       same staging banks in one cycle.
+     - high
+     - The replay uses the landing path of port 0 in cycles without an R beat
+       there, so the key exponent and readiness are formed as for any beat.
+     - ``unit_kv_fetch_preempt1``, ``top_preempt_lat_*``
+   * - 33
+     - A marker sent while a pass request led its first job could leave that
+       pass's query buffer unreleased, shifting every later pass's query.
+     - medium
+     - A pass is open from its request to its last job, and the marker closes
+       an open pass.
+     - ``unit_sched_walker``, ``top_preempt_random1`` to ``top_preempt_random3``
+   * - 34
+     - A high command accepted during the guaranteed pages could suspend the
+       task at once, defeating the guarantee.
+     - medium
+     - The task cannot be suspended until its guaranteed pages are complete,
+       and the high command's jobs follow them.
+     - ``top_preempt_starve_window``, ``unit_sched_walker``
+   * - 35
+     - Save and restore move up to two 16 KB images each at 128 B per cycle,
+       and the restore starts only when the resume job reaches the output
+       array, adding about 256 cycles to every preemption.
+     - medium
+     - None. No target bounds the suspended command's added time, and the
+       cost is listed in section 10.
+     - none
+   * - 36
+     - A resumed task preempted again in the middle of its first page after
+       the resume could need a third and fourth image.
+     - low
+     - A resumed task that has finished no page keeps its earlier cut and
+       images, and its open page is abandoned and read again.
+     - ``unit_out_array`` (kept cuts), Murphi ``fetch_preempt`` (``SAVE_KEPT``)
+   * - 37
+     - An older normal command still in the pipeline is never suspended, so a
+       high command's first values can wait about 550 cycles.
+     - low
+     - None. The first key read bound holds, and the case is listed in
+       section 10.
+     - none
+   * - 38
+     - With ``STARVE_PAGES`` = 0 a resumed task has no guaranteed pages and
+       can be suspended for ever without progress.
+     - low
+     - A written 0 is taken as 1.
+     - ``unit_sched_walker``
