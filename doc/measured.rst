@@ -22,8 +22,13 @@ FP8, 256 tokens, D = 128                           1,450     1,038     ``top_fp8
 FP8, 4,096 tokens, D = 128                         9,197     8,898     ``top_fp8_meas_4k_d128``
 FP8, 4,096 tokens, D = 64                          none      4,872     ``top_fp8_meas_4k_d64``
 FP8, 4,096 tokens, D = 256                         none      17,117    ``top_fp8_meas_4k_d256``
-first high-priority key read, 15 normal queued     96        not run   preemption not built
+first high-priority key read, 15 normal queued     96        7         ``top_preempt_lat_*``
 =================================================  ========  ========  ============================
 
 The 256-token figure with a write-response latency of 200 is for information,
-because no design can meet 1,450 cycles with it.
+because no design can meet 1,450 cycles with it. The first key read is
+measured from the R handshake of the high descriptor's last beat to the AR
+handshake of its first key burst, with a normal command holding its full share
+of tracker entries, at BF16 and FP8 with D = 64, 128 and 256 and with a
+window starting mid-page. It holds for a high command with no other high
+command running or queued (section 10.4).

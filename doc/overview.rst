@@ -93,6 +93,5 @@ small          ``rtl/ew_small.f``    8 tracker entries per port, 16 KB staging, 
 =============  ====================  ==========================================================
 
 The build options select what descriptors may ask for (section 3.3). In this
-release the append writer and preemption are specified and modeled but not
-built in the RTL, as section 10 lists, and ``BUILD`` reports only the options
-that are built.
+release the append writer is specified and modeled but not built in the RTL,
+as section 10 lists, and ``BUILD`` reports only the options that are built.

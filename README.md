@@ -44,8 +44,14 @@ on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
   counters with a snapshot rule, and errors (page fault, read error, write
   error, invalid descriptor) that complete only the command concerned.
 
-The append writer and preemption with the suspend store are specified and
-modeled but not built in the RTL, and `BUILD` reports only what is built. They and every other open item are listed in `doc/known_issues.rst`.
+- Two priority classes: a high command suspends the running normal command at
+  the next page boundary, its first key read issues from a reserved tracker
+  entry into a dedicated buffer, the suspended state moves to a three-slot
+  suspend store, and a starvation limit brings the suspended command back.
+
+The append writer is specified and modeled but not built in the RTL, and
+`BUILD` reports only what is built. It and every other open item are listed in
+`doc/known_issues.rst`.
 
 ## Build and test
 
@@ -86,6 +92,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | FP8, 4,096-token context, D = 128              | 9,197  | 8,898    | `make test` (`top_fp8_meas_4k_d128`) |
 | FP8, 4,096-token context, D = 64               | none   | 4,872    | `make test` (`top_fp8_meas_4k_d64`) |
 | FP8, 4,096-token context, D = 256              | none   | 17,117   | `make test` (`top_fp8_meas_4k_d256`) |
+| first high-priority key read, 15 normal commands queued, BF16 and FP8, D = 64 to 256 | 96 | 7 | `make test` (`top_preempt_lat_*`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
 | cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, one port path of `ew_out_bank` fails (-64.3 ps) | `make synth` |
 
