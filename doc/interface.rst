@@ -105,7 +105,8 @@ is ignored, head and tail included.
 its completion record. ``ERR_CODE[3:0]`` is 1 for a normal ring read error, 2
 for a high ring read error and 3 for a record write error. ``PART_DEFAULT`` is
 sampled when a descriptor is accepted. ``STARVE_LIMIT`` is 32 bits wide, and
-``STARVE_PAGES`` and ``PART_DEFAULT`` are 16 bits wide. The two starvation
+``STARVE_PAGES`` and ``PART_DEFAULT`` are 16 bits wide. The scheduler takes a
+``STARVE_PAGES`` of 0 as 1. The two starvation
 limits are read by the preemption logic, which is not built yet (section 10.1),
 so they have no effect. Address bits 1 and 0 are ignored, and ``CTRL``,
 ``IRQ_ENABLE``, ``IRQ_STATUS``, ``RESUME`` and ``STAT_CTRL`` act only when byte

@@ -138,7 +138,8 @@ since its last resume, or when the task ends. While the timer exceeds
 that is running with an expired timer cannot be suspended. A waiting high
 command then holds the task's jobs after ``STARVE_PAGES`` jobs since the
 resume, and the suspend follows once those pages are complete. A
-``STARVE_PAGES`` of 0 gives no guaranteed pages. ``stat_preempt_o`` pulses for
+``STARVE_PAGES`` of 0 is taken as 1, so a task resumed by its timer always
+completes a page before it can be suspended again. ``stat_preempt_o`` pulses for
 every suspend and ``stat_resume_o`` for every resume.
 
 5.3 Block-table walker
@@ -166,8 +167,12 @@ or the suspend marker) is forwarded unchanged, with no line read, no fault and
 no change to the read-ahead. A ``resume`` job is treated like the first job of
 a command for the cache (every line invalid) but keeps any error the slot has
 taken. Its read-ahead starts at its own line when it is past the inline pages.
-A job translated in the cycle before the cut is registered can still fault,
-and the same page faults again when the task resumes.
+A stale job, a stale ``cmd_last`` job included, leaves the slot's error and open
+state unchanged, so an error that the slot took before or during the suspend
+still marks the jobs emitted after the resume. A job translated in the few
+cycles before the cut is registered can still fault. Its error is kept across
+the suspend, and the scheduler ends the resumed task at once with its end job,
+which carries that error.
 
 An all-ones entry, or an error response on the line read, makes the job a
 fault: ``err`` is set to page fault (detail: the logical page) or read error
@@ -227,7 +232,9 @@ While ``cut_i.valid`` is set, a job for which ``job_stale(cut_i, job)`` holds,
 and the suspend marker, reserves no units and issues no read. Its staging page
 record still goes to the staging buffer in job order, with ``unit_count = 0``
 and the job unchanged. A stale page whose key block had already gone out keeps
-the units it reserved, and the staging buffer frees them.
+the units it reserved, and the staging buffer frees them. A stale job or the marker leaves
+the command's abort state unchanged, so an abort taken before or during the
+suspend also marks every job of the task after its resume.
 
 Page data of a stale page is marked for drop wherever it is held. The marks take
 effect in the first cycle the cut is seen, which is never later than the cycle

@@ -265,7 +265,9 @@ module ew_bt_walker
         abort_q[head_slot]  <= 1'b1;
       end
 
-      if (head_go && head_q.cmd_last) begin
+      // A stale last job leaves the slot open. The task's error must survive
+      // the suspend, because its resumed jobs are marked with it.
+      if (head_go && head_q.cmd_last && !head_stale) begin
         open_q[head_slot]   <= 1'b0;
         err_q[head_slot]    <= EW_ST_OK;
         detail_q[head_slot] <= '0;
@@ -471,6 +473,27 @@ module ew_bt_walker
     (head_go && head_stale) |-> !head_fault);
   a_stale_no_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (head_valid_q && head_stale) |-> !head_wants);
+
+  // A stale job leaves its slot's state as it was
+  logic                stale_went_q;
+  logic [EW_CMD_W-1:0] stale_slot_q;
+  logic                stale_open_q;
+  ew_status_e          stale_err_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_went_q <= 1'b0;
+    end else begin
+      stale_went_q <= head_go && head_stale && !abort_i[head_slot];
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    stale_slot_q <= head_slot;
+    stale_open_q <= open_q[head_slot];
+    stale_err_q  <= err_q[head_slot];
+  end
+  a_stale_keeps_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stale_went_q |-> (open_q[stale_slot_q] == stale_open_q)
+                     && (err_q[stale_slot_q] == stale_err_q));
   a_marker_untouched : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (head_go && head_q.susp) |-> (head_out == head_q));
   a_abort_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)

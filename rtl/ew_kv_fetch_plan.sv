@@ -144,13 +144,15 @@ module ew_kv_fetch_plan
 
   // An abort that arrives after the command's last job was taken leaves the
   // slot clean, because the next command in that slot must issue normally.
+  // Stale jobs and the marker leave the state alone, so a suspended task keeps
+  // its abort for the jobs it emits after the resume.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q    <= '0;
       aborted_q <= '0;
     end else begin
       for (int s = 0; s < EW_SLOTS; s++) begin
-        if (alloc_take && (alloc_cmd == EW_CMD_W'(s))) begin
+        if (alloc_take && !alloc_cut && (alloc_cmd == EW_CMD_W'(s))) begin
           open_q[s]    <= !alloc_job_q.cmd_last;
           aborted_q[s] <= alloc_aborted && !alloc_job_q.cmd_last;
         end else if (abort_i[s] && open_q[s]) begin

@@ -160,6 +160,7 @@ module ew_sched
   logic                                 guard_q;
   logic          [          15:0]       guard_emit_q;
   logic                                 starved;
+  logic          [          15:0]       starve_pages;
 
   logic                                 high_ready;
   logic                                 normal_ready;
@@ -317,9 +318,12 @@ module ew_sched
   assign last_pass = (rows_left_q <= PASS_ROWS);
   assign pass_rows = last_pass ? rows_left_q[3:0] : PASS_ROWS[3:0];
 
+  // A written 0 is taken as 1, so a starved task always completes a page
+  assign starve_pages = (starve_pages_i == '0) ? 16'd1 : starve_pages_i;
+
   // A starved task stops after its guaranteed pages while a high command waits
   assign guard_hold = guard_q && high_wait_q && !aborted_q && !high_q
-                   && (guard_emit_q >= starve_pages_i);
+                   && (guard_emit_q >= starve_pages);
 
   assign marker_emit = marker_pend_q && (!job_valid_o || job_ready_i);
   assign pass_start = (state_q == SCHED_RUN) && !seek_q && !pass_open_q && (step_q == '0)
@@ -502,7 +506,7 @@ module ew_sched
   assign task_page_done = page_done_i && !page_done_job_i.high
                        && (page_done_job_i.cmd == task_cmd_q.slot) && task_live_q;
   assign starved = starve_on_q && (starve_cnt_q > starve_limit_i);
-  assign pages_met = pages_q >= starve_pages_i;
+  assign pages_met = pages_q >= starve_pages;
   assign starve_clear = starve_on_q && !susp_q && pages_met && !resume_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -837,6 +841,20 @@ module ew_sched
     (job_emit && resume_q) |-> !high_q && !cmd_first_q && !susp_busy_q);
   a_clear_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cut_clear_o |-> !susp_busy_q);
+
+  // A task resumed by its timer completes a page before its next suspend
+  logic starved_resume_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starved_resume_q <= 1'b0;
+    end else if (resume_load) begin
+      starved_resume_q <= starved;
+    end else if (susp_go || normal_take) begin
+      starved_resume_q <= 1'b0;
+    end
+  end
+  a_starved_page : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (susp_go && starved_resume_q) |-> (pages_q != '0));
 `endif
   // verilog_format: on
 

@@ -393,6 +393,11 @@ module tb_sched_walker;
   ew_hoist_t hoist_exp_q[    $];
 
   // A slot is reused only once its last pass request has been taken too
+  // A STARVE_PAGES of 0 guarantees one page
+  function automatic int starve_need();
+    return (starve_pages == '0) ? 1 : int'(starve_pages);
+  endfunction
+
   function automatic int free_slot();
     for (int s = 0; s < SLOTS; s++) begin
       if (by_slot[s] == null) return s;
@@ -624,6 +629,7 @@ module tb_sched_walker;
   bit      save_pending;
   int      n_susp_req;
   int      n_preempt;
+  int      n_guard_zero;
   int      n_resume_stat;
   int      n_clear;
 
@@ -839,7 +845,7 @@ module tb_sched_walker;
           errors++;
         end else begin
           if (c.starve_on && (cycle - 1 - c.first_susp > longint'(starve_limit) + 2)
-              && c.model_pages < int'(starve_pages)) begin
+              && c.model_pages < starve_need()) begin
             $display("ERROR %0d: starved task suspended after %0d of %0d guaranteed pages", cycle,
                      c.model_pages, starve_pages, " (timer from %0d)", c.first_susp);
             errors++;
@@ -945,7 +951,7 @@ module tb_sched_walker;
       end
       foreach (by_slot[s]) begin
         if (by_slot[s] != null && by_slot[s].starve_on && !by_slot[s].rtl_suspended
-            && by_slot[s].model_pages >= int'(starve_pages)) begin
+            && by_slot[s].model_pages >= starve_need()) begin
           by_slot[s].starve_on = 1'b0;
         end
       end
@@ -1454,6 +1460,22 @@ module tb_sched_walker;
     starve_pages = 16'd16;
     flush_board();
 
+    // The same with a STARVE_PAGES of 0
+    n_guard_zero = n_guard;
+    set_knobs(80, 80, 80, 2, 20, 80, 0, 50, 80);
+    starve_limit = 32'd150;
+    starve_pages = 16'd0;
+    fork
+      for (int i = 0; i < 4; i++) long_normal(0);
+      high_stream(150, 1, 30);
+    join
+    wait_idle("starve zero");
+    check_passes("starve zero");
+    n_guard_zero = n_guard - n_guard_zero;
+    starve_limit = 32'd10000;
+    starve_pages = 16'd16;
+    flush_board();
+
     // Reset in mid-traffic, then a command in the first cycle after reset
     set_knobs(70, 60, 70, 2, 60, 70, 0);
     for (int i = 0; i < 6; i++) begin
@@ -1480,7 +1502,9 @@ module tb_sched_walker;
           n_preempt, n_resume_stat, n_marker, n_susp_req, n_resume);
       errors++;
     end
-    if (n_susp_req < 20 || n_stale < 5 || n_resume < 10 || n_guard < 1 || n_none < 1) begin
+    $display("covered: %0d guarded resumes with STARVE_PAGES = 0", n_guard_zero);
+    if (n_susp_req < 20 || n_stale < 5 || n_resume < 10 || n_guard < 1 || n_none < 1
+        || n_guard_zero < 1) begin
       $display("ERROR: too few preemption cases reached");
       errors++;
     end
