@@ -164,15 +164,17 @@ busy. The walker adds two cycles of latency.
 
 A job that ``ew_pkg::job_stale`` marks against ``cut_i`` (a job after the cut,
 or the suspend marker) is forwarded unchanged, with no line read, no fault and
-no change to the read-ahead. A ``resume`` job is treated like the first job of
-a command for the cache (every line invalid) but keeps any error the slot has
-taken. Its read-ahead starts at its own line when it is past the inline pages.
-A stale job, a stale ``cmd_last`` job included, leaves the slot's error and open
-state unchanged, so an error that the slot took before or during the suspend
-still marks the jobs emitted after the resume. A job translated in the few
-cycles before the cut is registered can still fault. Its error is kept across
-the suspend, and the scheduler ends the resumed task at once with its end job,
-which carries that error.
+no change to the read-ahead. A ``resume`` job is treated like the first job of a
+command for the cache (every line invalid) but keeps any error the slot has
+taken. Its read-ahead starts at its own line when it is past the inline pages. A
+stale job, a stale ``cmd_last`` job included, leaves the slot's error and open
+state unchanged. While a cut without ``cmd_last`` is held, an abort of its slot
+is taken even when the task's last job has already gone by, because the task
+emits more jobs after its resume. An error that the slot took before or during
+the suspend therefore marks every job emitted after the resume. A job translated
+in the few cycles before the cut is registered can still fault. Its error is
+kept across the suspend, and the scheduler ends the resumed task at once with
+its end job, which carries that error.
 
 An all-ones entry, or an error response on the line read, makes the job a
 fault: ``err`` is set to page fault (detail: the logical page) or read error
@@ -232,9 +234,11 @@ While ``cut_i.valid`` is set, a job for which ``job_stale(cut_i, job)`` holds,
 and the suspend marker, reserves no units and issues no read. Its staging page
 record still goes to the staging buffer in job order, with ``unit_count = 0``
 and the job unchanged. A stale page whose key block had already gone out keeps
-the units it reserved, and the staging buffer frees them. A stale job or the marker leaves
-the command's abort state unchanged, so an abort taken before or during the
-suspend also marks every job of the task after its resume.
+the units it reserved, and the staging buffer frees them. A stale job or the
+marker leaves the command's abort state unchanged, and an abort of the cut's
+slot is kept while a cut without ``cmd_last`` is held, even after the task's
+last job has been taken. An abort taken before or during the suspend therefore
+also marks every job of the task after its resume.
 
 Page data of a stale page is marked for drop wherever it is held. The marks take
 effect in the first cycle the cut is seen, which is never later than the cycle

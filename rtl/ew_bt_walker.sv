@@ -241,6 +241,14 @@ module ew_bt_walker
   // Command slots and faults
   // ===========================================================================
 
+  logic [SLOTS-1:0] cut_hold;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      cut_hold[s] = cut_i.valid && !cut_i.cmd_last && (cut_i.cmd == EW_CMD_W'(s));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
@@ -252,8 +260,10 @@ module ew_bt_walker
     end else begin
       abort_q <= '0;
 
+      // A suspended task takes an abort of its cut page even when its last
+      // job has already gone by, because it still has jobs to emit.
       for (int s = 0; s < SLOTS; s++) begin
-        if (open_q[s] && abort_i[s] && (err_q[s] == EW_ST_OK)) begin
+        if ((open_q[s] || cut_hold[s]) && abort_i[s] && (err_q[s] == EW_ST_OK)) begin
           err_q[s]    <= EW_ST_RDERR;
           detail_q[s] <= '0;
         end

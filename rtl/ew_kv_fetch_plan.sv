@@ -144,8 +144,17 @@ module ew_kv_fetch_plan
 
   // An abort that arrives after the command's last job was taken leaves the
   // slot clean, because the next command in that slot must issue normally.
-  // Stale jobs and the marker leave the state alone, so a suspended task keeps
-  // its abort for the jobs it emits after the resume.
+  // A suspended task is the exception, because it emits jobs after its resume.
+  // Its stale jobs and the marker leave the state alone for the same reason.
+  logic [EW_SLOTS-1:0] cut_hold;
+  logic                alloc_cut;
+
+  always_comb begin
+    for (int s = 0; s < EW_SLOTS; s++) begin
+      cut_hold[s] = cut_i.valid && !cut_i.cmd_last && (cut_i.cmd == EW_CMD_W'(s));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q    <= '0;
@@ -155,7 +164,7 @@ module ew_kv_fetch_plan
         if (alloc_take && !alloc_cut && (alloc_cmd == EW_CMD_W'(s))) begin
           open_q[s]    <= !alloc_job_q.cmd_last;
           aborted_q[s] <= alloc_aborted && !alloc_job_q.cmd_last;
-        end else if (abort_i[s] && open_q[s]) begin
+        end else if (abort_i[s] && (open_q[s] || cut_hold[s])) begin
           aborted_q[s] <= 1'b1;
         end
       end
@@ -183,8 +192,6 @@ module ew_kv_fetch_plan
   logic                 rec_ready;
   logic                 k_cand;
   logic                 k_push;
-
-  logic                 alloc_cut;
 
   // Jobs after the cut and the suspend marker issue no read
   assign alloc_cut = job_stale(cut_i, alloc_job_q) || alloc_job_q.susp;

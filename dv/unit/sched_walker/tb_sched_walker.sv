@@ -264,6 +264,7 @@ module tb_sched_walker;
     bit                rtl_suspended;
     int                suspends;
     int                resumes;
+    bit                last_out;  // its last job has left the walker
   endclass
 
   function automatic void build_expect(exp_cmd c);
@@ -630,6 +631,9 @@ module tb_sched_walker;
   int      n_susp_req;
   int      n_preempt;
   int      n_guard_zero;
+  int      susp_abort_pct;
+  int      n_susp_abort;
+  int      n_susp_abort_late;
   int      n_resume_stat;
   int      n_clear;
 
@@ -753,6 +757,7 @@ module tb_sched_walker;
         bit      stale;
         c = by_slot[wj.cmd];
         check_job(wj, wj_seen, idx, stale);
+        if (c != null && wj.cmd_last && !wj.susp) c.last_out = 1'b1;
         jobs_out++;
         last_progress = cycle;
         ent.job = wj;
@@ -890,6 +895,14 @@ module tb_sched_walker;
             c.slot_bank_idx = 2'((int'(c.slot_acc) + 1 + $urandom_range(1)) % 3);
           end
           save_delay = $urandom_range(40, 2);
+
+          // Fetch abort of the cut page while the cut is held
+          if (!k.cmd_last && abort_cmd == null && $urandom_range(99) < susp_abort_pct) begin
+            abort_cmd   = c;
+            abort_delay = 1;
+            n_susp_abort++;
+            if (c.last_out) n_susp_abort_late++;
+          end
           if (c.cut_idx + 1 < c.jobs.size()) c.resume_pass = int'(c.jobs[c.cut_idx+1].pass);
         end
       end
@@ -1226,6 +1239,17 @@ module tb_sched_walker;
     push_cmd(c, (kind == 3) ? $urandom_range(40, 2) : 0);
   endtask
 
+  // Short normal task of two to eight pages in one pass
+  task automatic short_normal();
+    ew_cmd_t c;
+    longint  base;
+    base = new_table();
+    c    = base_cmd(0, $urandom_range(8, 1), 1, longint'($urandom_range(128, 17)), base);
+    c.high = 1'b0;
+    fill_table(c);
+    push_cmd(c, 0);
+  endtask
+
   // Short high command of one to three pages
   task automatic short_high();
     ew_cmd_t c;
@@ -1295,6 +1319,9 @@ module tb_sched_walker;
     n_kept        = 0;
     n_none        = 0;
     n_guard       = 0;
+    susp_abort_pct    = 0;
+    n_susp_abort      = 0;
+    n_susp_abort_late = 0;
     n_susp_req    = 0;
     n_preempt     = 0;
     n_resume_stat = 0;
@@ -1460,6 +1487,19 @@ module tb_sched_walker;
     starve_pages = 16'd16;
     flush_board();
 
+    // Fetch aborts of the cut page while the cut is held, mostly after the
+    // task's last job has left the walker
+    set_knobs(80, 80, 80, 2, 20, 80, 0, 4, 80);
+    susp_abort_pct = 100;
+    fork
+      for (int i = 0; i < 24; i++) short_normal();
+      high_stream(60, 20, 120);
+    join
+    wait_idle("abort in suspend");
+    check_passes("abort in suspend");
+    susp_abort_pct = 0;
+    flush_board();
+
     // The same with a STARVE_PAGES of 0
     n_guard_zero = n_guard;
     set_knobs(80, 80, 80, 2, 20, 80, 0, 50, 80);
@@ -1503,8 +1543,10 @@ module tb_sched_walker;
       errors++;
     end
     $display("covered: %0d guarded resumes with STARVE_PAGES = 0", n_guard_zero);
+    $display("covered: %0d aborts in a suspend, %0d of them after the last job", n_susp_abort,
+             n_susp_abort_late);
     if (n_susp_req < 20 || n_stale < 5 || n_resume < 10 || n_guard < 1 || n_none < 1
-        || n_guard_zero < 1) begin
+        || n_guard_zero < 1 || n_susp_abort_late < 3) begin
       $display("ERROR: too few preemption cases reached");
       errors++;
     end
