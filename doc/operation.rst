@@ -89,12 +89,13 @@ A suspended task must not starve. Its timer starts at its first suspension,
 keeps running across resumes, and is cleared once the task has completed
 ``STARVE_PAGES`` pages after a resume. When the timer passes ``STARVE_LIMIT``
 cycles the task resumes ahead of the next queued high command, and it cannot be
-suspended again until it has completed ``STARVE_PAGES`` pages after that
-resume (one page when the register holds 0). A high command accepted during those pages still has its first key
-burst issued at once into a dedicated 256-byte buffer outside the staging
-slots. Its jobs follow the guaranteed pages, which keeps the slots, allocated
-in fetch order and freed in consumption order, from holding a page that cannot
-be consumed. ``STAT_PREEMPT`` counts suspends and ``STAT_RESUME`` counts resumes.
+suspended again until it has completed ``STARVE_PAGES`` pages after that resume
+(one page when the register holds 0). A high command accepted during those pages
+still has its first key burst issued at once into a dedicated 256-byte buffer
+outside the staging slots. Its jobs follow the guaranteed pages, which keeps the
+slots, allocated in fetch order and freed in consumption order, from holding a
+page that cannot be consumed. ``STAT_PREEMPT`` counts suspends and
+``STAT_RESUME`` counts resumes.
 
 2.4 Split-K partitions
 ----------------------

@@ -852,7 +852,7 @@ module tb_sched_walker;
           if (c.starve_on && (cycle - 1 - c.first_susp > longint'(starve_limit) + 2)
               && c.model_pages < starve_need()) begin
             $display("ERROR %0d: starved task suspended after %0d of %0d guaranteed pages", cycle,
-                     c.model_pages, starve_pages, " (timer from %0d)", c.first_susp);
+                     c.model_pages, starve_need(), " (timer from %0d)", c.first_susp);
             errors++;
           end
           k       = '0;
