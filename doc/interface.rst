@@ -107,7 +107,8 @@ for a high ring read error and 3 for a record write error. ``PART_DEFAULT`` is
 sampled when a descriptor is accepted. ``STARVE_LIMIT`` is 32 bits wide, and
 ``STARVE_PAGES`` and ``PART_DEFAULT`` are 16 bits wide. The two starvation
 limits are sampled by the scheduler when a suspended task's timer is compared
-and when its guaranteed pages are counted (section 2.3). Address bits 1 and 0 are ignored, and ``CTRL``,
+and when its guaranteed pages are counted (section 2.3), and a ``STARVE_PAGES``
+of 0 is taken as 1. Address bits 1 and 0 are ignored, and ``CTRL``,
 ``IRQ_ENABLE``, ``IRQ_STATUS``, ``RESUME`` and ``STAT_CTRL`` act only when byte
 strobe 0 is set. The other RW registers take the bytes whose strobes are set.
 An interrupt event wins over a W1C clear of the same bit in the same cycle. When

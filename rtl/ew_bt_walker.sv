@@ -241,6 +241,14 @@ module ew_bt_walker
   // Command slots and faults
   // ===========================================================================
 
+  logic [SLOTS-1:0] cut_hold;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      cut_hold[s] = cut_i.valid && !cut_i.cmd_last && (cut_i.cmd == EW_CMD_W'(s));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
@@ -252,8 +260,10 @@ module ew_bt_walker
     end else begin
       abort_q <= '0;
 
+      // A suspended task takes an abort of its cut page even when its last
+      // job has already gone by, because it still has jobs to emit.
       for (int s = 0; s < SLOTS; s++) begin
-        if (open_q[s] && abort_i[s] && (err_q[s] == EW_ST_OK)) begin
+        if ((open_q[s] || cut_hold[s]) && abort_i[s] && (err_q[s] == EW_ST_OK)) begin
           err_q[s]    <= EW_ST_RDERR;
           detail_q[s] <= '0;
         end
@@ -265,7 +275,9 @@ module ew_bt_walker
         abort_q[head_slot]  <= 1'b1;
       end
 
-      if (head_go && head_q.cmd_last) begin
+      // A stale last job leaves the slot open. The task's error must survive
+      // the suspend, because its resumed jobs are marked with it.
+      if (head_go && head_q.cmd_last && !head_stale) begin
         open_q[head_slot]   <= 1'b0;
         err_q[head_slot]    <= EW_ST_OK;
         detail_q[head_slot] <= '0;
@@ -471,6 +483,27 @@ module ew_bt_walker
     (head_go && head_stale) |-> !head_fault);
   a_stale_no_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (head_valid_q && head_stale) |-> !head_wants);
+
+  // A stale job leaves its slot's state as it was
+  logic                stale_went_q;
+  logic [EW_CMD_W-1:0] stale_slot_q;
+  logic                stale_open_q;
+  ew_status_e          stale_err_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_went_q <= 1'b0;
+    end else begin
+      stale_went_q <= head_go && head_stale && !abort_i[head_slot];
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    stale_slot_q <= head_slot;
+    stale_open_q <= open_q[head_slot];
+    stale_err_q  <= err_q[head_slot];
+  end
+  a_stale_keeps_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stale_went_q |-> (open_q[stale_slot_q] == stale_open_q)
+                     && (err_q[stale_slot_q] == stale_err_q));
   a_marker_untouched : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (head_go && head_q.susp) |-> (head_out == head_q));
   a_abort_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)

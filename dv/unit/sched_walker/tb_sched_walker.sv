@@ -264,6 +264,7 @@ module tb_sched_walker;
     bit                rtl_suspended;
     int                suspends;
     int                resumes;
+    bit                last_out;  // its last job has left the walker
   endclass
 
   function automatic void build_expect(exp_cmd c);
@@ -393,6 +394,11 @@ module tb_sched_walker;
   ew_hoist_t hoist_exp_q[    $];
 
   // A slot is reused only once its last pass request has been taken too
+  // A STARVE_PAGES of 0 guarantees one page
+  function automatic int starve_need();
+    return (starve_pages == '0) ? 1 : int'(starve_pages);
+  endfunction
+
   function automatic int free_slot();
     for (int s = 0; s < SLOTS; s++) begin
       if (by_slot[s] == null) return s;
@@ -624,6 +630,10 @@ module tb_sched_walker;
   bit      save_pending;
   int      n_susp_req;
   int      n_preempt;
+  int      n_guard_zero;
+  int      susp_abort_pct;
+  int      n_susp_abort;
+  int      n_susp_abort_late;
   int      n_resume_stat;
   int      n_clear;
 
@@ -747,6 +757,7 @@ module tb_sched_walker;
         bit      stale;
         c = by_slot[wj.cmd];
         check_job(wj, wj_seen, idx, stale);
+        if (c != null && wj.cmd_last && !wj.susp) c.last_out = 1'b1;
         jobs_out++;
         last_progress = cycle;
         ent.job = wj;
@@ -839,9 +850,9 @@ module tb_sched_walker;
           errors++;
         end else begin
           if (c.starve_on && (cycle - 1 - c.first_susp > longint'(starve_limit) + 2)
-              && c.model_pages < int'(starve_pages)) begin
+              && c.model_pages < starve_need()) begin
             $display("ERROR %0d: starved task suspended after %0d of %0d guaranteed pages", cycle,
-                     c.model_pages, starve_pages, " (timer from %0d)", c.first_susp);
+                     c.model_pages, starve_need(), " (timer from %0d)", c.first_susp);
             errors++;
           end
           k       = '0;
@@ -884,6 +895,14 @@ module tb_sched_walker;
             c.slot_bank_idx = 2'((int'(c.slot_acc) + 1 + $urandom_range(1)) % 3);
           end
           save_delay = $urandom_range(40, 2);
+
+          // Fetch abort of the cut page while the cut is held
+          if (!k.cmd_last && abort_cmd == null && $urandom_range(99) < susp_abort_pct) begin
+            abort_cmd   = c;
+            abort_delay = 1;
+            n_susp_abort++;
+            if (c.last_out) n_susp_abort_late++;
+          end
           if (c.cut_idx + 1 < c.jobs.size()) c.resume_pass = int'(c.jobs[c.cut_idx+1].pass);
         end
       end
@@ -945,7 +964,7 @@ module tb_sched_walker;
       end
       foreach (by_slot[s]) begin
         if (by_slot[s] != null && by_slot[s].starve_on && !by_slot[s].rtl_suspended
-            && by_slot[s].model_pages >= int'(starve_pages)) begin
+            && by_slot[s].model_pages >= starve_need()) begin
           by_slot[s].starve_on = 1'b0;
         end
       end
@@ -1220,6 +1239,17 @@ module tb_sched_walker;
     push_cmd(c, (kind == 3) ? $urandom_range(40, 2) : 0);
   endtask
 
+  // Short normal task of two to eight pages in one pass
+  task automatic short_normal();
+    ew_cmd_t c;
+    longint  base;
+    base = new_table();
+    c    = base_cmd(0, $urandom_range(8, 1), 1, longint'($urandom_range(128, 17)), base);
+    c.high = 1'b0;
+    fill_table(c);
+    push_cmd(c, 0);
+  endtask
+
   // Short high command of one to three pages
   task automatic short_high();
     ew_cmd_t c;
@@ -1289,6 +1319,9 @@ module tb_sched_walker;
     n_kept        = 0;
     n_none        = 0;
     n_guard       = 0;
+    susp_abort_pct    = 0;
+    n_susp_abort      = 0;
+    n_susp_abort_late = 0;
     n_susp_req    = 0;
     n_preempt     = 0;
     n_resume_stat = 0;
@@ -1454,6 +1487,35 @@ module tb_sched_walker;
     starve_pages = 16'd16;
     flush_board();
 
+    // Fetch aborts of the cut page while the cut is held, mostly after the
+    // task's last job has left the walker
+    set_knobs(80, 80, 80, 2, 20, 80, 0, 4, 80);
+    susp_abort_pct = 100;
+    fork
+      for (int i = 0; i < 24; i++) short_normal();
+      high_stream(60, 20, 120);
+    join
+    wait_idle("abort in suspend");
+    check_passes("abort in suspend");
+    susp_abort_pct = 0;
+    flush_board();
+
+    // The same with a STARVE_PAGES of 0
+    n_guard_zero = n_guard;
+    set_knobs(80, 80, 80, 2, 20, 80, 0, 50, 80);
+    starve_limit = 32'd150;
+    starve_pages = 16'd0;
+    fork
+      for (int i = 0; i < 4; i++) long_normal(0);
+      high_stream(150, 1, 30);
+    join
+    wait_idle("starve zero");
+    check_passes("starve zero");
+    n_guard_zero = n_guard - n_guard_zero;
+    starve_limit = 32'd10000;
+    starve_pages = 16'd16;
+    flush_board();
+
     // Reset in mid-traffic, then a command in the first cycle after reset
     set_knobs(70, 60, 70, 2, 60, 70, 0);
     for (int i = 0; i < 6; i++) begin
@@ -1480,7 +1542,11 @@ module tb_sched_walker;
           n_preempt, n_resume_stat, n_marker, n_susp_req, n_resume);
       errors++;
     end
-    if (n_susp_req < 20 || n_stale < 5 || n_resume < 10 || n_guard < 1 || n_none < 1) begin
+    $display("covered: %0d guarded resumes with STARVE_PAGES = 0", n_guard_zero);
+    $display("covered: %0d aborts in a suspend, %0d of them after the last job", n_susp_abort,
+             n_susp_abort_late);
+    if (n_susp_req < 20 || n_stale < 5 || n_resume < 10 || n_guard < 1 || n_none < 1
+        || n_guard_zero < 1 || n_susp_abort_late < 3) begin
       $display("ERROR: too few preemption cases reached");
       errors++;
     end
