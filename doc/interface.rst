@@ -184,7 +184,8 @@ status 0 are counted only by class. ``STAT_DONE`` is therefore the sum of
 ``STAT_CPL_NORMAL`` and ``STAT_CPL_HIGH`` over the same interval.
 ``STAT_PREEMPT`` counts the suspend requests of the scheduler, one per high
 command that finds a running normal task, and ``STAT_RESUME`` counts the
-resumes, so the two are equal whenever no task is suspended. The append writer
+resumes. A suspend whose cut falls on the task's last page needs no resume, so
+with no task suspended ``STAT_PREEMPT`` is at least ``STAT_RESUME``. The append writer
 is not built, so ``STAT_SAT_ELEMS`` stays 0. The byte counters count
 every beat whatever its response, strobes or later use, including beats of
 reads that are discarded and the 64-byte beat of each completion record. A key
