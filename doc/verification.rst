@@ -97,6 +97,7 @@ test                     what it checks
                          backpressure, writes while busy, ring halt and resume, ``BUILD`` and the
                          descriptors it refuses, a read and a write in the first cycle after reset, and
                          the statistics against the testbench's own port counts across snapshots
+                         (``STAT_PREEMPT`` and ``STAT_RESUME`` only as the bounds of section 8.7)
 ``top_fp8_*``            FP8 at D = 64, 128 and 256, G and T mixes, one-token context, one-token tail page,
                          window starting mid-page, causal and tree masks, NaN codes on seen and masked
                          tokens, zero, subnormal, negative and nonfinite scales, 448, scale and block
@@ -226,6 +227,15 @@ test                           what it checks
                                2,500 and ``STARVE_PAGES`` 4
 ``top_preempt_random*``        normal and high commands of drawn shapes and partitions at drawn times,
                                drawn starvation limits, 25% backpressure and out-of-order returns
+                               (seeds 1 to 4)
+``top_preempt_free_order``     a high command accepted before any value of the task lands, with its own
+                               values held, then a second one accepted as the task resumes and before
+                               any value of its first page lands
+``top_preempt_replay_idle``    high commands accepted with the staging ring empty, alone and zero to
+                               two cycles after a normal command completes
+``top_preempt_key_slot``       the task cut before any value lands by a long high command with three
+                               more queued, ``STARVE_LIMIT`` 600 and ``STARVE_PAGES`` 1
+``top_preempt_back_to_back``   two high commands in one doorbell while a task streams
 =============================  ==========================================================================
 
 The memory model can hold the bursts of an address range until the test
@@ -235,30 +245,82 @@ bursts late through the added latency. The preemption tests use these hooks to p
 suspend point. A test holds the value bursts of page n from a chosen burst on,
 waits until the bursts before them (and, where the two arrays must be on
 different pages, the keys of page n + 1) have landed, and only then releases
-the read of the high descriptor, which is accepted a cycle later. The task is
-then cut at page n when at least one token of it has landed, and at page n - 1
-otherwise.
+the read of the high descriptor, which is accepted a cycle later. When no
+token of page n has landed, the task is cut at page n - 1 (or has nothing
+accumulated when n is its first page), and the test checks that. When a token
+has landed, the cut is page n only if the output array has started it, which
+also needs every key of page n scored and page n - 1 finished. The ports show
+when bursts land but not when the score array and the softmax unit are done
+with them, and section 2.3 gives no latency for that, so the test accepts a
+cut at page n or n - 1 there. It takes the cut from the page the task resumes
+at, prints a line when that is n - 1, and applies the checks below to that
+cut.
 
 Every preemption test compares each command's outputs, LSE and completion
 record bit for bit with the model of an uninterrupted run, and checks the
 following at the ports:
 
-* Every high command's first key read, the AR of the first 256 bytes of its
-  first inline page's key block, comes within 96 cycles of its descriptor's
-  last R beat, except under backpressure. ``STAT_HIGH_LAT_MAX`` must equal the
+* The first key read of every high command with no other high command running
+  or queued at its acceptance, the AR of the first 256 bytes of its first
+  inline page's key block, comes within 96 cycles of its descriptor's last R
+  beat, except under backpressure. A high command is taken to be running
+  until its completion record is written. The latency of a command accepted
+  behind another one is printed and not checked, because section 2.3 bounds
+  only the first. ``STAT_HIGH_LAT_MAX`` must equal the
   worst latency to the first key burst of any page, which section 3.2.1
   defines and which is the same burst once the first inline burst issues
   first.
-* From 64 cycles after the acceptance (the scheduler takes the descriptor a few
-  cycles after it lands) until the high command's last key burst, the task
-  issues no key burst, and no value burst of a page after the suspend point.
-* The task's first key burst after that is of the page after the
-  suspend point, or of its first page when nothing of it had been accumulated.
+* On each read port, from 64 cycles after the acceptance (the scheduler takes
+  the descriptor a few cycles after it lands) until the high command's last
+  key burst on that port, the task issues no key burst, and no value burst of
+  a page after the cut. The window is taken per port because the resumed reads
+  follow the high command's reads in job order on each port only, and a
+  resumed task's first bursts on one port can issue before the high command's
+  last bursts on the other. A port on which the high command issued no key
+  burst ends its window at the high command's first key burst.
+* The task's first key burst after its port's window is of the page after the
+  cut, or of its first page when nothing of it had been accumulated.
 * ``STAT_PREEMPT`` and ``STAT_RESUME`` equal the number of suspensions. A task
   cut at its last page has nothing to resume, and section 2.3 does not say
   whether that counts a resume, so either count is accepted there. Where the
   count depends on timing (starvation and random tests), ``STAT_PREEMPT`` must
-  reach a floor and ``STAT_RESUME`` must not exceed it.
+  reach a floor and ``STAT_RESUME`` must not exceed it. A command that has
+  already failed is not suspended, so ``top_preempt_errors`` checks the counts
+  case by case. A read error whose response landed more than 64 cycles before
+  the acceptance gives no suspension, one that landed after it gives one, and
+  one in between gives either. The page fault inside the read-ahead may give
+  either, because the ports do not show when the walker reaches the faulting
+  page. Each case must add as many resumes as suspensions.
+
+``top_csr_stats`` sends high commands while normal commands run, so the number
+of suspensions depends on timing. It checks that ``STAT_PREEMPT`` does not
+exceed the number of high commands accepted while a normal command was in
+flight (accepted and its completion record not yet written), and that
+``STAT_RESUME`` does not exceed ``STAT_PREEMPT``. A starvation resume can add
+a cut beyond that bound, but the traffic never waits the reset
+``STARVE_LIMIT`` behind high commands.
+
+The counterexamples of the preemption Murphi model (section 3 of the fetch
+protocol models) are covered by the tests in the table below. The ports do not
+show which internal order was taken, so each test places the sequence and
+checks the outputs bit for bit with the port checks above.
+
+==============================  ===============================================================
+counterexample                  test
+==============================  ===============================================================
+value block order               not reproducible, because every configured size holds two of
+                                the largest blocks per side
+stale reads after an abort      ``top_preempt_errors`` (read error on a refetched key burst)
+stale reads after a preemption  ``top_preempt_stale_late``
+ring order of stale frees       ``top_preempt_free_order``
+replay of the first-key buffer  ``top_preempt_replay_idle``
+first key outside the ring      ``top_preempt_key_slot`` and ``top_preempt_starve_window``
+one buffered request            ``top_preempt_back_to_back`` and the second command of
+                                ``top_preempt_restore``
+kept cut                        ``top_preempt_restore`` and ``top_preempt_spaced``
+a page dropped more than once   ``top_preempt_starve_window``, ``top_preempt_key_slot`` and
+                                ``top_preempt_starve_stream``
+==============================  ===============================================================
 
 Section 2.3 gives no cycle bound for the completion of a task behind a stream
 of high commands, so the starvation tests check its ordering rule as seen at

@@ -622,6 +622,41 @@ class ew_tb_csr_tests extends ew_tb_tests;
     end
   endfunction
 
+  // High commands arriving while a normal command runs suspend it, which the
+  // ports show only as a bound. Every suspension takes a high command accepted
+  // while a normal command was in flight, and a suspended task resumes unless
+  // it was cut at its last page, where either count is accepted. A starvation
+  // resume can add a cut, but the traffic here never waits the reset
+  // STARVE_LIMIT of 10,000 cycles behind high commands.
+  function void check_preempt(stats_t sum, tally_t from, tally_t to);
+    int unsigned overlapping = 0;
+    foreach (env.sb.finished[i]) begin
+      ew_tb_cmd h = env.sb.finished[i];
+      if (!h.high || !h.accepted || h.accept_cycle < from.cycle || h.accept_cycle >= to.cycle) begin
+        continue;
+      end
+      foreach (env.sb.finished[k]) begin
+        ew_tb_cmd n = env.sb.finished[k];
+        if (!n.high && n.accepted && n.accept_cycle < h.accept_cycle &&
+            n.record_aw_cycle > h.accept_cycle) begin
+          overlapping++;
+          break;
+        end
+      end
+    end
+    $display("test: STAT_PREEMPT %0d STAT_RESUME %0d, %0d high commands accepted while a normal one ran",
+             sum[EW_STAT_PREEMPT], sum[EW_STAT_RESUME], overlapping);
+    if (sum[EW_STAT_PREEMPT] > longint'(overlapping)) begin
+      $display("ERROR test: STAT_PREEMPT %0d is above %0d", sum[EW_STAT_PREEMPT], overlapping);
+      stat_errors++;
+    end
+    if (sum[EW_STAT_RESUME] > sum[EW_STAT_PREEMPT]) begin
+      $display("ERROR test: STAT_RESUME %0d is above STAT_PREEMPT %0d", sum[EW_STAT_RESUME],
+               sum[EW_STAT_PREEMPT]);
+      stat_errors++;
+    end
+  endfunction
+
   // Counters summed over the copies against the testbench over [from, to)
   function void compare(stats_t sum, longint unsigned busy, tally_t from, tally_t to,
                         longint unsigned latency_max, longint unsigned latency_want);
@@ -639,8 +674,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
                  to.status_records[EW_ST_RDERR] - from.status_records[EW_ST_RDERR]);
     expect_count("STAT_ERR_WRERR", sum[EW_STAT_ERR_WRERR],
                  to.status_records[EW_ST_WRERR] - from.status_records[EW_ST_WRERR]);
-    expect_count("STAT_PREEMPT", sum[EW_STAT_PREEMPT], 0);
-    expect_count("STAT_RESUME", sum[EW_STAT_RESUME], 0);
+    check_preempt(sum, from, to);
     expect_count("STAT_RD0_KV_BURSTS", sum[EW_STAT_RD0_KV_BURSTS],
                  to.kv_bursts[0] - from.kv_bursts[0]);
     expect_count("STAT_RD1_KV_BURSTS", sum[EW_STAT_RD1_KV_BURSTS],

@@ -40,12 +40,15 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   localparam int unsigned SPACED_LIMIT = 2500;
   localparam int unsigned SPACED_PAGES = 4;
   localparam int unsigned SPACED_HIGHS = 10;
+  localparam int unsigned KEY_SLOT_LIMIT = 600;
+  localparam int unsigned KEY_SLOT_PAGES = 1;
 
   typedef struct {
     longint unsigned cycle;
     int              page;
     bit              key;
     int unsigned     offset;
+    int unsigned     port;
   } kv_ar_t;
 
   typedef struct {
@@ -59,6 +62,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   ew_tb_cmd    normals       [$];
   int unsigned check_errors;
   bit          bound_checked;
+  bit          cut_may_lag;
+  int unsigned lagged;
+  stats_t      case_base;
 
   function new(ew_tb_env environment);
     super.new(environment);
@@ -91,6 +97,10 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       "preempt_starve_window": t_starve_window();
       "preempt_spaced":        t_spaced();
       "preempt_random":        t_preempt_random();
+      "preempt_free_order":    t_free_order();
+      "preempt_replay_idle":   t_replay_idle();
+      "preempt_key_slot":      t_key_slot();
+      "preempt_back_to_back":  t_back_to_back();
       default:                 $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -120,7 +130,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
         if (page >= 0) begin
           list.push_back(
               '{cycle: x.cycle, page: page, key: k == 0,
-              offset: int'((x.addr - ((k == 0) ? c.key_block(page) : c.value_block(page))) >> 8)});
+              offset: int'((x.addr - ((k == 0) ? c.key_block(page) : c.value_block(page))) >> 8),
+              port: port});
         end
       end
     end
@@ -276,7 +287,20 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     return -1;
   endfunction
 
-  // Every high command against the bound, and the worst against STAT_HIGH_LAT_MAX
+  // Another high command accepted before this one and not yet completed at
+  // its acceptance. The first key read of such a command has no bound.
+  function bit high_ahead(ew_tb_cmd c);
+    foreach (highs[i]) begin
+      if (highs[i] != c && highs[i].accepted && highs[i].accept_cycle < c.accept_cycle &&
+          (highs[i].record_aw_cycle == 0 || highs[i].record_aw_cycle > c.accept_cycle)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Every high command with no other high command ahead against the bound,
+  // and the worst of all against STAT_HIGH_LAT_MAX
   task check_latency(string label, bit bound);
     stats_t          stats;
     longint unsigned worst = 0;
@@ -286,6 +310,11 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       longint any = any_key_latency(highs[i]);
       if (any > 0 && $unsigned(any) > worst_any) worst_any = $unsigned(any);
       if (cycles < 0) continue;
+      if (high_ahead(highs[i])) begin
+        $display("test: high tag %0d first key read %0d cycles after acceptance, behind another high command",
+                 highs[i].tag, cycles);
+        continue;
+      end
       $display("test: high tag %0d first key read %0d cycles after acceptance", highs[i].tag,
                cycles);
       if ($unsigned(cycles) > worst) worst = $unsigned(cycles);
@@ -349,45 +378,85 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     return last;
   endfunction
 
-  // While the high command streams, the suspended task issues no key burst
-  // and no value burst past the suspend point, and it resumes at resume_page
-  function void check_suspend(ew_tb_cmd n, ew_tb_cmd h, int cut, int resume_page);
-    kv_ar_t          list                              [$];
-    longint unsigned from = h.accept_cycle + CUT_SLACK;
-    longint unsigned streams_to = last_key_ar(h);
-    int              next = -1;
-    int              stray = 0;
-    kv_reads(n, list);
+  // Last key burst of a high command on each read port. A port on which it
+  // issued no key burst takes its first key burst on the other port.
+  function void high_key_ends(ew_tb_cmd h, output longint unsigned ends[2]);
+    kv_ar_t          list [$];
+    longint unsigned first = 0;
+    ends = '{0, 0};
+    kv_reads(h, list);
     foreach (list[i]) begin
-      if (list[i].cycle <= from) continue;
-      if (list[i].cycle <= streams_to) begin
-        if (list[i].key || (cut >= 0 && list[i].page > cut)) begin
-          if (stray < 4) begin
-            string kind = "value";
-            if (list[i].key) kind = "key";
-            error($sformatf(
-                  "tag %0d %s burst %0d of page %0d at cycle %0d while high tag %0d streams",
-                  n.tag,
-                  kind,
-                  list[i].offset,
-                  list[i].page,
-                  list[i].cycle,
-                  h.tag
-                  ));
-          end
-          stray++;
-        end
-      end else if (list[i].key && next < 0) begin
+      if (!list[i].key) continue;
+      if (first == 0) first = list[i].cycle;
+      ends[list[i].port] = list[i].cycle;
+    end
+    foreach (ends[p]) if (ends[p] == 0) ends[p] = first;
+  endfunction
+
+  // While the high command streams, the suspended task issues no key burst
+  // and no value burst past its cut on either port. Each port's window ends
+  // at the high command's last key burst on that port, because the resumed
+  // reads follow the high reads in job order per port only. With may_lag the
+  // task may also resume one page before resume_page, and the resumed reads
+  // then fix the cut. Returns the page it resumed at, -1 when none.
+  function int check_suspend(ew_tb_cmd n, ew_tb_cmd h, int cut, int resume_page,
+                             bit may_lag = 1'b0);
+    kv_ar_t          list      [$];
+    longint unsigned from = h.accept_cycle + CUT_SLACK;
+    longint unsigned streams_to[2];
+    int              next = -1;
+    int              actual = cut;
+    int              stray = 0;
+    high_key_ends(h, streams_to);
+    kv_reads(n, list);
+
+    // Resume point
+    foreach (list[i]) begin
+      if (list[i].key && list[i].cycle > from && list[i].cycle > streams_to[list[i].port]) begin
         next = list[i].page;
-        if (resume_page >= 0 && next != resume_page) begin
-          error($sformatf("tag %0d resumes at page %0d, expected page %0d", n.tag, next, resume_page
+        break;
+      end
+    end
+    if (resume_page >= 0) begin
+      if (next < 0) begin
+        error($sformatf("tag %0d never resumed", n.tag));
+      end else if (next != resume_page && !(may_lag && next == resume_page - 1)) begin
+        error($sformatf("tag %0d resumes at page %0d, expected page %0d", n.tag, next, resume_page
+              ));
+      end
+    end
+    if (may_lag && next >= 0) actual = next - 1;
+    if (may_lag && next >= 0 && next != resume_page) begin
+      $display("test: tag %0d cut at page %0d, one page before the page inferred from the ports",
+               n.tag, actual);
+      lagged++;
+    end
+
+    // Stray reads
+    foreach (list[i]) begin
+      if (list[i].cycle <= from || list[i].cycle > streams_to[list[i].port]) continue;
+      if (list[i].key || (cut >= 0 && list[i].page > actual)) begin
+        if (stray < 4) begin
+          string kind = "value";
+          if (list[i].key) kind = "key";
+          error($sformatf(
+                "tag %0d %s burst %0d of page %0d on port %0d at cycle %0d while high tag %0d streams",
+                n.tag,
+                kind,
+                list[i].offset,
+                list[i].page,
+                list[i].port,
+                list[i].cycle,
+                h.tag
                 ));
         end
+        stray++;
       end
     end
     if (stray != 0) error($sformatf("%0d reads of the suspended task in all", stray));
-    if (next < 0 && resume_page >= 0) error($sformatf("tag %0d never resumed", n.tag));
-    $display("test: tag %0d suspended for high tag %0d, resumed at page %0d", n.tag, h.tag, next);
+    $display("test: tag %0d suspended for high tag %0d, high keys end at cycles %0d and %0d, resumed at page %0d",
+             n.tag, h.tag, streams_to[0], streams_to[1], next);
+    return next;
   endfunction
 
   // Runs of the normal command's page reads, split at pauses longer than GAP_MIN
@@ -547,7 +616,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     env.wait_all(3_000_000);
     check_latency(label, 1'b1);
     bound_checked = 1'b1;
-    check_suspend(n, h, -1, -1);
+    void'(check_suspend(n, h, -1, -1));
     check_counts(1, 1);
     end_test();
   endtask
@@ -583,9 +652,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     end else begin
       env.wait_cycles(SETTLE);
     end
+    // A landed token of the held page puts the cut there, but the ports do
+    // not show when the output array starts it, so the cut may lag one page
     cut = (256 * split >= n.block_bytes / EW_TOKENS) ? int'(page) : int'(page) - 1;
-    $display("test: tag %0d held at value burst %0d of page %0d in pass %0d, cut at page %0d",
-             n.tag, split, page, pass, cut);
+    cut_may_lag = (cut == int'(page));
+    $display("test: tag %0d held at value burst %0d of page %0d in pass %0d, cut at page %0d%s",
+             n.tag, split, page, pass, cut, cut_may_lag ? " or the page before" : "");
 
     release_high(dhold, h);
     env.wait_cycles(SETTLE);
@@ -596,10 +668,14 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
                   int unsigned pass, bit ahead);
     int cut;
     int resume;
+    int next;
     preempt_at(n, h, page, split, pass, ahead, cut);
     env.wait_all();
     resume = (cut + 1 <= int'(n.last_page)) ? cut + 1 : -1;
-    check_suspend(n, h, cut, resume);
+    next   = check_suspend(n, h, cut, resume, cut_may_lag);
+    if (resume < 0 && next >= 0 && !(cut_may_lag && next == cut)) begin
+      error($sformatf("tag %0d cut at its last page resumed at page %0d", n.tag, next));
+    end
   endtask
 
   // Mid-page with the next page's keys landed, between pages, first page, last page
@@ -648,7 +724,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       end
       preempt_at(n, h, 3 + 2 * i, 2 * i, 0, i == 1, cut);
       env.wait_all();
-      check_suspend(n, h, cut, cut + 1);
+      void'(check_suspend(n, h, cut, cut + 1, cut_may_lag));
     end
     check_latency("", 1'b0);
     bound_checked = 1'b1;
@@ -724,8 +800,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       end
       release_high(hold, h2);
       env.wait_all();
-      check_suspend(n, h1, cut, cut + 1);
-      check_suspend(n, h2, -1, cut + 1);
+      void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
+      void'(check_suspend(n, h2, -1, cut + 1, cut_may_lag));
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
@@ -779,7 +855,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       env.mem.release_hold(khold);
       env.mem.release_hold(vhold);
       env.wait_all();
-      check_suspend(n, h, -1, int'(n.first_page));
+      void'(check_suspend(n, h, -1, int'(n.first_page)));
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
@@ -791,6 +867,48 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // Errors and reset
   // ===========================================================================
 
+  // First error response on a command's page reads, 0 when none
+  function longint unsigned error_cycle(ew_tb_cmd c);
+    longint unsigned best = 0;
+    foreach (env.rd[p]) begin
+      foreach (env.rd[p].done_log[i]) begin
+        ew_tb_axi_rd::xfer_t x = env.rd[p].done_log[i];
+        if (x.resp != 0 && (c.page_of(x.addr, x.len, 1'b1) >= 0 || c.page_of(x.addr, x.len, 1'b0) >= 0) &&
+            (best == 0 || x.cycle < best)) begin
+          best = x.cycle;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // A command whose error response landed before the high command's
+  // acceptance had already failed and is not suspended. Within CUT_SLACK
+  // cycles before the acceptance either count is accepted.
+  function int suspends_expected(ew_tb_cmd n, ew_tb_cmd h);
+    longint unsigned at = error_cycle(n);
+    if (at == 0 || at >= h.accept_cycle) return 1;
+    if (at + CUT_SLACK < h.accept_cycle) return 0;
+    return -1;
+  endfunction
+
+  // Suspensions and resumes one case added, against want (-1 for either)
+  task case_counts(int want, string what);
+    stats_t          after;
+    longint unsigned preempt;
+    longint unsigned resume;
+    snapshot(1'b0, after);
+    preempt = after[EW_STAT_PREEMPT] - case_base[EW_STAT_PREEMPT];
+    resume  = after[EW_STAT_RESUME] - case_base[EW_STAT_RESUME];
+    $display("test: %s: %0d suspended, %0d resumed, expected %s", what, preempt, resume,
+             (want < 0) ? "0 or 1" : $sformatf("%0d", want));
+    if ((want >= 0 && preempt != longint'(want)) || (want < 0 && preempt > 1)) begin
+      error($sformatf("%s: STAT_PREEMPT rose by %0d", what, preempt));
+    end
+    if (resume != preempt) error($sformatf("%s: STAT_RESUME rose by %0d", what, resume));
+    case_base = after;
+  endtask
+
   task t_errors();
     ew_tb_cmd        n;
     ew_tb_cmd        h;
@@ -800,35 +918,44 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
 
     env.set_latency(200, 100);
     setup(0, 1'b0, 4, 4, 2);
+    snapshot(1'b0, case_base);
 
     // Page fault far past the suspend point, seen after the resume
     n = cmd(8, 1, 1, 640);
     n.fault_lpage = 30;
     env.build(n);
     phase_case(n, make(1'b0, 4, 1, 1, 100), 5, 2, 0, 1'b1);
+    case_counts(1, "fault past the suspend point");
 
-    // Page fault two pages past the suspend point, inside the read-ahead
+    // Page fault two pages past the suspend point, inside the read-ahead. The
+    // ports do not show whether the walker had reached the fault at the
+    // acceptance, so either count is accepted.
     n = cmd(4, 1, 1, 640);
     n.fault_lpage = 7;
     env.build(n);
     preempt_at(n, make(1'b0, 4, 1, 0, 60), 5, 2, 0, 1'b1, cut);
     env.wait_all();
+    case_counts(-1, "fault inside the read-ahead");
 
     // Read error on a key burst of a page fetched before the cut and again after
     n = make(1'b0, 8, 1, 1, 640);
+    h = make(1'b0, 4, 1, 1, 100);
     a = n.key_block(7) + 256;
     env.mem.add_read_error(a, a + 256, EW_RESP_SLVERR);
     hold = env.mem.add_hold(a, a + 256);
-    preempt_at(n, make(1'b0, 4, 1, 1, 100), 5, 2, 0, 1'b1, cut);
+    preempt_at(n, h, 5, 2, 0, 1'b1, cut);
     env.mem.release_hold(hold);
     env.wait_all();
+    case_counts(suspends_expected(n, h), "read error on a refetched key burst");
 
     // DECERR on the value block of the first page after the cut
     n = make(1'b0, 2, 1, 2, 400);
+    h = make(1'b0, 8, 1, 0, 50);
     a = n.value_block(5);
     env.mem.add_read_error(a, a + 256, EW_RESP_DECERR);
-    preempt_at(n, make(1'b0, 8, 1, 0, 50), 4, 1, 0, 1'b1, cut);
+    preempt_at(n, h, 4, 1, 0, 1'b1, cut);
     env.wait_all();
+    case_counts(suspends_expected(n, h), "read error after the cut");
 
     // An error response on the stale copy only, which must be dropped
     n = make(1'b0, 8, 1, 1, 640);
@@ -842,7 +969,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     end
     env.mem.release_hold(hold);
     env.wait_all();
-    check_suspend(n, h, cut, cut + 1);
+    void'(check_suspend(n, h, cut, cut + 1, cut_may_lag));
+    case_counts(1, "error on the stale copy");
 
     // Error on the high command while a task is suspended
     n = make(1'b0, 8, 1, 1, 500);
@@ -850,6 +978,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     a = h.value_block(4);
     env.mem.add_read_error(a, a + 256, EW_RESP_SLVERR);
     phase_case(n, h, 4, 2, 0, 1'b1);
+    case_counts(1, "error on the high command");
 
     foreach (normals[i]) begin
       $display("test: tag %0d status %0d detail %h", normals[i].tag, normals[i].status(),
@@ -857,7 +986,6 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
-    check_counts(6, 6);
     end_test();
   endtask
 
@@ -994,7 +1122,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     end
     release_high(hold, h3);
     env.wait_all();
-    check_suspend(n, h1, cut, cut + 1);
+    void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
 
     // Every page read of the guaranteed pages comes before the high commands'
     // page reads, other than their first key burst
@@ -1080,11 +1208,183 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       h = next;
     end
     env.wait_all();
-    check_suspend(n, highs[0], cut, cut + 1);
+    void'(check_suspend(n, highs[0], cut, cut + 1, cut_may_lag));
     check_starvation(n, SPACED_LIMIT, SPACED_PAGES);
     check_latency("", 1'b1);
     bound_checked = 1'b1;
     check_counts(2, 0, 1'b0);
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Model counterexamples
+  // ===========================================================================
+
+  // Waits until the task issues a key burst after the high command's last one
+  task wait_resumed(ew_tb_cmd n, ew_tb_cmd h);
+    kv_ar_t          list   [$];
+    longint unsigned after = 0;
+    longint unsigned begun = env.now();
+    bit              resumed = 1'b0;
+    while (!resumed) begin
+      env.wait_cycles(8);
+      if (after == 0) after = keys_issued(h);
+      if (after != 0) begin
+        kv_reads(n, list);
+        foreach (list[i]) if (list[i].key && list[i].cycle > after) resumed = 1'b1;
+      end
+      if (env.now() - begun > WAIT_LIMIT / 4 || n.record_aw_cycle != 0) begin
+        error($sformatf("tag %0d did not resume after high tag %0d", n.tag, h.tag));
+        return;
+      end
+    end
+  endtask
+
+  // Ring order of stale frees. The first high command is accepted before any
+  // value of the task lands and its own values are held, so it keeps its
+  // staging units. The task resumes behind it and is cut again, before any
+  // value of its first page, by a second high command, whose page must not be
+  // given the units the first one still holds.
+  task t_free_order();
+    ew_tb_cmd        n;
+    ew_tb_cmd        h1;
+    ew_tb_cmd        h2;
+    int              vhold;
+    int              h1hold;
+    int              dhold;
+    longint unsigned vb;
+    longint unsigned hb;
+
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    for (int round = 0; round < 2; round++) begin
+      n  = make(1'b0, 8, 1, 1 + round, 320);
+      h1 = make(1'b0, 4, 1, 1, 16 + 48 * round);
+      h2 = make(1'b0, 8, 1, round, 60);
+      vb = n.value_block(n.first_page);
+      hb = h1.value_block(h1.first_page);
+      vhold  = env.mem.add_hold(vb, vb + 64'(n.block_bytes));
+      h1hold = env.mem.add_hold(hb, hb + 64'(h1.block_bytes));
+      submit_normal(n);
+      submit_held_high(h1, dhold);
+      wait_ar(n.key_block(n.first_page), 0, "first key burst of the normal command");
+      release_high(dhold, h1);
+      submit_held_high(h2, dhold);
+      wait_resumed(n, h1);
+      release_high(dhold, h2);
+      env.wait_cycles(SETTLE);
+      env.mem.release_hold(h1hold);
+      env.wait_cycles(SETTLE);
+      env.mem.release_hold(vhold);
+      env.wait_all();
+      void'(check_suspend(n, h1, -1, int'(n.first_page)));
+      void'(check_suspend(n, h2, -1, int'(n.first_page)));
+    end
+    check_latency("", 1'b1);
+    bound_checked = 1'b1;
+    check_counts(4, 4);
+    end_test();
+  endtask
+
+  // Replay of the first-key buffer. A high command accepted while the staging
+  // ring is empty, alone and right behind a normal command that has just
+  // completed, can land its first key before its page job reaches the fetch
+  // engine. The ports do not show which came first.
+  task t_replay_idle();
+    ew_tb_cmd n;
+    ew_tb_cmd h;
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    for (int round = 0; round < 3; round++) begin
+      h = make(1'b0, 8 >> round, 1, round, 40 + 60 * round);
+      env.submit(h, 1'b1, 1'b1);
+      highs.push_back(h);
+      env.wait_all();
+    end
+    for (int round = 0; round < 3; round++) begin
+      n = make(1'b0, 4, 1, round, 48);
+      h = make(1'b0, 8, 1, 2 - round, 50);
+      submit_normal(n);
+      while (n.record_aw_cycle == 0) begin
+        env.wait_cycles(1);
+        if (env.now() > n.accept_cycle + WAIT_LIMIT) $fatal(1, "test: tag %0d never completed", n.tag);
+      end
+      env.wait_cycles(round);
+      env.submit(h, 1'b1, 1'b1);
+      highs.push_back(h);
+      env.wait_all();
+    end
+    check_latency("", 1'b1);
+    bound_checked = 1'b1;
+    check_counts(0, 0);
+    end_test();
+  endtask
+
+  // First key outside the staging ring. The task is cut before any of its
+  // values land by a long high command, two more wait behind it, and the
+  // task resumes on the starvation limit ahead of them, completes one page,
+  // is cut by the queued command and resumes on the limit again.
+  task t_key_slot();
+    ew_tb_cmd        n;
+    ew_tb_cmd        h;
+    int              vhold;
+    int              dhold;
+    longint unsigned vb;
+
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 3);
+    set_starve(KEY_SLOT_LIMIT, KEY_SLOT_PAGES);
+    n  = make(1'b0, 8, 1, 1, 480);
+    vb = n.value_block(n.first_page);
+    vhold = env.mem.add_hold(vb, vb + 64'(n.block_bytes));
+    submit_normal(n);
+    h = make(1'b0, 4, 1, 1, 640);
+    submit_held_high(h, dhold);
+    wait_ar(n.key_block(n.first_page), 0, "first key burst of the normal command");
+    release_high(dhold, h);
+    for (int i = 0; i < 3; i++) begin
+      h = make(1'b0, 2 + 2 * i, 1, i, 400);
+      env.submit(h, 1'b1, 1'b1);
+      highs.push_back(h);
+    end
+    env.wait_cycles(SETTLE);
+    env.mem.release_hold(vhold);
+    env.wait_all(3_000_000);
+    check_starvation(n, KEY_SLOT_LIMIT, KEY_SLOT_PAGES);
+    check_latency("", 1'b1);
+    bound_checked = 1'b1;
+    check_counts(2, 0, 1'b0);
+    end_test();
+  endtask
+
+  // One buffered request. Two high commands arrive in one doorbell while a
+  // task streams, so the second one's job can reach the fetch engine while
+  // the first-key buffer still holds the first one's key. The task resumes
+  // only after both.
+  task t_back_to_back();
+    ew_tb_cmd n;
+    ew_tb_cmd h1;
+    ew_tb_cmd h2;
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    for (int round = 0; round < 3; round++) begin
+      n  = make(1'b0, 8, 1, round, 480);
+      h1 = make(1'b0, 4, 1, 1, 16 + 40 * round);
+      h2 = make(1'b0, 8, 1, 2 - round, 60);
+      submit_normal(n);
+      wait_streaming(n, 600 + 200 * round);
+      env.submit(h1, 1'b0, 1'b1);
+      env.submit(h2, 1'b0, 1'b1);
+      highs.push_back(h1);
+      highs.push_back(h2);
+      env.ring_doorbell(1'b1);
+      env.wait_all();
+      void'(check_suspend(n, h1, -1, -1));
+      void'(check_suspend(n, h2, -1, -1));
+    end
+    check_latency("", 1'b1);
+    bound_checked = 1'b1;
+    check_counts(3, 3);
     end_test();
   endtask
 
