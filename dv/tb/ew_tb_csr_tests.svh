@@ -644,8 +644,9 @@ class ew_tb_csr_tests extends ew_tb_tests;
         end
       end
     end
-    $display("test: STAT_PREEMPT %0d STAT_RESUME %0d, %0d high commands accepted while a normal one ran",
-             sum[EW_STAT_PREEMPT], sum[EW_STAT_RESUME], overlapping);
+    $display(
+        "test: STAT_PREEMPT %0d STAT_RESUME %0d, %0d high commands accepted while a normal one ran",
+        sum[EW_STAT_PREEMPT], sum[EW_STAT_RESUME], overlapping);
     if (sum[EW_STAT_PREEMPT] > longint'(overlapping)) begin
       $display("ERROR test: STAT_PREEMPT %0d is above %0d", sum[EW_STAT_PREEMPT], overlapping);
       stat_errors++;

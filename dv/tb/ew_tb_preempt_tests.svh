@@ -311,8 +311,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       if (any > 0 && $unsigned(any) > worst_any) worst_any = $unsigned(any);
       if (cycles < 0) continue;
       if (high_ahead(highs[i])) begin
-        $display("test: high tag %0d first key read %0d cycles after acceptance, behind another high command",
-                 highs[i].tag, cycles);
+        $display(
+            "test: high tag %0d first key read %0d cycles after acceptance, behind another high command",
+            highs[i].tag, cycles);
         continue;
       end
       $display("test: high tag %0d first key read %0d cycles after acceptance", highs[i].tag,
@@ -381,7 +382,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // Last key burst of a high command on each read port. A port on which it
   // issued no key burst takes its first key burst on the other port.
   function void high_key_ends(ew_tb_cmd h, output longint unsigned ends[2]);
-    kv_ar_t          list [$];
+    kv_ar_t          list      [$];
     longint unsigned first = 0;
     ends = '{0, 0};
     kv_reads(h, list);
@@ -401,9 +402,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // then fix the cut. Returns the page it resumed at, -1 when none.
   function int check_suspend(ew_tb_cmd n, ew_tb_cmd h, int cut, int resume_page,
                              bit may_lag = 1'b0);
-    kv_ar_t          list      [$];
+    kv_ar_t          list                              [$];
     longint unsigned from = h.accept_cycle + CUT_SLACK;
-    longint unsigned streams_to[2];
+    longint unsigned streams_to                        [2];
     int              next = -1;
     int              actual = cut;
     int              stray = 0;
@@ -454,8 +455,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       end
     end
     if (stray != 0) error($sformatf("%0d reads of the suspended task in all", stray));
-    $display("test: tag %0d suspended for high tag %0d, high keys end at cycles %0d and %0d, resumed at page %0d",
-             n.tag, h.tag, streams_to[0], streams_to[1], next);
+    $display(
+        "test: tag %0d suspended for high tag %0d, high keys end at cycles %0d and %0d, resumed at page %0d",
+        n.tag, h.tag, streams_to[0], streams_to[1], next);
     return next;
   endfunction
 
@@ -547,6 +549,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // Reports the checks and the engine's counters, then the common end checks
   task end_test();
     if (!bound_checked) check_latency("", 1'b0);
+    if (lagged != 0) $display("test: %0d cuts one page before the inferred page", lagged);
     if (fp8_cmds.size() != 0) begin
       if (check_errors != 0) $display("test: %0d preemption checks failed", check_errors);
       finish_fp8();
@@ -657,12 +660,17 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     cut = (256 * split >= n.block_bytes / EW_TOKENS) ? int'(page) : int'(page) - 1;
     cut_may_lag = (cut == int'(page));
     $display("test: tag %0d held at value burst %0d of page %0d in pass %0d, cut at page %0d%s",
-             n.tag, split, page, pass, cut, cut_may_lag ? " or the page before" : "");
+             n.tag, split, page, pass, cut, lag_note(cut_may_lag));
 
     release_high(dhold, h);
     env.wait_cycles(SETTLE);
     env.mem.release_hold(vhold);
   endtask
+
+  function string lag_note(bit may_lag);
+    if (may_lag) return " or the page before";
+    return "";
+  endfunction
 
   task phase_case(ew_tb_cmd n, ew_tb_cmd h, int unsigned page, int unsigned split,
                   int unsigned pass, bit ahead);
@@ -873,8 +881,11 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     foreach (env.rd[p]) begin
       foreach (env.rd[p].done_log[i]) begin
         ew_tb_axi_rd::xfer_t x = env.rd[p].done_log[i];
-        if (x.resp != 0 && (c.page_of(x.addr, x.len, 1'b1) >= 0 || c.page_of(x.addr, x.len, 1'b0) >= 0) &&
-            (best == 0 || x.cycle < best)) begin
+        if (x.resp != 0 && (c.page_of(
+                x.addr, x.len, 1'b1
+            ) >= 0 || c.page_of(
+                x.addr, x.len, 1'b0
+            ) >= 0) && (best == 0 || x.cycle < best)) begin
           best = x.cycle;
         end
       end
@@ -887,6 +898,10 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // cycles before the acceptance either count is accepted.
   function int suspends_expected(ew_tb_cmd n, ew_tb_cmd h);
     longint unsigned at = error_cycle(n);
+    if (at != 0) begin
+      $display("test: tag %0d error response at cycle %0d, high tag %0d accepted at cycle %0d",
+               n.tag, at, h.tag, h.accept_cycle);
+    end
     if (at == 0 || at >= h.accept_cycle) return 1;
     if (at + CUT_SLACK < h.accept_cycle) return 0;
     return -1;
@@ -897,11 +912,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     stats_t          after;
     longint unsigned preempt;
     longint unsigned resume;
+    string           expected = "0 or 1";
     snapshot(1'b0, after);
     preempt = after[EW_STAT_PREEMPT] - case_base[EW_STAT_PREEMPT];
     resume  = after[EW_STAT_RESUME] - case_base[EW_STAT_RESUME];
-    $display("test: %s: %0d suspended, %0d resumed, expected %s", what, preempt, resume,
-             (want < 0) ? "0 or 1" : $sformatf("%0d", want));
+    if (want >= 0) expected = $sformatf("%0d", want);
+    $display("test: %s: %0d suspended, %0d resumed, expected %s", what, preempt, resume, expected);
     if ((want >= 0 && preempt != longint'(want)) || (want < 0 && preempt > 1)) begin
       error($sformatf("%s: STAT_PREEMPT rose by %0d", what, preempt));
     end
@@ -1222,7 +1238,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
 
   // Waits until the task issues a key burst after the high command's last one
   task wait_resumed(ew_tb_cmd n, ew_tb_cmd h);
-    kv_ar_t          list   [$];
+    kv_ar_t          list              [$];
     longint unsigned after = 0;
     longint unsigned begun = env.now();
     bit              resumed = 1'b0;
@@ -1258,12 +1274,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     env.set_latency(200, 100);
     setup(0, 1'b0, 4, 4, 2);
     for (int round = 0; round < 2; round++) begin
-      n  = make(1'b0, 8, 1, 1 + round, 320);
+      n = make(1'b0, 8, 1, 1 + round, 320);
       h1 = make(1'b0, 4, 1, 1, 16 + 48 * round);
       h2 = make(1'b0, 8, 1, round, 60);
       vb = n.value_block(n.first_page);
       hb = h1.value_block(h1.first_page);
-      vhold  = env.mem.add_hold(vb, vb + 64'(n.block_bytes));
+      vhold = env.mem.add_hold(vb, vb + 64'(n.block_bytes));
       h1hold = env.mem.add_hold(hb, hb + 64'(h1.block_bytes));
       submit_normal(n);
       submit_held_high(h1, dhold);
@@ -1307,7 +1323,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       submit_normal(n);
       while (n.record_aw_cycle == 0) begin
         env.wait_cycles(1);
-        if (env.now() > n.accept_cycle + WAIT_LIMIT) $fatal(1, "test: tag %0d never completed", n.tag);
+        if (env.now() > n.accept_cycle + WAIT_LIMIT)
+          $fatal(1, "test: tag %0d never completed", n.tag);
       end
       env.wait_cycles(round);
       env.submit(h, 1'b1, 1'b1);
@@ -1334,7 +1351,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     env.set_latency(200, 100);
     setup(0, 1'b0, 4, 4, 3);
     set_starve(KEY_SLOT_LIMIT, KEY_SLOT_PAGES);
-    n  = make(1'b0, 8, 1, 1, 480);
+    n = make(1'b0, 8, 1, 1, 480);
     vb = n.value_block(n.first_page);
     vhold = env.mem.add_hold(vb, vb + 64'(n.block_bytes));
     submit_normal(n);
