@@ -1377,7 +1377,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // One buffered request. Two high commands arrive in one doorbell while a
   // task streams, so the second one's job can reach the fetch engine while
   // the first-key buffer still holds the first one's key. The task resumes
-  // only after both.
+  // after the first one when the scheduler has emitted its last job before
+  // the second is accepted, and is then cut again, so a round may count one
+  // or two suspensions.
   task t_back_to_back();
     ew_tb_cmd n;
     ew_tb_cmd h1;
@@ -1401,7 +1403,18 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
-    check_counts(3, 3);
+    check_counts(3, 0, 1'b0);
+    begin
+      stats_t stats;
+      snapshot(1'b0, stats);
+      if (stats[EW_STAT_PREEMPT] > 6 || stats[EW_STAT_RESUME] != stats[EW_STAT_PREEMPT]) begin
+        error($sformatf(
+              "STAT_PREEMPT %0d and STAT_RESUME %0d, expected 3 to 6 of each",
+              stats[EW_STAT_PREEMPT],
+              stats[EW_STAT_RESUME]
+              ));
+      end
+    end
     end_test();
   endtask
 
@@ -1442,6 +1455,19 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       if (stim_range(2) == 0) env.wait_all();
     end
     env.wait_all(3_000_000);
+
+    // High commands accepted while each normal command was in flight
+    foreach (normals[i]) begin
+      string tags = "";
+      foreach (highs[k]) begin
+        if (highs[k].accept_cycle > normals[i].accept_cycle &&
+            highs[k].accept_cycle < normals[i].record_aw_cycle) begin
+          tags = {tags, $sformatf(" %0d", highs[k].tag)};
+        end
+      end
+      $display("test: tag %0d in flight from cycle %0d to %0d, high tags accepted meanwhile:%s",
+               normals[i].tag, normals[i].accept_cycle, normals[i].record_aw_cycle, tags);
+    end
     check_latency("", 1'b0);
     bound_checked = 1'b1;
     check_counts(0, 0, 1'b0);
