@@ -56,9 +56,8 @@ failing the suite.
   split-K were added, and were not synthesized again.
 * Elaboration runs on the default build only, as one flat run of about 12
   minutes, most of it in the query loader's array multiplexers.
-* Mutant 9 is waived as equivalent by reasoning, without a proof by eqy or
-  mcy. An eqy run on mutant 16 had not finished after 17 minutes and was stopped,
-  so it is waived by reasoning as well.
+* Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had
+  not finished after 17 minutes and was stopped.
 
 10.3 Failing tests
 ------------------

@@ -167,13 +167,15 @@ gone, because such a row must leave the table.
 
 Rows 25, 27 and 29 left the table when the wide number pipeline removed their
 lines, and rows 31 to 33 were drawn in the same units to replace them
-(``tools/mutants.py draw --kind datapath --units``). Rows whose lines moved keep
+(``tools/mutants.py draw --kind datapath --units``). Rows 9 (walker) and 22
+(softmax) left it when the preemption changes split their lines, and rows 34
+and 35 were drawn in the same units and kinds. Rows whose lines moved keep
 their text and carry the new line number. Of the original 30 rows, 27 were
 killed on the first run. Mutant 11 (the abort pulse
 ANDed over the two ports) survived because no check looked at the abort pulse,
 and ``unit_kv_fetch`` now checks that every failing burst aborts its command in
-the cycle of its done record. Mutants 9 and 16 are waived as equivalent, with
-their reasons in the table.
+the cycle of its done record. Mutant 16 is waived as equivalent, with its
+reason in the table.
 
 8.6 Coverage
 ------------
