@@ -1002,7 +1002,9 @@ module ew_softmax
     if (done_pipe_q[3]) begin
       l_page_q <= l;
     end
-    if (l_valid[0] && !ctl_fake_q) begin
+    // The bank page of a restore sets the bank sum too, because a cut before
+    // the next partition end saves it from here.
+    if (l_valid[0] && (!ctl_fake_q || (ctl_kind_q == FILL_BANK))) begin
       bank_l_q <= l;
     end
     if (done_pipe_q[DONE_STEPS-1]) begin
