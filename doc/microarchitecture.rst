@@ -423,7 +423,9 @@ with ``job.susp_bank`` set on its beats. ``last`` marks the final beat of the
 save. The bank leaves through the drain stream, which already reads it, so the
 bank's own save port (``save_*``) is not used for a suspend. ``marker_done`` pulses once the marker has arrived on both inputs, and
 ``page_done`` pulses with ``page_done_job`` after the last token of every page
-that is not stale.
+that is not stale. The save's beats carry the pass's first error as the array
+has seen it. That error is cleared when the save ends, and when a ``kept`` cut
+drops an open page, so the next command does not inherit it.
 
 **Restore.** When the first token of a ``resume`` job reaches the output array
 and the job continues a partition or names a bank image, the array waits for
@@ -489,7 +491,9 @@ the beat marked ``last`` is written and the row state has arrived, and
 ``save_slot``, ``save_bank`` and ``save_bank_slot`` then name the slots used.
 The images and the row state are released when a page of the owning command
 completes while no cut is held, which is the resumed task's first page after its
-resume or the end of the command. One suspended task holds at most two images,
+resume or the end of the command. A page whose last token was taken in the cycle
+of ``susp_req`` is reported in the first cycle of the cut and also releases
+them, because that cut saves new images. One suspended task holds at most two images,
 so a third is never needed. The assertions ``a_slot_free`` and ``a_two_images``
 fail if one is. A new cut abandons a restore in progress.
 

@@ -501,20 +501,29 @@ module ew_out_array
           pass_err_q    <= EW_ST_OK;
           pass_detail_q <= '0;
         end
-        // The task's state has left, so the bank is free for the next one
+        // The task's state has left, so the bank and the error are free for
+        // the next command
         if (saving_q && image_last) begin
           if (!save_bank_q && bank_used_q) begin
             save_bank_q <= 1'b1;
           end else begin
-            saving_q    <= 1'b0;
-            save_bank_q <= 1'b0;
-            bank_used_q <= 1'b0;
+            saving_q      <= 1'b0;
+            save_bank_q   <= 1'b0;
+            bank_used_q   <= 1'b0;
+            pass_err_q    <= EW_ST_OK;
+            pass_detail_q <= '0;
           end
         end
       end
       if (susp_req_i && kept_q[susp_cmd_i] && !(fire_c && fire_last)
           && (restoring_q || restored_q)) begin
         bank_used_q <= 1'b0;
+      end
+
+      // An abandoned page leaves no error behind for the next command
+      if (susp_req_i && cut_new.kept && job_stale(cut_new, page_job_next)) begin
+        pass_err_q    <= EW_ST_OK;
+        pass_detail_q <= '0;
       end
     end
   end
@@ -528,15 +537,17 @@ module ew_out_array
   end
 
   always_comb begin
-    save_job           = '0;
-    save_job.cmd       = cut_q.cmd;
-    save_job.pass      = cut_q.pass;
-    save_job.part      = cut_q.part;
-    save_job.lpage     = cut_q.lpage;
-    save_job.part_last = cut_q.part_last;
-    save_job.rows      = 4'(ROWS);
-    save_job.susp      = 1'b1;
-    save_job.susp_bank = save_bank_q;
+    save_job            = '0;
+    save_job.cmd        = cut_q.cmd;
+    save_job.pass       = cut_q.pass;
+    save_job.part       = cut_q.part;
+    save_job.lpage      = cut_q.lpage;
+    save_job.part_last  = cut_q.part_last;
+    save_job.rows       = 4'(ROWS);
+    save_job.susp       = 1'b1;
+    save_job.susp_bank  = save_bank_q;
+    save_job.err        = pass_err_q;
+    save_job.err_detail = pass_detail_q;
   end
 
   // ===========================================================================

@@ -155,8 +155,10 @@ module ew_susp_store
   end
 
   // Images are kept until the resumed task finishes a page, so a new
-  // preemption before that saves nothing and loses nothing
-  assign release_images = page_done_i && !cut_i.valid && (used_q != '0)
+  // preemption before that saves nothing and loses nothing. A page that ends
+  // in the cycle of the suspend request is reported in the cut's first cycle
+  // and still releases them, because that cut saves new images.
+  assign release_images = page_done_i && (!cut_i.valid || !cut_seen_q) && (used_q != '0)
                           && (page_done_job_i.cmd == owner_q) && !page_done_job_i.high;
 
   // ===========================================================================
