@@ -306,6 +306,7 @@ module tb_out_array;
   int           susp_kept;
   int           susp_part_end;
   int           susp_bank;
+  int           susp_late;
 
   function automatic logic [15:0] rand_value(case_e kind);
     logic [15:0] v;
@@ -381,7 +382,7 @@ module tb_out_array;
 
   task automatic gen_pass(int force_dcode = -1, case_e kind = CASE_RANDOM, bit allow_err = 1'b1,
                           int force_pages = 0, int part_size = 0, int force_cmd = -1,
-                          bit high = 1'b0, bit force_cmd_last = 1'b0);
+                          bit high = 1'b0, bit force_cmd_last = 1'b0, bit force_err = 1'b0);
     ew_job_t                                     job;
     int                                          pages;
     int                                          dcode;
@@ -429,8 +430,12 @@ module tb_out_array;
       default: ;
     endcase
     if (force_pages > 0) pages = force_pages;
-    chunks = 1 << dcode;
+    chunks   = 1 << dcode;
     err_page = int'($urandom_range(pages - 1));
+    if (force_err) begin
+      err_pass = 1'b1;
+      err_page = 0;
+    end
     seen_part = '0;
     seen_bank = '0;
 
@@ -777,7 +782,7 @@ module tb_out_array;
   endtask
 
   // Wait for the cut and the marker, save the row state, clear the cut
-  task automatic finish_cut(ew_job_t base, output ew_cut_t seen, input bit expect_kept);
+  task automatic finish_cut(ew_job_t base, output ew_cut_t seen, input int expect_kept);
     int marks;
     int saves;
     int waited;
@@ -789,7 +794,7 @@ module tb_out_array;
     seen = cut;
     trig_armed = 1'b0;
     trig_now = 1'b0;
-    if (seen.kept != expect_kept) begin
+    if ((expect_kept >= 0) && (int'(seen.kept) != expect_kept)) begin
       $display("ERROR: cut kept %0d, expected %0d", seen.kept, expect_kept);
       errors++;
     end
@@ -861,7 +866,8 @@ module tb_out_array;
   // A normal pass is suspended for a high pass and resumed. With twice set it
   // is suspended again before its first resumed page ends, which keeps the
   // images, and resumed once more after a second high pass.
-  task automatic gen_susp(int dcode, int pages, int part_size, bit none_case, bit twice);
+  task automatic gen_susp(int dcode, int pages, int part_size, bit none_case, bit twice,
+                          bit with_err = 1'b0, bit late = 1'b0);
     ew_prob_t hp[$], h2p[$], cp[$];
     side_t hs[$], h2s[$], cs[$];
     ew_vchunk_t hv[$], h2v[$], cv[$];
@@ -896,7 +902,7 @@ module tb_out_array;
       d_val_q.delete();
       d_rowst_q.delete();
     end
-    gen_pass(dcode, CASE_RANDOM, 1'b0, pages, part_size, ccmd, 1'b0, 1'b1);
+    gen_pass(dcode, CASE_RANDOM, 1'b0, pages, part_size, ccmd, 1'b0, 1'b1, with_err);
     cp = d_prob_q;
     cs = d_side_q;
     cv = d_val_q;
@@ -916,7 +922,8 @@ module tb_out_array;
       trig_armed = 1'b1;
       while (!cut.valid) @(posedge clk);
     end else begin
-      page = int'($urandom_range(pages - 2));
+      // A late second cut needs a resumed page that does not end the pass
+      page = int'($urandom_range(late ? pages - 4 : pages - 2));
       trig_tok = (page <= pages - 3) ? int'($urandom_range(TOKENS - 1)) :
           int'($urandom_range(TOKENS - 2));
       trig_lpage = int'(cp[page*TOKENS].job.lpage);
@@ -945,10 +952,13 @@ module tb_out_array;
         end
       end
       trig_lpage = int'(first.job.lpage);
-      trig_tok   = int'($urandom_range(TOKENS - 2));
+      trig_tok   = late ? TOKENS - 2 : int'($urandom_range(TOKENS - 2));
       trig_armed = 1'b1;
       push_resume(cp, cs, cv, seen);
-      finish_cut(cp[0].job, seen2, !seen.none);
+      finish_cut(cp[0].job, seen2, late ? -1 : int'(!seen.none));
+      // The first resumed page ended in the request cycle, so new images are
+      // saved while the old ones are still held
+      if (late && !seen.none && !seen2.kept && saved_bank) susp_late++;
       foreach (h2p[i]) begin
         prob_q.push_back(h2p[i]);
         side_q.push_back(h2s[i]);
@@ -976,6 +986,7 @@ module tb_out_array;
     susp_kept         = 0;
     susp_part_end     = 0;
     susp_bank         = 0;
+    susp_late         = 0;
     marker_count      = 0;
     save_count        = 0;
     restore_count     = 0;
@@ -1076,7 +1087,14 @@ module tb_out_array;
     $display(
         "suspends: %0d, of which %0d before any page, %0d kept, %0d at a partition end, %0d with a bank image, %0d restores",
         susp_cases, susp_none, susp_kept, susp_part_end, susp_bank, restore_count);
-    if ((susp_none == 0) || (susp_kept == 0) || (susp_bank == 0) || (restore_count == 0)) begin
+    // The cut page carries a read error, and the page after the resume ends
+    // in the cycle of the second suspend request
+    gap_pct = 0;
+    for (int dcode = 0; dcode < 3; dcode++) gen_susp(dcode, 4, 0, 1'b0, 1'b0, 1'b1);
+    repeat (6) gen_susp(0, 6, 2, 1'b0, 1'b1, 1'b0, 1'b1);
+    $display("suspends with the first resumed page ending at the request: %0d", susp_late);
+    if ((susp_none == 0) || (susp_kept == 0) || (susp_bank == 0) || (restore_count == 0)
+        || (susp_late == 0)) begin
       $fatal(1, "a suspend case was never reached");
     end
 
