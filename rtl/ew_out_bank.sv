@@ -57,11 +57,22 @@ module ew_out_bank
   // Scale and wide add
   // ===========================================================================
 
-  ew_wacc_t bank_scaled;
-  ew_wacc_t part_scaled;
-  ew_wacc_t sum;
+  ew_wacc_t       bank_scaled;
+  ew_wacc_t       part_scaled;
+  ew_wacc_t       sum;
+  ew_wacc_t       bank_next_q;
+  logic     [1:0] next_acc;
 
-  assign bank_scaled = scale(bank_q[merge_acc_i], bank_shift_i);
+  // The entry to merge is read a cycle early, which takes the four-to-one
+  // read off the add path. The merge visits entries 0 to 3 in order, and an
+  // entry is never written in the cycle before its own merge.
+  assign next_acc = merge_i ? merge_acc_i + 2'd1 : 2'd0;
+
+  always_ff @(posedge clk_i) begin
+    bank_next_q <= bank_q[next_acc];
+  end
+
+  assign bank_scaled = scale(bank_next_q, bank_shift_i);
   assign part_scaled = scale(acc_i, part_shift_i);
 
   ew_wacc_add u_add (
@@ -89,6 +100,9 @@ module ew_out_bank
 `ifndef SYNTHESIS
   a_merge_or_restore :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_i && restore_i));
+  a_next_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (merge_i && part_seen_i && bank_seen_i) |-> (bank_next_q == bank_q[merge_acc_i]));
 `endif
 
 endmodule
