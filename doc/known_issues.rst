@@ -41,11 +41,9 @@ failing the suite.
 * ``make pnr`` was not run, and the flat design was not synthesized. ``make
   synth`` synthesizes and times units one at a time before placement, without
   wire parasitics (section 6.5).
-* ``ew_out_bank`` fails timing at -64.3 ps when synthesized alone, from
-  ``merge_acc_i`` through the four-to-one bank read, the exponent scaling and
-  the wide add into ``bank_q``. In the output array that select is one register
-  with a fan-out of 512 banks and 512 MACs, which the SDC's external budget of
-  30% of the period stands for, and no run times the output array.
+* The merge select of the output array drives 512 banks and 512 MACs from one
+  register, which the SDC's external budget of 30% of the period stands for
+  when ``ew_out_bank`` is timed alone. No run times the output array.
 * ``ew_softmax_sum`` synthesized alone fails its port budget from ``p_i``
   through the first tree adder (-312.4 ps) and from the running-sum and
   partition merge adders to ``l_o`` (worst -448.8 ps). It is timed inside

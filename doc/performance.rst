@@ -143,7 +143,7 @@ figures were measured by ``make synth UNIT=<unit>``.
 unit                    cells     area um2    reg to reg  in to reg   reg to out  in to out
 ======================  ========  ==========  ==========  ==========  ==========  ==========
 ``ew_out_mac``          6,280     760.3       1,882.7     1,007.7     not kept    not kept
-``ew_out_bank``         4,892     546.6       776.4       -64.3       1,841.1     937.5
+``ew_out_bank``         5,127     582.9       847.3       33.6        not kept    not kept
 ``ew_softmax_exp2``     28,197    3,141.9     1,631.0     1,106.9     not kept    not kept
 ``ew_softmax_sum_syn``  18,985    2,163.5     386.4       2,020.0     1,950.7     none
 ``ew_merge_lane``       15,555    1,846.0     1,301.1     301.9       not kept    not kept
@@ -182,10 +182,13 @@ the running-sum adder and the partition merge adder to ``l_o`` (worst
 register and pass, and the worst path of the unit is the merge add into the
 row-state register (+386.4 ps).
 
-``ew_out_bank`` misses its port budget by 64.3 ps from ``merge_acc_i`` through
-the four-to-one bank read, the exponent scaling and the wide add. In the output
-array that select comes from one register that drives all 512 banks and MACs,
-which no run has timed.
+``ew_out_bank`` first missed its port budget by 64.3 ps (4,892 cells) from
+``merge_acc_i`` through the four-to-one bank read, the exponent scaling and
+the wide add. The bank entry for the merge is now read into a register one
+cycle early, which keeps the merge at four cycles, and the unit passes with
++33.6 ps (from ``acc_i`` into ``bank_q``). The other two slack columns of that
+run were not kept. In the output array the merge select comes from one
+register that drives all 512 banks and MACs, which no run has timed.
 
 The datapath cells grew with the number formats of section 4. Before them, the
 same flow gave 5,809 cells (681.5 um2) for ``ew_out_mac``, 12,910 cells

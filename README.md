@@ -94,7 +94,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | FP8, 4,096-token context, D = 256              | none   | 17,117   | `make test` (`top_fp8_meas_4k_d256`) |
 | first high-priority key read, 15 normal commands queued, BF16 and FP8, D = 64 to 256 | 96 | 7 | `make test` (`top_preempt_lat_*`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
-| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, one port path of `ew_out_bank` fails (-64.3 ps) | `make synth` |
+| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, every unit timed passes; the softmax sum passes inside its timing wrapper | `make synth` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information. Synthesis covers units one at a time
