@@ -267,9 +267,14 @@ here that is listed in section 10 does not yet pass.
        page after the cut found just before the cut registered, could change
        the completion status of the resumed command or leave it unfinished.
      - high
-     - The row state carries the pass's first error through the suspend
-       store. A command that has already failed is not suspended.
-     - ``top_preempt_errors``
+     - Stale jobs and the marker leave the walker's and fetch engine's
+       per-command error state alone, an abort of the suspended command during
+       the suspend is recorded, the row state carries the pass's first error
+       through the suspend store, and the output array clears its pass error
+       after a save. A command that has already failed is not suspended. The
+       output array's own first error is not restored (section 10).
+     - ``top_preempt_errors``, ``unit_sched_walker`` (abort in suspend),
+       ``unit_out_array`` (cut page with a read error)
    * - 30
      - One first-key buffer: a high command accepted while another high
        command runs waits for the buffer, far beyond 96 cycles.
@@ -321,7 +326,9 @@ here that is listed in section 10 does not yet pass.
        the resume could need a third and fourth image.
      - low
      - A resumed task that has finished no page keeps its earlier cut and
-       images, and its open page is abandoned and read again.
+       images, and its open page is abandoned and read again. The store also
+       frees the old images when the first resumed page ends in the cycle of
+       the new suspend request.
      - ``unit_out_array`` (kept cuts), Murphi ``fetch_preempt`` (``SAVE_KEPT``)
    * - 37
      - An older normal command still in the pipeline is never suspended, so a

@@ -122,6 +122,26 @@ failing the suite.
   review row 35). The softmax unit reloads its running sum through the sum
   pipeline, up to 16 cycles per suspend and 32 per resume. None of this is
   measured.
+* A value-stream error of the suspended pass reaches finalize after a resume
+  only through the restored row state, because the output array's own first
+  error is not saved. When a later value error follows, the completion record
+  can name the later one.
+* An abort raised by a job after the cut in the two or three cycles between the
+  suspend request and the cut's registration is kept. The resumed task then
+  ends at its resume point with that error, and a fetch-side error reads
+  detail 0 where an uninterrupted command would give the response code.
+* The first-key buffer is replayed into staging only in cycles without an R
+  beat on read port 0, so under continuous port-0 traffic it stays held for 200
+  to 870 cycles. That delays the high command's first page, and a following
+  high command's first key read waits for the buffer (99 cycles in
+  top_preempt_spaced, 141 in top_preempt_restore, with the earlier high command
+  not yet complete).
+* Where a token of the held page has landed, the preemption tests cannot tell
+  from the ports whether the output array has started that page, so they
+  accept a cut at that page or the one before and check the rest against the
+  cut the resumed reads show.
+* The softmax bank sum restored before a second cut in the same partition is
+  reached only by top_preempt_random2, and no directed test covers it.
 * An older normal command whose pages are still in the pipeline is never
   suspended, so a high command's first values wait for its pages (design review
   row 37).
