@@ -123,7 +123,9 @@ package ew_pkg;
   } ew_wacc_t;
 
   localparam int EW_WACC_W = $bits(ew_wacc_t);
-  localparam logic signed [EW_WACC_EXP_W-1:0] EW_WACC_EXP_MIN = {1'b1, {(EW_WACC_EXP_W - 1) {1'b0}}};
+  localparam logic signed [EW_WACC_EXP_W-1:0] EW_WACC_EXP_MIN = {
+    1'b1, {(EW_WACC_EXP_W - 1) {1'b0}}
+  };
 
   // ===========================================================================
   // Codes
@@ -368,35 +370,38 @@ package ew_pkg;
     logic [EW_PASS_W-1:0]  pass;
     logic [EW_LPAGE_W-1:0] part;
     logic [EW_LPAGE_W-1:0] lpage;
-    logic [EW_LPAGE_W-1:0] lpage_end;    // last page of the pass
+    logic [EW_LPAGE_W-1:0] lpage_end;       // last page of the pass
     logic [31:0]           ppage;
-    logic                  ppage_ok;     // translated (inline page or walker)
-    logic [3:0]            tok_lo;       // first token any row can see
-    logic [3:0]            tok_hi;       // last token below L
-    logic                  cmd_first;    // first job of the command
+    logic                  ppage_ok;        // translated (inline page or walker)
+    logic [3:0]            tok_lo;          // first token any row can see
+    logic [3:0]            tok_hi;          // last token below L
+    logic                  cmd_first;       // first job of the command
     logic                  part_first;
     logic                  part_last;
-    logic                  pass_last;    // last job of the pass
-    logic                  cmd_last;     // last job of the command
+    logic                  pass_last;       // last job of the pass
+    logic                  cmd_last;        // last job of the command
     logic                  high;
     logic [1:0]            dcode;
     logic                  fp8;
-    logic [3:0]            rows;         // rows in this pass
+    logic [3:0]            rows;            // rows in this pass
     logic [EW_ADDR_W-1:0]  bt_base;
     logic [EW_ADDR_W-1:0]  k_base;
     logic [EW_ADDR_W-1:0]  v_base;
     logic [EW_ADDR_W-1:0]  scale_base;
     logic [5:0]            page_shift;
     logic [5:0]            scale_shift;
-    logic [EW_ADDR_W-1:0]  o_addr;       // already offset to the pass's first row
-    logic [EW_ADDR_W-1:0]  lse_addr;     // already offset to the pass's first row
-    ew_status_e            err;          // first error seen on this command
+    logic [EW_ADDR_W-1:0]  o_addr;          // already offset to the pass's first row
+    logic [EW_ADDR_W-1:0]  lse_addr;        // already offset to the pass's first row
+    ew_status_e            err;             // first error seen on this command
     logic [31:0]           err_detail;
-    logic                  susp;         // suspend marker, carries no page
-    logic                  resume;       // first job of a resumed task
-    logic [1:0]            susp_slot;    // store slot of the accumulator image
-    logic                  susp_bank;    // a merge bank image is stored too
+    logic                  susp;            // suspend marker, carries no page
+    logic                  resume;          // first job of a resumed task
+    logic [1:0]            susp_slot;       // store slot of the accumulator image
+    logic                  susp_bank;       // a merge bank image is stored too
     logic [1:0]            susp_bank_slot;
+    logic                  app_here;        // page holds appended tokens
+    logic [3:0]            app_tok;         // first appended token of the page
+    logic [2:0]            app_row;         // append row of app_tok
   } ew_job_t;
 
   // ===========================================================================
@@ -511,11 +516,11 @@ package ew_pkg;
   } ew_score_t;
 
   typedef struct packed {
-    ew_job_t                  job;
-    logic [3:0]               tok;
-    logic [EW_ROWS-1:0][EW_X40_W-1:0] p;  // X40, zero for masked or flushed tokens
-    logic [EW_ROWS-1:0]       vis;
-    logic [EW_ROWS-1:0][7:0]  rescale;  // right shift of the exponent, 255 clears
+    ew_job_t                          job;
+    logic [3:0]                       tok;
+    logic [EW_ROWS-1:0][EW_X40_W-1:0] p;        // X40, zero for masked or flushed tokens
+    logic [EW_ROWS-1:0]               vis;
+    logic [EW_ROWS-1:0][7:0]          rescale;  // right shift of the exponent, 255 clears
   } ew_prob_t;
 
   typedef struct packed {
@@ -527,11 +532,11 @@ package ew_pkg;
   } ew_rowstate_t;
 
   typedef struct packed {
-    ew_job_t                   job;
-    logic [2:0]                row;
-    logic [1:0]                acc;
-    logic                      last;  // last beat of the pass
-    ew_wacc_t [EW_LANES-1:0]   data;
+    ew_job_t                 job;
+    logic [2:0]              row;
+    logic [1:0]              acc;
+    logic                    last;  // last beat of the pass
+    ew_wacc_t [EW_LANES-1:0] data;
   } ew_drain_t;
 
   // ===========================================================================
@@ -540,22 +545,46 @@ package ew_pkg;
 
   typedef enum logic [1:0] {
     EW_WR_DATA = 2'd0,  // one beat of output or LSE data
-    EW_WR_END  = 2'd1   // the command has no further writes
+    EW_WR_END = 2'd1,  // the command has no further writes
+    EW_WR_APP_END = 2'd2  // the append has no further writes
   } ew_wr_kind_e;
 
   typedef struct packed {
     ew_wr_kind_e          kind;
     logic [EW_CMD_W-1:0]  cmd;
-    logic [EW_ADDR_W-1:0] addr;    // address of this beat, 64-byte aligned
-    logic                 first;   // first beat of a burst
-    logic                 last;    // last beat of a burst
-    logic [1:0]           len;     // beats - 1 of the burst
+    logic [EW_ADDR_W-1:0] addr;       // address of this beat, 64-byte aligned
+    logic                 first;      // first beat of a burst
+    logic                 last;       // last beat of a burst
+    logic [1:0]           len;        // beats - 1 of the burst
     logic [EW_STRB_W-1:0] strb;
     logic [EW_DATA_W-1:0] data;
-    ew_status_e           status;  // on EW_WR_END
+    ew_status_e           status;     // on EW_WR_END
     logic [31:0]          detail;
     logic [7:0]           flags;
+    logic [31:0]          sat_count;  // on EW_WR_APP_END
   } ew_wr_req_t;
+
+  // ===========================================================================
+  // Append writer
+  // ===========================================================================
+
+  // Quantized append row data for the staging buffer's append store. Byte k of
+  // data is byte 64 x beat + k of the quantized row.
+  typedef struct packed {
+    logic                 side;  // 0 keys, 1 values
+    logic                 high;  // store of the command's class
+    logic [2:0]           row;   // append row, 0 to T - 1
+    logic [2:0]           beat;  // 64-byte beat of the quantized row
+    logic [1:0]           half;  // 32-byte halves written
+    logic [EW_DATA_W-1:0] data;
+  } ew_app_wr_t;
+
+  // The class's append store holds every row of cmd, or the append failed
+  typedef struct packed {
+    logic                high;
+    logic [EW_CMD_W-1:0] cmd;
+    logic                fail;
+  } ew_app_ready_t;
 
   // Command finished, all B responses in (write path to command processor)
   typedef struct packed {
