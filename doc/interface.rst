@@ -116,9 +116,8 @@ errors coincide, ``ERR_CODE`` keeps a record write error first, then the high
 ring, then the normal ring.
 
 ``BUILD`` reports an option only when the build configures it and the RTL
-implements it. The append writer is not implemented, so bit 1 reads 0 in every
-build. Bits 0 and 2 read 1 in the default build and 0 in the minimal and small
-builds, so ``BUILD`` reads 0x5 in the default build. A descriptor that asks for an option whose ``BUILD``
+implements it. Bits 0 to 2 read 1 in the default build and 0 in the minimal and
+small builds, so ``BUILD`` reads 0x7 in the default build. A descriptor that asks for an option whose ``BUILD``
 bit is 0 fails rule 5 (tree mask) or rule 6 (FP8 or append flag) of section 3.3.
 
 ``STAT_DONE``, ``STAT_ERR`` and ``STAT_SAT`` are 32-bit live counts that stop
@@ -185,8 +184,7 @@ status 0 are counted only by class. ``STAT_DONE`` is therefore the sum of
 ``STAT_PREEMPT`` counts the suspend requests of the scheduler, one per high
 command that finds a running normal task, and ``STAT_RESUME`` counts the
 resumes. A suspend whose cut falls on the task's last page needs no resume, so
-with no task suspended ``STAT_PREEMPT`` is at least ``STAT_RESUME``. The append writer
-is not built, so ``STAT_SAT_ELEMS`` stays 0. The byte counters count
+with no task suspended ``STAT_PREEMPT`` is at least ``STAT_RESUME``. The byte counters count
 every beat whatever its response, strobes or later use, including beats of
 reads that are discarded and the 64-byte beat of each completion record. A key
 or value burst is a four-beat read at ``k_base`` or ``v_base`` plus a multiple
@@ -306,9 +304,10 @@ other writes go on. A record whose write fails sets ``IRQ_STATUS[2]`` and
 ----------------
 
 The status codes are listed below. Only the command concerned is affected. The
-first error in processing order is reported: passes in order, and within a pass
-the query read, then the pages in order, and within a page its translation, then
-its key block, then its value block.
+first error in processing order is reported: the append's source read, then the
+translation of its pages, then the passes in order, and within a pass the query
+read, then the pages in order, and within a page its translation, then its key
+block, then its value block.
 
 ====  ===============  ===========================================  ========================================
 code  name             cause                                        effect
@@ -321,7 +320,10 @@ code  name             cause                                        effect
 ====  ===============  ===========================================  ========================================
 
 When a pass stops, its in-flight reads land and are dropped, nothing more of the
-command is written, and rows of passes already finished stay in memory. A write
+command is written, and rows of passes already finished stay in memory. A
+command whose append fails writes no output or LSE. A source read error may
+leave some of the appended cache rows written and others not (which is free),
+and a failed translation writes none of them. A write
 error is reported only when the command has no earlier read-side error. A read
 error on a descriptor halts its ring (``STATUS`` bit 1 or 2, ``IRQ_STATUS[1]``,
 ``ERR_CODE``, ``ERR_ADDR``) at that descriptor, and writing ``RESUME`` fetches
@@ -361,7 +363,9 @@ two commands write the same bytes            writes land in command order (one A
 a command reads bytes an earlier one wrote   the order is free; software waits for the earlier completion
 block table changed while in use             the order is free; software may change a table once no accepted command uses it
 table reused by the next command             the walker's cache is cleared at every command's first page, so new entries are seen
-append rows and page reads of those bytes    the quantized rows are patched into staging; memory reads of them are dropped
+append rows and the command's page reads     the command reads its appended tokens from the append store, whatever the page read returns
+append rows and another command's reads      the order is free; software waits for the appending command's completion
+two append commands of one class             the second starts its append when the first command's record is queued
 preemption in mid-page                       the page whose values are being accumulated completes; later pages are refetched
 stale read of a suspended task               its beats land and are dropped, and its staging units may already hold another page
 page fault after the suspend point           not reported; the page is read again on resume and faults then
@@ -377,8 +381,8 @@ base or size written while enabled or busy   ignored
 ---------
 
 ``rst_ni`` resets every control register, clears queues, trackers, staging and
-credit counters, the suspend point, the first-key buffer and the suspend
-store's valid bits, and returns the CSRs to their reset values. A task
+credit counters, the suspend point, the first-key buffer, the suspend
+store's valid bits and the append writer's queues and store valid bits, and returns the CSRs to their reset values. A task
 suspended at the reset is lost with every other accepted command. Datapath registers
 and RAM contents are not reset. While ``rst_ni`` is low, every VALID and READY
 output of the engine is low, so no port accepts a transfer. The reset is

@@ -7,7 +7,7 @@
 5. Microarchitecture
 ====================
 
-The top level, ``ew_top``, instances eleven units. Every internal stream is a
+The top level, ``ew_top``, instances eleven units and the append writer. Every internal stream is a
 valid and ready handshake carrying one of the structs of ``ew_pkg``, and every
 stream is in page-job order. A page job travels with its data, so no unit keeps
 a side table of another unit's position. The stream types and their producers
@@ -30,6 +30,9 @@ drain                ``ew_drain_t``       output array        merge and finalize
 write request        ``ew_wr_req_t``      merge and finalize  write path
 done                 ``ew_done_t``        write path          command processor
 record               ``ew_rec_t``         command processor   write path
+append write         ``ew_wr_req_t``      append writer       write path
+append store write   ``ew_app_wr_t``      append writer       KV staging buffer
+append store ready   ``ew_app_ready_t``   append writer       KV staging buffer
 ===================  ===================  ==================  =====================
 
 5.1 Command slots
@@ -485,6 +488,15 @@ of the command was SLVERR or DECERR and the command had no earlier error. It
 writes completion records from the command processor as one beat with the
 record's 32 strobes and pulses ``rec_done`` when its B returns.
 
+The append writer's requests arrive on a second port and are taken between the
+bursts of merge and finalize. ``app_start`` sets a command's append-pending bit
+when the scheduler accepts an append command, and the writer's
+``EW_WR_APP_END`` clears it, with the append's status, detail and saturation
+count. A command is done once its ``EW_WR_END`` is in, its append-pending bit is
+clear and its last B has returned. The done status is the append's when that is
+an error (with no flags and no saturations), otherwise the ``EW_WR_END`` status
+when that is an error, otherwise write error when a B failed.
+
 5.9 Suspend store
 -----------------
 
@@ -530,3 +542,44 @@ port                     direction  peer                meaning
 ``restore_last_o``       out        output array        last beat of the restore
 ``rowst_valid_o``        out        online softmax      row state ``rowst_o`` held, with ``bank_m_o``, ``bank_l_o`` and ``bank_seen_o``
 =======================  =========  ==================  ==========================================
+
+5.10 Append writer
+------------------
+
+The append writer (``ew_append``) watches the command handshake at the
+scheduler's input. Each append command is queued in its class's queue, and the
+two classes are served independently. A command starts when its class's append
+store is free, which is after reset and after the previous owner's done record
+has been taken by the command processor. At the start the writer pulses
+``app_claim`` to the staging buffer, which forgets the class's old rows.
+
+The writer translates the page of position L - T and, when different, the page
+of position L - 1, each from the descriptor's inline pages or with one
+single-beat read of its block-table line on the append read client. It then
+reads the source in bursts of up to four beats that never cross a 256-byte
+boundary. Bursts are issued only while the landing FIFO (16 beats) has room for
+all their beats, so the client never refuses a response, and the FIFO takes the
+beats of both ports in one cycle. One beat per cycle leaves the FIFO through the
+quantizer (``ew_append_quant``, 32 lanes, FP32 product in one stage and E4M3
+rounding and saturation in the next). The quantized beat is written into the
+staging buffer's append store as an ``ew_app_wr_t`` (side, class, row, beat and
+the 32-byte halves written) and, when the translations succeeded, sent to the
+write path as a single-beat burst. When the last beat has left, the writer
+pulses ``app_ready`` (``ew_app_ready_t``: class, command slot and fail) and sends
+``EW_WR_APP_END``.
+
+Each staging side keeps its append store in four ``fakeram7_64x256`` macros
+behind ``ew_sram_1p``. Byte offset ``o`` of an appended row lies in macro
+``o[6:5]`` at word ``{class, row, o[8:7]}``, so a class holds up to eight rows
+of 512 bytes. Each class has a valid bit with its
+command slot and a fail bit. A token of a page job is appended when
+``app_here`` is set and the token lies between ``app_tok`` and ``tok_hi``, and
+its row is ``app_row`` plus its distance from ``app_tok``. An appended token of
+a live page waits until its class's store is valid for its command, then its
+chunks are read from the store in place of the banks, through the same E4M3
+conversion for FP8, and the key side delivers the row's largest key exponent,
+formed as the store was written. A failed append makes every appended token
+nodata with an error, so the pass ends without outputs. A store write wins its
+macros, and a chunk read that meets it retries the next cycle. Memory beats of
+appended rows are still written to the banks and never read.
+

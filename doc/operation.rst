@@ -120,17 +120,51 @@ suspend store will use.
 2.5 Append
 ----------
 
-This section specifies the append writer, which is not built in this release.
-With the append flag, the engine reads the T new key rows and T new value rows
-from the append source, quantizes them for an FP8 cache, and writes them into
-the cache at positions L - T to L - 1. For an FP8 cache each element is
-multiplied by the inverse scale of the page it lands in (the first pair of
-inverse scales for the page of position L - T, the second pair for the next
-page, because eight tokens touch at most two pages), rounded to E4M3, and
-saturated to 448 in magnitude with each saturation counted. The same rows are
-written into the staging slots of their pages, and a per-beat patch mask drops
-the memory beats of those rows, whichever arrives first. No page read waits for
-the append's write responses, while the completion record does.
+A descriptor with the append flag brings the step's new keys and values. Its
+source holds T key rows and then T value rows of D BF16 elements at
+``app_addr``, and the rows belong at positions L - T to L - 1 of the context,
+which lie in one page or in two consecutive pages. The append writer reads the
+source, quantizes each element for an FP8 cache, writes the rows into the cache
+and keeps a copy in the staging buffer's append store, from which the command's
+own attention reads the new tokens in every pass.
+
+For an FP8 cache each element is multiplied by the inverse scale of the page it
+lands in (``k_inv[0]`` and ``v_inv[0]`` for the page of position L - T,
+``k_inv[1]`` and ``v_inv[1]`` for the next page), with the FP32 product rounded
+to nearest even. The product is rounded to nearest even on the E4M3 grid. A
+product beyond 448 in magnitude, or infinite, becomes 448 with its sign and is
+counted as one saturation, a NaN becomes the E4M3 NaN and a zero keeps its sign.
+A BF16 cache takes the rows unchanged and never saturates. The count goes into
+the completion record (word 2 and flag bit 1) and into ``STAT_SAT`` and
+``STAT_SAT_ELEMS``.
+
+The writer first translates the one or two pages of the new positions, from the
+inline pages when the page is among the first four fetched and otherwise from
+its block-table entry, which it reads itself. It then reads the source in bursts
+of up to 256 bytes. Each 64-byte source beat is quantized as it lands, written
+into the append store and, when both pages were translated, written into the
+cache as one single-beat burst (the 32 bytes of an FP8 beat with their strobes).
+Every token of a page that lies at an appended position is read from the append
+store instead of the staging slot, so it does not matter whether a page read of
+the same bytes returns the old or the new contents, and no page read waits for
+an append write. The completion record waits for every append write's B
+response.
+
+Each class has one append store, which a command holds from the start of its
+append until its completion record is queued. The next append command of the
+same class starts reading its source only then, and its appended tokens wait
+for that read. The other pages of both commands are not held up.
+
+The append's own errors come first in the command's status. A read error on a
+source beat completes the command with a read error, and a read error on a
+block-table line or an all-ones entry of a new position's page completes it
+with a read error or a page fault. Such a command writes no output or LSE, its
+passes end at their first appended token, and its record carries no flags and a
+saturation count of 0. When a source beat fails, the rows whose source beats
+had already arrived may have been written to the cache. Which of them were is
+free, and software must treat the tail page rows as unknown. A failed
+translation writes no cache row. SLVERR or DECERR on an append write reports a
+write error, as for any other write of the command.
 
 2.6 Errors
 ----------
