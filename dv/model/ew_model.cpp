@@ -429,6 +429,7 @@ class Run {
  private:
   bool read_ok(uint64_t addr, uint64_t bytes);
   void write(uint64_t addr, const uint8_t *data, uint64_t bytes);
+  void write_beat(uint64_t addr, const uint8_t *data, uint64_t bytes);
   bool translate(uint32_t lpage, uint32_t *ppage);
   bool do_append();
   bool do_pass(int pass);
@@ -465,7 +466,20 @@ bool Run::read_ok(uint64_t addr, uint64_t bytes) {
   return false;
 }
 
-// A write answered with an error leaves memory unchanged
+// A write answered with an error leaves memory unchanged. A part of a beat is
+// answered as its whole 64-byte beat.
+void Run::write_beat(uint64_t addr, const uint8_t *data, uint64_t bytes) {
+  int resp = range_resp(state().write_errors, addr & ~uint64_t(63), 64);
+  if (resp) {
+    if (!write_failed_) {
+      write_failed_ = true;
+      write_resp_ = resp;
+    }
+    return;
+  }
+  mem_write(addr, data, bytes);
+}
+
 void Run::write(uint64_t addr, const uint8_t *data, uint64_t bytes) {
   int resp = range_resp(state().write_errors, addr, bytes);
   if (resp) {
@@ -559,7 +573,12 @@ bool Run::do_append() {
           row.bytes[2 * e + 1] = uint8_t(x[e] >> 8);
         }
       }
-      write(row.addr, row.bytes.data(), row_dst);
+      // One single-beat write per source beat, so an error response leaves
+      // just that beat's bytes unchanged
+      uint64_t piece = d_.fp8 ? 32 : 64;
+      for (uint64_t o = 0; o < row_dst; o += piece) {
+        write_beat(row.addr + o, &row.bytes[o], piece);
+      }
       patches_.push_back(row);
     }
   }
