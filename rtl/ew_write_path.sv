@@ -18,10 +18,19 @@ module ew_write_path
     input logic clk_i,
     input logic rst_ni,
 
-    // Output, LSE and end requests
+    // Output, LSE and end requests. The saturation count is not used here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic    wr_valid_i,
     output logic    wr_ready_o,
     input  wr_req_t wr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Append rows and append ends
+    input  logic                   app_start_valid_i,
+    input  logic    [EW_CMD_W-1:0] app_start_cmd_i,
+    input  logic                   app_valid_i,
+    output logic                   app_ready_o,
+    input  wr_req_t                app_i,
 
     // Completion records
     input  logic       rec_valid_i,
@@ -90,6 +99,8 @@ module ew_write_path
 
   logic      live_q;
   logic      burst_open_q;
+  logic      app_open_q;
+  logic      app_turn_q;
 
   logic      aw_in_ready;
   logic      w_in_ready;
@@ -105,30 +116,76 @@ module ew_write_path
   w_entry_t  w_in;
   b_entry_t  b_in;
 
+  logic      app_valid;
+  logic      app_ready;
+  // An append request carries no flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  wr_req_t   app;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      app_is_end;
+  logic      wr_first;
+  logic      app_first;
+  logic      app_data_take;
+  logic      app_end_take;
+
+  // Append requests pass a skid first, so app_ready_o is a flop and the
+  // arbitration below never reaches the append port
+  ew_skid #(
+      .T(wr_req_t)
+  ) u_app_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (app_valid_i),
+      .in_ready_o (app_ready_o),
+      .in_i       (app_i),
+      .out_valid_o(app_valid),
+      .out_ready_i(app_ready),
+      .out_o      (app)
+  );
+
   assign burst_room  = aw_in_ready && w_in_ready && b_in_ready;
   assign is_end      = wr_i.kind == EW_WR_END;
+  assign app_is_end  = app.kind == EW_WR_APP_END;
+  assign wr_first    = wr_valid_i && !is_end && wr_i.first;
+  assign app_first   = app_valid && !app_is_end && app.first;
 
   // A record goes between bursts and ahead of the next burst's first beat, so
   // it waits only for the burst in progress.
-  assign rec_ready_o = live_q && !burst_open_q && burst_room;
+  assign rec_ready_o = live_q && !burst_open_q && !app_open_q && burst_room;
   assign rec_take    = rec_valid_i && rec_ready_o;
 
+  // Bursts of the two streams alternate when both wait. The output stream's
+  // ready does not look at its own valid.
   always_comb begin
     if (!live_q) begin
       wr_ready_o = 1'b0;
     end else if (is_end) begin
       wr_ready_o = 1'b1;
     end else if (wr_i.first) begin
-      wr_ready_o = burst_room && !rec_valid_i;
+      wr_ready_o = burst_room && !rec_valid_i && !app_open_q && !(app_turn_q && app_first);
     end else begin
       wr_ready_o = w_in_ready;
     end
   end
 
-  assign data_take = wr_valid_i && wr_ready_o && !is_end;
-  assign end_take  = wr_valid_i && wr_ready_o && is_end;
-  assign aw_push   = rec_take || (data_take && wr_i.first);
-  assign w_push    = rec_take || data_take;
+  always_comb begin
+    if (!live_q) begin
+      app_ready = 1'b0;
+    end else if (app_is_end) begin
+      app_ready = 1'b1;
+    end else if (app.first) begin
+      app_ready = burst_room && !rec_valid_i && !burst_open_q && !(!app_turn_q && wr_first);
+    end else begin
+      app_ready = w_in_ready;
+    end
+  end
+
+  assign data_take     = wr_valid_i && wr_ready_o && !is_end;
+  assign end_take      = wr_valid_i && wr_ready_o && is_end;
+  assign app_data_take = app_valid && app_ready && !app_is_end;
+  assign app_end_take  = app_valid && app_ready && app_is_end;
+  assign aw_push       = rec_take || (data_take && wr_i.first) || (app_data_take && app.first);
+  assign w_push        = rec_take || data_take || app_data_take;
 
   // A record fills the half of the 64-byte beat that its address selects
   always_comb begin
@@ -140,6 +197,14 @@ module ew_write_path
       w_in.last  = 1'b1;
       b_in.rec   = 1'b1;
       b_in.cmd   = '0;
+    end else if (app_data_take) begin
+      aw_in.addr = app.addr;
+      aw_in.len  = app.len;
+      w_in.data  = app.data;
+      w_in.strb  = app.strb;
+      w_in.last  = app.last;
+      b_in.rec   = 1'b0;
+      b_in.cmd   = app.cmd;
     end else begin
       aw_in.addr = wr_i.addr;
       aw_in.len  = wr_i.len;
@@ -155,10 +220,20 @@ module ew_write_path
     if (!rst_ni) begin
       live_q       <= 1'b0;
       burst_open_q <= 1'b0;
+      app_open_q   <= 1'b0;
+      app_turn_q   <= 1'b0;
     end else begin
       live_q <= 1'b1;
       if (data_take) begin
         burst_open_q <= !wr_i.last;
+      end
+      if (app_data_take) begin
+        app_open_q <= !app.last;
+      end
+      if (data_take && wr_i.first) begin
+        app_turn_q <= 1'b1;
+      end else if (app_data_take && app.first) begin
+        app_turn_q <= 1'b0;
       end
     end
   end
@@ -245,6 +320,12 @@ module ew_write_path
   ew_status_e [   SLOTS-1:0]            end_status_q;
   logic       [   SLOTS-1:0][     31:0] end_detail_q;
   logic       [   SLOTS-1:0][      7:0] end_flags_q;
+  logic       [   SLOTS-1:0]            app_pend_q;
+  logic       [   SLOTS-1:0]            app_seen_q;
+  ew_status_e [   SLOTS-1:0]            app_status_q;
+  logic       [   SLOTS-1:0][     31:0] app_detail_q;
+  logic       [   SLOTS-1:0][     31:0] app_sat_q;
+  logic       [   SLOTS-1:0]            app_sat_any_q;
 
   logic       [   SLOTS-1:0]            became_ready;
   logic                                 finish;
@@ -252,16 +333,30 @@ module ew_write_path
   logic                                 done_valid_q;
   done_t                                done_q;
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    logic burst_start;
-    logic burst_done;
+    logic             burst_start;
+    logic             burst_done;
+    logic             end_here;
+    logic             app_start;
+    logic             app_end;
+    logic             app_pend_next;
+    logic [OUT_W-1:0] out_next;
+    logic             ready_now;
+    logic             ready_next;
 
-    assign burst_start = data_take && wr_i.first && (wr_i.cmd == EW_CMD_W'(s));
+    assign burst_start = (data_take && wr_i.first && (wr_i.cmd == EW_CMD_W'(s)))
+                         || (app_data_take && app.first && (app.cmd == EW_CMD_W'(s)));
     assign burst_done = b_take && !b_out.rec && (b_out.cmd == EW_CMD_W'(s));
+    assign end_here = end_take && (wr_i.cmd == EW_CMD_W'(s));
+    assign app_start = app_start_valid_i && (app_start_cmd_i == EW_CMD_W'(s));
+    assign app_end = app_end_take && (app.cmd == EW_CMD_W'(s));
+    assign app_pend_next = (app_pend_q[s] || app_start) && !app_end;
+    assign out_next = out_q[s] + OUT_W'(burst_start) - OUT_W'(burst_done);
 
-    // Ready once the END is in and the last B has returned, whichever is later
-    assign became_ready[s] = (end_take && (wr_i.cmd == EW_CMD_W'(s))
-                              && (out_q[s] == OUT_W'(burst_done)))
-                             || (burst_done && end_q[s] && (out_q[s] == OUT_W'(1)));
+    // Ready once the END and the APP_END are in and the last B has returned,
+    // whichever is latest
+    assign ready_now = end_q[s] && !app_pend_q[s] && (out_q[s] == '0);
+    assign ready_next = (end_q[s] || end_here) && !app_pend_next && (out_next == '0);
+    assign became_ready[s] = ready_next && !ready_now;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -269,8 +364,11 @@ module ew_write_path
         err_q[s]      <= 1'b0;
         err_resp_q[s] <= EW_RESP_OKAY;
         end_q[s]      <= 1'b0;
+        app_pend_q[s] <= 1'b0;
+        app_seen_q[s] <= 1'b0;
       end else begin
-        out_q[s] <= out_q[s] + OUT_W'(burst_start) - OUT_W'(burst_done);
+        out_q[s]      <= out_next;
+        app_pend_q[s] <= app_pend_next;
 
         // The first failing response of the command is kept
         if (finish && (finish_slot == EW_CMD_W'(s))) begin
@@ -282,17 +380,29 @@ module ew_write_path
 
         if (finish && (finish_slot == EW_CMD_W'(s))) begin
           end_q[s] <= 1'b0;
-        end else if (end_take && (wr_i.cmd == EW_CMD_W'(s))) begin
+        end else if (end_here) begin
           end_q[s] <= 1'b1;
+        end
+
+        if (finish && (finish_slot == EW_CMD_W'(s))) begin
+          app_seen_q[s] <= 1'b0;
+        end else if (app_end) begin
+          app_seen_q[s] <= 1'b1;
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (end_take && (wr_i.cmd == EW_CMD_W'(s))) begin
+      if (end_here) begin
         end_status_q[s] <= wr_i.status;
         end_detail_q[s] <= wr_i.detail;
         end_flags_q[s]  <= wr_i.flags;
+      end
+      if (app_end) begin
+        app_status_q[s]  <= app.status;
+        app_detail_q[s]  <= app.detail;
+        app_sat_q[s]     <= app.sat_count;
+        app_sat_any_q[s] <= app.sat_count != '0;
       end
     end
   end
@@ -302,8 +412,8 @@ module ew_write_path
   // ===========================================================================
 
   // Commands leave in the order they became ready, and the lower slot first
-  // when two become ready in the same cycle. At most two do, one by its END
-  // and one by its last B.
+  // when several become ready in the same cycle. At most three do, one by its
+  // END, one by its APP_END and one by its last B.
   localparam int unsigned ORDER_CNT_W = $clog2(SLOTS + 1);
 
   logic [      SLOTS-1:0][EW_CMD_W-1:0] order_q;
@@ -351,23 +461,38 @@ module ew_write_path
     end
   end
 
-  // A read-side error from the END wins over a write error
+  // A failed append wins and reports no flags. Otherwise a read-side error
+  // from the END wins over a write error.
+  done_t done_next;
+
+  always_comb begin
+    done_next     = '0;
+    done_next.cmd = finish_slot;
+    if (app_seen_q[finish_slot] && (app_status_q[finish_slot] != EW_ST_OK)) begin
+      done_next.status = app_status_q[finish_slot];
+      done_next.detail = app_detail_q[finish_slot];
+    end else begin
+      done_next.flags = end_flags_q[finish_slot];
+      if (app_seen_q[finish_slot]) begin
+        done_next.flags[EW_CF_SATURATED] = end_flags_q[finish_slot][EW_CF_SATURATED]
+            || app_sat_any_q[finish_slot];
+        done_next.sat_count = app_sat_q[finish_slot];
+      end
+      if (end_status_q[finish_slot] != EW_ST_OK) begin
+        done_next.status = end_status_q[finish_slot];
+        done_next.detail = end_detail_q[finish_slot];
+      end else if (err_q[finish_slot]) begin
+        done_next.status = EW_ST_WRERR;
+        done_next.detail = 32'(err_resp_q[finish_slot]);
+      end else begin
+        done_next.status = EW_ST_OK;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (finish) begin
-      done_q           <= '0;
-      done_q.cmd       <= finish_slot;
-      done_q.flags     <= end_flags_q[finish_slot];
-      done_q.sat_count <= '0;
-      if (end_status_q[finish_slot] != EW_ST_OK) begin
-        done_q.status <= end_status_q[finish_slot];
-        done_q.detail <= end_detail_q[finish_slot];
-      end else if (err_q[finish_slot]) begin
-        done_q.status <= EW_ST_WRERR;
-        done_q.detail <= 32'(err_resp_q[finish_slot]);
-      end else begin
-        done_q.status <= EW_ST_OK;
-        done_q.detail <= '0;
-      end
+      done_q <= done_next;
     end
   end
 
@@ -449,7 +574,40 @@ module ew_write_path
   a_reset_quiet :
   assert property (@(posedge clk_i)
     !rst_ni |=> rst_ni || (!awvalid_o && !wvalid_o && !bready_o && !wr_ready_o && !rec_ready_o
-                && !done_valid_o && !rec_done_o));
+                && !app_ready_o && !done_valid_o && !rec_done_o));
+
+  // Append stream
+  a_one_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {rec_take, data_take, app_data_take}
+  ));
+  a_wr_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_i |-> (wr_i.kind != EW_WR_APP_END));
+  a_app_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) app_valid |-> (app.kind != EW_WR_END));
+  a_app_burst_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (app_data_take |-> (app.first == !app_open_q)));
+  a_app_burst_256 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (app_data_take && app.first) |-> ((8'(app.addr[7:6]) + 8'(app.len)) < 8'd4));
+  a_app_end_in_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) app_end_take |-> !app_open_q);
+  a_app_start_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    app_start_valid_i |-> !app_pend_q[app_start_cmd_i]);
+  a_app_start_before_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    app_start_valid_i |-> !(end_q[app_start_cmd_i] || (end_take && (wr_i.cmd == app_start_cmd_i))));
+  a_app_end_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) app_end_take |-> app_pend_q[app.cmd]);
+  a_app_data_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) app_data_take |-> app_pend_q[app.cmd]);
+  a_done_after_append :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> !app_pend_q[finish_slot]);
+  a_done_out_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> !app_pend_q[done_o.cmd]);
 `endif
 
 endmodule
