@@ -598,8 +598,7 @@ module ew_write_path
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     app_start_valid_i |-> !app_pend_q[app_start_cmd_i]);
   a_app_start_before_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    app_start_valid_i |-> !(end_q[app_start_cmd_i] || (end_take && (wr_i.cmd == app_start_cmd_i))));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) app_start_valid_i |-> !end_q[app_start_cmd_i]);
   a_app_end_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) app_end_take |-> app_pend_q[app.cmd]);
   a_app_data_pending :

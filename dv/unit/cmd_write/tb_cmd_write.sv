@@ -26,10 +26,12 @@ module tb_cmd_write;
   localparam longint HRING_BASE = 64'h0000_1234_0002_0000;
   localparam longint CRING_BASE = 64'h0000_1234_0003_0000;
   localparam longint OUT_BASE = 64'h0000_0042_0000_0000;
+  localparam longint APP_BASE = 64'h0000_0077_0000_0000;
 
-  // Options as BUILD reports them: the append writer is not built in any
-  // configuration
-  localparam bit [2:0] BUILD_BITS = {CFG.tree_en && EW_HAS_TREE, 1'b0, CFG.fp8_en && EW_HAS_FP8};
+  // Options as BUILD reports them
+  localparam bit [2:0] BUILD_BITS = {
+    CFG.tree_en && EW_HAS_TREE, CFG.append_en && EW_HAS_APPEND, CFG.fp8_en && EW_HAS_FP8
+  };
 
   // Reference model, used for the validation detail of invalid descriptors
   import "DPI-C" function void ew_model_reset();
@@ -113,6 +115,11 @@ module tb_cmd_write;
   logic                                     wr_valid;
   logic                                     wr_ready;
   ew_wr_req_t                               wr;
+  logic                                     app_start_valid;
+  logic       [ EW_CMD_W-1:0]               app_start_cmd;
+  logic                                     app_valid;
+  logic                                     app_ready;
+  ew_wr_req_t                               app_req;
 
   // Statistics
   logic                                     stat_busy;
@@ -213,35 +220,40 @@ module tb_cmd_write;
   ew_write_path #(
       .CFG(CFG)
   ) u_write_path (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .wr_valid_i  (wr_valid),
-      .wr_ready_o  (wr_ready),
-      .wr_i        (wr),
-      .rec_valid_i (rec_valid),
-      .rec_ready_o (rec_ready),
-      .rec_i       (rec),
-      .rec_done_o  (rec_done),
-      .rec_resp_o  (rec_resp),
-      .done_valid_o(done_valid),
-      .done_ready_i(done_ready),
-      .done_o      (done),
-      .awid_o      (awid),
-      .awaddr_o    (awaddr),
-      .awlen_o     (awlen),
-      .awsize_o    (awsize),
-      .awburst_o   (awburst),
-      .awvalid_o   (awvalid),
-      .awready_i   (awready),
-      .wdata_o     (wdata),
-      .wstrb_o     (wstrb),
-      .wlast_o     (wlast),
-      .wvalid_o    (wvalid),
-      .wready_i    (wready),
-      .bid_i       (bid),
-      .bresp_i     (bresp),
-      .bvalid_i    (bvalid),
-      .bready_o    (bready)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .wr_valid_i       (wr_valid),
+      .wr_ready_o       (wr_ready),
+      .wr_i             (wr),
+      .app_start_valid_i(app_start_valid),
+      .app_start_cmd_i  (app_start_cmd),
+      .app_valid_i      (app_valid),
+      .app_ready_o      (app_ready),
+      .app_i            (app_req),
+      .rec_valid_i      (rec_valid),
+      .rec_ready_o      (rec_ready),
+      .rec_i            (rec),
+      .rec_done_o       (rec_done),
+      .rec_resp_o       (rec_resp),
+      .done_valid_o     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_o           (done),
+      .awid_o           (awid),
+      .awaddr_o         (awaddr),
+      .awlen_o          (awlen),
+      .awsize_o         (awsize),
+      .awburst_o        (awburst),
+      .awvalid_o        (awvalid),
+      .awready_i        (awready),
+      .wdata_o          (wdata),
+      .wstrb_o          (wstrb),
+      .wlast_o          (wlast),
+      .wvalid_o         (wvalid),
+      .wready_i         (wready),
+      .bid_i            (bid),
+      .bresp_i          (bresp),
+      .bvalid_i         (bvalid),
+      .bready_o         (bready)
   );
 
   // Port events other than the descriptor read and the write port are random
@@ -279,6 +291,17 @@ module tb_cmd_write;
   // ===========================================================================
 
   int errors = 0;
+
+  // Append coverage, counted inside the write path
+  int cov_contend = 0;
+  int cov_wr_wins = 0;
+  int cov_app_wins = 0;
+  int cov_app_bp = 0;
+  int cov_app_b_err = 0;
+  int cov_app_before_end = 0;
+  int cov_app_after_end = 0;
+  int cov_app_with_end = 0;
+  int cov_app_half = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -339,23 +362,38 @@ module tb_cmd_write;
     longint unsigned slot_addr;
     bit              exp_valid;
     bit [31:0]       exp_detail;
-    int              bursts;        // output bursts the scheduler writes
-    bit              lse;           // plus one LSE beat
+    int              bursts;         // output bursts the scheduler writes
+    bit              lse;            // plus one LSE beat
     ew_status_e      end_status;
     bit [31:0]       end_detail;
     bit [7:0]        end_flags;
-    bit [1:0]        exp_wr_err;    // first failing write response, from the plan
+    bit [1:0]        exp_wr_err;     // first failing write response, from the plan
     bit [15:0]       part_exp;
     bit              taken;
     bit              seen;
     longint          end_cycle;
     longint          last_b_cycle;
     int              open_bursts;
+    int              slot;
+    bit              app;            // an append stream runs beside the outputs
+    bit              app_fp8;        // half-beat append writes
+    int              app_beats;
+    ew_status_e      app_status;
+    bit [31:0]       app_detail;
+    bit [31:0]       app_sat;
+    int              app_order;      // 0 free, 1 APP_END before END, 2 END before APP_END
+    longint          app_due;        // first cycle the stream may send
+    int              app_next;       // next request of the stream
+    bit              app_sent;
+    longint          app_end_cycle;  // APP_END taken inside the write path
+    bit [1:0]        b_err;          // first failing B response of the command
   } tb_cmd_t;
 
   tb_cmd_t cmds                 [int];
   int      next_tag = 1;
   int      tb_part_default = 64;
+  // Append share of the general traffic, set by +app_mix=N
+  int      app_mix = 0;
 
   // Owner tag of each burst start address
   int      burst_owner          [longint unsigned];
@@ -476,6 +514,19 @@ module tb_cmd_write;
     c.last_b_cycle = -1;
     c.open_bursts = 0;
     c.exp_wr_err = EW_RESP_OKAY;
+    c.slot = -1;
+    c.app = 0;
+    c.app_fp8 = 0;
+    c.app_beats = 0;
+    c.app_status = EW_ST_OK;
+    c.app_detail = 0;
+    c.app_sat = 0;
+    c.app_order = 0;
+    c.app_due = 0;
+    c.app_next = 0;
+    c.app_sent = 0;
+    c.app_end_cycle = -1;
+    c.b_err = EW_RESP_OKAY;
     o = {w[19], w[18]};
     lse_a = {w[21], w[20]};
     for (int i = 0; i < bursts; i++) begin
@@ -498,33 +549,151 @@ module tb_cmd_write;
     return tag;
   endfunction
 
+  // Record words by the precedence of the write path: a failed append, then
+  // the END status, then a failed write. With an append stream the first
+  // failing response is the first in B order, which depends on how the two
+  // streams interleaved, so it is taken from the port.
   function automatic bit [31:0] exp_word(input int tag, input int i);
     tb_cmd_t c = cmds[tag];
     bit [7:0] st;
     bit [31:0] det;
     bit [7:0] fl;
+    bit [31:0] sat = 0;
+    bit [1:0] wr_err = c.app ? c.b_err : c.exp_wr_err;
     if (!c.exp_valid) begin
       st  = 8'(EW_ST_INVALID);
       det = c.exp_detail;
       fl  = 0;
-    end else if (c.end_status != EW_ST_OK) begin
-      st  = 8'(c.end_status);
-      det = c.end_detail;
-      fl  = c.end_flags;
-    end else if (c.exp_wr_err != EW_RESP_OKAY) begin
-      st  = 8'(EW_ST_WRERR);
-      det = 32'(c.exp_wr_err);
-      fl  = c.end_flags;
+    end else if (c.app && c.app_status != EW_ST_OK) begin
+      st  = 8'(c.app_status);
+      det = c.app_detail;
+      fl  = 0;
     end else begin
-      st  = 8'(EW_ST_OK);
-      det = 0;
-      fl  = c.end_flags;
+      if (c.app) sat = c.app_sat;
+      fl = c.end_flags;
+      if (sat != 0) fl[EW_CF_SATURATED] = 1'b1;
+      if (c.end_status != EW_ST_OK) begin
+        st  = 8'(c.end_status);
+        det = c.end_detail;
+      end else if (wr_err != EW_RESP_OKAY) begin
+        st  = 8'(EW_ST_WRERR);
+        det = 32'(wr_err);
+      end else begin
+        st  = 8'(EW_ST_OK);
+        det = 0;
+      end
     end
     case (i)
       0: return {fl, st, 16'(tag)};
       1: return det;
+      2: return sat;
       default: return 0;
     endcase
+  endfunction
+
+  // ===========================================================================
+  // Append streams
+  // ===========================================================================
+
+  function automatic longint unsigned app_addr(input int tag);
+    return APP_BASE + (longint'(tag) << 16);
+  endfunction
+
+  // Beat k of a command's append stream, or its APP_END. An FP8 stream
+  // writes the two halves of each 64-byte beat in turn. Fields the write
+  // path must ignore carry junk.
+  function automatic ew_wr_req_t app_request(input int tag, input int k);
+    tb_cmd_t c = cmds[tag];
+    longint unsigned a = app_addr(tag);
+    ew_wr_req_t r = '0;
+    r.cmd = EW_CMD_W'(c.slot);
+    if (k < c.app_beats) begin
+      r.kind  = EW_WR_DATA;
+      r.addr  = EW_ADDR_W'(c.app_fp8 ? a + 64 * (k / 2) : a + 64 * k);
+      r.first = 1'b1;
+      r.last  = 1'b1;
+      r.len   = 2'd0;
+      r.strb  = '1;
+      if (c.app_fp8) r.strb = (k % 2 == 1) ? {32'hFFFF_FFFF, 32'd0} : {32'd0, 32'hFFFF_FFFF};
+      for (int j = 0; j < 16; j++) begin
+        r.data[32*j+:32] = r.strb[4*j] ? {16'(tag), 8'(k), 8'h80 | 8'(j)} : 32'hBAD0_0000 | 32'(j);
+      end
+      r.status = EW_ST_PAGEFAULT;
+      r.detail = 32'hDEAD_0000 | 32'(k);
+      r.flags = 8'hFF;
+      r.sat_count = 32'h5A5A_0000 | 32'(k);
+    end else begin
+      r.kind = EW_WR_APP_END;
+      r.status = c.app_status;
+      r.detail = c.app_detail;
+      r.sat_count = c.app_sat;
+      r.flags = 8'hA5;
+    end
+    return r;
+  endfunction
+
+  // Failing response codes the plan puts on a command's writes, SLVERR in
+  // bit 0 and DECERR in bit 1
+  function automatic bit [1:0] planned_codes(input int tag);
+    tb_cmd_t c = cmds[tag];
+    longint unsigned o = {c.img[19], c.img[18]};
+    longint unsigned lse_a = {c.img[21], c.img[20]};
+    bit [1:0] codes = 0;
+    bit [1:0] r;
+    for (int i = 0; i < c.bursts; i++) begin
+      r = range_resp(wr_errors, o + 256 * i, 64 * longint'((tag + i) % 4) + 64);
+      if (r == EW_RESP_SLVERR) codes[0] = 1;
+      if (r == EW_RESP_DECERR) codes[1] = 1;
+    end
+    if (c.lse) begin
+      r = range_resp(wr_errors, lse_a, 64);
+      if (r == EW_RESP_SLVERR) codes[0] = 1;
+      if (r == EW_RESP_DECERR) codes[1] = 1;
+    end
+    for (int k = 0; k < c.app_beats; k++) begin
+      ew_wr_req_t q = app_request(tag, k);
+      r = range_resp(wr_errors, 64'(q.addr), 64);
+      if (r == EW_RESP_SLVERR) codes[0] = 1;
+      if (r == EW_RESP_DECERR) codes[1] = 1;
+    end
+    return codes;
+  endfunction
+
+  // Gives a planned command an append stream. Its descriptor carries the
+  // append flag only where the build accepts it, because the write path
+  // learns of an append from app_start alone.
+  function automatic void plan_append(input int tag, input int beats, input bit fp8,
+                                      input ew_status_e status, input bit [31:0] detail,
+                                      input bit [31:0] sat, input int order);
+    cmds[tag].app = 1;
+    cmds[tag].app_beats = beats;
+    cmds[tag].app_fp8 = fp8;
+    cmds[tag].app_status = status;
+    cmds[tag].app_detail = detail;
+    cmds[tag].app_sat = sat;
+    cmds[tag].app_order = order;
+  endfunction
+
+  // A random append: mostly OK, some page faults and read errors, FP8 or
+  // BF16, with and without saturations
+  function automatic void random_append(input int tag);
+    int beats = 1 + $urandom % 16;
+    bit fp8 = chance(50);
+    int pick = $urandom % 10;
+    ew_status_e st = EW_ST_OK;
+    bit [31:0] det = 0;
+    bit [31:0] sat = chance(40) ? 0 : (chance(20) ? 32'd1 : $urandom % (1 << 20));
+    if (pick == 0) begin
+      st  = EW_ST_PAGEFAULT;
+      det = $urandom % 8192;
+      if (chance(50)) beats = 0;
+    end else if (pick == 1) begin
+      st = EW_ST_RDERR;
+      det = chance(50) ? 32'(EW_RESP_SLVERR) : 32'(EW_RESP_DECERR);
+      beats = $urandom % 4;
+    end
+    if (!fp8 && st == EW_ST_OK) sat = 0;
+    plan_append(tag, beats, fp8, st, det, sat, $urandom % 3);
   endfunction
 
   // ===========================================================================
@@ -734,6 +903,10 @@ module tb_cmd_write;
           int tag = burst_owner[bq.addr];
           cmds[tag].open_bursts--;
           cmds[tag].last_b_cycle = cycle;
+          if (bq.resp[1] && cmds[tag].b_err == EW_RESP_OKAY) cmds[tag].b_err = bq.resp;
+          if (bq.resp[1] && bq.addr >= APP_BASE && bq.addr < APP_BASE + 64'h1_0000_0000) begin
+            cov_app_b_err++;
+          end
         end
       end
     end
@@ -748,10 +921,22 @@ module tb_cmd_write;
   // Scheduler stand-in
   // ===========================================================================
 
-  ew_wr_req_t plan            [$];
+  ew_wr_req_t plan                  [$];
   bit         wr_taken = 1'b0;
   int         cur_tag = -1;
-  int         taken_order     [$];
+  int         taken_order           [$];
+
+  // Append stand-in state. New commands get an append at the chance
+  // app_percent.
+  int         app_percent = 0;
+  int         app_delay_max = 60;
+  int         app_rate = 70;
+  bit         app_taken = 1'b0;
+  int         app_cur = -1;
+  bit         app_start_next = 1'b0;
+  int         app_start_slot = 0;
+  int         app_active            [$];
+  int         slot_tag              [int];
 
   function automatic void check_cmd(input ew_cmd_t c);
     int tag = int'(c.desc.tag);
@@ -845,6 +1030,24 @@ module tb_cmd_write;
     r.detail = c.end_detail;
     r.flags = c.end_flags;
     plan.push_back(r);
+    cmds[tag].slot = int'(cmd.slot);
+    slot_tag[int'(cmd.slot)] = tag;
+    if (c.app) begin
+      for (int k = 0; k < c.app_beats; k++) begin
+        r = app_request(tag, k);
+        burst_owner[64'(r.addr)] = tag;
+        cmds[tag].open_bursts++;
+      end
+      cmds[tag].app_due = cycle + longint'($urandom % (app_delay_max + 1));
+      app_active.push_back(tag);
+    end
+  endfunction
+
+  // The END of an append command waits for its append start, which may come
+  // a cycle after the handshake, and for its APP_END where the plan says so
+  function automatic bit end_held(input ew_wr_req_t r);
+    if (r.kind != EW_WR_END || !cmds[cur_tag].app) return 0;
+    return app_start_next || ((cmds[cur_tag].app_order == 1) && (cmds[cur_tag].app_end_cycle < 0));
   endfunction
 
   task automatic sched_step();
@@ -855,11 +1058,17 @@ module tb_cmd_write;
       wr = '0;
       plan.delete();
       cur_tag = -1;
+      app_start_valid = 1'b0;
+      app_start_cmd = '0;
+      app_start_next = 1'b0;
     end else begin
       cmd_ready = (cur_tag < 0) && !sched_hold && chance(60);
+      app_start_valid = app_start_next;
+      app_start_cmd = EW_CMD_W'(app_start_slot);
+      app_start_next = 1'b0;
       if (wr_taken) wr_valid = 1'b0;
       wr_taken = 1'b0;
-      if (!wr_valid && plan.size() > 0 && chance(75)) begin
+      if (!wr_valid && plan.size() > 0 && !end_held(plan[0]) && chance(75)) begin
         wr_valid = 1'b1;
         wr = plan[0];
       end
@@ -886,9 +1095,91 @@ module tb_cmd_write;
         check_cmd(cmd);
         cur_tag = int'(cmd.desc.tag);
         make_plan(cur_tag);
+
+        // The append start comes in the cycle of the handshake or the next
+        if (cmds[cur_tag].app) begin
+          app_start_slot = int'(cmd.slot);
+          if (chance(50)) begin
+            app_start_valid = 1'b1;
+            app_start_cmd   = cmd.slot;
+          end else begin
+            app_start_next = 1'b1;
+          end
+        end
       end
     end
   endtask
+
+  // A stream may send once its delay has passed. An APP_END that must follow
+  // the END waits for it.
+  function automatic bit app_eligible(input int tag);
+    if (cycle < cmds[tag].app_due) return 0;
+    if (cmds[tag].app_next >= cmds[tag].app_beats && cmds[tag].app_order == 2
+        && cmds[tag].end_cycle < 0) begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Append writer stand-in: requests of the running streams in random
+  // interleaving, each stream in its own order
+  task automatic app_step();
+    if (!rst_n) begin
+      app_valid = 1'b0;
+      app_req   = '0;
+      app_taken = 1'b0;
+      app_cur   = -1;
+      app_active.delete();
+    end else begin
+      if (app_taken) app_valid = 1'b0;
+      app_taken = 1'b0;
+      if (!app_valid && app_active.size() > 0 && chance(app_rate)) begin
+        int pick[$];
+        foreach (app_active[i]) if (app_eligible(app_active[i])) pick.push_back(app_active[i]);
+        if (pick.size() > 0) begin
+          app_cur   = pick[$urandom%pick.size()];
+          app_req   = app_request(app_cur, cmds[app_cur].app_next);
+          app_valid = 1'b1;
+        end
+      end
+      #4;
+      if (app_valid && app_ready) begin
+        if (app_req.kind == EW_WR_APP_END) begin
+          int at[$] = app_active.find_first_index(x) with (x == app_cur);
+          cmds[app_cur].app_sent = 1;
+          app_active.delete(at[0]);
+        end
+        cmds[app_cur].app_next++;
+        app_taken = 1'b1;
+      end
+    end
+  endtask
+
+  always begin
+    @(negedge clk);
+    app_step();
+  end
+
+  // Arbitration and APP_END order, seen inside the write path
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_write_path.wr_first && u_write_path.app_first) begin
+        cov_contend++;
+        if (u_write_path.data_take) cov_wr_wins++;
+        if (u_write_path.app_data_take) cov_app_wins++;
+      end
+      if (app_valid && !app_ready) cov_app_bp++;
+      if (u_write_path.app_data_take && u_write_path.app.strb != '1) cov_app_half++;
+      if (u_write_path.app_end_take) begin
+        automatic int sl = int'(u_write_path.app.cmd);
+        automatic int tag = slot_tag[sl];
+        cmds[tag].app_end_cycle = cycle;
+        if (u_write_path.end_q[sl]) cov_app_after_end++;
+        else if (u_write_path.end_take && int'(wr.cmd) == sl) cov_app_with_end++;
+        else cov_app_before_end++;
+      end
+    end
+  end
 
   always begin
     @(negedge clk);
@@ -945,7 +1236,7 @@ module tb_cmd_write;
     if (!rst_n) begin
       if (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || rd_req_valid
           || cmd_valid || done_valid || done_ready || rec_valid || rec_ready || rec_done
-          || wr_ready || awvalid || wvalid || bready) begin
+          || wr_ready || app_ready || awvalid || wvalid || bready) begin
         fail("a valid or ready output is high in reset");
       end
     end
@@ -1175,6 +1466,7 @@ module tb_cmd_write;
   int records_seen;
   int records_failed;
   int stat_err_exp;
+  longint unsigned stat_sat_exp;
   longint last_finish;
   bit [11:0] ring_reg[2] = '{EW_CSR_NRING_BASE_LO, EW_CSR_HRING_BASE_LO};
   longint unsigned ring_base[2] = '{NRING_BASE, HRING_BASE};
@@ -1222,6 +1514,21 @@ module tb_cmd_write;
     csr_write(ring_reg[r] + 16, ring_tail[r]);
   endtask
 
+  // The first failing response seen at the port must be one the plan put on
+  // the command's writes
+  function automatic void check_b_err(input int tag);
+    bit [1:0] codes = planned_codes(tag);
+    bit [1:0] got = cmds[tag].b_err;
+    bit ok;
+    case (got)
+      EW_RESP_OKAY:   ok = codes == 0;
+      EW_RESP_SLVERR: ok = codes[0];
+      EW_RESP_DECERR: ok = codes[1];
+      default:        ok = 0;
+    endcase
+    if (!ok) fail($sformatf("tag %0d: first failing B %0d, planned codes %b", tag, got, codes));
+  endfunction
+
   // Reads and checks every record between head and tail
   task automatic consume();
     bit [31:0] tail;
@@ -1250,7 +1557,10 @@ module tb_cmd_write;
           end
         end
         r[0] = exp_word(tag, 0);
+        r[2] = exp_word(tag, 2);
         if (r[0][23:16] != 0) stat_err_exp++;
+        stat_exp[EW_STAT_SAT_ELEMS] += r[2];
+        stat_sat_exp += r[2];
         stat_exp[cmds[tag].high?EW_STAT_CPL_HIGH : EW_STAT_CPL_NORMAL]++;
         case (r[0][23:16])
           8'(EW_ST_INVALID):   stat_exp[EW_STAT_ERR_INVALID]++;
@@ -1262,9 +1572,18 @@ module tb_cmd_write;
         if (cmds[tag].exp_valid) begin
           longint fin = (cmds[tag].end_cycle > cmds[tag].last_b_cycle) ? cmds[tag].end_cycle
                                                                       : cmds[tag].last_b_cycle;
-          if (cmds[tag].end_cycle < 0 || cmds[tag].open_bursts != 0) begin
-            fail($sformatf("record of tag %0d before its writes finished", tag));
+          if (cmds[tag].app_end_cycle > fin) fin = cmds[tag].app_end_cycle;
+          if (cmds[tag].end_cycle < 0 || cmds[tag].open_bursts != 0
+              || (cmds[tag].app && cmds[tag].app_end_cycle < 0)) begin
+            fail($sformatf(
+                 "record of tag %0d before its writes finished (END %0d, APP_END %0d, open %0d)",
+                 tag,
+                 cmds[tag].end_cycle,
+                 cmds[tag].app_end_cycle,
+                 cmds[tag].open_bursts
+                 ));
           end
+          if (cmds[tag].app) check_b_err(tag);
           if (fin < last_finish) fail($sformatf("record of tag %0d out of finishing order", tag));
           last_finish = fin;
         end
@@ -1343,14 +1662,43 @@ module tb_cmd_write;
         if (mem_rd(lse_a + 4 * j) != exp) fail($sformatf("tag %0d LSE word %0d", tag, j));
       end
     end
+    if (c.app) check_append(tag);
   endtask
 
-  // A valid command with the default write pattern
+  // Append bytes: every beat in stream order, through its strobes, where its
+  // write succeeded
+  task automatic check_append(input int tag);
+    tb_cmd_t c = cmds[tag];
+    longint unsigned a = app_addr(tag);
+    int span = c.app_fp8 ? (c.app_beats + 1) / 2 : c.app_beats;
+    bit [7:0] img[longint unsigned];
+    for (int k = 0; k < c.app_beats; k++) begin
+      ew_wr_req_t q = app_request(tag, k);
+      longint unsigned qa = 64'(q.addr);
+      if (range_resp(wr_errors, qa, 64) != EW_RESP_OKAY) continue;
+      for (int b = 0; b < 64; b++) if (q.strb[b]) img[qa+b] = q.data[8*b+:8];
+    end
+    for (longint unsigned wa = a; wa < a + 64 * longint'(span) + 64; wa += 4) begin
+      bit [31:0] exp = 0;
+      bit [31:0] got = mem_rd(wa);
+      for (int b = 0; b < 4; b++) if (img.exists(wa + b)) exp[8*b+:8] = img[wa+b];
+      if (got != exp) begin
+        fail($sformatf("tag %0d append word at %h: %h, expected %h", tag, wa, got, exp));
+      end
+    end
+  endtask
+
+  // A valid command with the default write pattern, and an append stream at
+  // the chance app_percent
   function automatic int new_cmd(input bit high, input int bursts = 2);
     bit [31:0] w[32];
     int tag = next_tag++;
+    bit app = chance(app_percent);
     base_desc(tag, w);
-    return plan_cmd(w, high, bursts, 1'b1, EW_ST_OK, 0, 0);
+    if (app && BUILD_BITS[1]) w[0][20] = 1'b1;
+    void'(plan_cmd(w, high, bursts, 1'b1, EW_ST_OK, 0, 0));
+    if (app) random_append(tag);
+    return tag;
   endfunction
 
   // ===========================================================================
@@ -1862,6 +2210,114 @@ module tb_cmd_write;
   endtask
 
 
+  // Append streams beside the output bursts: random traffic, then the
+  // directed cases
+  task automatic test_append(input int count, input int bp);
+    int tags[$];
+    int tag;
+    bit [31:0] w[32];
+    bit [31:0] d;
+    longint unsigned a;
+    int old_percent = app_percent;
+    int old_bp = bp_percent;
+    $display("[%0d] append streams, %0d commands, back-pressure %0d%%", cycle, count, bp);
+    wait_drained();
+    bp_percent  = bp;
+    app_percent = 70;
+    for (int i = 0; i < count; i++) begin
+      tag = new_cmd(chance(30), $urandom % 4);
+      tags.push_back(tag);
+      submit(tag);
+    end
+    wait_records(tags);
+    foreach (tags[i]) check_outputs(tags[i]);
+    tags.delete();
+
+    // APP_END before and after END, in both classes and both formats
+    for (int order = 1; order <= 2; order++) begin
+      for (int i = 0; i < 2; i++) begin
+        tag = new_cmd(i == 1, 2);
+        plan_append(tag, 6 + i, i == 0, EW_ST_OK, 0, 32'(100 * order + i), order);
+        tags.push_back(tag);
+      end
+    end
+
+    // B errors on append beats: alone, after an output error, and SLVERR and
+    // DECERR in one stream
+    tag = new_cmd(0, 2);
+    a   = app_addr(tag);
+    plan_append(tag, 8, 0, EW_ST_OK, 0, 0, 0);
+    wr_errors.push_back('{a + 128, a + 192, EW_RESP_SLVERR});
+    tags.push_back(tag);
+    tag = new_cmd(1, 1);
+    a   = app_addr(tag);
+    plan_append(tag, 6, 1, EW_ST_OK, 0, 77, 1);
+    wr_errors.push_back('{a, a + 64, EW_RESP_DECERR});
+    wr_errors.push_back('{out_addr(tag), out_addr(tag) + 64, EW_RESP_DECERR});
+    tags.push_back(tag);
+    tag = new_cmd(0, 0);
+    a   = app_addr(tag);
+    plan_append(tag, 10, 0, EW_ST_OK, 0, 0, 2);
+    wr_errors.push_back('{a + 64, a + 128, EW_RESP_SLVERR});
+    wr_errors.push_back('{a + 384, a + 448, EW_RESP_DECERR});
+    tags.push_back(tag);
+
+    // A failed append wins over the END's error and over write errors, with
+    // flags and saturation count 0
+    tag = next_tag++;
+    base_desc(tag, w);
+    void'(plan_cmd(w, 0, 1, 1'b0, EW_ST_RDERR, 32'(EW_RESP_DECERR), 8'h01));
+    plan_append(tag, 0, 1, EW_ST_PAGEFAULT, 32'd1234, 32'd55, 0);
+    tags.push_back(tag);
+    tag = next_tag++;
+    base_desc(tag, w);
+    void'(plan_cmd(w, 1, 1, 1'b1, EW_ST_PAGEFAULT, 32'd9, 8'h01));
+    a = app_addr(tag);
+    plan_append(tag, 3, 0, EW_ST_RDERR, 32'(EW_RESP_SLVERR), 32'd8, 1);
+    wr_errors.push_back('{a, a + 64, EW_RESP_DECERR});
+    tags.push_back(tag);
+
+    // A good append keeps the END's error and adds its saturation flag
+    tag = next_tag++;
+    base_desc(tag, w);
+    void'(plan_cmd(w, 0, 1, 1'b1, EW_ST_PAGEFAULT, 32'd17, 8'h01));
+    plan_append(tag, 4, 1, EW_ST_OK, 0, 32'hFFFF_FFFF, 2);
+    tags.push_back(tag);
+    tag = next_tag++;
+    base_desc(tag, w);
+    void'(plan_cmd(w, 1, 0, 1'b0, EW_ST_OK, 0, 8'h00));
+    plan_append(tag, 2, 0, EW_ST_OK, 0, 32'd3, 0);
+    tags.push_back(tag);
+
+    foreach (tags[i]) submit(tags[i]);
+    wait_records(tags);
+    foreach (tags[i]) check_outputs(tags[i]);
+    wr_errors.delete();
+    wait_drained();
+    csr_read(EW_CSR_STAT_SAT, d);
+    if (64'(d) != ((stat_sat_exp > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : stat_sat_exp)) begin
+      fail($sformatf("STAT_SAT %0d, expected %0d", d, stat_sat_exp));
+    end
+    csr_read(EW_CSR_STAT_ERR, d);
+    if (d != 32'(stat_err_exp)) fail($sformatf("STAT_ERR %0d, expected %0d", d, stat_err_exp));
+    app_percent = old_percent;
+    bp_percent  = old_bp;
+  endtask
+
+  // Every append case must have happened by the end of the run
+  function automatic void check_append_coverage();
+    $display(
+        "MEASURE append contention %0d (output won %0d, append won %0d), APP_END before END %0d, after %0d, same cycle %0d",
+        cov_contend, cov_wr_wins, cov_app_wins, cov_app_before_end, cov_app_after_end,
+        cov_app_with_end);
+    $display("MEASURE append port back-pressure %0d cycles, half beats %0d, failed append B %0d",
+             cov_app_bp, cov_app_half, cov_app_b_err);
+    if (cov_wr_wins == 0 || cov_app_wins == 0) fail("the two streams never met at a burst start");
+    if (cov_app_before_end == 0 || cov_app_after_end == 0) fail("APP_END order not covered");
+    if (cov_app_bp == 0) fail("the append port was never back-pressured");
+    if (cov_app_half == 0 || cov_app_b_err == 0) fail("half beats or append B errors not covered");
+  endfunction
+
   // Waits until the engine is idle and software has read every record
   task automatic wait_drained();
     bit [31:0] tail;
@@ -1995,12 +2451,21 @@ module tb_cmd_write;
     $display("[%0d] reset under traffic", cycle);
     consume_en = 0;
     wait_cycles(200);
+    app_percent = 100;
+    app_delay_max = 150;
+    app_rate = 15;
     for (int i = 0; i < 6; i++) submit(new_cmd(chance(30), 3), 1);
     wait_cycles(150 + $urandom % 100);
+    for (
+        int i = 0; i < 400 && !(app_active.size() > 0 && cmds[app_active[0]].app_next > 0); i++
+    ) begin
+      wait_cycles(1);
+    end
     if (b_queue.size() == 0 && plan.size() == 0 && rd_queue[0].size() == 0
         && rd_queue[1].size() == 0) begin
       fail("no traffic in flight at the reset");
     end
+    if (app_active.size() == 0) fail("no append stream in flight at the reset");
     csr_lock.get();
     @(negedge clk);
     rst_n_raw = 1'b0;
@@ -2078,13 +2543,18 @@ module tb_cmd_write;
     records_seen   = 0;
     records_failed = 0;
     stat_err_exp   = 0;
+    stat_sat_exp   = 0;
     stat_exp_clear();
     last_finish = 0;
     cring_head  = 0;
     cring_size  = 1;
     setup_rings(3, 2, 4);
     consume_en = 1;
+    app_percent = 30;
+    app_delay_max = 60;
+    app_rate = 70;
     test_traffic(10, 0);
+    app_percent = app_mix;
   endtask
 
   // ===========================================================================
@@ -2111,7 +2581,10 @@ module tb_cmd_write;
     records_seen = 0;
     records_failed = 0;
     stat_err_exp = 0;
+    stat_sat_exp = 0;
     stat_exp_clear();
+    void'($value$plusargs("app_mix=%d", app_mix));
+    app_percent = app_mix;
     last_finish = 0;
     consume_en  = 0;
 
@@ -2128,11 +2601,13 @@ module tb_cmd_write;
     test_rules();
     test_traffic(40, 0);
 
-    bp_percent = 0;
+    bp_percent  = 0;
+    app_percent = 0;
     test_traffic(12, 1);
     $display("MEASURE record_latency_max %0d cycles (last data B to record AWVALID, %0d records)",
              rec_latency_max, rec_latency_count);
-    bp_percent = 30;
+    bp_percent  = 30;
+    app_percent = app_mix;
 
     test_irq();
     test_high_first();
@@ -2150,9 +2625,12 @@ module tb_cmd_write;
     tb_part_default = 64;
 
     test_busy_lock();
+    test_append(30, 30);
+    test_append(20, 75);
     test_stats();
     test_reset_traffic();
     test_stats();
+    check_append_coverage();
 
     wait_idle();
     if (errors == 0) begin
