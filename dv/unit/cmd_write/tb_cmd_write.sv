@@ -302,6 +302,7 @@ module tb_cmd_write;
   int cov_app_after_end = 0;
   int cov_app_with_end = 0;
   int cov_app_half = 0;
+  bit cov_stat_sat = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -381,7 +382,7 @@ module tb_cmd_write;
     ew_status_e      app_status;
     bit [31:0]       app_detail;
     bit [31:0]       app_sat;
-    int              app_order;      // 0 free, 1 APP_END before END, 2 END before APP_END
+    int              app_order;      // 0 free, 1 APP_END first, 2 END first, 3 together
     longint          app_due;        // first cycle the stream may send
     int              app_next;       // next request of the stream
     bit              app_sent;
@@ -693,7 +694,7 @@ module tb_cmd_write;
       beats = $urandom % 4;
     end
     if (!fp8 && st == EW_ST_OK) sat = 0;
-    plan_append(tag, beats, fp8, st, det, sat, $urandom % 3);
+    plan_append(tag, beats, fp8, st, det, sat, $urandom % 4);
   endfunction
 
   // ===========================================================================
@@ -1044,10 +1045,16 @@ module tb_cmd_write;
   endfunction
 
   // The END of an append command waits for its append start, which may come
-  // a cycle after the handshake, and for its APP_END where the plan says so
+  // a cycle after the handshake, and for its APP_END where the plan says so.
+  // To meet the APP_END inside the write path, the END follows its port
+  // handshake by one cycle.
   function automatic bit end_held(input ew_wr_req_t r);
     if (r.kind != EW_WR_END || !cmds[cur_tag].app) return 0;
-    return app_start_next || ((cmds[cur_tag].app_order == 1) && (cmds[cur_tag].app_end_cycle < 0));
+    case (cmds[cur_tag].app_order)
+      1: return app_start_next || (cmds[cur_tag].app_end_cycle < 0);
+      3: return app_start_next || !cmds[cur_tag].app_sent;
+      default: return app_start_next;
+    endcase
   endfunction
 
   task automatic sched_step();
@@ -1068,7 +1075,11 @@ module tb_cmd_write;
       app_start_next = 1'b0;
       if (wr_taken) wr_valid = 1'b0;
       wr_taken = 1'b0;
-      if (!wr_valid && plan.size() > 0 && !end_held(plan[0]) && chance(75)) begin
+      if (!wr_valid && plan.size() > 0 && !end_held(
+              plan[0]
+          ) && (chance(
+              75
+          ) || (plan[0].kind == EW_WR_END && cmds[cur_tag].app_order == 3))) begin
         wr_valid = 1'b1;
         wr = plan[0];
       end
@@ -1111,14 +1122,16 @@ module tb_cmd_write;
   endtask
 
   // A stream may send once its delay has passed. An APP_END that must follow
-  // the END waits for it.
+  // the END waits for it, and one that goes with the END waits until the END
+  // is next.
   function automatic bit app_eligible(input int tag);
     if (cycle < cmds[tag].app_due) return 0;
-    if (cmds[tag].app_next >= cmds[tag].app_beats && cmds[tag].app_order == 2
-        && cmds[tag].end_cycle < 0) begin
-      return 0;
-    end
-    return 1;
+    if (cmds[tag].app_next < cmds[tag].app_beats) return 1;
+    case (cmds[tag].app_order)
+      2: return cmds[tag].end_cycle >= 0;
+      3: return (cur_tag == tag) && (plan.size() == 1) && !wr_valid;
+      default: return 1;
+    endcase
   endfunction
 
   // Append writer stand-in: requests of the running streams in random
@@ -2233,8 +2246,8 @@ module tb_cmd_write;
     foreach (tags[i]) check_outputs(tags[i]);
     tags.delete();
 
-    // APP_END before and after END, in both classes and both formats
-    for (int order = 1; order <= 2; order++) begin
+    // APP_END before, after and with END, in both classes and both formats
+    for (int order = 1; order <= 3; order++) begin
       for (int i = 0; i < 2; i++) begin
         tag = new_cmd(i == 1, 2);
         plan_append(tag, 6 + i, i == 0, EW_ST_OK, 0, 32'(100 * order + i), order);
@@ -2313,9 +2326,12 @@ module tb_cmd_write;
     $display("MEASURE append port back-pressure %0d cycles, half beats %0d, failed append B %0d",
              cov_app_bp, cov_app_half, cov_app_b_err);
     if (cov_wr_wins == 0 || cov_app_wins == 0) fail("the two streams never met at a burst start");
-    if (cov_app_before_end == 0 || cov_app_after_end == 0) fail("APP_END order not covered");
+    if (cov_app_before_end == 0 || cov_app_after_end == 0 || cov_app_with_end == 0) begin
+      fail("APP_END order not covered");
+    end
     if (cov_app_bp == 0) fail("the append port was never back-pressured");
     if (cov_app_half == 0 || cov_app_b_err == 0) fail("half beats or append B errors not covered");
+    if (!cov_stat_sat) fail("no saturation count reached the statistics");
   endfunction
 
   // Waits until the engine is idle and software has read every record
@@ -2371,6 +2387,7 @@ module tb_cmd_write;
     if (first[EW_STAT_CPL_NORMAL] + first[EW_STAT_CPL_HIGH] != 64'(records_seen)) begin
       fail("records by class do not add up to STAT_DONE");
     end
+    if (first[EW_STAT_SAT_ELEMS] != 0) cov_stat_sat = 1;
     csr_expect(EW_CSR_STAT_CTRL, 0, "STAT_CTRL reads 0");
 
     // Copies hold while counters run, and a write without strobe 0 does nothing
