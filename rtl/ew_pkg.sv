@@ -253,7 +253,7 @@ package ew_pkg;
   // Options the RTL implements. BUILD and the descriptor check AND these with
   // the configuration's option bits, so an unbuilt path is never advertised.
   localparam bit EW_HAS_FP8 = 1'b1;
-  localparam bit EW_HAS_APPEND = 1'b0;
+  localparam bit EW_HAS_APPEND = 1'b1;
   localparam bit EW_HAS_TREE = 1'b1;
 
   localparam int EW_IRQ_CPL = 0;  // a completion record was written

@@ -247,6 +247,19 @@ module ew_top
   logic                                                           rec_done;
   logic           [           1:0]                                rec_resp;
 
+  // Append writer
+  logic                                                           app_start_valid;
+  logic           [  EW_CMD_W-1:0]                                app_start_cmd;
+  logic                                                           app_claim_valid;
+  logic                                                           app_claim_high;
+  logic                                                           app_wr_valid;
+  ew_app_wr_t                                                     app_wr;
+  logic                                                           app_ready_valid;
+  ew_app_ready_t                                                  app_ready;
+  logic                                                           app_req_valid;
+  logic                                                           app_req_ready;
+  ew_wr_req_t                                                     app_req;
+
   // Statistics
   logic                                                           stat_busy;
   logic                                                           stat_accept_high;
@@ -476,7 +489,9 @@ module ew_top
       .kchunk_t    (ew_kchunk_t),
       .vchunk_t    (ew_vchunk_t),
       .rd_req_t    (ew_rd_req_t),
-      .rd_rsp_t    (ew_rd_rsp_t)
+      .rd_rsp_t    (ew_rd_rsp_t),
+      .app_wr_t    (ew_app_wr_t),
+      .app_ready_t (ew_app_ready_t)
   ) u_kv_stage (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -502,7 +517,13 @@ module ew_top
       .key_vscale_o      (key_vscale),
       .val_valid_o       (val_valid),
       .val_ready_i       (val_ready),
-      .val_o             (val)
+      .val_o             (val),
+      .app_wr_valid_i    (app_wr_valid),
+      .app_wr_i          (app_wr),
+      .app_ready_valid_i (app_ready_valid),
+      .app_ready_i       (app_ready),
+      .app_claim_valid_i (app_claim_valid),
+      .app_claim_high_i  (app_claim_high)
   );
 
   // ===========================================================================
@@ -745,40 +766,81 @@ module ew_top
       .done_t  (ew_done_t),
       .rec_t   (ew_rec_t)
   ) u_write_path (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .wr_valid_i  (wr_valid),
-      .wr_ready_o  (wr_ready),
-      .wr_i        (wr),
-      .rec_valid_i (rec_valid),
-      .rec_ready_o (rec_ready),
-      .rec_i       (rec),
-      .rec_done_o  (rec_done),
-      .rec_resp_o  (rec_resp),
-      .done_valid_o(done_valid),
-      .done_ready_i(done_ready),
-      .done_o      (done),
-      .awid_o      (m_axi_wr_awid_o),
-      .awaddr_o    (m_axi_wr_awaddr_o),
-      .awlen_o     (m_axi_wr_awlen_o),
-      .awsize_o    (m_axi_wr_awsize_o),
-      .awburst_o   (m_axi_wr_awburst_o),
-      .awvalid_o   (m_axi_wr_awvalid_o),
-      .awready_i   (m_axi_wr_awready_i),
-      .wdata_o     (m_axi_wr_wdata_o),
-      .wstrb_o     (m_axi_wr_wstrb_o),
-      .wlast_o     (m_axi_wr_wlast_o),
-      .wvalid_o    (m_axi_wr_wvalid_o),
-      .wready_i    (m_axi_wr_wready_i),
-      .bid_i       (m_axi_wr_bid_i),
-      .bresp_i     (m_axi_wr_bresp_i),
-      .bvalid_i    (m_axi_wr_bvalid_i),
-      .bready_o    (m_axi_wr_bready_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .wr_valid_i       (wr_valid),
+      .wr_ready_o       (wr_ready),
+      .wr_i             (wr),
+      .app_start_valid_i(app_start_valid),
+      .app_start_cmd_i  (app_start_cmd),
+      .app_valid_i      (app_req_valid),
+      .app_ready_o      (app_req_ready),
+      .app_i            (app_req),
+      .rec_valid_i      (rec_valid),
+      .rec_ready_o      (rec_ready),
+      .rec_i            (rec),
+      .rec_done_o       (rec_done),
+      .rec_resp_o       (rec_resp),
+      .done_valid_o     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_o           (done),
+      .awid_o           (m_axi_wr_awid_o),
+      .awaddr_o         (m_axi_wr_awaddr_o),
+      .awlen_o          (m_axi_wr_awlen_o),
+      .awsize_o         (m_axi_wr_awsize_o),
+      .awburst_o        (m_axi_wr_awburst_o),
+      .awvalid_o        (m_axi_wr_awvalid_o),
+      .awready_i        (m_axi_wr_awready_i),
+      .wdata_o          (m_axi_wr_wdata_o),
+      .wstrb_o          (m_axi_wr_wstrb_o),
+      .wlast_o          (m_axi_wr_wlast_o),
+      .wvalid_o         (m_axi_wr_wvalid_o),
+      .wready_i         (m_axi_wr_wready_i),
+      .bid_i            (m_axi_wr_bid_i),
+      .bresp_i          (m_axi_wr_bresp_i),
+      .bvalid_i         (m_axi_wr_bvalid_i),
+      .bready_o         (m_axi_wr_bready_o)
   );
 
-  // The append client is not built
-  assign cl_req_valid[EW_CL_APPEND] = 1'b0;
-  assign cl_req[EW_CL_APPEND]       = '0;
+  // ===========================================================================
+  // Append writer
+  // ===========================================================================
+
+  ew_append #(
+      .CFG        (CFG),
+      .cmd_t      (ew_cmd_t),
+      .done_t     (ew_done_t),
+      .rd_req_t   (ew_rd_req_t),
+      .rd_rsp_t   (ew_rd_rsp_t),
+      .wr_req_t   (ew_wr_req_t),
+      .app_wr_t   (ew_app_wr_t),
+      .app_ready_t(ew_app_ready_t)
+  ) u_append (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cmd_valid_i      (sched_cmd_valid),
+      .cmd_ready_i      (sched_cmd_ready),
+      .cmd_i            (cmd),
+      .done_valid_i     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_i           (done),
+      .rd_req_valid_o   (cl_req_valid[EW_CL_APPEND]),
+      .rd_req_ready_i   (cl_req_ready[EW_CL_APPEND]),
+      .rd_req_o         (cl_req[EW_CL_APPEND]),
+      .rd_rsp_valid_i   (cl_rsp_valid[EW_CL_APPEND]),
+      .rd_rsp_i         (cl_rsp),
+      .app_start_valid_o(app_start_valid),
+      .app_start_cmd_o  (app_start_cmd),
+      .app_claim_valid_o(app_claim_valid),
+      .app_claim_high_o (app_claim_high),
+      .app_wr_valid_o   (app_wr_valid),
+      .app_wr_o         (app_wr),
+      .app_ready_valid_o(app_ready_valid),
+      .app_ready_o      (app_ready),
+      .wr_valid_o       (app_req_valid),
+      .wr_ready_i       (app_req_ready),
+      .wr_o             (app_req)
+  );
 
   // ===========================================================================
   // Statistics
