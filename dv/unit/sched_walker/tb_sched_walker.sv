@@ -1531,6 +1531,55 @@ module tb_sched_walker;
     wait_idle("after reset");
     check_passes("after reset");
 
+    // Read-ahead order with the line read port stalled half the time. Every
+    // pass of a command with 16 table lines per pass misses on all of them in
+    // the 8-line cache, so it reads each line once, in line order, and the
+    // three lines wanted at a pass start must not overtake one another.
+    for (int n = 0; n < 3; n++) begin
+      longint read_addr[$];
+      bit     log_on;
+      int     lines;
+      int     passes;
+      flush_board();
+      set_knobs(100, 100, 50, 2, 30, 80, 0);
+      base   = new_table();
+      c      = base_cmd(slot, 8, 8, 16 * 16 * 16, base);
+      c.high = 1'b0;
+      fill_table(c);
+      slot   = (slot + 1) % SLOTS;
+      lines  = 16;
+      passes = 8;
+      read_addr.delete();
+      log_on = 1'b1;
+      fork
+        while (log_on) begin
+          @(posedge clk);
+          if (log_on && rq_valid && rq_ready) read_addr.push_back(longint'(rq.addr));
+        end
+      join_none
+      push_cmd(c, 0);
+      wait_idle("read order");
+      check_passes("read order");
+      log_on = 1'b0;
+      @(posedge clk);
+      $display("read order: %0d line reads for %0d passes of %0d lines", read_addr.size(), passes,
+               lines);
+      if (read_addr.size() != passes * lines) begin
+        $display("ERROR: read order: %0d line reads, expected %0d", read_addr.size(),
+                 passes * lines);
+        errors++;
+      end
+      foreach (read_addr[k]) begin
+        if (read_addr[k] != base + 64 * longint'(k % lines)) begin
+          $display("ERROR: read order: read %0d at %h, expected line %0d at %h", k, read_addr[k],
+                   k % lines, base + 64 * longint'(k % lines));
+          errors++;
+          break;
+        end
+      end
+    end
+    flush_board();
+
     $display("covered: %0d page faults, %0d line errors, %0d fetch aborts, %0d early ends",
              n_pagefault, n_lineerr, n_abort, n_early);
     $display(

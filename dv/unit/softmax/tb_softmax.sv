@@ -697,6 +697,7 @@ module tb_softmax;
   int   susp_cases;
   int   susp_restores;
   int   susp_part_end;
+  int   split_hits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -758,7 +759,7 @@ module tb_softmax;
 
   // A normal pass is cut for a high pass and resumed from the page after
   // the cut, with the row state the softmax unit saved
-  task automatic gen_susp(int pages, int part_size, bit none_case);
+  task automatic gen_susp(int pages, int part_size, bit none_case, bit split_next = 1'b0);
     ew_score_t cq[$], hq[$];
     logic [31:0] cvq[$], hvq[$];
     ew_score_t marker;
@@ -771,6 +772,7 @@ module tb_softmax;
     bit        first_set;
     int        first_lpage;
     ew_cut_t   seen;
+    int        sent;
 
     wait_idle();
     susp_cmd = int'($urandom_range(3));
@@ -799,11 +801,19 @@ module tb_softmax;
       trig_lpage = int'(cq[page*TOKENS].job.lpage);
       trig_armed = 1'b1;
     end
-    foreach (cq[i]) begin
+    // With split_next set, the first score of the page after the cut page is the
+    // last one sent before the cut, and the rest follow once it is held
+    sent = (split_next && !none_case) ? (page + 1) * TOKENS + 1 : cq.size();
+    for (int i = 0; i < sent; i++) begin
       in_q.push_back(cq[i]);
       in_vs_q.push_back(cvq[i]);
     end
     while (!cut.valid) @(posedge clk);
+    if (split_next && (in_q.size() == 0) && !score_valid) split_hits++;
+    for (int i = sent; i < cq.size(); i++) begin
+      in_q.push_back(cq[i]);
+      in_vs_q.push_back(cvq[i]);
+    end
     seen            = cut;
     trig_armed      = 1'b0;
     trig_now        = 1'b0;
@@ -884,6 +894,28 @@ module tb_softmax;
     wait_idle();
   endtask
 
+  // Scores taken by an idle unit while its probabilities are held off: two
+  // whole pages and the slots of the third already issued
+  task automatic blocked_fill(output int taken);
+    int base;
+    int quiet;
+    wait_idle();
+    gap_pct        = 0;
+    prob_ready_pct = 0;
+    fp8_pct        = 0;
+    base           = in_cycles.size();
+    gen_pass(3, 1'b0, 1'b0);
+    quiet = 0;
+    while (quiet < 40) begin
+      @(posedge clk);
+      if (score_valid && !score_ready) quiet++;
+      else quiet = 0;
+    end
+    taken          = in_cycles.size() - base;
+    prob_ready_pct = 100;
+    wait_idle();
+  endtask
+
   task automatic wait_idle();
     int quiet;
     quiet = 0;
@@ -921,6 +953,7 @@ module tb_softmax;
     susp_cases       = 0;
     susp_restores    = 0;
     susp_part_end    = 0;
+    split_hits       = 0;
     merges_checked   = 0;
     merge_adds       = 0;
     merge_clears     = 0;
@@ -1080,6 +1113,25 @@ module tb_softmax;
     @(posedge clk);
     gap_pct = 20;
     wait_idle();
+
+    // Suspends whose next page has only its first score in, then the blocked
+    // fill again, which must take as many scores as from an idle unit
+    begin
+      int fill_fresh;
+      int fill_after;
+      blocked_fill(fill_fresh);
+      gap_pct         = 0;
+      prob_ready_pct  = 80;
+      rowst_ready_pct = 70;
+      for (int n = 0; n < 4; n++) gen_susp(4, int'($urandom_range(0, 2)), 1'b0, 1'b1);
+      blocked_fill(fill_after);
+      $display("blocked fill: %0d scores from an idle unit, %0d after %0d split suspends",
+               fill_fresh, fill_after, split_hits);
+      if ((fill_fresh <= 2 * TOKENS) || (fill_after != fill_fresh) || (split_hits == 0)) begin
+        $display("ERROR: blocked fill differs after a suspend, or a split suspend was not reached");
+        errors++;
+      end
+    end
 
     $display("checked %0d probabilities and %0d row states", probs_checked, rows_checked);
     $display("covered: %0d flushed p, %0d rescales, %0d clearing rescales, %0d row states with NaN",
