@@ -1535,7 +1535,7 @@ module tb_sched_walker;
     // pass of a command with 16 table lines per pass misses on all of them in
     // the 8-line cache, so it reads each line once, in line order, and the
     // three lines wanted at a pass start must not overtake one another.
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < 6; n++) begin
       longint read_addr[$];
       bit     log_on;
       int     lines;
