@@ -177,6 +177,31 @@ and ``unit_kv_fetch`` now checks that every failing burst aborts its command in
 the cycle of its done record. Mutant 16 is waived as equivalent, with its
 reason in the table.
 
+Rows 5, 7 and 35 survived the run after the preemption changes. Mutant 7 (the
+walker's read-ahead steps past a line whose read request cannot leave) is
+killed by ``unit_sched_walker``, which runs six commands of eight passes with
+16 table lines per pass while the line read port is stalled half the time, and
+checks that each pass reads every line once and in line order. Mutant 35 (the
+softmax unit latches the page's job and V scale on tokens 1 to 15) is killed by
+``unit_softmax``. Its suspends send only the first score of the page after the
+cut page before the cut arrives, so the unit must discard that page's write
+count, and the test then checks that the unit takes as many scores with its
+probabilities held off as an idle unit does. The mutant first trips the
+unit's score order assertion.
+
+Mutant 5 (``aborted_q`` reset to 1 in ``ew_sched``) is equivalent. The register
+is read only while the scheduler runs or emits a job, and every command load
+writes it. ``equiv_mutant_05`` (``dv/unit/sched_walker/equiv_aborted.py``)
+proves this on a miter of the original and the mutated scheduler. It asserts
+that the other 240 register pairs are equal and that the two ``aborted_q``
+differ only while the scheduler is idle, assumes equal registers and reset in
+the initial state, and passes by k-induction at depth 2 (SymbiYosys, smtbmc
+with bitwuzla). The same harness does not prove row 6 (its induction fails)
+or the same change on the reset value of ``pass_open_q`` (its base case fails
+at step 1). eqy alone cannot decide the row, because its partition of
+``aborted_q`` compares the register itself. The table does not mark row 5 as
+waived yet, so ``make mutants`` still counts it as an unlisted survivor.
+
 8.6 Coverage
 ------------
 
