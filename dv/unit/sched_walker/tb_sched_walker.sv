@@ -1570,9 +1570,13 @@ module tb_sched_walker;
         errors++;
       end
       foreach (read_addr[k]) begin
-        if (read_addr[k] != base + 64 * longint'(k % lines)) begin
+        int     line;
+        longint line_addr;
+        line      = k % lines;
+        line_addr = base + 64 * longint'(line);
+        if (read_addr[k] != line_addr) begin
           $display("ERROR: read order: read %0d at %h, expected line %0d at %h", k, read_addr[k],
-                   k % lines, base + 64 * longint'(k % lines));
+                   line, line_addr);
           errors++;
           break;
         end
