@@ -188,8 +188,8 @@ cut page before the cut arrives, so the unit must discard that page's write
 count, and the test then checks that the unit takes as many scores with its
 probabilities held off as an idle unit does. The mutant first trips the
 unit's score order assertion, and in a build without the assertions
-(``SYNTHESIS`` defined) the testbench's own check fails (34 scores taken after
-four such suspends against 38).
+(``SYNTHESIS`` defined, run by hand) the testbench's own check fails, because
+the unit then takes fewer scores after the suspends.
 
 Mutant 5 (``aborted_q`` reset to 1 in ``ew_sched``) is equivalent. The register
 is read only while the scheduler runs or emits a job, and every command load
