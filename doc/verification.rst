@@ -183,10 +183,10 @@ killed by ``unit_sched_walker``, which runs six commands of eight passes with
 16 table lines per pass while the line read port is stalled half the time, and
 checks that each pass reads every line once and in line order. Mutant 35 (the
 softmax unit latches the page's job and V scale on tokens 1 to 15) is killed by
-``unit_softmax``. Its suspends send only the first score of the page after the
-cut page before the cut arrives, so the unit must discard that page's write
-count, and the test then checks that the unit takes as many scores with its
-probabilities held off as an idle unit does. The mutant first trips the
+``unit_softmax``. A new suspend case sends only the first score of the page
+after the cut page before the cut arrives, so the unit must discard that page's
+write count, and the test then checks that the unit takes as many scores with
+its probabilities held off as an idle unit does. The mutant first trips the
 unit's score order assertion, and in a build without the assertions
 (``SYNTHESIS`` defined, run by hand) the testbench's own check fails, because
 the unit then takes fewer scores after the suspends.
