@@ -201,8 +201,8 @@ the initial state, and passes by k-induction at depth 2 (SymbiYosys, smtbmc
 with bitwuzla). The same harness does not prove row 6 (its induction fails)
 or the same change on the reset value of ``pass_open_q`` (its base case fails
 at step 1). eqy alone cannot decide the row, because its partition of
-``aborted_q`` compares the register itself. The table does not mark row 5 as
-waived yet, so ``make mutants`` still counts it as an unlisted survivor.
+``aborted_q`` compares the register itself. Row 5 is marked waived in the
+table with this reason, which makes it the second and last waived row.
 
 8.6 Coverage
 ------------
