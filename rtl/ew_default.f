@@ -1,5 +1,7 @@
 rtl/ew_pkg.sv
 rtl/ew_kv_fetch_pkg.sv
+rtl/ew_append.sv
+rtl/ew_append_quant.sv
 rtl/ew_bt_walker.sv
 rtl/ew_cmd_check.sv
 rtl/ew_cmd_cpl.sv
