@@ -25,7 +25,7 @@ VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
               --x-initial unique -O2 --threads 1 -j $(VJOBS) \
               -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
 
-UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write
+UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append
 
 .PHONY: all ci lint test elab formal formal-lint coverage model accuracy mutants synth pnr clean
 

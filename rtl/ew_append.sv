@@ -580,7 +580,7 @@ module ew_append
   end
 
   // Row offset in the page block, then the byte offset of the beat in the row
-  assign row_offset  = OFS_W'(p0_slot_q) << (cur_q.fp8 ? 3'd6 + 3'(cur_q.dcode) : 3'd7 + 3'(cur_q.dcode));
+  assign row_offset  = OFS_W'(p0_slot_q) << (cur_q.fp8 ? 4'd6 + 4'(cur_q.dcode) : 4'd7 + 4'(cur_q.dcode));
   assign byte_offset = cur_q.fp8 ? OFS_W'({p0_k_q, 5'd0}) : OFS_W'({p0_k_q, 6'd0});
 
   always_ff @(posedge clk_i) begin
