@@ -6,66 +6,66 @@
 module ew_append
   import ew_pkg::*;
 #(
-  parameter ew_cfg_t CFG         = EW_CFG_DEFAULT,
-  parameter type     cmd_t       = ew_cmd_t,
-  parameter type     done_t      = ew_done_t,
-  parameter type     rd_req_t    = ew_rd_req_t,
-  parameter type     rd_rsp_t    = ew_rd_rsp_t,
-  parameter type     wr_req_t    = ew_wr_req_t,
-  parameter type     app_wr_t    = ew_app_wr_t,
-  parameter type     app_ready_t = ew_app_ready_t
+    parameter ew_cfg_t CFG         = EW_CFG_DEFAULT,
+    parameter type     cmd_t       = ew_cmd_t,
+    parameter type     done_t      = ew_done_t,
+    parameter type     rd_req_t    = ew_rd_req_t,
+    parameter type     rd_rsp_t    = ew_rd_rsp_t,
+    parameter type     wr_req_t    = ew_wr_req_t,
+    parameter type     app_wr_t    = ew_app_wr_t,
+    parameter type     app_ready_t = ew_app_ready_t
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Command snoop at the scheduler input
-  input  logic                cmd_valid_i,
-  input  logic                cmd_ready_i,
-  input  cmd_t                cmd_i,
+    // Command snoop at the scheduler input
+    input logic cmd_valid_i,
+    input logic cmd_ready_i,
+    input cmd_t cmd_i,
 
-  // Completion snoop
-  input  logic                done_valid_i,
-  input  logic                done_ready_i,
-  // Only the slot of a completion is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  done_t               done_i,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // Completion snoop
+    input logic  done_valid_i,
+    input logic  done_ready_i,
+    // Only the slot of a completion is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input done_t done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Read client
-  output logic                rd_req_valid_o,
-  input  logic                rd_req_ready_i,
-  output rd_req_t             rd_req_o,
-  input  logic    [1:0]       rd_rsp_valid_i,
-  input  rd_rsp_t [1:0]       rd_rsp_i,
+    // Read client
+    output logic          rd_req_valid_o,
+    input  logic          rd_req_ready_i,
+    output rd_req_t       rd_req_o,
+    input  logic    [1:0] rd_rsp_valid_i,
+    input  rd_rsp_t [1:0] rd_rsp_i,
 
-  // Write path: append pending
-  output logic                app_start_valid_o,
-  output logic [EW_CMD_W-1:0] app_start_cmd_o,
+    // Write path: append pending
+    output logic                app_start_valid_o,
+    output logic [EW_CMD_W-1:0] app_start_cmd_o,
 
-  // Staging buffer append store
-  output logic                app_claim_valid_o,
-  output logic                app_claim_high_o,
-  output logic                app_wr_valid_o,
-  output app_wr_t             app_wr_o,
-  output logic                app_ready_valid_o,
-  output app_ready_t          app_ready_o,
+    // Staging buffer append store
+    output logic       app_claim_valid_o,
+    output logic       app_claim_high_o,
+    output logic       app_wr_valid_o,
+    output app_wr_t    app_wr_o,
+    output logic       app_ready_valid_o,
+    output app_ready_t app_ready_o,
 
-  // Write path: append stream
-  output logic                wr_valid_o,
-  input  logic                wr_ready_i,
-  output wr_req_t             wr_o
+    // Write path: append stream
+    output logic    wr_valid_o,
+    input  logic    wr_ready_i,
+    output wr_req_t wr_o
 );
 
-  localparam int CLASSES    = 2;
-  localparam int PORTS      = 2;
-  localparam int LANES      = EW_DATA_W / 16;     // BF16 elements per source beat
-  localparam int LAND_DEPTH = 16;                 // landing FIFO beats
+  localparam int CLASSES = 2;
+  localparam int PORTS = 2;
+  localparam int LANES = EW_DATA_W / 16;  // BF16 elements per source beat
+  localparam int LAND_DEPTH = 16;  // landing FIFO beats
   localparam int LAND_PTR_W = $clog2(LAND_DEPTH);
   localparam int LAND_CNT_W = LAND_PTR_W + 1;
-  localparam int BEAT_W     = 7;                  // source beat index, 2 x 8 rows x 8 beats
-  localparam int COUNT_W    = BEAT_W + 1;
-  localparam int OFS_W      = 13;                 // byte offset in a page block
-  localparam int SAT_ADD_W  = $clog2(LANES + 1);
+  localparam int BEAT_W = 7;  // source beat index, 2 x 8 rows x 8 beats
+  localparam int COUNT_W = BEAT_W + 1;
+  localparam int OFS_W = 13;  // byte offset in a page block
+  localparam int SAT_ADD_W = $clog2(LANES + 1);
 
   localparam logic [EW_TAG_W-1:0] TAG_BT = EW_TAG_W'(1) << (EW_TAG_W - 1);
 
@@ -155,30 +155,30 @@ module ew_append
   assign app_start_valid_o = start_valid_q;
   assign app_start_cmd_o   = start_cmd_q;
 
-  logic     [CLASSES-1:0] queue_push;
-  logic     [CLASSES-1:0] queue_ready;
-  logic     [CLASSES-1:0] queue_valid;
-  logic     [CLASSES-1:0] queue_pop;
-  app_cmd_t [CLASSES-1:0] queue_head;
+  logic     [CLASSES-1:0]                              queue_push;
+  logic     [CLASSES-1:0]                              queue_ready;
+  logic     [CLASSES-1:0]                              queue_valid;
+  logic     [CLASSES-1:0]                              queue_pop;
+  app_cmd_t [CLASSES-1:0]                              queue_head;
 
-  logic [CLASSES-1:0][$clog2(CFG.cmd_slots+1)-1:0] queue_count;
+  logic     [CLASSES-1:0][$clog2(CFG.cmd_slots+1)-1:0] queue_count;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_queue
     assign queue_push[c] = cmd_append && (cmd_i.high == 1'(c));
 
     ew_fifo #(
-      .T    (app_cmd_t),
-      .DEPTH(CFG.cmd_slots)
+        .T    (app_cmd_t),
+        .DEPTH(CFG.cmd_slots)
     ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (queue_push[c]),
-      .in_ready_o (queue_ready[c]),
-      .in_i       (cmd_entry),
-      .out_valid_o(queue_valid[c]),
-      .out_ready_i(queue_pop[c]),
-      .out_o      (queue_head[c]),
-      .count_o    (queue_count[c])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (queue_push[c]),
+        .in_ready_o (queue_ready[c]),
+        .in_i       (cmd_entry),
+        .out_valid_o(queue_valid[c]),
+        .out_ready_i(queue_pop[c]),
+        .out_o      (queue_head[c]),
+        .count_o    (queue_count[c])
     );
   end
 
@@ -193,11 +193,11 @@ module ew_append
   logic                               pick_high;
   logic                               done_fire;
 
-  assign done_fire = done_valid_i && done_ready_i;
+  assign done_fire    = done_valid_i && done_ready_i;
 
   // A class waits only for its own store, and high goes first
-  assign pick_high = queue_valid[1] && !store_busy_q[1];
-  assign pick      = (state_q == ST_IDLE) && (pick_high || (queue_valid[0] && !store_busy_q[0]));
+  assign pick_high    = queue_valid[1] && !store_busy_q[1];
+  assign pick         = (state_q == ST_IDLE) && (pick_high || (queue_valid[0] && !store_busy_q[0]));
 
   assign queue_pop[1] = pick && pick_high;
   assign queue_pop[0] = pick && !pick_high;
@@ -252,12 +252,12 @@ module ew_append
   end
 
   // Tail positions, fixed at setup
-  logic [3:0]            pos0_q;
+  logic [           3:0] pos0_q;
   logic [EW_LPAGE_W-1:0] page0_q;
   logic                  two_pages_q;
-  logic [COUNT_W-1:0]    total_q;
-  logic [EW_LEN_W-1:0]   pos0;
-  logic [EW_LEN_W-1:0]   pos_last;
+  logic [   COUNT_W-1:0] total_q;
+  logic [  EW_LEN_W-1:0] pos0;
+  logic [  EW_LEN_W-1:0] pos_last;
 
   assign pos0     = cur_q.len - EW_LEN_W'(cur_q.tokens);
   assign pos_last = cur_q.len - EW_LEN_W'(1);
@@ -275,19 +275,19 @@ module ew_append
   // Translation of the tail pages
   // ===========================================================================
 
-  logic                   xsel_q;      // page being translated, 0 or 1
-  logic [1:0][31:0]       ppage_q;
-  ew_status_e             xstatus_q;
-  logic [31:0]            xdetail_q;
-  logic                   trans_ok_q;
-  logic [EW_LPAGE_W-1:0]  xpage;
-  logic [31:0]            xindex;
-  logic                   xinline;
-  logic [EW_ADDR_W-1:0]   xentry;
-  logic [PORTS-1:0]       bt_hit;
-  logic [1:0]             bt_resp;
-  logic [31:0]            bt_word;
-  logic                   xnext;       // the translated page was page0 of two
+  logic                              xsel_q;  // page being translated, 0 or 1
+  logic       [           1:0][31:0] ppage_q;
+  ew_status_e                        xstatus_q;
+  logic       [          31:0]       xdetail_q;
+  logic                              trans_ok_q;
+  logic       [EW_LPAGE_W-1:0]       xpage;
+  logic       [          31:0]       xindex;
+  logic                              xinline;
+  logic       [ EW_ADDR_W-1:0]       xentry;
+  logic       [     PORTS-1:0]       bt_hit;
+  logic       [           1:0]       bt_resp;
+  logic       [          31:0]       bt_word;
+  logic                              xnext;  // the translated page was page0 of two
 
   assign xpage   = page0_q + EW_LPAGE_W'(xsel_q);
   assign xindex  = 32'(xpage) - 32'(cur_q.first_page);
@@ -309,8 +309,8 @@ module ew_append
   end
 
   // Page base addresses, [side][pair]
-  logic [1:0][EW_ADDR_W-1:0]      shifted_q;
-  logic [1:0][1:0][EW_ADDR_W-1:0] base_q;
+  logic [1:0][EW_ADDR_W-1:0]                shifted_q;
+  logic [1:0][          1:0][EW_ADDR_W-1:0] base_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SHIFT) begin
@@ -339,30 +339,30 @@ module ew_append
   // Source reads
   // ===========================================================================
 
-  logic                 req_valid_q;
-  rd_req_t              req_q;
-  logic                 req_free;
-  logic [COUNT_W-1:0]   issued_q;
-  logic [EW_ADDR_W-1:0] issue_addr_q;
-  logic [LAND_CNT_W:0]  held_q;        // beats issued and not yet popped
-  logic [COUNT_W:0]     left_q;        // beats issued and not yet retired
-  logic                 src_err_q;
-  logic [BEAT_W-1:0]    err_index_q;
-  logic [1:0]           err_resp_q;
-  logic [2:0]           burst_room;
-  logic [COUNT_W-1:0]   burst_left;
-  logic [2:0]           burst_beats;
-  logic                 issue;
-  logic                 issue_done;
-  logic                 bt_issue;
-  logic                 land_pop;
-  logic                 retire;
+  logic                    req_valid_q;
+  rd_req_t                 req_q;
+  logic                    req_free;
+  logic    [  COUNT_W-1:0] issued_q;
+  logic    [EW_ADDR_W-1:0] issue_addr_q;
+  logic    [ LAND_CNT_W:0] held_q;  // beats issued and not yet popped
+  logic    [    COUNT_W:0] left_q;  // beats issued and not yet retired
+  logic                    src_err_q;
+  logic    [   BEAT_W-1:0] err_index_q;
+  logic    [          1:0] err_resp_q;
+  logic    [          2:0] burst_room;
+  logic    [  COUNT_W-1:0] burst_left;
+  logic    [          2:0] burst_beats;
+  logic                    issue;
+  logic                    issue_done;
+  logic                    bt_issue;
+  logic                    land_pop;
+  logic                    retire;
 
-  assign req_free    = !req_valid_q || rd_req_ready_i;
-  assign burst_room  = 3'd4 - 3'(issue_addr_q[7:6]);
-  assign burst_left  = total_q - issued_q;
+  assign req_free = !req_valid_q || rd_req_ready_i;
+  assign burst_room = 3'd4 - 3'(issue_addr_q[7:6]);
+  assign burst_left = total_q - issued_q;
   assign burst_beats = (burst_left < COUNT_W'(burst_room)) ? 3'(burst_left) : burst_room;
-  assign issue_done  = (issued_q == total_q) || src_err_q;
+  assign issue_done = (issued_q == total_q) || src_err_q;
 
   // Credits: every issued beat has a landing FIFO entry waiting for it
   assign issue    = (state_q == ST_READ) && !issue_done && req_free
@@ -424,20 +424,20 @@ module ew_append
   // Landing FIFO: two beats in, one out per cycle
   // ===========================================================================
 
-  land_t [LAND_DEPTH-1:0]    land_q;
-  logic  [LAND_PTR_W-1:0]    land_wr_q;
-  logic  [LAND_PTR_W-1:0]    land_rd_q;
-  logic  [LAND_CNT_W-1:0]    land_count_q;
-  logic  [PORTS-1:0]         src_hit;
-  land_t [PORTS-1:0]         src_beat;
-  logic  [1:0]               src_pushes;
-  logic                      stall;
+  land_t [LAND_DEPTH-1:0] land_q;
+  logic  [LAND_PTR_W-1:0] land_wr_q;
+  logic  [LAND_PTR_W-1:0] land_rd_q;
+  logic  [LAND_CNT_W-1:0] land_count_q;
+  logic  [     PORTS-1:0] src_hit;
+  land_t [     PORTS-1:0] src_beat;
+  logic  [           1:0] src_pushes;
+  logic                   stall;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_src_hit
-    assign src_hit[p]             = rd_rsp_valid_i[p] && !rd_rsp_i[p].tag[EW_TAG_W-1];
-    assign src_beat[p].index      = rd_rsp_i[p].tag[BEAT_W-1:0] + BEAT_W'(rd_rsp_i[p].beat);
-    assign src_beat[p].resp       = rd_rsp_i[p].resp;
-    assign src_beat[p].data       = rd_rsp_i[p].data;
+    assign src_hit[p]        = rd_rsp_valid_i[p] && !rd_rsp_i[p].tag[EW_TAG_W-1];
+    assign src_beat[p].index = rd_rsp_i[p].tag[BEAT_W-1:0] + BEAT_W'(rd_rsp_i[p].beat);
+    assign src_beat[p].resp  = rd_rsp_i[p].resp;
+    assign src_beat[p].data  = rd_rsp_i[p].data;
   end
 
   assign src_pushes = 2'(src_hit[0]) + 2'(src_hit[1]);
@@ -475,7 +475,7 @@ module ew_append
     end else begin
       logic              err;
       logic [BEAT_W-1:0] index;
-      logic [1:0]        resp;
+      logic [       1:0] resp;
       err   = src_err_q;
       index = err_index_q;
       resp  = err_resp_q;
@@ -497,12 +497,12 @@ module ew_append
   // Beat pipeline: decode, product, FP32 rounding, E4M3 rounding
   // ===========================================================================
 
-  land_t             head;
-  logic [BEAT_W-1:0] head_row;
-  logic [2:0]        head_k;
-  logic              head_side;
-  logic [2:0]        head_tok;
-  logic [4:0]        head_pos;
+  land_t              head;
+  logic  [BEAT_W-1:0] head_row;
+  logic  [       2:0] head_k;
+  logic               head_side;
+  logic  [       2:0] head_tok;
+  logic  [       4:0] head_pos;
 
   assign head      = land_q[land_rd_q];
   assign head_row  = head.index >> (cur_q.dcode + 2'd1);
@@ -514,31 +514,31 @@ module ew_append
   // Stage 0
   logic                 p0_valid_q;
   logic [EW_DATA_W-1:0] p0_data_q;
-  logic [1:0]           p0_resp_q;
+  logic [          1:0] p0_resp_q;
   logic                 p0_side_q;
-  logic [2:0]           p0_tok_q;
-  logic [2:0]           p0_k_q;
+  logic [          2:0] p0_tok_q;
+  logic [          2:0] p0_k_q;
   logic                 p0_pair_q;
-  logic [3:0]           p0_slot_q;
-  logic [31:0]          p0_inv_q;
+  logic [          3:0] p0_slot_q;
+  logic [         31:0] p0_inv_q;
 
   // Stage 1
   logic                 p1_valid_q;
   logic [EW_DATA_W-1:0] p1_data_q;
-  logic [1:0]           p1_resp_q;
+  logic [          1:0] p1_resp_q;
   logic                 p1_side_q;
-  logic [2:0]           p1_tok_q;
-  logic [2:0]           p1_k_q;
+  logic [          2:0] p1_tok_q;
+  logic [          2:0] p1_k_q;
   logic                 p1_pair_q;
-  logic [OFS_W-1:0]     p1_offset_q;
+  logic [    OFS_W-1:0] p1_offset_q;
 
   // Stage 2
   logic                 p2_valid_q;
   logic [EW_DATA_W-1:0] p2_data_q;
-  logic [1:0]           p2_resp_q;
+  logic [          1:0] p2_resp_q;
   logic                 p2_side_q;
-  logic [2:0]           p2_tok_q;
-  logic [2:0]           p2_k_q;
+  logic [          2:0] p2_tok_q;
+  logic [          2:0] p2_k_q;
   logic [EW_ADDR_W-1:0] p2_addr_q;
 
   // Stage 3
@@ -547,13 +547,13 @@ module ew_append
   logic                 p3_due_q;
   logic [EW_DATA_W-1:0] p3_data_q;
   logic                 p3_side_q;
-  logic [2:0]           p3_tok_q;
-  logic [2:0]           p3_k_q;
+  logic [          2:0] p3_tok_q;
+  logic [          2:0] p3_k_q;
   logic [EW_ADDR_W-1:0] p3_addr_q;
 
   logic                 advance;
-  logic [OFS_W-1:0]     row_offset;
-  logic [OFS_W-1:0]     byte_offset;
+  logic [    OFS_W-1:0] row_offset;
+  logic [    OFS_W-1:0] byte_offset;
 
   assign stall   = p3_valid_q && p3_due_q && !wr_ready_i;
   assign advance = !stall;
@@ -622,18 +622,20 @@ module ew_append
 
   if (CFG.fp8_en) begin : g_quant
     ew_append_quant #(
-      .LANES(LANES)
+        .LANES(LANES)
     ) u_quant (
-      .clk_i(clk_i),
-      .en_i (advance),
-      .x_i  (p0_data_q),
-      .inv_i(p0_inv_q),
-      .y_o  (quant_y),
-      .sat_o(quant_sat)
+        .clk_i(clk_i),
+        .en_i (advance),
+        .x_i  (p0_data_q),
+        .inv_i(p0_inv_q),
+        .y_o  (quant_y),
+        .sat_o(quant_sat)
     );
   end else begin : g_no_quant
-    assign quant_y   = '0;
-    assign quant_sat = '0;
+    logic unused_inv;
+    assign unused_inv = ^p0_inv_q;
+    assign quant_y    = '0;
+    assign quant_sat  = '0;
   end
 
   // ===========================================================================
@@ -641,7 +643,7 @@ module ew_append
   // ===========================================================================
 
   logic [EW_DATA_W-1:0] out_data;
-  logic [1:0]           out_half;
+  logic [          1:0] out_half;
 
   assign out_data = cur_q.fp8 ? {quant_y, quant_y} : p3_data_q;
   assign out_half = cur_q.fp8 ? (p3_k_q[0] ? 2'b10 : 2'b01) : 2'b11;
@@ -660,7 +662,7 @@ module ew_append
 
   // Saturations are summed a cycle after the beat retires
   logic [SAT_ADD_W-1:0] sat_add_q;
-  logic [31:0]          sat_count_q;
+  logic [         31:0] sat_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -850,8 +852,7 @@ module ew_append
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&bt_hit));
 
   a_claim_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick |-> !store_busy_q[pick_high]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick |-> !store_busy_q[pick_high]);
 
   a_one_claim :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick |=> (state_q == ST_SETUP));
@@ -866,11 +867,15 @@ module ew_append
 
   a_rd_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(rd_req_o)));
+    (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
+      rd_req_o
+  )));
 
   a_wr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (wr_valid_o && !wr_ready_i) |=> (wr_valid_o && $stable(wr_o)));
+    (wr_valid_o && !wr_ready_i) |=> (wr_valid_o && $stable(
+      wr_o
+  )));
 
   a_burst_in_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,14 +6,14 @@
 module ew_append_quant
   import ew_pkg::*;
 #(
-  parameter int unsigned LANES = 32
+    parameter int unsigned LANES = 32
 ) (
-  input  logic                   clk_i,
-  input  logic                   en_i,     // every stage advances
-  input  logic [LANES-1:0][15:0] x_i,      // BF16
-  input  logic [31:0]            inv_i,    // FP32 inverse scale
-  output logic [LANES-1:0][7:0]  y_o,      // E4M3, three enabled cycles later
-  output logic [LANES-1:0]       sat_o
+    input  logic                   clk_i,
+    input  logic                   en_i,   // every stage advances
+    input  logic [LANES-1:0][15:0] x_i,    // BF16
+    input  logic [     31:0]       inv_i,  // FP32 inverse scale
+    output logic [LANES-1:0][ 7:0] y_o,    // E4M3, three enabled cycles later
+    output logic [LANES-1:0]       sat_o
 );
 
   typedef enum logic [1:0] {
@@ -24,14 +24,14 @@ module ew_append_quant
   } cls_e;
 
   localparam int PROD_W = 32;  // 8-bit by 24-bit significand
-  localparam int BE_W   = 10;  // signed biased exponent
+  localparam int BE_W = 10;  // signed biased exponent
 
   // Largest finite E4M3 magnitude, 448, as FP32 fields
-  localparam logic [BE_W-1:0] MAX_BE   = BE_W'(135);
-  localparam logic [22:0]     MAX_MANT = 23'h60_0000;
+  localparam logic [BE_W-1:0] MAX_BE = BE_W'(135);
+  localparam logic [22:0] MAX_MANT = 23'h60_0000;
 
   // Smallest biased exponent that stays normal in E4M3, 2^-6
-  localparam logic [BE_W-1:0] NORM_BE  = BE_W'(121);
+  localparam logic [BE_W-1:0] NORM_BE = BE_W'(121);
 
   // ===========================================================================
   // Stage 1: classes and significand product
@@ -47,12 +47,12 @@ module ew_append_quant
   assign inv_inf  = (inv_e == 8'hFF) && (inv_i[22:0] == '0);
   assign inv_nan  = (inv_e == 8'hFF) && (inv_i[22:0] != '0);
 
-  cls_e [LANES-1:0]              s1_cls_q;
-  logic [LANES-1:0]              s1_xnan_q;
-  logic [LANES-1:0]              s1_xsign_q;
-  logic [LANES-1:0]              s1_sign_q;
-  logic [LANES-1:0][PROD_W-1:0]  s1_prod_q;
-  logic [LANES-1:0][8:0]         s1_esum_q;
+  cls_e [LANES-1:0]             s1_cls_q;
+  logic [LANES-1:0]             s1_xnan_q;
+  logic [LANES-1:0]             s1_xsign_q;
+  logic [LANES-1:0]             s1_sign_q;
+  logic [LANES-1:0][PROD_W-1:0] s1_prod_q;
+  logic [LANES-1:0][       8:0] s1_esum_q;
 
   for (genvar l = 0; l < LANES; l++) begin : g_s1
     logic [7:0] x_e;
@@ -94,19 +94,19 @@ module ew_append_quant
   // Stage 2: FP32 rounding of the product
   // ===========================================================================
 
-  cls_e [LANES-1:0]                   s2_cls_q;
-  logic [LANES-1:0]                   s2_xnan_q;
-  logic [LANES-1:0]                   s2_xsign_q;
-  logic [LANES-1:0]                   s2_sign_q;
-  logic [LANES-1:0][22:0]             s2_mant_q;
-  logic [LANES-1:0][BE_W-1:0]         s2_be_q;
+  cls_e [LANES-1:0]           s2_cls_q;
+  logic [LANES-1:0]           s2_xnan_q;
+  logic [LANES-1:0]           s2_xsign_q;
+  logic [LANES-1:0]           s2_sign_q;
+  logic [LANES-1:0][    22:0] s2_mant_q;
+  logic [LANES-1:0][BE_W-1:0] s2_be_q;
 
   for (genvar l = 0; l < LANES; l++) begin : g_s2
-    logic        top;
-    logic [23:0] keep;
-    logic [7:0]  rem;
-    logic        up;
-    logic [24:0] sum;
+    logic            top;
+    logic [    23:0] keep;
+    logic [     7:0] rem;
+    logic            up;
+    logic [    24:0] sum;
     logic [BE_W-1:0] be_base;
 
     // The product lies in [2^30, 2^32), so 7 or 8 bits drop out
@@ -147,24 +147,29 @@ module ew_append_quant
     logic                   flush;
     logic                   over;
     logic                   normal;
-    logic [4:0]             shift;
-    logic [23:0]            sig;
-    logic [4:0]             kept;
-    logic [23:0]            lost_mask;
-    logic [23:0]            lost;
-    logic [26:0]            half;
-    logic [4:0]             q;
-    logic [4:0]             qr;
-    logic [6:0]             mag;
-    logic [7:0]             y;
+    logic        [     4:0] shift;
+    logic        [    23:0] sig;
+    logic        [     4:0] kept;
+    logic        [    23:0] lost_mask;
+    logic        [    23:0] lost;
+    logic        [    26:0] half;
+    logic        [     4:0] q;
+    logic        [     4:0] qr;
+    logic        [     6:0] mag;
+    logic        [     7:0] y;
     logic                   sat;
 
-    assign be     = $signed(s2_be_q[l]);
-    assign flush  = (be < $signed(BE_W'(1)));
-    assign over   = (be >= $signed(BE_W'(255))) || (be > $signed(MAX_BE))
-                 || ((be == $signed(MAX_BE)) && (s2_mant_q[l] > MAX_MANT));
+    assign be = $signed(s2_be_q[l]);
+    assign flush = (be < $signed(BE_W'(1)));
+    assign over = (be >= $signed(
+        BE_W'(255)
+    )) || (be > $signed(
+        MAX_BE
+    )) || ((be == $signed(
+        MAX_BE
+    )) && (s2_mant_q[l] > MAX_MANT));
     assign normal = (be >= $signed(NORM_BE));
-    assign sig    = {1'b1, s2_mant_q[l]};
+    assign sig = {1'b1, s2_mant_q[l]};
 
     // Right shift to the E4M3 quantum: 20 when normal, 141 - be below, capped
     // where every bit is lost anyway
@@ -186,7 +191,7 @@ module ew_append_quant
     assign qr        = q + 5'((27'(lost) > half) || ((27'(lost) == half) && q[0]));
 
     // Normal results count whole binades from 2^-6, so a carry to 16 moves up
-    assign mag = normal ? 7'({s2_be_q[l][3:0] - 4'd9, 3'd0} + 7'(qr)) : 7'(qr);
+    assign mag       = normal ? 7'({s2_be_q[l][3:0] - 4'd9, 3'd0} + 7'(qr)) : 7'(qr);
 
     always_comb begin
       sat = 1'b0;

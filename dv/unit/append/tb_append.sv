@@ -6,14 +6,17 @@
 module tb_append;
   import ew_pkg::*;
 
-  import "DPI-C" function int tb_bf16_to_fp8(input int x_bf16, input int inv_fp32);
+  import "DPI-C" function int tb_bf16_to_fp8(
+    input int x_bf16,
+    input int inv_fp32
+  );
 
   // ===========================================================================
   // Settings
   // ===========================================================================
 
-  localparam int CMDS     = 240;
-  localparam int SLOTS    = 4;
+  localparam int CMDS = 240;
+  localparam int SLOTS = 4;
   localparam int WATCHDOG = 2000000;
   localparam int ROW_BITS = 4096;  // one quantized row, at most 512 bytes
 
@@ -29,63 +32,63 @@ module tb_append;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic                cmd_valid;
-  logic                cmd_ready;
-  ew_cmd_t             cmd;
-  logic                done_valid;
-  logic                done_ready;
-  ew_done_t            done;
-  logic                rd_req_valid;
-  logic                rd_req_ready;
-  ew_rd_req_t          rd_req;
-  logic [1:0]          rd_rsp_valid;
-  ew_rd_rsp_t [1:0]    rd_rsp;
-  logic                app_start_valid;
-  logic [EW_CMD_W-1:0] app_start_cmd;
-  logic                app_claim_valid;
-  logic                app_claim_high;
-  logic                app_wr_valid;
-  ew_app_wr_t          app_wr;
-  logic                app_ready_valid;
-  ew_app_ready_t       app_ready;
-  logic                wr_valid;
-  logic                wr_ready;
-  ew_wr_req_t          wr;
+  logic                         cmd_valid;
+  logic                         cmd_ready;
+  ew_cmd_t                      cmd;
+  logic                         done_valid;
+  logic                         done_ready;
+  ew_done_t                     done;
+  logic                         rd_req_valid;
+  logic                         rd_req_ready;
+  ew_rd_req_t                   rd_req;
+  logic          [         1:0] rd_rsp_valid;
+  ew_rd_rsp_t    [         1:0] rd_rsp;
+  logic                         app_start_valid;
+  logic          [EW_CMD_W-1:0] app_start_cmd;
+  logic                         app_claim_valid;
+  logic                         app_claim_high;
+  logic                         app_wr_valid;
+  ew_app_wr_t                   app_wr;
+  logic                         app_ready_valid;
+  ew_app_ready_t                app_ready;
+  logic                         wr_valid;
+  logic                         wr_ready;
+  ew_wr_req_t                   wr;
 
   ew_append #(
-    .CFG        (EW_CFG_DEFAULT),
-    .cmd_t      (ew_cmd_t),
-    .done_t     (ew_done_t),
-    .rd_req_t   (ew_rd_req_t),
-    .rd_rsp_t   (ew_rd_rsp_t),
-    .wr_req_t   (ew_wr_req_t),
-    .app_wr_t   (ew_app_wr_t),
-    .app_ready_t(ew_app_ready_t)
+      .CFG        (EW_CFG_DEFAULT),
+      .cmd_t      (ew_cmd_t),
+      .done_t     (ew_done_t),
+      .rd_req_t   (ew_rd_req_t),
+      .rd_rsp_t   (ew_rd_rsp_t),
+      .wr_req_t   (ew_wr_req_t),
+      .app_wr_t   (ew_app_wr_t),
+      .app_ready_t(ew_app_ready_t)
   ) u_dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .cmd_valid_i      (cmd_valid),
-    .cmd_ready_i      (cmd_ready),
-    .cmd_i            (cmd),
-    .done_valid_i     (done_valid),
-    .done_ready_i     (done_ready),
-    .done_i           (done),
-    .rd_req_valid_o   (rd_req_valid),
-    .rd_req_ready_i   (rd_req_ready),
-    .rd_req_o         (rd_req),
-    .rd_rsp_valid_i   (rd_rsp_valid),
-    .rd_rsp_i         (rd_rsp),
-    .app_start_valid_o(app_start_valid),
-    .app_start_cmd_o  (app_start_cmd),
-    .app_claim_valid_o(app_claim_valid),
-    .app_claim_high_o (app_claim_high),
-    .app_wr_valid_o   (app_wr_valid),
-    .app_wr_o         (app_wr),
-    .app_ready_valid_o(app_ready_valid),
-    .app_ready_o      (app_ready),
-    .wr_valid_o       (wr_valid),
-    .wr_ready_i       (wr_ready),
-    .wr_o             (wr)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_ready_i      (cmd_ready),
+      .cmd_i            (cmd),
+      .done_valid_i     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_i           (done),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_ready_i   (rd_req_ready),
+      .rd_req_o         (rd_req),
+      .rd_rsp_valid_i   (rd_rsp_valid),
+      .rd_rsp_i         (rd_rsp),
+      .app_start_valid_o(app_start_valid),
+      .app_start_cmd_o  (app_start_cmd),
+      .app_claim_valid_o(app_claim_valid),
+      .app_claim_high_o (app_claim_high),
+      .app_wr_valid_o   (app_wr_valid),
+      .app_wr_o         (app_wr),
+      .app_ready_valid_o(app_ready_valid),
+      .app_ready_o      (app_ready),
+      .wr_valid_o       (wr_valid),
+      .wr_ready_i       (wr_ready),
+      .wr_o             (wr)
   );
 
   // ===========================================================================
@@ -113,17 +116,17 @@ module tb_append;
   // Memory
   // ===========================================================================
 
-  logic [EW_DATA_W-1:0] mem      [longint];
-  logic [1:0]           mem_resp [longint];
+  logic [EW_DATA_W-1:0] mem     [longint];
+  logic [          1:0] mem_resp[longint];
 
   function automatic void mem_put16(longint addr, logic [15:0] x);
-    if (!mem.exists(addr >> 6)) mem[addr >> 6] = '0;
-    mem[addr >> 6][8 * (addr % 64) +: 16] = x;
+    if (!mem.exists(addr >> 6)) mem[addr>>6] = '0;
+    mem[addr>>6][8*(addr%64)+:16] = x;
   endfunction
 
   function automatic void mem_put32(longint addr, logic [31:0] x);
-    if (!mem.exists(addr >> 6)) mem[addr >> 6] = '0;
-    mem[addr >> 6][8 * (addr % 64) +: 32] = x;
+    if (!mem.exists(addr >> 6)) mem[addr>>6] = '0;
+    mem[addr>>6][8*(addr%64)+:32] = x;
   endfunction
 
   function automatic logic [1:0] line_resp(longint line);
@@ -134,36 +137,36 @@ module tb_append;
   // Commands and their expected results
   // ===========================================================================
 
-  ew_desc_t    desc_tab     [CMDS];
-  bit          high_tab     [CMDS];
-  bit          app_tab      [CMDS];
-  ew_status_e  exp_status   [CMDS];
-  int unsigned exp_detail   [CMDS];
-  int unsigned exp_sat      [CMDS];
-  bit          exp_trans_ok [CMDS];
-  row_t        exp_row      [CMDS][2][8];
-  int          exp_writes   [CMDS];
+  ew_desc_t                    desc_tab          [CMDS];
+  bit                          high_tab          [CMDS];
+  bit                          app_tab           [CMDS];
+  ew_status_e                  exp_status        [CMDS];
+  int unsigned                 exp_detail        [CMDS];
+  int unsigned                 exp_sat           [CMDS];
+  bit                          exp_trans_ok      [CMDS];
+  row_t                        exp_row           [CMDS] [2]       [8];
+  int                          exp_writes        [CMDS];
 
   // Expected cache writes by command, keyed by address plus 32 for an upper half
-  logic [EW_DATA_W-1:0] wr_data_tab [CMDS][longint];
-  logic [EW_STRB_W-1:0] wr_strb_tab [CMDS][longint];
-  bit                   wr_seen_tab [CMDS][longint];
+  logic        [EW_DATA_W-1:0] wr_data_tab       [CMDS] [longint];
+  logic        [EW_STRB_W-1:0] wr_strb_tab       [CMDS] [longint];
+  bit                          wr_seen_tab       [CMDS] [longint];
 
   // Coverage counters
-  int seen_fp8;
-  int seen_bf16;
-  int seen_two_page_fp8;
-  int seen_sat;
-  int seen_src_err;
-  int seen_bt_err;
-  int seen_fault;
-  int seen_inline;
-  int seen_bt;
-  int seen_tokens [9];
-  int seen_dcode  [3];
-  int seen_stall;
-  int seen_high;
-  int seen_partial;
+  int                          seen_fp8;
+  int                          seen_bf16;
+  int                          seen_two_page_fp8;
+  int                          seen_sat;
+  int                          seen_src_err;
+  int                          seen_bt_err;
+  int                          seen_fault;
+  int                          seen_inline;
+  int                          seen_bt;
+  int                          seen_tokens       [   9];
+  int                          seen_dcode        [   3];
+  int                          seen_stall;
+  int                          seen_high;
+  int                          seen_partial;
 
   function automatic logic [15:0] gen_x(int mode);
     logic [15:0] x;
@@ -172,7 +175,9 @@ module tb_append;
       0: return {x[15], 8'(118 + rnd_below(20)), x[6:0]};
       1: return {x[15], 8'(rnd_below(256)), x[6:0]};
       default: begin
-        case (rnd_below(8))
+        case (rnd_below(
+            8
+        ))
           0:       return {x[15], 8'hFF, 7'd0};
           1:       return {x[15], 8'hFF, x[6:1], 1'b1};
           2:       return {x[15], 8'd0, x[6:0]};
@@ -187,7 +192,9 @@ module tb_append;
   function automatic logic [31:0] gen_inv();
     logic [31:0] x;
     x = rnd();
-    case (rnd_below(12))
+    case (rnd_below(
+        12
+    ))
       0:       return {x[31], 31'd0};
       1:       return {x[31], 8'hFF, 23'd0};
       2:       return 32'h7FC0_0000;
@@ -214,20 +221,22 @@ module tb_append;
     longint   bt;
     bit       err_found;
 
-    d          = '0;
-    app_tab[n] = !chance(10);
+    d           = '0;
+    app_tab[n]  = !chance(10);
     high_tab[n] = chance(35);
-    t          = 1 + rnd_below(8);
-    d.tokens   = 4'(t);
-    d.dcode    = 2'(rnd_below(3));
-    d.fp8      = chance(55);
-    d.append   = app_tab[n];
-    d.groups   = 4'd1;
-    dim        = 64 << d.dcode;
-    beats      = 2 * t * dim / 32;
+    t           = 1 + rnd_below(8);
+    d.tokens    = 4'(t);
+    d.dcode     = 2'(rnd_below(3));
+    d.fp8       = chance(55);
+    d.append    = app_tab[n];
+    d.groups    = 4'd1;
+    dim         = 64 << d.dcode;
+    beats       = 2 * t * dim / 32;
 
     // Tail position, often across a page boundary
-    case (rnd_below(4))
+    case (rnd_below(
+        4
+    ))
       0:       pos0 = rnd_below(64);
       1:       pos0 = rnd_below(131072 - t + 1);
       default: pos0 = 16 * rnd_below(8190) + 16 - ((t > 1) ? 1 + rnd_below(t - 1) : 1);
@@ -238,7 +247,9 @@ module tb_append;
     d.len = 32'(len);
 
     // Inline pages, the block table or a mix
-    case (rnd_below(6))
+    case (rnd_below(
+        6
+    ))
       0, 1:    d.first_page = 16'(page0);
       2:       d.first_page = 16'((page0 >= 3) ? page0 - 3 : 0);
       3:       d.first_page = 16'((page0 >= 8) ? page0 - 4 - rnd_below(4) : 0);
@@ -273,15 +284,13 @@ module tb_append;
       longint entry;
       entry = bt + 4 * longint'(page);
       mem_put32(entry, chance(8) ? 32'hFFFF_FFFF : 32'(rnd_below(65536)));
-      if (chance(5)) mem_resp[entry >> 6] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+      if (chance(5)) mem_resp[entry>>6] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
     end
     if (chance(8)) begin
-      mem_resp[(app >> 6) + longint'(rnd_below(beats))] =
-        chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+      mem_resp[(app>>6)+longint'(rnd_below(beats))] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
     end
     if (chance(3)) begin
-      mem_resp[(app >> 6) + longint'(rnd_below(beats))] =
-        chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+      mem_resp[(app>>6)+longint'(rnd_below(beats))] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
     end
 
     desc_tab[n] = d;
@@ -290,27 +299,27 @@ module tb_append;
 
   // Expected results, written from the specification's rules
   function automatic void expect_cmd(int n);
-    ew_desc_t         d;
-    int               t;
-    int               dim;
-    int               beats;
-    int               pos0;
-    int               page0;
-    int               page1;
-    int               row_bytes;
-    longint           app;
-    logic [1:0][31:0] ppage;
-    bit               err_found;
+    ew_desc_t             d;
+    int                   t;
+    int                   dim;
+    int                   beats;
+    int                   pos0;
+    int                   page0;
+    int                   page1;
+    int                   row_bytes;
+    longint               app;
+    logic     [1:0][31:0] ppage;
+    bit                   err_found;
 
-    d         = desc_tab[n];
-    t         = int'(d.tokens);
-    dim       = 64 << d.dcode;
-    beats     = 2 * t * dim / 32;
-    pos0      = int'(d.len) - t;
-    page0     = pos0 / 16;
-    page1     = (int'(d.len) - 1) / 16;
-    row_bytes = dim * (d.fp8 ? 1 : 2);
-    app       = longint'(d.app_addr);
+    d               = desc_tab[n];
+    t               = int'(d.tokens);
+    dim             = 64 << d.dcode;
+    beats           = 2 * t * dim / 32;
+    pos0            = int'(d.len) - t;
+    page0           = pos0 / 16;
+    page1           = (int'(d.len) - 1) / 16;
+    row_bytes       = dim * (d.fp8 ? 1 : 2);
+    app             = longint'(d.app_addr);
 
     exp_status[n]   = EW_ST_OK;
     exp_detail[n]   = 0;
@@ -319,7 +328,7 @@ module tb_append;
     exp_trans_ok[n] = 1'b0;
 
     // 1. Source read error, lowest failing beat
-    err_found = 1'b0;
+    err_found       = 1'b0;
     for (int b = 0; b < beats && !err_found; b++) begin
       if (line_resp((app >> 6) + b) != EW_RESP_OKAY) begin
         exp_status[n] = EW_ST_RDERR;
@@ -347,7 +356,7 @@ module tb_append;
           end
           exp_trans_ok[n] = 1'b0;
         end else begin
-          ppage[page-page0] = mem[entry >> 6][8 * (entry % 64) +: 32];
+          ppage[page-page0] = mem[entry>>6][8*(entry%64)+:32];
           if (ppage[page-page0] == 32'hFFFF_FFFF) begin
             if (!err_found) begin
               exp_status[n] = EW_ST_PAGEFAULT;
@@ -362,18 +371,18 @@ module tb_append;
     // 3. Quantized rows and their cache writes
     for (int side = 0; side < 2; side++) begin
       for (int j = 0; j < t; j++) begin
-        int          pos;
-        int          pair;
-        logic [31:0] inv;
-        longint      row_addr;
-        row_t        row;
+        int            pos;
+        int            pair;
+        logic   [31:0] inv;
+        longint        row_addr;
+        row_t          row;
         pos  = pos0 + j;
         pair = (pos / 16 == page0) ? 0 : 1;
         inv  = side ? d.v_inv[pair] : d.k_inv[pair];
         row  = 'x;
         for (int e = 0; e < dim; e++) begin
-          longint      addr;
-          logic [15:0] x;
+          longint        addr;
+          logic   [15:0] x;
           addr = app + longint'(side * t + j) * 2 * dim + 2 * e;
           x    = mem[addr >> 6][8 * (addr % 64) +: 16];
           if (d.fp8) begin
@@ -393,9 +402,9 @@ module tb_append;
                    + longint'(pos % 16) * row_bytes;
           row_addr = row_addr & ((64'd1 << EW_ADDR_W) - 1);
           for (int c = 0; c < row_bytes / 32; c++) begin
-            longint               key;
-            logic [EW_DATA_W-1:0] data;
-            logic [EW_STRB_W-1:0] strb;
+            longint                 key;
+            logic   [EW_DATA_W-1:0] data;
+            logic   [EW_STRB_W-1:0] strb;
             if (d.fp8) begin
               key  = row_addr + 32 * c;
               data = {2{row[256*c+:256]}};
@@ -477,7 +486,7 @@ module tb_append;
           rd_rsp[port].beat  <= 2'(beat_no[port]);
           rd_rsp[port].last  <= (beat_no[port] == active[port].beats - 1);
           rd_rsp[port].resp  <= line_resp(addr >> 6);
-          rd_rsp[port].data  <= mem.exists(addr >> 6) ? mem[addr >> 6] : EW_DATA_W'(rnd());
+          rd_rsp[port].data  <= mem.exists(addr >> 6) ? mem[addr>>6] : EW_DATA_W'(rnd());
           beat_no[port] = beat_no[port] + 1;
           if (beat_no[port] == active[port].beats) busy[port] <= 1'b0;
         end
@@ -493,13 +502,13 @@ module tb_append;
   int cmds_made;
   int cmds_done;
   int cmds_lost;
-  int slot_cmd   [SLOTS];      // command index in the slot, -1 when free
-  int done_at    [SLOTS];      // cycle the completion is due, 0 until its end
-  int class_queue[2][$];       // appended commands in claim order
-  int owner      [2];          // command holding the class store, -1 when free
+  int slot_cmd[SLOTS];  // command index in the slot, -1 when free
+  int done_at[SLOTS];  // cycle the completion is due, 0 until its end
+  int class_queue[2][$];  // appended commands in claim order
+  int owner[2];  // command holding the class store, -1 when free
   bit owner_ready[2];
-  row_t store    [2][2][8];    // [class][side][row]
-  int start_due;               // slot whose start is due this cycle, -1 for none
+  row_t store[2][2][8];  // [class][side][row]
+  int start_due;  // slot whose start is due this cycle, -1 for none
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -512,7 +521,7 @@ module tb_append;
       cmd_ready  <= 1'b0;
       done_valid <= 1'b0;
       done_ready <= 1'b0;
-      start_due  = -1;
+      start_due = -1;
     end else begin
       int free_slot;
 
@@ -530,7 +539,7 @@ module tb_append;
         int n;
         n = cmds_sent;
         slot_cmd[cmd.slot] = n;
-        done_at[cmd.slot]  = app_tab[n] ? 0 : cycle + 1 + rnd_below(30);
+        done_at[cmd.slot] = app_tab[n] ? 0 : cycle + 1 + rnd_below(30);
         if (app_tab[n]) begin
           class_queue[high_tab[n]].push_back(n);
           start_due = int'(cmd.slot);
@@ -542,12 +551,13 @@ module tb_append;
       free_slot = -1;
       for (int s = 0; s < SLOTS; s++) if (slot_cmd[s] < 0) free_slot = s;
       if (!(cmd_valid && !cmd_ready) || (cmd_valid && cmd_ready)) begin
-        if (cmds_sent < cmds_made && free_slot >= 0 && !(cmd_valid && cmd_ready) && chance(40))
-        begin
-          cmd_valid      <= 1'b1;
-          cmd.slot       <= EW_CMD_W'(free_slot);
-          cmd.high       <= high_tab[cmds_sent];
-          cmd.desc       <= desc_tab[cmds_sent];
+        if (cmds_sent < cmds_made && free_slot >= 0 && !(cmd_valid && cmd_ready) && chance(
+                40
+            )) begin
+          cmd_valid <= 1'b1;
+          cmd.slot  <= EW_CMD_W'(free_slot);
+          cmd.high  <= high_tab[cmds_sent];
+          cmd.desc  <= desc_tab[cmds_sent];
         end else begin
           cmd_valid <= 1'b0;
         end
@@ -596,7 +606,7 @@ module tb_append;
         c = int'(app_claim_high);
         if (owner[c] >= 0) $fatal(1, "class %0d claimed while command %0d holds it", c, owner[c]);
         if (class_queue[c].size() == 0) $fatal(1, "class %0d claimed with no append queued", c);
-        n = class_queue[c].pop_front();
+        n              = class_queue[c].pop_front();
         owner[c]       = n;
         owner_ready[c] = 1'b0;
         for (int side = 0; side < 2; side++) for (int j = 0; j < 8; j++) store[c][side][j] = 'x;
@@ -606,10 +616,11 @@ module tb_append;
       if (app_wr_valid) begin
         int c;
         c = int'(app_wr.high);
-        if (owner[c] < 0 || owner_ready[c]) $fatal(1, "store write to class %0d outside an append", c);
+        if (owner[c] < 0 || owner_ready[c])
+          $fatal(1, "store write to class %0d outside an append", c);
         for (int h = 0; h < 2; h++) begin
-          if (app_wr.half[h]) store[c][app_wr.side][app_wr.row][512*app_wr.beat+256*h+:256]
-                                = app_wr.data[256*h+:256];
+          if (app_wr.half[h])
+            store[c][app_wr.side][app_wr.row][512*app_wr.beat+256*h+:256] = app_wr.data[256*h+:256];
         end
       end
 
@@ -620,9 +631,12 @@ module tb_append;
         c = int'(app_ready.high);
         n = owner[c];
         if (n < 0 || owner_ready[c]) $fatal(1, "ready for class %0d without a claim", c);
-        if (slot_cmd[app_ready.cmd] != n) $fatal(1, "ready for slot %0d, owner is command %0d", app_ready.cmd, n);
+        if (slot_cmd[app_ready.cmd] != n)
+          $fatal(1, "ready for slot %0d, owner is command %0d", app_ready.cmd, n);
         if (app_ready.fail != (exp_status[n] != EW_ST_OK))
-          $fatal(1, "command %0d: ready fail %b, want status %0d", n, app_ready.fail, exp_status[n]);
+          $fatal(
+              1, "command %0d: ready fail %b, want status %0d", n, app_ready.fail, exp_status[n]
+          );
         if (!app_ready.fail) begin
           int row_bytes;
           row_bytes = (64 << desc_tab[n].dcode) * (desc_tab[n].fp8 ? 1 : 2);
@@ -630,9 +644,17 @@ module tb_append;
             for (int j = 0; j < int'(desc_tab[n].tokens); j++) begin
               for (int b = 0; b < row_bytes; b++) begin
                 if (store[c][side][j][8*b+:8] !== exp_row[n][side][j][8*b+:8])
-                  $fatal(1, "command %0d side %0d row %0d byte %0d: store %h, want %h (fp8 %b)",
-                         n, side, j, b, store[c][side][j][8*b+:8], exp_row[n][side][j][8*b+:8],
-                         desc_tab[n].fp8);
+                  $fatal(
+                      1,
+                      "command %0d side %0d row %0d byte %0d: store %h, want %h (fp8 %b)",
+                      n,
+                      side,
+                      j,
+                      b,
+                      store[c][side][j][8*b+:8],
+                      exp_row[n][side][j][8*b+:8],
+                      desc_tab[n].fp8
+                  );
               end
             end
           end
@@ -653,24 +675,48 @@ module tb_append;
           longint key;
           key = longint'(wr.addr) + ((wr.strb[0]) ? 0 : 32);
           if (!exp_trans_ok[n]) $fatal(1, "command %0d: cache write after a failed translation", n);
-          if (!wr_data_tab[n].exists(key)) $fatal(1, "command %0d: write to %h not expected", n, wr.addr);
+          if (!wr_data_tab[n].exists(key))
+            $fatal(1, "command %0d: write to %h not expected", n, wr.addr);
           if (wr_seen_tab[n].exists(key)) $fatal(1, "command %0d: second write to %h", n, wr.addr);
-          if (!wr.first || !wr.last || wr.len != 0) $fatal(1, "command %0d: write not single beat", n);
+          if (!wr.first || !wr.last || wr.len != 0)
+            $fatal(1, "command %0d: write not single beat", n);
           if (wr.strb != wr_strb_tab[n][key])
-            $fatal(1, "command %0d: write %h strobes %h, want %h", n, wr.addr, wr.strb,
-                   wr_strb_tab[n][key]);
+            $fatal(
+                1,
+                "command %0d: write %h strobes %h, want %h",
+                n,
+                wr.addr,
+                wr.strb,
+                wr_strb_tab[n][key]
+            );
           for (int b = 0; b < EW_STRB_W; b++) begin
             if (wr.strb[b] && wr.data[8*b+:8] !== wr_data_tab[n][key][8*b+:8])
-              $fatal(1, "command %0d: write %h byte %0d %h, want %h", n, wr.addr, b,
-                     wr.data[8*b+:8], wr_data_tab[n][key][8*b+:8]);
+              $fatal(
+                  1,
+                  "command %0d: write %h byte %0d %h, want %h",
+                  n,
+                  wr.addr,
+                  b,
+                  wr.data[8*b+:8],
+                  wr_data_tab[n][key][8*b+:8]
+              );
           end
           wr_seen_tab[n][key] = 1'b1;
           beats_checked++;
         end else if (wr.kind == EW_WR_APP_END) begin
           if (!owner_ready[high_tab[n]]) $fatal(1, "command %0d: end before ready", n);
           if (wr.status != exp_status[n] || wr.detail != exp_detail[n] || wr.sat_count != exp_sat[n])
-            $fatal(1, "command %0d: end status %0d detail %0d sat %0d, want %0d %0d %0d", n,
-                   wr.status, wr.detail, wr.sat_count, exp_status[n], exp_detail[n], exp_sat[n]);
+            $fatal(
+                1,
+                "command %0d: end status %0d detail %0d sat %0d, want %0d %0d %0d",
+                n,
+                wr.status,
+                wr.detail,
+                wr.sat_count,
+                exp_status[n],
+                exp_detail[n],
+                exp_sat[n]
+            );
           if (wr.flags != 0 || wr.addr != 0 || wr.strb != 0)
             $fatal(1, "command %0d: end carries data fields", n);
           if (exp_status[n] == EW_ST_OK && wr_seen_tab[n].num() != exp_writes[n])
@@ -769,7 +815,7 @@ module tb_append;
     cmds_made = CMDS - 20;
     while (!(u_dut.state_q inside {4'd6, 4'd7}) && !(cmds_sent == cmds_made && cmds_done > 0
            && slot_cmd[0] < 0 && slot_cmd[1] < 0 && slot_cmd[2] < 0 && slot_cmd[3] < 0))
-      @(negedge clk);
+    @(negedge clk);
     cut = rnd_below(20);
     repeat (cut) @(negedge clk);
     rst_n = 1'b0;
@@ -787,8 +833,9 @@ module tb_append;
 
     $display("%0d commands done, %0d dropped by the reset, %0d cache writes checked", cmds_done,
              cmds_lost, beats_checked);
-    $display("appends: %0d FP8, %0d BF16, %0d high, %0d with saturation, %0d FP8 rows on the second page",
-             seen_fp8, seen_bf16, seen_high, seen_sat, seen_two_page_fp8);
+    $display(
+        "appends: %0d FP8, %0d BF16, %0d high, %0d with saturation, %0d FP8 rows on the second page",
+        seen_fp8, seen_bf16, seen_high, seen_sat, seen_two_page_fp8);
     $display("errors: %0d source, %0d block table, %0d page faults, %0d with partial writes",
              seen_src_err, seen_bt_err, seen_fault, seen_partial);
     $display("translation: %0d inline, %0d block table; %0d write stalls", seen_inline, seen_bt,
