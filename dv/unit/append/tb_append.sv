@@ -167,17 +167,18 @@ module tb_append;
   int                          seen_stall;
   int                          seen_high;
   int                          seen_partial;
+  int                          seen_tie;
 
   function automatic logic [15:0] gen_x(int mode);
     logic [15:0] x;
+    int unsigned pick;
     x = 16'(rnd());
     case (mode)
       0: return {x[15], 8'(118 + rnd_below(20)), x[6:0]};
       1: return {x[15], 8'(rnd_below(256)), x[6:0]};
       default: begin
-        case (rnd_below(
-            8
-        ))
+        pick = rnd_below(8);
+        case (pick)
           0:       return {x[15], 8'hFF, 7'd0};
           1:       return {x[15], 8'hFF, x[6:1], 1'b1};
           2:       return {x[15], 8'd0, x[6:0]};
@@ -191,10 +192,10 @@ module tb_append;
 
   function automatic logic [31:0] gen_inv();
     logic [31:0] x;
+    int unsigned pick;
     x = rnd();
-    case (rnd_below(
-        12
-    ))
+    pick = rnd_below(12);
+    case (pick)
       0:       return {x[31], 31'd0};
       1:       return {x[31], 8'hFF, 23'd0};
       2:       return 32'h7FC0_0000;
@@ -204,6 +205,29 @@ module tb_append;
       6:       return {1'b0, 8'(133 + rnd_below(6)), x[22:0]};
       default: return {1'b0, 8'(120 + rnd_below(12)), x[22:0]};
     endcase
+  endfunction
+
+  // Significand pairs whose product is an exact FP32 rounding tie that lands
+  // on an E4M3 tie, so the two roundings must both be nearest even
+  logic [ 7:0] tie_x  [$];
+  logic [23:0] tie_inv[$];
+
+  function automatic void find_ties();
+    for (int top = 0; top < 2; top++) begin
+      for (int q = 0; q < 4; q++) begin
+        longint keep;
+        longint prod;
+        keep = (longint'(1) << 23) | (longint'(q) << 21) | longint'(20'h8_0000);
+        prod = top ? ((keep << 8) | 'h80) : ((keep << 7) | 'h40);
+        for (int x = 128; x < 256; x++) begin
+          if (prod % x == 0 && prod / x >= (1 << 23) && prod / x < (1 << 24)) begin
+            tie_x.push_back(8'(x));
+            tie_inv.push_back(24'(prod / x));
+          end
+        end
+      end
+    end
+    if (tie_x.size() == 0) $fatal(1, "no rounding tie pair found");
   endfunction
 
   function automatic void gen_cmd(int n);
@@ -219,7 +243,8 @@ module tb_append;
     int       mode;
     longint   app;
     longint   bt;
-    bit       err_found;
+    int       tie_pair;
+    int       pick;
 
     d           = '0;
     app_tab[n]  = !chance(10);
@@ -234,9 +259,8 @@ module tb_append;
     beats       = 2 * t * dim / 32;
 
     // Tail position, often across a page boundary
-    case (rnd_below(
-        4
-    ))
+    pick        = rnd_below(4);
+    case (pick)
       0:       pos0 = rnd_below(64);
       1:       pos0 = rnd_below(131072 - t + 1);
       default: pos0 = 16 * rnd_below(8190) + 16 - ((t > 1) ? 1 + rnd_below(t - 1) : 1);
@@ -247,9 +271,8 @@ module tb_append;
     d.len = 32'(len);
 
     // Inline pages, the block table or a mix
-    case (rnd_below(
-        6
-    ))
+    pick  = rnd_below(6);
+    case (pick)
       0, 1:    d.first_page = 16'(page0);
       2:       d.first_page = 16'((page0 >= 3) ? page0 - 3 : 0);
       3:       d.first_page = 16'((page0 >= 8) ? page0 - 4 - rnd_below(4) : 0);
@@ -272,10 +295,21 @@ module tb_append;
     end
 
     // Source rows, keys then values
-    mode = rnd_below(3);
+    mode = rnd_below(4);
+    if (mode == 3) begin
+      tie_pair = rnd_below(tie_x.size());
+      for (int p = 0; p < 2; p++) begin
+        d.k_inv[p] = {1'b0, 8'd127, tie_inv[tie_pair][22:0]};
+        d.v_inv[p] = {1'b0, 8'd127, tie_inv[tie_pair][22:0]};
+      end
+      seen_tie++;
+    end
     for (int j = 0; j < 2 * t; j++) begin
       for (int e = 0; e < dim; e++) begin
-        mem_put16(app + longint'(j) * 2 * dim + 2 * e, gen_x(mode));
+        logic [15:0] x;
+        x = gen_x(mode);
+        if (mode == 3 && chance(50)) x = {x[15], 8'(124 + rnd_below(8)), tie_x[tie_pair][6:0]};
+        mem_put16(app + longint'(j) * 2 * dim + 2 * e, x);
       end
     end
 
@@ -289,7 +323,7 @@ module tb_append;
     if (chance(8)) begin
       mem_resp[(app>>6)+longint'(rnd_below(beats))] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
     end
-    if (chance(3)) begin
+    if (chance(10)) begin
       mem_resp[(app>>6)+longint'(rnd_below(beats))] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
     end
 
@@ -793,6 +827,7 @@ module tb_append;
     start_due     = -1;
     clear_state();
     cmds_lost = 0;
+    find_ties();
     for (int n = 0; n < CMDS; n++) gen_cmd(n);
 
     // Reset falls after time zero so the asynchronous reset sees an edge
@@ -840,11 +875,12 @@ module tb_append;
              seen_src_err, seen_bt_err, seen_fault, seen_partial);
     $display("translation: %0d inline, %0d block table; %0d write stalls", seen_inline, seen_bt,
              seen_stall);
+    $display("%0d commands with double rounding ties", seen_tie);
     for (int t = 1; t <= 8; t++) if (seen_tokens[t] == 0) $fatal(1, "T = %0d never ran", t);
     for (int c = 0; c < 3; c++) if (seen_dcode[c] == 0) $fatal(1, "D = %0d never ran", 64 << c);
     if (seen_fp8 == 0 || seen_bf16 == 0 || seen_high == 0 || seen_sat == 0
         || seen_two_page_fp8 == 0 || seen_src_err == 0 || seen_bt_err == 0 || seen_fault == 0
-        || seen_inline == 0 || seen_bt == 0 || seen_stall == 0)
+        || seen_inline == 0 || seen_bt == 0 || seen_stall == 0 || seen_tie == 0)
       $fatal(1, "a case was never generated");
     $display("TEST PASSED");
     $finish;
