@@ -168,6 +168,7 @@ module tb_append;
   int                          seen_high;
   int                          seen_partial;
   int                          seen_tie;
+  int                          seen_two_err;
 
   function automatic logic [15:0] gen_x(int mode);
     logic [15:0] x;
@@ -323,8 +324,22 @@ module tb_append;
     if (chance(8)) begin
       mem_resp[(app>>6)+longint'(rnd_below(beats))] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
     end
-    if (chance(10)) begin
-      mem_resp[(app>>6)+longint'(rnd_below(beats))] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+
+    // Two failing beats close together with different codes, so the later one
+    // may arrive first
+    if (chance(10) && beats > 2) begin
+      int first;
+      int second;
+      first  = rnd_below(beats - 1);
+      second = first + 1 + rnd_below(6);
+      if (second >= beats) second = beats - 1;
+      mem_resp[(app>>6)+longint'(first)]  = EW_RESP_SLVERR;
+      mem_resp[(app>>6)+longint'(second)] = EW_RESP_DECERR;
+      if (chance(50)) begin
+        mem_resp[(app>>6)+longint'(first)]  = EW_RESP_DECERR;
+        mem_resp[(app>>6)+longint'(second)] = EW_RESP_SLVERR;
+      end
+      seen_two_err++;
     end
 
     desc_tab[n] = d;
@@ -875,12 +890,14 @@ module tb_append;
              seen_src_err, seen_bt_err, seen_fault, seen_partial);
     $display("translation: %0d inline, %0d block table; %0d write stalls", seen_inline, seen_bt,
              seen_stall);
-    $display("%0d commands with double rounding ties", seen_tie);
+    $display("%0d commands with double rounding ties, %0d with two failing source beats", seen_tie,
+             seen_two_err);
     for (int t = 1; t <= 8; t++) if (seen_tokens[t] == 0) $fatal(1, "T = %0d never ran", t);
     for (int c = 0; c < 3; c++) if (seen_dcode[c] == 0) $fatal(1, "D = %0d never ran", 64 << c);
     if (seen_fp8 == 0 || seen_bf16 == 0 || seen_high == 0 || seen_sat == 0
         || seen_two_page_fp8 == 0 || seen_src_err == 0 || seen_bt_err == 0 || seen_fault == 0
-        || seen_inline == 0 || seen_bt == 0 || seen_stall == 0 || seen_tie == 0)
+        || seen_inline == 0 || seen_bt == 0 || seen_stall == 0 || seen_tie == 0
+        || seen_two_err == 0)
       $fatal(1, "a case was never generated");
     $display("TEST PASSED");
     $finish;
