@@ -169,6 +169,7 @@ module tb_append;
   int                          seen_partial;
   int                          seen_tie;
   int                          seen_two_err;
+  int                          seen_both;
 
   function automatic logic [15:0] gen_x(int mode);
     logic [15:0] x;
@@ -711,6 +712,8 @@ module tb_append;
         owner_ready[c] = 1'b1;
       end
 
+      if (owner[0] >= 0 && !owner_ready[0] && owner[1] >= 0 && !owner_ready[1]) seen_both++;
+
       // Append stream
       if (wr_valid && !wr_ready) stall_run++;
       if (wr_valid && wr_ready) begin
@@ -809,6 +812,10 @@ module tb_append;
     end
   endtask
 
+  function automatic bit in_progress();
+    return (owner[0] >= 0 && !owner_ready[0]) || (owner[1] >= 0 && !owner_ready[1]);
+  endfunction
+
   task automatic wait_idle();
     while (cmds_sent < cmds_made || slot_cmd[0] >= 0 || slot_cmd[1] >= 0 || slot_cmd[2] >= 0
            || slot_cmd[3] >= 0)
@@ -863,11 +870,11 @@ module tb_append;
 
     // Reset in the middle of an append, then the remaining commands
     cmds_made = CMDS - 20;
-    while (!(u_dut.state_q inside {4'd6, 4'd7}) && !(cmds_sent == cmds_made && cmds_done > 0
-           && slot_cmd[0] < 0 && slot_cmd[1] < 0 && slot_cmd[2] < 0 && slot_cmd[3] < 0))
-    @(negedge clk);
-    cut = rnd_below(20);
-    repeat (cut) @(negedge clk);
+    do begin
+      while (!in_progress()) @(negedge clk);
+      cut = rnd_below(20);
+      repeat (cut) @(negedge clk);
+    end while (!in_progress());
     rst_n = 1'b0;
     @(negedge clk);
     if (rd_req_valid || wr_valid || app_start_valid || app_claim_valid || app_wr_valid
@@ -892,12 +899,14 @@ module tb_append;
              seen_stall);
     $display("%0d commands with double rounding ties, %0d with two failing source beats", seen_tie,
              seen_two_err);
+    $display("%0d cycles with both classes appending, reset %0d cycles into an append", seen_both,
+             cut);
     for (int t = 1; t <= 8; t++) if (seen_tokens[t] == 0) $fatal(1, "T = %0d never ran", t);
     for (int c = 0; c < 3; c++) if (seen_dcode[c] == 0) $fatal(1, "D = %0d never ran", 64 << c);
     if (seen_fp8 == 0 || seen_bf16 == 0 || seen_high == 0 || seen_sat == 0
         || seen_two_page_fp8 == 0 || seen_src_err == 0 || seen_bt_err == 0 || seen_fault == 0
         || seen_inline == 0 || seen_bt == 0 || seen_stall == 0 || seen_tie == 0
-        || seen_two_err == 0)
+        || seen_two_err == 0 || seen_both == 0)
       $fatal(1, "a case was never generated");
     $display("TEST PASSED");
     $finish;
