@@ -436,6 +436,17 @@ module ew_append
     end
   end
 
+  logic [CREDIT_W-1:0] held;
+
+  always_comb begin
+    held = held_q - CREDIT_W'(land_pop);
+    for (int c = 0; c < CLASSES; c++) begin
+      if (src_issue[c]) begin
+        held = held + CREDIT_W'(burst_beats[c]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q <= '0;
@@ -443,8 +454,7 @@ module ew_append
       held_q   <= '0;
       left_q   <= '0;
     end else begin
-      logic [CREDIT_W-1:0] held;
-      held = held_q - CREDIT_W'(land_pop);
+      held_q <= held;
       for (int c = 0; c < CLASSES; c++) begin
         if (state_q[c] == ST_SETUP) begin
           issued_q[c] <= '0;
@@ -453,13 +463,9 @@ module ew_append
           issued_q[c] <= issued_q[c] + COUNT_W'(burst_beats[c]);
           burst_q[c]  <= burst_q[c] + 1'b1;
         end
-        if (src_issue[c]) begin
-          held = held + CREDIT_W'(burst_beats[c]);
-        end
         left_q[c] <= left_q[c] + (src_issue[c] ? (COUNT_W + 1)'(burst_beats[c]) : '0)
                    - (COUNT_W + 1)'(retire[c]);
       end
-      held_q <= held;
     end
   end
 
@@ -520,31 +526,35 @@ module ew_append
   end
 
   // Lowest failing beat of each class, whose response code the record carries
+  logic [CLASSES-1:0]             err_next;
+  logic [CLASSES-1:0][BEAT_W-1:0] err_index_next;
+  logic [CLASSES-1:0][       1:0] err_resp_next;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      err_next[c]       = src_err_q[c] && (state_q[c] != ST_SETUP);
+      err_index_next[c] = err_index_q[c];
+      err_resp_next[c]  = err_resp_q[c];
+      for (int p = 0; p < PORTS; p++) begin
+        if (src_hit[p] && (src_beat[p].cls == 1'(c)) && (src_beat[p].resp != EW_RESP_OKAY)
+            && (!err_next[c] || (src_beat[p].index < err_index_next[c]))) begin
+          err_next[c]       = 1'b1;
+          err_index_next[c] = src_beat[p].index;
+          err_resp_next[c]  = src_beat[p].resp;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       src_err_q   <= '0;
       err_index_q <= '0;
       err_resp_q  <= '0;
     end else begin
-      for (int c = 0; c < CLASSES; c++) begin
-        logic              err;
-        logic [BEAT_W-1:0] index;
-        logic [       1:0] resp;
-        err   = src_err_q[c] && (state_q[c] != ST_SETUP);
-        index = err_index_q[c];
-        resp  = err_resp_q[c];
-        for (int p = 0; p < PORTS; p++) begin
-          if (src_hit[p] && (src_beat[p].cls == 1'(c)) && (src_beat[p].resp != EW_RESP_OKAY)
-              && (!err || (src_beat[p].index < index))) begin
-            err   = 1'b1;
-            index = src_beat[p].index;
-            resp  = src_beat[p].resp;
-          end
-        end
-        src_err_q[c]   <= err;
-        err_index_q[c] <= index;
-        err_resp_q[c]  <= resp;
-      end
+      src_err_q   <= err_next;
+      err_index_q <= err_index_next;
+      err_resp_q  <= err_resp_next;
     end
   end
 
