@@ -766,7 +766,7 @@ module ew_append
     end
   end
 
-  // Final status in the model's precedence
+  // A source read error wins over a translation error
   ew_status_e [CLASSES-1:0]       status;
   logic       [CLASSES-1:0][31:0] detail;
 
