@@ -509,6 +509,8 @@ module tb_append;
         b.due   = cycle + 2 + rnd_below(slow ? 80 : 20);
         if (b.addr % 64 != 0) $fatal(1, "unaligned read %h", b.addr);
         if ((b.addr % 256) / 64 + b.beats > 4) $fatal(1, "read %h crosses 256 bytes", b.addr);
+        if (!read_expected(b.addr, b.beats))
+          $fatal(1, "read %h of %0d beats not expected", b.addr, b.beats);
         pending.push_back(b);
       end
       rd_req_ready <= chance(75);
@@ -639,6 +641,28 @@ module tb_append;
       done_ready <= chance(70);
     end
   end
+
+  // A read lies in the source rows or is a tail page's block-table line of a
+  // command holding a class store
+  function automatic bit read_expected(longint addr, int beats);
+    for (int c = 0; c < 2; c++) begin
+      ew_desc_t d;
+      longint   app;
+      longint   bytes;
+      int       pos0;
+      if (owner[c] < 0) continue;
+      d     = desc_tab[owner[c]];
+      app   = longint'(d.app_addr);
+      bytes = 4 * longint'(d.tokens) * (64 << d.dcode);
+      pos0  = int'(d.len) - int'(d.tokens);
+      if (addr >= app && addr + 64 * beats <= app + bytes) return 1'b1;
+      for (int page = pos0 / 16; page <= (int'(d.len) - 1) / 16; page++) begin
+        if (beats == 1 && addr == ((longint'(d.bt_base) + 4 * longint'(page)) & ~longint'(63)))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // ===========================================================================
   // Output checks
