@@ -15,7 +15,7 @@ module tb_append;
   // Settings
   // ===========================================================================
 
-  localparam int CMDS = 240;
+  localparam int CMDS = 600;
   localparam int SLOTS = 4;
   localparam int WATCHDOG = 2000000;
   localparam int ROW_BITS = 4096;  // one quantized row, at most 512 bytes
