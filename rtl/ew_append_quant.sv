@@ -230,4 +230,18 @@ module ew_append_quant
   assign y_o   = s3_y_q;
   assign sat_o = s3_sat_q;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < LANES; l++) begin : g_checks
+    a_sat_code :
+    assert property (@(posedge clk_i) g_s3[l].sat |-> (g_s3[l].y[6:0] == 7'h7E));
+
+    a_nan_no_sat :
+    assert property (@(posedge clk_i) ((s2_cls_q[l] == CLS_NAN) || s2_xnan_q[l]) |-> !g_s3[l].sat);
+  end
+`endif
+
 endmodule
