@@ -16,7 +16,7 @@ module ew_sched
 
     input  logic        cmd_valid_i,
     output logic        cmd_ready_o,
-    // The tag and append fields are not needed here, and the command check
+    // The tag and append source fields are not needed here, and the command check
     // has already put the default partition size into the descriptor.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmd_t        cmd_i,
@@ -138,6 +138,12 @@ module ew_sched
   logic          [PAGE_CMP_W-1:0]       win_page_q;
   logic          [           3:0]       win_tok_q;
 
+  // Appended positions L - T to L - 1
+  logic                                 app_on_q;
+  logic          [EW_LPAGE_W-1:0]       app_page_q;
+  logic          [           3:0]       app_tok_q;
+  logic          [           2:0]       app_row_q;
+
   // Per-pass addresses
   logic          [ EW_ADDR_W-1:0]       q_addr_q;
   logic          [ EW_ADDR_W-1:0]       o_addr_q;
@@ -184,6 +190,7 @@ module ew_sched
   logic                                 window_over;
   logic          [  EW_LEN_W-1:0]       window_clamp;
   logic          [EW_LPAGE_W-1:0]       first_in;
+  logic          [  EW_LEN_W-2:0]       app_pos;
 
   assign high_ready = run_q && !high_wait_q && (!hoist_valid_o || hoist_ready_i);
   assign normal_ready = run_q && (state_q == SCHED_IDLE) && !high_wait_q && !susp_q && !susp_busy_q
@@ -228,6 +235,7 @@ module ew_sched
   assign window_over = ld_cmd.desc.window > 32'(WINDOW_MAX);
   assign window_clamp = window_over ? WINDOW_MAX : ld_cmd.desc.window[EW_LEN_W-1:0];
   assign first_in = first_over ? len_in_m1[EW_LPAGE_W+3:4] : ld_cmd.desc.first_page[EW_LPAGE_W-1:0];
+  assign app_pos = len_in[EW_LEN_W-2:0] - (EW_LEN_W - 1)'(ld_cmd.desc.tokens);
 
   always_ff @(posedge clk_i) begin
     if (load) begin
@@ -258,6 +266,10 @@ module ew_sched
       win_on_q      <= ld_cmd.desc.window_en && (win_start > 0);
       win_page_q    <= win_start[PAGE_CMP_W+3:4];
       win_tok_q     <= win_start[3:0];
+      app_on_q      <= CFG.append_en && ld_cmd.desc.append;
+      app_page_q    <= app_pos[EW_LPAGE_W+3:4];
+      app_tok_q     <= app_pos[3:0];
+      app_row_q     <= 3'(5'd16 - 5'(app_pos[3:0]));
     end
     if (high_take) begin
       high_cmd_q <= cmd_i;
@@ -754,6 +766,13 @@ module ew_sched
     job_d.susp_bank      = resume_q && susp_bank_q;
     job_d.susp_bank_slot = resume_q ? susp_bank_slot_q : 2'd0;
 
+    // Tail pages of an append
+    if (app_on_q && (lpage_q >= app_page_q)) begin
+      job_d.app_here = 1'b1;
+      job_d.app_tok  = (lpage_q == app_page_q) ? app_tok_q : 4'd0;
+      job_d.app_row  = (lpage_q == app_page_q) ? 3'd0 : app_row_q;
+    end
+
     // The marker keeps the task's identity and carries no page
     if (marker_pend_q) begin
       job_d.pass           = marker_pass_q;
@@ -770,6 +789,9 @@ module ew_sched
       job_d.susp_slot      = '0;
       job_d.susp_bank      = 1'b0;
       job_d.susp_bank_slot = '0;
+      job_d.app_here       = 1'b0;
+      job_d.app_tok        = '0;
+      job_d.app_row        = '0;
     end
   end
 
@@ -817,6 +839,12 @@ module ew_sched
     ((state_q == SCHED_RUN) && !seek_q && (part_size_q != '0)) |-> (part_page_q < part_size_q));
   a_part_first : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == SCHED_RUN && !seek_q) |-> (part_first_q == (part_page_q == '0)));
+
+  // Appended tokens lie below L and take at most eight append rows
+  a_app_tokens : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (job_valid_o && job_o.app_here) |->
+    (!job_o.susp && (job_o.app_tok <= job_o.tok_hi)
+     && ((4'(job_o.app_row) + job_o.tok_hi - job_o.app_tok) < 4'd8)));
 
   // One suspend at a time, and a marker exactly once per suspend
   a_susp_one : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -280,6 +280,7 @@ module tb_sched_walker;
     longint   dim;
     int       jidx;
     longint   part_size;
+    longint   app_pos;
     d           = c.cmd.desc;
     part_size   = longint'(d.part_pages);
     groups      = int'(d.groups);
@@ -291,6 +292,7 @@ module tb_sched_walker;
     first       = (longint'(d.first_page) > last_page) ? last_page : longint'(d.first_page);
     wstart      = len - longint'(tokens) - longint'(d.window) + 1;
     dim         = 64 << d.dcode;
+    app_pos     = len - longint'(tokens);
     jidx        = 0;
     c.fault_idx = -1;
     c.jobs.delete();
@@ -346,6 +348,11 @@ module tb_sched_walker;
         e.o_addr = d.o_addr + EW_ADDR_W'(longint'(p) * 16 * dim);
         e.lse_addr = d.lse_addr + EW_ADDR_W'(32 * p);
         e.err = EW_ST_OK;
+        if (d.append && pg >= app_pos / 16) begin
+          e.app_here = 1'b1;
+          e.app_tok  = (pg == app_pos / 16) ? 4'(app_pos % 16) : 4'd0;
+          e.app_row  = (pg == app_pos / 16) ? 3'd0 : 3'(16 - app_pos % 16);
+        end
         if (idx < 4) begin
           e.ppage    = d.inline_page[idx];
           e.ppage_ok = 1'b1;
@@ -582,6 +589,7 @@ module tb_sched_walker;
     $display("      o %h lse %h err %0d detail %h susp %0d resume %0d slots %0d %0d/%0d", j.o_addr,
              j.lse_addr, j.err, j.err_detail, j.susp, j.resume, j.susp_slot, j.susp_bank,
              j.susp_bank_slot);
+    $display("      append %0d tok %0d row %0d", j.app_here, j.app_tok, j.app_row);
   endfunction
 
   task automatic job_error(string what, ew_job_t got, ew_job_t exp_job);
@@ -598,10 +606,13 @@ module tb_sched_walker;
         && a.dcode == e.dcode && a.fp8 == e.fp8 && a.rows == e.rows && a.bt_base == e.bt_base
         && a.k_base == e.k_base && a.v_base == e.v_base && a.scale_base == e.scale_base
         && a.page_shift == e.page_shift && a.scale_shift == e.scale_shift
-        && a.o_addr == e.o_addr && a.lse_addr == e.lse_addr;
+        && a.o_addr == e.o_addr && a.lse_addr == e.lse_addr
+        && a.app_here == e.app_here && a.app_tok == e.app_tok && a.app_row == e.app_row;
   endfunction
 
   int n_pagefault;
+  int n_app_first;
+  int n_app_second;
   int n_lineerr;
   int n_abort;
   int n_early;
@@ -651,7 +662,7 @@ module tb_sched_walker;
     end
     if (a.susp) begin
       if (!stale || a.high || a.ppage_ok || a.cmd_first || a.part_last || a.cmd_last
-          || a.resume || susp_task != c) begin
+          || a.resume || susp_task != c || a.app_here || a.app_tok != 0 || a.app_row != 0) begin
         job_error("marker fields", a, a);
       end
       return;
@@ -685,6 +696,8 @@ module tb_sched_walker;
     if (!core_match(a, e) || (a.cmd_first != (e.cmd_first && !a.resume))) begin
       job_error("job fields", a, e);
     end
+    if (a.app_here && a.app_row == 0) n_app_first++;
+    if (a.app_here && a.app_row != 0) n_app_second++;
     // A fault taken in the cycle before the cut was registered stays with the
     // command, and the same page would fault again on resume.
     if (stale) begin
@@ -1076,6 +1089,7 @@ module tb_sched_walker;
     c.desc.scale_shift = 6'($urandom_range(5, 3));
     c.desc.scale_c     = $urandom;
     c.desc.tree        = {$urandom, $urandom};
+    c.desc.append      = 1'($urandom_range(1));
     return c;
   endfunction
 
@@ -1300,6 +1314,8 @@ module tb_sched_walker;
 
     errors      = 0;
     n_pagefault = 0;
+    n_app_first = 0;
+    n_app_second = 0;
     n_lineerr   = 0;
     n_abort     = 0;
     n_early     = 0;
@@ -1548,6 +1564,12 @@ module tb_sched_walker;
     if (n_susp_req < 20 || n_stale < 5 || n_resume < 10 || n_guard < 1 || n_none < 1
         || n_guard_zero < 1 || n_susp_abort_late < 3) begin
       $display("ERROR: too few preemption cases reached");
+      errors++;
+    end
+    $display("covered: %0d jobs with appended tokens from the first position, %0d on a second page",
+             n_app_first, n_app_second);
+    if (n_app_first < 20 || n_app_second < 5) begin
+      $display("ERROR: too few append tail pages reached");
       errors++;
     end
     if (n_pagefault < 5 || n_lineerr < 5 || n_abort < 5 || n_early < 5) begin
