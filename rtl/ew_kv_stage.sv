@@ -13,7 +13,9 @@ module ew_kv_stage
     parameter type     kchunk_t     = ew_kchunk_t,
     parameter type     vchunk_t     = ew_vchunk_t,
     parameter type     rd_req_t     = ew_rd_req_t,
-    parameter type     rd_rsp_t     = ew_rd_rsp_t
+    parameter type     rd_rsp_t     = ew_rd_rsp_t,
+    parameter type     app_wr_t     = ew_app_wr_t,
+    parameter type     app_ready_t  = ew_app_ready_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,6 +33,14 @@ module ew_kv_stage
 
     // Suspend cut
     input ew_cut_t cut_i,
+
+    // Append store
+    input logic       app_wr_valid_i,
+    input app_wr_t    app_wr_i,
+    input logic       app_ready_valid_i,
+    input app_ready_t app_ready_i,
+    input logic       app_claim_valid_i,
+    input logic       app_claim_high_i,
 
     // FP8 scale reads
     output logic          scale_req_valid_o,
@@ -156,6 +166,44 @@ module ew_kv_stage
   end
 
   // ===========================================================================
+  // Append store state
+  // ===========================================================================
+
+  // Per class, set when the store holds every row of cmd (or the append
+  // failed) and cleared when the next append claims the store
+  logic [1:0]               app_valid_q;
+  logic [1:0][EW_CMD_W-1:0] app_cmd_q;
+  logic [1:0]               app_fail_q;
+
+  if (CFG.append_en) begin : g_app_state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        app_valid_q <= '0;
+        app_cmd_q   <= '0;
+        app_fail_q  <= '0;
+      end else begin
+        for (int c = 0; c < 2; c++) begin
+          if (app_claim_valid_i && (app_claim_high_i == 1'(c))) begin
+            app_valid_q[c] <= 1'b0;
+            app_fail_q[c]  <= 1'b0;
+          end
+          if (app_ready_valid_i && (app_ready_i.high == 1'(c))) begin
+            app_valid_q[c] <= 1'b1;
+            app_cmd_q[c]   <= app_ready_i.cmd;
+            app_fail_q[c]  <= app_ready_i.fail;
+          end
+        end
+      end
+    end
+  end else begin : g_no_app_state
+    logic unused_app_state;
+    assign unused_app_state = ^{app_ready_valid_i, app_ready_i};
+    assign app_valid_q      = '0;
+    assign app_cmd_q        = '0;
+    assign app_fail_q       = '0;
+  end
+
+  // ===========================================================================
   // Sides
   // ===========================================================================
 
@@ -177,47 +225,61 @@ module ew_kv_stage
   for (genvar s = 0; s < 2; s++) begin : g_side
     stage_page_t                 rec;
     logic        [EW_UNIT_W-1:0] rec_unit;
+    logic                        rec_app_ready;
 
-    assign rec      = page_q[issue_ptr[s][INDEX_W-1:0]];
-    assign rec_unit = (s == KEYS) ? rec.k_unit : rec.v_unit;
+    assign rec           = page_q[issue_ptr[s][INDEX_W-1:0]];
+    assign rec_unit      = (s == KEYS) ? rec.k_unit : rec.v_unit;
+    assign rec_app_ready = app_valid_q[rec.job.high] && (app_cmd_q[rec.job.high] == rec.job.cmd);
 
     ew_kv_stage_side #(
         .CFG         (CFG),
         .SIDE        (1'(s)),
         .PTR_W       (PTR_W),
         .stage_wr_t  (stage_wr_t),
-        .stage_done_t(stage_done_t)
+        .stage_done_t(stage_done_t),
+        .app_wr_t    (app_wr_t)
     ) u_side (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .wr_valid_i      (stage_wr_valid_i),
-        .wr_i            (stage_wr_i),
-        .done_valid_i    (stage_done_valid_i),
-        .done_i          (stage_done_i),
-        .wr_ptr_i        (wr_ptr_q),
-        .issue_ptr_o     (issue_ptr[s]),
-        .retire_ptr_o    (retire_ptr[s]),
-        .rec_unit_i      (rec_unit),
-        .rec_units_i     (rec.unit_count),
-        .rec_dcode_i     (rec.job.dcode),
-        .rec_fp8_i       (rec.job.fp8),
-        .rec_err_ok_i    (rec.job.err == EW_ST_OK),
-        .rec_stale_i     (job_stale(cut_i, rec.job) || rec.job.susp),
-        .rec_hold_i      ((s == KEYS) && key_hold),
-        .rec_bad_i       ((s == KEYS) && key_bad),
-        .rec_resp_i      ((s == KEYS) ? key_resp : 2'b00),
-        .out_valid_o     (out_valid[s]),
-        .out_ready_i     (out_ready[s]),
-        .out_tok_o       (out_tok[s]),
-        .out_chunk_o     (out_chunk[s]),
-        .out_tok_end_o   (out_tok_end[s]),
-        .out_nodata_o    (out_nodata[s]),
-        .out_err_o       (out_err[s]),
-        .out_err_detail_o(out_err_detail[s]),
-        .out_kexp_o      (out_kexp[s]),
-        .out_data_o      (out_data[s]),
-        .free_valid_o    (stage_free_valid_o[s]),
-        .free_units_o    (stage_free_units_o[s])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .wr_valid_i       (stage_wr_valid_i),
+        .wr_i             (stage_wr_i),
+        .done_valid_i     (stage_done_valid_i),
+        .done_i           (stage_done_i),
+        .app_wr_valid_i   (app_wr_valid_i),
+        .app_wr_i         (app_wr_i),
+        .app_claim_valid_i(app_claim_valid_i),
+        .app_claim_high_i (app_claim_high_i),
+        .wr_ptr_i         (wr_ptr_q),
+        .issue_ptr_o      (issue_ptr[s]),
+        .retire_ptr_o     (retire_ptr[s]),
+        .rec_unit_i       (rec_unit),
+        .rec_units_i      (rec.unit_count),
+        .rec_dcode_i      (rec.job.dcode),
+        .rec_fp8_i        (rec.job.fp8),
+        .rec_err_ok_i     (rec.job.err == EW_ST_OK),
+        .rec_stale_i      (job_stale(cut_i, rec.job) || rec.job.susp),
+        .rec_hold_i       ((s == KEYS) && key_hold),
+        .rec_bad_i        ((s == KEYS) && key_bad),
+        .rec_resp_i       ((s == KEYS) ? key_resp : 2'b00),
+        .rec_high_i       (rec.job.high),
+        .rec_tok_hi_i     (rec.job.tok_hi),
+        .rec_app_here_i   (rec.job.app_here),
+        .rec_app_tok_i    (rec.job.app_tok),
+        .rec_app_row_i    (rec.job.app_row),
+        .rec_app_ready_i  (rec_app_ready),
+        .rec_app_fail_i   (app_fail_q[rec.job.high]),
+        .out_valid_o      (out_valid[s]),
+        .out_ready_i      (out_ready[s]),
+        .out_tok_o        (out_tok[s]),
+        .out_chunk_o      (out_chunk[s]),
+        .out_tok_end_o    (out_tok_end[s]),
+        .out_nodata_o     (out_nodata[s]),
+        .out_err_o        (out_err[s]),
+        .out_err_detail_o (out_err_detail[s]),
+        .out_kexp_o       (out_kexp[s]),
+        .out_data_o       (out_data[s]),
+        .free_valid_o     (stage_free_valid_o[s]),
+        .free_units_o     (stage_free_units_o[s])
     );
 
     // The record stays in place until this side's last chunk of the page is
@@ -277,6 +339,22 @@ module ew_kv_stage
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_wr_valid_i[p] |-> (stage_wr_i[p].offset[5:0] == '0));
   end
+
+  // The store of a class is written only between its claim and its ready
+  a_app_write_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    app_wr_valid_i |-> !app_valid_q[app_wr_i.high]);
+
+  a_app_ready_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    app_ready_valid_i |-> !app_valid_q[app_ready_i.high]);
+
+  a_app_claim_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (app_ready_valid_i && app_claim_valid_i) |-> (app_ready_i.high != app_claim_high_i));
+
+  a_app_half_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) app_wr_valid_i |-> (app_wr_i.half != '0));
 
   a_records_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,6 +8,7 @@ module ew_kv_stage_kexp
 #(
     parameter  ew_cfg_t     CFG        = EW_CFG_DEFAULT,
     parameter  type         stage_wr_t = ew_stage_wr_t,
+    parameter  type         app_wr_t   = ew_app_wr_t,
     localparam int unsigned BEAT_W     = $clog2(CFG.stage_bytes / 64)
 ) (
     input logic clk_i,
@@ -17,10 +18,19 @@ module ew_kv_stage_kexp
     input logic      [1:0] land_i,
     input stage_wr_t [1:0] wr_i,
 
+    // Append store writes and claims
+    input logic    app_land_i,
+    input app_wr_t app_wr_i,
+    input logic    app_claim_valid_i,
+    input logic    app_claim_high_i,
+
     // Token lookup
     input  logic [BEAT_W-1:0] tok_beat_i,
     input  logic [       1:0] tok_beats_i,
     input  logic              fp8_i,
+    input  logic              app_i,
+    input  logic              app_high_i,
+    input  logic [       2:0] app_row_i,
     output logic [       7:0] kexp_o
 );
 
@@ -182,6 +192,113 @@ module ew_kv_stage_kexp
   end
 
   // ===========================================================================
+  // Appended rows
+  // ===========================================================================
+
+  // One maximum per class and append row, over the halves each store write
+  // carries. The claim of a class clears its rows.
+  localparam int unsigned APP_ROWS = 8;
+
+  logic [7:0] app_kexp;
+
+  if (CFG.append_en) begin : g_app
+    logic [       7:0] write_bf16;
+    logic [CODE_W-1:0] write_fp8;
+    logic              app_land_q;
+    logic              app_high_q;
+    logic [       2:0] app_row_q;
+    logic [       7:0] app_bf16_q;
+    logic [CODE_W-1:0] app_fp8_q;
+    logic [       7:0] row_bf16_q   [2][APP_ROWS];
+    logic [CODE_W-1:0] row_fp8_q    [2][APP_ROWS];
+
+    // The side and beat were used to place the write
+    logic              unused_place;
+    assign unused_place = ^{app_wr_i.side, app_wr_i.beat};
+
+    always_comb begin
+      logic [1:0][15:0][       7:0] level_bf16;
+      logic [1:0][31:0][CODE_W-1:0] level_fp8;
+      for (int h = 0; h < 2; h++) begin
+        for (int i = 0; i < 16; i++) begin
+          level_bf16[h][i] = app_wr_i.half[h] ? app_wr_i.data[256*h+16*i+7+:8] : 8'h00;
+        end
+        for (int i = 0; i < 32; i++) begin
+          level_fp8[h][i] = app_wr_i.half[h] ? fp8_code(app_wr_i.data[256*h+8*i+:7]) : '0;
+        end
+        for (int n = 8; n >= 1; n = n / 2) begin
+          for (int i = 0; i < n; i++) begin
+            level_bf16[h][i] = max8(level_bf16[h][2*i], level_bf16[h][2*i+1]);
+          end
+        end
+        for (int n = 16; n >= 1; n = n / 2) begin
+          for (int i = 0; i < n; i++) begin
+            level_fp8[h][i] = (level_fp8[h][2*i] > level_fp8[h][2*i+1]) ? level_fp8[h][2*i]
+                                                                      : level_fp8[h][2*i+1];
+          end
+        end
+      end
+      write_bf16 = max8(level_bf16[0][0], level_bf16[1][0]);
+      write_fp8  = (level_fp8[0][0] > level_fp8[1][0]) ? level_fp8[0][0] : level_fp8[1][0];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        app_land_q <= 1'b0;
+      end else begin
+        app_land_q <= app_land_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (app_land_i) begin
+        app_high_q <= app_wr_i.high;
+        app_row_q  <= app_wr_i.row;
+        app_bf16_q <= write_bf16;
+        app_fp8_q  <= write_fp8;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int c = 0; c < 2; c++) begin
+          for (int r = 0; r < APP_ROWS; r++) begin
+            row_bf16_q[c][r] <= 8'h00;
+            row_fp8_q[c][r]  <= '0;
+          end
+        end
+      end else begin
+        for (int c = 0; c < 2; c++) begin
+          for (int r = 0; r < APP_ROWS; r++) begin
+            logic              cleared;
+            logic [       7:0] old_bf16;
+            logic [CODE_W-1:0] old_fp8;
+            cleared  = app_claim_valid_i && (app_claim_high_i == 1'(c));
+            old_bf16 = cleared ? 8'h00 : row_bf16_q[c][r];
+            old_fp8  = cleared ? '0 : row_fp8_q[c][r];
+            if (app_land_q && (app_high_q == 1'(c)) && (app_row_q == 3'(r))) begin
+              row_bf16_q[c][r] <= max8(old_bf16, app_bf16_q);
+              row_fp8_q[c][r]  <= (app_fp8_q > old_fp8) ? app_fp8_q : old_fp8;
+            end else if (cleared) begin
+              row_bf16_q[c][r] <= 8'h00;
+              row_fp8_q[c][r]  <= '0;
+            end
+          end
+        end
+      end
+    end
+
+    assign app_kexp = (CFG.fp8_en && fp8_i) ? code_to_exp(
+        row_fp8_q[app_high_i][app_row_i]
+    ) : row_bf16_q[app_high_i][app_row_i];
+  end else begin : g_no_app
+    logic unused_app;
+    assign unused_app = ^{app_land_i, app_wr_i, app_claim_valid_i, app_claim_high_i, app_high_i,
+                          app_row_i};
+    assign app_kexp = 8'h00;
+  end
+
+  // ===========================================================================
   // Token maximum
   // ===========================================================================
 
@@ -195,7 +312,7 @@ module ew_kv_stage_kexp
         level[i] = max8(level[2*i], level[2*i+1]);
       end
     end
-    kexp_o = level[0];
+    kexp_o = (CFG.append_en && app_i) ? app_kexp : level[0];
   end
 
   // ===========================================================================

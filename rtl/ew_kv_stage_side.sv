@@ -10,7 +10,8 @@ module ew_kv_stage_side
     parameter bit          SIDE         = 1'b0,
     parameter int unsigned PTR_W        = 6,
     parameter type         stage_wr_t   = ew_stage_wr_t,
-    parameter type         stage_done_t = ew_stage_done_t
+    parameter type         stage_done_t = ew_stage_done_t,
+    parameter type         app_wr_t     = ew_app_wr_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +21,12 @@ module ew_kv_stage_side
     input stage_wr_t   [1:0] wr_i,
     input logic        [1:0] done_valid_i,
     input stage_done_t [1:0] done_i,
+
+    // Append store writes and claims
+    input logic    app_wr_valid_i,
+    input app_wr_t app_wr_i,
+    input logic    app_claim_valid_i,
+    input logic    app_claim_high_i,
 
     // Page record at the issue pointer
     input  logic [    PTR_W-1:0] wr_ptr_i,
@@ -34,6 +41,13 @@ module ew_kv_stage_side
     input  logic                 rec_hold_i,
     input  logic                 rec_bad_i,
     input  logic [          1:0] rec_resp_i,
+    input  logic                 rec_high_i,
+    input  logic [          3:0] rec_tok_hi_i,
+    input  logic                 rec_app_here_i,
+    input  logic [          3:0] rec_app_tok_i,
+    input  logic [          2:0] rec_app_row_i,
+    input  logic                 rec_app_ready_i,
+    input  logic                 rec_app_fail_i,
 
     // Chunk stream
     output logic            out_valid_o,
@@ -63,6 +77,8 @@ module ew_kv_stage_side
   localparam int unsigned WORDS = 64;
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned BANK_BITS = 256;
+  localparam int unsigned APP_MACROS = 4;
+  localparam int unsigned APP_WORD_W = 6;
   localparam logic [3:0] LAST_TOK = 4'd15;
 
   // ===========================================================================
@@ -145,7 +161,14 @@ module ew_kv_stage_side
   logic [       1:0] page_resp;
   logic              chunk_bad;
   logic [       1:0] chunk_resp;
+  logic              base_nodata;
   logic              nodata;
+  logic              app_tok;
+  logic [       2:0] app_row;
+  logic              app_wait;
+  logic              app_fail;
+  logic              app_read;
+  logic              app_conflict;
   logic [       1:0] conflict;
   logic              s1_ready;
   logic              issue;
@@ -197,11 +220,21 @@ module ew_kv_stage_side
 
   // A unit that finished with an error or stale marks the rest of the page
   // nodata. The decision is taken at chunk 0 and held for the token.
-  assign page_bad   = |(bad_q & page_units) || rec_bad_i;
-  assign page_resp  = {|(resp_hi_q & page_units), |(resp_lo_q & page_units)} | rec_resp_i;
-  assign chunk_bad  = (chunk_q == '0) ? page_bad : tok_bad_q;
+  assign page_bad = |(bad_q & page_units) || rec_bad_i;
+  assign page_resp = {|(resp_hi_q & page_units), |(resp_lo_q & page_units)} | rec_resp_i;
+  assign chunk_bad = (chunk_q == '0) ? page_bad : tok_bad_q;
   assign chunk_resp = (chunk_q == '0) ? page_resp : tok_resp_q;
-  assign nodata     = empty_page || chunk_bad;
+  assign base_nodata = empty_page || chunk_bad;
+
+  // Appended tokens come from the append store once it holds the command's
+  // rows. A page already known bad or empty does not wait for it.
+  assign app_tok = CFG.append_en && rec_app_here_i && (tok_q >= rec_app_tok_i)
+                   && (tok_q <= rec_tok_hi_i);
+  assign app_row = rec_app_row_i + 3'(tok_q - rec_app_tok_i);
+  assign app_wait = app_tok && !base_nodata && !rec_app_ready_i;
+  assign app_fail = app_tok && !base_nodata && rec_app_ready_i && rec_app_fail_i;
+  assign nodata = base_nodata || app_fail;
+  assign app_read = app_tok && !nodata;
 
   // Writes win the bank
   always_comb begin
@@ -214,8 +247,8 @@ module ew_kv_stage_side
   // A stale page ends with one nodata token 15 in place of its remaining
   // tokens, once any token it has started is finished, and needs no data.
   assign cut_token = rec_valid && rec_stale_i && (chunk_q == '0) && s1_ready;
-  assign issue = rec_valid && !cut_token && tok_ready && !rec_hold_i && (nodata || !(|conflict))
-                 && s1_ready;
+  assign issue = rec_valid && !cut_token && tok_ready && !app_wait && !rec_hold_i
+                 && (nodata || (app_read ? !app_conflict : !(|conflict))) && s1_ready;
   assign load = issue || cut_token;
   assign release_page = ((issue && last_chunk && last_tok) || cut_token) && !empty_page;
 
@@ -264,7 +297,7 @@ module ew_kv_stage_side
       bank_write[k] = 1'b0;
       bank_addr[k] = WORD_W'(read_beat[BEAT_W-1:3]);
       bank_wdata[k] = wr_i[0].data[bank[0]*BANK_BITS+:BANK_BITS];
-      bank_read[k]  = issue && !nodata && (bank[3:2] == read_beat[2:1]) &&
+      bank_read[k]  = issue && !nodata && !app_read && (bank[3:2] == read_beat[2:1]) &&
                       (!fp8 || (bank[1] == read_beat[0]));
       for (int p = 0; p < 2; p++) begin
         if (land[p] && (land_beat[p][2:0] == bank[3:1])) begin
@@ -291,6 +324,61 @@ module ew_kv_stage_side
   end
 
   // ===========================================================================
+  // Append store
+  // ===========================================================================
+
+  // Word {high, row, byte offset[8:7]}, macro byte offset[6:5]. A store write
+  // wins its macros, and a colliding chunk read retries the next cycle.
+  logic                                 app_land;
+  logic [APP_MACROS-1:0]                app_write;
+  logic [APP_MACROS-1:0]                app_macro_read;
+  logic [APP_MACROS-1:0][BANK_BITS-1:0] app_rdata;
+
+  if (CFG.append_en) begin : g_app
+    logic [APP_WORD_W-1:0] write_word;
+    logic [APP_WORD_W-1:0] read_word;
+    logic [APP_MACROS-1:0] app_read_mask;
+
+    assign app_land   = app_wr_valid_i && (app_wr_i.side == SIDE);
+    assign write_word = {app_wr_i.high, app_wr_i.row, app_wr_i.beat[2:1]};
+    assign read_word  = {rec_high_i, app_row, fp8 ? {1'b0, chunk_q[1]} : chunk_q};
+
+    always_comb begin
+      for (int m = 0; m < APP_MACROS; m++) begin
+        logic [1:0] macro;
+        macro             = 2'(m);
+        app_write[m]      = app_land && app_wr_i.half[macro[0]] && (app_wr_i.beat[0] == macro[1]);
+        app_read_mask[m]  = !fp8 || (macro[1] == chunk_q[0]);
+        app_macro_read[m] = issue && app_read && app_read_mask[m];
+      end
+    end
+
+    assign app_conflict = |(app_write & app_read_mask);
+
+    for (genvar m = 0; m < APP_MACROS; m++) begin : g_macro
+      ew_sram_1p #(
+          .WORDS(WORDS),
+          .WIDTH(BANK_BITS)
+      ) u_sram (
+          .clk_i  (clk_i),
+          .en_i   (app_write[m] || app_macro_read[m]),
+          .we_i   (app_write[m]),
+          .addr_i (app_write[m] ? write_word : read_word),
+          .wdata_i(app_wr_i.data[(m%2)*BANK_BITS+:BANK_BITS]),
+          .rdata_o(app_rdata[m])
+      );
+    end
+  end else begin : g_no_app
+    logic unused_app;
+    assign unused_app     = ^{app_wr_valid_i, app_wr_i, rec_high_i, app_row};
+    assign app_land       = 1'b0;
+    assign app_write      = '0;
+    assign app_macro_read = '0;
+    assign app_conflict   = 1'b0;
+    assign app_rdata      = '0;
+  end
+
+  // ===========================================================================
   // Read stage
   // ===========================================================================
 
@@ -306,6 +394,9 @@ module ew_kv_stage_side
   logic              s1_err_q;
   logic [       1:0] s1_detail_q;
   logic              s1_fp8_q;
+  logic              s1_app_q;
+  logic [       2:0] s1_app_row_q;
+  logic              s1_high_q;
   logic [       2:0] s1_select_q;
   logic [BEAT_W-1:0] s1_tok_beat_q;
   logic [       1:0] s1_tok_beats_q;
@@ -332,6 +423,9 @@ module ew_kv_stage_side
       s1_err_q       <= nodata && rec_err_ok_i && !cut_token;
       s1_detail_q    <= (empty_page || cut_token) ? 2'b00 : chunk_resp;
       s1_fp8_q       <= fp8;
+      s1_app_q       <= app_read && !cut_token;
+      s1_app_row_q   <= app_row;
+      s1_high_q      <= rec_high_i;
       s1_select_q    <= read_beat[2:0];
       s1_tok_beat_q  <= tok_beat;
       s1_tok_beats_q <= tok_beats;
@@ -346,17 +440,29 @@ module ew_kv_stage_side
   ew_chunk_t       s1_data;
   logic      [7:0] s1_kexp;
 
-  assign bf16_chunk = {
-    bank_rdata[{s1_select_q[2:1], 2'd3}],
-    bank_rdata[{s1_select_q[2:1], 2'd2}],
-    bank_rdata[{s1_select_q[2:1], 2'd1}],
-    bank_rdata[{s1_select_q[2:1], 2'd0}]
-  };
+  always_comb begin
+    if (s1_app_q) begin
+      bf16_chunk = {app_rdata[3], app_rdata[2], app_rdata[1], app_rdata[0]};
+    end else begin
+      bf16_chunk = {
+        bank_rdata[{s1_select_q[2:1], 2'd3}],
+        bank_rdata[{s1_select_q[2:1], 2'd2}],
+        bank_rdata[{s1_select_q[2:1], 2'd1}],
+        bank_rdata[{s1_select_q[2:1], 2'd0}]
+      };
+    end
+  end
 
   if (CFG.fp8_en) begin : g_fp8
     logic [63:0][7:0] fp8_bytes;
 
-    assign fp8_bytes = {bank_rdata[{s1_select_q, 1'b1}], bank_rdata[{s1_select_q, 1'b0}]};
+    always_comb begin
+      if (s1_app_q) begin
+        fp8_bytes = {app_rdata[{s1_chunk_q[0], 1'b1}], app_rdata[{s1_chunk_q[0], 1'b0}]};
+      end else begin
+        fp8_bytes = {bank_rdata[{s1_select_q, 1'b1}], bank_rdata[{s1_select_q, 1'b0}]};
+      end
+    end
 
     ew_kv_stage_e4m3 #(
         .LANES(EW_LANES)
@@ -386,23 +492,34 @@ module ew_kv_stage_side
 
     ew_kv_stage_kexp #(
         .CFG       (CFG),
-        .stage_wr_t(stage_wr_t)
+        .stage_wr_t(stage_wr_t),
+        .app_wr_t  (app_wr_t)
     ) u_kexp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .land_i     (land),
-        .wr_i       (wr_i),
-        .tok_beat_i (s1_tok_beat_q),
-        .tok_beats_i(s1_tok_beats_q),
-        .fp8_i      (s1_fp8_q),
-        .kexp_o     (token_kexp)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .land_i           (land),
+        .wr_i             (wr_i),
+        .app_land_i       (app_land),
+        .app_wr_i         (app_wr_i),
+        .app_claim_valid_i(app_claim_valid_i),
+        .app_claim_high_i (app_claim_high_i),
+        .tok_beat_i       (s1_tok_beat_q),
+        .tok_beats_i      (s1_tok_beats_q),
+        .fp8_i            (s1_fp8_q),
+        .app_i            (s1_app_q),
+        .app_high_i       (s1_high_q),
+        .app_row_i        (s1_app_row_q),
+        .kexp_o           (token_kexp)
     );
 
     assign s1_kexp = s1_nodata_q ? 8'h00 : token_kexp;
   end else begin : g_no_kexp
     logic unused_kexp;
-    assign unused_kexp = ^{s1_tok_beat_q, s1_tok_beats_q};
-    assign s1_kexp     = 8'h00;
+    assign unused_kexp = ^{
+      s1_tok_beat_q, s1_tok_beats_q, s1_high_q, s1_app_row_q, app_claim_valid_i, app_claim_high_i,
+      app_land
+    };
+    assign s1_kexp = 8'h00;
   end
 
   // ===========================================================================
@@ -525,6 +642,20 @@ module ew_kv_stage_side
 
   a_read_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(bank_read & bank_write)));
+
+  a_app_read_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(app_macro_read & app_write)));
+
+  a_app_read_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue && app_read) |-> (rec_app_ready_i && !rec_app_fail_i));
+
+  a_app_banks_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (issue && app_read) |-> !(|bank_read));
+
+  a_app_row_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rec_valid && app_tok) |-> ((4'(rec_app_row_i) + (tok_q - rec_app_tok_i)) < 4'd8));
 
   a_read_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

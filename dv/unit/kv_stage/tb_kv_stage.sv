@@ -59,6 +59,12 @@ module tb_kv_stage;
   logic           [31:0]     key_kscale;
   logic           [31:0]     key_vscale;
   ew_cut_t                   cut;
+  logic                      app_wr_valid;
+  ew_app_wr_t                app_wr;
+  logic                      app_ready_valid;
+  ew_app_ready_t             app_ready;
+  logic                      app_claim_valid;
+  logic                      app_claim_high;
 
   ew_kv_stage #(
       .CFG         (CFG),
@@ -66,7 +72,9 @@ module tb_kv_stage;
       .stage_done_t(ew_stage_done_t),
       .stage_page_t(ew_stage_page_t),
       .kchunk_t    (ew_kchunk_t),
-      .vchunk_t    (ew_vchunk_t)
+      .vchunk_t    (ew_vchunk_t),
+      .app_wr_t    (ew_app_wr_t),
+      .app_ready_t (ew_app_ready_t)
   ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -80,6 +88,12 @@ module tb_kv_stage;
       .stage_free_valid_o(stage_free_valid),
       .stage_free_units_o(stage_free_units),
       .cut_i             (cut),
+      .app_wr_valid_i    (app_wr_valid),
+      .app_wr_i          (app_wr),
+      .app_ready_valid_i (app_ready_valid),
+      .app_ready_i       (app_ready),
+      .app_claim_valid_i (app_claim_valid),
+      .app_claim_high_i  (app_claim_high),
       .scale_req_valid_o (scale_req_valid),
       .scale_req_ready_i (scale_req_ready),
       .scale_req_o       (scale_req),
@@ -227,9 +241,60 @@ module tb_kv_stage;
     bit      must_cut;
     bit      wait_cut;
     bit      wait_clear;
+    int      app;
   endclass
 
   page_c pages[$];
+
+  // ===========================================================================
+  // Appends
+  // ===========================================================================
+
+  // One append command: its rows go to the class's store between the claim
+  // and the ready, and its tail pages read them from there.
+  class app_c;
+    int id;
+    bit high;
+    int cmd;
+    bit fp8;
+    int dcode;
+    int tokens;
+    bit fail;
+    bit late;
+    int state;  // 0 queued, 1 claimed, 2 ready, 3 released
+    int pages[$];
+    int writes[$];
+    int claim_at;
+    int ready_at;
+    int last_write_at;
+    int ready_delay;
+    int start_delay;
+  endclass
+
+  localparam int APP_QUEUED = 0;
+  localparam int APP_CLAIMED = 1;
+  localparam int APP_READY = 2;
+  localparam int APP_RELEASED = 3;
+
+  app_c apps[$];
+  int   app_owner      [2];
+  int   app_slot       [2];
+  int   app_write_pct;
+  int   app_claim_pct;
+  int   app_fail_pct;
+  int   app_late_pct;
+  int   app_empty_pct;
+
+  // Coverage
+  int   n_app_data     [2] [3];
+  int   n_app_second;
+  int   n_app_fail_tok;
+  int   n_app_nowait;
+  int   n_app_early;
+  int   n_app_after;
+  int   n_app_collide;
+  int   n_app_stale;
+  int   n_app_both;
 
   function automatic int dim_of_page(page_c p);
     return 64 << p.dcode;
@@ -260,6 +325,64 @@ module tb_kv_stage;
       if (v[14:7] > top) top = v[14:7];
     end
     return top;
+  endfunction
+
+  // Append rows, drawn like page data from the command's own id
+  function automatic logic [7:0] app_byte(app_c a, int side, int row, int b);
+    logic [15:0] v;
+    int          dim;
+    dim = 64 << a.dcode;
+    if (a.fp8) return fp8_elem(a.id, side, a.dcode, row * dim + b);
+    v = bf16_elem(a.id, side, a.dcode, row * dim + b / 2);
+    return (b % 2 == 1) ? v[15:8] : v[7:0];
+  endfunction
+
+  function automatic logic [15:0] app_expect_elem(app_c a, int side, int row, int e);
+    int dim;
+    dim = 64 << a.dcode;
+    if (a.fp8) return ref_e4m3(fp8_elem(a.id, side, a.dcode, row * dim + e));
+    return bf16_elem(a.id, side, a.dcode, row * dim + e);
+  endfunction
+
+  function automatic logic [7:0] app_expect_kexp(app_c a, int row);
+    logic [ 7:0] top;
+    logic [15:0] v;
+    top = 8'h00;
+    for (int i = 0; i < (64 << a.dcode); i++) begin
+      v = app_expect_elem(a, 0, row, i);
+      if (v[14:7] > top) top = v[14:7];
+    end
+    return top;
+  endfunction
+
+  // Store write {side, row, beat, half} of the append writer
+  function automatic ew_app_wr_t app_write_of(app_c a, int code);
+    ew_app_wr_t w;
+    int         side;
+    int         row;
+    int         beat;
+    int         half;
+    side = code / 1000;
+    row  = (code / 100) % 10;
+    beat = (code / 10) % 10;
+    half = code % 10;
+    for (int i = 0; i < 16; i++) w.data[32*i+:32] = rnd();
+    w.side = 1'(side);
+    w.high = a.high;
+    w.row  = 3'(row);
+    w.beat = 3'(beat);
+    w.half = (half == 2) ? 2'b11 : 2'(1 << half);
+    for (int k = 0; k < 64; k++) begin
+      if ((half == 2) || (k / 32 == half)) w.data[8*k+:8] = app_byte(a, side, row, 64 * beat + k);
+    end
+    return w;
+  endfunction
+
+  // Appended token of a page, -1 when the token is not appended
+  function automatic int app_row_of(page_c p, int tok);
+    if (p.app < 0 || !p.job.app_here) return -1;
+    if (tok < int'(p.job.app_tok) || tok > int'(p.job.tok_hi)) return -1;
+    return int'(p.job.app_row) + tok - int'(p.job.app_tok);
   endfunction
 
   // ===========================================================================
@@ -379,6 +502,9 @@ module tb_kv_stage;
     scale_order_q.delete();
     scale_due_q.delete();
     pages.delete();
+    apps.delete();
+    app_owner[0] = -1;
+    app_owner[1] = -1;
     burst_q.delete();
     done_q.delete();
     next_alloc   = 0;
@@ -414,6 +540,10 @@ module tb_kv_stage;
     p.job.fp8   = fp8;
     p.job.err   = EW_ST_OK;
     p.job.susp  = 1'b0;
+    p.job.app_here = 1'b0;
+    p.job.app_tok  = '0;
+    p.job.app_row  = '0;
+    p.app          = -1;
     if (chance(job_err_pct)) begin
       p.job.err = chance(50) ? EW_ST_PAGEFAULT : EW_ST_RDERR;
     end
@@ -455,12 +585,222 @@ module tb_kv_stage;
     end
   endfunction
 
+  // One command of the class: plain pages, then the one or two tail pages
+  // that hold its T appended tokens at positions p0 to p0 + T - 1 of the first
+  function automatic void add_app_cmd(bit high, int cmd, int plain, int dcode, bit fp8,
+                                      int tokens, int p0, int fault_pct);
+    app_c a;
+    int   pages_n;
+    a             = new();
+    a.id          = 7000 + apps.size() + 1000 * rnd_below(1000);
+    a.high        = high;
+    a.cmd         = cmd;
+    a.fp8         = fp8;
+    a.dcode       = dcode;
+    a.tokens      = tokens;
+    a.fail        = chance(app_fail_pct);
+    a.late        = chance(app_late_pct);
+    a.state       = APP_QUEUED;
+    a.claim_at    = -1;
+    a.ready_at    = -1;
+    a.last_write_at = -1;
+    a.ready_delay = rnd_below(4);
+    a.start_delay = a.late ? rnd_below(200) : rnd_below(30);
+    pages_n       = (p0 + tokens > 16) ? 2 : 1;
+    for (int i = 0; i < plain + pages_n; i++) begin
+      page_c p;
+      bit    empty;
+      empty = (i >= plain) && chance(app_empty_pct);
+      add_page(dcode, fp8, empty, fault_pct, 0);
+      p            = pages[pages.size()-1];
+      p.job.cmd    = EW_CMD_W'(cmd);
+      p.job.high   = high;
+      p.job.tok_hi = 4'd15;
+      if (empty) begin
+        p.job.err        = chance(50) ? EW_ST_PAGEFAULT : EW_ST_RDERR;
+        p.job.err_detail = rnd();
+      end
+      if (i >= plain) begin
+        p.app          = apps.size();
+        p.job.app_here = 1'b1;
+        if (i == plain) begin
+          p.job.app_tok = 4'(p0);
+          p.job.app_row = 3'd0;
+          if (pages_n == 1) p.job.tok_hi = 4'(p0 + tokens - 1);
+        end else begin
+          p.job.app_tok = 4'd0;
+          p.job.app_row = 3'(16 - p0);
+          p.job.tok_hi  = 4'(p0 + tokens - 17);
+        end
+        a.pages.push_back(pages.size() - 1);
+      end
+    end
+    // Rows in writer order or shuffled, keys and values mixed
+    for (int side = 0; side < 2; side++) begin
+      for (int row = 0; row < tokens; row++) begin
+        for (int k = 0; k < (2 << dcode); k++) begin
+          if (fp8) a.writes.push_back(1000 * side + 100 * row + 10 * (k / 2) + (k % 2));
+          else a.writes.push_back(1000 * side + 100 * row + 10 * k + 2);
+        end
+      end
+    end
+    if (chance(50)) a.writes.shuffle();
+    if (a.fail) begin
+      int keep;
+      keep = rnd_below(a.writes.size() + 1);
+      while (a.writes.size() > keep) void'(a.writes.pop_back());
+    end
+    apps.push_back(a);
+  endfunction
+
+  // Slots of one class alternate, so the next append never finds the store
+  // still holding its own slot
+  function automatic int next_app_slot(bit high);
+    app_slot[high] = (app_slot[high] % 2 == 0) ? app_slot[high] + 1 : app_slot[high] - 1;
+    return app_slot[high];
+  endfunction
+
+  // Commands of both classes, about half of them with an append
+  function automatic void add_app_mix(int n, int app_pct, int fault_pct);
+    for (int i = 0; i < n; i++) begin
+      bit high;
+      bit fp8;
+      int tokens;
+      high   = chance(50);
+      fp8    = CFG.fp8_en && chance(50);
+      tokens = 1 + rnd_below(8);
+      if (chance(app_pct)) begin
+        add_app_cmd(high, next_app_slot(high), rnd_below(3), rnd_below(3), fp8, tokens,
+                    chance(30) ? 16 - tokens + rnd_below(tokens) : rnd_below(17 - tokens),
+                    fault_pct);
+      end else begin
+        add_random_pages(1 + rnd_below(2), 5, fault_pct);
+      end
+    end
+  endfunction
+
+  function automatic bit app_pages_out(app_c a);
+    foreach (a.pages[i]) begin
+      if (!pages[a.pages[i]].all_out[0] || !pages[a.pages[i]].all_out[1]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit app_pages_landed(app_c a);
+    foreach (a.pages[i]) begin
+      page_c p;
+      p = pages[a.pages[i]];
+      if (a.pages[i] >= next_alloc) return 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        for (int u = 0; u < p.unit_count; u++) begin
+          if (p.done_at[s][u] < 0) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Claim, store writes and ready of the append writer model. The store of a
+  // class is released when its command's pages are all delivered.
+  function automatic void drive_app();
+    int order[2];
+    app_claim_valid = 1'b0;
+    app_claim_high  = 1'(rnd());
+    app_ready_valid = 1'b0;
+    app_ready       = ew_app_ready_t'(rnd());
+    app_wr_valid    = 1'b0;
+    for (int i = 0; i < 16; i++) app_wr.data[32*i+:32] = rnd();
+    app_wr.side = 1'(rnd());
+    app_wr.high = 1'(rnd());
+    app_wr.row  = 3'(rnd());
+    app_wr.beat = 3'(rnd());
+    app_wr.half = 2'(rnd());
+    order[0] = rnd_below(2);
+    order[1] = 1 - order[0];
+
+    for (int c = 0; c < 2; c++) begin
+      if (app_owner[c] >= 0 && apps[app_owner[c]].state == APP_READY &&
+          app_pages_out(apps[app_owner[c]])) begin
+        apps[app_owner[c]].state = APP_RELEASED;
+        app_owner[c] = -1;
+      end
+    end
+
+    // Claim
+    foreach (order[k]) begin
+      int c;
+      c = order[k];
+      if (app_owner[c] < 0 && chance(app_claim_pct)) begin
+        foreach (apps[i]) begin
+          if (apps[i].high == 1'(c) && apps[i].state == APP_QUEUED) begin
+            app_claim_valid  = 1'b1;
+            app_claim_high   = 1'(c);
+            apps[i].state    = APP_CLAIMED;
+            apps[i].claim_at = cycle;
+            app_owner[c]     = i;
+            break;
+          end
+        end
+      end
+      if (app_claim_valid) break;
+    end
+
+    // One store write
+    if (chance(app_write_pct)) begin
+      foreach (order[k]) begin
+        app_c a;
+        int   c;
+        c = order[k];
+        if (app_owner[c] < 0) continue;
+        a = apps[app_owner[c]];
+        if (a.state != APP_CLAIMED || a.writes.size() == 0 || a.claim_at >= cycle) continue;
+        if (cycle < a.claim_at + a.start_delay) continue;
+        if (a.late && !app_pages_landed(a)) continue;
+        app_wr_valid    = 1'b1;
+        app_wr          = app_write_of(a, a.writes.pop_front());
+        a.last_write_at = cycle;
+        last_progress   = cycle;
+        break;
+      end
+    end
+
+    // Ready once the rows are in
+    foreach (order[k]) begin
+      app_c a;
+      int   c;
+      c = order[k];
+      if (app_owner[c] < 0) continue;
+      a = apps[app_owner[c]];
+      if (a.state != APP_CLAIMED || a.writes.size() != 0 || a.claim_at >= cycle) continue;
+      if (cycle < a.last_write_at + a.ready_delay || cycle < a.claim_at + a.start_delay) continue;
+      if (a.late && !app_pages_landed(a)) continue;
+      app_ready_valid = 1'b1;
+      app_ready.high  = a.high;
+      app_ready.cmd   = EW_CMD_W'(a.cmd);
+      app_ready.fail  = a.fail;
+      a.state         = APP_READY;
+      a.ready_at      = cycle;
+      last_progress   = cycle;
+      if (app_pages_landed(a)) n_app_after++;
+      else n_app_early++;
+      break;
+    end
+  endfunction
+
   function automatic void allocate();
     page_c p;
     if (next_alloc >= pages.size() || !chance(alloc_pct)) return;
     p = pages[next_alloc];
     if (p.wait_cut && !cut.valid) return;
     if (p.wait_clear && (cut.valid || !cut_cleared)) return;
+    // A command's slot is reused only after the previous user completed, and
+    // the class's next append claims the store sooner than the new command's
+    // first page can reach the staging buffer.
+    if (p.app >= 0) begin
+      for (int i = 0; i < p.app; i++) begin
+        if (apps[i].high == apps[p.app].high && apps[i].state == APP_QUEUED) return;
+      end
+    end
     // The fetch engine reads nothing for a job after the cut
     if (p.stale) begin
       p.unit_count = 0;
@@ -716,6 +1056,14 @@ module tb_kv_stage;
         p.job.cmd      = 2'd1;
         p.job.lpage    = EW_LPAGE_W'(i - ahead);
         p.wait_cut     = (i >= ahead + victim - in_flight);
+        // The command's tail page is cut before its append store is ready,
+        // and it must not wait for it
+        if (p.wait_cut && i == ahead + victim - 1 && chance(70)) begin
+          p.job.app_here = 1'b1;
+          p.job.app_tok  = 4'(8 + rnd_below(8));
+          p.job.app_row  = 3'd0;
+          p.job.tok_hi   = 4'd15;
+        end
       end else if (i == ahead + victim) begin
         p.job           = '0;
         p.job.cmd       = 2'd1;
@@ -752,6 +1100,7 @@ module tb_kv_stage;
       drive_ready();
       drive_scales();
       drive_cut();
+      drive_app();
     end
   end
 
@@ -778,6 +1127,9 @@ module tb_kv_stage;
     logic    [1:0] token_resp;
     logic    [1:0] page_resp;
     string         tag;
+    int            row;
+    app_c          a;
+    bit            app_failed;
 
     if (out_page[side] >= next_record) begin
       fail($sformatf("side %0d delivered a chunk of no accepted page", side));
@@ -792,6 +1144,7 @@ module tb_kv_stage;
     if (p.stale && out_chunk[side] == 0 && tok == 4'd15 && int'(chunk) == nchunks - 1 && tok_end &&
         nodata && data == '0 && kexp == 8'h00 && job == p.job) begin
       cut_tokens[side]++;
+      if (p.job.app_here) n_app_stale++;
       p.all_out[side] = 1'b1;
       out_tok[side]   = 0;
       out_page[side]++;
@@ -862,16 +1215,36 @@ module tb_kv_stage;
       end
     end
 
+    // Appended token: its store must hold the rows, or the append failed
+    row        = app_row_of(p, out_tok[side]);
+    a          = (row >= 0) ? apps[p.app] : null;
+    app_failed = (a != null) && a.fail;
+    if (a != null) begin
+      bit before_ready;
+      before_ready = (a.ready_at < 0) || (a.ready_at >= cycle - 1);
+      if (!nodata && before_ready)
+        fail($sformatf(
+             "%s: appended token before its store (app %0d class %0d cmd %0d state %0d claimed %0d ready %0d)",
+             tag, p.app, a.high, a.cmd, a.state, a.claim_at, a.ready_at));
+      if (nodata && before_ready) n_app_nowait++;
+      if (app_failed && !nodata) fail($sformatf("%s: failed append delivered as data", tag));
+      if (app_failed && nodata && out_chunk[side] == 0 && side == 0) n_app_fail_tok++;
+      if (!nodata && out_chunk[side] == 0) begin
+        n_app_data[a.fp8][a.dcode]++;
+        if (p.job.app_row != 0) n_app_second++;
+      end
+    end
+
     // Nodata rules
     if (p.unit_count == 0 && !nodata) fail($sformatf("%s: empty page without nodata", tag));
     if (token_fault && !nodata) fail($sformatf("%s: faulted unit delivered as data", tag));
     if (p.nodata_on[side] && !nodata) fail($sformatf("%s: data after nodata in a page", tag));
-    if (p.unit_count > 0 && !page_fault && nodata)
+    if (p.unit_count > 0 && !page_fault && !app_failed && nodata)
       fail($sformatf("%s: nodata on a clean page", tag));
     if (out_chunk[side] != 0 && nodata != p.tok_nodata[side])
       fail($sformatf("%s: nodata changes within a token", tag));
     p.tok_nodata[side] = nodata;
-    if (nodata) p.nodata_on[side] = 1'b1;
+    if (nodata && !app_failed) p.nodata_on[side] = 1'b1;
 
     if (nodata) begin
       if (data != '0) fail($sformatf("%s: nodata chunk carries data", tag));
@@ -893,20 +1266,24 @@ module tb_kv_stage;
         fail($sformatf("%s: earlier error overwritten", tag));
       end
     end else begin
+      logic [7:0] want_kexp;
       if (job.err != p.job.err || job.err_detail != p.job.err_detail)
         fail($sformatf("%s: err changed on a data chunk", tag));
       for (int i = 0; i < EW_LANES; i++) begin
         logic [15:0] want;
-        want = expect_elem(p, side, out_tok[side] * dim_of_page(p) + out_chunk[side] * 64 + i);
+        if (a != null) want = app_expect_elem(a, side, row, out_chunk[side] * 64 + i);
+        else want = expect_elem(p, side, out_tok[side] * dim_of_page(p) + out_chunk[side] * 64 + i);
         if (data[i] != want) begin
-          fail($sformatf("%s: element %0d is %04h, expected %04h", tag, i, data[i], want));
+          fail($sformatf("%s: element %0d is %04h, expected %04h%s", tag, i, data[i], want,
+                         (a != null) ? $sformatf(" (append row %0d)", row) : ""));
           break;
         end
       end
-      if (side == 0 && out_chunk[side] == 0 && kexp != expect_kexp(p, out_tok[side]))
-        fail($sformatf("%s: kexp %0h, expected %0h", tag, kexp, expect_kexp(p, out_tok[side])));
-      if (side == 0 && out_chunk[side] != 0 && kexp != expect_kexp(p, out_tok[side]))
-        fail($sformatf("%s: kexp %0h changes within the token", tag, kexp));
+      if (side == 0) begin
+        want_kexp = (a != null) ? app_expect_kexp(a, row) : expect_kexp(p, out_tok[side]);
+        if (kexp != want_kexp)
+          fail($sformatf("%s: kexp %0h, expected %0h", tag, kexp, want_kexp));
+      end
     end
 
     // Latency from the token's last stage_done to its first key chunk
@@ -1005,6 +1382,15 @@ module tb_kv_stage;
       for (int s = 0; s < 2; s++) begin
         if (stage_free_valid[s]) check_free(s, int'(stage_free_units[s]));
       end
+      if (u_dut.g_side[0].u_side.app_read && u_dut.g_side[0].u_side.app_conflict &&
+          u_dut.g_side[0].u_side.rec_valid && u_dut.g_side[0].u_side.tok_ready &&
+          u_dut.g_side[0].u_side.s1_ready)
+        n_app_collide++;
+      if (u_dut.g_side[1].u_side.app_read && u_dut.g_side[1].u_side.app_conflict &&
+          u_dut.g_side[1].u_side.rec_valid && u_dut.g_side[1].u_side.tok_ready &&
+          u_dut.g_side[1].u_side.s1_ready)
+        n_app_collide++;
+      if (u_dut.app_valid_q == 2'b11) n_app_both++;
       if (cycle - last_progress > WATCHDOG)
         $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG);
     end
@@ -1031,12 +1417,24 @@ module tb_kv_stage;
     scale_ready_pct   = 70;
     scale_fault_pct   = 5;
     scale_latency_max = 80;
+    app_write_pct     = 60;
+    app_claim_pct     = 50;
+    app_fail_pct      = 0;
+    app_late_pct      = 30;
+    app_empty_pct     = 0;
+  endfunction
+
+  function automatic bit apps_done();
+    foreach (apps[i]) begin
+      if (apps[i].state != APP_RELEASED) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit finished();
     return !cut.valid && next_alloc == pages.size() && out_page[0] == pages.size() && out_page[1] == pages.size() &&
            used[0] == 0 && used[1] == 0 && burst_q.size() == 0 && done_q.size() == 0 &&
-           scale_order_q.size() == 0 && scale_due_q.size() == 0;
+           scale_order_q.size() == 0 && scale_due_q.size() == 0 && apps_done();
   endfunction
 
   task automatic run_until_done(string name);
@@ -1058,6 +1456,9 @@ module tb_kv_stage;
     val_ready        = 1'b0;
     scale_req_ready  = 1'b0;
     scale_rsp_valid  = '0;
+    app_wr_valid     = 1'b0;
+    app_ready_valid  = 1'b0;
+    app_claim_valid  = 1'b0;
   endtask
 
   task automatic measure_throughput(string name, int dcode, bit fp8, int count);
@@ -1092,6 +1493,73 @@ module tb_kv_stage;
     rst_n = 1'b1;
   endtask
 
+  // Appends: rows stored before or after the page's beats land, both classes,
+  // one and two tail pages, every shape
+  task automatic run_append_phases(int scale);
+    idle_inputs();
+    clear_model();
+    default_settings();
+    ready_pct[0] = 80;
+    ready_pct[1] = 70;
+    app_late_pct = 0;
+    add_app_mix(80 * scale, 70, 5);
+    run_until_done("append, early store");
+
+    idle_inputs();
+    clear_model();
+    default_settings();
+    app_late_pct  = 100;
+    app_write_pct = 90;
+    land_pct      = 95;
+    add_app_mix(80 * scale, 70, 5);
+    run_until_done("append, late store");
+
+    // Store writes of one class while tokens of the other are read
+    idle_inputs();
+    clear_model();
+    default_settings();
+    app_late_pct  = 0;
+    app_write_pct = 100;
+    app_claim_pct = 100;
+    land_pct      = 100;
+    alloc_pct     = 100;
+    record_pct    = 100;
+    for (int i = 0; i < 48 * scale; i++) begin
+      add_app_cmd(1'(i % 2), next_app_slot(1'(i % 2)), 0, 2 - (i / 2) % 2,
+                  CFG.fp8_en && (i % 6 >= 4), 8, 8 * ((i / 2) % 2), 0);
+    end
+    run_until_done("append, store writes against reads");
+
+    // Failed appends, errors and empty tail pages that must not wait
+    idle_inputs();
+    clear_model();
+    default_settings();
+    ready_pct[0]  = 60;
+    ready_pct[1]  = 60;
+    app_fail_pct  = 40;
+    app_empty_pct = 25;
+    app_late_pct  = 60;
+    add_app_mix(80 * scale, 80, 15);
+    run_until_done("append, failures");
+  endtask
+
+  task automatic check_append_cover(bit cuts);
+    $display("append tokens with data: bf16 %0d %0d %0d, fp8 %0d %0d %0d (d64 d128 d256)",
+             n_app_data[0][0], n_app_data[0][1], n_app_data[0][2], n_app_data[1][0],
+             n_app_data[1][1], n_app_data[1][2]);
+    $display("append: %0d on a second page, %0d failed, %0d nodata before the store, %0d stale",
+             n_app_second, n_app_fail_tok, n_app_nowait, n_app_stale);
+    $display("append: %0d stores ready before the page landed, %0d after, %0d read collisions, %0d cycles with both classes ready",
+             n_app_early, n_app_after, n_app_collide, n_app_both);
+    for (int d = 0; d < 3; d++) begin
+      if (n_app_data[0][d] < 20 || (CFG.fp8_en && n_app_data[1][d] < 20))
+        fail($sformatf("too few appended tokens at D = %0d", 64 << d));
+    end
+    if (n_app_second < 20 || n_app_fail_tok < 10 || n_app_nowait < 10 || (cuts && n_app_stale < 5) ||
+        n_app_early < 10 || n_app_after < 10 || n_app_collide < 10 || n_app_both < 100)
+      fail("an append case was not reached");
+  endtask
+
   initial begin
     int unsigned seed;
     string       mode;
@@ -1116,6 +1584,25 @@ module tb_kv_stage;
     scale_req_ready  = 1'b0;
     scale_rsp_valid  = '0;
     scales_landed    = 0;
+    app_wr_valid     = 1'b0;
+    app_wr           = '0;
+    app_ready_valid  = 1'b0;
+    app_ready        = '0;
+    app_claim_valid  = 1'b0;
+    app_claim_high   = 1'b0;
+    n_app_second     = 0;
+    n_app_fail_tok   = 0;
+    n_app_nowait     = 0;
+    n_app_early      = 0;
+    n_app_after      = 0;
+    n_app_collide    = 0;
+    n_app_stale      = 0;
+    n_app_both       = 0;
+    for (int f = 0; f < 2; f++) begin
+      for (int d = 0; d < 3; d++) n_app_data[f][d] = 0;
+    end
+    app_slot[0]      = 0;
+    app_slot[1]      = 2;
     cut_tokens[0]    = 0;
     cut_tokens[1]    = 0;
     cut_purged       = 0;
@@ -1127,6 +1614,19 @@ module tb_kv_stage;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    // Appends alone, three times as many
+    if (!$value$plusargs("test=%s", mode)) mode = "main";
+    if (mode == "append") begin
+      run_append_phases(3);
+      check_append_cover(1'b0);
+      idle_inputs();
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end else if (mode != "main") begin
+      $fatal(1, "unknown test %s", mode);
+    end
 
     // Latency: units land one at a time with both outputs ready
     clear_model();
@@ -1231,6 +1731,9 @@ module tb_kv_stage;
              cut_scale_late);
     if (cut_tokens[0] < 40 || cut_tokens[1] < 40) fail("a cut phase delivered no stale token");
 
+    run_append_phases(1);
+    check_append_cover(1'b1);
+
     // Reset in mid traffic, then a clean run
     idle_inputs();
     clear_model();
@@ -1246,6 +1749,9 @@ module tb_kv_stage;
     stage_done_valid = '0;
     stage_page_valid = 1'b0;
     scale_rsp_valid  = '0;
+    app_wr_valid     = 1'b0;
+    app_ready_valid  = 1'b0;
+    app_claim_valid  = 1'b0;
     clear_model();
     default_settings();
     record_pct = 100;
