@@ -196,7 +196,9 @@ module ew_kv_stage_kexp
   // ===========================================================================
 
   // One maximum per class and append row, over the halves each store write
-  // carries. The claim of a class clears its rows.
+  // carries. The claim of a class clears its rows. A write reaches its row two
+  // cycles later, which is in time because the class's ready comes no earlier
+  // than its last write and is registered before the first store read.
   localparam int unsigned APP_ROWS = 8;
 
   logic [7:0] app_kexp;
