@@ -112,6 +112,7 @@ test                     what it checks
                          exponents, softmax scales that overflow or flush q', one dominant token, scores
                          past saturation, every token masked but one, a column that nearly cancels
 ``top_preempt_*``        preemption, suspend points, starvation and the first key read bound (section 8.7)
+``top_append_*``         appends with BF16 and FP8 caches, their errors, saturation and targets (section 8.8)
 =======================  ================================================================================
 
 8.3 Cases for parts not built
@@ -120,8 +121,8 @@ test                     what it checks
 The cases below are planned for features that are specified but not built
 (section 10). Each becomes a test when its feature lands.
 
-* Appends at L = 1, L = 20 and across a page boundary with two inverse scales
-  (row 16), and a high command with append under the latency test.
+* None at present. The append cases are the ``top_append_*`` tests of section
+  8.8, which fail while ``BUILD`` bit 1 reads 0.
 
 8.4 Model checking and formal proofs
 ------------------------------------
@@ -339,3 +340,72 @@ also checks that the normal command completes before the last high command. In
 ``top_preempt_starve_window`` the page reads of the high commands, other than
 their first key burst, must follow the key and value reads of the guaranteed
 pages.
+
+8.8 Append tests
+----------------
+
+Every append test places T key rows and T value rows of random BF16 at a fresh
+64-byte aligned source in memory and in the model's memory, with a guard line
+of NaN after them. Before the command, the cache rows of positions L - T to L -
+1 hold nonfinite data, so attention that reads those rows from memory instead
+of the appended data gives a mismatch. The outputs, LSE and completion record
+are compared bit for bit with the model. After the record is read, every byte
+of the key and value rows of the page of L - T, the page of L - 1 and the first
+page is compared with the model's memory image, which covers the appended rows
+and a sample of rows the append must leave alone. Writes to bytes outside the
+outputs, LSE, ring and the appended rows of a command in flight fail the test.
+After a failed source read the appended rows are left out of that comparison,
+because rows whose beats arrived before the failure may be written. After a
+failed translation no write to the appended rows is allowed. A test ends with a
+failure when ``BUILD`` bit 1 reads 0, after its records (then all invalid) are
+compared, and when fewer appended rows were compared than its commands write.
+
+The tests are listed below.
+
+==============================  ==========================================================================
+test                            what it checks
+==============================  ==========================================================================
+``top_append_bf16_d64`` to      T = 1 to 8 at one head dimension, G of 1 to 8, contexts that often cross a
+``top_append_fp8_d256``         page, FP8 with power-of-two inverse scales
+``top_append_cross``            T = 8 over the first page boundary and T = 4 over a block-table page
+                                boundary, with different inverse scales on the two pages, powers of two
+                                and random significands
+``top_append_contexts``         L = 1 with T = 1, L = 20 with T = 1, L = T (T = 8 and 3), and rows of
+                                cache data ahead of the appended rows in their page
+``top_append_saturate``         large FP8 sources, 448 and the values just past it, signed zeros. The
+                                model's ``sat_count`` must equal a float64 count, flag bit 1 must follow
+                                it, and ``STAT_SAT`` and ``STAT_SAT_ELEMS`` must equal the records' sum.
+                                The same sources in a BF16 append never saturate
+``top_append_nonfinite``        NaN and infinity of both signs in key and value sources, and a NaN
+                                inverse scale
+``top_append_page_fault``       an all-ones tail entry past the inline pages (on the first and on the
+                                second page of the append) and a DECERR on the table line, with no
+                                appended row written
+``top_append_src_error``        SLVERR and DECERR on the first value beat and on the last source beat,
+                                and on the first beat with an append command queued behind it
+``top_append_write_error``      SLVERR and DECERR on an appended row (write error, outputs still
+                                written), and a page fault of the passes that wins over it
+``top_append_masks``            causal and tree masks, windows, and a window with a causal mask
+``top_append_splitk``           partitions of 1, 2 and 3 pages and several passes (G x T above 8)
+``top_append_back2back``        six append commands of one class in one doorbell, in each class. The
+                                cycles from the first acceptance to the last record are printed as
+                                ``MEASURE append_back2back_normal`` and ``_high``
+``top_append_preempt``          a high command with append cutting a normal command with append, and
+                                one cutting a normal command without append, with the checks of
+                                section 8.7
+``top_append_preempt_lat``      the first key read bound of ``top_preempt_lat_bf16_d256`` for a D = 256,
+                                G = 8 high command with append behind a normal command with append
+``top_append_meas_256``         the 256-token target with a one-token append (1,450 cycles)
+``top_append_meas_4k_bf16``     the 4,096-token BF16 target with a one-token append (18,044 cycles)
+``top_append_meas_4k_fp8``      the 4,096-token FP8 target with a one-token append (9,197 cycles)
+``top_append_random*``          BF16 and FP8 commands of drawn shapes, masks, windows and partitions,
+                                two thirds with append, in both classes at drawn times, with 25%
+                                backpressure, out-of-order returns, drawn inverse scales, some large
+                                sources, and one drawn fault in a quarter of the append commands
+                                (source read error, row write error, tail page fault, key read error)
+==============================  ==========================================================================
+
+The measurements run as their ``top_meas_*`` and ``top_fp8_meas_*`` variants
+(G = 8, D = 128, read latency 200 and write latency 100 cycles, no
+backpressure), from the descriptor's last R beat to the AW handshake of the
+completion record.

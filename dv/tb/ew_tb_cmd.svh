@@ -5,6 +5,13 @@
 
 class ew_tb_cmd;
 
+  // Directed source element: row j (keys 0 to T - 1, values T to 2T - 1)
+  typedef struct {
+    int unsigned row;
+    int unsigned elem;
+    bit [15:0]   value;
+  } app_spot_t;
+
   // Shape
   bit [15:0] tag;
   int unsigned groups;
@@ -22,6 +29,19 @@ class ew_tb_cmd;
   int unsigned extra_shift = 0;
   bit fp8 = 1'b0;
   bit append = 1'b0;
+
+  // Append source and inverse scales (pair 0 for the page of L - T)
+  longint unsigned app_addr;
+  bit [31:0] k_inv[2] = '{32'h3F80_0000, 32'h3F80_0000};
+  bit [31:0] v_inv[2] = '{32'h3F80_0000, 32'h3F80_0000};
+  int app_emin = 121;
+  int app_emax = 127;
+  // Read by the scoreboard through the handle, which the linter does not follow
+  // verilator lint_off UNUSEDSIGNAL
+  bit app_skip_rows = 1'b0;  // rows of a failed source read may hold either image
+  // verilator lint_on UNUSEDSIGNAL
+  bit app_no_write = 1'b0;  // a failed translation writes no row
+  app_spot_t app_spots[$];
 
   // Data ranges, as biased BF16 exponents
   int q_emin = 121;
@@ -209,7 +229,7 @@ class ew_tb_cmd;
       longint unsigned vp = v_base + (longint'(ppage[lp]) << page_shift);
       for (int unsigned t = 0; t < EW_TOKENS; t++) begin
         int unsigned pos = EW_TOKENS * lp + t;
-        bit          unseen = (pos >= len) || (pos < seen_lo());
+        bit          unseen = (pos >= len) || (pos < seen_lo()) || appended(pos);
         for (int unsigned l = 0; l < row_bytes / 64; l++) begin
           put_data_line(mem, kp + t * row_bytes + 64 * l, unseen, k_emin, k_emax, 1'b0);
           put_data_line(mem, vp + t * row_bytes + 64 * l, unseen, v_emin, v_emax, v_positive);
@@ -221,6 +241,7 @@ class ew_tb_cmd;
     for (int unsigned l = 0; l < rows * row_bytes / 64; l++) begin
       put_data_line(mem, q_addr + 64 * l, 1'b0, q_emin, q_emax, 1'b0);
     end
+    put_append_source(mem, alloc);
     if (cancel_col >= 0) put_cancel_pairs(mem);
     if (dominant >= 0) put_dominant_key(mem);
 
@@ -252,6 +273,7 @@ class ew_tb_cmd;
     words[EW_DW_SCALE]  = scale_c;
     words[EW_DW_WINDOW] = window;
     for (int i = 0; i < 8; i++) words[EW_DW_TREE+i/4][8*(i%4)+:8] = tree[i];
+    set_append_words();
   endfunction
 
   function void set_addr(int word, longint unsigned addr);
@@ -272,6 +294,67 @@ class ew_tb_cmd;
       end
     end
     mem.put_line(addr, line);
+  endfunction
+
+  // ===========================================================================
+  // Append
+  // ===========================================================================
+
+  // Cache rows of the new tokens hold nonfinite data before the append, so
+  // attention that reads them from memory instead of the source fails
+  function bit appended(int unsigned pos);
+    return append && pos < len && pos + tokens >= len;
+  endfunction
+
+  function int unsigned elem_bytes();
+    return fp8 ? 1 : 2;
+  endfunction
+
+  // Cache address of the row of token pos on one side
+  function longint unsigned cache_row(bit value_side, int unsigned pos);
+    return (value_side ? v_base : k_base) + (longint'(ppage[pos/EW_TOKENS]) << page_shift) +
+        64'(pos % EW_TOKENS) * 64'(dim * elem_bytes());
+  endfunction
+
+  function longint unsigned source_bytes();
+    return 64'(4 * tokens * dim);
+  endfunction
+
+  function void put_append_source(ew_tb_mem mem, ew_tb_alloc alloc);
+    if (!append) return;
+    app_addr = alloc.get(source_bytes() + 64, 64);
+    for (longint unsigned a = 0; a < source_bytes(); a += 64) begin
+      put_data_line(mem, app_addr + a, 1'b0, app_emin, app_emax, 1'b0);
+    end
+    foreach (app_spots[i]) begin
+      put16(mem, app_addr + 64'(2 * dim * app_spots[i].row + 2 * app_spots[i].elem),
+            app_spots[i].value);
+    end
+
+    // Guard line after the source
+    mem.fill(app_addr + source_bytes(), 64, 32'h7FC0_7FC0);
+  endfunction
+
+  function void set_append_words();
+    if (!append) return;
+    set_addr(EW_DW_APPADDR, app_addr);
+    words[EW_DW_KINV0] = k_inv[0];
+    words[EW_DW_VINV0] = v_inv[0];
+    words[EW_DW_KINV1] = k_inv[1];
+    words[EW_DW_VINV1] = v_inv[1];
+  endfunction
+
+  // Bytes of the cache rows an append may write
+  function bit append_row_byte(longint unsigned addr);
+    longint unsigned row_bytes = 64'(dim * elem_bytes());
+    if (!append || app_no_write || dim == 0) return 1'b0;
+    for (int unsigned pos = len - tokens; pos < len; pos++) begin
+      for (int side = 0; side < 2; side++) begin
+        longint unsigned row = cache_row(1'(side), pos);
+        if (addr >= row && addr < row + row_bytes) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // ===========================================================================

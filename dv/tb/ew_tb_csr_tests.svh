@@ -6,6 +6,7 @@
 class ew_tb_csr_tests extends ew_tb_tests;
 
   localparam bit [31:0] BUILD_DEFAULT = 32'h0000_0005;
+  localparam bit [31:0] BUILD_APPEND = 32'h0000_0002;
   localparam int unsigned CSR_STALL_PCT = 30;
   localparam int unsigned BUSY_SLACK = 4;  // cycles per descriptor at each end of busy
   localparam bit [31:0] BAD_SIZES[5] = '{0, 17, 31, 33, 32'hFFFF_FFFF};
@@ -24,6 +25,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
     longint unsigned rd_beats[2];
     longint unsigned wr_beats;
     longint unsigned descriptors;
+    longint unsigned sat_elems;
   } tally_t;
 
   // Statistics copies as read from the port
@@ -67,11 +69,17 @@ class ew_tb_csr_tests extends ew_tb_tests;
   // Register tables
   // ===========================================================================
 
+  // The append bit is taken from the first BUILD read after reset, and the
+  // other options are those of the default build
+  function bit [31:0] build_want();
+    return BUILD_DEFAULT | (env.build_reg & BUILD_APPEND);
+  endfunction
+
   function void reset_table(ref reg_t regs[$]);
     regs = '{
         '{EW_CSR_ID, EW_ID_VALUE},
         '{EW_CSR_VERSION, EW_VERSION_VALUE},
-        '{EW_CSR_BUILD, BUILD_DEFAULT},
+        '{EW_CSR_BUILD, build_want()},
         '{EW_CSR_CTRL, 0},
         '{EW_CSR_STATUS, 0},
         '{EW_CSR_RESUME, 0},
@@ -431,7 +439,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
     env.csr.write(EW_CSR_BUILD, 0);
     env.csr.write(EW_CSR_ERR_CODE, 32'hF);
     env.csr.expect_reg(EW_CSR_ID, EW_ID_VALUE);
-    env.csr.expect_reg(EW_CSR_BUILD, BUILD_DEFAULT);
+    env.csr.expect_reg(EW_CSR_BUILD, build_want());
     env.csr.expect_reg(EW_CSR_ERR_CODE, 0);
 
     // A doorbell while disabled is kept, and the descriptor waits for enable
@@ -536,6 +544,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
     foreach (env.rd[i]) t.rd_beats[i] = env.rd[i].beats;
     t.wr_beats    = env.wr.beats;
     t.descriptors = 64'(env.sb.busy_starts.size());
+    t.sat_elems   = env.sb.sat_elems;
     return t;
   endfunction
 
@@ -685,7 +694,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
     expect_count("STAT_RD1_BYTES", sum[EW_STAT_RD1_BYTES],
                  64 * (to.rd_beats[1] - from.rd_beats[1]));
     expect_count("STAT_WR_BYTES", sum[EW_STAT_WR_BYTES], 64 * (to.wr_beats - from.wr_beats));
-    expect_count("STAT_SAT_ELEMS", sum[EW_STAT_SAT_ELEMS], 0);
+    expect_count("STAT_SAT_ELEMS", sum[EW_STAT_SAT_ELEMS], to.sat_elems - from.sat_elems);
     expect_count("STAT_HIGH_LAT_MAX", latency_max, latency_want);
     $display("test: STAT_BUSY %0d, testbench %0d over %0d descriptors", busy, busy_want,
              to.descriptors - from.descriptors);
@@ -787,7 +796,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
     // The live 32-bit counters are never cleared
     env.csr.expect_reg(EW_CSR_STAT_DONE, env.sb.records);
     env.csr.expect_reg(EW_CSR_STAT_ERR, env.sb.error_records);
-    env.csr.expect_reg(EW_CSR_STAT_SAT, 0);
+    env.csr.expect_reg(EW_CSR_STAT_SAT, 32'(env.sb.sat_elems));
     expect_count("STAT_DONE against the class counters", 64'(env.sb.records),
                  sum[EW_STAT_CPL_NORMAL] + sum[EW_STAT_CPL_HIGH]);
 
@@ -833,7 +842,7 @@ class ew_tb_csr_tests extends ew_tb_tests;
   task t_build();
     ew_tb_cmd c[$];
     env.csr.stall_pct = CSR_STALL_PCT;
-    env.csr.expect_reg(EW_CSR_BUILD, BUILD_DEFAULT);
+    env.csr.expect_reg(EW_CSR_BUILD, build_want());
     setup();
     for (int i = 0; i < 6; i++) begin
       ew_tb_cmd x = cmd(2, 2, i % 3, 33 + 20 * i);
@@ -851,10 +860,15 @@ class ew_tb_csr_tests extends ew_tb_tests;
       env.build(c[i]);
       env.submit(c[i], 1'b0);
 
-      // The model follows BUILD, and BUILD must not offer append
-      if (c[i].append && (c[i].status() != 32'(EW_ST_INVALID) || !c[i].rec[1][6])) begin
+      // The model follows BUILD, which offers append or not
+      if (c[i].append && (env.build_reg & BUILD_APPEND) == 0 &&
+          (c[i].status() != 32'(EW_ST_INVALID) || !c[i].rec[1][6])) begin
         $fatal(1, "test: %s with FP8 %0d append %0d expects status %0d detail %h", c[i].describe(),
                c[i].fp8, c[i].append, c[i].status(), c[i].rec[1]);
+      end
+      if (c[i].append && (env.build_reg & BUILD_APPEND) != 0 && c[i].status() != 32'(EW_ST_OK)) begin
+        $fatal(1, "test: %s with FP8 %0d append %0d expects status %0d detail %h with append built",
+               c[i].describe(), c[i].fp8, c[i].append, c[i].status(), c[i].rec[1]);
       end
       if (i % 3 == 2) env.ring_doorbell();
     end

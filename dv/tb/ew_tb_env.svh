@@ -34,6 +34,10 @@ class ew_tb_env;
   bit [15:0] next_tag = 16'h100;
   string dump_path;
   bit dumping;
+  // Set by the top and read by the tests through the handle
+  // verilator lint_off UNUSEDSIGNAL
+  bit [31:0] build_reg;  // BUILD as read after the first reset
+  // verilator lint_on UNUSEDSIGNAL
 
   function new(virtual ew_tb_axil_if axil_vif, virtual ew_tb_axi_if rd0_vif,
                virtual ew_tb_axi_if rd1_vif, virtual ew_tb_axi_if wr_vif);

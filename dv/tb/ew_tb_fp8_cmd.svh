@@ -194,7 +194,7 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
       longint unsigned vp = v_base + (longint'(ppage[lp]) << page_shift);
       for (int unsigned t = 0; t < EW_TOKENS; t++) begin
         int unsigned pos = EW_TOKENS * lp + t;
-        bit          unseen = (pos >= len) || (pos < seen_lo());
+        bit          unseen = (pos >= len) || (pos < seen_lo()) || appended(pos);
         for (int unsigned l = 0; l < dim / 64; l++) begin
           put_fp8_line(mem, kp + t * dim + 64 * l, unseen, k8_emin, k8_emax, k8_largest);
           put_fp8_line(mem, vp + t * dim + 64 * l, unseen, v8_emin, v8_emax, v8_largest);
@@ -211,6 +211,7 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
     for (int unsigned l = 0; l < rows * 2 * dim / 64; l++) begin
       put_data_line(mem, q_addr + 64 * l, 1'b0, q_emin, q_emax, 1'b0);
     end
+    put_append_source(mem, alloc);
 
     // Sentinels around the outputs
     mem.fill(o_addr, out_span, 32'hA5A5_5A5A);
@@ -241,6 +242,7 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
     words[EW_DW_SCALE]  = scale_c;
     words[EW_DW_WINDOW] = window;
     for (int i = 0; i < 8; i++) words[EW_DW_TREE+i/4][8*(i%4)+:8] = tree[i];
+    set_append_words();
   endfunction
 
   // Scales already set by a test are kept

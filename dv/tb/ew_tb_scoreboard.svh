@@ -26,6 +26,8 @@ class ew_tb_scoreboard;
   int unsigned mismatches;
 
   int unsigned ring_full_seen;  // records that left the completion ring full
+  longint unsigned sat_elems;  // saturation counts of the records read
+  longint unsigned app_rows_compared;
 
   // Counts since reset
   int unsigned records;
@@ -77,6 +79,7 @@ class ew_tb_scoreboard;
     error_records = 0;
     submitted     = 0;
     record_bs     = 0;
+    sat_elems     = 0;
     foreach (class_records[i]) class_records[i] = 0;
     foreach (status_records[i]) status_records[i] = 0;
     foreach (kv_bursts[i]) kv_bursts[i] = 0;
@@ -205,6 +208,7 @@ class ew_tb_scoreboard;
       ew_tb_cmd c = live[tag];
       if (addr >= c.o_addr && addr < c.o_addr + c.rows * 2 * c.dim) return 1'b1;
       if (addr >= c.lse_addr && addr < c.lse_addr + 4 * c.rows) return 1'b1;
+      if (c.append_row_byte(addr)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -268,6 +272,8 @@ class ew_tb_scoreboard;
     end
     compare_region(c, c.o_addr, c.out_span, "output");
     compare_region(c, c.lse_addr, c.lse_span, "lse");
+    if (c.append) compare_append(c);
+    sat_elems += 64'(c.rec[2]);
 
     records++;
     if (c.status() != 0) error_records++;
@@ -311,6 +317,50 @@ class ew_tb_scoreboard;
     end
     if (shown != 0) begin
       $display("ERROR sb: %s %0d %s mismatches against the model", c.describe(), shown, what);
+      mismatches++;
+    end
+  endfunction
+
+  // Every row of the pages the append lands in and of the first page, against
+  // the model's memory image. Appended rows are left out after a failed source
+  // read, where rows whose beats came before the failure may hold either image.
+  function void compare_append(ew_tb_cmd c);
+    int unsigned     shown = 0;
+    int unsigned     pages                                   [$];
+    longint unsigned row_bytes = 64'(c.dim * c.elem_bytes());
+    if (c.dim == 0 || c.status() == int'(EW_ST_INVALID)) return;
+    pages.push_back(c.first_page);
+    pages.push_back((c.len - c.tokens) / EW_TOKENS);
+    pages.push_back((c.len - 1) / EW_TOKENS);
+    pages = pages.unique();
+    foreach (pages[i]) begin
+      for (int unsigned t = 0; t < EW_TOKENS; t++) begin
+        int unsigned pos = EW_TOKENS * pages[i] + t;
+        if (c.app_skip_rows && c.appended(pos)) continue;
+        for (int side = 0; side < 2; side++) begin
+          longint unsigned row = c.cache_row(1'(side), pos);
+          for (longint unsigned a = row & ~64'h3F; a < row + row_bytes; a += 64) begin
+            line_t seen = mem.lines.exists(line_idx_t'(a >> 6)) ? mem.lines[line_idx_t'(a>>6)] : '0;
+            line_t want;
+            tb_model_read_line(a, want);
+            for (int b = 0; b < 64; b++) begin
+              if (a + 64'(b) < row || a + 64'(b) >= row + row_bytes) continue;
+              if (seen[8*b+:8] != want[8*b+:8]) begin
+                if (shown < SHOW_LIMIT) begin
+                  $display("  sb: %s %s row of position %0d byte %0d: engine %h model %h",
+                           c.describe(), (side != 0) ? "value" : "key", pos, a + 64'(b) - row,
+                           seen[8*b+:8], want[8*b+:8]);
+                end
+                shown++;
+              end
+            end
+          end
+          if (c.appended(pos)) app_rows_compared++;
+        end
+      end
+    end
+    if (shown != 0) begin
+      $display("ERROR sb: %s %0d cache bytes differ from the model", c.describe(), shown);
       mismatches++;
     end
   endfunction

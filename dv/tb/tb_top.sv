@@ -9,6 +9,7 @@ module tb_top;
   import ew_tb_pkg::*;
 
   `include "ew_tb_preempt_tests.svh"
+  `include "ew_tb_append_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -132,12 +133,12 @@ module tb_top;
   // ===========================================================================
 
   initial begin
-    ew_tb_env              env;
-    ew_tb_preempt_tests    tests;
-    string                 name;
-    int unsigned           seed;
-    int unsigned           latency;
-    bit             [31:0] build;
+    ew_tb_env                 env;
+    ew_tb_append_tests        tests;
+    string                    name;
+    int unsigned              seed;
+    int unsigned              latency;
+    bit                [31:0] build;
 
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=name given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -170,7 +171,11 @@ module tb_top;
 
     // The model validates descriptors against the options the engine reports
     env.csr.read(EW_CSR_BUILD, build);
-    tb_model_set_build(int'(build[0]), int'(build[1]), int'(build[2]));
+    env.build_reg = build;
+    // +APPEND_MODEL runs the model with append whatever BUILD says, so the
+    // append tests' model-side checks can run before the engine offers it
+    tb_model_set_build(int'(build[0]), int'(build[1] | $test$plusargs("APPEND_MODEL")),
+                       int'(build[2]));
     $display("build: BUILD reads %h", build);
 
     tests.run(name);
