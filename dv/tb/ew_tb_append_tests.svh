@@ -125,17 +125,30 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
     $display("append: %0d append commands, %0d appended rows compared with the model",
              app_cmds.size(), env.sb.app_rows_compared);
     if (check_errors != 0) $display("test: %0d append checks failed", check_errors);
-    if (fp8_cmds.size() != 0) finish_fp8();
-    else env.finish();
-    if (check_errors != 0) $fatal(1, "test: %0d append checks failed", check_errors);
+
+    // Without the option every append record is invalid, which leaves the
+    // float64 check nothing to read, so the test stops here
     if (!append_built) begin
+      if (env.sb.mismatches != 0)
+        $fatal(1, "test: %0d mismatches against the model", env.sb.mismatches);
       $fatal(1, "test: BUILD reads %h without the append option, so no append command ran",
              build_bits);
     end
+    if (fp8_cmds.size() != 0) finish_fp8();
+    else env.finish();
+    if (check_errors != 0) $fatal(1, "test: %0d append checks failed", check_errors);
     if (env.sb.app_rows_compared < rows_expected) begin
       $fatal(1, "test: %0d appended rows compared, %0d expected", env.sb.app_rows_compared,
              rows_expected);
     end
+  endtask
+
+  // An invalid command never streams, so a test that waits for its reads ends
+  // here without the option
+  task stop_unless_built();
+    if (append_built) return;
+    env.wait_all();
+    finish_app();
   endtask
 
   // ===========================================================================
@@ -505,8 +518,10 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
         if (c[i].accept_cycle < first) first = c[i].accept_cycle;
         if (c[i].record_aw_cycle > last) last = c[i].record_aw_cycle;
       end
-      $display("MEASURE append_back2back_%s %0d none", (high != 0) ? "high" : "normal",
-               last - first);
+      if (append_built)
+        $display(
+            "MEASURE append_back2back_%s %0d none", (high != 0) ? "high" : "normal", last - first
+        );
     end
     finish_app();
   endtask
@@ -524,6 +539,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
       build_app(n);
       build_app(h);
       queue_app(n);
+      stop_unless_built();
       wait_streaming(n, 600 + 200 * round);
       queue_app(h, 1'b1, 1'b1);
       env.wait_all();
@@ -556,6 +572,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
       queue_app(x, 1'b0);
     end
     env.ring_doorbell();
+    stop_unless_built();
 
     h = acmd(1'b0, 8, 1, 2, 160);
     build_app(h);
@@ -580,7 +597,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
     end
 
     env.wait_all(3_000_000);
-    check_latency("append_preempt_lat_bf16_d256", 1'b1);
+    check_latency(append_built ? "append_preempt_lat_bf16_d256" : "", 1'b1);
     bound_checked = 1'b1;
     void'(check_suspend(n, h, -1, -1));
     check_counts(1, 1);
@@ -598,6 +615,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
     setup(0, 1'b0);
     c = acmd(fp8, 8, 1, 1, len);
     run_app(c);
+    if (!append_built) finish_app();
     cycles = c.record_aw_cycle - c.accept_cycle;
     $display("MEASURE %s %0d %0d", label, cycles, limit);
     finish_app();
