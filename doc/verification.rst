@@ -356,9 +356,15 @@ and a sample of rows the append must leave alone. Writes to bytes outside the
 outputs, LSE, ring and the appended rows of a command in flight fail the test.
 After a failed source read the appended rows are left out of that comparison,
 because rows whose beats arrived before the failure may be written. After a
-failed translation no write to the appended rows is allowed. A test ends with a
-failure when ``BUILD`` bit 1 reads 0, after its records (then all invalid) are
-compared, and when fewer appended rows were compared than its commands write.
+failed translation no write to the appended rows is allowed. A record's AW must
+come at least the write latency after the AW of its command's last appended
+row, less two cycles, because the record waits for that row's B response. A
+test ends with a failure when ``BUILD`` bit 1 reads 0, after its records (then
+all invalid) are compared, and when fewer appended rows were compared than its
+commands write. With ``+APPEND_MODEL`` the model runs appends whatever
+``BUILD`` says, so the statuses and saturation counts that each case was built
+for can be checked against the model while the engine refuses appends. Such a
+run fails on its record comparisons.
 
 The tests are listed below.
 

@@ -134,6 +134,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
       $fatal(1, "test: BUILD reads %h without the append option, so no append command ran",
              build_bits);
     end
+    record_after_rows();
     if (fp8_cmds.size() != 0) finish_fp8();
     else env.finish();
     if (check_errors != 0) $fatal(1, "test: %0d append checks failed", check_errors);
@@ -150,6 +151,25 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
     env.wait_all();
     finish_app();
   endtask
+
+  // A record's AW must follow the B of its last appended row, which returns no
+  // earlier than the write latency after that row's AW. Two cycles cover the
+  // handshake registers on each side.
+  function void record_after_rows();
+    foreach (app_cmds[i]) begin
+      ew_tb_cmd c = app_cmds[i];
+      if (c.app_last_aw == 0) continue;
+      if (c.record_aw_cycle + 2 < c.app_last_aw + 64'(env.wr.latency)) begin
+        error($sformatf(
+              "%s record AW at cycle %0d, appended row AW at %0d with write latency %0d",
+              c.describe(),
+              c.record_aw_cycle,
+              c.app_last_aw,
+              env.wr.latency
+              ));
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Saturation count in float64

@@ -92,6 +92,7 @@ class ew_tb_cmd;
   longint unsigned accept_cycle;
   longint unsigned first_key_cycle;
   longint unsigned record_aw_cycle;
+  longint unsigned app_last_aw;  // AW cycle of the last write to an appended row
   // verilator lint_on UNUSEDSIGNAL
 
   function new(bit [15:0] tag_value, int unsigned groups_value, int unsigned tokens_value,

@@ -200,6 +200,11 @@ class ew_tb_scoreboard;
     return worst;
   endfunction
 
+  function int unsigned first_strobe(strb_t strb);
+    for (int b = 0; b < 64; b++) if (strb[b]) return b;
+    return 0;
+  endfunction
+
   function bit write_allowed(longint unsigned addr);
     if (cring_entries != 0 && addr >= cring_base && addr < cring_base + 32 * cring_entries) begin
       return 1'b1;
@@ -219,6 +224,11 @@ class ew_tb_scoreboard;
       if (strb[b] && !write_allowed(addr + 64'(b))) begin
         $fatal(1, "sb: write to %h (strobe %h) outside every command's output, LSE and ring",
                addr + 64'(b), strb);
+      end
+    end
+    foreach (live[tag]) begin
+      if (strb != 0 && live[tag].append_row_byte(addr + 64'(first_strobe(strb)))) begin
+        if (aw_cycle > live[tag].app_last_aw) live[tag].app_last_aw = aw_cycle;
       end
     end
     if (is_record_addr(addr)) on_record_write(addr, data, strb, aw_cycle);

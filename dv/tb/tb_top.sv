@@ -172,9 +172,10 @@ module tb_top;
     // The model validates descriptors against the options the engine reports
     env.csr.read(EW_CSR_BUILD, build);
     env.build_reg = build;
+
     // +APPEND_MODEL runs the model with append whatever BUILD says, so the
     // append tests' model-side checks can run before the engine offers it
-    tb_model_set_build(int'(build[0]), int'(build[1] | $test$plusargs("APPEND_MODEL")),
+    tb_model_set_build(int'(build[0]), int'(build[1]) | $test$plusargs("APPEND_MODEL"),
                        int'(build[2]));
     $display("build: BUILD reads %h", build);
 
