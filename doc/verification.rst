@@ -390,7 +390,8 @@ test                            what it checks
 ``top_append_src_error``        SLVERR and DECERR on the first value beat and on the last source beat,
                                 and on the first beat with an append command queued behind it
 ``top_append_write_error``      SLVERR and DECERR on an appended row (write error, outputs still
-                                written), and a page fault of the passes that wins over it
+                                written), SLVERR on one beat inside a row whose other beats are
+                                written, and a page fault of the passes that wins over the write error
 ``top_append_masks``            causal and tree masks, windows, and a window with a causal mask
 ``top_append_splitk``           partitions of 1, 2 and 3 pages and several passes (G x T above 8)
 ``top_append_back2back``        six append commands of one class in one doorbell, in each class. The

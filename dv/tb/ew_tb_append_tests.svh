@@ -450,6 +450,18 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
         env.wait_all();
       end
     end
+
+    // One beat in the middle of a row, whose other beats are written
+    for (int fp8 = 0; fp8 < 2; fp8++) begin
+      longint unsigned beat;
+      c = acmd(1'(fp8), 1, 3, 2, 77);
+      build_app(c);
+      beat = c.cache_row(1'b1, c.len - 2) + 128;
+      env.mem.add_write_error(beat, beat + 64, EW_RESP_SLVERR);
+      queue_app(c, 1'b1, 1'b0, EW_ST_WRERR);
+      env.wait_all();
+    end
+
     c = acmd(1'b0, 2, 1, 1, 200);
     c.fault_lpage = 6;
     build_app(c);

@@ -230,7 +230,7 @@ class ew_tb_cmd;
       longint unsigned vp = v_base + (longint'(ppage[lp]) << page_shift);
       for (int unsigned t = 0; t < EW_TOKENS; t++) begin
         int unsigned pos = EW_TOKENS * lp + t;
-        bit          unseen = (pos >= len) || (pos < seen_lo()) || appended(pos);
+        bit          unseen = (pos >= len) || (pos < seen_lo());
         for (int unsigned l = 0; l < row_bytes / 64; l++) begin
           put_data_line(mem, kp + t * row_bytes + 64 * l, unseen, k_emin, k_emax, 1'b0);
           put_data_line(mem, vp + t * row_bytes + 64 * l, unseen, v_emin, v_emax, v_positive);
@@ -301,8 +301,7 @@ class ew_tb_cmd;
   // Append
   // ===========================================================================
 
-  // Cache rows of the new tokens hold nonfinite data before the append, so
-  // attention that reads them from memory instead of the source fails
+  // Positions L - T to L - 1
   function bit appended(int unsigned pos);
     return append && pos < len && pos + tokens >= len;
   endfunction
@@ -321,12 +320,18 @@ class ew_tb_cmd;
     return 64'(4 * tokens * dim);
   endfunction
 
+  // The source is drawn from a generator of its own and the cache rows are
+  // filled without draws, so the other data of a seed stay as they were
   function void put_append_source(ew_tb_mem mem, ew_tb_alloc alloc);
+    longint unsigned saved = stim_state;
     if (!append) return;
-    app_addr = alloc.get(source_bytes() + 64, 64);
+    app_addr   = alloc.get(source_bytes() + 64, 64);
+    stim_state = saved ^ 64'h5DEE_CE66_D1CE_4E5B;
+    if (stim_state == 0) stim_state = 1;
     for (longint unsigned a = 0; a < source_bytes(); a += 64) begin
       put_data_line(mem, app_addr + a, 1'b0, app_emin, app_emax, 1'b0);
     end
+    stim_state = saved;
     foreach (app_spots[i]) begin
       put16(mem, app_addr + 64'(2 * dim * app_spots[i].row + 2 * app_spots[i].elem),
             app_spots[i].value);
@@ -334,6 +339,15 @@ class ew_tb_cmd;
 
     // Guard line after the source
     mem.fill(app_addr + source_bytes(), 64, 32'h7FC0_7FC0);
+
+    // Nonfinite rows where the new tokens go, so attention that reads them
+    // from memory instead of the source fails
+    for (int unsigned pos = len - tokens; pos < len; pos++) begin
+      for (int side = 0; side < 2; side++) begin
+        mem.fill(cache_row(1'(side), pos), 64'(dim * elem_bytes()),
+                 fp8 ? 32'hFF7F_7FFF : 32'hFF80_7FC0);
+      end
+    end
   endfunction
 
   function void set_append_words();

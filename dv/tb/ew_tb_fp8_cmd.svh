@@ -194,7 +194,7 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
       longint unsigned vp = v_base + (longint'(ppage[lp]) << page_shift);
       for (int unsigned t = 0; t < EW_TOKENS; t++) begin
         int unsigned pos = EW_TOKENS * lp + t;
-        bit          unseen = (pos >= len) || (pos < seen_lo()) || appended(pos);
+        bit          unseen = (pos >= len) || (pos < seen_lo());
         for (int unsigned l = 0; l < dim / 64; l++) begin
           put_fp8_line(mem, kp + t * dim + 64 * l, unseen, k8_emin, k8_emax, k8_largest);
           put_fp8_line(mem, vp + t * dim + 64 * l, unseen, v8_emin, v8_emax, v8_largest);
