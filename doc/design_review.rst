@@ -14,7 +14,9 @@ reviewer who was given only the requirements and the draft of section 4,
 added rows 19 to 26. A review of the preemption protocol (suspend point,
 stale reads, marker job, first-key buffer, suspend store), by a reviewer given
 only the requirements, the plan, the datasheet and the protocol, added rows 27
-to 38. Each finding is listed below with its failing
+to 38. A review of the append writer's plan, by a reviewer given the
+requirements, the plan, the datasheet, the model and the append plan, added
+rows 39 to 48. Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
 
@@ -79,9 +81,13 @@ here that is listed in section 10 does not yet pass.
      - Append with L = 20, T = 1: every key read waited for the append's source
        read and B response, about 310 cycles, breaking the 96-cycle bound.
      - medium
-     - Appended rows are patched into staging with a per-beat mask and no read
-       waits for the append's B response.
-     - not built (append); case in the test plan
+     - Appended tokens are read from an append store in the staging buffer
+       in place of their landed beats, so no read waits for the append's
+       source read or B response. Only the appended tokens wait for the
+       store.
+     - ``top_append_contexts`` (L = 1, L = 20, L = T), ``top_append_cross``,
+       ``top_append_preempt_lat`` (7 cycles against 96),
+       ``top_append_meas_256``, ``unit_kv_stage_app*``
    * - 7
      - Sliding window L = 8,192, W = 4,096: pages 0 to 255 are never fetched,
        so inline pages 0 to 3 were useless and the first key read waited for a
@@ -162,7 +168,8 @@ here that is listed in section 10 does not yet pass.
      - medium
      - The descriptor carries two pairs of inverse scales, chosen by the page a
        token lands in.
-     - ``model_unit`` (append across a page boundary); append RTL not built
+     - ``model_unit`` (append across a page boundary), ``top_append_cross``,
+       ``unit_append``
    * - 17
      - A reset in mid-traffic while the memory system keeps running lets old
        read beats answer new reads with the same ARID, and a cut write burst
@@ -343,3 +350,84 @@ here that is listed in section 10 does not yet pass.
      - low
      - A written 0 is taken as 1.
      - ``unit_sched_walker``
+   * - 39
+     - BF16, D = 128, L = 32, T = 1: the appended token 15 is exactly burst 15
+       of the key block. A token ready as soon as the append store is valid
+       could leave before that burst landed, and its late beats would land in
+       units already given to the next page, while an error on that burst was
+       lost.
+     - high
+     - An appended token waits for its own bursts as every token does, and for
+       the store as well. A failed burst fails the page as any other.
+     - ``unit_kv_stage_app5``, ``unit_kv_stage_app6``, ``top_append_random*``
+   * - 40
+     - The source read adds read traffic while both ports stream the context,
+       so the 256-token target loses one cycle per extra beat on a port, about
+       1,478 cycles with G = 1, T = 8 and no margin with G = 8, T = 1.
+     - high
+     - None. Page bursts that lie wholly within appended rows are still
+       read. With a one-token append the target is met by one cycle. The
+       G = 1, T = 8 case was not measured and is listed in section 10.
+     - ``top_append_meas_256`` (1,449 against 1,450)
+   * - 41
+     - The source is read after the translation, with four bursts in flight,
+       so a large append (FP8, D = 256, T = 8) makes its store valid about
+       1,870 cycles after acceptance, well after a short context's tail page
+       lands.
+     - medium
+     - None. The store wait is listed in section 10 with the figures of the
+       review.
+     - ``top_append_back2back`` prints the cycles of two append commands
+   * - 42
+     - A failing source beat returned before the beats of other rows let the
+       plan write the failing beat and later rows into the cache.
+     - medium
+     - No cache write follows the first failing source beat, and the failing
+       beat is never written. Rows written before it may remain, which
+       section 2.5 states.
+     - ``unit_append``, ``top_append_src_error``
+   * - 43
+     - A failed append (invalid tail-page entry, source read error) does not
+       stop the command, so a long command streams every pass before it fails
+       at its tail page.
+     - medium
+     - None. The record is right, and the time is listed in section 10.
+     - ``top_append_page_fault``, ``top_append_src_error``
+   * - 44
+     - Two logical pages of one command mapped to the same physical page see
+       the appended row only at its new position, while the model patches
+       every block read that holds those bytes.
+     - low
+     - Section 3.7 makes such reads of the appended bytes free, and the test
+       generators keep a command's physical pages distinct.
+     - none
+   * - 45
+     - The model wrote an appended row as one access and dropped all of it on a
+       write error, while the engine writes single beats.
+     - low
+     - The model writes each source beat's bytes as its own beat and applies
+       the error per 64-byte beat.
+     - ``top_append_write_error`` (error on one beat of a row)
+   * - 46
+     - With two failing beats of different response codes the reported code
+       depends on arrival order.
+     - low
+     - The writer reports the code of the lowest failing source beat, as the
+       model does. For write errors the first failing B is reported, which
+       section 10 lists.
+     - ``unit_append``
+   * - 47
+     - The appended rows' key exponents were never cleared, so a later command
+       could keep an earlier command's larger exponent.
+     - low
+     - The staging buffer clears them when a class's store is claimed.
+     - ``unit_kv_stage_app5``, ``unit_kv_stage_app6``
+   * - 48
+     - The two classes share one landing FIFO, which drains only when the
+       write path takes the beat, so a high command's rows can wait behind a
+       normal command's.
+     - low
+     - None. High requests are issued first, the wait is bounded by one
+       FIFO of beats, and it is listed in section 10.
+     - none
+

@@ -16,9 +16,6 @@ failing the suite.
 10.1 Features not built
 -----------------------
 
-* The append writer is specified and modeled but not built. ``BUILD`` bit 1
-  reads 0, append descriptors complete with the invalid-command status (rule 6),
-  and ``STAT_SAT`` and ``STAT_SAT_ELEMS`` stay 0.
 * The wide accumulator makes a suspend image 16 KB (61 bits per element,
   stored as 64), against the 8 rows by 256 FP32 of the requirements (design
   review row 21). The suspend store holds three such images.
@@ -149,3 +146,35 @@ failing the suite.
   stale page is released was caught by two of four seeds of a deliberate fault,
   and the case of a stale page retiring before its FP8 scale lands occurs only
   one to four times per seed.
+* Page bursts that lie wholly within appended rows are still read, and the
+  append's source and block-table reads share the ports with page data. The
+  256-token target with a one-token append is met by one cycle (1,449 in
+  top_append_meas_256), and with G = 1 and T = 8 the review estimates about
+  1,478 cycles, which no test measures (design review row 40).
+* The append writer reads its source only after translating the tail pages,
+  with at most four bursts (16 beats) in flight, and a class's store is held
+  until its command's record is queued. A large append of a short context
+  therefore waits for its store (design review row 41), and the next append
+  command of the same class starts its source read only after that record.
+  Six such commands of one class (contexts of 20 to 165 tokens, one doorbell)
+  take 10,017 cycles from the first acceptance to the last record AW in
+  top_append_back2back, which has no limit to compare with.
+* A failed append does not stop the command early. Its passes run to their
+  first appended token and then fail, so the record is right but a long
+  command takes its full streaming time (design review row 43).
+* The two classes share the append writer's landing FIFO, which drains only
+  when the write path takes a beat, so a high command's rows can wait behind a
+  normal command's (design review row 48).
+* When output or LSE writes and append writes of one command fail with
+  different response codes, the record names the first failing B response,
+  while the model names the append's first failing row. The tests use one code
+  per command.
+* The staging buffer keeps an append store's owner as a command slot. A later
+  command in the same slot could read the previous owner's rows if its tail
+  token reached staging before the writer's next claim of that class. The
+  claim follows the previous owner's done record within a few cycles and the
+  slot is reused only after that record's B response, so no test reaches the
+  case.
+* The append writer is one unit of about 1,040 lines, past the style's split
+  point of about 600 lines of logic.
+

@@ -23,6 +23,10 @@ FP8, 4,096 tokens, D = 128                         9,197     8,898     ``top_fp8
 FP8, 4,096 tokens, D = 64                          none      4,872     ``top_fp8_meas_4k_d64``
 FP8, 4,096 tokens, D = 256                         none      17,117    ``top_fp8_meas_4k_d256``
 first high-priority key read, 15 normal queued     96        7         ``top_preempt_lat_*``
+256 tokens, D = 128, one-token append              1,450     1,449     ``top_append_meas_256``
+4,096 tokens, D = 128, one-token append            18,044    16,790    ``top_append_meas_4k_bf16``
+FP8, 4,096 tokens, D = 128, one-token append       9,197     8,902     ``top_append_meas_4k_fp8``
+first high key read, high command with append      96        7         ``top_append_preempt_lat``
 =================================================  ========  ========  ============================
 
 The 256-token figure with a write-response latency of 200 is for information,

@@ -92,6 +92,5 @@ minimal        ``rtl/ew_minimal.f``  default sizes, the three build options off
 small          ``rtl/ew_small.f``    8 tracker entries per port, 16 KB staging, 2 command slots, for proofs and layout trials
 =============  ====================  ==========================================================
 
-The build options select what descriptors may ask for (section 3.3). In this
-release the append writer is specified and modeled but not built in the RTL,
-as section 10 lists, and ``BUILD`` reports only the options that are built.
+The build options select what descriptors may ask for (section 3.3), and
+``BUILD`` reports the options of the build.

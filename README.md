@@ -49,9 +49,13 @@ on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
   entry into a dedicated buffer, the suspended state moves to a three-slot
   suspend store, and a starvation limit brings the suspended command back.
 
-The append writer is specified and modeled but not built in the RTL, and
-`BUILD` reports only what is built. It and every other open item are listed in
-`doc/known_issues.rst`.
+- KV append: the step's new keys and values are read from the append source,
+  quantized to E4M3 with per-page inverse scales for an FP8 cache (saturating
+  at 448 and counting saturations), written into the tail pages and kept in an
+  append store in the staging buffer, so the command attends to its own new
+  tokens without waiting for the writes.
+
+Every open item is listed in `doc/known_issues.rst`.
 
 ## Build and test
 
@@ -93,6 +97,10 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | FP8, 4,096-token context, D = 64               | none   | 4,872    | `make test` (`top_fp8_meas_4k_d64`) |
 | FP8, 4,096-token context, D = 256              | none   | 17,117   | `make test` (`top_fp8_meas_4k_d256`) |
 | first high-priority key read, 15 normal commands queued, BF16 and FP8, D = 64 to 256 | 96 | 7 | `make test` (`top_preempt_lat_*`) |
+| 256-token context with a one-token append, D = 128 | 1,450 | 1,449 | `make test` (`top_append_meas_256`) |
+| 4,096-token context with a one-token append, D = 128 | 18,044 | 16,790 | `make test` (`top_append_meas_4k_bf16`) |
+| FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,902 | `make test` (`top_append_meas_4k_fp8`) |
+| first key read of a high command with append, D = 256, 15 normal commands queued | 96 | 7 | `make test` (`top_append_preempt_lat`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
 | cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, every unit timed passes; the softmax sum passes inside its timing wrapper | `make synth` |
 
