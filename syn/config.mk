@@ -18,7 +18,7 @@ export SDC_FILE           = $(REPO)/syn/constraint.sdc
 
 # Timing wrappers place a unit between the registers that drive and take its
 # ports in the parent, which is too large to synthesize here
-WRAPPER_UNITS             := ew_softmax_sum_syn
+WRAPPER_UNITS             := ew_softmax_sum_syn ew_score_convert_syn
 ifneq ($(filter $(DESIGN_NAME),$(WRAPPER_UNITS)),)
 export VERILOG_FILES      += $(REPO)/syn/$(DESIGN_NAME).sv
 endif
