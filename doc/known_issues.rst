@@ -48,10 +48,19 @@ failing the suite.
   through the first tree adder (-312.4 ps) and from the running-sum and
   partition merge adders to ``l_o`` (worst -448.8 ps). It is timed inside
   ``ew_softmax_sum_syn``, whose registers stand for those of the softmax unit
-  (worst path +386.4 ps), and the softmax unit itself has not been synthesized.
-* The scheduler, block-table walker, fetch engine, staging and command
-  processor were synthesized before the statistics counters, the FP8 path and
-  split-K were added, and were not synthesized again.
+  (worst path +386.4 ps). The softmax unit has not been synthesized whole.
+* The score conversion has no register and is timed only inside
+  ``ew_score_convert_syn``, whose registers stand for those of the score array.
+* The synthesis of ``ew_query_load`` was stopped after 31 minutes in the coarse
+  passes of Yosys, and that of ``ew_merge_fin`` after 23 minutes of technology
+  mapping, which had reached 4 of its 64 merge lanes. Neither unit is timed
+  whole, and ``ew_softmax`` was not run. Their parts ``ew_query_scale``,
+  ``ew_merge_prep``, ``ew_merge_lane``, ``ew_softmax_exp2`` and
+  ``ew_softmax_sum_syn`` are timed alone.
+* Sixteen rows of the synthesis table (section 6.5) come from runs on earlier
+  RTL and were not run again.
+  ``ew_kv_stage`` was last synthesized before the statistics counters, the FP8
+  path and split-K.
 * Elaboration runs on the default build only, as one flat run of about 12
   minutes, most of it in the query loader's array multiplexers.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had

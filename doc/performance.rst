@@ -129,51 +129,77 @@ for ASAP7, at the slow corner (WC) with the 3.0 ns clock and the project's SDC,
 because the flat default build does not fit one synthesis run. The SDC places
 an external delay of 30% of the period on every unit port. The replicated cells
 (one output-array MAC, one score-array row, one exponential, one merge lane and
-one merge bank) are synthesized alone. Every port of the row sum
-(``ew_softmax_sum``) is one FP32 add from a register of the softmax unit, so the
-row sum is synthesized inside ``ew_softmax_sum_syn``, which drives its inputs
+one merge bank) are synthesized alone. Two cells are timed inside a wrapper
+that places the registers of their parent around them. Every port of the row
+sum (``ew_softmax_sum``) is one FP32 add from a register of the softmax unit,
+so it is synthesized inside ``ew_softmax_sum_syn``, which drives its inputs
 from registers and writes ``l_o`` into a register as the row-state FIFO does.
-Timing is taken before placement, without wire parasitics and with reset
-recovery checks off, so the slack is optimistic.
+The score conversion (``ew_score_convert``) has no register, and
+``ew_score_convert_syn`` places it between the stage 6 registers of the score
+array and a register that stands for the FIFO write. Timing is taken before
+placement, without wire parasitics and with reset recovery checks off, so the
+slack is optimistic.
 
 The results are listed below, as the worst setup slack of each path group. The
-figures were measured by ``make synth UNIT=<unit>``.
+figures were measured by ``make synth UNIT=<unit>``. Rows marked "current"
+were measured on the present RTL. Rows marked "earlier" come from runs on older
+RTL and were not run again.
 
-======================  ========  ==========  ==========  ==========  ==========  ==========
-unit                    cells     area um2    reg to reg  in to reg   reg to out  in to out
-======================  ========  ==========  ==========  ==========  ==========  ==========
-``ew_out_mac``          6,280     760.3       1,882.7     1,007.7     not kept    not kept
-``ew_out_bank``         5,127     582.9       847.3       33.6        not kept    not kept
-``ew_softmax_exp2``     28,197    3,141.9     1,631.0     1,106.9     not kept    not kept
-``ew_softmax_sum_syn``  18,985    2,163.5     386.4       2,020.0     1,950.7     none
-``ew_merge_lane``       15,555    1,846.0     1,301.1     301.9       not kept    not kept
-``ew_score_row``        159,673   19,595.6    1,100.5     304.8       not kept    not kept
-``ew_fp8_kscale``       11,963    1,400.2     1,787.2     836.8       781.0       none
-``ew_fp8_vscale``       6,181     743.3       1,739.8     908.9       1,950.6     none
-``ew_cmd_proc``         60,987    8,573.3     1,752.3     983.6       not kept    not kept
-``ew_cmd_check``        6,012     797.5       2,742.3     1,350.9     1,568.0     541.3
-``ew_cmd_cpl``          3,392     475.7       2,550.3     1,741.8     1,675.1     923.5
-``ew_csr``              4,243     569.0       2,016.6     1,415.4     1,196.2     none
-``ew_sched``            5,952     911.8       1,968.3     1,162.0     not kept    not kept
-``ew_bt_walker``        38,231    4,953.4     2,078.3     1,439.0     not kept    not kept
-``ew_kv_fetch``         43,805    6,080.0     1,890.8     1,174.3     not kept    not kept
-``ew_rd_mgr``           15,813    2,146.3     2,031.3     1,266.1     1,744.3     1,053.6
-``ew_rd_tracker``       12,218    1,607.5     2,319.7     1,497.8     1,701.6     659.7
-``ew_kv_stage``         237,162   76,792.9    1,229.8     473.5       not kept    not kept
-``ew_fp8_scale``        20,007    2,499.6     2,264.7     1,269.8     1,601.2     666.5
-``ew_write_path``       9,606     1,344.4     2,177.8     1,499.5     1,716.7     1,051.9
-======================  ========  ==========  ==========  ==========  ==========  ==========
+========================  ========  ==========  ==========  ==========  ==========  ==========  =======
+unit                      cells     area um2    reg to reg  in to reg   reg to out  in to out   RTL
+========================  ========  ==========  ==========  ==========  ==========  ==========  =======
+``ew_cmd_proc``           62,230    8,810.7     1,739.7     1,011.8     1,344.4     1,126.6     current
+``ew_sched``              14,819    2,192.6     1,722.6     954.6       1,765.4     1,038.4     current
+``ew_bt_walker``          35,709    4,984.0     1,999.6     1,281.0     1,479.5     747.2       current
+``ew_kv_fetch``           81,687    10,879.2    1,614.8     919.4       1,319.0     681.5       current
+``ew_susp_store``         53,918    44,684.0    1,463.1     1,687.0     1,722.7     none        current
+``ew_stats``              14,718    2,108.6     1,707.0     1,425.5     1,699.2     709.3       current
+``ew_query_scale``        54,867    6,534.3     2,268.6     751.0       1,950.6     none        current
+``ew_merge_prep``         23,662    2,594.4     1,373.4     1,241.4     1,926.0     none        current
+``ew_score_convert_syn``  2,331     274.9       2,129.0     2,020.0     1,950.8     none        current
+``ew_out_mac``            6,280     760.3       1,882.7     1,007.7     not kept    not kept    earlier
+``ew_out_bank``           5,127     582.9       847.3       33.6        not kept    not kept    earlier
+``ew_softmax_exp2``       28,197    3,141.9     1,631.0     1,106.9     not kept    not kept    earlier
+``ew_softmax_sum_syn``    18,985    2,163.5     386.4       2,020.0     1,950.7     none        earlier
+``ew_merge_lane``         15,555    1,846.0     1,301.1     301.9       not kept    not kept    earlier
+``ew_score_row``          159,673   19,595.6    1,100.5     304.8       not kept    not kept    earlier
+``ew_fp8_kscale``         11,963    1,400.2     1,787.2     836.8       781.0       none        earlier
+``ew_fp8_vscale``         6,181     743.3       1,739.8     908.9       1,950.6     none        earlier
+``ew_cmd_check``          6,012     797.5       2,742.3     1,350.9     1,568.0     541.3       earlier
+``ew_cmd_cpl``            3,392     475.7       2,550.3     1,741.8     1,675.1     923.5       earlier
+``ew_csr``                4,243     569.0       2,016.6     1,415.4     1,196.2     none        earlier
+``ew_rd_mgr``             15,813    2,146.3     2,031.3     1,266.1     1,744.3     1,053.6     earlier
+``ew_rd_tracker``         12,218    1,607.5     2,319.7     1,497.8     1,701.6     659.7       earlier
+``ew_kv_stage``           237,162   76,792.9    1,229.8     473.5       not kept    not kept    earlier
+``ew_fp8_scale``          20,007    2,499.6     2,264.7     1,269.8     1,601.2     666.5       earlier
+``ew_write_path``         9,606     1,344.4     2,177.8     1,499.5     1,716.7     1,051.9     earlier
+========================  ========  ==========  ==========  ==========  ==========  ==========  =======
 
-Slacks are in picoseconds, and "none" marks a group without paths. The rows
-that give output slacks were measured on the current RTL. The rows of
+Slacks are in picoseconds, and "none" marks a group without paths. The rows of
 ``ew_out_mac``, ``ew_softmax_exp2``, ``ew_merge_lane`` and ``ew_score_row``
-come from an earlier run after the wide number pipeline, which kept only two
-groups, and were not run again. The rows of
-``ew_cmd_proc``, ``ew_sched``, ``ew_bt_walker``, ``ew_kv_fetch`` and
-``ew_kv_stage`` predate the statistics counters, the FP8 path and split-K. The
-page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read at four
-pointers in one cycle, which no platform macro serves, so the flow
-configuration lets that unit keep it in flops.
+come from a run after the wide number pipeline, which kept only two groups. The
+other earlier rows were measured before the append store fields were added to
+the package. ``ew_cmd_check``, ``ew_cmd_cpl`` and ``ew_csr`` are also part of
+``ew_cmd_proc``, and ``ew_rd_mgr`` and ``ew_rd_tracker`` part of
+``ew_kv_fetch``, both of which were timed on the current RTL. The row of
+``ew_kv_stage`` predates the statistics counters, the FP8 path and split-K.
+The page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read at
+four pointers in one cycle, which no platform macro serves, so the flow
+configuration lets that unit keep it in flops. The area of ``ew_susp_store``
+includes its 24 RAM macros (1,517.4 um2 each), which leave 8,266.4 um2 of
+logic.
+
+Three units of the default build have no row of their own. The synthesis of
+``ew_query_load`` was stopped after 31 minutes, still in the coarse passes of
+Yosys on the query loader's array multiplexers, and its beat scaling
+(``ew_query_scale``) is timed alone. The synthesis of ``ew_merge_fin`` was
+stopped after 23 minutes, when technology mapping had reached the fourth of
+its 64 merge lanes, because the flow maps every lane instance separately at
+about one minute each. Its parts ``ew_merge_prep`` and ``ew_merge_lane`` are
+timed alone. ``ew_softmax`` was not run, because it holds eight exponentials
+and eight row sums that the flow would map one by one in the same way, and
+those two cells are timed alone. The score array and the output array are too
+large for one run and are timed through their replicated cells only.
 
 Synthesized alone, ``ew_softmax_sum`` (18,797 cells, 2,116.5 um2) misses the
 port budget from ``p_i`` through the first tree adder (-312.4 ps) and from both

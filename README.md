@@ -94,11 +94,11 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | FP8, 4,096-token context, D = 256              | none   | 17,117   | `make test` (`top_fp8_meas_4k_d256`) |
 | first high-priority key read, 15 normal commands queued, BF16 and FP8, D = 64 to 256 | 96 | 7 | `make test` (`top_preempt_lat_*`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
-| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, every unit timed passes; the softmax sum passes inside its timing wrapper | `make synth` |
+| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, every unit timed passes; the softmax sum and the score conversion pass inside their timing wrappers; the query loader, merge and finalize and softmax units are not timed whole | `make synth` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information. Synthesis covers units one at a time
-(the flat design does not fit one run), five control units predate the FP8
-path and split-K, and layout has not been run. Line and branch coverage
+(the flat design does not fit one run), some of its rows come from earlier
+RTL, three large units are not timed whole, and layout has not been run. Line and branch coverage
 (`make coverage`, 96.9% before the current number formats and statistics) was
 not measured again.
