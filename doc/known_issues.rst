@@ -57,10 +57,8 @@ failing the suite.
   whole, and ``ew_softmax`` was not run. Their parts ``ew_query_scale``,
   ``ew_merge_prep``, ``ew_merge_lane``, ``ew_softmax_exp2`` and
   ``ew_softmax_sum_syn`` are timed alone.
-* Sixteen rows of the synthesis table (section 6.5) come from runs on earlier
+* Fourteen rows of the synthesis table (section 6.5) come from runs on earlier
   RTL and were not run again.
-  ``ew_kv_stage`` was last synthesized before the statistics counters, the FP8
-  path and split-K.
 * Elaboration runs on the default build only, as one flat run of about 12
   minutes, most of it in the query loader's array multiplexers.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had

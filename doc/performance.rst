@@ -156,8 +156,9 @@ unit                      cells     area um2    reg to reg  in to reg   reg to o
 ``ew_stats``              14,718    2,108.6     1,707.0     1,425.5     1,699.2     709.3       current
 ``ew_query_scale``        54,867    6,534.3     2,268.6     751.0       1,950.6     none        current
 ``ew_merge_prep``         23,662    2,594.4     1,373.4     1,241.4     1,926.0     none        current
+``ew_out_mac``            6,907     814.2       1,956.6     1,141.7     1,836.6     914.5       current
 ``ew_score_convert_syn``  2,331     274.9       2,129.0     2,020.0     1,950.8     none        current
-``ew_out_mac``            6,280     760.3       1,882.7     1,007.7     not kept    not kept    earlier
+``ew_kv_stage``           263,301   80,085.8    1,117.9     484.4       1,369.5     none        current
 ``ew_out_bank``           5,127     582.9       847.3       33.6        not kept    not kept    earlier
 ``ew_softmax_exp2``       28,197    3,141.9     1,631.0     1,106.9     not kept    not kept    earlier
 ``ew_softmax_sum_syn``    18,985    2,163.5     386.4       2,020.0     1,950.7     none        earlier
@@ -170,20 +171,17 @@ unit                      cells     area um2    reg to reg  in to reg   reg to o
 ``ew_csr``                4,243     569.0       2,016.6     1,415.4     1,196.2     none        earlier
 ``ew_rd_mgr``             15,813    2,146.3     2,031.3     1,266.1     1,744.3     1,053.6     earlier
 ``ew_rd_tracker``         12,218    1,607.5     2,319.7     1,497.8     1,701.6     659.7       earlier
-``ew_kv_stage``           237,162   76,792.9    1,229.8     473.5       not kept    not kept    earlier
 ``ew_fp8_scale``          20,007    2,499.6     2,264.7     1,269.8     1,601.2     666.5       earlier
 ``ew_write_path``         9,606     1,344.4     2,177.8     1,499.5     1,716.7     1,051.9     earlier
 ========================  ========  ==========  ==========  ==========  ==========  ==========  =======
 
 Slacks are in picoseconds, and "none" marks a group without paths. The rows of
-``ew_out_mac``, ``ew_softmax_exp2``, ``ew_merge_lane`` and ``ew_score_row``
-come from a run after the wide number pipeline, which kept only two groups. The
-other earlier rows were measured before the append store fields were added to
-the package. ``ew_cmd_check``, ``ew_cmd_cpl`` and ``ew_csr`` are also part of
+``ew_softmax_exp2``, ``ew_merge_lane`` and ``ew_score_row`` come from a run
+after the wide number pipeline, which kept only two groups. The other earlier
+rows were measured before the append store fields were added to the package. ``ew_cmd_check``, ``ew_cmd_cpl`` and ``ew_csr`` are also part of
 ``ew_cmd_proc``, and ``ew_rd_mgr`` and ``ew_rd_tracker`` part of
-``ew_kv_fetch``, both of which were timed on the current RTL. The row of
-``ew_kv_stage`` predates the statistics counters, the FP8 path and split-K.
-The page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read at
+``ew_kv_fetch``, both of which were timed on the current RTL. The
+page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read at
 four pointers in one cycle, which no platform macro serves, so the flow
 configuration lets that unit keep it in flops. The area of ``ew_susp_store``
 includes its 24 RAM macros (1,517.4 um2 each), which leave 8,266.4 um2 of
