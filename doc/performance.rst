@@ -157,6 +157,9 @@ unit                      cells     area um2    reg to reg  in to reg   reg to o
 ``ew_query_scale``        54,867    6,534.3     2,268.6     751.0       1,950.6     none        current
 ``ew_merge_prep``         23,662    2,594.4     1,373.4     1,241.4     1,926.0     none        current
 ``ew_out_mac``            6,907     814.2       1,956.6     1,141.7     1,836.6     914.5       current
+``ew_csr``                4,233     563.3       2,109.6     1,382.2     1,261.5     none        current
+``ew_rd_tracker``         22,465    2,917.9     2,346.7     1,536.7     1,626.3     684.5       current
+``ew_fp8_scale``          20,236    2,512.8     2,246.2     1,226.6     1,589.5     666.5       current
 ``ew_score_convert_syn``  2,331     274.9       2,129.0     2,020.0     1,950.8     none        current
 ``ew_kv_stage``           263,301   80,085.8    1,117.9     484.4       1,369.5     none        current
 ``ew_out_bank``           5,127     582.9       847.3       33.6        not kept    not kept    earlier
@@ -168,10 +171,7 @@ unit                      cells     area um2    reg to reg  in to reg   reg to o
 ``ew_fp8_vscale``         6,181     743.3       1,739.8     908.9       1,950.6     none        earlier
 ``ew_cmd_check``          6,012     797.5       2,742.3     1,350.9     1,568.0     541.3       earlier
 ``ew_cmd_cpl``            3,392     475.7       2,550.3     1,741.8     1,675.1     923.5       earlier
-``ew_csr``                4,243     569.0       2,016.6     1,415.4     1,196.2     none        earlier
 ``ew_rd_mgr``             15,813    2,146.3     2,031.3     1,266.1     1,744.3     1,053.6     earlier
-``ew_rd_tracker``         12,218    1,607.5     2,319.7     1,497.8     1,701.6     659.7       earlier
-``ew_fp8_scale``          20,007    2,499.6     2,264.7     1,269.8     1,601.2     666.5       earlier
 ``ew_write_path``         9,606     1,344.4     2,177.8     1,499.5     1,716.7     1,051.9     earlier
 ========================  ========  ==========  ==========  ==========  ==========  ==========  =======
 
