@@ -57,7 +57,7 @@ failing the suite.
   whole, and ``ew_softmax`` was not run. Their parts ``ew_query_scale``,
   ``ew_merge_prep``, ``ew_merge_lane``, ``ew_softmax_exp2`` and
   ``ew_softmax_sum_syn`` are timed alone.
-* Fourteen rows of the synthesis table (section 6.5) come from runs on earlier
+* Eleven rows of the synthesis table (section 6.5) come from runs on earlier
   RTL and were not run again.
 * Elaboration runs on the default build only, as one flat run of about 12
   minutes, most of it in the query loader's array multiplexers.

@@ -178,11 +178,11 @@ unit                      cells     area um2    reg to reg  in to reg   reg to o
 Slacks are in picoseconds, and "none" marks a group without paths. The rows of
 ``ew_softmax_exp2``, ``ew_merge_lane`` and ``ew_score_row`` come from a run
 after the wide number pipeline, which kept only two groups. The other earlier
-rows were measured before the append store fields were added to the package. ``ew_cmd_check``, ``ew_cmd_cpl`` and ``ew_csr`` are also part of
-``ew_cmd_proc``, and ``ew_rd_mgr`` and ``ew_rd_tracker`` part of
-``ew_kv_fetch``, both of which were timed on the current RTL. The
-page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read at
-four pointers in one cycle, which no platform macro serves, so the flow
+rows were measured before the append store fields were added to the package.
+``ew_cmd_check`` and ``ew_cmd_cpl`` are also part of ``ew_cmd_proc``, and
+``ew_rd_mgr`` part of ``ew_kv_fetch``, both of which were timed on the current
+RTL. The page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read
+at four pointers in one cycle, which no platform macro serves, so the flow
 configuration lets that unit keep it in flops. The area of ``ew_susp_store``
 includes its 24 RAM macros (1,517.4 um2 each), which leave 8,266.4 um2 of
 logic.
