@@ -58,16 +58,11 @@ module ew_append
 
   localparam int CLASSES = 2;
   localparam int PORTS = 2;
-  localparam int LANES = EW_DATA_W / 16;  // BF16 elements per source beat
   localparam int LAND_DEPTH = 16;  // landing FIFO beats
-  localparam int LAND_PTR_W = $clog2(LAND_DEPTH);
-  localparam int LAND_CNT_W = LAND_PTR_W + 1;
-  localparam int CREDIT_W = LAND_CNT_W + 1;
+  localparam int CREDIT_W = $clog2(LAND_DEPTH) + 2;
   localparam int BEAT_W = 7;  // source beat index, 2 x 8 rows x 8 beats
   localparam int COUNT_W = BEAT_W + 1;
   localparam int BURST_W = 6;  // source burst index, at most 33 bursts
-  localparam int OFS_W = 13;  // byte offset in a page block
-  localparam int SAT_ADD_W = $clog2(LANES + 1);
 
   // Tag: [7] block-table line, [6] class, [5:0] source burst
   localparam int TAG_BT = EW_TAG_W - 1;
@@ -103,13 +98,6 @@ module ew_append
     logic [1:0][31:0]     k_inv;
     logic [1:0][31:0]     v_inv;
   } app_cmd_t;
-
-  typedef struct packed {
-    logic                 cls;
-    logic [BEAT_W-1:0]    index;
-    logic [1:0]           resp;
-    logic [EW_DATA_W-1:0] data;
-  } land_t;
 
   // ===========================================================================
   // Command snoop and class queues
@@ -360,9 +348,7 @@ module ew_append
   logic    [ CLASSES-1:0][  BURST_W-1:0] burst_q;
   logic    [ CLASSES-1:0][EW_ADDR_W-1:0] issue_addr_q;
   logic    [ CLASSES-1:0][    COUNT_W:0] left_q;  // beats issued and not yet retired
-  logic    [ CLASSES-1:0]                src_err_q;
-  logic    [ CLASSES-1:0][   BEAT_W-1:0] err_index_q;
-  logic    [ CLASSES-1:0][          1:0] err_resp_q;
+  logic    [ CLASSES-1:0]                src_err;
   logic    [ CLASSES-1:0][          2:0] burst_beats;
   logic    [ CLASSES-1:0]                issue_done;
   logic    [ CLASSES-1:0]                bt_want;
@@ -381,7 +367,7 @@ module ew_append
     assign room = 3'd4 - 3'(issue_addr_q[c][7:6]);
     assign left = total_q[c] - issued_q[c];
     assign burst_beats[c] = (left < COUNT_W'(room)) ? 3'(left) : room;
-    assign issue_done[c] = (issued_q[c] == total_q[c]) || src_err_q[c];
+    assign issue_done[c] = (issued_q[c] == total_q[c]) || src_err[c];
 
     // Credits: every issued beat has a landing FIFO entry waiting for it
     assign bt_want[c] = (state_q[c] == ST_XLATE) && !xinline[c];
@@ -470,301 +456,71 @@ module ew_append
   end
 
   // ===========================================================================
-  // Landing FIFO: two beats in, one out per cycle
+  // Landing FIFO and beat pipeline
   // ===========================================================================
 
-  land_t [LAND_DEPTH-1:0] land_q;
-  logic  [LAND_PTR_W-1:0] land_wr_q;
-  logic  [LAND_PTR_W-1:0] land_rd_q;
-  logic  [LAND_CNT_W-1:0] land_count_q;
-  logic  [     PORTS-1:0] src_hit;
-  land_t [     PORTS-1:0] src_beat;
-  logic  [           1:0] src_pushes;
-  logic                   stall;
+  logic    [CLASSES-1:0]                     setup;
+  logic    [CLASSES-1:0][EW_CMD_W-1:0]       cur_slot;
+  logic    [CLASSES-1:0]                     cur_fp8;
+  logic    [CLASSES-1:0][         1:0]       cur_dcode;
+  logic    [CLASSES-1:0][         3:0]       cur_tokens;
+  logic    [CLASSES-1:0][         1:0]       cur_skip;
+  logic    [CLASSES-1:0][         1:0][31:0] cur_k_inv;
+  logic    [CLASSES-1:0][         1:0][31:0] cur_v_inv;
+  logic    [CLASSES-1:0][         1:0]       err_resp;
+  logic    [CLASSES-1:0][        31:0]       sat_count;
+  logic                                      beat_valid;
+  logic                                      beat_ready;
+  wr_req_t                                   beat_wr;
 
-  // Beat index: the first burst runs to the 256-byte boundary, the rest are
-  // four beats each
-  for (genvar p = 0; p < PORTS; p++) begin : g_src_hit
-    logic               cls;
-    logic [BURST_W-1:0] burst;
-    logic [        1:0] skip;
-
-    assign cls = rd_rsp_i[p].tag[TAG_CLS];
-    assign burst = rd_rsp_i[p].tag[BURST_W-1:0];
-    assign skip = cur_q[cls].app_addr[7:6];
-
-    assign src_hit[p] = rd_rsp_valid_i[p] && !rd_rsp_i[p].tag[TAG_BT];
-    assign src_beat[p].cls = cls;
-    assign src_beat[p].index = (burst == '0) ? BEAT_W'(rd_rsp_i[p].beat)
-                             : BEAT_W'({burst, 2'b00}) - BEAT_W'(skip) + BEAT_W'(rd_rsp_i[p].beat);
-    assign src_beat[p].resp = rd_rsp_i[p].resp;
-    assign src_beat[p].data = rd_rsp_i[p].data;
+  for (genvar c = 0; c < CLASSES; c++) begin : g_beat_cmd
+    assign setup[c]      = (state_q[c] == ST_SETUP);
+    assign cur_slot[c]   = cur_q[c].slot;
+    assign cur_fp8[c]    = cur_q[c].fp8;
+    assign cur_dcode[c]  = cur_q[c].dcode;
+    assign cur_tokens[c] = cur_q[c].tokens;
+    assign cur_skip[c]   = cur_q[c].app_addr[7:6];
+    assign cur_k_inv[c]  = cur_q[c].k_inv;
+    assign cur_v_inv[c]  = cur_q[c].v_inv;
   end
 
-  assign src_pushes = 2'(src_hit[0]) + 2'(src_hit[1]);
-  assign land_pop   = (land_count_q != '0) && !stall;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      land_wr_q    <= '0;
-      land_rd_q    <= '0;
-      land_count_q <= '0;
-    end else begin
-      land_wr_q    <= land_wr_q + LAND_PTR_W'(src_pushes);
-      land_rd_q    <= land_rd_q + LAND_PTR_W'(land_pop);
-      land_count_q <= land_count_q + LAND_CNT_W'(src_pushes) - LAND_CNT_W'(land_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (src_hit[0]) begin
-      land_q[land_wr_q] <= src_beat[0];
-    end
-    if (src_hit[1]) begin
-      land_q[land_wr_q+LAND_PTR_W'(src_hit[0])] <= src_beat[1];
-    end
-  end
-
-  // Lowest failing beat of each class, whose response code the record carries
-  logic [CLASSES-1:0]             err_next;
-  logic [CLASSES-1:0][BEAT_W-1:0] err_index_next;
-  logic [CLASSES-1:0][       1:0] err_resp_next;
-
-  always_comb begin
-    for (int c = 0; c < CLASSES; c++) begin
-      err_next[c]       = src_err_q[c] && (state_q[c] != ST_SETUP);
-      err_index_next[c] = err_index_q[c];
-      err_resp_next[c]  = err_resp_q[c];
-      for (int p = 0; p < PORTS; p++) begin
-        if (src_hit[p] && (src_beat[p].cls == 1'(c)) && (src_beat[p].resp != EW_RESP_OKAY)
-            && (!err_next[c] || (src_beat[p].index < err_index_next[c]))) begin
-          err_next[c]       = 1'b1;
-          err_index_next[c] = src_beat[p].index;
-          err_resp_next[c]  = src_beat[p].resp;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      src_err_q   <= '0;
-      err_index_q <= '0;
-      err_resp_q  <= '0;
-    end else begin
-      src_err_q   <= err_next;
-      err_index_q <= err_index_next;
-      err_resp_q  <= err_resp_next;
-    end
-  end
+  ew_append_beat #(
+      .CFG       (CFG),
+      .LAND_DEPTH(LAND_DEPTH),
+      .rd_rsp_t  (rd_rsp_t),
+      .wr_req_t  (wr_req_t),
+      .app_wr_t  (app_wr_t)
+  ) u_beat (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .setup_i       (setup),
+      .trans_ok_i    (trans_ok_q),
+      .slot_i        (cur_slot),
+      .fp8_i         (cur_fp8),
+      .dcode_i       (cur_dcode),
+      .tokens_i      (cur_tokens),
+      .skip_i        (cur_skip),
+      .pos0_i        (pos0_q),
+      .k_inv_i       (cur_k_inv),
+      .v_inv_i       (cur_v_inv),
+      .base_i        (base_q),
+      .land_pop_o    (land_pop),
+      .retire_o      (retire),
+      .src_err_o     (src_err),
+      .err_resp_o    (err_resp),
+      .sat_count_o   (sat_count),
+      .app_wr_valid_o(app_wr_valid_o),
+      .app_wr_o      (app_wr_o),
+      .beat_valid_o  (beat_valid),
+      .beat_ready_i  (beat_ready),
+      .beat_o        (beat_wr)
+  );
 
   // ===========================================================================
-  // Beat pipeline: decode, product, FP32 rounding, E4M3 rounding
+  // Status and end requests
   // ===========================================================================
-
-  land_t              head;
-  logic  [       1:0] head_dcode;
-  logic  [       3:0] head_tokens;
-  logic  [BEAT_W-1:0] head_row;
-  logic  [       2:0] head_k;
-  logic               head_side;
-  logic  [       2:0] head_tok;
-  logic  [       4:0] head_pos;
-
-  assign head        = land_q[land_rd_q];
-  assign head_dcode  = cur_q[head.cls].dcode;
-  assign head_tokens = cur_q[head.cls].tokens;
-  assign head_row    = head.index >> (head_dcode + 2'd1);
-  assign head_k      = 3'(head.index & ((BEAT_W'(2) << head_dcode) - BEAT_W'(1)));
-  assign head_side   = (head_row >= BEAT_W'(head_tokens));
-  assign head_tok    = head_side ? 3'(head_row - BEAT_W'(head_tokens)) : 3'(head_row);
-  assign head_pos    = 5'(pos0_q[head.cls]) + 5'(head_tok);
-
-  // Stage 0
-  logic                 p0_valid_q;
-  logic                 p0_cls_q;
-  logic [EW_DATA_W-1:0] p0_data_q;
-  logic [          1:0] p0_resp_q;
-  logic                 p0_side_q;
-  logic [          2:0] p0_tok_q;
-  logic [          2:0] p0_k_q;
-  logic                 p0_pair_q;
-  logic [          3:0] p0_slot_q;
-  logic [         31:0] p0_inv_q;
-
-  // Stage 1
-  logic                 p1_valid_q;
-  logic                 p1_cls_q;
-  logic [EW_DATA_W-1:0] p1_data_q;
-  logic [          1:0] p1_resp_q;
-  logic                 p1_side_q;
-  logic [          2:0] p1_tok_q;
-  logic [          2:0] p1_k_q;
-  logic                 p1_pair_q;
-  logic [    OFS_W-1:0] p1_offset_q;
-
-  // Stage 2
-  logic                 p2_valid_q;
-  logic                 p2_cls_q;
-  logic [EW_DATA_W-1:0] p2_data_q;
-  logic [          1:0] p2_resp_q;
-  logic                 p2_side_q;
-  logic [          2:0] p2_tok_q;
-  logic [          2:0] p2_k_q;
-  logic [EW_ADDR_W-1:0] p2_addr_q;
-
-  // Stage 3
-  logic                 p3_valid_q;
-  logic                 p3_fresh_q;
-  logic                 p3_due_q;
-  logic                 p3_cls_q;
-  logic [EW_DATA_W-1:0] p3_data_q;
-  logic                 p3_side_q;
-  logic [          2:0] p3_tok_q;
-  logic [          2:0] p3_k_q;
-  logic [EW_ADDR_W-1:0] p3_addr_q;
-
-  logic                 advance;
-  logic                 end_out;
-  logic                 p0_fp8;
-  logic [          1:0] p0_dcode;
-  logic                 p3_fp8;
-  logic [    OFS_W-1:0] row_offset;
-  logic [    OFS_W-1:0] byte_offset;
-
-  // An end request that holds the write port stalls the beats behind it
-  assign stall   = p3_valid_q && p3_due_q && (!wr_ready_i || end_out);
-  assign advance = !stall;
-  assign retire  = (p3_valid_q && !stall) ? (CLASSES'(1) << p3_cls_q) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p0_valid_q <= 1'b0;
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p3_fresh_q <= 1'b0;
-      p3_due_q   <= 1'b0;
-    end else begin
-      p3_fresh_q <= advance && p2_valid_q;
-      if (advance) begin
-        p0_valid_q <= land_pop;
-        p1_valid_q <= p0_valid_q;
-        p2_valid_q <= p1_valid_q;
-        p3_valid_q <= p2_valid_q;
-        p3_due_q   <= p2_valid_q && trans_ok_q[p2_cls_q] && !src_err_q[p2_cls_q]
-                   && (p2_resp_q == EW_RESP_OKAY);
-      end
-    end
-  end
-
-  // Row offset in the page block, then the byte offset of the beat in the row
-  assign p0_fp8 = cur_q[p0_cls_q].fp8;
-  assign p0_dcode = cur_q[p0_cls_q].dcode;
-  assign row_offset = OFS_W'(p0_slot_q) << (p0_fp8 ? 4'd6 + 4'(p0_dcode) : 4'd7 + 4'(p0_dcode));
-  assign byte_offset = p0_fp8 ? OFS_W'({p0_k_q, 5'd0}) : OFS_W'({p0_k_q, 6'd0});
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      p0_cls_q <= head.cls;
-      p0_data_q <= head.data;
-      p0_resp_q <= head.resp;
-      p0_side_q <= head_side;
-      p0_tok_q <= head_tok;
-      p0_k_q <= head_k;
-      p0_pair_q <= head_pos[4];
-      p0_slot_q <= head_pos[3:0];
-      p0_inv_q    <= head_side ? cur_q[head.cls].v_inv[head_pos[4]] : cur_q[head.cls].k_inv[head_pos[4]];
-
-      p1_cls_q <= p0_cls_q;
-      p1_data_q <= p0_data_q;
-      p1_resp_q <= p0_resp_q;
-      p1_side_q <= p0_side_q;
-      p1_tok_q <= p0_tok_q;
-      p1_k_q <= p0_k_q;
-      p1_pair_q <= p0_pair_q;
-      p1_offset_q <= row_offset | byte_offset;
-
-      p2_cls_q <= p1_cls_q;
-      p2_data_q <= p1_data_q;
-      p2_resp_q <= p1_resp_q;
-      p2_side_q <= p1_side_q;
-      p2_tok_q <= p1_tok_q;
-      p2_k_q <= p1_k_q;
-      p2_addr_q <= base_q[p1_cls_q][p1_side_q][p1_pair_q] + EW_ADDR_W'(p1_offset_q);
-
-      p3_cls_q <= p2_cls_q;
-      p3_data_q <= p2_data_q;
-      p3_side_q <= p2_side_q;
-      p3_tok_q <= p2_tok_q;
-      p3_k_q <= p2_k_q;
-      p3_addr_q <= p2_addr_q;
-    end
-  end
-
-  logic [LANES-1:0][7:0] quant_y;
-  logic [LANES-1:0]      quant_sat;
-
-  if (CFG.fp8_en) begin : g_quant
-    ew_append_quant #(
-        .LANES(LANES)
-    ) u_quant (
-        .clk_i(clk_i),
-        .en_i (advance),
-        .x_i  (p0_data_q),
-        .inv_i(p0_inv_q),
-        .y_o  (quant_y),
-        .sat_o(quant_sat)
-    );
-  end else begin : g_no_quant
-    logic unused_inv;
-    assign unused_inv = ^p0_inv_q;
-    assign quant_y    = '0;
-    assign quant_sat  = '0;
-  end
-
-  // ===========================================================================
-  // Store writes and append write requests
-  // ===========================================================================
-
-  logic [EW_DATA_W-1:0] out_data;
-  logic [          1:0] out_half;
-
-  assign p3_fp8   = cur_q[p3_cls_q].fp8;
-  assign out_data = p3_fp8 ? {quant_y, quant_y} : p3_data_q;
-  assign out_half = p3_fp8 ? (p3_k_q[0] ? 2'b10 : 2'b01) : 2'b11;
-
-  always_comb begin
-    app_wr_o      = '0;
-    app_wr_o.side = p3_side_q;
-    app_wr_o.high = p3_cls_q;
-    app_wr_o.row  = p3_tok_q;
-    app_wr_o.beat = p3_fp8 ? {1'b0, p3_k_q[2:1]} : p3_k_q;
-    app_wr_o.half = out_half;
-    app_wr_o.data = out_data;
-  end
-
-  assign app_wr_valid_o = p3_valid_q && p3_fresh_q;
-
-  // Saturations are summed a cycle after the beat retires
-  logic [CLASSES-1:0][SAT_ADD_W-1:0] sat_add_q;
-  logic [CLASSES-1:0][         31:0] sat_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sat_add_q   <= '0;
-      sat_count_q <= '0;
-    end else begin
-      for (int c = 0; c < CLASSES; c++) begin
-        sat_add_q[c] <= (retire[c] && p3_fp8) ? SAT_ADD_W'($countones(quant_sat)) : '0;
-        if (state_q[c] == ST_SETUP) begin
-          sat_count_q[c] <= '0;
-        end else begin
-          sat_count_q[c] <= sat_count_q[c] + 32'(sat_add_q[c]);
-        end
-      end
-    end
-  end
 
   // A source read error wins over a translation error
   ew_status_e [CLASSES-1:0]       status;
@@ -772,9 +528,9 @@ module ew_append
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      if (src_err_q[c]) begin
+      if (src_err[c]) begin
         status[c] = EW_ST_RDERR;
-        detail[c] = 32'(err_resp_q[c]);
+        detail[c] = 32'(err_resp[c]);
       end else begin
         status[c] = xstatus_q[c];
         detail[c] = xdetail_q[c];
@@ -789,16 +545,16 @@ module ew_append
   logic               end_cls_q;
   logic               end_cls;
   logic               end_fire;
-  logic               beat_out;
+  logic               end_out;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_end_want
     assign end_want[c] = (state_q[c] == ST_END);
   end
 
-  assign beat_out = p3_valid_q && p3_due_q;
-  assign end_cls  = end_lock_q ? end_cls_q : end_want[1];
-  assign end_out  = end_lock_q || (!beat_out && (|end_want));
-  assign end_fire = end_out && wr_ready_i;
+  assign end_cls    = end_lock_q ? end_cls_q : end_want[1];
+  assign end_out    = end_lock_q || (!beat_valid && (|end_want));
+  assign end_fire   = end_out && wr_ready_i;
+  assign beat_ready = wr_ready_i && !end_out;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -817,20 +573,13 @@ module ew_append
       wr_o.cmd       = cur_q[end_cls].slot;
       wr_o.status    = status[end_cls];
       wr_o.detail    = detail[end_cls];
-      wr_o.sat_count = (status[end_cls] == EW_ST_OK) ? sat_count_q[end_cls] : '0;
+      wr_o.sat_count = (status[end_cls] == EW_ST_OK) ? sat_count[end_cls] : '0;
     end else begin
-      wr_o.kind  = EW_WR_DATA;
-      wr_o.cmd   = cur_q[p3_cls_q].slot;
-      wr_o.addr  = {p3_addr_q[EW_ADDR_W-1:6], 6'd0};
-      wr_o.first = 1'b1;
-      wr_o.last  = 1'b1;
-      wr_o.len   = 2'd0;
-      wr_o.strb  = {{32{out_half[1]}}, {32{out_half[0]}}};
-      wr_o.data  = out_data;
+      wr_o = beat_wr;
     end
   end
 
-  assign wr_valid_o = end_out || beat_out;
+  assign wr_valid_o = end_out || beat_valid;
 
   // One ready pulse per cycle, high first
   logic [CLASSES-1:0] ready_grant;
@@ -957,18 +706,20 @@ module ew_append
 
 `ifndef SYNTHESIS
   logic unused_bits;
-  assign unused_bits = ^{queue_count, p3_addr_q[5:0]};
+  assign unused_bits = ^queue_count;
+
+  logic [PORTS-1:0] src_rsp;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_src_rsp
+    assign src_rsp[p] = rd_rsp_valid_i[p] && !rd_rsp_i[p].tag[TAG_BT];
+  end
 
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|queue_push) |-> |(queue_push & queue_ready));
 
-  a_land_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    CREDIT_W'(land_count_q) + CREDIT_W'(src_pushes) <= CREDIT_W'(LAND_DEPTH));
-
   a_credit_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (held_q <= CREDIT_W'(LAND_DEPTH)) && (CREDIT_W'(land_count_q) <= held_q));
+    (held_q <= CREDIT_W'(LAND_DEPTH)) && (CREDIT_W'(u_beat.land_count_q) <= held_q));
 
   a_credit_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) land_pop |-> (held_q != '0));
@@ -1011,7 +762,8 @@ module ew_append
 
     a_src_expected :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (src_hit[0] && (src_beat[0].cls == 1'(c))) || (src_hit[1] && (src_beat[1].cls == 1'(c)))
+      (src_rsp[0] && (rd_rsp_i[0].tag[TAG_CLS] == 1'(c)))
+      || (src_rsp[1] && (rd_rsp_i[1].tag[TAG_CLS] == 1'(c)))
       |-> (left_q[c] != '0));
 
     a_bt_expected :

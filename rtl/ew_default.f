@@ -1,5 +1,6 @@
 rtl/ew_pkg.sv
 rtl/ew_kv_fetch_pkg.sv
+rtl/ew_append_beat.sv
 rtl/ew_append.sv
 rtl/ew_append_quant.sv
 rtl/ew_bt_walker.sv

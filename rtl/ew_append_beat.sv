@@ -1,0 +1,410 @@
+// =============================================================================
+// ew_append_beat.sv
+// Append writer landing FIFO and beat pipeline
+// =============================================================================
+
+module ew_append_beat
+  import ew_pkg::*;
+#(
+    parameter ew_cfg_t CFG        = EW_CFG_DEFAULT,
+    parameter int      LAND_DEPTH = 16,
+    parameter type     rd_rsp_t   = ew_rd_rsp_t,
+    parameter type     wr_req_t   = ew_wr_req_t,
+    parameter type     app_wr_t   = ew_app_wr_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Source responses
+    input logic    [1:0] rd_rsp_valid_i,
+    input rd_rsp_t [1:0] rd_rsp_i,
+
+    // Current command of each class
+    input logic [1:0]                                    setup_i,
+    input logic [1:0]                                    trans_ok_i,
+    input logic [1:0][EW_CMD_W-1:0]                      slot_i,
+    input logic [1:0]                                    fp8_i,
+    input logic [1:0][         1:0]                      dcode_i,
+    input logic [1:0][         3:0]                      tokens_i,
+    input logic [1:0][         1:0]                      skip_i,
+    input logic [1:0][         3:0]                      pos0_i,
+    input logic [1:0][         1:0][31:0]                k_inv_i,
+    input logic [1:0][         1:0][31:0]                v_inv_i,
+    input logic [1:0][         1:0][ 1:0][EW_ADDR_W-1:0] base_i,
+
+    // Credits and progress
+    output logic             land_pop_o,
+    output logic [1:0]       retire_o,
+    output logic [1:0]       src_err_o,
+    output logic [1:0][ 1:0] err_resp_o,
+    output logic [1:0][31:0] sat_count_o,
+
+    // Staging buffer append store
+    output logic    app_wr_valid_o,
+    output app_wr_t app_wr_o,
+
+    // Beat write requests
+    output logic    beat_valid_o,
+    input  logic    beat_ready_i,
+    output wr_req_t beat_o
+);
+
+  localparam int CLASSES = 2;
+  localparam int PORTS = 2;
+  localparam int LANES = EW_DATA_W / 16;  // BF16 elements per source beat
+  localparam int LAND_PTR_W = $clog2(LAND_DEPTH);
+  localparam int LAND_CNT_W = LAND_PTR_W + 1;
+  localparam int CREDIT_W = LAND_CNT_W + 1;
+  localparam int BEAT_W = 7;  // source beat index, 2 x 8 rows x 8 beats
+  localparam int BURST_W = 6;  // source burst index, at most 33 bursts
+  localparam int OFS_W = 13;  // byte offset in a page block
+  localparam int SAT_ADD_W = $clog2(LANES + 1);
+
+  // Tag: [7] block-table line, [6] class, [5:0] source burst
+  localparam int TAG_BT = EW_TAG_W - 1;
+  localparam int TAG_CLS = EW_TAG_W - 2;
+
+  typedef struct packed {
+    logic                 cls;
+    logic [BEAT_W-1:0]    index;
+    logic [1:0]           resp;
+    logic [EW_DATA_W-1:0] data;
+  } land_t;
+
+  // ===========================================================================
+  // Landing FIFO: two beats in, one out per cycle
+  // ===========================================================================
+
+  land_t [LAND_DEPTH-1:0] land_q;
+  logic  [LAND_PTR_W-1:0] land_wr_q;
+  logic  [LAND_PTR_W-1:0] land_rd_q;
+  logic  [LAND_CNT_W-1:0] land_count_q;
+  logic  [     PORTS-1:0] src_hit;
+  land_t [     PORTS-1:0] src_beat;
+  logic  [           1:0] src_pushes;
+  logic                   land_pop;
+  logic                   stall;
+
+  // Beat index: the first burst runs to the 256-byte boundary, the rest are
+  // four beats each
+  for (genvar p = 0; p < PORTS; p++) begin : g_src_hit
+    logic               cls;
+    logic [BURST_W-1:0] burst;
+    logic [        1:0] skip;
+
+    assign cls = rd_rsp_i[p].tag[TAG_CLS];
+    assign burst = rd_rsp_i[p].tag[BURST_W-1:0];
+    assign skip = skip_i[cls];
+
+    assign src_hit[p] = rd_rsp_valid_i[p] && !rd_rsp_i[p].tag[TAG_BT];
+    assign src_beat[p].cls = cls;
+    assign src_beat[p].index = (burst == '0) ? BEAT_W'(rd_rsp_i[p].beat)
+                             : BEAT_W'({burst, 2'b00}) - BEAT_W'(skip) + BEAT_W'(rd_rsp_i[p].beat);
+    assign src_beat[p].resp = rd_rsp_i[p].resp;
+    assign src_beat[p].data = rd_rsp_i[p].data;
+  end
+
+  assign src_pushes = 2'(src_hit[0]) + 2'(src_hit[1]);
+  assign land_pop   = (land_count_q != '0) && !stall;
+  assign land_pop_o = land_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_wr_q    <= '0;
+      land_rd_q    <= '0;
+      land_count_q <= '0;
+    end else begin
+      land_wr_q    <= land_wr_q + LAND_PTR_W'(src_pushes);
+      land_rd_q    <= land_rd_q + LAND_PTR_W'(land_pop);
+      land_count_q <= land_count_q + LAND_CNT_W'(src_pushes) - LAND_CNT_W'(land_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (src_hit[0]) begin
+      land_q[land_wr_q] <= src_beat[0];
+    end
+    if (src_hit[1]) begin
+      land_q[land_wr_q+LAND_PTR_W'(src_hit[0])] <= src_beat[1];
+    end
+  end
+
+  // Lowest failing beat of each class, whose response code the record carries
+  logic [CLASSES-1:0]             src_err_q;
+  logic [CLASSES-1:0][BEAT_W-1:0] err_index_q;
+  logic [CLASSES-1:0][       1:0] err_resp_q;
+  logic [CLASSES-1:0]             err_next;
+  logic [CLASSES-1:0][BEAT_W-1:0] err_index_next;
+  logic [CLASSES-1:0][       1:0] err_resp_next;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      err_next[c]       = src_err_q[c] && !setup_i[c];
+      err_index_next[c] = err_index_q[c];
+      err_resp_next[c]  = err_resp_q[c];
+      for (int p = 0; p < PORTS; p++) begin
+        if (src_hit[p] && (src_beat[p].cls == 1'(c)) && (src_beat[p].resp != EW_RESP_OKAY)
+            && (!err_next[c] || (src_beat[p].index < err_index_next[c]))) begin
+          err_next[c]       = 1'b1;
+          err_index_next[c] = src_beat[p].index;
+          err_resp_next[c]  = src_beat[p].resp;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_err_q   <= '0;
+      err_index_q <= '0;
+      err_resp_q  <= '0;
+    end else begin
+      src_err_q   <= err_next;
+      err_index_q <= err_index_next;
+      err_resp_q  <= err_resp_next;
+    end
+  end
+
+  assign src_err_o  = src_err_q;
+  assign err_resp_o = err_resp_q;
+
+  // ===========================================================================
+  // Beat pipeline: decode, product, FP32 rounding, E4M3 rounding
+  // ===========================================================================
+
+  land_t              head;
+  logic  [       1:0] head_dcode;
+  logic  [       3:0] head_tokens;
+  logic  [BEAT_W-1:0] head_row;
+  logic  [       2:0] head_k;
+  logic               head_side;
+  logic  [       2:0] head_tok;
+  logic  [       4:0] head_pos;
+
+  assign head        = land_q[land_rd_q];
+  assign head_dcode  = dcode_i[head.cls];
+  assign head_tokens = tokens_i[head.cls];
+  assign head_row    = head.index >> (head_dcode + 2'd1);
+  assign head_k      = 3'(head.index & ((BEAT_W'(2) << head_dcode) - BEAT_W'(1)));
+  assign head_side   = (head_row >= BEAT_W'(head_tokens));
+  assign head_tok    = head_side ? 3'(head_row - BEAT_W'(head_tokens)) : 3'(head_row);
+  assign head_pos    = 5'(pos0_i[head.cls]) + 5'(head_tok);
+
+  // Stage 0
+  logic                 p0_valid_q;
+  logic                 p0_cls_q;
+  logic [EW_DATA_W-1:0] p0_data_q;
+  logic [          1:0] p0_resp_q;
+  logic                 p0_side_q;
+  logic [          2:0] p0_tok_q;
+  logic [          2:0] p0_k_q;
+  logic                 p0_pair_q;
+  logic [          3:0] p0_slot_q;
+  logic [         31:0] p0_inv_q;
+
+  // Stage 1
+  logic                 p1_valid_q;
+  logic                 p1_cls_q;
+  logic [EW_DATA_W-1:0] p1_data_q;
+  logic [          1:0] p1_resp_q;
+  logic                 p1_side_q;
+  logic [          2:0] p1_tok_q;
+  logic [          2:0] p1_k_q;
+  logic                 p1_pair_q;
+  logic [    OFS_W-1:0] p1_offset_q;
+
+  // Stage 2
+  logic                 p2_valid_q;
+  logic                 p2_cls_q;
+  logic [EW_DATA_W-1:0] p2_data_q;
+  logic [          1:0] p2_resp_q;
+  logic                 p2_side_q;
+  logic [          2:0] p2_tok_q;
+  logic [          2:0] p2_k_q;
+  logic [EW_ADDR_W-1:0] p2_addr_q;
+
+  // Stage 3
+  logic                 p3_valid_q;
+  logic                 p3_fresh_q;
+  logic                 p3_due_q;
+  logic                 p3_cls_q;
+  logic [EW_DATA_W-1:0] p3_data_q;
+  logic                 p3_side_q;
+  logic [          2:0] p3_tok_q;
+  logic [          2:0] p3_k_q;
+  logic [EW_ADDR_W-1:0] p3_addr_q;
+
+  logic                 advance;
+  logic [  CLASSES-1:0] retire;
+  logic                 p0_fp8;
+  logic [          1:0] p0_dcode;
+  logic                 p3_fp8;
+  logic [    OFS_W-1:0] row_offset;
+  logic [    OFS_W-1:0] byte_offset;
+
+  // An end request that holds the write port stalls the beats behind it
+  assign stall   = beat_valid_o && !beat_ready_i;
+  assign advance = !stall;
+  assign retire  = (p3_valid_q && !stall) ? (CLASSES'(1) << p3_cls_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p3_fresh_q <= 1'b0;
+      p3_due_q   <= 1'b0;
+    end else begin
+      p3_fresh_q <= advance && p2_valid_q;
+      if (advance) begin
+        p0_valid_q <= land_pop;
+        p1_valid_q <= p0_valid_q;
+        p2_valid_q <= p1_valid_q;
+        p3_valid_q <= p2_valid_q;
+        p3_due_q   <= p2_valid_q && trans_ok_i[p2_cls_q] && !src_err_q[p2_cls_q]
+                   && (p2_resp_q == EW_RESP_OKAY);
+      end
+    end
+  end
+
+  // Row offset in the page block, then the byte offset of the beat in the row
+  assign p0_fp8 = fp8_i[p0_cls_q];
+  assign p0_dcode = dcode_i[p0_cls_q];
+  assign row_offset = OFS_W'(p0_slot_q) << (p0_fp8 ? 4'd6 + 4'(p0_dcode) : 4'd7 + 4'(p0_dcode));
+  assign byte_offset = p0_fp8 ? OFS_W'({p0_k_q, 5'd0}) : OFS_W'({p0_k_q, 6'd0});
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      p0_cls_q <= head.cls;
+      p0_data_q <= head.data;
+      p0_resp_q <= head.resp;
+      p0_side_q <= head_side;
+      p0_tok_q <= head_tok;
+      p0_k_q <= head_k;
+      p0_pair_q <= head_pos[4];
+      p0_slot_q <= head_pos[3:0];
+      p0_inv_q    <= head_side ? v_inv_i[head.cls][head_pos[4]] : k_inv_i[head.cls][head_pos[4]];
+
+      p1_cls_q <= p0_cls_q;
+      p1_data_q <= p0_data_q;
+      p1_resp_q <= p0_resp_q;
+      p1_side_q <= p0_side_q;
+      p1_tok_q <= p0_tok_q;
+      p1_k_q <= p0_k_q;
+      p1_pair_q <= p0_pair_q;
+      p1_offset_q <= row_offset | byte_offset;
+
+      p2_cls_q <= p1_cls_q;
+      p2_data_q <= p1_data_q;
+      p2_resp_q <= p1_resp_q;
+      p2_side_q <= p1_side_q;
+      p2_tok_q <= p1_tok_q;
+      p2_k_q <= p1_k_q;
+      p2_addr_q <= base_i[p1_cls_q][p1_side_q][p1_pair_q] + EW_ADDR_W'(p1_offset_q);
+
+      p3_cls_q <= p2_cls_q;
+      p3_data_q <= p2_data_q;
+      p3_side_q <= p2_side_q;
+      p3_tok_q <= p2_tok_q;
+      p3_k_q <= p2_k_q;
+      p3_addr_q <= p2_addr_q;
+    end
+  end
+
+  logic [LANES-1:0][7:0] quant_y;
+  logic [LANES-1:0]      quant_sat;
+
+  if (CFG.fp8_en) begin : g_quant
+    ew_append_quant #(
+        .LANES(LANES)
+    ) u_quant (
+        .clk_i(clk_i),
+        .en_i (advance),
+        .x_i  (p0_data_q),
+        .inv_i(p0_inv_q),
+        .y_o  (quant_y),
+        .sat_o(quant_sat)
+    );
+  end else begin : g_no_quant
+    logic unused_inv;
+    assign unused_inv = ^p0_inv_q;
+    assign quant_y    = '0;
+    assign quant_sat  = '0;
+  end
+
+  // ===========================================================================
+  // Store writes and append write requests
+  // ===========================================================================
+
+  logic [EW_DATA_W-1:0] out_data;
+  logic [          1:0] out_half;
+
+  assign p3_fp8   = fp8_i[p3_cls_q];
+  assign out_data = p3_fp8 ? {quant_y, quant_y} : p3_data_q;
+  assign out_half = p3_fp8 ? (p3_k_q[0] ? 2'b10 : 2'b01) : 2'b11;
+
+  always_comb begin
+    app_wr_o      = '0;
+    app_wr_o.side = p3_side_q;
+    app_wr_o.high = p3_cls_q;
+    app_wr_o.row  = p3_tok_q;
+    app_wr_o.beat = p3_fp8 ? {1'b0, p3_k_q[2:1]} : p3_k_q;
+    app_wr_o.half = out_half;
+    app_wr_o.data = out_data;
+  end
+
+  assign app_wr_valid_o = p3_valid_q && p3_fresh_q;
+
+  // Saturations are summed a cycle after the beat retires
+  logic [CLASSES-1:0][SAT_ADD_W-1:0] sat_add_q;
+  logic [CLASSES-1:0][         31:0] sat_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_add_q   <= '0;
+      sat_count_q <= '0;
+    end else begin
+      for (int c = 0; c < CLASSES; c++) begin
+        sat_add_q[c] <= (retire[c] && p3_fp8) ? SAT_ADD_W'($countones(quant_sat)) : '0;
+        if (setup_i[c]) begin
+          sat_count_q[c] <= '0;
+        end else begin
+          sat_count_q[c] <= sat_count_q[c] + 32'(sat_add_q[c]);
+        end
+      end
+    end
+  end
+
+
+  assign retire_o    = retire;
+  assign sat_count_o = sat_count_q;
+
+  assign beat_valid_o = p3_valid_q && p3_due_q;
+
+  always_comb begin
+    beat_o       = '0;
+    beat_o.kind  = EW_WR_DATA;
+    beat_o.cmd   = slot_i[p3_cls_q];
+    beat_o.addr  = {p3_addr_q[EW_ADDR_W-1:6], 6'd0};
+    beat_o.first = 1'b1;
+    beat_o.last  = 1'b1;
+    beat_o.len   = 2'd0;
+    beat_o.strb  = {{32{out_half[1]}}, {32{out_half[0]}}};
+    beat_o.data  = out_data;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic unused_bits;
+  assign unused_bits = ^p3_addr_q[5:0];
+
+  a_land_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    CREDIT_W'(land_count_q) + CREDIT_W'(src_pushes) <= CREDIT_W'(LAND_DEPTH));
+`endif
+
+endmodule
