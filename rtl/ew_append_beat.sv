@@ -376,7 +376,6 @@ module ew_append_beat
     end
   end
 
-
   assign retire_o    = retire;
   assign sat_count_o = sat_count_q;
 
