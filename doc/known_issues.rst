@@ -182,6 +182,4 @@ failing the suite.
   claim follows the previous owner's done record within a few cycles and the
   slot is reused only after that record's B response, so no test reaches the
   case.
-* The append writer is one unit of about 1,040 lines, past the style's split
-  point of about 600 lines of logic.
 
