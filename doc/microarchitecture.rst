@@ -559,9 +559,10 @@ single-beat read of its block-table line on the append read client. It then
 reads the source in bursts of up to four beats that never cross a 256-byte
 boundary. Bursts are issued only while the landing FIFO (16 beats) has room for
 all their beats, so the client never refuses a response, and the FIFO takes the
-beats of both ports in one cycle. One beat per cycle leaves the FIFO through the
-quantizer (``ew_append_quant``, 32 lanes, FP32 product in one stage and E4M3
-rounding and saturation in the next). The quantized beat is written into the
+beats of both ports in one cycle. The FIFO and the beat pipeline are in
+``ew_append_beat``. One beat per cycle leaves the FIFO through four stages
+(decode and scale select, the 8 x 24-bit products of the 32 lanes, FP32
+rounding, and E4M3 rounding with saturation in ``ew_append_quant``). The quantized beat is written into the
 staging buffer's append store as an ``ew_app_wr_t`` (side, class, row, beat and
 the 32-byte halves written) and, when the translations succeeded, sent to the
 write path as a single-beat burst. When the last beat has left, the writer
