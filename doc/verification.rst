@@ -170,7 +170,9 @@ Rows 25, 27 and 29 left the table when the wide number pipeline removed their
 lines, and rows 31 to 33 were drawn in the same units to replace them
 (``tools/mutants.py draw --kind datapath --units``). Rows 9 (walker) and 22
 (softmax) left it when the preemption changes split their lines, and rows 34
-and 35 were drawn in the same units and kinds. Rows whose lines moved keep
+and 35 were drawn in the same units and kinds. Row 14 (write path) left it
+when the append port split its line, and row 36 was drawn in the same unit and
+kind. Rows whose lines moved keep
 their text and carry the new line number. Of the original 30 rows, 27 were
 killed on the first run. Mutant 11 (the abort pulse
 ANDed over the two ports) survived because no check looked at the abort pulse,
