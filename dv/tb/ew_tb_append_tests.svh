@@ -273,6 +273,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
     stats_t                 stats;
     bit              [31:0] sat;
     setup();
+    env.waive_accuracy("because every source is built past the FP8 range");
     for (int unsigned dcode = 0; dcode <= 2; dcode++) begin
       for (int fp8 = 0; fp8 < 2; fp8++) begin
         c          = acmd(1'(fp8), 2, 3 + dcode, dcode, 30);
@@ -323,6 +324,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
   task t_app_nonfinite();
     bit [15:0] specials[4] = '{16'h7FC0, 16'hFFC1, 16'h7F80, 16'hFF80};
     setup();
+    env.waive_accuracy("because every command appends nonfinite data");
     for (int unsigned dcode = 0; dcode <= 2; dcode++) begin
       for (int fp8 = 0; fp8 < 2; fp8++) begin
         ew_tb_cmd     c = acmd(1'(fp8), 2, 4, dcode, 40 + 9 * dcode);
@@ -437,6 +439,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
   task t_app_write_error();
     ew_tb_cmd c;
     setup();
+    env.waive_accuracy("because every command ends in an error status");
     for (int unsigned dcode = 0; dcode <= 2; dcode++) begin
       for (int fp8 = 0; fp8 < 2; fp8++) begin
         longint unsigned row;

@@ -115,9 +115,11 @@ class ew_tb_cmd;
   endfunction
 
   // Outputs of a successful command go to the float64 check unless the test
-  // expects results that the float64 reference cannot give
+  // expects results that the float64 reference cannot give. The scoreboard
+  // dumps BF16 rows and this class keeps no FP8 scales, so an FP8 command
+  // built here is compared with the model only.
   function bit accuracy_wanted();
-    return status() == 0 && check_accuracy;
+    return status() == 0 && check_accuracy && !fp8;
   endfunction
 
   function string describe();

@@ -34,6 +34,7 @@ class ew_tb_env;
   bit [15:0] next_tag = 16'h100;
   string dump_path;
   bit dumping;
+  string accuracy_waiver;  // why no command of the test suits the float64 check
   // Set by the top and read by the tests through the handle
   // verilator lint_off UNUSEDSIGNAL
   bit [31:0] build_reg;  // BUILD as read after the first reset
@@ -99,6 +100,12 @@ class ew_tb_env;
     sb.dump_fd = $fopen(path, "w");
     if (sb.dump_fd == 0) $fatal(1, "env: cannot open %s", path);
     dumping = 1'b1;
+  endfunction
+
+  // A test whose every command is outside the float64 check states why. The
+  // check still runs if a command was dumped after all.
+  function void waive_accuracy(string reason);
+    accuracy_waiver = reason;
   endfunction
 
   // ===========================================================================
@@ -284,7 +291,14 @@ class ew_tb_env;
     if (mem.uninit_reads != 0) begin
       $display("env: note: %0d read beats of unwritten memory", mem.uninit_reads);
     end
-    accuracy_rc = dumping ? check_accuracy() : 0;
+    accuracy_rc = 0;
+    if (dumping && sb.dumped_cmds == 0 && accuracy_waiver != "") begin
+      $fclose(sb.dump_fd);
+      sb.dump_fd = 0;
+      $display("env: float64 accuracy check not run, %s", accuracy_waiver);
+    end else if (dumping) begin
+      accuracy_rc = check_accuracy();
+    end
     if (sb.mismatches != 0 || accuracy_rc != 0) begin
       $fatal(1, "env: %0d mismatches against the model, accuracy check exit %0d", sb.mismatches,
              accuracy_rc);

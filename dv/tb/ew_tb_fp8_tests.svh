@@ -114,6 +114,7 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
     end
     $display("fp8: %0d of %0d FP8 commands go to the float64 check on dequantized data", checked,
              fp8_cmds.size());
+    env.sb.dumped_cmds += checked;
     if (!fp8_built) begin
       $fatal(1, "test: BUILD reads %h without the FP8 option, so no FP8 command ran", build_bits);
     end

@@ -52,10 +52,12 @@ class ew_tb_scoreboard;
 
   // Accuracy dump
   int dump_fd;
+  int unsigned dumped_cmds;
 
   function new(ew_tb_mem memory);
-    mem     = memory;
-    dump_fd = 0;
+    mem         = memory;
+    dump_fd     = 0;
+    dumped_cmds = 0;
   endfunction
 
   function void set_rings(longint unsigned nbase, int unsigned nentries, longint unsigned hbase,
@@ -397,6 +399,15 @@ class ew_tb_scoreboard;
     for (int unsigned pos = c.first_page * EW_TOKENS; pos < c.len; pos++) begin
       longint unsigned ofs = (longint'(c.ppage[pos/EW_TOKENS]) << c.page_shift) +
                              64'(pos % EW_TOKENS) * 64'(row_bytes);
+
+      // Appended rows are taken from the source, not from what the engine wrote
+      if (c.appended(pos)) begin
+        int unsigned key_row = pos + c.tokens - c.len;
+        int unsigned value_row = key_row + c.tokens;
+        dump_row("k", c.app_addr + 64'(key_row * row_bytes), c.dim, pos);
+        dump_row("v", c.app_addr + 64'(value_row * row_bytes), c.dim, pos);
+        continue;
+      end
       dump_row("k", c.k_base + ofs, c.dim, pos);
       dump_row("v", c.v_base + ofs, c.dim, pos);
     end
@@ -405,6 +416,7 @@ class ew_tb_scoreboard;
       $fwrite(dump_fd, "lse %0d %h\n", r, mem.get32(c.lse_addr + 4 * r));
     end
     $fwrite(dump_fd, "end\n");
+    dumped_cmds++;
   endfunction
 
 endclass
