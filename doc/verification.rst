@@ -393,13 +393,14 @@ commands write. With ``+APPEND_MODEL`` the model runs appends whatever
 for can be checked against the model while the engine refuses appends. Such a
 run fails on its record comparisons.
 
-The float64 check of a successful BF16 command with append reads the appended
-positions from the source rows, not from the cache rows the engine wrote, and
-every other position from the cache. Every command has cache pages of its own,
-and no other command may write them, so the cache rows read after the record
-are the rows the command attended to. An FP8 command built without the FP8
-test class (in ``top_csr_build`` and ``top_csr_stats``) has no scales in the
-testbench and is compared with the model only. In ``top_append_saturate``,
+The float64 check of a successful command with append reads the appended
+positions from the source rows (BF16) or from the model's quantized bytes
+(FP8), not from the cache rows the engine wrote, and every other position from
+the cache. Every command has cache pages of its own, and no other command may
+write them, so the cache rows read after the record are the rows the command
+attended to. An FP8 command built without the FP8 test class (in
+``top_csr_build`` and ``top_csr_stats``) has no scales in the testbench and is
+compared with the model only. In ``top_append_saturate``,
 ``top_append_nonfinite`` and ``top_append_write_error`` no command is within
 the float64 check's domain (sources past the FP8 range, nonfinite sources, or
 an error status), so the check is not run and the test prints one line saying

@@ -300,6 +300,12 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
     return word[8*addr[1:0]+:8];
   endfunction
 
+  function bit [7:0] model_byte(longint unsigned addr);
+    line_t line;
+    tb_model_read_line(addr & ~64'h3F, line);
+    return line[8*addr[5:0]+:8];
+  endfunction
+
   function void put8(ew_tb_mem mem, longint unsigned addr, bit [7:0] x);
     bit [31:0] word = mem.get32(addr & ~64'h3);
     word[8*addr[1:0]+:8] = x;
@@ -341,13 +347,14 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
   // One dequantized row of D BF16 values, as 64-byte lines. Rows under an
   // inexact scale are dumped as NaN, which the check takes only where no row looks.
   function void dump_fp8_row(int fd, ew_tb_mem mem, string kind, longint unsigned addr,
-                             bit [31:0] scale, int unsigned pos);
+                             bit [31:0] scale, int unsigned pos, bit from_model);
     real s = fp32_input(scale);
     $fwrite(fd, "%s %0d", kind, pos);
     for (int unsigned l = 0; l < 2 * dim / 64; l++) begin
       line_t line;
       for (int e = 0; e < 32; e++) begin
-        bit [7:0] x = get8(mem, addr + 64'(32 * l) + 64'(e));
+        longint unsigned at = addr + 64'(32 * l) + 64'(e);
+        bit [7:0] x = from_model ? model_byte(at) : get8(mem, at);
         if (fp8_is_nan(x) || !scale_exact(scale)) line[16*e+:16] = 16'h7FC0;
         else line[16*e+:16] = real_to_bf16(fp8_to_real(x) * s);
       end
@@ -363,9 +370,11 @@ class ew_tb_fp8_cmd extends ew_tb_cmd;
             mask_mode, window_en, window, {tree[7], tree[6], tree[5], tree[4], tree[3], tree[2],
                                            tree[1], tree[0]}, scale_c);
     for (int unsigned r = 0; r < rows; r++) dump_lines(fd, mem, "q", q_addr + r * row_bytes, r);
+
+    // Appended rows are the model's quantized bytes, not what the engine wrote
     for (int unsigned pos = first_page * EW_TOKENS; pos < len; pos++) begin
-      dump_fp8_row(fd, mem, "k", fp8_key_addr(pos), kscale[pos/EW_TOKENS], pos);
-      dump_fp8_row(fd, mem, "v", fp8_value_addr(pos), vscale[pos/EW_TOKENS], pos);
+      dump_fp8_row(fd, mem, "k", fp8_key_addr(pos), kscale[pos/EW_TOKENS], pos, appended(pos));
+      dump_fp8_row(fd, mem, "v", fp8_value_addr(pos), vscale[pos/EW_TOKENS], pos, appended(pos));
     end
     for (int unsigned r = 0; r < rows; r++) dump_lines(fd, mem, "o", o_addr + r * row_bytes, r);
     for (int unsigned r = 0; r < rows; r++) begin
