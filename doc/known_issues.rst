@@ -60,6 +60,9 @@ failing the suite.
   minutes, most of it in the query loader's array multiplexers.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had
   not finished after 17 minutes and was stopped.
+* Mutant 5 is waived as equivalent. Its proof (equiv_mutant_05) is a k-induction
+  on a miter of the scheduler with and without the fault, not an eqy or mcy
+  run, because eqy compares the changed register itself.
 
 10.3 Failing tests
 ------------------

@@ -149,7 +149,7 @@ RTL and were not run again.
 unit                      cells     area um2    reg to reg  in to reg   reg to out  in to out   RTL
 ========================  ========  ==========  ==========  ==========  ==========  ==========  =======
 ``ew_cmd_proc``           62,230    8,810.7     1,739.7     1,011.8     1,344.4     1,126.6     current
-``ew_sched``              14,819    2,192.6     1,722.6     954.6       1,765.4     1,038.4     current
+``ew_sched``              14,819    2,192.6     1,722.6     954.6       1,765.4     1,038.4     earlier
 ``ew_bt_walker``          35,709    4,984.0     1,999.6     1,281.0     1,479.5     747.2       current
 ``ew_kv_fetch``           81,687    10,879.2    1,614.8     919.4       1,319.0     681.5       current
 ``ew_susp_store``         53,918    44,684.0    1,463.1     1,687.0     1,722.7     none        current
@@ -161,7 +161,8 @@ unit                      cells     area um2    reg to reg  in to reg   reg to o
 ``ew_rd_tracker``         22,465    2,917.9     2,346.7     1,536.7     1,626.3     684.5       current
 ``ew_fp8_scale``          20,236    2,512.8     2,246.2     1,226.6     1,589.5     666.5       current
 ``ew_score_convert_syn``  2,331     274.9       2,129.0     2,020.0     1,950.8     none        current
-``ew_kv_stage``           263,301   80,085.8    1,117.9     484.4       1,369.5     none        current
+``ew_kv_stage``           284,437   93,937.8    1,111.1     468.0       1,335.8     none        current
+``ew_append``             170,787   21,625.3    1,430.1     1,070.1     1,505.1     none        current
 ``ew_out_bank``           5,127     582.9       847.3       33.6        not kept    not kept    earlier
 ``ew_softmax_exp2``       28,197    3,141.9     1,631.0     1,106.9     not kept    not kept    earlier
 ``ew_softmax_sum_syn``    18,985    2,163.5     386.4       2,020.0     1,950.7     none        earlier
@@ -172,13 +173,17 @@ unit                      cells     area um2    reg to reg  in to reg   reg to o
 ``ew_cmd_check``          6,012     797.5       2,742.3     1,350.9     1,568.0     541.3       earlier
 ``ew_cmd_cpl``            3,392     475.7       2,550.3     1,741.8     1,675.1     923.5       earlier
 ``ew_rd_mgr``             15,813    2,146.3     2,031.3     1,266.1     1,744.3     1,053.6     earlier
-``ew_write_path``         9,606     1,344.4     2,177.8     1,499.5     1,716.7     1,051.9     earlier
+``ew_write_path``         18,866    2,628.3     2,041.1     1,293.5     1,681.4     999.2       current
 ========================  ========  ==========  ==========  ==========  ==========  ==========  =======
 
 Slacks are in picoseconds, and "none" marks a group without paths. The rows of
 ``ew_softmax_exp2``, ``ew_merge_lane`` and ``ew_score_row`` come from a run
 after the wide number pipeline, which kept only two groups. The other earlier
-rows were measured before the append store fields were added to the package.
+rows were measured before the append store fields were added to the package,
+and the ``ew_sched`` row before the scheduler filled the append fields of its
+page jobs. The ``ew_kv_stage`` row includes the append store (eight macros),
+and the ``ew_append`` row was measured before its landing FIFO and beat
+pipeline moved into ``ew_append_beat``, which changed no logic.
 ``ew_cmd_check`` and ``ew_cmd_cpl`` are also part of ``ew_cmd_proc``, and
 ``ew_rd_mgr`` part of ``ew_kv_fetch``, both of which were timed on the current
 RTL. The page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read

@@ -68,7 +68,7 @@ Python 3.11.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
-| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds, the top-level testbench and the synthesis wrapper | yes |
+| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds, the top-level testbench and the synthesis wrappers | yes |
 | `make test`     | model, unit and top-level tests of `dv/tests/suite.txt`          | yes   |
 | `make elab`     | Yosys elaboration: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
