@@ -60,6 +60,10 @@ failing the suite.
   minutes, most of it in the query loader's array multiplexers.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had
   not finished after 17 minutes and was stopped.
+* The Murphi models of ``make model`` do not include the append writer or the
+  append store. Appended tokens wait for their own bursts and for the store,
+  and the store is held until the command's record, which the unit and
+  top-level tests cover, but no model checks that protocol.
 * Mutant 5 is waived as equivalent. Its proof (equiv_mutant_05) is a k-induction
   on a miter of the scheduler with and without the fault, not an eqy or mcy
   run, because eqy compares the changed register itself.
