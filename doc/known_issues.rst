@@ -76,6 +76,13 @@ failing the suite.
   and 2.7 ULP at row 20, column 35). The token with the largest score has an
   exact FP8 zero value in those columns, so each output comes from tokens whose
   p lies below the 2^-64 flush floor of section 4.4, which float64 keeps.
+* ``top_append_meas_256_t8_bf16`` and ``top_append_meas_256_t8_fp8``: a
+  256-token context at D = 128 with an append of eight tokens at G = 1 takes
+  1,567 cycles in BF16 and 1,502 in FP8, against the 256-token limit of 1,450.
+  The same shape without append takes 1,445 and 1,038 cycles. The source adds
+  65 read beats over the two ports, about 33 cycles of port time, and the rest
+  of the added time was not traced inside the engine (design review rows 40
+  and 41).
 
 10.4 Targets
 ------------
@@ -86,6 +93,9 @@ failing the suite.
   queued waits until the scheduler takes it, because the scheduler holds one
   high command and the fetch engine one first-key buffer (design review row
   30). top_preempt_restore measures 141 cycles for such a command.
+* The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
+  without a one-token append, and missed with an append of eight tokens at
+  G = 1 and D = 128 (section 10.3).
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -99,10 +109,16 @@ failing the suite.
   as unreachable.
 * The limit counters of unit_score_array and unit_query_load count when
   a case is generated, not when it is checked.
-* No test reaches the saturation of a statistics counter. The three stall
-  counters are checked exactly only by unit_cmd_write, and at the top level
-  only against the busy count. The staging-stall counter counts refusals at the
-  fetch engine's input, not at the planner's allocation stage.
+* No test reaches the saturation of a statistics counter or the carry into the
+  HI word of a 64-bit counter. Over the interval of top_stats_range the widest
+  counter (``STAT_RD0_BYTES``) reaches 1,740,736, 21 of its 64 bits, and the
+  32-bit ``STAT_DONE``, ``STAT_SAT`` and ``STAT_HIGH_LAT_MAX`` reach 22, 361
+  and 297. A carry into the HI word of a byte counter needs 2^32 bytes on one
+  port, about 67 million cycles of reads at the full rate, and a 32-bit count
+  needs 2^32 records, saturations or cycles, which no test can run. The three
+  stall counters are checked exactly only by unit_cmd_write, and at the top
+  level only against the busy count. The staging-stall counter counts refusals
+  at the fetch engine's input, not at the planner's allocation stage.
 * An FP8 scale entry is read as its whole 64-byte line, so a read error anywhere
   in the line fails the page, while the model fails only pages whose 8-byte
   entry overlaps the error. The tests inject errors over whole lines only. A
@@ -131,8 +147,12 @@ failing the suite.
   starts only when the resume job reaches the output array, so every
   preemption adds up to about 256 cycles to the suspended command (design
   review row 35). The softmax unit reloads its running sum through the sum
-  pipeline, up to 16 cycles per suspend and 32 per resume. None of this is
-  measured.
+  pipeline, up to 16 cycles per suspend and 32 per resume. These parts are
+  not measured apart. In top_preempt_cost_4k a 4,096-token command (BF16,
+  D = 128, G = 8) cut once at page 127 by a 64-token high command completes
+  668 cycles later than alone, while the high command takes 882 cycles. With
+  partitions of 4 pages, where the merge bank is saved as well, it completes
+  824 cycles later and the high command takes 862 (top_preempt_cost_4k_p4).
 * A value-stream error of the suspended pass reaches finalize after a resume
   only through the restored row state, because the output array's own first
   error is not saved. When a later value error follows, the completion record
@@ -147,6 +167,13 @@ failing the suite.
   high command's first key read waits for the buffer (99 cycles in
   top_preempt_spaced, 141 in top_preempt_restore, with the earlier high command
   not yet complete).
+  Most of that traffic is the high command's own reads. In top_replay_busy
+  port 0 carries R beats for 76 cycles after the first key burst of a
+  16-token high command (G = 8, D = 128) lands and for 542 cycles with 160
+  tokens, and the first output write follows the acceptance by 392 and 1,210
+  cycles on an idle engine, against 343 and 921 for a normal command of the
+  same shape. Cutting a streaming normal command, the high command writes its
+  first output after 414 and 1,247 cycles.
 * Where a token of the held page has landed, the preemption tests cannot tell
   from the ports whether the output array has started that page, so they
   accept a cut at that page or the one before and check the rest against the
@@ -163,8 +190,9 @@ failing the suite.
 * Page bursts that lie wholly within appended rows are still read, and the
   append's source and block-table reads share the ports with page data. The
   256-token target with a one-token append is met by one cycle (1,449 in
-  top_append_meas_256), and with G = 1 and T = 8 the review estimates about
-  1,478 cycles, which no test measures (design review row 40).
+  top_append_meas_256). With G = 1 and T = 8, where the review estimated about
+  1,478 cycles (design review row 40), it is missed with 1,567 cycles in BF16
+  and 1,502 in FP8 (section 10.3).
 * The append writer reads its source only after translating the tail pages,
   with at most four bursts (16 beats) in flight, and a class's store is held
   until its command's record is queued. A large append of a short context

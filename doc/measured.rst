@@ -6,28 +6,47 @@
 
 The targets below were measured by the top-level testbench with a read latency
 of 200 cycles, a write-response latency of 100 cycles and no backpressure, with
-G = 8 and T = 1, in BF16 unless the row says FP8. Each is printed as a ``MEASURE`` line by its test under
-``make test``.
+G = 8 and T = 1, in BF16 unless the row says otherwise. Each is printed as a
+``MEASURE`` line by its test under ``make test``.
 
-=================================================  ========  ========  ============================
-figure                                             limit     measured  test
-=================================================  ========  ========  ============================
-256 tokens, D = 128, acceptance to record AW       1,450     1,445     ``top_meas_256``
-4,096 tokens, D = 128                              18,044    16,813    ``top_meas_4k_d128``
-4,096 tokens, D = 64                               none      8,670     ``top_meas_4k_d64``
-4,096 tokens, D = 256                              none      33,262    ``top_meas_4k_d256``
-256 tokens, D = 128, write-response latency 200    none      1,545     ``top_meas_256_b200``
-4,096 tokens, D = 128, partitions of 4 pages       18,044    16,815    ``top_splitk_meas_4k_p4``
-FP8, 256 tokens, D = 128                           1,450     1,038     ``top_fp8_meas_256``
-FP8, 4,096 tokens, D = 128                         9,197     8,898     ``top_fp8_meas_4k_d128``
-FP8, 4,096 tokens, D = 64                          none      4,872     ``top_fp8_meas_4k_d64``
-FP8, 4,096 tokens, D = 256                         none      17,117    ``top_fp8_meas_4k_d256``
-first high-priority key read, 15 normal queued     96        7         ``top_preempt_lat_*``
-256 tokens, D = 128, one-token append              1,450     1,449     ``top_append_meas_256``
-4,096 tokens, D = 128, one-token append            18,044    16,790    ``top_append_meas_4k_bf16``
-FP8, 4,096 tokens, D = 128, one-token append       9,197     8,902     ``top_append_meas_4k_fp8``
-first high key read, high command with append      96        7         ``top_append_preempt_lat``
-=================================================  ========  ========  ============================
+=======================================================  ========  ========  ===================================
+figure                                                   limit     measured  test
+=======================================================  ========  ========  ===================================
+256 tokens, D = 128, acceptance to record AW             1,450     1,445     ``top_meas_256``
+4,096 tokens, D = 128                                    18,044    16,813    ``top_meas_4k_d128``
+4,096 tokens, D = 64                                     none      8,670     ``top_meas_4k_d64``
+4,096 tokens, D = 256                                    none      33,262    ``top_meas_4k_d256``
+256 tokens, D = 128, write-response latency 200          none      1,545     ``top_meas_256_b200``
+4,096 tokens, D = 128, partitions of 4 pages             18,044    16,815    ``top_splitk_meas_4k_p4``
+FP8, 256 tokens, D = 128                                 1,450     1,038     ``top_fp8_meas_256``
+FP8, 4,096 tokens, D = 128                               9,197     8,898     ``top_fp8_meas_4k_d128``
+FP8, 4,096 tokens, D = 64                                none      4,872     ``top_fp8_meas_4k_d64``
+FP8, 4,096 tokens, D = 256                               none      17,117    ``top_fp8_meas_4k_d256``
+first high-priority key read, 15 normal queued           96        7         ``top_preempt_lat_*``
+256 tokens, D = 128, one-token append                    1,450     1,449     ``top_append_meas_256``
+4,096 tokens, D = 128, one-token append                  18,044    16,790    ``top_append_meas_4k_bf16``
+FP8, 4,096 tokens, D = 128, one-token append             9,197     8,902     ``top_append_meas_4k_fp8``
+first high key read, high command with append            96        7         ``top_append_preempt_lat``
+256 tokens, D = 128, G = 1, T = 8, no append             1,450     1,445     ``top_append_meas_256_t8_bf16``
+256 tokens, D = 128, G = 1, T = 8, with append           1,450     1,567     ``top_append_meas_256_t8_bf16``
+FP8, 256 tokens, D = 128, G = 1, T = 8, no append        1,450     1,038     ``top_append_meas_256_t8_fp8``
+FP8, 256 tokens, D = 128, G = 1, T = 8, with append      1,450     1,502     ``top_append_meas_256_t8_fp8``
+4,096 tokens, D = 128, alone                             none      16,813    ``top_preempt_cost_4k``
+4,096 tokens, D = 128, cut once by a high command        none      17,481    ``top_preempt_cost_4k``
+high command of that cut, 64 tokens, D = 128             none      882       ``top_preempt_cost_4k``
+4,096 tokens, D = 128, partitions of 4 pages, alone      none      16,815    ``top_preempt_cost_4k_p4``
+4,096 tokens, D = 128, partitions of 4 pages, cut once   none      17,639    ``top_preempt_cost_4k_p4``
+high command of that cut, 64 tokens, D = 128             none      862       ``top_preempt_cost_4k_p4``
+first output write, normal command, 16 tokens, idle      none      343       ``top_replay_busy``
+first output write, high command, 16 tokens, idle        none      392       ``top_replay_busy``
+first output write, high command, 16 tokens, cutting     none      414       ``top_replay_busy``
+first output write, normal command, 160 tokens, idle     none      921       ``top_replay_busy``
+first output write, high command, 160 tokens, idle       none      1,210     ``top_replay_busy``
+first output write, high command, 160 tokens, cutting    none      1,247     ``top_replay_busy``
+port 0 busy after the first key lands, 16 tokens         none      76        ``top_replay_busy``
+port 0 busy after the first key lands, 160 tokens        none      542       ``top_replay_busy``
+bits reached by the widest statistics counter (of 64)    none      21        ``top_stats_range``
+=======================================================  ========  ========  ===================================
 
 The 256-token figure with a write-response latency of 200 is for information,
 because no design can meet 1,450 cycles with it. The first key read is
@@ -36,3 +55,34 @@ handshake of its first key burst, with a normal command holding its full share
 of tracker entries, at BF16 and FP8 with D = 64, 128 and 256 and with a
 window starting mid-page. It holds for a high command with no other high
 command running or queued (section 10.4).
+
+The 256-token limit of the specification applies to every shape, so the
+eight-token append at G = 1 is held to it, and both of its rows miss it
+(section 10.3). The same shape without append runs first in each test.
+
+The cost of a preemption is the difference between the completion times of a
+4,096-token command cut once and of the same shape alone. The high command
+(G = 8, 64 tokens, D = 128) is let in when the normal command issues the key
+burst of its page 128, so the cut falls at page 127, in the 32nd partition when
+partitions of 4 pages are used and the merge bank is saved with the row state.
+The cut command finishes 668 cycles later than alone, and 824 cycles later
+with partitions. No limit applies, and the save, the restore and the reload of
+the running sum cannot be told apart from the high command's own time at the
+ports.
+
+The first-key replay into staging is not seen at the ports, so
+``top_replay_busy`` measures from the acceptance to the AW of the command's
+first output or LSE write. A high command is measured on an idle engine and
+while it cuts a normal command that holds its share of tracker entries on both
+ports, and a normal command of the same shape on an idle engine gives the
+reference. The last two rows count the cycles of continuous R beats on read
+port 0 after the last beat of the high command's first key burst, in the
+cutting case. The first-key buffer is replayed only in a cycle without an R
+beat on port 0, so it is held at least that long. Most of those beats belong
+to the high command's own reads.
+
+``top_stats_range`` checks every statistics counter against the ports over one
+interval (a command cut once, every completion status of both classes, a
+saturating FP8 append and a long FP8 command) and prints the value each one
+reaches. The widest is ``STAT_RD0_BYTES`` at 1,740,736 (21 bits). No HI word
+and no saturation is reached (section 10.5).

@@ -108,25 +108,39 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
   // ===========================================================================
 
   // G = 1 and T = 8 put one pass of eight rows over the context, with the
-  // largest source read a D = 128 append can have
+  // largest source read a D = 128 append can have. The same shape without
+  // append runs first and is held to the same limit.
   task t_append_t8(string label, bit fp8);
-    ew_tb_cmd        c;
-    longint unsigned cycles;
-    longint unsigned beats  [2];
+    ew_tb_cmd        c        [2];
+    longint unsigned cycles   [2];
+    longint unsigned beats    [2] [2];
+    string           labels   [2];
+    int unsigned     over = 0;
     env.set_latency(200, 100);
     setup(0, 1'b0);
-    foreach (beats[p]) beats[p] = env.rd[p].beats;
-    c = acmd(fp8, 1, 8, 1, 256);
-    run_app(c);
+    labels = '{$sformatf("%s_no_append", label), label};
+    foreach (c[i]) begin
+      foreach (beats[i][p]) beats[i][p] = env.rd[p].beats;
+      c[i]        = acmd(fp8, 1, 8, 1, 256);
+      c[i].append = (i == 1);
+      run_app(c[i]);
+      foreach (beats[i][p]) beats[i][p] = env.rd[p].beats - beats[i][p];
+      cycles[i] = c[i].record_aw_cycle - c[i].accept_cycle;
+    end
     if (!append_built) finish_app();
-    foreach (beats[p]) beats[p] = env.rd[p].beats - beats[p];
-    cycles = c.record_aw_cycle - c.accept_cycle;
-    $display("test: %s read %0d beats on port 0 and %0d on port 1", c.describe(), beats[0],
-             beats[1]);
-    $display("MEASURE %s %0d %0d", label, cycles, LIMIT_256);
+    foreach (c[i]) begin
+      $display("test: %s, append %0d, read %0d beats on port 0 and %0d on port 1", c[i].describe(),
+               c[i].append, beats[i][0], beats[i][1]);
+      $display("MEASURE %s %0d %0d", labels[i], cycles[i], LIMIT_256);
+    end
     finish_app();
-    if (cycles > LIMIT_256)
-      $fatal(1, "test: %s took %0d cycles, limit %0d", label, cycles, LIMIT_256);
+    foreach (c[i]) begin
+      if (cycles[i] > LIMIT_256) begin
+        $display("ERROR test: %s took %0d cycles, limit %0d", labels[i], cycles[i], LIMIT_256);
+        over++;
+      end
+    end
+    if (over != 0) $fatal(1, "test: %0d of 2 commands over the 256-token limit", over);
   endtask
 
   // ===========================================================================

@@ -101,12 +101,27 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | 4,096-token context with a one-token append, D = 128 | 18,044 | 16,790 | `make test` (`top_append_meas_4k_bf16`) |
 | FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,902 | `make test` (`top_append_meas_4k_fp8`) |
 | first key read of a high command with append, D = 256, 15 normal commands queued | 96 | 7 | `make test` (`top_append_preempt_lat`) |
+| 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,445 | `make test` (`top_append_meas_256_t8_bf16`) |
+| 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,567, missed | `make test` (`top_append_meas_256_t8_bf16`) |
+| FP8, 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,038 | `make test` (`top_append_meas_256_t8_fp8`) |
+| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,502, missed | `make test` (`top_append_meas_256_t8_fp8`) |
+| 4,096-token context, D = 128, alone and cut once by a 64-token high command | none | 16,813 and 17,481 | `make test` (`top_preempt_cost_4k`) |
+| the same in partitions of 4 pages, alone and cut once | none | 16,815 and 17,639 | `make test` (`top_preempt_cost_4k_p4`) |
+| the 64-token high command of each cut | none | 882 and 862 | `make test` (`top_preempt_cost_4k`, `top_preempt_cost_4k_p4`) |
+| first output write of a 16-token normal command, idle | none | 343 | `make test` (`top_replay_busy`) |
+| first output write of a 16-token high command, idle and cutting a streaming command | none | 392 and 414 | `make test` (`top_replay_busy`) |
+| first output write of a 160-token normal command, idle | none | 921 | `make test` (`top_replay_busy`) |
+| first output write of a 160-token high command, idle and cutting a streaming command | none | 1,210 and 1,247 | `make test` (`top_replay_busy`) |
+| R beats on read port 0 after a high command's first key burst lands, 16 and 160 tokens | none | 76 and 542 | `make test` (`top_replay_busy`) |
+| bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
 | cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, every unit timed passes; the softmax sum and the score conversion pass inside their timing wrappers; the query loader, merge and finalize and softmax units are not timed whole | `make synth` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
-design and is reported for information. Synthesis covers units one at a time
-(the flat design does not fit one run), some of its rows come from earlier
+design and is reported for information. The 256-token target is missed with an
+eight-token append at G = 1, which is listed in `doc/known_issues.rst`. The
+preemption, replay and statistics figures have no limit.
+Synthesis covers units one at a time (the flat design does not fit one run), some of its rows come from earlier
 RTL, three large units are not timed whole, and layout has not been run. Line and branch coverage
 (`make coverage`, 96.9% before the current number formats and statistics) was
 not measured again.
