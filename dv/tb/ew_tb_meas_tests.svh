@@ -368,6 +368,7 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
     env.set_latency(200, 100);
     setup(10, 1'b1, 4, 4, 3);
     snapshot(1'b1, zero);
+    show("before the interval", zero);
     start = tally();
 
     // Long command cut once
