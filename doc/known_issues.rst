@@ -141,7 +141,8 @@ failing the suite.
   first-key burst has an entry of its own on each port.
 * The first-key replay waits for a cycle without an R beat on read port 0. It
   cannot starve, since a full staging ring stops new reads, but its delay is
-  not bounded by a test.
+  not bounded by a test. The ports show it only through the first output
+  write, which top_replay_busy measures (see the first-key buffer below).
 * The suspend save and the restore each move their images one after the other
   at 128 bytes per cycle (up to 256 cycles with a merge bank), and the restore
   starts only when the resume job reaches the output array, so every
@@ -149,10 +150,11 @@ failing the suite.
   review row 35). The softmax unit reloads its running sum through the sum
   pipeline, up to 16 cycles per suspend and 32 per resume. These parts are
   not measured apart. In top_preempt_cost_4k a 4,096-token command (BF16,
-  D = 128, G = 8) cut once at page 127 by a 64-token high command completes
-  668 cycles later than alone, while the high command takes 882 cycles. With
-  partitions of 4 pages, where the merge bank is saved as well, it completes
-  824 cycles later and the high command takes 862 (top_preempt_cost_4k_p4).
+  D = 128, G = 8) cut once by a 64-token high command, and resumed at page
+  127, completes 668 cycles later than alone, while the high command takes 882
+  cycles. With partitions of 4 pages, where the merge bank is saved as well,
+  it completes 824 cycles later and the high command takes 862
+  (top_preempt_cost_4k_p4).
 * A value-stream error of the suspended pass reaches finalize after a resume
   only through the restored row state, because the output array's own first
   error is not saved. When a later value error follows, the completion record

@@ -63,8 +63,9 @@ eight-token append at G = 1 is held to it, and both of its rows miss it
 The cost of a preemption is the difference between the completion times of a
 4,096-token command cut once and of the same shape alone. The high command
 (G = 8, 64 tokens, D = 128) is let in when the normal command issues the key
-burst of its page 128, so the cut falls at page 127, in the 32nd partition when
-partitions of 4 pages are used and the merge bank is saved with the row state.
+burst of its page 128, and the cut command resumes at page 127. With
+partitions of 4 pages that page lies in the 32nd partition, so the merge bank
+is saved with the row state.
 The cut command finishes 668 cycles later than alone, and 824 cycles later
 with partitions. No limit applies, and the save, the restore and the reload of
 the running sum cannot be told apart from the high command's own time at the
@@ -72,14 +73,14 @@ ports.
 
 The first-key replay into staging is not seen at the ports, so
 ``top_replay_busy`` measures from the acceptance to the AW of the command's
-first output or LSE write. A high command is measured on an idle engine and
-while it cuts a normal command that holds its share of tracker entries on both
-ports, and a normal command of the same shape on an idle engine gives the
-reference. The last two rows count the cycles of continuous R beats on read
-port 0 after the last beat of the high command's first key burst, in the
-cutting case. The first-key buffer is replayed only in a cycle without an R
-beat on port 0, so it is held at least that long. Most of those beats belong
-to the high command's own reads.
+first output or LSE write. A high command (G = 8, D = 128) is measured on an
+idle engine and while it cuts a normal command that holds its share of tracker
+entries on both ports, and a normal command of the same shape on an idle
+engine gives the reference. The two rows of port 0 count the cycles of
+continuous R beats on read port 0 after the last beat of the high command's
+first key burst, in the cutting case. The first-key buffer is replayed only in
+a cycle without an R beat on port 0, so it is held at least that long. Most of
+those beats belong to the high command's own reads.
 
 ``top_stats_range`` checks every statistics counter against the ports over one
 interval (a command cut once, every completion status of both classes, a
