@@ -74,6 +74,10 @@ module ew_write_path
   localparam int unsigned OUT_W = $clog2(B_DEPTH + 1);
   localparam int unsigned REC_W = 256;
 
+  // An append data beat carries its place in row order in detail, keys before
+  // values, then token, then source beat
+  localparam int unsigned APP_POS_W = 7;
+
   localparam logic [2:0] SIZE_64B = 3'd6;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
@@ -89,8 +93,10 @@ module ew_write_path
   } w_entry_t;
 
   typedef struct packed {
-    logic                rec;
-    logic [EW_CMD_W-1:0] cmd;
+    logic                 rec;
+    logic                 app;
+    logic [APP_POS_W-1:0] pos;
+    logic [EW_CMD_W-1:0]  cmd;
   } b_entry_t;
 
   // ===========================================================================
@@ -118,7 +124,7 @@ module ew_write_path
 
   logic      app_valid;
   logic      app_ready;
-  // An append request carries no flags
+  // An append request carries no flags, and only the low detail bits
   /* verilator lint_off UNUSEDSIGNAL */
   wr_req_t   app;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -196,6 +202,8 @@ module ew_write_path
       w_in.strb  = rec_i.addr[5] ? {32'hFFFF_FFFF, 32'd0} : {32'd0, 32'hFFFF_FFFF};
       w_in.last  = 1'b1;
       b_in.rec   = 1'b1;
+      b_in.app   = 1'b0;
+      b_in.pos   = '0;
       b_in.cmd   = '0;
     end else if (app_data_take) begin
       aw_in.addr = app.addr;
@@ -204,6 +212,8 @@ module ew_write_path
       w_in.strb  = app.strb;
       w_in.last  = app.last;
       b_in.rec   = 1'b0;
+      b_in.app   = 1'b1;
+      b_in.pos   = app.detail[APP_POS_W-1:0];
       b_in.cmd   = app.cmd;
     end else begin
       aw_in.addr = wr_i.addr;
@@ -212,6 +222,8 @@ module ew_write_path
       w_in.strb  = wr_i.strb;
       w_in.last  = wr_i.last;
       b_in.rec   = 1'b0;
+      b_in.app   = 1'b0;
+      b_in.pos   = '0;
       b_in.cmd   = wr_i.cmd;
     end
   end
@@ -313,28 +325,33 @@ module ew_write_path
   // Per-command tracking
   // ===========================================================================
 
-  logic       [   SLOTS-1:0][OUT_W-1:0] out_q;
-  logic       [   SLOTS-1:0]            err_q;
-  logic       [   SLOTS-1:0][      1:0] err_resp_q;
-  logic       [   SLOTS-1:0]            end_q;
-  ew_status_e [   SLOTS-1:0]            end_status_q;
-  logic       [   SLOTS-1:0][     31:0] end_detail_q;
-  logic       [   SLOTS-1:0][      7:0] end_flags_q;
-  logic       [   SLOTS-1:0]            app_pend_q;
-  logic       [   SLOTS-1:0]            app_seen_q;
-  ew_status_e [   SLOTS-1:0]            app_status_q;
-  logic       [   SLOTS-1:0][     31:0] app_detail_q;
-  logic       [   SLOTS-1:0][     31:0] app_sat_q;
-  logic       [   SLOTS-1:0]            app_sat_any_q;
+  logic       [   SLOTS-1:0][    OUT_W-1:0] out_q;
+  logic       [   SLOTS-1:0]                out_err_q;
+  logic       [   SLOTS-1:0][          1:0] out_err_resp_q;
+  logic       [   SLOTS-1:0]                app_err_q;
+  logic       [   SLOTS-1:0][          1:0] app_err_resp_q;
+  logic       [   SLOTS-1:0][APP_POS_W-1:0] app_err_pos_q;
+  logic       [   SLOTS-1:0]                end_q;
+  ew_status_e [   SLOTS-1:0]                end_status_q;
+  logic       [   SLOTS-1:0][         31:0] end_detail_q;
+  logic       [   SLOTS-1:0][          7:0] end_flags_q;
+  logic       [   SLOTS-1:0]                app_pend_q;
+  logic       [   SLOTS-1:0]                app_seen_q;
+  ew_status_e [   SLOTS-1:0]                app_status_q;
+  logic       [   SLOTS-1:0][         31:0] app_detail_q;
+  logic       [   SLOTS-1:0][         31:0] app_sat_q;
+  logic       [   SLOTS-1:0]                app_sat_any_q;
 
-  logic       [   SLOTS-1:0]            became_ready;
-  logic                                 finish;
-  logic       [EW_CMD_W-1:0]            finish_slot;
-  logic                                 done_valid_q;
-  done_t                                done_q;
+  logic       [   SLOTS-1:0]                became_ready;
+  logic                                     finish;
+  logic       [EW_CMD_W-1:0]                finish_slot;
+  logic                                     done_valid_q;
+  done_t                                    done_q;
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic             burst_start;
     logic             burst_done;
+    logic             out_fail;
+    logic             app_fail;
     logic             end_here;
     logic             app_start;
     logic             app_end;
@@ -346,6 +363,8 @@ module ew_write_path
     assign burst_start = (data_take && wr_i.first && (wr_i.cmd == EW_CMD_W'(s)))
                          || (app_data_take && app.first && (app.cmd == EW_CMD_W'(s)));
     assign burst_done = b_take && !b_out.rec && (b_out.cmd == EW_CMD_W'(s));
+    assign out_fail = burst_done && !b_out.app && bresp_i[1];
+    assign app_fail = burst_done && b_out.app && bresp_i[1];
     assign end_here = end_take && (wr_i.cmd == EW_CMD_W'(s));
     assign app_start = app_start_valid_i && (app_start_cmd_i == EW_CMD_W'(s));
     assign app_end = app_end_take && (app.cmd == EW_CMD_W'(s));
@@ -360,22 +379,35 @@ module ew_write_path
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        out_q[s]      <= '0;
-        err_q[s]      <= 1'b0;
-        err_resp_q[s] <= EW_RESP_OKAY;
-        end_q[s]      <= 1'b0;
-        app_pend_q[s] <= 1'b0;
-        app_seen_q[s] <= 1'b0;
+        out_q[s]          <= '0;
+        out_err_q[s]      <= 1'b0;
+        out_err_resp_q[s] <= EW_RESP_OKAY;
+        app_err_q[s]      <= 1'b0;
+        app_err_resp_q[s] <= EW_RESP_OKAY;
+        app_err_pos_q[s]  <= '0;
+        end_q[s]          <= 1'b0;
+        app_pend_q[s]     <= 1'b0;
+        app_seen_q[s]     <= 1'b0;
       end else begin
         out_q[s]      <= out_next;
         app_pend_q[s] <= app_pend_next;
 
-        // The first failing response of the command is kept
+        // Output and LSE failures keep the first in issue order. Append
+        // failures keep the earliest row, because the append writer sends
+        // its beats in the order the source reads return.
         if (finish && (finish_slot == EW_CMD_W'(s))) begin
-          err_q[s] <= 1'b0;
-        end else if (burst_done && bresp_i[1] && !err_q[s]) begin
-          err_q[s]      <= 1'b1;
-          err_resp_q[s] <= bresp_i;
+          out_err_q[s] <= 1'b0;
+        end else if (out_fail && !out_err_q[s]) begin
+          out_err_q[s]      <= 1'b1;
+          out_err_resp_q[s] <= bresp_i;
+        end
+
+        if (finish && (finish_slot == EW_CMD_W'(s))) begin
+          app_err_q[s] <= 1'b0;
+        end else if (app_fail && (!app_err_q[s] || (b_out.pos < app_err_pos_q[s]))) begin
+          app_err_q[s]      <= 1'b1;
+          app_err_resp_q[s] <= bresp_i;
+          app_err_pos_q[s]  <= b_out.pos;
         end
 
         if (finish && (finish_slot == EW_CMD_W'(s))) begin
@@ -462,7 +494,8 @@ module ew_write_path
   end
 
   // A failed append wins and reports no flags. Otherwise a read-side error
-  // from the END wins over a write error.
+  // from the END wins over a write error, and a failed append write over a
+  // failed output or LSE write.
   done_t done_next;
 
   always_comb begin
@@ -481,9 +514,12 @@ module ew_write_path
       if (end_status_q[finish_slot] != EW_ST_OK) begin
         done_next.status = end_status_q[finish_slot];
         done_next.detail = end_detail_q[finish_slot];
-      end else if (err_q[finish_slot]) begin
+      end else if (app_err_q[finish_slot]) begin
         done_next.status = EW_ST_WRERR;
-        done_next.detail = 32'(err_resp_q[finish_slot]);
+        done_next.detail = 32'(app_err_resp_q[finish_slot]);
+      end else if (out_err_q[finish_slot]) begin
+        done_next.status = EW_ST_WRERR;
+        done_next.detail = 32'(out_err_resp_q[finish_slot]);
       end else begin
         done_next.status = EW_ST_OK;
       end

@@ -302,6 +302,9 @@ module tb_cmd_write;
   int cov_app_after_end = 0;
   int cov_app_with_end = 0;
   int cov_app_half = 0;
+  int cov_late_app_err = 0;
+  int cov_late_out_err = 0;
+  int cov_row_err = 0;
   bit cov_stat_sat = 0;
 
   function automatic void fail(input string msg);
@@ -368,7 +371,6 @@ module tb_cmd_write;
     ew_status_e      end_status;
     bit [31:0]       end_detail;
     bit [7:0]        end_flags;
-    bit [1:0]        exp_wr_err;     // first failing write response, from the plan
     bit [15:0]       part_exp;
     bit              taken;
     bit              seen;
@@ -384,10 +386,14 @@ module tb_cmd_write;
     bit [31:0]       app_sat;
     int              app_order;      // 0 free, 1 APP_END first, 2 END first, 3 together
     longint          app_due;        // first cycle the stream may send
+    int              app_delay;      // start delay after the handshake, -1 random
+    bit              app_reverse;    // beats sent in reverse row order
     int              app_next;       // next request of the stream
     bit              app_sent;
     longint          app_end_cycle;  // APP_END taken inside the write path
     bit [1:0]        b_err;          // first failing B response of the command
+    bit [1:0]        b_out_err;      // first failing output or LSE B
+    bit [1:0]        b_app_err;      // first failing append B
   } tb_cmd_t;
 
   tb_cmd_t cmds                 [int];
@@ -497,8 +503,6 @@ module tb_cmd_write;
                                   input bit [31:0] end_detail, input bit [7:0] end_flags);
     tb_cmd_t c;
     int tag = 32'(w[0][15:0]);
-    longint unsigned o;
-    longint unsigned lse_a;
     c.img = w;
     c.high = high;
     c.exp_detail = tb_rules(w);
@@ -514,7 +518,6 @@ module tb_cmd_write;
     c.end_cycle = -1;
     c.last_b_cycle = -1;
     c.open_bursts = 0;
-    c.exp_wr_err = EW_RESP_OKAY;
     c.slot = -1;
     c.app = 0;
     c.app_fp8 = 0;
@@ -524,20 +527,14 @@ module tb_cmd_write;
     c.app_sat = 0;
     c.app_order = 0;
     c.app_due = 0;
+    c.app_delay = -1;
+    c.app_reverse = 0;
     c.app_next = 0;
     c.app_sent = 0;
     c.app_end_cycle = -1;
     c.b_err = EW_RESP_OKAY;
-    o = {w[19], w[18]};
-    lse_a = {w[21], w[20]};
-    for (int i = 0; i < bursts; i++) begin
-      int len = (tag + i) % 4;
-      bit [1:0] r = range_resp(wr_errors, o + 256 * i, 64 * longint'(len) + 64);
-      if (c.exp_wr_err == EW_RESP_OKAY) c.exp_wr_err = r;
-    end
-    if (lse && c.exp_wr_err == EW_RESP_OKAY) begin
-      c.exp_wr_err = range_resp(wr_errors, lse_a, 64);
-    end
+    c.b_out_err = EW_RESP_OKAY;
+    c.b_app_err = EW_RESP_OKAY;
     if (!c.exp_valid) begin
       int st;
       bit [31:0] md = model_detail(w, st);
@@ -550,17 +547,15 @@ module tb_cmd_write;
     return tag;
   endfunction
 
-  // Record words by the precedence of the write path: a failed append, then
-  // the END status, then a failed write. With an append stream the first
-  // failing response is the first in B order, which depends on how the two
-  // streams interleaved, so it is taken from the port.
+  // Record words by the status precedence of the interface: a failed append,
+  // then the END status, then a failed write
   function automatic bit [31:0] exp_word(input int tag, input int i);
     tb_cmd_t c = cmds[tag];
     bit [7:0] st;
     bit [31:0] det;
     bit [7:0] fl;
     bit [31:0] sat = 0;
-    bit [1:0] wr_err = c.app ? c.b_err : c.exp_wr_err;
+    bit [1:0] wr_err = rule_wr_err(tag);
     if (!c.exp_valid) begin
       st  = 8'(EW_ST_INVALID);
       det = c.exp_detail;
@@ -620,7 +615,7 @@ module tb_cmd_write;
         r.data[32*j+:32] = r.strb[4*j] ? {16'(tag), 8'(k), 8'h80 | 8'(j)} : 32'hBAD0_0000 | 32'(j);
       end
       r.status = EW_ST_PAGEFAULT;
-      r.detail = 32'hDEAD_0000 | 32'(k);
+      r.detail = 32'hDEAD_0F80 | 32'(k);
       r.flags = 8'hFF;
       r.sat_count = 32'h5A5A_0000 | 32'(k);
     end else begin
@@ -631,6 +626,45 @@ module tb_cmd_write;
       r.flags = 8'hA5;
     end
     return r;
+  endfunction
+
+  // Beat k in row order is sent as request n of the stream
+  function automatic int app_beat_at(input int tag, input int n);
+    if (!cmds[tag].app_reverse || n >= cmds[tag].app_beats) return n;
+    return cmds[tag].app_beats - 1 - n;
+  endfunction
+
+  // Detail of a write error by the interface rule: the first failing append
+  // write in row order, else the first failing output or LSE write in issue
+  // order
+  function automatic bit [1:0] rule_app_err(input int tag);
+    bit [1:0] r;
+    if (!cmds[tag].app) return EW_RESP_OKAY;
+    for (int k = 0; k < cmds[tag].app_beats; k++) begin
+      ew_wr_req_t q = app_request(tag, k);
+      r = range_resp(wr_errors, 64'(q.addr), 64);
+      if (r != EW_RESP_OKAY) return r;
+    end
+    return EW_RESP_OKAY;
+  endfunction
+
+  function automatic bit [1:0] rule_out_err(input int tag);
+    tb_cmd_t c = cmds[tag];
+    longint unsigned o = {c.img[19], c.img[18]};
+    longint unsigned lse_a = {c.img[21], c.img[20]};
+    bit [1:0] r;
+    for (int i = 0; i < c.bursts; i++) begin
+      int len = (tag + i) % 4;
+      r = range_resp(wr_errors, o + 256 * i, 64 * longint'(len) + 64);
+      if (r != EW_RESP_OKAY) return r;
+    end
+    if (c.lse) return range_resp(wr_errors, lse_a, 64);
+    return EW_RESP_OKAY;
+  endfunction
+
+  function automatic bit [1:0] rule_wr_err(input int tag);
+    bit [1:0] r = rule_app_err(tag);
+    return (r != EW_RESP_OKAY) ? r : rule_out_err(tag);
   endfunction
 
   // Failing response codes the plan puts on a command's writes, SLVERR in
@@ -673,6 +707,7 @@ module tb_cmd_write;
     cmds[tag].app_detail = detail;
     cmds[tag].app_sat = sat;
     cmds[tag].app_order = order;
+    cmds[tag].app_reverse = 0;
   endfunction
 
   // A random append: mostly OK, some page faults and read errors, FP8 or
@@ -695,6 +730,7 @@ module tb_cmd_write;
     end
     if (!fp8 && st == EW_ST_OK) sat = 0;
     plan_append(tag, beats, fp8, st, det, sat, $urandom % 4);
+    cmds[tag].app_reverse = chance(25);
   endfunction
 
   // ===========================================================================
@@ -902,12 +938,19 @@ module tb_cmd_write;
         b_t bq = b_queue.pop_front();
         if (burst_owner.exists(bq.addr)) begin
           int tag = burst_owner[bq.addr];
+          bit is_app = bq.addr >= APP_BASE && bq.addr < APP_BASE + 64'h1_0000_0000;
           cmds[tag].open_bursts--;
           cmds[tag].last_b_cycle = cycle;
           if (bq.resp[1] && cmds[tag].b_err == EW_RESP_OKAY) cmds[tag].b_err = bq.resp;
-          if (bq.resp[1] && bq.addr >= APP_BASE && bq.addr < APP_BASE + 64'h1_0000_0000) begin
-            cov_app_b_err++;
+          if (bq.resp[1] && is_app && cmds[tag].b_app_err == EW_RESP_OKAY) begin
+            cmds[tag].b_app_err = bq.resp;
+            if (cmds[tag].b_out_err[1] && cmds[tag].b_out_err != bq.resp) cov_late_app_err++;
           end
+          if (bq.resp[1] && !is_app && cmds[tag].b_out_err == EW_RESP_OKAY) begin
+            cmds[tag].b_out_err = bq.resp;
+            if (cmds[tag].b_app_err[1] && cmds[tag].b_app_err != bq.resp) cov_late_out_err++;
+          end
+          if (bq.resp[1] && is_app) cov_app_b_err++;
         end
       end
     end
@@ -1040,6 +1083,7 @@ module tb_cmd_write;
         cmds[tag].open_bursts++;
       end
       cmds[tag].app_due = cycle + longint'($urandom % (app_delay_max + 1));
+      if (c.app_delay >= 0) cmds[tag].app_due = cycle + longint'(c.app_delay);
       app_active.push_back(tag);
     end
   endfunction
@@ -1151,7 +1195,7 @@ module tb_cmd_write;
         foreach (app_active[i]) if (app_eligible(app_active[i])) pick.push_back(app_active[i]);
         if (pick.size() > 0) begin
           app_cur   = pick[$urandom%pick.size()];
-          app_req   = app_request(app_cur, cmds[app_cur].app_next);
+          app_req   = app_request(app_cur, app_beat_at(app_cur, cmds[app_cur].app_next));
           app_valid = 1'b1;
         end
       end
@@ -1484,17 +1528,19 @@ module tb_cmd_write;
   bit [11:0] ring_reg[2] = '{EW_CSR_NRING_BASE_LO, EW_CSR_HRING_BASE_LO};
   longint unsigned ring_base[2] = '{NRING_BASE, HRING_BASE};
 
-  task automatic setup_rings(input int nsize, input int hsize, input int csize);
+  // With low_bits set, every base is written with ones below its alignment
+  task automatic setup_rings(input int nsize, input int hsize, input int csize,
+                             input bit low_bits = 0);
     csr_write(EW_CSR_CTRL, 0);
     for (int r = 0; r < 2; r++) begin
-      csr_write(ring_reg[r], ring_base[r][31:0]);
+      csr_write(ring_reg[r], ring_base[r][31:0] | (low_bits ? 32'h7F : 32'h0));
       csr_write(ring_reg[r] + 4, ring_base[r][63:32]);
       csr_write(ring_reg[r] + 8, (r == 0) ? nsize : hsize);
       ring_tail[r] = 0;
     end
     ring_size[0] = nsize;
     ring_size[1] = hsize;
-    csr_write(EW_CSR_CRING_BASE_LO, CRING_BASE[31:0]);
+    csr_write(EW_CSR_CRING_BASE_LO, CRING_BASE[31:0] | (low_bits ? 32'h1F : 32'h0));
     csr_write(EW_CSR_CRING_BASE_HI, CRING_BASE[63:32]);
     csr_write(EW_CSR_CRING_SIZE, csize);
     cring_size = csize;
@@ -1597,6 +1643,7 @@ module tb_cmd_write;
                  ));
           end
           if (cmds[tag].app) check_b_err(tag);
+          if (cmds[tag].b_app_err[1] && cmds[tag].b_app_err != rule_app_err(tag)) cov_row_err++;
           if (fin < last_finish) fail($sformatf("record of tag %0d out of finishing order", tag));
           last_finish = fin;
         end
@@ -1895,6 +1942,29 @@ module tb_cmd_write;
     csr_write(EW_CSR_STARVE_LIMIT, 10000);
     csr_write(EW_CSR_PART_DEFAULT, 64);
     csr_write(EW_CSR_STARVE_PAGES, 16);
+  endtask
+
+  // Base bits below the alignment read 0 and are ignored on write, so rings
+  // set up with them fetch descriptors and write records at the aligned bases
+  task automatic test_base_align();
+    bit [11:0] lo [3] = '{EW_CSR_NRING_BASE_LO, EW_CSR_HRING_BASE_LO, EW_CSR_CRING_BASE_LO};
+    bit [31:0] low[3] = '{32'h7F, 32'h7F, 32'h1F};
+    $display("[%0d] ring base alignment bits", cycle);
+    csr_write(EW_CSR_CTRL, 0);
+    for (int i = 0; i < 3; i++) begin
+      csr_write(lo[i], 32'h0);
+      csr_write(lo[i], low[i]);
+      csr_expect(lo[i], 0, "bits below the alignment");
+      csr_write(lo[i], 32'hFFFF_FFFF, 4'b0001);
+      csr_expect(lo[i], 32'hFF & ~low[i], "byte 0 above the alignment");
+      csr_write(lo[i], 32'h1234_5600 | low[i], 4'b0011);
+      csr_expect(lo[i], 32'h5600 & ~low[i], "bytes 1 and 0");
+      csr_write(lo[i], 32'h0);
+    end
+    setup_rings(3, 2, 4, 1);
+    csr_expect(EW_CSR_NRING_BASE_LO, NRING_BASE[31:0], "normal base with low bits");
+    csr_expect(EW_CSR_HRING_BASE_LO, HRING_BASE[31:0], "high base with low bits");
+    csr_expect(EW_CSR_CRING_BASE_LO, CRING_BASE[31:0], "completion base with low bits");
   endtask
 
   // One descriptor per rule, then several rules at once, mixed with valid ones
@@ -2231,6 +2301,7 @@ module tb_cmd_write;
     bit [31:0] w[32];
     bit [31:0] d;
     longint unsigned a;
+    longint unsigned o;
     int old_percent = app_percent;
     int old_bp = bp_percent;
     $display("[%0d] append streams, %0d commands, back-pressure %0d%%", cycle, count, bp);
@@ -2239,6 +2310,7 @@ module tb_cmd_write;
     app_percent = 70;
     for (int i = 0; i < count; i++) begin
       tag = new_cmd(chance(30), $urandom % 4);
+      if (chance(30)) random_wr_errors(tag);
       tags.push_back(tag);
       submit(tag);
     end
@@ -2273,6 +2345,65 @@ module tb_cmd_write;
     plan_append(tag, 10, 0, EW_ST_OK, 0, 0, 2);
     wr_errors.push_back('{a + 64, a + 128, EW_RESP_SLVERR});
     wr_errors.push_back('{a + 384, a + 448, EW_RESP_DECERR});
+    tags.push_back(tag);
+
+    // Write error detail across the streams. An append failure that returns
+    // after an output failure still names the append.
+    tag = new_cmd(0, 3);
+    a   = app_addr(tag);
+    o   = out_addr(tag);
+    plan_append(tag, 8, 0, EW_ST_OK, 0, 0, 2);
+    cmds[tag].app_delay = 400;
+    wr_errors.push_back('{o, o + 64, EW_RESP_DECERR});
+    wr_errors.push_back('{a + 448, a + 512, EW_RESP_SLVERR});
+    tags.push_back(tag);
+
+    // An output failure after an append failure does not replace it
+    tag = new_cmd(1, 3);
+    a   = app_addr(tag);
+    o   = out_addr(tag);
+    plan_append(tag, 2, 1, EW_ST_OK, 0, 9, 1);
+    cmds[tag].app_delay = 0;
+    wr_errors.push_back('{a, a + 64, EW_RESP_SLVERR});
+    wr_errors.push_back('{o + 64'h2000, o + 64'h2040, EW_RESP_DECERR});
+    tags.push_back(tag);
+
+    // Append failures go by row, not by issue order, and still win over an
+    // output failure
+    tag = new_cmd(0, 1);
+    a   = app_addr(tag);
+    o   = out_addr(tag);
+    plan_append(tag, 8, 0, EW_ST_OK, 0, 0, 0);
+    cmds[tag].app_reverse = 1;
+    wr_errors.push_back('{a + 64, a + 128, EW_RESP_DECERR});
+    wr_errors.push_back('{a + 384, a + 448, EW_RESP_SLVERR});
+    wr_errors.push_back('{o, o + 64, EW_RESP_SLVERR});
+    tags.push_back(tag);
+    tag = new_cmd(1, 0);
+    a   = app_addr(tag);
+    plan_append(tag, 12, 1, EW_ST_OK, 0, 4, 3);
+    cmds[tag].app_reverse = 1;
+    wr_errors.push_back('{a + 64, a + 128, EW_RESP_SLVERR});
+    wr_errors.push_back('{a + 320, a + 384, EW_RESP_DECERR});
+    tags.push_back(tag);
+
+    // With a clean append the output failures keep their issue order
+    tag = new_cmd(0, 3);
+    o   = out_addr(tag);
+    plan_append(tag, 6, 0, EW_ST_OK, 0, 0, 0);
+    cmds[tag].app_delay = 0;
+    wr_errors.push_back('{o + 256, o + 320, EW_RESP_SLVERR});
+    wr_errors.push_back('{o + 512, o + 576, EW_RESP_DECERR});
+    wr_errors.push_back('{o + 64'h2000, o + 64'h2040, EW_RESP_DECERR});
+    tags.push_back(tag);
+
+    // The END's read-side error still wins over a failed append write
+    tag = next_tag++;
+    base_desc(tag, w);
+    void'(plan_cmd(w, 0, 1, 1'b1, EW_ST_PAGEFAULT, 32'd21, 8'h00));
+    a = app_addr(tag);
+    plan_append(tag, 4, 0, EW_ST_OK, 0, 0, 1);
+    wr_errors.push_back('{a + 64, a + 128, EW_RESP_DECERR});
     tags.push_back(tag);
 
     // A failed append wins over the END's error and over write errors, with
@@ -2317,6 +2448,26 @@ module tb_cmd_write;
     bp_percent  = old_bp;
   endtask
 
+  // Failing output, LSE and append writes of one command, with either code
+  function automatic bit [1:0] random_code();
+    return chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+  endfunction
+
+  function automatic void random_wr_errors(input int tag);
+    tb_cmd_t c = cmds[tag];
+    longint unsigned o = out_addr(tag);
+    for (int i = 0; i < c.bursts; i++) begin
+      if (chance(30)) wr_errors.push_back('{o + 256 * i, o + 256 * i + 256, random_code()});
+    end
+    if (c.lse && chance(30)) wr_errors.push_back('{o + 64'h2000, o + 64'h2040, random_code()});
+    for (int k = 0; k < c.app_beats; k++) begin
+      if (chance(20)) begin
+        ew_wr_req_t q = app_request(tag, k);
+        wr_errors.push_back('{64'(q.addr), 64'(q.addr) + 64, random_code()});
+      end
+    end
+  endfunction
+
   // Every append case must have happened by the end of the run
   function automatic void check_append_coverage();
     $display(
@@ -2331,6 +2482,12 @@ module tb_cmd_write;
     end
     if (cov_app_bp == 0) fail("the append port was never back-pressured");
     if (cov_app_half == 0 || cov_app_b_err == 0) fail("half beats or append B errors not covered");
+    $display(
+        "MEASURE append B error after output error %0d, output after append %0d, row order %0d",
+        cov_late_app_err, cov_late_out_err, cov_row_err);
+    if (cov_late_app_err == 0 || cov_late_out_err == 0 || cov_row_err == 0) begin
+      fail("write error detail orders not covered");
+    end
     if (!cov_stat_sat) fail("no saturation count reached the statistics");
   endfunction
 
@@ -2611,8 +2768,7 @@ module tb_cmd_write;
 
     test_reset_values("reset");
     test_csr_access();
-
-    setup_rings(3, 2, 4);
+    test_base_align();
     consume_en = 1;
     tb_part_default = 64;
     test_rules();
