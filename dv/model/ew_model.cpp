@@ -412,13 +412,17 @@ class Run {
     rows_ = int(d.groups * d.tokens);
     first_ = d.first_page;
     last_ = (d.len - 1) / kPageTokens;
+    // A PART_DEFAULT of 0 leaves each pass as one partition
     part_ = d.part_pages ? d.part_pages : state().part_default;
   }
 
   void execute();
+  // Detail of a write error: the append's first failing row in source order,
+  // else the first failing output or LSE write in issue order
   bool write_error(uint32_t *resp) const {
-    if (write_failed_) *resp = uint32_t(write_resp_);
-    return write_failed_;
+    int first = app_write_resp_ ? app_write_resp_ : out_write_resp_;
+    if (first) *resp = uint32_t(first);
+    return first != 0;
   }
 
   int      status = kStOk;
@@ -428,8 +432,7 @@ class Run {
 
  private:
   bool read_ok(uint64_t addr, uint64_t bytes);
-  void write(uint64_t addr, const uint8_t *data, uint64_t bytes);
-  void write_beat(uint64_t addr, const uint8_t *data, uint64_t bytes);
+  void write(uint64_t addr, const uint8_t *data, uint64_t bytes, bool append);
   bool translate(uint32_t lpage, uint32_t *ppage);
   bool do_append();
   bool do_pass(int pass);
@@ -453,43 +456,35 @@ class Run {
   uint32_t first_;
   uint32_t last_;
   uint32_t part_;
-  bool     write_failed_ = false;
-  int      write_resp_ = 0;
+  int      app_write_resp_ = 0;
+  int      out_write_resp_ = 0;
   std::vector<AppendRow> patches_;
 };
 
+// The bus answers whole 64-byte beats, so a read fails when any beat holding
+// part of it meets an error range. An FP8 scale entry fails with its line.
 bool Run::read_ok(uint64_t addr, uint64_t bytes) {
-  int resp = range_resp(state().read_errors, addr, bytes);
+  uint64_t lo = addr & ~uint64_t(63);
+  uint64_t hi = (addr + bytes + 63) & ~uint64_t(63);
+  int resp = range_resp(state().read_errors, lo, hi - lo);
   if (!resp) return true;
   status = kStReadErr;
   detail = uint32_t(resp);
   return false;
 }
 
-// A write answered with an error leaves memory unchanged. A part of a beat is
-// answered as its whole 64-byte beat.
-void Run::write_beat(uint64_t addr, const uint8_t *data, uint64_t bytes) {
-  int resp = range_resp(state().write_errors, addr & ~uint64_t(63), 64);
-  if (resp) {
-    if (!write_failed_) {
-      write_failed_ = true;
-      write_resp_ = resp;
-    }
+// A write answered with an error leaves memory unchanged. The response covers
+// every 64-byte beat of the burst, strobed or not.
+void Run::write(uint64_t addr, const uint8_t *data, uint64_t bytes, bool append) {
+  uint64_t lo = addr & ~uint64_t(63);
+  uint64_t hi = (addr + bytes + 63) & ~uint64_t(63);
+  int resp = range_resp(state().write_errors, lo, hi - lo);
+  if (!resp) {
+    mem_write(addr, data, bytes);
     return;
   }
-  mem_write(addr, data, bytes);
-}
-
-void Run::write(uint64_t addr, const uint8_t *data, uint64_t bytes) {
-  int resp = range_resp(state().write_errors, addr, bytes);
-  if (resp) {
-    if (!write_failed_) {
-      write_failed_ = true;
-      write_resp_ = resp;
-    }
-    return;
-  }
-  mem_write(addr, data, bytes);
+  int &first = append ? app_write_resp_ : out_write_resp_;
+  if (!first) first = resp;
 }
 
 bool Run::translate(uint32_t lpage, uint32_t *ppage) {
@@ -577,7 +572,7 @@ bool Run::do_append() {
       // just that beat's bytes unchanged
       uint64_t piece = d_.fp8 ? 32 : 64;
       for (uint64_t o = 0; o < row_dst; o += piece) {
-        write_beat(row.addr + o, &row.bytes[o], piece);
+        write(row.addr + o, &row.bytes[o], piece, true);
       }
       patches_.push_back(row);
     }
@@ -1034,11 +1029,11 @@ bool Run::do_pass(int pass) {
       uint64_t a = addr + done;
       uint64_t n = 256 - (a & 0xFF);
       if (n > row_bytes - done) n = row_bytes - done;
-      write(a, &bytes[done], n);
+      write(a, &bytes[done], n, false);
       done += n;
     }
   }
-  write(d_.lse_addr + 4 * uint64_t(row0), lse_bytes.data(), lse_bytes.size());
+  write(d_.lse_addr + 4 * uint64_t(row0), lse_bytes.data(), lse_bytes.size(), false);
   return true;
 }
 

@@ -1405,6 +1405,14 @@ void test_split() {
   ew_model_set_part_default(3);
   run(sc);
   check(all_outputs(sc) == by_desc, "CSR default partition equals the descriptor's");
+
+  // A CSR default of 0 leaves each pass unsplit
+  sc.part = 0;
+  ew_model_set_part_default(1000);
+  run(sc);
+  std::vector<uint16_t> unsplit = all_outputs(sc);
+  ew_model_set_part_default(0);
+  check(run(sc) == 0 && all_outputs(sc) == unsplit, "CSR default of 0 is one partition per pass");
   ew_model_set_part_default(64);
 }
 
@@ -1654,6 +1662,23 @@ void test_errors() {
   ew_model_read_error(entry + 4, entry + 8, 3);
   check(run(f8) == 3 && ew_model_record(1) == 3, "scale entry read error first");
 
+  // A scale entry is read as its 64-byte line. Physical pages 7 to 25 are
+  // fetched, so entry 8 shares a line with pages 10 and 13 and entry 32 with none.
+  ew_model_reset();
+  f8.install();
+  ew_model_read_error(kScaleBase + 8 * 8, kScaleBase + 8 * 9, 2);
+  check(run(f8) == 3 && ew_model_record(1) == 2, "error on a neighbour entry of the line");
+  check(outputs_untouched(f8, 0), "scale line read error writes nothing");
+  ew_model_reset();
+  f8.install();
+  ew_model_read_error(kScaleBase + 8 * 32, kScaleBase + 8 * 33, 2);
+  ew_model_read_error(kScaleBase + 8 * 26 + 4, kScaleBase + 8 * 26 + 6, 3);
+  check(run(f8) == 3 && ew_model_record(1) == 3, "the line of page 25 fails, line 4 is not read");
+  ew_model_reset();
+  f8.install();
+  ew_model_read_error(kScaleBase + 8 * 32, kScaleBase + 8 * 40, 2);
+  check(run(f8) == 0, "a line holding no fetched entry is not read");
+
   // Append source read error writes nothing
   ew_model_reset();
   Scene ap;
@@ -1691,6 +1716,48 @@ void test_errors() {
     }
   }
   compare(ap, "attention after an append write error");
+
+  // Write error detail: an append row failure names the code, whatever the
+  // output writes gave; the first failing append row in source order decides
+  uint64_t o_row1 = kOAddr + 1 * 128;
+  ew_model_reset();
+  setup(ap, 119);
+  ew_model_write_error(o_row1, o_row1 + 64, 3);
+  ew_model_write_error(ap.k_row_addr(29), ap.k_row_addr(29) + 64, 2);
+  check(run(ap) == 4 && ew_model_record(1) == 2, "append SLVERR over output DECERR");
+  ew_model_reset();
+  setup(ap, 119);
+  ew_model_write_error(o_row1, o_row1 + 64, 2);
+  ew_model_write_error(ap.v_row_addr(28), ap.v_row_addr(28) + 64, 3);
+  check(run(ap) == 4 && ew_model_record(1) == 3, "append DECERR over output SLVERR");
+  ew_model_reset();
+  setup(ap, 119);
+  ew_model_write_error(ap.v_row_addr(29), ap.v_row_addr(29) + 64, 3);
+  ew_model_write_error(ap.k_row_addr(29), ap.k_row_addr(29) + 64, 2);
+  check(run(ap) == 4 && ew_model_record(1) == 2, "key row before value row");
+
+  // Without an append, the first failing output or LSE write in issue order
+  Scene wo;
+  wo.len = 40;
+  wo.groups = 8;
+  wo.tokens = 2;
+  setup(wo, 121);
+  ew_model_write_error(kOAddr + 5 * 128, kOAddr + 6 * 128, 2);
+  ew_model_write_error(kOAddr + 2 * 128, kOAddr + 3 * 128, 3);
+  check(run(wo) == 4 && ew_model_record(1) == 3, "output row 2 before row 5");
+  ew_model_reset();
+  wo.install();
+  ew_model_write_error(kOAddr + 9 * 128, kOAddr + 10 * 128, 3);
+  ew_model_write_error(kLseAddr, kLseAddr + 4, 2);
+  check(run(wo) == 4 && ew_model_record(1) == 2, "pass 0 LSE before pass 1 rows");
+
+  // The LSE beat is answered as a whole, so pass 0's lanes stay unwritten when
+  // the error lies in pass 1's lanes
+  ew_model_reset();
+  wo.install();
+  ew_model_write_error(kLseAddr + 60, kLseAddr + 64, 2);
+  check(run(wo) == 4 && ew_model_record(1) == 2, "LSE lane error");
+  check(wo.lse_bits(0) == 0xDEADDEADu && wo.out_bits(0, 0) != kSentinel, "LSE beat as a whole");
 }
 
 }  // namespace
