@@ -50,9 +50,9 @@ OKAY.
 -------------
 
 The registers are listed below. Addresses are byte offsets on the CSR port. RW
-registers read back what was written, RO registers ignore writes, WO registers
-read 0, and W1C bits are cleared by writing 1. The last column gives the
-outcome of a write while ``STATUS.busy`` is set.
+registers read back what was written to their fields, RO registers ignore
+writes, WO registers read 0, and W1C bits are cleared by writing 1. The last
+column gives the outcome of a write while ``STATUS.busy`` is set.
 
 ======  =================  ====  ==========  ============================================================  ==============================
 offset  name               type  reset       description                                                   write while busy
@@ -63,17 +63,17 @@ offset  name               type  reset       description                        
 0x010   ``CTRL``           RW    0           [0] enable: descriptors are fetched only while set            takes effect
 0x014   ``STATUS``         RO    0           [0] busy, [1] normal ring halted, [2] high ring halted        ignored
 0x018   ``RESUME``         WO    0           writing 1 to bit 1 or bit 2 restarts that halted ring         takes effect
-0x020   ``NRING_BASE_LO``  RW    0           normal ring base [31:7], 128-byte aligned                     ignored
+0x020   ``NRING_BASE_LO``  RW    0           normal ring base [31:7], [6:0] read 0 and ignore writes       ignored
 0x024   ``NRING_BASE_HI``  RW    0           normal ring base [47:32]                                      ignored
 0x028   ``NRING_SIZE``     RW    1           log2 of the ring's entries, 1 to 16                           ignored
 0x02C   ``NRING_HEAD``     RO    0           index of the next descriptor the engine fetches               ignored
 0x030   ``NRING_TAIL``     RW    0           index after the last descriptor software wrote                takes effect
-0x040   ``HRING_BASE_LO``  RW    0           high ring base [31:7], 128-byte aligned                       ignored
+0x040   ``HRING_BASE_LO``  RW    0           high ring base [31:7], [6:0] read 0 and ignore writes         ignored
 0x044   ``HRING_BASE_HI``  RW    0           high ring base [47:32]                                        ignored
 0x048   ``HRING_SIZE``     RW    1           log2 of the ring's entries, 1 to 16                           ignored
 0x04C   ``HRING_HEAD``     RO    0           index of the next descriptor the engine fetches               ignored
 0x050   ``HRING_TAIL``     RW    0           index after the last descriptor software wrote                takes effect
-0x060   ``CRING_BASE_LO``  RW    0           completion ring base [31:5], 32-byte aligned                  ignored
+0x060   ``CRING_BASE_LO``  RW    0           completion ring base [31:5], [4:0] read 0 and ignore writes   ignored
 0x064   ``CRING_BASE_HI``  RW    0           completion ring base [47:32]                                  ignored
 0x068   ``CRING_SIZE``     RW    1           log2 of the ring's records, 1 to 16                           ignored
 0x06C   ``CRING_HEAD``     RW    0           index of the next record software reads                       takes effect
@@ -104,7 +104,9 @@ is ignored, head and tail included.
 ``STATUS.busy`` is set while any descriptor is between its fetch request and
 its completion record. ``ERR_CODE[3:0]`` is 1 for a normal ring read error, 2
 for a high ring read error and 3 for a record write error. ``PART_DEFAULT`` is
-sampled when a descriptor is accepted. ``STARVE_LIMIT`` is 32 bits wide, and
+sampled when a descriptor is accepted. A ``PART_DEFAULT`` of 0 is taken as one
+partition per pass, so a descriptor with ``part_pages`` 0 is then not split.
+``STARVE_LIMIT`` is 32 bits wide, and
 ``STARVE_PAGES`` and ``PART_DEFAULT`` are 16 bits wide. The two starvation
 limits are sampled by the scheduler when a suspended task's timer is compared
 and when its guaranteed pages are counted (section 2.3), and a ``STARVE_PAGES``
@@ -318,6 +320,19 @@ code  name             cause                                        effect
 3     read error       SLVERR or DECERR on a read of the command    detail is the response code, the pass stops
 4     write error      SLVERR or DECERR on a write of the command   detail is the response code, writes go on
 ====  ===============  ===========================================  ========================================
+
+The detail of a write error is the response code of the first failing append
+write when any append write of the command failed. Append writes are ordered as
+their source, key rows before value rows and the beats of a row by address,
+whatever order they are issued in. When no append write failed, the detail is
+the code of the first failing output or LSE write in issue order, which is each
+pass's output rows in row order followed by the pass's LSE beat.
+
+Read responses apply to whole 64-byte beats. A query pass, a key or value
+block, a block-table entry or a source row fails when a beat that holds any of
+its bytes returns SLVERR or DECERR. A scale entry is read with its whole 64-byte
+line, so an error response on that line fails every page whose scale entry lies
+in it, including entries that the faulty bytes do not touch.
 
 When a pass stops, its in-flight reads land and are dropped, nothing more of the
 command is written, and rows of passes already finished stay in memory. A

@@ -103,23 +103,16 @@ failing the suite.
   counters are checked exactly only by unit_cmd_write, and at the top level
   only against the busy count. The staging-stall counter counts refusals at the
   fetch engine's input, not at the planner's allocation stage.
-* An FP8 scale entry is read as its whole 64-byte line, so a read error anywhere
-  in the line fails the page, while the model fails only pages whose 8-byte
-  entry overlaps the error. The tests inject errors over whole lines only. A
-  scale read error completes the command with a read error but does not stop
+* A scale read error completes the command with a read error but does not stop
   its later reads, as a key or value read error does.
 * The float64 check of FP8 commands applies to power-of-two, zero and flushed
   scales only. Commands with other FP32 scales, NaN on a visible token,
   nonfinite scales or saturated scores are compared with the model alone,
   because the accuracy script reads the cache as BF16 with one scale per
   position.
-* What the low bits of the ring base registers read is not specified, and the
-  tests check only the fields above the alignment.
 * The rule that the first partition to see a token is copied into the bank
   rather than added to an empty one changes a result only when an accumulator
   is at 2^45 or more, and no test forces that.
-* What a ``PART_DEFAULT`` of 0 means is not specified. The model and the RTL
-  both treat it as one partition per pass, and no test writes it.
 * High-class client reads (query and scale) are counted in the normal share of
   tracker entries, because a client request carries no class. Only the
   first-key burst has an entry of its own on each port.
@@ -179,10 +172,10 @@ failing the suite.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, so a high command's rows can wait behind a
   normal command's (design review row 48).
-* When output or LSE writes and append writes of one command fail with
-  different response codes, the record names the first failing B response,
-  while the model names the append's first failing row. The tests use one code
-  per command.
+* ``top_rule_wrerr_order`` fails. When two append rows of one command fail
+  with different response codes and the later row in source order is written
+  first, because its source beat returned earlier, the record names the code of
+  the first failing B response instead of the first failing row (section 3.5).
 * The staging buffer keeps an append store's owner as a command slot. A later
   command in the same slot could read the previous owner's rows if its tail
   token reached staging before the writer's next claim of that class. The

@@ -52,7 +52,7 @@ test                     what it checks
 =======================  ================================================================================
 ``model_unit``           model kernels against float64, exact rationals and hand values, the generated
                          tables against the model's own, every descriptor rule, masks, NaN rules, split-K,
-                         append and error statuses (319 checks)
+                         append and error statuses (331 checks)
 ``model_accuracy``       model against float64 on zero-mean inputs, BF16 and FP8, D = 64, 128 and 256,
                          L = 256 and 4,096: at least 99.9% within 1 ULP and none beyond 4, misses printed
 ``unit_score_array``     scores bit for bit against ``ew_k_score``: D = 64 to 256, q' at exponents 1 and
@@ -113,6 +113,14 @@ test                     what it checks
                          past saturation, every token masked but one, a column that nearly cancels
 ``top_preempt_*``        preemption, suspend points, starvation and the first key read bound (section 8.7)
 ``top_append_*``         appends with BF16 and FP8 caches, their errors, saturation and targets (section 8.8)
+``top_rule_*``           write error details when append rows and outputs fail with different codes
+                         (``_wrerr_mix``), a failing key row written after a failing value row because
+                         its source beat returns late (``_wrerr_order``), output and LSE writes failing
+                         with two codes (``_wrerr_outputs``), ring base low bits written as ones and
+                         rings used after such writes (``_ring_base``), a ``PART_DEFAULT`` of 0 with
+                         ``part_pages`` 0 (``_part_zero``), an error on one unused FP8 scale entry in a
+                         line with and without fetched entries (``_scale_line``), and an error on the
+                         beat after a pass's last query row (``_query_tail``)
 =======================  ================================================================================
 
 8.3 Cases for parts not built

@@ -10,6 +10,7 @@ module tb_top;
 
   `include "ew_tb_preempt_tests.svh"
   `include "ew_tb_append_tests.svh"
+  `include "ew_tb_rule_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -133,12 +134,12 @@ module tb_top;
   // ===========================================================================
 
   initial begin
-    ew_tb_env                 env;
-    ew_tb_append_tests        tests;
-    string                    name;
-    int unsigned              seed;
-    int unsigned              latency;
-    bit                [31:0] build;
+    ew_tb_env               env;
+    ew_tb_rule_tests        tests;
+    string                  name;
+    int unsigned            seed;
+    int unsigned            latency;
+    bit              [31:0] build;
 
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=name given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
