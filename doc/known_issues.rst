@@ -105,6 +105,13 @@ failing the suite.
   fetch engine's input, not at the planner's allocation stage.
 * A scale read error completes the command with a read error but does not stop
   its later reads, as a key or value read error does.
+* The testbench memory answers every beat of a read burst with the error of any
+  range that the burst touches, so no top-level test returns an error on one
+  beat of a burst while its other beats succeed. The engine's query, key, value
+  and source bursts hold bytes of one structure each (``top_rule_query_tail``
+  shows a pass's last query burst ending at its last row), so the outcome of
+  the per-beat rule of section 3.5 is the same, except which appended rows of a
+  failed source read are written, which is free.
 * The float64 check of FP8 commands applies to power-of-two, zero and flushed
   scales only. Commands with other FP32 scales, NaN on a visible token,
   nonfinite scales or saturated scores are compared with the model alone,
