@@ -322,11 +322,12 @@ code  name             cause                                        effect
 ====  ===============  ===========================================  ========================================
 
 The detail of a write error is the response code of the first failing append
-write when any append write of the command failed. Append writes are ordered as
-their source, key rows before value rows and the beats of a row by address,
-whatever order they are issued in. When no append write failed, the detail is
-the code of the first failing output or LSE write in issue order, which is each
-pass's output rows in row order followed by the pass's LSE beat.
+write when any append write of the command failed. For this rule the append
+writes are taken in source order (every key row, then every value row, and the
+beats of a row by address), whatever order the engine issues them in. When no
+append write failed, the detail is the code of the first failing output or LSE
+write in issue order, which is each pass's output rows in row order followed by
+the pass's LSE beat.
 
 Read responses apply to whole 64-byte beats. A query pass, a key or value
 block, a block-table entry or a source row fails when a beat that holds any of
