@@ -99,7 +99,8 @@ uint32_t ew_model_mem_read32(uint64_t addr);
 void     ew_model_mem_write_block(uint64_t addr, const void *data, uint64_t bytes);
 void     ew_model_mem_read_block(uint64_t addr, void *data, uint64_t bytes);
 
-// Reads (or writes) of any byte in [lo, hi) answer with resp (2 SLVERR, 3 DECERR)
+// A read (or write burst) answers with resp (2 SLVERR, 3 DECERR) when one of its
+// 64-byte beats holds a byte in [lo, hi)
 void ew_model_read_error(uint64_t lo, uint64_t hi, int resp);
 void ew_model_write_error(uint64_t lo, uint64_t hi, int resp);
 
