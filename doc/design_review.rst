@@ -413,9 +413,12 @@ here that is listed in section 10 does not yet pass.
        depends on arrival order.
      - low
      - The writer reports the code of the lowest failing source beat, as the
-       model does. For write errors the first failing B is reported, which
-       section 10 lists.
-     - ``unit_append``
+       model does. A write error names the first failing append row in row
+       order, and only without one the first failing output or LSE write in
+       issue order (section 3.5). Each append beat carries its row position to
+       the write path for this.
+     - ``unit_append``, ``unit_cmd_write``, ``top_rule_wrerr_order``,
+       ``top_rule_wrerr_mix``
    * - 47
      - The appended rows' key exponents were never cleared, so a later command
        could keep an earlier command's larger exponent.
