@@ -375,9 +375,14 @@ here that is listed in section 10 does not yet pass.
        1,870 cycles after acceptance, well after a short context's tail page
        lands.
      - medium
-     - None. The store wait is listed in section 10 with the figures of the
-       review.
-     - ``top_append_back2back`` prints the cycles of two append commands
+     - The source is read in parallel with the translation, so the
+       block-table read no longer adds to the store wait. The landing FIFO
+       still holds 16 beats, so 64 source beats take four read round trips,
+       or five when the source does not start on a 256-byte boundary. The
+       remaining wait is listed in section 10.
+     - ``top_append_back2back`` prints the cycles of two append commands,
+       ``top_append_meas_256_t8_fp8`` times an FP8 append of 65 source beats,
+       ``unit_append`` lands source beats during the translation
    * - 42
      - A failing source beat returned before the beats of other rows let the
        plan write the failing beat and later rows into the cache.

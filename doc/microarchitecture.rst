@@ -555,11 +555,15 @@ has been taken by the command processor. At the start the writer pulses
 
 The writer translates the page of position L - T and, when different, the page
 of position L - 1, each from the descriptor's inline pages or with one
-single-beat read of its block-table line on the append read client. It then
-reads the source in bursts of up to four beats that never cross a 256-byte
-boundary. Bursts are issued only while the landing FIFO (16 beats) has room for
+single-beat read of its block-table line on the append read client. The source
+is read in parallel with the translation, in bursts of up to four beats that
+never cross a 256-byte boundary, and a block-table read of the same class goes
+first. Bursts are issued only while the landing FIFO (16 beats) has room for
 all their beats, so the client never refuses a response, and the FIFO takes the
-beats of both ports in one cycle. The FIFO and the beat pipeline are in
+beats of both ports in one cycle. A beat leaves the FIFO only once its class's
+translation is over, because its write address needs the page base. Until then
+it also holds back the other class's beats behind it, for up to two
+block-table reads. The FIFO and the beat pipeline are in
 ``ew_append_beat``. One beat per cycle leaves the FIFO through four stages
 (decode and scale select, the 8 x 24-bit products of the 32 lanes, FP32
 rounding, and E4M3 rounding with saturation in ``ew_append_quant``). The quantized beat is written into the

@@ -360,6 +360,21 @@ module ew_append
 
   assign req_free = !req_valid_q || rd_req_ready_i;
 
+  // The source is read from the end of the setup on, in parallel with the
+  // translation, because the beats need the page base only in their second
+  // stage. Landed beats of a class leave the FIFO once its translation is
+  // over.
+  logic [CLASSES-1:0] src_phase;
+  logic [CLASSES-1:0] xlate_over;
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_phase
+    assign src_phase[c] = (state_q[c] == ST_XLATE) || (state_q[c] == ST_XWAIT)
+                       || (state_q[c] == ST_SHIFT) || (state_q[c] == ST_BASE)
+                       || (state_q[c] == ST_READ);
+    assign xlate_over[c] = (state_q[c] == ST_READ) || (state_q[c] == ST_DRAIN)
+                        || (state_q[c] == ST_SUM) || (state_q[c] == ST_END);
+  end
+
   for (genvar c = 0; c < CLASSES; c++) begin : g_issue
     logic [        2:0] room;
     logic [COUNT_W-1:0] left;
@@ -371,11 +386,11 @@ module ew_append
 
     // Credits: every issued beat has a landing FIFO entry waiting for it
     assign bt_want[c] = (state_q[c] == ST_XLATE) && !xinline[c];
-    assign src_want[c] = (state_q[c] == ST_READ) && !issue_done[c]
+    assign src_want[c] = src_phase[c] && !issue_done[c]
                       && ((held_q + CREDIT_W'(burst_beats[c])) <= CREDIT_W'(LAND_DEPTH));
 
     assign bt_issue[c] = grant[c] && bt_want[c];
-    assign src_issue[c] = grant[c] && src_want[c];
+    assign src_issue[c] = grant[c] && src_want[c] && !bt_want[c];
   end
 
   assign grant[1] = req_free && (bt_want[1] || src_want[1]);
@@ -496,6 +511,7 @@ module ew_append
       .rd_rsp_valid_i(rd_rsp_valid_i),
       .rd_rsp_i      (rd_rsp_i),
       .setup_i       (setup),
+      .xlate_over_i  (xlate_over),
       .trans_ok_i    (trans_ok_q),
       .slot_i        (cur_slot),
       .fp8_i         (cur_fp8),

@@ -21,6 +21,7 @@ module ew_append_beat
 
     // Current command of each class
     input logic [1:0]                                    setup_i,
+    input logic [1:0]                                    xlate_over_i,
     input logic [1:0]                                    trans_ok_i,
     input logic [1:0][EW_CMD_W-1:0]                      slot_i,
     input logic [1:0]                                    fp8_i,
@@ -105,7 +106,9 @@ module ew_append_beat
   end
 
   assign src_pushes = 2'(src_hit[0]) + 2'(src_hit[1]);
-  assign land_pop   = (land_count_q != '0) && !stall;
+
+  // A head beat waits until its class's page base is known
+  assign land_pop   = (land_count_q != '0) && !stall && xlate_over_i[land_q[land_rd_q].cls];
   assign land_pop_o = land_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -404,6 +407,9 @@ module ew_append_beat
   a_land_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     CREDIT_W'(land_count_q) + CREDIT_W'(src_pushes) <= CREDIT_W'(LAND_DEPTH));
+
+  a_base_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p1_valid_q |-> xlate_over_i[p1_cls_q]);
 `endif
 
 endmodule

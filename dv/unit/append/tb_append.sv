@@ -170,6 +170,7 @@ module tb_append;
   int                          seen_tie;
   int                          seen_two_err;
   int                          seen_both;
+  int                          seen_early;
 
   function automatic logic [15:0] gen_x(int mode);
     logic [15:0] x;
@@ -492,6 +493,7 @@ module tb_append;
   int     beat_no[2];
   int     cycle;
   int     slow;
+  int     bt_open[2];  // block-table reads of a class not yet answered
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -500,9 +502,22 @@ module tb_append;
       pending.delete();
       busy[0] <= 1'b0;
       busy[1] <= 1'b0;
+      bt_open[0] = 0;
+      bt_open[1] = 0;
     end else begin
+      // Source beats landing before the class's translation is over
+      for (int port = 0; port < 2; port++) begin
+        if (rd_rsp_valid[port]) begin
+          int c;
+          c = int'(rd_rsp[port].tag[EW_TAG_W-2]);
+          if (rd_rsp[port].tag[EW_TAG_W-1]) bt_open[c]--;
+          else if (bt_open[c] != 0) seen_early++;
+        end
+      end
+
       if (rd_req_valid && rd_req_ready) begin
         burst_t b;
+        if (rd_req.tag[EW_TAG_W-1]) bt_open[int'(rd_req.tag[EW_TAG_W-2])]++;
         b.addr  = longint'(rd_req.addr);
         b.beats = int'(rd_req.len) + 1;
         b.tag   = rd_req.tag;
@@ -925,12 +940,13 @@ module tb_append;
              seen_two_err);
     $display("%0d cycles with both classes appending, reset %0d cycles into an append", seen_both,
              cut);
+    $display("%0d source beats landed during their translation", seen_early);
     for (int t = 1; t <= 8; t++) if (seen_tokens[t] == 0) $fatal(1, "T = %0d never ran", t);
     for (int c = 0; c < 3; c++) if (seen_dcode[c] == 0) $fatal(1, "D = %0d never ran", 64 << c);
     if (seen_fp8 == 0 || seen_bf16 == 0 || seen_high == 0 || seen_sat == 0
         || seen_two_page_fp8 == 0 || seen_src_err == 0 || seen_bt_err == 0 || seen_fault == 0
         || seen_inline == 0 || seen_bt == 0 || seen_stall == 0 || seen_tie == 0
-        || seen_two_err == 0 || seen_both == 0)
+        || seen_two_err == 0 || seen_both == 0 || seen_early == 0)
       $fatal(1, "a case was never generated");
     $display("TEST PASSED");
     $finish;
