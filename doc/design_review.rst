@@ -381,7 +381,7 @@ here that is listed in section 10 does not yet pass.
        or five when the source does not start on a 256-byte boundary. The
        remaining wait is listed in section 10.
      - ``top_append_back2back`` prints the cycles of two append commands,
-       ``top_append_meas_256_t8_fp8`` times an FP8 append of 65 source beats,
+       ``top_append_meas_256_t8_fp8`` times an FP8 append of 64 source beats,
        ``unit_append`` lands source beats during the translation
    * - 42
      - A failing source beat returned before the beats of other rows let the
