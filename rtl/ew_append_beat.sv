@@ -385,15 +385,18 @@ module ew_append_beat
   assign beat_valid_o = p3_valid_q && p3_due_q;
 
   always_comb begin
-    beat_o       = '0;
-    beat_o.kind  = EW_WR_DATA;
-    beat_o.cmd   = slot_i[p3_cls_q];
-    beat_o.addr  = {p3_addr_q[EW_ADDR_W-1:6], 6'd0};
-    beat_o.first = 1'b1;
-    beat_o.last  = 1'b1;
-    beat_o.len   = 2'd0;
-    beat_o.strb  = {{32{out_half[1]}}, {32{out_half[0]}}};
-    beat_o.data  = out_data;
+    beat_o        = '0;
+    beat_o.kind   = EW_WR_DATA;
+    beat_o.cmd    = slot_i[p3_cls_q];
+    beat_o.addr   = {p3_addr_q[EW_ADDR_W-1:6], 6'd0};
+    beat_o.first  = 1'b1;
+    beat_o.last   = 1'b1;
+    beat_o.len    = 2'd0;
+    beat_o.strb   = {{32{out_half[1]}}, {32{out_half[0]}}};
+    beat_o.data   = out_data;
+
+    // Row order of the beat, for the write path's error detail
+    beat_o.detail = 32'({p3_side_q, p3_tok_q, p3_k_q});
   end
 
   // ===========================================================================

@@ -559,7 +559,7 @@ package ew_pkg;
     logic [EW_STRB_W-1:0] strb;
     logic [EW_DATA_W-1:0] data;
     ew_status_e           status;     // on EW_WR_END
-    logic [31:0]          detail;
+    logic [31:0]          detail;     // on EW_WR_END, or row order of an append beat
     logic [7:0]           flags;
     logic [31:0]          sat_count;  // on EW_WR_APP_END
   } ew_wr_req_t;
