@@ -366,9 +366,11 @@ here that is listed in section 10 does not yet pass.
        1,478 cycles with G = 1, T = 8 and no margin with G = 8, T = 1.
      - high
      - None. Page bursts that lie wholly within appended rows are still
-       read. With a one-token append the target is met by one cycle. The
-       G = 1, T = 8 case was not measured and is listed in section 10.
-     - ``top_append_meas_256`` (1,449 against 1,450)
+       read. With a one-token append the target is met by one cycle.
+       With G = 1 and T = 8 it is met in FP8 (1,339) and missed in BF16
+       (1,477), which section 10 lists.
+     - ``top_append_meas_256`` (1,449 against 1,450),
+       ``top_append_meas_256_t8_bf16``, ``top_append_meas_256_t8_fp8``
    * - 41
      - The source is read after the translation, with four bursts in flight,
        so a large append (FP8, D = 256, T = 8) makes its store valid about

@@ -76,13 +76,13 @@ failing the suite.
   and 2.7 ULP at row 20, column 35). The token with the largest score has an
   exact FP8 zero value in those columns, so each output comes from tokens whose
   p lies below the 2^-64 flush floor of section 4.4, which float64 keeps.
-* ``top_append_meas_256_t8_bf16`` and ``top_append_meas_256_t8_fp8``: a
-  256-token context at D = 128 with an append of eight tokens at G = 1 takes
-  1,567 cycles in BF16 and 1,502 in FP8, against the 256-token limit of 1,450.
-  The same shape without append takes 1,445 and 1,038 cycles. The source adds
-  65 read beats over the two ports, about 33 cycles of port time, and the rest
-  of the added time was not traced inside the engine (design review rows 40
-  and 41).
+* ``top_append_meas_256_t8_bf16``: a 256-token context at D = 128 with an
+  append of eight tokens at G = 1 takes 1,477 cycles in BF16 against the
+  256-token limit of 1,450, and 1,445 without append. Both read ports carry R
+  beats without a gap from the first page beat to the last, and the append adds
+  64 source beats and one block-table line, 32 beats on each port, which is the
+  difference. Page bursts that lie wholly within appended rows (64 beats here)
+  are still read (design review row 40).
 
 10.4 Targets
 ------------
@@ -94,8 +94,9 @@ failing the suite.
   high command and the fetch engine one first-key buffer (design review row
   30). top_preempt_restore measures 141 cycles for such a command.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
-  without a one-token append, and missed with an append of eight tokens at
-  G = 1 and D = 128 (section 10.3).
+  without a one-token append, and with an eight-token append at G = 1 and
+  D = 128 in FP8 (1,339 cycles), and missed with that append in BF16 (1,477
+  cycles, section 10.3).
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -193,22 +194,25 @@ failing the suite.
   append's source and block-table reads share the ports with page data. The
   256-token target with a one-token append is met by one cycle (1,449 in
   top_append_meas_256). With G = 1 and T = 8, where the review estimated about
-  1,478 cycles (design review row 40), it is missed with 1,567 cycles in BF16
-  and 1,502 in FP8 (section 10.3).
-* The append writer reads its source only after translating the tail pages,
-  with at most four bursts (16 beats) in flight, and a class's store is held
-  until its command's record is queued. A large append of a short context
-  therefore waits for its store (design review row 41), and the next append
-  command of the same class starts its source read only after that record.
-  Six such commands of one class (contexts of 20 to 165 tokens, one doorbell)
-  take 10,017 cycles from the first acceptance to the last record AW in
+  1,478 cycles (design review row 40), it is missed with 1,477 cycles in BF16
+  and met with 1,339 in FP8 (section 10.3).
+* The append writer reads its source in parallel with the translation, with
+  at most 16 beats in flight, so 64 source beats take four read round trips,
+  or five when the source does not start on a 256-byte boundary. A class's
+  store is held until its command's record is queued. A large append of a
+  short context therefore waits for its store (design review row 41), and the
+  next append command of the same class starts its source read only after that
+  record. Six such commands of one class (contexts of 20 to 165 tokens, one
+  doorbell) take 9,257 cycles from the first acceptance to the last record AW in
   top_append_back2back, which has no limit to compare with.
 * A failed append does not stop the command early. Its passes run to their
   first appended token and then fail, so the record is right but a long
   command takes its full streaming time (design review row 43).
 * The two classes share the append writer's landing FIFO, which drains only
-  when the write path takes a beat, so a high command's rows can wait behind a
-  normal command's (design review row 48).
+  when the write path takes a beat, and a class's beats leave it only after
+  that class's translation. A high command's rows can therefore wait behind a
+  normal command's, including for up to two block-table reads (design review
+  row 48).
 * ``top_rule_wrerr_order`` fails. When two append rows of one command fail
   with different response codes and the later row in source order is written
   first, because its source beat returned earlier, the record names the code of

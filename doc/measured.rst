@@ -28,9 +28,9 @@ first high-priority key read, 15 normal queued           96        7         ``t
 FP8, 4,096 tokens, D = 128, one-token append             9,197     8,902     ``top_append_meas_4k_fp8``
 first high key read, high command with append            96        7         ``top_append_preempt_lat``
 256 tokens, D = 128, G = 1, T = 8, no append             1,450     1,445     ``top_append_meas_256_t8_bf16``
-256 tokens, D = 128, G = 1, T = 8, with append           1,450     1,567     ``top_append_meas_256_t8_bf16``
+256 tokens, D = 128, G = 1, T = 8, with append           1,450     1,477     ``top_append_meas_256_t8_bf16``
 FP8, 256 tokens, D = 128, G = 1, T = 8, no append        1,450     1,038     ``top_append_meas_256_t8_fp8``
-FP8, 256 tokens, D = 128, G = 1, T = 8, with append      1,450     1,502     ``top_append_meas_256_t8_fp8``
+FP8, 256 tokens, D = 128, G = 1, T = 8, with append      1,450     1,339     ``top_append_meas_256_t8_fp8``
 4,096 tokens, D = 128, alone                             none      16,813    ``top_preempt_cost_4k``
 4,096 tokens, D = 128, cut once by a high command        none      17,481    ``top_preempt_cost_4k``
 high command of that cut, 64 tokens, D = 128             none      882       ``top_preempt_cost_4k``

@@ -140,7 +140,7 @@ the completion record (word 2 and flag bit 1) and into ``STAT_SAT`` and
 
 The writer first translates the one or two pages of the new positions, from the
 inline pages when the page is among the first four fetched and otherwise from
-its block-table entry, which it reads itself. It then reads the source in bursts
+its block-table entry, which it reads itself. At the same time it reads the source in bursts
 of up to 256 bytes. Each 64-byte source beat is quantized as it lands, written
 into the append store and, when both pages were translated, written into the
 cache as one single-beat burst (the 32 bytes of an FP8 beat with their strobes).

@@ -102,9 +102,9 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,902 | `make test` (`top_append_meas_4k_fp8`) |
 | first key read of a high command with append, D = 256, 15 normal commands queued | 96 | 7 | `make test` (`top_append_preempt_lat`) |
 | 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,445 | `make test` (`top_append_meas_256_t8_bf16`) |
-| 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,567, missed | `make test` (`top_append_meas_256_t8_bf16`) |
+| 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,477, missed | `make test` (`top_append_meas_256_t8_bf16`) |
 | FP8, 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,038 | `make test` (`top_append_meas_256_t8_fp8`) |
-| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,502, missed | `make test` (`top_append_meas_256_t8_fp8`) |
+| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,339 | `make test` (`top_append_meas_256_t8_fp8`) |
 | 4,096-token context, D = 128, alone and cut once by a 64-token high command | none | 16,813 and 17,481 | `make test` (`top_preempt_cost_4k`) |
 | the same in partitions of 4 pages, alone and cut once | none | 16,815 and 17,639 | `make test` (`top_preempt_cost_4k_p4`) |
 | the 64-token high command of each cut | none | 882 and 862 | `make test` (`top_preempt_cost_4k`, `top_preempt_cost_4k_p4`) |
