@@ -22,8 +22,19 @@ MODEL_SRC  := dv/model/ew_numerics.cpp dv/model/ew_model.cpp
 VLT_WAIVE  := lint/waivers.vlt
 
 VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
-              --x-initial unique -O2 --threads 1 -j $(VJOBS) \
+              --x-initial unique -O2 --threads 1 -j $(VJOBS) --output-groups 0 \
               -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
+
+# Compiler cache for the Verilator C++
+CCACHE     ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE          := $(CCACHE)
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+export CCACHE_MAXSIZE    ?= 20G
+endif
 
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append
 

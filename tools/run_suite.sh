@@ -31,16 +31,31 @@ run_test() {
   echo "$rc $(( $(date +%s) - start ))" > "$logdir/$name.rc"
 }
 
-# Start every test
+# Read the list
 names=()
+declare -A limits cmds
 while read -r name limit cmd; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   names+=("$name")
+  limits[$name]=$limit
+  cmds[$name]=$cmd
+done < "$list"
+
+# Longest first, so no long test starts last and runs alone. A test's length
+# is its time in the previous run of this log folder, or else its time-out.
+order=$(for name in "${names[@]}"; do
+  secs=${limits[$name]}
+  [[ -f "$logdir/$name.rc" ]] && read -r _ secs < "$logdir/$name.rc"
+  echo "$secs $name"
+done | sort -s -k1,1nr | cut -d' ' -f2)
+
+# Start every test
+for name in $order; do
   while (( $(jobs -rp | wc -l) >= jobs )); do
     wait -n
   done
-  run_test "$name" "$limit" "$cmd" &
-done < "$list"
+  run_test "$name" "${limits[$name]}" "${cmds[$name]}" &
+done
 wait
 
 # Report in list order
