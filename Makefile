@@ -23,7 +23,11 @@ VLT_WAIVE  := lint/waivers.vlt
 
 VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
               --x-initial unique -O2 --threads 1 -j $(VJOBS) --output-groups 0 \
-              -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
+              -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
+
+# C++ optimization of the Verilator output: -O0 for the code that runs once
+# (constructors, initial blocks), and the level below for the rest
+VOPT        = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Compiler cache for the Verilator C++
 CCACHE     ?= $(shell command -v ccache)
@@ -98,7 +102,7 @@ $(BUILD)/model/test_model: dv/model/test_model.cpp $(MODEL_SRC) dv/model/ew_mode
 define UNIT_RULE
 $(BUILD)/unit/$(1)/Vtb_$(2): $(wildcard rtl/*.sv) $(wildcard dv/unit/$(2)/*) $(MODEL_SRC)
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VFLAGS) $(3) -Mdir $$(@D) -o Vtb_$(2) --top-module tb_$(2) \
+	$(VERILATOR) $(VFLAGS) $$(call VOPT,-O1) $(3) -Mdir $$(@D) -o Vtb_$(2) --top-module tb_$(2) \
 	  -f $(RTL_F) $(SIM_MODELS) $$(sort $$(wildcard dv/unit/$(2)/*_pkg.sv)) \
 	  $$(filter-out %_pkg.sv,$$(wildcard dv/unit/$(2)/*.sv)) \
 	  $$(addprefix $(CURDIR)/,$$(wildcard dv/unit/$(2)/*.cpp) $(MODEL_SRC)) > $$(@D)/build.txt 2>&1 \
@@ -216,7 +220,7 @@ model:
 
 mutants:
 	$(PYTHON) tools/mutants.py run --table dv/mutants/table.csv --suite dv/tests/suite.txt \
-	  --known doc/known_issues.rst --build $(BUILD)/mutants --jobs $(JOBS)
+	  --known doc/known_issues.rst --build $(BUILD)/mutants --jobs $(JOBS) --suite-logs $(BUILD)/suite
 
 # The flat default build does not fit one synthesis run, so units are
 # synthesized and timed alone, one after another (make synth UNIT=ew_sched).

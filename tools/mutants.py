@@ -202,6 +202,15 @@ def suite_lines(path):
     return tests
 
 
+def suite_seconds(logs, test):
+    """The test's time in the suite run whose logs are given, or 0."""
+    try:
+        with open(os.path.join(logs or "", f"{test}.rc")) as handle:
+            return int(handle.read().split()[1])
+    except (OSError, IndexError, ValueError):
+        return 0
+
+
 def target_of(command):
     """The build product a suite command runs (its first word)."""
     return command.split()[0]
@@ -234,6 +243,8 @@ def run_one(row, args, tests):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
+    # The copy inherits the compiler cache settings that make exports, so it
+    # recompiles only the C++ files that the changed line alters.
     built = subprocess.run(["make", "-C", work, "JOBS=1", "VJOBS=1", target_of(command)],
                            capture_output=True, text=True)
     if built.returncode != 0:
@@ -259,6 +270,9 @@ def run(args):
             skipped.append(row)
         else:
             todo.append(row)
+    # Rows whose test ran longest in the suite start first, so that no long
+    # row starts last and runs alone
+    todo.sort(key=lambda row: -suite_seconds(args.suite_logs, row["test"]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(pool.map(lambda row: run_one(row, args, tests), todo))
     unlisted = 0
@@ -296,6 +310,7 @@ def main():
     running.add_argument("--known", required=True)
     running.add_argument("--build", required=True)
     running.add_argument("--jobs", type=int, default=4)
+    running.add_argument("--suite-logs")
     args = parser.parse_args()
     sys.exit(draw(args) if args.verb == "draw" else run(args))
 
