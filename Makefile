@@ -21,15 +21,17 @@ SIM_MODELS := dv/sim/fakeram7_64x256.sv
 MODEL_SRC  := dv/model/ew_numerics.cpp dv/model/ew_model.cpp
 VLT_WAIVE  := lint/waivers.vlt
 
+# Every generated C++ file is compiled alone (no output groups), so a changed
+# module recompiles only its own files. The code that runs once (constructors,
+# initial blocks) is compiled at -O0 and the rest at -O1.
 VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
               --x-initial unique -O2 --threads 1 -j $(VJOBS) --output-groups 0 \
-              -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
+              -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
+              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VLT_WAIVE)
 
-# C++ optimization of the Verilator output: -O0 for the code that runs once
-# (constructors, initial blocks), and the level below for the rest
-VOPT        = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-
-# Compiler cache for the Verilator C++
+# Compiler cache for the Verilator C++. Paths are hashed relative to the
+# repository and without the working folder, so that the mutant copies under
+# the build folder hit the entries of the main builds.
 CCACHE     ?= $(shell command -v ccache)
 ifneq ($(CCACHE),)
 export OBJCACHE          := $(CCACHE)
@@ -102,7 +104,7 @@ $(BUILD)/model/test_model: dv/model/test_model.cpp $(MODEL_SRC) dv/model/ew_mode
 define UNIT_RULE
 $(BUILD)/unit/$(1)/Vtb_$(2): $(wildcard rtl/*.sv) $(wildcard dv/unit/$(2)/*) $(MODEL_SRC)
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VFLAGS) $$(call VOPT,-O1) $(3) -Mdir $$(@D) -o Vtb_$(2) --top-module tb_$(2) \
+	$(VERILATOR) $(VFLAGS) $(3) -Mdir $$(@D) -o Vtb_$(2) --top-module tb_$(2) \
 	  -f $(RTL_F) $(SIM_MODELS) $$(sort $$(wildcard dv/unit/$(2)/*_pkg.sv)) \
 	  $$(filter-out %_pkg.sv,$$(wildcard dv/unit/$(2)/*.sv)) \
 	  $$(addprefix $(CURDIR)/,$$(wildcard dv/unit/$(2)/*.cpp) $(MODEL_SRC)) > $$(@D)/build.txt 2>&1 \
