@@ -143,17 +143,27 @@ accuracy: $(BUILD)/model/libewmodel.so
 # =============================================================================
 
 # Elaboration reads the default build, which has every unit at full size. Most
-# of its time is the check pass on the query loader and the softmax unit, so
-# the run overlaps the testbench builds in make ci.
+# of its time is the check pass, so the run overlaps the testbench builds in
+# make ci.
 elab: elab-default
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
 # the select fails on any latch left after proc.
+#
+# The loop search in check copies a cell's whole port for every bit edge, so
+# wide cells cost the square of their width. The table reads ($bmux) are
+# rewritten as $pmux cells, whose wide forms check models as whole-cell edges,
+# and wide bitwise cells and muxes are split into one-bit gates. Both keep
+# every driver, and neither removes a path from an input bit to an output bit.
+ELAB_SPLIT := bmuxmap -pmux; \
+              simplemap t:\$$mux t:\$$bwmux %u r:WIDTH>=1024 %i; \
+              simplemap t:\$$and t:\$$or t:\$$xor t:\$$xnor t:\$$not %u %u %u %u r:Y_WIDTH>=1024 %i
+
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
 	  read_slang -DSYNTHESIS -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top; \
-	  hierarchy -check -top ew_top; proc; opt_clean; check -assert; \
+	  hierarchy -check -top ew_top; proc; opt_clean; $(ELAB_SPLIT); check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 

@@ -32,9 +32,26 @@ target          what it runs
 ``mutants``     the rows of ``dv/mutants/table.csv`` whose test passes, each on a copy of the tree
 ==============  ==========================================================================
 
+Before ``check``, the elaboration rewrites the table reads as ``$pmux`` cells
+and splits bitwise cells and muxes of 1,024 bits or more into one-bit gates,
+because the loop search in ``check`` costs the square of a cell's port width.
+The rewrite keeps every driver and removes no path from an input bit to an
+output bit. ``make elab`` then took 678 CPU seconds and 5.1 GB, against 1,181
+CPU seconds without the rewrite.
+
 Elaboration runs on the default build only. The minimal and small builds
 differ from it in table sizes and build options, and each elaboration takes
 about 14 minutes, so they are linted but not elaborated.
+
+The suite starts its longest lines first (by their time in the previous run
+of the same log folder, or else by their time-out), and the mutant rows start
+in the order of their tests' times in the suite. Every C++ file that Verilator
+writes is compiled on its own through ccache, with the cache in the build
+folder, so a mutant row recompiles only the files that its changed line alters.
+Most rows of the output array testbench then compile in about 15 s, against a
+cold build of 875 CPU seconds (``make build/unit/out_array/Vtb_out_array``),
+and a row that changes a class header recompiles the files that include it.
+A full ``make ci`` has not been timed with the cache.
 
 A test passes when it exits 0 and prints ``TEST PASSED``. A failing test listed
 in section 10 is reported as known and does not fail CI. Unit and top-level
