@@ -61,10 +61,34 @@ Every open item is listed in `doc/known_issues.rst`.
 
 The test command is `make ci`, which runs lint, elaboration, the formal proofs
 and the testbench builds side by side, then the test suite (its lines in
-parallel) and then the mutants. CI runs it through `.ci/run` as `make -j $(nproc)
-ci`, after installing the Python packages it needs (NumPy and ml-dtypes). The
-tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++ and
-Python 3.11.
+parallel, the longest first) and then the mutants. CI runs it through `.ci/run`
+as `make -j $(nproc) ci`, after installing the packages it needs (ccache from
+Debian, NumPy and ml-dtypes from PyPI). The tools are Verilator 5.052, slang,
+Yosys with `read_slang`, SymbiYosys, g++, ccache and Python 3.11.
+
+Every C++ file that Verilator writes is compiled on its own through ccache, and
+the cache is kept in the build folder. A mutant row rebuilds its testbench in a
+copy of the tree, so only the files that its changed line alters are compiled
+again and the rest is taken from the main build. The CPU times below were
+measured on the 8-core development machine while other jobs shared it. The
+mutant rows are single-threaded build times, with the Verilator run and without
+the test.
+
+| step                                        | make target                                | CPU time      |
+|---------------------------------------------|--------------------------------------------|---------------|
+| cold build, output array testbench          | `make build/unit/out_array/Vtb_out_array`  | 875 s         |
+| cold build, command testbench               | `make build/unit/cmd_write/Vtb_cmd_write`  | 281 s         |
+| cold build, top-level testbench             | `make build/tb/Vtb_top`                    | 886 s (1)     |
+| rebuild of one mutant row, output array     | `make mutants`                             | 71 to 254 s   |
+| rebuild of one mutant row, command          | `make mutants`                             | 25 to 405 s   |
+| elaboration                                 | `make elab`                                | 678 s         |
+
+(1) Measured with the run-once code still at -O1.
+
+A mutant row costs most when its change alters a class header, because every
+file that includes the header is compiled again. A full `make ci` has not been
+timed with the compiler cache. The last timed run, without it, took 66 minutes
+on 8 cores, and its suite lines add up to 5,430 s.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
