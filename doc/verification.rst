@@ -48,10 +48,14 @@ of the same log folder, or else by their time-out), and the mutant rows start
 in the order of their tests' times in the suite. Every C++ file that Verilator
 writes is compiled on its own through ccache, with the cache in the build
 folder, so a mutant row recompiles only the files that its changed line alters.
-Most rows of the output array testbench then compile in about 15 s, against a
-cold build of 875 CPU seconds (``make build/unit/out_array/Vtb_out_array``),
-and a row that changes a class header recompiles the files that include it.
-A full ``make ci`` has not been timed with the cache.
+Against a cold build of 875 CPU seconds
+(``make build/unit/out_array/Vtb_out_array``), four of the six rows of the
+output array testbench compiled their C++ in 13 to 21 s, and the two rows in
+the MAC, which Verilator keeps as its own class, in 176 to 193 s. A row that
+changes a class header recompiles every file that includes it (row 2, 395 s).
+The eleven rows of the output array and command testbenches took 2,089 CPU
+seconds in all, tests included (``make mutants``, two at a time). A full
+``make ci`` has not been timed with the cache.
 
 A test passes when it exits 0 and prints ``TEST PASSED``. A failing test listed
 in section 10 is reported as known and does not fail CI. Unit and top-level

@@ -86,7 +86,8 @@ the test.
 (1) Measured with the run-once code still at -O1.
 
 A mutant row costs most when its change alters a class header, because every
-file that includes the header is compiled again. A full `make ci` has not been
+file that includes the header is compiled again, or when it falls in a module
+that Verilator keeps as its own large class (the MAC of the output array). A full `make ci` has not been
 timed with the compiler cache. The last timed run, without it, took 66 minutes
 on 8 cores, and its suite lines add up to 5,430 s.
 
