@@ -78,12 +78,10 @@ the test.
 |---------------------------------------------|--------------------------------------------|---------------|
 | cold build, output array testbench          | `make build/unit/out_array/Vtb_out_array`  | 875 s         |
 | cold build, command testbench               | `make build/unit/cmd_write/Vtb_cmd_write`  | 281 s         |
-| cold build, top-level testbench             | `make build/tb/Vtb_top`                    | 886 s (1)     |
+| cold build, top-level testbench             | `make build/tb/Vtb_top`                    | 801 s         |
 | rebuild of one mutant row, output array     | `make mutants`                             | 71 to 254 s   |
 | rebuild of one mutant row, command          | `make mutants`                             | 25 to 405 s   |
 | elaboration                                 | `make elab`                                | 678 s         |
-
-(1) Measured with the run-once code still at -O1.
 
 A mutant row costs most when its change alters a class header, because every
 file that includes the header is compiled again, or when it falls in a module
