@@ -21,9 +21,26 @@ SIM_MODELS := dv/sim/fakeram7_64x256.sv
 MODEL_SRC  := dv/model/ew_numerics.cpp dv/model/ew_model.cpp
 VLT_WAIVE  := lint/waivers.vlt
 
+# Every generated C++ file is compiled alone (no output groups), so a changed
+# module recompiles only its own files. The code that runs once (constructors,
+# initial blocks) is compiled at -O0 and the rest at -O1.
 VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
-              --x-initial unique -O2 --threads 1 -j $(VJOBS) \
-              -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
+              --x-initial unique -O2 --threads 1 -j $(VJOBS) --output-groups 0 \
+              -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
+              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VLT_WAIVE)
+
+# Compiler cache for the Verilator C++. Paths are hashed relative to the
+# repository and without the working folder, so that the mutant copies under
+# the build folder hit the entries of the main builds.
+CCACHE     ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE          := $(CCACHE)
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+export CCACHE_MAXSIZE    ?= 20G
+endif
 
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append
 
@@ -126,17 +143,27 @@ accuracy: $(BUILD)/model/libewmodel.so
 # =============================================================================
 
 # Elaboration reads the default build, which has every unit at full size. Most
-# of its time is the check pass on the query loader and the softmax unit, so
-# the run overlaps the testbench builds in make ci.
+# of its time is the check pass, so the run overlaps the testbench builds in
+# make ci.
 elab: elab-default
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
 # the select fails on any latch left after proc.
+#
+# The loop search in check copies a cell's whole port for every bit edge, so
+# wide cells cost the square of their width. The table reads ($bmux) are
+# rewritten as $pmux cells, whose wide forms check models as whole-cell edges,
+# and wide bitwise cells and muxes are split into one-bit gates. Both keep
+# every driver, and neither removes a path from an input bit to an output bit.
+ELAB_SPLIT := bmuxmap -pmux; \
+              simplemap t:\$$mux t:\$$bwmux %u r:WIDTH>=1024 %i; \
+              simplemap t:\$$and t:\$$or t:\$$xor t:\$$xnor t:\$$not %u %u %u %u r:Y_WIDTH>=1024 %i
+
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
 	  read_slang -DSYNTHESIS -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top; \
-	  hierarchy -check -top ew_top; proc; opt_clean; check -assert; \
+	  hierarchy -check -top ew_top; proc; opt_clean; $(ELAB_SPLIT); check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
@@ -205,7 +232,7 @@ model:
 
 mutants:
 	$(PYTHON) tools/mutants.py run --table dv/mutants/table.csv --suite dv/tests/suite.txt \
-	  --known doc/known_issues.rst --build $(BUILD)/mutants --jobs $(JOBS)
+	  --known doc/known_issues.rst --build $(BUILD)/mutants --jobs $(JOBS) --suite-logs $(BUILD)/suite
 
 # The flat default build does not fit one synthesis run, so units are
 # synthesized and timed alone, one after another (make synth UNIT=ew_sched).
