@@ -391,14 +391,24 @@ module ew_query_load
   // Query store and row bounds
   // ===========================================================================
 
-  qrow_t                              store_q [BUFS][EW_ROWS];
+  qrow_t [BUFS-1:0][EW_ROWS-1:0]      store_q;
   logic [BUFS-1:0][EW_ROWS-1:0][7:0]  exp_q;
   logic [BUFS-1:0][EW_ROWS-1:0]       nonfinite_q;
 
+  // Every slot decodes its own write, because synthesis expands an indexed
+  // store into muxes across the whole array and does not finish. Port 1 wins
+  // a clash, which the slot clash assertion rules out.
   always_ff @(posedge clk_i) begin
-    for (int port = 0; port < PORTS; port++) begin
-      if (land2_valid_q[port]) begin
-        store_q[land2_buf_q[port]][land_row[port]][land_slot[port]] <= land2_q[port];
+    for (int b = 0; b < BUFS; b++) begin
+      for (int row = 0; row < EW_ROWS; row++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          for (int port = 0; port < PORTS; port++) begin
+            if (land2_valid_q[port] && (land2_buf_q[port] == 1'(b))
+                && (land_row[port] == ROW_W'(row)) && (land_slot[port] == SLOT_W'(slot))) begin
+              store_q[b][row][slot] <= land2_q[port];
+            end
+          end
+        end
       end
     end
   end
@@ -502,12 +512,20 @@ module ew_query_load
   end
 
   // Rows beyond the pass read as zero
+  qrow_t [EW_ROWS-1:0] cur_store;
+
+  assign cur_store = store_q[cur_ptr_q];
+
   always_comb begin
     for (int row = 0; row < EW_ROWS; row++) begin
       logic live;
-      live               = (4'(row) < rows_q[cur_ptr_q]);
-      q_chunk_o[row]     = live ? {store_q[cur_ptr_q][row][2*q_chunk_sel_i+1],
-                                   store_q[cur_ptr_q][row][2*q_chunk_sel_i]} : '0;
+      live           = (4'(row) < rows_q[cur_ptr_q]);
+      q_chunk_o[row] = '0;
+      for (int chunk = 0; chunk < SLOTS / 2; chunk++) begin
+        if (live && (q_chunk_sel_i == 2'(chunk))) begin
+          q_chunk_o[row] = {cur_store[row][2*chunk+1], cur_store[row][2*chunk]};
+        end
+      end
       q_exp_o[row]       = live ? exp_q[cur_ptr_q][row] : '0;
       q_nonfinite_o[row] = live && nonfinite_q[cur_ptr_q][row];
     end
