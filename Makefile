@@ -207,19 +207,14 @@ mutants:
 	$(PYTHON) tools/mutants.py run --table dv/mutants/table.csv --suite dv/tests/suite.txt \
 	  --known doc/known_issues.rst --build $(BUILD)/mutants --jobs $(JOBS)
 
-# The flat default build does not fit one synthesis run, so units are
-# synthesized and timed alone, one after another (make synth UNIT=ew_sched).
-# The row sum's ports are each one FP32 add from a register of the softmax
-# unit, so it is timed inside ew_softmax_sum_syn, which supplies those
-# registers, rather than against the SDC's port budget.
-SYN_UNITS  := ew_out_mac ew_score_row ew_softmax_exp2 ew_merge_lane ew_softmax_sum_syn \
-              ew_fp8_kscale ew_fp8_vscale ew_fp8_scale ew_out_bank \
-              ew_cmd_proc ew_cmd_check ew_cmd_cpl ew_csr ew_sched ew_bt_walker \
-              ew_kv_fetch ew_rd_mgr ew_rd_tracker ew_kv_stage ew_write_path
-UNIT       ?= $(SYN_UNITS)
+# The flat default build does not fit one synthesis run, so it is timed in
+# levels (syn/units.mk). Without UNIT every level runs, with UNIT only the
+# named units and the models they need (make synth UNIT=ew_sched).
+UNIT       ?=
+SYN_JOBS   ?= 2
 
 synth:
-	$(MAKE) -C syn synth EW_BUILD=default UNIT="$(UNIT)" BUILD=$(abspath $(BUILD))/synth
+	$(MAKE) -C syn -j $(SYN_JOBS) synth EW_BUILD=default UNIT="$(UNIT)" BUILD=$(abspath $(BUILD))/synth
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr

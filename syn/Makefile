@@ -3,31 +3,67 @@
 # OpenROAD flow runs, outside CI
 # =============================================================================
 
-BUILD     ?= $(CURDIR)/../build/pnr
-EW_BUILD  ?= small
-UNIT      ?= ew_top
-PYTHON    ?= python3
-SYN_CORES ?= $(shell nproc)
-FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
-             WORK_HOME=$(BUILD) EW_BUILD=$(EW_BUILD) NUM_CORES=$(SYN_CORES)
+include units.mk
+
+BUILD      ?= $(CURDIR)/../build/synth
+EW_BUILD   ?= small
+UNIT       ?=
+PYTHON     ?= python3
+SYN_CORES  ?= 1
+PNR_CORES  ?= $(shell nproc)
+SYN_LIMIT  ?= 4h
+FLOW       := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
+              WORK_HOME=$(BUILD) EW_BUILD=$(EW_BUILD)
+DONE       := $(BUILD)/done
+RESULTS    := $(BUILD)/results/asap7/englewood
+SOURCES    := $(wildcard ../rtl/*.sv) ../rtl/ew_default.f $(wildcard *.sv) \
+              units.mk config.mk constraint.sdc timing.tcl model.tcl model_lef.py
+
+ALL_UNITS  := $(LEAF_UNITS) $(TIMED_UNITS) $(PARENT_UNITS) $(TOP_UNITS)
+MODEL_UNITS := $(LEAF_UNITS) $(PARENT_UNITS)
+REPORT     := $(PYTHON) $(CURDIR)/../tools/syn_report.py $(BUILD)
 
 .PHONY: synth pnr flow-home
+
+# Yosys's abc hangs under a long TMPDIR or a dumb terminal
+export TMPDIR := /tmp
+ifeq ($(filter-out dumb,$(TERM)),)
+export TERM := xterm
+endif
 
 flow-home:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME is not set"; exit 1)
 
-# One unit after another, so only one synthesis holds memory at a time. A
-# unit that fails leaves its reports missing, which fails the summary.
+# Without UNIT every level runs, leaves first, then the parents on the leaf
+# models and the top on the unit models. A unit that fails leaves its reports
+# missing, which fails the summary.
+ifeq ($(strip $(UNIT)),)
 synth: flow-home
-	@mkdir -p $(BUILD)
-	for unit in $(UNIT); do \
-	  rm -f $(BUILD)/reports/asap7/englewood/$$unit/ew_timing.rpt; \
-	  TMPDIR=/tmp $(FLOW) DESIGN_NAME=$$unit synth > $(BUILD)/$$unit.log 2>&1 && \
-	  TMPDIR=/tmp $(FLOW) DESIGN_NAME=$$unit run RUN_SCRIPT=$(CURDIR)/timing.tcl \
-	    RUN_LOG_NAME_STEM=ew_timing >> $(BUILD)/$$unit.log 2>&1 || \
-	    echo "$$unit: flow failed, see $(BUILD)/$$unit.log"; \
-	done
-	$(PYTHON) $(CURDIR)/../tools/syn_report.py $(BUILD) $(UNIT)
+	-$(MAKE) -k $(addprefix $(DONE)/,$(ALL_UNITS))
+	$(REPORT) --level leaf $(LEAF_UNITS) $(TIMED_UNITS) \
+	  --level parent $(PARENT_UNITS) --level top $(TOP_UNITS)
+else
+synth: flow-home
+	-$(MAKE) -k $(addprefix $(DONE)/,$(UNIT))
+	$(REPORT) --level unit $(UNIT)
+endif
+
+# Synthesis, timing and, for a unit used as a cell above, its timing model,
+# run again on any source change. The flow's own results are cleared first,
+# because the flow does not see a changed model.
+$(DONE)/%: $(SOURCES) | flow-home
+	@mkdir -p $(DONE)
+	@rm -f $@
+	$(FLOW) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$* clean_synth > $(BUILD)/$*.log 2>&1
+	( timeout $(SYN_LIMIT) $(FLOW) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$* synth && \
+	  $(FLOW) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$* run RUN_LOG_NAME_STEM=ew_timing \
+	    RUN_SCRIPT=$(CURDIR)/$(if $(filter $*,$(MODEL_UNITS)),model.tcl,timing.tcl) && \
+	  $(if $(filter $*,$(MODEL_UNITS)),$(PYTHON) model_lef.py $(RESULTS)/$*/$*.lib $(RESULTS)/$*/$*.lef,true) ) \
+	  >> $(BUILD)/$*.log 2>&1 || (echo "$*: flow failed, see $(BUILD)/$*.log"; exit 1)
+	@touch $@
+
+# A parent waits for the models of its cells
+$(foreach unit,$(PARENT_UNITS) $(TOP_UNITS),$(eval $(DONE)/$(unit): $(addprefix $(DONE)/,$(MODELS_$(unit)))))
 
 pnr: flow-home
-	TMPDIR=/tmp $(FLOW) DESIGN_NAME=$(UNIT) finish
+	$(FLOW) NUM_CORES=$(PNR_CORES) DESIGN_NAME=$(or $(UNIT),ew_top) finish

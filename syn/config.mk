@@ -10,6 +10,7 @@ export FLOW_VARIANT       = $(DESIGN_NAME)
 export EW_BUILD           ?= small
 
 REPO                      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+include $(REPO)/syn/units.mk
 
 # Sources and constraints
 export VERILOG_FILES      = $(shell sed -n 's#^rtl/#$(REPO)/rtl/#p' $(REPO)/rtl/ew_default.f)
@@ -22,6 +23,13 @@ WRAPPER_UNITS             := ew_softmax_sum_syn ew_score_convert_syn
 ifneq ($(filter $(DESIGN_NAME),$(WRAPPER_UNITS)),)
 export VERILOG_FILES      += $(REPO)/syn/$(DESIGN_NAME).sv
 endif
+
+# Cells with a model lose their source, so slang takes them from the model's
+# Liberty cell and ignores the parameters of the instance, which must match
+# the defaults the cell was synthesized with
+MODEL_CELLS               := $(MODELS_$(DESIGN_NAME))
+MODEL_FILES               := $(foreach cell,$(MODEL_CELLS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/$(cell)/$(cell))
+export VERILOG_FILES      := $(filter-out $(patsubst %,$(REPO)/rtl/%.sv,$(MODEL_CELLS)),$(VERILOG_FILES))
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -45,8 +53,8 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
 # Macros and corners
-export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef $(addsuffix .lef,$(MODEL_FILES))
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib $(addsuffix .lib,$(MODEL_FILES))
 export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

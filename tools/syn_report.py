@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # syn_report.py
-# Cell count, area and setup slack per synthesized unit
+# Cell count, area and setup slack per synthesized unit and level
 # =============================================================================
 
 import argparse
@@ -72,46 +72,69 @@ def read_timing(path):
     return paths
 
 
+def report_unit(work, platform, design, unit):
+    """Table row and sorted paths of one unit, or a ReportError."""
+    reports = os.path.join(work, "reports", platform, design, unit)
+    cells, area = read_stat(os.path.join(reports, "synth_stat.txt"))
+    paths = read_timing(os.path.join(reports, "ew_timing.rpt"))
+    worst = {}
+    for slack, group, _, _ in paths:
+        worst[group] = min(slack, worst.get(group, slack))
+    columns = [f"{worst[group]:10.1f}" if group in worst else f"{'none':>10s}"
+               for group in GROUPS]
+    return f"{unit:22s} {cells:8d} {area:11.1f}  " + "  ".join(columns), sorted(paths)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", help="flow work folder (WORK_HOME)")
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--level", nargs="+", action="append", required=True,
+                        metavar=("NAME", "UNIT"), help="level name and its units, lowest first")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--design", default="englewood")
     args = parser.parse_args()
+    for level in args.level:
+        if len(level) < 2:
+            parser.error(f"level {level[0]} names no unit")
 
     errors = []
     failing = []
-    print(f"{'unit':18s} {'cells':>8s} {'area um2':>10s}  " +
-          "  ".join(f"{group:>10s}" for group in GROUPS))
+    budget = []
     details = []
-    for unit in args.units:
-        reports = os.path.join(args.work, "reports", args.platform, args.design, unit)
-        try:
-            cells, area = read_stat(os.path.join(reports, "synth_stat.txt"))
-            paths = read_timing(os.path.join(reports, "ew_timing.rpt"))
-        except ReportError as error:
-            errors.append(str(error))
-            print(f"{unit:18s} report error: {error}")
-            continue
-        worst = {}
-        for slack, group, _, _ in paths:
-            worst[group] = min(slack, worst.get(group, slack))
-        columns = [f"{worst[group]:10.1f}" if group in worst else f"{'none':>10s}"
-                   for group in GROUPS]
-        print(f"{unit:18s} {cells:8d} {area:10.1f}  " + "  ".join(columns))
-        paths.sort()
-        details.append((unit, paths[:WORST_COUNT]))
-        failing += [(unit, *path) for path in paths if path[0] < 0]
+    for index, (level, *units) in enumerate(args.level):
+        # Port paths below the last level are budgets, timed again through the
+        # unit's model one level up
+        last = index == len(args.level) - 1
+        print(f"\n{level} level")
+        print(f"{'unit':22s} {'cells':>8s} {'area um2':>11s}  " +
+              "  ".join(f"{group:>10s}" for group in GROUPS))
+        for unit in units:
+            try:
+                row, paths = report_unit(args.work, args.platform, args.design, unit)
+            except ReportError as error:
+                errors.append(str(error))
+                print(f"{unit:22s} report error: {error}")
+                continue
+            print(row)
+            details.append((level, unit, paths[:WORST_COUNT]))
+            for path in paths:
+                if path[0] >= 0:
+                    continue
+                if last or path[1] in ("reg2reg", "core_clock"):
+                    failing.append((unit, *path))
+                else:
+                    budget.append((unit, *path))
 
     # Ten worst paths of each unit
-    for unit, paths in details:
-        print(f"\n{unit}: {len(paths)} worst paths (slack ps, group, start point, end point)")
+    for level, unit, paths in details:
+        print(f"\n{level} {unit}: {len(paths)} worst paths (slack ps, group, start point, end point)")
         for slack, group, start, end in paths:
             print(f"  {slack:9.1f}  {group:10s} {start}  ->  {end}")
 
-    print(f"\nsynth: {len(args.units)} units, {len(errors)} report errors, "
-          f"{len(failing)} listed paths with negative setup slack")
+    units = sum(len(level) - 1 for level in args.level)
+    print(f"\nsynth: {units} units in {len(args.level)} levels, {len(errors)} report errors, "
+          f"{len(failing)} listed paths with negative setup slack, "
+          f"{len(budget)} negative port budgets timed one level up")
     for error in errors:
         print(f"  error: {error}")
     return 1 if errors or failing else 0
