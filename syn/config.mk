@@ -26,8 +26,10 @@ endif
 
 # Cells with a model lose their source, so slang takes them from the model's
 # Liberty cell and ignores the parameters of the instance, which must match
-# the defaults the cell was synthesized with
-export EW_MODEL_CELLS     := $(MODELS_$(DESIGN_NAME))
+# the defaults the cell was synthesized with. Layout runs of the small build
+# keep every source.
+EW_MODELS                 ?= $(if $(filter default,$(EW_BUILD)),1,0)
+export EW_MODEL_CELLS     := $(if $(filter 1,$(EW_MODELS)),$(MODELS_$(DESIGN_NAME)))
 MODEL_CELLS               := $(EW_MODEL_CELLS)
 MODEL_FILES               := $(foreach cell,$(MODEL_CELLS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/$(cell)/$(cell))
 export VERILOG_FILES      := $(filter-out $(patsubst %,$(REPO)/rtl/%.sv,$(MODEL_CELLS)),$(VERILOG_FILES))
