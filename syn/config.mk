@@ -49,8 +49,10 @@ endif
 
 # The KV stage's 32 page records are read at four pointers in one cycle (issue
 # and retire of each side), which neither macro type serves, so the array stays
-# in flops. The limit holds records of up to 512 bits (460 now).
-FLOP_ARRAY_UNITS          := ew_kv_stage
+# in flops. The limit holds records of up to 512 bits (460 now). The score
+# array's output FIFO (12 entries of 884 bits) is read and written in one
+# cycle, which the one-port macro cannot do, so it stays in flops as well.
+FLOP_ARRAY_UNITS          := ew_kv_stage ew_score_array
 ifneq ($(filter $(DESIGN_NAME),$(FLOP_ARRAY_UNITS)),)
 export SYNTH_MEMORY_MAX_BITS = 16384
 endif
