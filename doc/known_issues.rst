@@ -36,26 +36,22 @@ failing the suite.
   ties the suspend cut inactive, so the drop of stale reads is covered by
   simulation only.
 * ``make pnr`` was not run, and the flat design was not synthesized. ``make
-  synth`` synthesizes and times units one at a time before placement, without
-  wire parasitics (section 6.5).
-* The merge select of the output array drives 512 banks and 512 MACs from one
-  register, which the SDC's external budget of 30% of the period stands for
-  when ``ew_out_bank`` is timed alone. No run times the output array.
-* ``ew_softmax_sum`` synthesized alone fails its port budget from ``p_i``
-  through the first tree adder (-312.4 ps) and from the running-sum and
-  partition merge adders to ``l_o`` (worst -448.8 ps). It is timed inside
-  ``ew_softmax_sum_syn``, whose registers stand for those of the softmax unit
-  (worst path +386.4 ps). The softmax unit has not been synthesized whole.
-* The score conversion has no register and is timed only inside
-  ``ew_score_convert_syn``, whose registers stand for those of the score array.
-* The synthesis of ``ew_query_load`` was stopped after 31 minutes in the coarse
-  passes of Yosys, and that of ``ew_merge_fin`` after 23 minutes of technology
-  mapping, which had reached 4 of its 64 merge lanes. Neither unit is timed
-  whole, and ``ew_softmax`` was not run. Their parts ``ew_query_scale``,
-  ``ew_merge_prep``, ``ew_merge_lane``, ``ew_softmax_exp2`` and
-  ``ew_softmax_sum_syn`` are timed alone.
-* Eleven rows of the synthesis table (section 6.5) come from runs on earlier
-  RTL and were not run again.
+  synth`` times the design in levels before placement, without wire parasitics
+  (section 6.5).
+* The top (``ew_top``) has not been timed, so no result covers the paths
+  between units. Its run waits for the model of every unit, and the last pass
+  of ``make synth`` was stopped before the score array and the query loader
+  had models.
+* ``ew_score_array`` and ``ew_query_load`` have not been timed whole (section
+  6.5.2). The score conversion has no register and is timed only inside
+  ``ew_score_convert_syn``, whose registers stand for those of the score array,
+  and that wrapper, the row-sum wrapper, ``ew_fp8_scale`` and ``ew_csr`` were
+  not run again on the present RTL.
+* Timing before placement uses no wire parasitics, and the buffers that
+  ``repair_design -pre_placement`` adds to runs with models leave slew
+  violations (182 in the output array run) that placement would repair. The
+  missing parasitics make the slack optimistic, and the delays of those slow
+  transitions are extrapolated beyond the library tables.
 * Elaboration runs on the default build only, as one flat run of about 12
   minutes, most of it in the query loader's array multiplexers.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had

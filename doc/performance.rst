@@ -124,105 +124,127 @@ distance is 0.500 ULP. No output of either measurement misses the target.
 6.5 Synthesis and timing
 ------------------------
 
-``make synth`` synthesizes and times units one at a time in the OpenROAD flow
-for ASAP7, at the slow corner (WC) with the 3.0 ns clock and the project's SDC,
-because the flat default build does not fit one synthesis run. The SDC places
-an external delay of 30% of the period on every unit port. The replicated cells
-(one output-array MAC, one score-array row, one exponential, one merge lane and
-one merge bank) are synthesized alone. Two cells are timed inside a wrapper
-that places the registers of their parent around them. Every port of the row
-sum (``ew_softmax_sum``) is one FP32 add from a register of the softmax unit,
-so it is synthesized inside ``ew_softmax_sum_syn``, which drives its inputs
-from registers and writes ``l_o`` into a register as the row-state FIFO does.
-The score conversion (``ew_score_convert``) has no register, and
-``ew_score_convert_syn`` places it between the stage 6 registers of the score
-array and a register that stands for the FIFO write. Timing is taken before
-placement, without wire parasitics and with reset recovery checks off, so the
-slack is optimistic.
+``make synth`` synthesizes and times the default build in three levels with the
+OpenROAD flow for ASAP7, at the slow corner (WC) with the 3.0 ns clock and the
+project's SDC, because the flat design does not fit one synthesis run. Every
+level uses the same flow configuration and SDC. The levels are listed in
+``syn/units.mk``.
 
-The results are listed below, as the worst setup slack of each path group. The
-figures were measured by ``make synth UNIT=<unit>``. Rows marked "current"
-were measured on the present RTL. Rows marked "earlier" come from runs on older
-RTL and were not run again.
+* Leaves are synthesized and timed alone. OpenSTA then writes each leaf's
+  netlist as a Liberty timing model (``write_timing_model``), and an abstract
+  LEF is written from the model so that OpenROAD can link it.
+* Parents (the score array, the output array, the softmax unit, the merge and
+  finalize unit and the query loader) are synthesized with their replicated
+  cells taken from the leaf models. The cell's source is left out of the run,
+  so the slang front end takes the cell from the model's Liberty view, and every
+  cell type is mapped once instead of once per instance. Each parent is then
+  written as a model in turn.
+* The top (``ew_top``) holds every unit as its model. Its register-to-register
+  paths are the paths between units, timed with the delay inside each unit.
 
-========================  ========  ==========  ==========  ==========  ==========  ==========  =======
-unit                      cells     area um2    reg to reg  in to reg   reg to out  in to out   RTL
-========================  ========  ==========  ==========  ==========  ==========  ==========  =======
-``ew_cmd_proc``           62,230    8,810.7     1,739.7     1,011.8     1,344.4     1,126.6     current
-``ew_sched``              14,819    2,192.6     1,722.6     954.6       1,765.4     1,038.4     earlier
-``ew_bt_walker``          35,709    4,984.0     1,999.6     1,281.0     1,479.5     747.2       current
-``ew_kv_fetch``           81,687    10,879.2    1,614.8     919.4       1,319.0     681.5       current
-``ew_susp_store``         53,918    44,684.0    1,463.1     1,687.0     1,722.7     none        current
-``ew_stats``              14,718    2,108.6     1,707.0     1,425.5     1,699.2     709.3       current
-``ew_query_scale``        54,867    6,534.3     2,268.6     751.0       1,950.6     none        current
-``ew_merge_prep``         23,662    2,594.4     1,373.4     1,241.4     1,926.0     none        current
-``ew_out_mac``            6,907     814.2       1,956.6     1,141.7     1,836.6     914.5       current
-``ew_csr``                4,233     563.3       2,109.6     1,382.2     1,261.5     none        current
-``ew_rd_tracker``         22,465    2,917.9     2,346.7     1,536.7     1,626.3     684.5       current
-``ew_fp8_scale``          20,236    2,512.8     2,246.2     1,226.6     1,589.5     666.5       current
-``ew_score_convert_syn``  2,331     274.9       2,129.0     2,020.0     1,950.8     none        current
-``ew_kv_stage``           284,437   93,937.8    1,111.1     468.0       1,335.8     none        current
-``ew_append``             170,787   21,625.3    1,430.1     1,070.1     1,505.1     none        current
-``ew_out_bank``           5,127     582.9       847.3       33.6        not kept    not kept    earlier
-``ew_softmax_exp2``       28,197    3,141.9     1,631.0     1,106.9     not kept    not kept    earlier
-``ew_softmax_sum_syn``    18,985    2,163.5     386.4       2,020.0     1,950.7     none        earlier
-``ew_merge_lane``         15,555    1,846.0     1,301.1     301.9       not kept    not kept    earlier
-``ew_score_row``          159,673   19,595.6    1,100.5     304.8       not kept    not kept    earlier
-``ew_fp8_kscale``         11,963    1,400.2     1,787.2     836.8       781.0       none        earlier
-``ew_fp8_vscale``         6,181     743.3       1,739.8     908.9       1,950.6     none        earlier
-``ew_cmd_check``          6,012     797.5       2,742.3     1,350.9     1,568.0     541.3       earlier
-``ew_cmd_cpl``            3,392     475.7       2,550.3     1,741.8     1,675.1     923.5       earlier
-``ew_rd_mgr``             15,813    2,146.3     2,031.3     1,266.1     1,744.3     1,053.6     earlier
-``ew_write_path``         18,866    2,628.3     2,041.1     1,293.5     1,681.4     999.2       current
-========================  ========  ==========  ==========  ==========  ==========  ==========  =======
+The SDC places an external delay of 30% of the period on every port of the
+design being run. Below the top that budget stands for the parent, and a port
+path of a leaf or a parent is timed again through the unit's model one level
+up, so it is reported for information. Register-to-register paths at every
+level and every path group at the top must have no negative slack.
 
-Slacks are in picoseconds, and "none" marks a group without paths. The rows of
-``ew_softmax_exp2``, ``ew_merge_lane`` and ``ew_score_row`` come from a run
-after the wide number pipeline, which kept only two groups. The other earlier
-rows were measured before the append store fields were added to the package,
-and the ``ew_sched`` row before the scheduler filled the append fields of its
-page jobs. The ``ew_kv_stage`` row includes the append store (eight macros),
-and the ``ew_append`` row was measured before its landing FIFO and beat
-pipeline moved into ``ew_append_beat``, which changed no logic.
-``ew_cmd_check`` and ``ew_cmd_cpl`` are also part of ``ew_cmd_proc``, and
-``ew_rd_mgr`` part of ``ew_kv_fetch``, both of which were timed on the current
-RTL. The page-record array of ``ew_kv_stage`` (32 entries of 460 bits) is read
-at four pointers in one cycle, which no platform macro serves, so the flow
-configuration lets that unit keep it in flops. The area of ``ew_susp_store``
-includes its 24 RAM macros (1,517.4 um2 each), which leave 8,266.4 um2 of
-logic.
+Timing is taken before placement, without wire parasitics and with reset
+recovery checks off, so the slack is optimistic. ABC buffers the fanout inside
+a netlist but sees a model cell as one load, so in a run that holds models the
+timing step first buffers the design with ``repair_design -pre_placement``. In
+the output array this inserts 28,104 buffers on 13,291 nets.
 
-Three units of the default build have no row of their own. The synthesis of
-``ew_query_load`` was stopped after 31 minutes, still in the coarse passes of
-Yosys on the query loader's array multiplexers, and its beat scaling
-(``ew_query_scale``) is timed alone. The synthesis of ``ew_merge_fin`` was
-stopped after 23 minutes, when technology mapping had reached the fourth of
-its 64 merge lanes, because the flow maps every lane instance separately at
-about one minute each. Its parts ``ew_merge_prep`` and ``ew_merge_lane`` are
-timed alone. ``ew_softmax`` was not run, because it holds eight exponentials
-and eight row sums that the flow would map one by one in the same way, and
-those two cells are timed alone. The score array and the output array are too
-large for one run and are timed through their replicated cells only.
+6.5.1 Leaves
+~~~~~~~~~~~~
 
-Synthesized alone, ``ew_softmax_sum`` (18,797 cells, 2,116.5 um2) misses the
-port budget from ``p_i`` through the first tree adder (-312.4 ps) and from both
-the running-sum adder and the partition merge adder to ``l_o`` (worst
--448.8 ps). Inside ``ew_softmax_sum_syn`` these paths start or end at a
-register and pass, and the worst path of the unit is the merge add into the
-row-state register (+386.4 ps).
+The leaf results are listed below, as the worst setup slack of each path group
+in picoseconds ("none" marks a group without paths). They were measured by
+``make synth`` on the present RTL. Rows marked "no result" were not run in the
+last pass of ``make synth``.
 
-``ew_out_bank`` first missed its port budget by 64.3 ps (4,892 cells) from
-``merge_acc_i`` through the four-to-one bank read, the exponent scaling and
-the wide add. The bank entry for the merge is now read into a register one
-cycle early, which keeps the merge at four cycles, and the unit passes with
-+33.6 ps (from ``acc_i`` into ``bank_q``). The other two slack columns of that
-run were not kept. In the output array the merge select comes from one
-register that drives all 512 banks and MACs, which no run has timed.
+========================  =========  ========  ==========  =========  ==========  =========
+unit                      cells      area um2  reg to reg  in to reg  reg to out  in to out
+========================  =========  ========  ==========  =========  ==========  =========
+``ew_out_mac``            6,907      814.2     1,956.6     1,141.7    1,836.6     914.5
+``ew_out_bank``           5,127      582.9     847.3       33.6       1,838.0     937.0
+``ew_score_row``          159,673    19,595.6  1,100.5     304.8      1,949.7     none
+``ew_fp8_kscale``         11,963     1,400.2   1,787.2     836.8      781.0       none
+``ew_softmax_exp2``       28,197     3,141.9   1,631.0     1,106.9    1,950.7     none
+``ew_softmax_sum``        18,797     2,116.5   454.6       -312.4     -448.8      857.9
+``ew_fp8_vscale``         6,181      743.3     1,739.8     908.9      1,950.6     none
+``ew_merge_lane``         15,555     1,846.0   1,301.1     301.9      740.1       none
+``ew_merge_prep``         23,662     2,594.4   1,373.4     1,241.4    1,926.0     none
+``ew_query_scale``        54,867     6,534.3   2,268.6     751.0      1,950.6     none
+``ew_cmd_proc``           62,409     8,833.0   1,790.6     1,063.2    1,341.9     1,126.6
+``ew_sched``              14,833     2,221.2   1,595.9     818.5      1,645.0     895.3
+``ew_bt_walker``          35,709     4,984.0   1,999.6     1,281.0    1,479.5     747.2
+``ew_kv_fetch``           81,687     10,879.2  1,614.8     919.4      1,319.0     681.5
+``ew_kv_stage``           284,437    93,937.8  1,111.1     468.0      1,335.8     none
+``ew_susp_store``         53,918     44,684.0  1,463.1     1,687.0    1,722.7     none
+``ew_write_path``         18,866     2,628.3   2,041.1     1,293.5    1,681.4     999.2
+``ew_append``             171,377    21,713.2  1,455.1     1,216.5    1,576.6     none
+``ew_stats``              14,718     2,108.6   1,707.0     1,425.5    1,699.2     709.3
+``ew_fp8_scale``          no result
+``ew_csr``                no result
+``ew_softmax_sum_syn``    no result
+``ew_score_convert_syn``  no result
+========================  =========  ========  ==========  =========  ==========  =========
 
-The datapath cells grew with the number formats of section 4. Before them, the
-same flow gave 5,809 cells (681.5 um2) for ``ew_out_mac``, 12,910 cells
-(1,400.3 um2) for ``ew_softmax_exp2``, 10,742 cells (1,238.0 um2) for
-``ew_merge_lane`` and 127,739 cells (15,634.5 um2) for ``ew_score_row``. The
-output array holds 512 MACs and the score array 8 rows, so the wide pipeline
-adds about 0.24 million cells to the output array and about 0.26 million to
-the score array. The failing paths are listed in section 10.
+``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
+``ew_cmd_proc``. The two timing wrappers are timed only. ``ew_softmax_sum_syn``
+drives the row sum's inputs from registers and writes ``l_o`` into a register
+as the row-state FIFO does, and ``ew_score_convert_syn`` places the
+register-free score conversion between the stage 6 registers of the score
+array and a register that stands for the FIFO write. The page-record array of
+``ew_kv_stage`` (32 entries of 460 bits) is read at four pointers in one cycle,
+which no platform macro serves, so the flow configuration lets that unit keep
+it in flops. The area of ``ew_susp_store`` includes its 24 RAM macros
+(1,517.4 um2 each).
+
+Synthesized alone, ``ew_softmax_sum`` misses its port budget from ``p_i``
+through the first tree adder (-312.4 ps) and from the running-sum and partition
+merge adders to ``l_o`` (-448.8 ps). Those ports are one FP32 add from a
+register of the softmax unit, and they are timed there through the model.
+
+6.5.2 Parents and top
+~~~~~~~~~~~~~~~~~~~~~
+
+The parent and top results are listed below in the same form. A parent's cell
+count holds each model instance as one cell, and its area includes the area of
+its models. They were measured by ``make synth``.
+
+==================  =========  =========  ==========  =========  ==========  =========
+unit                cells      area um2   reg to reg  in to reg  reg to out  in to out
+==================  =========  =========  ==========  =========  ==========  =========
+``ew_score_array``  no result
+``ew_out_array``    132,730    727,953.1  362.4       1,165.2    1,178.8     573.6
+``ew_softmax``      143,205    68,394.6   171.6       1,193.6    1,633.6     698.0
+``ew_merge_fin``    57,328     128,858.5  998.8       1,428.2    1,592.5     758.8
+``ew_query_load``   no result
+``ew_top``          no result
+==================  =========  =========  ==========  =========  ==========  =========
+
+In the output array the worst register path runs from the merge flag
+(``merging_q``) to the accumulator input (``acc_i``) of the banks (+362.4 ps
+after buffering). Without the buffering step the worst register path of the
+same netlist (from ``merge_acc_q`` into the banks) had -14,784.2 ps, because
+single registers drove the select pins of 512 models directly. In the softmax unit the worst register path runs from the token fill
+counter (``fill_tok_q``) into the row sum's ``p_i`` and through its first tree
+adder (+171.6 ps), so the port paths the row sum misses alone pass inside its
+parent. In the merge and finalize unit it runs from the stage metadata
+(``stage_meta_q``) into the merge lanes (+998.8 ps).
+
+Rows marked "no result" have none from the last pass. The first run of the
+score array stopped at the flow's memory limit on its output FIFO (12 entries
+of 884 bits), which the flow configuration now keeps in flops, and its second
+run had not finished when the pass was stopped. The query loader left the
+coarse passes of Yosys after the store change, but its technology mapping
+(ABC) had run for more than 90 minutes when the pass was stopped. The top was
+not run, because it waits for the models of every unit.
+
+Before the leaf cells had models, the flow's slang front end (run with
+``--keep-hierarchy``) made every instance of a replicated cell a module of its
+own and mapped each one separately, about one minute per merge lane, and the
+query loader did not leave the coarse passes of Yosys in 31 minutes. The query
+store now decodes the write enable of every slot, which removes the indexed
+store that Yosys expanded across the whole array.

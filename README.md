@@ -76,7 +76,7 @@ Python 3.11.
 | `make coverage` | line and branch coverage of the RTL under the top-level tests    | no    |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
-| `make synth`    | OpenROAD flow synthesis and timing, unit by unit (`UNIT=...`)    | no    |
+| `make synth`    | OpenROAD flow synthesis and timing in levels, or single units (`UNIT=...`) | no    |
 | `make pnr`      | OpenROAD flow to layout of the small build                       | no    |
 
 ## Measured results
@@ -102,11 +102,10 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,902 | `make test` (`top_append_meas_4k_fp8`) |
 | first key read of a high command with append, D = 256, 15 normal commands queued | 96 | 7 | `make test` (`top_append_preempt_lat`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
-| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, every unit timed passes; the softmax sum and the score conversion pass inside their timing wrappers; the query loader, merge and finalize and softmax units are not timed whole | `make synth` |
+| cells and slack at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, timed hierarchically: leaves alone, parents on Liberty timing models of their cells, the top on models of its units; every leaf timed passes its register paths, and the output array, softmax and merge and finalize units pass on their cell models; the score array, the query loader and the top have no result yet | `make synth` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
-design and is reported for information. Synthesis covers units one at a time
-(the flat design does not fit one run), some of its rows come from earlier
-RTL, three large units are not timed whole, and layout has not been run. Line and branch coverage
+design and is reported for information. Synthesis is timed in levels (the flat
+design does not fit one run), the score array, the query loader and the top are not yet timed, and layout has not been run. Line and branch coverage
 (`make coverage`, 96.9% before the current number formats and statistics) was
 not measured again.
