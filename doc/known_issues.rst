@@ -43,7 +43,8 @@ failing the suite.
   of ``make synth`` was stopped before the score array and the query loader
   had models.
 * ``ew_score_array`` and ``ew_query_load`` have not been timed whole (section
-  6.5.2). The score conversion has no register and is timed only inside
+  6.5.2). The query loader now synthesizes (98 minutes), but its timing step
+  was stopped unfinished. The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array,
   and that wrapper, the row-sum wrapper, ``ew_fp8_scale`` and ``ew_csr`` were
   not run again on the present RTL.

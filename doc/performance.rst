@@ -237,10 +237,11 @@ parent. In the merge and finalize unit it runs from the stage metadata
 Rows marked "no result" have none from the last pass. The first run of the
 score array stopped at the flow's memory limit on its output FIFO (12 entries
 of 884 bits), which the flow configuration now keeps in flops, and its second
-run had not finished when the pass was stopped. The query loader left the
-coarse passes of Yosys after the store change, but its technology mapping
-(ABC) had run for more than 90 minutes when the pass was stopped. The top was
-not run, because it waits for the models of every unit.
+run had not finished its timing when the pass was stopped. The query loader
+finished synthesis after the store change, in 98 minutes (1,124,653 cells and
+158,822.6 um2 with its two beat scalers as models), but its timing had not
+finished when the pass was stopped. The top was not run, because it waits for
+the models of every unit.
 
 Before the leaf cells had models, the flow's slang front end (run with
 ``--keep-hierarchy``) made every instance of a replicated cell a module of its
