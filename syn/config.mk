@@ -10,6 +10,7 @@ export FLOW_VARIANT       = $(DESIGN_NAME)
 export EW_BUILD           ?= small
 
 REPO                      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+include $(REPO)/syn/units.mk
 
 # Sources and constraints
 export VERILOG_FILES      = $(shell sed -n 's#^rtl/#$(REPO)/rtl/#p' $(REPO)/rtl/ew_default.f)
@@ -22,6 +23,16 @@ WRAPPER_UNITS             := ew_softmax_sum_syn ew_score_convert_syn
 ifneq ($(filter $(DESIGN_NAME),$(WRAPPER_UNITS)),)
 export VERILOG_FILES      += $(REPO)/syn/$(DESIGN_NAME).sv
 endif
+
+# Cells with a model lose their source, so slang takes them from the model's
+# Liberty cell and ignores the parameters of the instance, which must match
+# the defaults the cell was synthesized with. Layout runs of the small build
+# keep every source.
+EW_MODELS                 ?= $(if $(filter default,$(EW_BUILD)),1,0)
+export EW_MODEL_CELLS     := $(if $(filter 1,$(EW_MODELS)),$(MODELS_$(DESIGN_NAME)))
+MODEL_CELLS               := $(EW_MODEL_CELLS)
+MODEL_FILES               := $(foreach cell,$(MODEL_CELLS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/$(cell)/$(cell))
+export VERILOG_FILES      := $(filter-out $(patsubst %,$(REPO)/rtl/%.sv,$(MODEL_CELLS)),$(VERILOG_FILES))
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -38,15 +49,17 @@ endif
 
 # The KV stage's 32 page records are read at four pointers in one cycle (issue
 # and retire of each side), which neither macro type serves, so the array stays
-# in flops. The limit holds records of up to 512 bits (460 now).
-FLOP_ARRAY_UNITS          := ew_kv_stage
+# in flops. The limit holds records of up to 512 bits (460 now). The score
+# array's output FIFO (12 entries of 884 bits) is read and written in one
+# cycle, which the one-port macro cannot do, so it stays in flops as well.
+FLOP_ARRAY_UNITS          := ew_kv_stage ew_score_array
 ifneq ($(filter $(DESIGN_NAME),$(FLOP_ARRAY_UNITS)),)
 export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
 # Macros and corners
-export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef $(addsuffix .lef,$(MODEL_FILES))
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib $(addsuffix .lib,$(MODEL_FILES))
 export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -99,7 +99,7 @@ on 8 cores, and its suite lines add up to 5,430 s.
 | `make coverage` | line and branch coverage of the RTL under the top-level tests    | no    |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
-| `make synth`    | OpenROAD flow synthesis and timing, unit by unit (`UNIT=...`)    | no    |
+| `make synth`    | OpenROAD flow synthesis and timing in levels, or single units (`UNIT=...`) | no    |
 | `make pnr`      | OpenROAD flow to layout of the small build                       | no    |
 
 ## Measured results
@@ -138,13 +138,13 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | R beats on read port 0 after a high command's first key burst lands, 16 and 160 tokens | none | 76 and 542 | `make test` (`top_replay_busy`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
-| cells and slack per unit at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, every unit timed passes; the softmax sum and the score conversion pass inside their timing wrappers; the query loader, merge and finalize and softmax units are not timed whole | `make synth` |
+| cells and slack at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, timed hierarchically: leaves alone, parents on Liberty timing models of their cells, the top on models of its units; every leaf timed passes its register paths, and the output array, softmax and merge and finalize units pass on their cell models; the score array, the query loader and the top have no result yet | `make synth` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information. The 256-token target is missed with an
-eight-token append at G = 1, which is listed in `doc/known_issues.rst`. The
-preemption, replay and statistics figures have no limit.
-Synthesis covers units one at a time (the flat design does not fit one run), some of its rows come from earlier
-RTL, three large units are not timed whole, and layout has not been run. Line and branch coverage
+eight-token append at G = 1 in BF16, which is listed in `doc/known_issues.rst`.
+The preemption, replay and statistics figures have no limit. Synthesis is timed
+in levels (the flat design does not fit one run), the score array, the query
+loader and the top are not yet timed, and layout has not been run. Line and branch coverage
 (`make coverage`, 96.9% before the current number formats and statistics) was
 not measured again.
