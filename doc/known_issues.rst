@@ -53,8 +53,15 @@ failing the suite.
   violations (182 in the output array run) that placement would repair. The
   missing parasitics make the slack optimistic, and the delays of those slow
   transitions are extrapolated beyond the library tables.
-* Elaboration runs on the default build only, as one flat run of about 12
-  minutes, most of it in the query loader's array multiplexers.
+* Elaboration runs on the default build only, as one flat run. Wide cells are
+  split into one-bit gates before the loop check, which keeps every driver and
+  path (section 8.1). The minimal and small builds are linted but not
+  elaborated.
+* CI was timed at about 60 minutes on 8 cores before the compiler cache and the
+  per-file builds, and has not been timed in full since. From the measured
+  parts, its CPU time is estimated at about 13,700 s, which on a 2-core
+  machine is about 115 to 120 minutes against the 120-minute limit of a CI
+  run. The suite (about 5,400 s of tests) is the largest part.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had
   not finished after 17 minutes and was stopped.
 * The Murphi models of ``make model`` do not include the append writer or the
@@ -210,10 +217,12 @@ failing the suite.
   that class's translation. A high command's rows can therefore wait behind a
   normal command's, including for up to two block-table reads (design review
   row 48).
-* ``top_rule_wrerr_order`` fails. When two append rows of one command fail
-  with different response codes and the later row in source order is written
-  first, because its source beat returned earlier, the record names the code of
-  the first failing B response instead of the first failing row (section 3.5).
+* ``top_rule_wrerr_order`` fails on its own check that the case was reached.
+  Its four records match the model, which names the first failing append row
+  (section 3.5). In one of the four commands (FP8, codes swapped, L = 100) the
+  delayed source beat no longer makes the value row's write go out before the
+  key row's, since the source read now starts in parallel with the
+  translation, and the delay was not re-aimed.
 * The staging buffer keeps an append store's owner as a command slot. A later
   command in the same slot could read the previous owner's rows if its tail
   token reached staging before the writer's next claim of that class. The
