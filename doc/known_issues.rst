@@ -47,7 +47,8 @@ failing the suite.
   was stopped unfinished. The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array,
   and that wrapper, the row-sum wrapper, ``ew_fp8_scale`` and ``ew_csr`` were
-  not run again on the present RTL.
+  not run again on the present RTL. The rows of ``ew_append`` and
+  ``ew_write_path`` come from their RTL before the last change to each.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The

@@ -159,8 +159,10 @@ the output array this inserts 28,104 buffers on 13,291 nets.
 
 The leaf results are listed below, as the worst setup slack of each path group
 in picoseconds ("none" marks a group without paths). They were measured by
-``make synth`` on the present RTL. Rows marked "no result" were not run in the
-last pass of ``make synth``.
+``make synth`` on the present RTL, except the rows of ``ew_append`` and
+``ew_write_path``, which were measured before the append writer's source read
+moved ahead of the translation and before the write path's error order change.
+Rows marked "no result" were not run in the last pass of ``make synth``.
 
 ========================  =========  ========  ==========  =========  ==========  =========
 unit                      cells      area um2  reg to reg  in to reg  reg to out  in to out
