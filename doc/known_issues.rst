@@ -58,11 +58,11 @@ failing the suite.
   split into one-bit gates before the loop check, which keeps every driver and
   path (section 8.1). The minimal and small builds are linted but not
   elaborated.
-* CI was timed at about 60 minutes on 8 cores before the compiler cache and the
-  per-file builds, and has not been timed in full since. From the measured
-  parts, its CPU time is estimated at about 13,700 s, which on a 2-core
-  machine is about 115 to 120 minutes against the 120-minute limit of a CI
-  run. The suite (about 5,400 s of tests) is the largest part.
+* A full CI run took 44 minutes on 8 cores, against the aim of half an hour.
+  From the measured parts its CPU time is estimated at about 13,700 s, which
+  on a 2-core machine would be about 115 to 120 minutes against the
+  120-minute limit of a CI run. It was not run on 2 cores. The suite (about
+  5,400 s of tests) is the largest part.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had
   not finished after 17 minutes and was stopped.
 * The Murphi models of ``make model`` do not include the append writer or the

@@ -85,9 +85,10 @@ the test.
 
 A mutant row costs most when its change alters a class header, because every
 file that includes the header is compiled again, or when it falls in a module
-that Verilator keeps as its own large class (the MAC of the output array). A full `make ci` has not been
-timed with the compiler cache. The last timed run, without it, took 66 minutes
-on 8 cores, and its suite lines add up to 5,430 s.
+that Verilator keeps as its own large class (the MAC of the output array). A full `.ci/run` on a clean
+clone with the compiler cache took 44 minutes on 8 cores (10 for lint,
+elaboration, formal and the builds, 16 for the suite, 18 for the mutants),
+against 66 minutes before it.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
