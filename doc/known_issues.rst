@@ -63,6 +63,9 @@ failing the suite.
   on a 2-core machine would be about 115 to 120 minutes against the
   120-minute limit of a CI run. It was not run on 2 cores. The suite (about
   5,400 s of tests) is the largest part.
+* The output array's unit testbench inlines its pass tasks into one function of
+  about 100,000 generated lines, whose compile (about 330 s) dominates a cold
+  build of that testbench.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had
   not finished after 17 minutes and was stopped.
 * The Murphi models of ``make model`` do not include the append writer or the
