@@ -15,12 +15,13 @@ exact.
 4.1 Formats and common rules
 ----------------------------
 
-Queries, keys, values and outputs are BF16. The scaled query q' and the
-probability p are X40, a 40-bit format with the FP32 exponent and a 32-bit
-significand. Scales and the running sum l are FP32. The output accumulators,
-partial sums and merge bank use a wide fixed-point format with its own
-exponent. FP8 keys and values are OCP E4M3 (bias 7, largest finite value 448,
-S.1111.111 is NaN, no infinity). The formats are listed in the following table.
+Queries, keys, values and outputs are BF16. The probability p and the
+value-scaled probability pv are X40, a 40-bit format with the FP32 exponent and
+a 32-bit significand. The softmax scale, the FP8 scales and the running sum l
+are FP32. The output accumulators, partial sums and merge bank use a wide
+fixed-point format with its own exponent. FP8 keys and values are OCP E4M3
+(bias 7, largest finite value 448, S.1111.111 is NaN, no infinity). The formats
+are listed in the following table.
 
 ==========  =====  ======================================  ==================================
 format      bits   fields                                  value
@@ -28,6 +29,7 @@ format      bits   fields                                  value
 BF16        16     [15] sign, [14:7] exponent, [6:0]       1.f x 2^(e - 127)
 FP32        32     [31] sign, [30:23] exponent, [22:0]     1.f x 2^(e - 127)
 X40         40     [39] sign, [38:31] exponent, [30:0]     1.f x 2^(e - 127), 32-bit significand
+score       48     two's complement                        s x 2^-32 (16.32)
 wide acc    61     [60] nan, [59:48] exp, [47:0] man       man x 2^exp, exp and man signed
 ==========  =====  ======================================  ==================================
 
@@ -44,57 +46,84 @@ says otherwise.
   2\ :sup:`-126` in magnitude is then replaced by a zero of the same sign, and a
   result of 2\ :sup:`128` or more by an infinity of the same sign.
   ``rnd16(x)`` does the same with an 8-bit significand (BF16) and ``rnd40(x)``
-  with a 32-bit significand (X40).
+  with a 32-bit significand (X40). ``rnd24u(x)`` rounds like ``rnd32`` but
+  keeps the unbounded exponent, so it never flushes or overflows.
 * An exact zero sum of operands of opposite sign is +0. The sum of two -0 is -0.
 * A product of an infinity and a zero is NaN. A NaN produced anywhere is the
   canonical NaN (FP32 ``0x7FC00000``, BF16 ``0x7FC0``, X40 ``0x7F_C000_0000``).
 
-4.2 Query scaling
------------------
+A BF16 or converted FP8 element that is nonzero and finite is written with its
+8-bit significand ``m`` (hidden bit included) and its exponent field ``e``, so
+that its value is ``m x 2^(e - 134)``.
 
-Each query element is scaled by the descriptor's softmax scale c (FP32, which
-already includes log2 e)::
+4.2 Query store and combined scale
+----------------------------------
 
-   q'[r][d] = rnd40(q[r][d] * c)
+The query loader keeps each element ``q[r][d]`` as the BF16 value read from
+memory. The softmax scale is not applied to the query. For each row it records
+``Eq[r]``, the largest exponent field of ``q[r][d]`` over the row's D elements,
+which is 0 when every element is zero or flushed. A row with a BF16 NaN or
+infinity is a nonfinite row.
 
-The product of an 8-bit and a 24-bit significand has at most 32 significant
-bits, so ``rnd40`` only flushes or overflows and q' is otherwise exact. The
-query loader records ``Eq[r]``, the largest exponent field of ``q'[r][d]`` over
-the row's D elements (0 when the row is all zero). A row whose ``q'`` holds a
-NaN or infinity is a nonfinite row (section 4.7).
+The softmax scale c (the descriptor's FP32 value, which already includes
+log2 e) and, with FP8 keys, the page's K scale ks are combined into one scale
+cs per page, which multiplies the exact dot product once (section 4.3). The
+combined scale is formed as listed below.
+
+==========  ===============================  ======================================
+keys        operands                         cs
+==========  ===============================  ======================================
+BF16        c finite                         ``c``
+FP8         c and ks finite                  ``rnd24u(c x ks)``
+both        c or ks zero                     0
+both        c or ks NaN or infinity          none, rows are nonfinite (below)
+==========  ===============================  ======================================
+
+With BF16 keys ks is not read. The product ``c x ks`` is exact before its one
+rounding, and zero means an exponent field of 0. A nonzero cs is written as ``(-1)^sign x mcs x 2^ecs``
+with ``2^23 <= mcs < 2^24``. With BF16 keys ``mcs`` is the significand of c
+with its hidden bit and ``ecs = ec - 150``, where ``ec`` is the exponent field
+of c. With FP8 keys ``ecs`` lies between -275 and 232. The sign of cs is the
+sign of c, or the sign of c xor the sign of ks with FP8 keys.
+
+A nonfinite c makes every row of the command a nonfinite row, including a row
+that sees no token. A nonfinite ks makes every row that sees a token of the page
+a nonfinite row. These rules take precedence over the zero rule, so a zero c
+with a NaN ks still gives nonfinite rows.
 
 4.3 Scores
 ----------
 
-For token t the staging buffer forms ``Ek[t]``, the largest biased exponent
-field of the token's D key elements (after FP8 conversion). The row bound is
+For token t the staging buffer forms ``Ek[t]``, the largest exponent field of
+the token's D key elements (after FP8 conversion). The row bound is
 ``E = Eq[r] + Ek[t]``.
 
-A nonzero q' element has the 32-bit significand ``mq`` (hidden bit included)
-and exponent field ``eq``. A nonzero key element has the 8-bit significand
-``mk`` and exponent field ``ek``. Each product is aligned to the row bound and
-truncated toward zero in magnitude::
+Each product of a nonzero query element (significand ``mq``, exponent field
+``eq``) and a nonzero key element (``mk``, ``ek``) is aligned to the row bound
+and truncated toward zero in magnitude::
 
    sh   = (Eq[r] - eq) + (Ek[t] - ek)
-   a    = floor(mq * mk * 2^6 / 2^sh)          (0 when sh >= 46)
-   term = sign(q') xor sign(k) ? -a : a
+   a    = floor(mq * mk * 2^22 / 2^sh)         (0 when sh >= 38)
+   term = sign(q) xor sign(k) ? -a : a
 
 A product with a zero operand contributes 0. The sum ``S`` of the D terms is
-exact in a 56-bit two's complement integer, because ``a < 2^46`` and D is at
-most 256. One LSB of ``S`` weighs ``2^(E - 298)``.
+exact in a 47-bit two's complement integer, because ``a < 2^38`` and D is at
+most 256. One LSB of ``S`` weighs ``2^(E - 290)``, and ``S`` differs from the
+exact dot product by less than D of these LSBs.
 
-The score is ``S`` converted once to a 48-bit two's complement fixed-point
-value with 32 fraction bits (16.32)::
+The score is the product of the sum and the combined scale, truncated once
+onto the 16.32 grid::
 
-   s = floor(S * 2^(E - 266))     saturated to [-2^47, 2^47 - 1] (in LSBs)
+   s = floor(sign(cs) * mcs * S * 2^(ecs + E - 258))     saturated to [-2^47, 2^47 - 1]
 
-A left shift saturates, and a right shift is arithmetic, so negative values
-round toward minus infinity.
+``s`` is in LSBs of 2\ :sup:`-32`. The product ``mcs x S`` is exact (71 bits
+signed). A right shift is arithmetic, so the floor rounds negative values
+toward minus infinity, and a left shift saturates. A zero cs, a zero ``S`` or
+an all-zero key (``Ek[t] = 0``) gives ``s = 0``.
 
-With FP8 keys, the page's K scale ``ks`` (FP32) multiplies the score once. The
-exact product ``s * ks`` is truncated toward minus infinity onto the 2\ :sup:`-32`
-grid and saturated as above. A nonfinite ``ks`` makes every row that sees a token
-of the page a nonfinite row.
+The fields of a NaN or infinity (exponent field 255) enter ``Eq``, ``Ek`` and
+the sum like those of a finite element. The scores of a nonfinite row are
+never used, because its outputs are set by section 4.7.
 
 4.4 Exponential and running state
 ---------------------------------
@@ -112,7 +141,7 @@ For a visible token, ``x = s - m_new * 2^32`` is at most 0. Its integer part
 ``i = floor(x / 2^32)`` and fraction ``f = x mod 2^32`` give 2\ :sup:`f` as the
 product of a coarse and a fine table value. Every bit of ``f`` is used::
 
-   p = 0                                            when i < -64
+   p = 0                                            when i < -126
    j = f[31:22]    k = f[21:12]    u = f[11:0]
    V = D2[k] + floor((D2[k+1] - D2[k]) * u / 2^12)
    y = T1[j] + floor((T1[j] >> 9) * V / 2^31)        2^40 <= y < 2^41
@@ -139,12 +168,15 @@ a fixed tree, each node rounded with ``rnd32``::
 ``l_old * 2^-k`` is exact unless it falls below 2\ :sup:`-126`, where it flushes
 to zero. With m_old at minus infinity, ``l_old`` is 0.
 
+The floor keeps p inside the X40 and FP32 exponent range, because p of
+2\ :sup:`-126` has the exponent field 1.
+
 With FP8 values, the page's V scale ``vs`` is folded into the probability sent
 to the output array, ``pv = rnd40(p * vs)``, while ``l`` sums the unscaled p24.
 A nonfinite ``vs`` makes every column NaN in each row that sees a token of the
-page. Because pv flushes below 2\ :sup:`-126`, scales with ``|vs|`` below
-2\ :sup:`-62` are outside the accurate domain, although the results stay
-defined bit for bit.
+page. pv flushes below 2\ :sup:`-126` like any X40 result, so with ``|vs|``
+below 1 a token whose p lies just above the floor can still add nothing to the
+output (section 4.9).
 
 4.5 Output accumulation
 -----------------------
@@ -253,8 +285,9 @@ The log-sum-exp in natural log units comes from a log2 table::
    tl    = rnd32((m + e) + lg * 2^-30)
    lse   = rnd32(tl * ln2)                          ln2 = FP32 0x3F317218
 
-Special rows are handled first. A nonfinite row (a nonfinite q', or a nonfinite
-key element or K scale on a token the row sees) writes BF16 NaN in every column
+Special rows are handled first. A nonfinite row (a NaN or infinity in its
+query, a nonfinite c, or a nonfinite key element or K scale on a token the row
+sees) writes BF16 NaN in every column
 and an LSE of NaN. A row that saw no token writes +0 in every column and an LSE
 of minus infinity (``0xFF800000``). The completion record's nonfinite flag is
 set when any output or LSE of the command is NaN.
@@ -293,8 +326,29 @@ module                       entries  width    entry
 ``ew_log2_table``            1,025    31       G[j] = floor(log2(1 + j/1024) x 2^30 + 1/2)
 ===========================  =======  =======  ==========================================
 
-The accuracy target of section 6.3 holds inside the following domain. Scores
-saturate at 16.32, so a score of magnitude 2\ :sup:`15` or more (in log2 units)
-is outside it. The score alignment keeps its budget while ``max|q'| x max|k|``
-is at most 2\ :sup:`11`. FP8 V scales below 2\ :sup:`-62` in magnitude are
-outside it (section 4.4).
+The accuracy target of section 6.3 holds inside the following domain, and the
+results stay defined bit for bit outside it.
+
+* Scores saturate at 16.32, so a score of magnitude 2\ :sup:`15` or more (in
+  log2 units) is outside it.
+* The aligned sum changes a score by less than
+  ``D x 2^-36 x |cs| x max|q| x max|k|`` (section 6.3). That stays within the
+  per-score budget of 2\ :sup:`-22` (log2 units) while
+  ``|cs| x max|q| x max|k|`` is at most 2\ :sup:`14` / D (2\ :sup:`6` at
+  D = 256, 2\ :sup:`8` at D = 64).
+* With FP8 keys the rounding of cs changes a score by up to 2\ :sup:`-24` of
+  its magnitude, differently on pages with different K scales. That stays
+  within 2\ :sup:`-22` while every score the row sees is at most 2 in
+  magnitude.
+* Beyond these two limits the score error grows in proportion. A score error
+  of ``e`` moves an output by at most about ``e x ln 2`` times the largest
+  distance between the output and a value the row sees.
+* Tokens with p below 2\ :sup:`-126`, and with FP8 values tokens with
+  ``p x |vs|`` below 2\ :sup:`-126`, add nothing to the output, which the
+  float64 reference keeps. Because the largest p of a row is above 1/2, they
+  move an output by less than ``2^-108 x M``, where M is the largest of
+  ``|v|`` and ``|v x vs|`` over the tokens the row sees. An output whose
+  magnitude is below ``2^-96 x M`` (for example a column whose tokens above the
+  floor all hold a zero value) is outside the domain.
+* Outputs below 2\ :sup:`-126` in magnitude are flushed to zero (section 4.7)
+  and are outside the domain.
