@@ -346,13 +346,6 @@ Real fp32_real(uint32_t b) {
   return n.sign ? -v : v;
 }
 
-Real x40_real(uint64_t b) {
-  ew::Num n = ew::decode40(b);
-  if (n.cls != ew::Num::kFinite) return 0;
-  Real v = std::ldexp(Real(n.sig), n.exp);
-  return n.sign ? -v : v;
-}
-
 uint32_t fp32_of(Real x) {
   float f = float(x);
   uint32_t b;
@@ -403,6 +396,16 @@ StudyAcc study_wadd(const StudyAcc &x, const StudyAcc &y) {
   return r;
 }
 
+// One page as the score and output arrays see it
+struct Page {
+  const uint16_t *keys;
+  const uint16_t *values;
+  int             ek[kPageTokens];   // largest key exponent field per token
+  ew::Scale       cs;
+  uint32_t        ks;
+  uint32_t        vs;
+};
+
 class Run {
  public:
   explicit Run(const Desc &d) : d_(d) {
@@ -438,13 +441,13 @@ class Run {
   bool do_pass(int pass);
   void load_block(uint64_t addr, uint16_t *out);
   bool visible(int row, int64_t pos) const;
-  void page_update(RowState &rs, int row, uint32_t lpage, const uint64_t *qp,
-                   const uint16_t *keys, const uint16_t *values, const bool *key_nonfinite,
-                   uint32_t ks, uint32_t vs);
+  void page_update(RowState &rs, int row, uint32_t lpage, const uint16_t *q, int eq,
+                   const Page &page);
   void merge(RowState &rs);
   void finalize(const RowState &rs, uint16_t *out, uint32_t *lse);
-  void study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, const uint64_t *qp,
-                  const uint16_t *keys, const uint16_t *values, uint32_t ks, uint32_t vs);
+  void study_page(StudyRow &sr, int row, uint32_t lpage, const uint16_t *q, int eq,
+                  const Page &page);
+  Real study_score(const uint16_t *q, int eq, const Page &page, int t) const;
   void study_merge(StudyRow &sr);
   void study_finalize(const StudyRow &sr, int row);
 
@@ -627,13 +630,11 @@ inline int acc_index(int dim, int t, int e) {
   return a * kLanes + lane;
 }
 
-void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint64_t *qp,
-                      const uint16_t *keys, const uint16_t *values,
-                      const bool *key_nonfinite, uint32_t ks, uint32_t vs) {
+void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint16_t *q, int eq,
+                      const Page &page) {
   bool vis[kPageTokens];
   int64_t score[kPageTokens];
   bool any = false;
-  bool ks_bad = d_.fp8 && ((ks >> 23) & 0xFFu) == 0xFFu;
 
   // Scores of visible tokens
   int64_t mx = 0;
@@ -641,9 +642,10 @@ void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint64_t *qp,
     vis[t] = visible(row, int64_t(lpage) * kPageTokens + t);
     score[t] = 0;
     if (!vis[t]) continue;
-    if (key_nonfinite[t] || ks_bad) rs.nonfinite = true;
-    int64_t s = ew_k_score(qp, &keys[t * dim_], dim_);
-    if (d_.fp8) s = ew_k_score_scale(s, ks);
+    if (page.ek[t] == 0xFF || page.cs.nonfinite) rs.nonfinite = true;
+    int ek = page.ek[t];
+    int64_t s = ew::score_scaled(ew::score_sum(q, &page.keys[t * dim_], dim_, eq, ek), eq + ek,
+                                 page.cs);
     score[t] = s;
     if (!any || s > mx) mx = s;
     any = true;
@@ -671,7 +673,7 @@ void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint64_t *qp,
     int64_t x = score[t] - (int64_t(m_new) << 32);
     uint64_t p = vis[t] ? ew_k_exp2(x) : 0u;
     p24[t] = vis[t] ? ew_k_exp2_sum(x) : 0u;
-    pv[t] = d_.fp8 ? ew_k_mul40(p, vs) : p;
+    pv[t] = d_.fp8 ? ew_k_mul40(p, page.vs) : p;
   }
   uint32_t ps = ew_k_page_sum(p24);
   uint32_t l_old = rs.seen ? rs.l : 0u;
@@ -688,7 +690,7 @@ void Run::page_update(RowState &rs, int row, uint32_t lpage, const uint64_t *qp,
   }
   for (int t = 0; t < kPageTokens; t++) {
     if (!vis[t]) continue;
-    const uint16_t *v = &values[t * dim_];
+    const uint16_t *v = &page.values[t * dim_];
     for (int e = 0; e < dim_; e++) {
       uint64_t &a = rs.acc[acc_index(dim_, t, e)];
       a = ew_k_wacc_fma(a, pv[t], v[e]);
@@ -750,8 +752,42 @@ void Run::finalize(const RowState &rs, uint16_t *out, uint32_t *lse) {
   *lse = ew_k_lse(rs.bank_m, rs.bank_l);
 }
 
-void Run::study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, const uint64_t *qp,
-                     const uint16_t *keys, const uint16_t *values, uint32_t ks, uint32_t vs) {
+// Score with the aligned sum, the combined scale and the 16.32 floor each
+// either bit-exact or exact
+Real Run::study_score(const uint16_t *q, int eq, const Page &page, int t) const {
+  const uint16_t *k = &page.keys[t * dim_];
+  int ek = page.ek[t];
+  bool sum_exact = exact_stage(EW_STUDY_SUM);
+  bool cs_exact = exact_stage(EW_STUDY_CSCALE);
+  bool floor_exact = exact_stage(EW_STUDY_SCORE);
+  if (!sum_exact && !cs_exact && !floor_exact) {
+    int64_t s = ew::score_scaled(ew::score_sum(q, k, dim_, eq, ek), eq + ek, page.cs);
+    return std::ldexp(Real(s), -32);
+  }
+
+  Real sum = 0;
+  if (sum_exact) {
+    for (int e = 0; e < dim_; e++) sum += bf16_real(q[e]) * bf16_real(k[e]);
+  } else {
+    sum = std::ldexp(Real(ew::score_sum(q, k, dim_, eq, ek)), eq + ek - 290);
+  }
+  Real cs = 0;
+  if (cs_exact) {
+    cs = fp32_real(d_.scale_c) * (d_.fp8 ? fp32_real(page.ks) : 1);
+  } else if (!page.cs.zero && !page.cs.nonfinite) {
+    cs = std::ldexp(Real(page.cs.man), page.cs.exp);
+    if (page.cs.sign) cs = -cs;
+  }
+  Real s = cs * sum;
+  if (floor_exact) return s;
+  s = std::ldexp(std::floor(std::ldexp(s, 32)), -32);
+  if (s > 0x1p15L - 0x1p-32L) s = 0x1p15L - 0x1p-32L;
+  if (s < -0x1p15L) s = -0x1p15L;
+  return s;
+}
+
+void Run::study_page(StudyRow &sr, int row, uint32_t lpage, const uint16_t *q, int eq,
+                     const Page &page) {
   bool vis[kPageTokens];
   Real score[kPageTokens];
   bool any = false;
@@ -762,18 +798,8 @@ void Run::study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, cons
     vis[t] = visible(row, int64_t(lpage) * kPageTokens + t);
     score[t] = 0;
     if (!vis[t]) continue;
-    const uint16_t *k = &keys[t * dim_];
-    Real s;
-    if (exact_stage(EW_STUDY_SCORE)) {
-      s = 0;
-      for (int e = 0; e < dim_; e++) s += qx[e] * bf16_real(k[e]);
-      if (d_.fp8) s *= fp32_real(ks);
-    } else {
-      int64_t si = ew_k_score(qp, k, dim_);
-      if (d_.fp8) si = ew_k_score_scale(si, ks);
-      s = std::ldexp(Real(si), -32);
-    }
-    score[t] = s;
+    score[t] = study_score(q, eq, page, t);
+    Real s = score[t];
     if (!any || s > mx) mx = s;
     any = true;
   }
@@ -796,7 +822,8 @@ void Run::study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, cons
   Real pv[kPageTokens];
   uint32_t p24[kPageTokens];
   Real page_exact = 0;
-  Real vscale = d_.fp8 ? fp32_real(vs) : 1;
+  Real vscale = d_.fp8 ? fp32_real(page.vs) : 1;
+  bool floor_on = !exact_stage(EW_STUDY_FLOOR);
   for (int t = 0; t < kPageTokens; t++) {
     p[t] = 0;
     pv[t] = 0;
@@ -804,7 +831,9 @@ void Run::study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, cons
     if (!vis[t]) continue;
     Real x = score[t] - m_new;
     Real raw;
-    if (exact_stage(EW_STUDY_EXP)) {
+    if (floor_on && x < -126) {
+      raw = 0;
+    } else if (exact_stage(EW_STUDY_EXP)) {
       raw = std::exp2(x);
     } else {
       // Table value at x's grid point, applied as a ratio when x is off the grid
@@ -812,21 +841,18 @@ void Run::study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, cons
       int64_t xi = int64_t(std::floor(scaled));
       int64_t i = xi >> 32;
       uint32_t f = uint32_t(xi & 0xFFFFFFFF);
-      if (i < -64) {
-        raw = 0;
+      Real y = Real(ew::exp2_y(f));
+      if (scaled == Real(xi)) {
+        raw = std::ldexp(y, int(i) - 40);
       } else {
-        Real y = Real(ew::exp2_y(f));
-        if (scaled == Real(xi)) {
-          raw = std::ldexp(y, int(i) - 40);
-        } else {
-          Real grid = std::ldexp(std::exp2(std::ldexp(Real(f), -32)), 40);
-          raw = std::exp2(x) * (y / grid);
-        }
+        Real grid = std::ldexp(std::exp2(std::ldexp(Real(f), -32)), 40);
+        raw = std::exp2(x) * (y / grid);
       }
     }
     bool round_p = !exact_stage(EW_STUDY_PROUND);
     p[t] = round_p ? round_sig(raw, 32) : raw;
     pv[t] = d_.fp8 ? (round_p ? round_sig(p[t] * vscale, 32) : p[t] * vscale) : p[t];
+    if (floor_on && std::fabs(pv[t]) < 0x1p-126L) pv[t] = 0;
     p24[t] = fp32_of(round_sig(raw, 24));
     page_exact += p[t];
   }
@@ -845,7 +871,7 @@ void Run::study_page(StudyRow &sr, int row, uint32_t lpage, const Real *qx, cons
   }
   for (int t = 0; t < kPageTokens; t++) {
     if (!vis[t]) continue;
-    const uint16_t *v = &values[t * dim_];
+    const uint16_t *v = &page.values[t * dim_];
     for (int e = 0; e < dim_; e++) study_fma(sr.acc[acc_index(dim_, t, e)], pv[t], bf16_real(v[e]));
   }
 }
@@ -935,24 +961,18 @@ bool Run::do_pass(int pass) {
   // Query rows
   uint64_t q0 = d_.q_addr + uint64_t(row0) * row_bytes;
   if (!read_ok(q0, uint64_t(nrows) * row_bytes)) return false;
-  std::vector<uint64_t> qp(nrows * dim_);
+  std::vector<uint16_t> q(nrows * dim_);
+  std::vector<int> eq(nrows);
   std::vector<RowState> rs(nrows);
   bool study = state().study;
   std::vector<StudyRow> sr(study ? nrows : 0);
-  std::vector<Real> qx(study ? nrows * dim_ : 0);
   std::vector<uint8_t> raw(row_bytes);
+  bool c_bad = ((d_.scale_c >> 23) & 0xFFu) == 0xFFu;
   for (int r = 0; r < nrows; r++) {
     mem_read(q0 + uint64_t(r) * row_bytes, raw.data(), row_bytes);
-    for (int e = 0; e < dim_; e++) {
-      uint16_t q = uint16_t(raw[2 * e] | (raw[2 * e + 1] << 8));
-      uint64_t x = ew_k_qscale(q, d_.scale_c);
-      qp[r * dim_ + e] = x;
-      if (study) {
-        Real exact = bf16_real(q) * fp32_real(d_.scale_c);
-        qx[r * dim_ + e] = exact_stage(EW_STUDY_QSCALE) ? exact : x40_real(x);
-      }
-      if (((x >> 31) & 0xFFu) == 0xFFu) rs[r].nonfinite = true;
-    }
+    for (int e = 0; e < dim_; e++) q[r * dim_ + e] = uint16_t(raw[2 * e] | (raw[2 * e + 1] << 8));
+    eq[r] = int(ew_k_max_exp16(&q[r * dim_], dim_));
+    if (eq[r] == 0xFF || c_bad) rs[r].nonfinite = true;
     for (int i = 0; i < kAccs * kLanes; i++) {
       rs[r].acc[i] = ew_k_wacc_fresh();
       rs[r].bank[i] = ew_k_wacc_fresh();
@@ -968,14 +988,16 @@ bool Run::do_pass(int pass) {
     uint32_t ppage;
     if (!translate(lpage, &ppage)) return false;
 
-    uint32_t ks = 0;
-    uint32_t vs = 0;
+    Page page;
+    page.ks = 0;
+    page.vs = 0;
     if (d_.fp8) {
       uint64_t entry = d_.scale_base + (uint64_t(ppage) << d_.scale_shift);
       if (!read_ok(entry, 8)) return false;
-      ks = load32(entry);
-      vs = load32(entry + 4);
+      page.ks = load32(entry);
+      page.vs = load32(entry + 4);
     }
+    page.cs = ew::combined_scale(d_.scale_c, page.ks, d_.fp8);
     uint64_t k_addr = d_.k_base + (uint64_t(ppage) << d_.page_shift);
     uint64_t v_addr = d_.v_base + (uint64_t(ppage) << d_.page_shift);
     if (!read_ok(k_addr, block_bytes_)) return false;
@@ -983,18 +1005,13 @@ bool Run::do_pass(int pass) {
     load_block(k_addr, keys.data());
     load_block(v_addr, values.data());
 
-    bool key_nonfinite[kPageTokens];
-    for (int t = 0; t < kPageTokens; t++) {
-      key_nonfinite[t] = ew_k_max_exp16(&keys[t * dim_], dim_) == 0xFFu;
-    }
+    page.keys = keys.data();
+    page.values = values.data();
+    for (int t = 0; t < kPageTokens; t++) page.ek[t] = int(ew_k_max_exp16(&keys[t * dim_], dim_));
 
     for (int r = 0; r < nrows; r++) {
-      page_update(rs[r], row0 + r, lpage, &qp[r * dim_], keys.data(), values.data(),
-                  key_nonfinite, ks, vs);
-      if (study) {
-        study_page(sr[r], row0 + r, lpage, &qx[r * dim_], &qp[r * dim_], keys.data(),
-                   values.data(), ks, vs);
-      }
+      page_update(rs[r], row0 + r, lpage, &q[r * dim_], eq[r], page);
+      if (study) study_page(sr[r], row0 + r, lpage, &q[r * dim_], eq[r], page);
     }
 
     bool part_end = (part_ != 0 && (n + 1) % part_ == 0) || n + 1 == npages;

@@ -22,19 +22,24 @@ extern "C" {
 // complement), bits 47:0 man (two's complement), value man * 2^exp, bits 63:61
 // zero, the bit order of the packed SystemVerilog struct.
 
-// q' = rnd40(q * c), X40
-uint64_t ew_k_qscale(uint16_t q_bf16, uint32_t c_fp32);
-
-// Largest biased exponent field of n X40, FP32 or BF16 values
-uint32_t ew_k_max_exp40(const uint64_t *x, int n);
+// Largest biased exponent field of n FP32 or BF16 values
 uint32_t ew_k_max_exp32(const uint32_t *x, int n);
 uint32_t ew_k_max_exp16(const uint16_t *x, int n);
 
-// Score of one row and one token, 16.32 fixed point, sign-extended
-int64_t ew_k_score(const uint64_t *qp_x40, const uint16_t *k, int d);
+// Aligned exact sum S of one query row and one key token, sign-extended, one
+// LSB weighs 2^(Eq + Ek - 290)
+int64_t ew_k_score_sum(const uint16_t *q_bf16, const uint16_t *k_bf16, int d);
 
-// FP8 K scale applied to a score
-int64_t ew_k_score_scale(int64_t s, uint32_t ks_fp32);
+// Combined scale cs = c (fp8 = 0) or rnd24u(c * ks) (fp8 = 1), packed as
+// [23:0] mcs (0 for a zero or nonfinite cs), [24] sign, [25] zero,
+// [26] nonfinite, [47:32] ecs as int16 (0 for a zero or nonfinite cs).
+// Nonfinite wins over zero. The sign is that of c, xor that of ks with FP8.
+uint64_t ew_k_score_cs(uint32_t c_fp32, uint32_t ks_fp32, int fp8);
+
+// Score of one row and one token, 16.32 fixed point, sign-extended, 0 when cs
+// is zero or nonfinite
+int64_t ew_k_score(const uint16_t *q_bf16, const uint16_t *k_bf16, int d, uint32_t c_fp32,
+                   uint32_t ks_fp32, int fp8);
 
 // ceil(s / 2^32)
 int32_t ew_k_ceil(int64_t s);
@@ -122,14 +127,16 @@ uint32_t ew_model_record(int word);
 // =============================================================================
 
 // Stages that ew_model_study computes exactly (long double) instead of bit-exact
-#define EW_STUDY_QSCALE 0x01u  // q' = rnd40(q c)
-#define EW_STUDY_SCORE  0x02u  // score alignment, floors and FP8 K scale
-#define EW_STUDY_EXP    0x04u  // table exponential and flush floor
-#define EW_STUDY_PROUND 0x08u  // p and FP8 pv rounded to X40
-#define EW_STUDY_ACC    0x10u  // wide accumulator adds and rescale
-#define EW_STUDY_WADD   0x20u  // finalize wide adds and the split-K merge
-#define EW_STUDY_LRECIP 0x40u  // p24, l sums and the reciprocal
-#define EW_STUDY_BF16   0x80u  // BF16 output rounding
+#define EW_STUDY_SUM    0x001u  // aligned sum truncation
+#define EW_STUDY_CSCALE 0x002u  // combined scale rnd24u(c ks), FP8 keys
+#define EW_STUDY_SCORE  0x004u  // 16.32 floor and saturation of the score
+#define EW_STUDY_EXP    0x008u  // table exponential
+#define EW_STUDY_FLOOR  0x010u  // p floor at 2^-126 and the flush of pv
+#define EW_STUDY_PROUND 0x020u  // p and FP8 pv rounded to X40
+#define EW_STUDY_ACC    0x040u  // wide accumulator adds and rescale
+#define EW_STUDY_WADD   0x080u  // finalize wide adds and the split-K merge
+#define EW_STUDY_LRECIP 0x100u  // p24, l sums and the reciprocal
+#define EW_STUDY_BF16   0x200u  // BF16 output rounding
 
 // With enable set, each later run also computes its outputs in long double
 // with the stages in exact replaced by exact arithmetic. Outputs, rows x D in

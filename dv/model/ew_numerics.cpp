@@ -396,6 +396,89 @@ uint64_t exp2_y(uint32_t f) {
   return t1 + uint64_t((u128(t1 >> 9) * v) >> 31);
 }
 
+// =============================================================================
+// Scores
+// =============================================================================
+
+// Products aligned to E = eqmax + ekmax and truncated toward zero, summed
+// exactly. One LSB weighs 2^(E - 290).
+int64_t score_sum(const uint16_t *q, const uint16_t *k, int d, int eqmax, int ekmax) {
+  int64_t sum = 0;
+  for (int i = 0; i < d; i++) {
+    int eq = (q[i] >> 7) & 0xFF;
+    int ek = (k[i] >> 7) & 0xFF;
+    if (eq == 0 || ek == 0) continue;
+    int sh = (eqmax - eq) + (ekmax - ek);
+    if (sh >= 38) continue;
+    uint64_t mq = (q[i] & 0x7Fu) | 0x80u;
+    uint64_t mk = (k[i] & 0x7Fu) | 0x80u;
+    int64_t a = int64_t((mq * mk << 22) >> sh);
+    sum += ((q[i] ^ k[i]) & 0x8000u) ? -a : a;
+  }
+  return sum;
+}
+
+Scale combined_scale(uint32_t c_fp32, uint32_t ks_fp32, bool fp8) {
+  Num c = decode32(c_fp32);
+  Num ks = fp8 ? decode32(ks_fp32) : decode32(0x3F800000u);
+  Scale cs;
+  cs.sign = c.sign != ks.sign;
+  bool c_bad = c.cls == Num::kNan || c.cls == Num::kInf;
+  bool ks_bad = ks.cls == Num::kNan || ks.cls == Num::kInf;
+  if (c_bad || ks_bad) {
+    cs.nonfinite = true;
+    return cs;
+  }
+  if (c.cls == Num::kZero || ks.cls == Num::kZero) {
+    cs.zero = true;
+    return cs;
+  }
+  if (!fp8) {
+    cs.man = uint32_t(c.sig);
+    cs.exp = c.exp;
+    return cs;
+  }
+
+  // rnd24u: nearest even, no flush and no overflow
+  uint64_t sig;
+  int sexp;
+  round_sig(u128(c.sig) * ks.sig, c.exp + ks.exp, 24, &sig, &sexp);
+  cs.man = uint32_t(sig);
+  cs.exp = sexp;
+  return cs;
+}
+
+uint64_t cs_pack(const Scale &cs) {
+  uint64_t bits = (uint64_t(cs.sign) << 24) | (uint64_t(cs.zero) << 25) |
+                  (uint64_t(cs.nonfinite) << 26);
+  if (cs.zero || cs.nonfinite) return bits;
+  return bits | cs.man | (uint64_t(uint16_t(int16_t(cs.exp))) << 32);
+}
+
+static const int64_t kScoreMax = (int64_t(1) << 47) - 1;
+static const int64_t kScoreMin = -(int64_t(1) << 47);
+
+static int64_t saturate_score(__int128 v) {
+  if (v > kScoreMax) return kScoreMax;
+  if (v < kScoreMin) return kScoreMin;
+  return int64_t(v);
+}
+
+// s = floor(sign * mcs * S * 2^(ecs + E - 258)), saturated
+int64_t score_scaled(int64_t sum, int e, const Scale &cs) {
+  if (cs.zero || cs.nonfinite || sum == 0) return 0;
+  __int128 prod = __int128(cs.man) * sum;
+  if (cs.sign) prod = -prod;
+  int shift = cs.exp + e - 258;
+
+  // |prod| >= 2^23, so a left shift of 24 or more always saturates
+  if (shift >= 24) return prod > 0 ? kScoreMax : kScoreMin;
+  if (shift >= 0) return saturate_score(prod << shift);
+  int rs = -shift;
+  if (rs > 100) rs = 100;
+  return saturate_score(prod >> rs);
+}
+
 }  // namespace ew
 
 using namespace ew;
@@ -452,29 +535,6 @@ uint32_t ew_k_max_exp16(const uint16_t *x, int n) {
     if (f > e) e = f;
   }
   return e;
-}
-
-static const int64_t kScoreMax = (int64_t(1) << 47) - 1;
-static const int64_t kScoreMin = -(int64_t(1) << 47);
-
-static int64_t saturate_score(__int128 v) {
-  if (v > kScoreMax) return kScoreMax;
-  if (v < kScoreMin) return kScoreMin;
-  return int64_t(v);
-}
-
-int64_t ew_k_score_scale(int64_t s, uint32_t ks_fp32) {
-  Num k = decode32(ks_fp32);
-  if (k.cls != Num::kFinite || s == 0) return 0;
-  __int128 prod = __int128(s) * __int128(k.sig);
-  if (k.sign) prod = -prod;
-  if (k.exp >= 0) {
-    if (k.exp > 40) return prod > 0 ? kScoreMax : kScoreMin;
-    return saturate_score(prod << k.exp);
-  }
-  int rs = -k.exp;
-  if (rs > 120) rs = 120;
-  return saturate_score(prod >> rs);
 }
 
 int32_t ew_k_ceil(int64_t s) {
@@ -595,53 +655,30 @@ static uint64_t mul40(const Num &x, const Num &y) {
   return pack40(s, u128(x.sig) * y.sig, x.exp + y.exp);
 }
 
-uint64_t ew_k_qscale(uint16_t q_bf16, uint32_t c_fp32) {
-  return mul40(decode16(q_bf16), decode32(c_fp32));
-}
-
 uint64_t ew_k_mul40(uint64_t p_x40, uint32_t b_fp32) {
   return mul40(decode40(p_x40), decode32(b_fp32));
 }
 
-uint32_t ew_k_max_exp40(const uint64_t *x, int n) {
-  uint32_t e = 0;
-  for (int i = 0; i < n; i++) {
-    uint32_t f = uint32_t(x[i] >> 31) & 0xFFu;
-    if (f > e) e = f;
-  }
-  return e;
+// =============================================================================
+// Score kernels
+// =============================================================================
+
+int64_t ew_k_score_sum(const uint16_t *q_bf16, const uint16_t *k_bf16, int d) {
+  int eqmax = int(ew_k_max_exp16(q_bf16, d));
+  int ekmax = int(ew_k_max_exp16(k_bf16, d));
+  return score_sum(q_bf16, k_bf16, d, eqmax, ekmax);
 }
 
-int64_t ew_k_score(const uint64_t *qp_x40, const uint16_t *k, int d) {
-  int eqmax = int(ew_k_max_exp40(qp_x40, d));
-  int ekmax = int(ew_k_max_exp16(k, d));
+uint64_t ew_k_score_cs(uint32_t c_fp32, uint32_t ks_fp32, int fp8) {
+  return cs_pack(combined_scale(c_fp32, ks_fp32, fp8 != 0));
+}
 
-  // Aligned products, exact 56-bit sum, one LSB weighs 2^(E - 298)
-  int64_t sum = 0;
-  for (int i = 0; i < d; i++) {
-    int eq = int(qp_x40[i] >> 31) & 0xFF;
-    int ek = int((k[i] >> 7) & 0xFFu);
-    if (eq == 0 || ek == 0) continue;
-    uint64_t mq = (qp_x40[i] & 0x7FFFFFFFu) | 0x80000000u;
-    uint64_t mk = (k[i] & 0x7Fu) | 0x80u;
-    int sh = (eqmax - eq) + (ekmax - ek);
-    if (sh >= 46) continue;
-    int64_t a = int64_t((mq * mk << 6) >> sh);
-    bool neg = ((qp_x40[i] >> 39) ^ (k[i] >> 15)) & 1;
-    sum += neg ? -a : a;
-  }
-
-  // One conversion to 16.32, floor
-  int shift = eqmax + ekmax - 266;
-  __int128 s = sum;
-  if (shift >= 0) {
-    if (sum == 0) return 0;
-    if (shift > 60) return sum > 0 ? kScoreMax : kScoreMin;
-    return saturate_score(s << shift);
-  }
-  int rs = -shift;
-  if (rs > 100) rs = 100;
-  return saturate_score(s >> rs);
+int64_t ew_k_score(const uint16_t *q_bf16, const uint16_t *k_bf16, int d, uint32_t c_fp32,
+                   uint32_t ks_fp32, int fp8) {
+  Scale cs = combined_scale(c_fp32, ks_fp32, fp8 != 0);
+  int eqmax = int(ew_k_max_exp16(q_bf16, d));
+  int ekmax = int(ew_k_max_exp16(k_bf16, d));
+  return score_scaled(score_sum(q_bf16, k_bf16, d, eqmax, ekmax), eqmax + ekmax, cs);
 }
 
 // rne(y / 2^drop) * 2^(i - (n - 1)) as a biased exponent and an n-bit significand
@@ -660,7 +697,7 @@ static void exp2_round(uint64_t y, int drop, int n, int64_t i, uint64_t *sig, in
 
 uint64_t ew_k_exp2(int64_t x) {
   int64_t i = x >> 32;
-  if (i < -64) return 0;
+  if (i < -126) return 0;
   uint64_t sig;
   int64_t be;
   exp2_round(exp2_y(uint32_t(x & 0xFFFFFFFFu)), 9, 32, i, &sig, &be);
@@ -670,7 +707,7 @@ uint64_t ew_k_exp2(int64_t x) {
 
 uint32_t ew_k_exp2_sum(int64_t x) {
   int64_t i = x >> 32;
-  if (i < -64) return 0;
+  if (i < -126) return 0;
   uint64_t sig;
   int64_t be;
   exp2_round(exp2_y(uint32_t(x & 0xFFFFFFFFu)), 17, 24, i, &sig, &be);

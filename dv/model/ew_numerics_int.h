@@ -49,6 +49,21 @@ int64_t rsh(int64_t x, int64_t sh);
 // y = 2^(f / 2^32) * 2^40 from the exp2 tables, 2^40 <= y < 2^41
 uint64_t exp2_y(uint32_t f);
 
+// Combined scale, sign * man * 2^exp with 2^23 <= man < 2^24 when finite and nonzero
+struct Scale {
+  bool     sign      = false;
+  bool     zero      = false;
+  bool     nonfinite = false;
+  uint32_t man       = 0;
+  int      exp       = 0;
+};
+Scale    combined_scale(uint32_t c_fp32, uint32_t ks_fp32, bool fp8);
+uint64_t cs_pack(const Scale &cs);
+
+// Aligned sum S at the bound E = eqmax + ekmax, and the score from S and cs
+int64_t score_sum(const uint16_t *q, const uint16_t *k, int d, int eqmax, int ekmax);
+int64_t score_scaled(int64_t sum, int e, const Scale &cs);
+
 uint64_t table_exp2_coarse(int j);
 uint32_t table_exp2_fine(int k);
 uint32_t table_recip(int j);

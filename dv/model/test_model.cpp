@@ -103,9 +103,6 @@ bool is_nan32(uint32_t b) { return (b & 0x7FFFFFFFu) > 0x7F800000u; }
 typedef unsigned __int128 u128;
 typedef __int128 i128;
 
-// X40 of an FP32 pattern (exact: the fraction gains 8 zero bits)
-uint64_t x40_of32(uint32_t b) { return uint64_t(b) << 8; }
-
 // Value of an X40 pattern as sig * 2^exp (finite, nonzero)
 void x40_parts(uint64_t x, uint64_t *sig, int *exp) {
   *sig = (x & 0x7FFFFFFFu) | 0x80000000u;
@@ -532,7 +529,7 @@ uint64_t rne_shift(uint64_t y, int drop) {
 
 void test_exp2() {
   // y against 2^(f / 2^32) 2^40 in long double, and p and p24 against 2^x,
-  // over random points of [-64, 0] and points around every table step
+  // over random points of [-126, 0] and points around every table step
   std::mt19937_64 rng(7);
   long double worst_y = 0;
   long double worst_p = 0;
@@ -576,11 +573,11 @@ void test_exp2() {
     }
     n++;
   };
-  for (int i = 0; i < 4000000; i++) probe(-int64_t(rng() % ((uint64_t(64) << 32) + 1)));
+  for (int i = 0; i < 4000000; i++) probe(-int64_t(rng() % ((uint64_t(126) << 32) + 1)));
   for (int64_t j = 0; j <= 4096; j++) {
     for (int64_t off = -3; off <= 3; off++) {
       int64_t x = -(j << 20) + off;
-      if (x <= 0 && x >= -(int64_t(64) << 32)) probe(x);
+      if (x <= 0 && x >= -(int64_t(126) << 32)) probe(x);
     }
   }
   for (int64_t k = 0; k < 1024; k++) {
@@ -604,8 +601,17 @@ void test_exp2() {
   check(ew_k_exp2(-(int64_t(1) << 32)) == 0x3F00000000ull, "exp2(-1) = 0.5");
   check(ew_k_exp2(-(int64_t(64) << 32)) == (uint64_t(63) << 31), "exp2(-64) = 2^-64");
   check(ew_k_exp2_sum(-(int64_t(64) << 32)) == 0x1F800000u, "p24(-64) = 2^-64");
-  check(ew_k_exp2(-(int64_t(64) << 32) - 1) == 0 && ew_k_exp2_sum(-(int64_t(64) << 32) - 1) == 0,
-        "exp2 below -64 flushes");
+  check(ew_k_exp2(-(int64_t(65) << 32)) == (uint64_t(62) << 31), "exp2(-65) = 2^-65, kept");
+  check(ew_k_exp2(-(int64_t(126) << 32)) == (uint64_t(1) << 31), "exp2(-126) = 2^-126, exponent field 1");
+  check(ew_k_exp2_sum(-(int64_t(126) << 32)) == 0x00800000u, "p24(-126) = 2^-126");
+  // i = -127 with f just below 1: 2^(-126 - 2^-32) would round to 2^-126 but flushes
+  check(ew_k_exp2(-(int64_t(126) << 32) - 1) == 0 && ew_k_exp2_sum(-(int64_t(126) << 32) - 1) == 0,
+        "exp2 at i = -127 flushes");
+  check(ew_k_exp2(-(int64_t(127) << 32)) == 0 && ew_k_exp2_sum(-(int64_t(127) << 32)) == 0,
+        "exp2(-127) flushes");
+  // x = -126 + 2^-32 lies in i = -126, f = 2^32 - 1 rounds p24 up: 2^-126 x (2 - 2^-32) carries
+  check(ew_k_exp2_sum(-(int64_t(126) << 32) + int64_t(0xFFFFFFFF)) == 0x01000000u,
+        "p24 carry at i = -126 raises the exponent to 2");
   check(ew_k_exp2(-(int64_t(1) << 48)) == 0, "exp2 of the most negative score flushes");
   // x = -2^-32: i = -1 and y = 2^41 - 356, so y / 2^9 = 2^32 - 0.70 rounds to
   // 2^32 - 1 (p one X40 ULP below 1) and y / 2^17 carries (p24 = 1)
@@ -667,16 +673,6 @@ void test_rounding() {
         "47-bit man rounded once, above the tie");
   check(ew_k_normalize(wacc(-(int64_t(1) << 46) - (int64_t(1) << 38), -46), one) == 0xBF80,
         "negative man, tie to even");
-
-  // Query scaling into X40: exact, only flush and overflow
-  check(ew_k_qscale(0x3FC0, 0x40000000u) == x40_of32(0x40400000u), "1.5 x 2 = 3");
-  check(ew_k_qscale(0x3F81, 0x3F800001u) == 0x3F81000102ull, "8 x 24 bits kept whole");
-  check(ew_k_qscale(0x0040, 0x40000000u) == 0u, "subnormal query is zero");
-  check(ew_k_qscale(0x8080, 0x3F000000u) == (uint64_t(1) << 39), "2^-127 flushes to -0");
-  check(ew_k_qscale(0x7F80, 0u) == 0x7FC0000000ull, "inf query x 0 is NaN");
-  check(ew_k_qscale(0xFFC1, 0x3F800000u) == 0x7FC0000000ull, "NaN query gives the canonical NaN");
-  check(ew_k_qscale(0x7F00, 0x7F000000u) == 0x7F80000000ull, "query scaling overflows");
-  check(ew_k_qscale(0xFF00, 0x3F800000u) == 0xFF00000000ull, "-2^127 kept");
 
   // rnd40 through p x b against the exact product (independent rounding)
   std::mt19937_64 rng(5);
@@ -908,100 +904,273 @@ void test_wacc() {
             wacc(-1 - (int64_t(1) << 45), 201), "shift of 211 gives -1");
 }
 
-void test_scores() {
-  std::vector<uint64_t> qp(256, 0);
-  std::vector<uint16_t> k(256, 0);
-  qp[0] = x40_of32(0x40400000u);  // 3.0
-  qp[1] = x40_of32(0x3F000000u);  // 0.5
-  k[0] = 0x3F80;
-  k[1] = 0xBF80;
-  check(ew_k_score(qp.data(), k.data(), 64) == int64_t(5) << 31, "3 - 0.5 = 2.5");
-  qp[1] = x40_of32(0x29000000u);  // 2^-45, aligned shift 46 drops it
-  k[1] = 0x3F80;
-  check(ew_k_score(qp.data(), k.data(), 64) == int64_t(3) << 32, "term at shift 46 dropped");
-  qp[1] = x40_of32(0xBD800000u);  // -2^-4 x 1
-  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(3) << 32) - (int64_t(1) << 28),
-        "negative term exact");
-  qp[0] = x40_of32(0x3F800000u);  // 1
-  qp[1] = x40_of32(0x2F800000u);  // 2^-32: one LSB of s
-  k[0] = 0x3F80;
-  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32) + 1, "one LSB term kept");
-  qp[1] = x40_of32(0x2F000000u);  // 2^-33, below one LSB of s, floor drops it
-  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32), "half LSB floored");
-  qp[1] = x40_of32(0xAF000000u);  // -2^-33, floor toward minus infinity
-  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32) - 1, "negative half LSB floored");
-  // Two halves of an LSB add up before the floor (the sum is exact below s's LSB)
-  qp[2] = x40_of32(0x2F000000u);
-  qp[1] = x40_of32(0x2F000000u);
-  k[2] = 0x3F80;
-  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 32) + 1, "terms below the LSB add exactly");
-  // The full 32-bit q' significand reaches the sum: q' = 1 + 2^-31, k = 2^8
-  std::fill(qp.begin(), qp.end(), 0);
-  std::fill(k.begin(), k.end(), 0);
-  qp[0] = 0x3F80000001ull;
-  k[0] = 0x4380;  // 256
-  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(256) << 32) + 512, "32-bit q' significand used");
-
-  // Random rows against the exact dot product: |s - 2^32 q.k| < D 2^(E - 266) + 1
-  std::mt19937_64 rng(13);
-  std::normal_distribution<double> normal(0.0, 1.0);
-  int bad = 0;
-  long double worst = 0;
-  for (int it = 0; it < 20000; it++) {
-    int d = 64 << (it % 3);
-    for (int i = 0; i < d; i++) {
-      double c = 1.4426950408889634 / std::sqrt(double(d));
-      qp[i] = ew_k_qscale(bf16_of(normal(rng) * std::ldexp(1.0, int(rng() % 8) - 4)), fp32_bits(float(c)));
-      k[i] = bf16_of(normal(rng) * std::ldexp(1.0, int(rng() % 8) - 4));
-      if (rng() % 16 == 0) qp[i] = 0;
-    }
-    int eq = int(ew_k_max_exp40(qp.data(), d));
-    int ek = int(ew_k_max_exp16(k.data(), d));
-    // Exact sum at LSB weight 2^-100 (terms below 2^-60 left out, far below the bound)
-    i128 exact = 0;
-    for (int i = 0; i < d; i++) {
-      if (((qp[i] >> 31) & 0xFF) == 0 || ((k[i] >> 7) & 0xFF) == 0) continue;
-      uint64_t qs;
-      int qe;
-      x40_parts(qp[i], &qs, &qe);
-      int ke = int((k[i] >> 7) & 0xFF) - 134;
-      int sh = qe + ke + 100;
-      if (sh < 0) continue;
-      i128 t = i128(qs * ((k[i] & 0x7F) | 0x80)) << sh;
-      exact += (((qp[i] >> 39) ^ (k[i] >> 15)) & 1) ? -t : t;
-    }
-    // s is in units of 2^-32
-    long double want = std::ldexp((long double)exact, -100 + 32);
-    long double got = (long double)ew_k_score(qp.data(), k.data(), d);
-    long double err = std::fabs(got - want);
-    long double bound = d * std::ldexp(1.0L, eq + ek - 266) + 1;
-    if (err >= bound) bad++;
-    worst = std::fmax(worst, err);
+// Exact dot product of BF16 rows in units of 2^(E - 328), terms below one unit
+// left out (far below the LSB of S at 2^(E - 290))
+i128 exact_dot(const uint16_t *q, const uint16_t *k, int d, int e_bound) {
+  i128 sum = 0;
+  for (int i = 0; i < d; i++) {
+    int eq = (q[i] >> 7) & 0xFF;
+    int ek = (k[i] >> 7) & 0xFF;
+    if (eq == 0 || ek == 0) continue;
+    // value = mq mk 2^(eq + ek - 268), in units: shifted by eq + ek - 268 - (E - 328)
+    int sh = eq + ek + 60 - e_bound;
+    if (sh < 0) continue;
+    i128 t = i128((q[i] & 0x7F) | 0x80) * ((k[i] & 0x7F) | 0x80);
+    t <<= sh;
+    sum += ((q[i] ^ k[i]) & 0x8000) ? -t : t;
   }
-  printf("scores: 20000 rows, max |s - 2^32 q.k| %.3Lf LSB of s\n", worst);
-  check(bad == 0, "scores within the alignment and floor bound of the exact dot product");
+  return sum;
+}
 
-  // Saturation
-  std::fill(qp.begin(), qp.end(), 0);
+// Packed combined scale fields
+uint32_t cs_man(uint64_t cs) { return uint32_t(cs & 0xFFFFFF); }
+bool cs_sign(uint64_t cs) { return (cs >> 24) & 1; }
+bool cs_zero(uint64_t cs) { return (cs >> 25) & 1; }
+bool cs_bad(uint64_t cs) { return (cs >> 26) & 1; }
+int cs_exp(uint64_t cs) { return int(int16_t(uint16_t(cs >> 32))); }
+uint64_t cs_bits(uint32_t man, bool sign, int exp) {
+  return man | (uint64_t(sign) << 24) | (uint64_t(uint16_t(int16_t(exp))) << 32);
+}
+
+// The score from S and cs by the definition, with a 128-bit product
+int64_t score_of(int64_t sum, int e_bound, uint64_t cs) {
+  const i128 hi = (i128(1) << 47) - 1;
+  const i128 lo = -(i128(1) << 47);
+  if (cs_zero(cs) || cs_bad(cs) || sum == 0) return 0;
+  i128 prod = i128(cs_man(cs)) * sum;
+  if (cs_sign(cs)) prod = -prod;
+  int shift = cs_exp(cs) + e_bound - 258;
+  if (shift > 0) {
+    for (int i = 0; i < shift; i++) {
+      prod *= 2;
+      if (prod > hi || prod < lo) return prod > 0 ? int64_t(hi) : int64_t(lo);
+    }
+    return int64_t(prod);
+  }
+  // floor(prod / 2^-shift) toward minus infinity
+  for (int i = 0; i < -shift && prod != 0 && prod != -1; i++) {
+    prod = (prod >= 0) ? prod / 2 : -((-prod + 1) / 2);
+  }
+  if (prod > hi) return int64_t(hi);
+  if (prod < lo) return int64_t(lo);
+  return int64_t(prod);
+}
+
+// BF16 of sig (hidden bit included, 128..255) at exponent field e
+uint16_t bf16_bits(bool neg, int sig, int e) {
+  return uint16_t((neg ? 0x8000 : 0) | (e << 7) | (sig & 0x7F));
+}
+
+void test_scores() {
+  const uint32_t one = 0x3F800000u;
+  std::vector<uint16_t> q(256, 0);
+  std::vector<uint16_t> k(256, 0);
+
+  // Hand values: 1.5 x 2 - 0.5 x 1 = 2.5, E = 127 + 128, one LSB of S 2^-35
+  q[0] = 0x3FC0;
+  q[1] = 0xBF00;
+  k[0] = 0x4000;
+  k[1] = 0x3F80;
+  check(ew_k_max_exp16(q.data(), 64) == 127 && ew_k_max_exp16(k.data(), 64) == 128, "Eq and Ek");
+  check(ew_k_score_sum(q.data(), k.data(), 64) == (int64_t(5) << 34), "S of 2.5 is 5 x 2^34");
+  check(ew_k_score(q.data(), k.data(), 64, one, 0, 0) == (int64_t(5) << 31), "s = 2.5");
+  check(ew_k_score(q.data(), k.data(), 64, 0xC0000000u, 0, 0) == -(int64_t(5) << 32), "c = -2 gives -5");
+  check(ew_k_score(q.data(), k.data(), 64, one, 0x3E800000u, 1) == (int64_t(5) << 29),
+        "FP8 ks = 1/4 gives 0.625");
+  check(ew_k_score(q.data(), k.data(), 64, one, 0x40000000u, 0) == (int64_t(5) << 31),
+        "ks is not read with BF16 keys");
+
+  // Alignment limit: 1 x 1 sets the bound, 255 x 255 at sh = 37 keeps one LSB
+  std::fill(q.begin(), q.end(), 0);
   std::fill(k.begin(), k.end(), 0);
-  qp[0] = x40_of32(0x47000000u);  // 32768
+  q[0] = 0x3F80;
   k[0] = 0x3F80;
-  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 47) - 1, "positive saturation");
-  k[0] = 0xBF80;
-  check(ew_k_score(qp.data(), k.data(), 64) == -(int64_t(1) << 47), "negative saturation at -2^15");
-  qp[0] = x40_of32(0x7F000000u);
-  k[0] = 0x7F00;
-  check(ew_k_score(qp.data(), k.data(), 64) == (int64_t(1) << 47) - 1, "largest exponents saturate");
-  std::vector<uint64_t> mx(4, 0);
-  mx[0] = 0x1234000000ull;
-  mx[2] = 0xFF00000000ull;
-  check(ew_k_max_exp40(mx.data(), 4) == 0xFE, "max_exp40 reads bits 38:31");
+  q[1] = 0x3FFF;
+  k[1] = bf16_bits(false, 255, 127 - 37);
+  check(ew_k_score_sum(q.data(), k.data(), 64) == (int64_t(1) << 36) + 1, "term at sh = 37 is one LSB");
+  k[1] = bf16_bits(false, 255, 127 - 38);
+  check(ew_k_score_sum(q.data(), k.data(), 64) == (int64_t(1) << 36), "term at sh = 38 dropped");
+  // Negative terms are truncated toward zero: -(255 x 255 x 2^22 / 2^36) = -3.97 gives -3
+  k[1] = bf16_bits(true, 255, 127 - 36);
+  check(ew_k_score_sum(q.data(), k.data(), 64) == (int64_t(1) << 36) - 3, "negative term toward zero");
+  // The shift splits between q and k: sh = 20 + 17
+  q[1] = bf16_bits(false, 255, 127 - 20);
+  k[1] = bf16_bits(false, 255, 127 - 17);
+  check(ew_k_score_sum(q.data(), k.data(), 64) == (int64_t(1) << 36) + 1, "sh split over q and k");
 
-  // FP8 K scale, truncation toward minus infinity
-  check(ew_k_score_scale(int64_t(5) << 31, 0x3F000000u) == int64_t(5) << 30, "2.5 x 0.5");
-  check(ew_k_score_scale(1, 0x3F000000u) == 0, "+half LSB floors to 0");
-  check(ew_k_score_scale(-1, 0x3F000000u) == -1, "-half LSB floors to -1");
-  check(ew_k_score_scale(int64_t(1) << 46, 0x40800000u) == (int64_t(1) << 47) - 1, "scale saturates");
+  // Floor onto 16.32: S = 2^36 - 1 at c = 1 is 1 - 2^-36, floored to 1 - 2^-32
+  q[1] = 0;
+  k[1] = 0;
+  q[2] = bf16_bits(true, 128, 127 - 18);
+  k[2] = bf16_bits(false, 128, 127 - 18);  // -2^-36 exactly, a = 1
+  check(ew_k_score_sum(q.data(), k.data(), 64) == (int64_t(1) << 36) - 1, "exact -1 LSB term");
+  check(ew_k_score(q.data(), k.data(), 64, one, 0, 0) == (int64_t(1) << 32) - 1, "floor toward minus infinity");
+  check(ew_k_score(q.data(), k.data(), 64, 0xBF800000u, 0, 0) == -(int64_t(1) << 32),
+        "negative scale floors the exact product");
+
+  // D = 256: 127 pairs cancel, then 3 x 12 and a term at sh = 30 (192 x 192 x 2^-8)
+  std::fill(q.begin(), q.end(), 0);
+  std::fill(k.begin(), k.end(), 0);
+  for (int i = 0; i < 254; i++) {
+    q[i] = (i % 2) ? 0xC040 : 0x4040;
+    k[i] = 0x4140;
+  }
+  q[254] = 0x4040;
+  k[254] = 0x4140;
+  q[255] = 0x4040;
+  k[255] = bf16_bits(false, 192, 130 - 30);
+  {
+    int64_t want = (int64_t(36) << 32) + 144;
+    i128 exact = exact_dot(q.data(), k.data(), 256, 258);
+    check(ew_k_score_sum(q.data(), k.data(), 256) == want && (i128(want) << 38) == exact,
+          "cancelling D = 256 sum exact");
+    check(ew_k_score(q.data(), k.data(), 256, one, 0, 0) == want, "cancelling D = 256 score");
+    q[255] = 0;
+    check(ew_k_score_sum(q.data(), k.data(), 256) == (int64_t(36) << 32), "zero element adds nothing");
+  }
+
+  // Saturation both ways
+  std::fill(q.begin(), q.end(), 0);
+  std::fill(k.begin(), k.end(), 0);
+  q[0] = 0x4700;  // 2^15
+  k[0] = 0x3F80;
+  check(ew_k_score(q.data(), k.data(), 64, one, 0, 0) == (int64_t(1) << 47) - 1, "positive saturation at 2^15");
+  k[0] = 0xBF80;
+  check(ew_k_score(q.data(), k.data(), 64, one, 0, 0) == -(int64_t(1) << 47), "-2^15 fits exactly");
+  q[0] = 0x4780;  // 2^16
+  check(ew_k_score(q.data(), k.data(), 64, one, 0, 0) == -(int64_t(1) << 47), "negative saturation");
+  q[0] = 0x7F7F;
+  k[0] = 0x7F7F;
+  check(ew_k_score(q.data(), k.data(), 64, 0x7F7FFFFFu, 0x7F7FFFFFu, 1) == (int64_t(1) << 47) - 1,
+        "largest q, k, c and ks saturate");
+  k[0] = 0xFF7F;
+  check(ew_k_score(q.data(), k.data(), 64, 0x7F7FFFFFu, 0x7F7FFFFFu, 1) == -(int64_t(1) << 47),
+        "largest negative product saturates");
+
+  // Smallest exponents: a positive score floors to 0 and a negative one to -2^-32
+  q[0] = 0x0080;
+  k[0] = 0x0080;
+  check(ew_k_score(q.data(), k.data(), 64, 0x00800000u, 0x00800000u, 1) == 0, "2^-504 floors to 0");
+  k[0] = 0x8080;
+  check(ew_k_score(q.data(), k.data(), 64, 0x00800000u, 0x00800000u, 1) == -1, "-2^-504 floors to -1 LSB");
+  check(ew_k_score(q.data(), k.data(), 64, 0x00800000u, 0, 0) == -1, "-2^-378 floors to -1 LSB");
+
+  // Combined scale, hand values
+  check(ew_k_score_cs(one, 0, 0) == cs_bits(0x800000u, false, -23), "cs of 1");
+  check(ew_k_score_cs(0xC0400000u, 0x7FC00000u, 0) == cs_bits(0xC00000u, true, -22), "cs of -3, ks unused");
+  check(ew_k_score_cs(0x3F800001u, 0x3F800001u, 1) == cs_bits(0x800002u, false, -23),
+        "(1 + 2^-23)^2 rounds to 1 + 2^-22");
+  check(ew_k_score_cs(0x3F800001u, 0x3FC00000u, 1) == cs_bits(0xC00002u, false, -23),
+        "1.5 (1 + 2^-23) ties to even, up");
+  check(ew_k_score_cs(0x3F800003u, 0x3FC00000u, 1) == cs_bits(0xC00004u, false, -23),
+        "1.5 (1 + 3 x 2^-23) ties to even, down");
+  check(ew_k_score_cs(0xBF800000u, 0xC0000000u, 1) == cs_bits(0x800000u, false, -22), "signs cancel");
+  check(ew_k_score_cs(0x7F7FFFFFu, 0x7F7FFFFFu, 1) == cs_bits(0xFFFFFEu, false, 232),
+        "largest c and ks, no overflow");
+  check(ew_k_score_cs(0x00800000u, 0x00800000u, 1) == cs_bits(0x800000u, false, -275),
+        "smallest c and ks, no flush");
+  check(ew_k_score_cs(0x7F7FFFFFu, 0x3F800000u, 0) == cs_bits(0xFFFFFFu, false, 104), "largest c, BF16");
+  check(ew_k_score_cs(0u, one, 1) == (uint64_t(1) << 25), "c = 0 gives a zero cs");
+  check(ew_k_score_cs(0x00400000u, one, 1) == (uint64_t(1) << 25), "subnormal c is zero");
+  check(ew_k_score_cs(one, 0x80000000u, 1) == ((uint64_t(1) << 25) | (uint64_t(1) << 24)), "ks = -0, sign kept");
+  check(ew_k_score_cs(0x7F800000u, one, 0) == (uint64_t(1) << 26), "infinite c");
+  check(ew_k_score_cs(0xFFC00001u, one, 1) == ((uint64_t(1) << 26) | (uint64_t(1) << 24)), "NaN c");
+  check(ew_k_score_cs(0u, 0x7FC00000u, 1) == (uint64_t(1) << 26), "NaN ks wins over zero c");
+  check(ew_k_score_cs(one, 0x7F800000u, 0) == cs_bits(0x800000u, false, -23), "infinite ks unused with BF16");
+  q[0] = 0x3F80;
+  k[0] = 0x3F80;
+  check(ew_k_score(q.data(), k.data(), 64, 0u, one, 1) == 0, "zero cs gives s = 0");
+  check(ew_k_score(q.data(), k.data(), 64, one, 0x7FC00000u, 1) == 0, "nonfinite cs gives s = 0");
+
+  // Combined scale against the nearest even float of the exact product
+  std::mt19937_64 rng(17);
+  int bad_cs = 0;
+  for (int it = 0; it < 200000; it++) {
+    uint32_t c = uint32_t(rng() % 254 + 1) << 23 | uint32_t(rng() & 0x7FFFFF) | uint32_t(rng() & 1) << 31;
+    uint32_t ks = uint32_t(rng() % 254 + 1) << 23 | uint32_t(rng() & 0x7FFFFF) | uint32_t(rng() & 1) << 31;
+    if (it % 3 == 0) ks &= 0xFFFFF000u;  // short significands give ties
+    uint64_t cs = ew_k_score_cs(c, ks, 1);
+    // c ks exact in long double, moved to [1, 2) and rounded by the float cast
+    long double prod = (long double)fp32_value((c & 0x807FFFFFu) | 0x3F800000u) *
+                       (long double)fp32_value((ks & 0x807FFFFFu) | 0x3F800000u);
+    int shift = int((c >> 23) & 0xFF) + int((ks >> 23) & 0xFF) - 254;
+    float r = float(prod);
+    int re;
+    float rm = std::frexp(r, &re);  // r = rm 2^re, 0.5 <= |rm| < 1
+    uint32_t want_man = uint32_t(std::ldexp(std::fabs(rm), 24));
+    int want_exp = re - 24 + shift;
+    if (cs != cs_bits(want_man, std::signbit(r), want_exp)) {
+      if (bad_cs < 4) printf("  cs c %08x ks %08x got %llx\n", c, ks, static_cast<unsigned long long>(cs));
+      bad_cs++;
+    }
+  }
+  check(bad_cs == 0, "combined scale is the nearest even 24-bit significand of c ks");
+
+  // Random rows: S against the exact sum, s against the definition and the
+  // exact scaled dot product. Exponent spreads up to 48 reach the truncation.
+  int bad_sum = 0;
+  int bad_def = 0;
+  int bad_exact = 0;
+  int truncated = 0;
+  int unsaturated = 0;
+  long double worst = 0;
+  for (int it = 0; it < 30000; it++) {
+    int d = 64 << (it % 3);
+    int spread = int(rng() % 49);
+    int qbase = 1 + spread + int(rng() % (254 - spread));
+    int kbase = 1 + spread + int(rng() % (254 - spread));
+    for (int i = 0; i < d; i++) {
+      q[i] = bf16_bits(rng() & 1, 128 + int(rng() % 128), qbase - int(rng() % (spread + 1)));
+      k[i] = bf16_bits(rng() & 1, 128 + int(rng() % 128), kbase - int(rng() % (spread + 1)));
+      if (rng() % 16 == 0) q[i] = 0;
+    }
+    // Half of the rows cancel pairwise to a small remainder
+    if (it % 2) {
+      for (int i = 0; i + 1 < d; i += 2) {
+        q[i + 1] = q[i] ^ 0x8000;
+        k[i + 1] = k[i];
+      }
+      k[d - 1] = bf16_bits(rng() & 1, 128 + int(rng() % 128), std::max(1, kbase - 30));
+    }
+    // Scales that put most scores between 2^-20 and 2^12, and some anywhere
+    int fp8 = int(rng() & 1);
+    int ks_exp = 107 + int(rng() % 40);
+    int c_exp = 127 + int(rng() % 33) - 20 - (qbase - 127) - (kbase - 127) - (fp8 ? ks_exp - 127 : 0);
+    c_exp = std::min(254, std::max(1, c_exp));
+    uint32_t c = uint32_t(c_exp) << 23 | uint32_t(rng() & 0x7FFFFF) | uint32_t(rng() & 1) << 31;
+    uint32_t ks = uint32_t(ks_exp) << 23 | uint32_t(rng() & 0x7FFFFF);
+    if (it % 7 == 0) c = uint32_t(rng() % 254 + 1) << 23 | uint32_t(rng() & 0x7FFFFF);
+
+    int e = int(ew_k_max_exp16(q.data(), d) + ew_k_max_exp16(k.data(), d));
+    int64_t sum = ew_k_score_sum(q.data(), k.data(), d);
+    i128 exact = exact_dot(q.data(), k.data(), d, e);
+    i128 diff = (i128(sum) << 38) - exact;
+    if (diff < 0) diff = -diff;
+    if (diff >= (i128(d) << 38)) bad_sum++;
+    if (diff != 0) truncated++;
+
+    uint64_t cs = ew_k_score_cs(c, ks, fp8);
+    int64_t s = ew_k_score(q.data(), k.data(), d, c, ks, fp8);
+    if (s != score_of(sum, e, cs)) bad_def++;
+
+    // |s - 2^32 c ks q.k| below the sum, cs and floor errors (unsaturated)
+    long double cks = (long double)fp32_value(c) * (fp8 ? (long double)fp32_value(ks) : 1.0L);
+    long double want = cks * std::ldexp((long double)exact, e - 328 + 32);
+    if (std::fabs(want) < std::ldexp(1.0L, 46)) {
+      unsaturated++;
+      long double bound = std::fabs(cks) * d * std::ldexp(1.0L, e - 290 + 32) * (1 + 0x1p-23L) +
+                          (fp8 ? std::fabs(want) * 0x1p-24L : 0) + 1;
+      long double err = std::fabs((long double)s - want);
+      if (err > bound) bad_exact++;
+      if (bound > 0) worst = std::fmax(worst, err / bound);
+    }
+  }
+  printf("scores: 30000 rows, %d with a truncated sum, %d unsaturated, largest error %.3Lf of its "
+         "bound\n", truncated, unsaturated, worst);
+  check(truncated > 1000 && unsaturated > 10000, "random rows reach the truncation");
+  check(bad_sum == 0, "S within D LSBs of the exact dot product");
+  check(bad_def == 0, "s is the floored product of S and cs");
+  check(bad_exact == 0, "s within the sum, scale and floor bound of 2^32 c ks q.k");
 
   // Ceiling
   check(ew_k_ceil(0) == 0, "ceil 0");
@@ -1208,6 +1377,71 @@ void test_fp8_nan() {
   check(all, "nonfinite K scale makes every row NaN");
 }
 
+void test_scales() {
+  // Zero, smallest and large softmax scales against float64
+  Scene sc;
+  sc.len = 40;
+  sc.groups = 2;
+  sc.tokens = 2;
+  sc.mask = 1;
+  setup(sc, 131);
+  const uint32_t scales[4] = {0x00000000u, 0x00400000u, 0x00800000u, 0x42800000u};
+  const char *name[4] = {"c = 0", "subnormal c", "c = 2^-126", "c = 64"};
+  for (int i = 0; i < 4; i++) {
+    sc.scale_c = scales[i];
+    check(run(sc) == 0, std::string(name[i]) + " status");
+    compare(sc, name[i]);
+  }
+
+  // A nonfinite c makes every row NaN, also the rows that see nothing
+  Scene nf;
+  nf.len = 2;
+  nf.tokens = 2;
+  nf.groups = 2;
+  nf.mask = 2;
+  nf.tree[0] = 0x00;
+  nf.tree[1] = 0x03;
+  setup(nf, 132);
+  for (uint32_t c : {0x7FC00000u, 0xFF800000u}) {
+    nf.scale_c = c;
+    check(run(nf) == 0, "nonfinite c status");
+    bool all = true;
+    for (int r = 0; r < 4; r++) {
+      for (int e = 0; e < nf.dim(); e++) all &= nf.out_bits(r, e) == 0x7FC0;
+      all &= nf.lse_bits(r) == 0x7FC00000u;
+    }
+    check(all && ((ew_model_record(0) >> 24) & 1) == 1, "nonfinite c " + hex(c) + " makes every row NaN");
+  }
+
+  // FP8: a zero K scale zeroes that page's scores, extreme scales stay exact
+  Scene f8;
+  f8.len = 64;
+  f8.fp8 = 1;
+  f8.groups = 4;
+  setup(f8, 133);
+  f8.ks[1] = 0;
+  f8.ks[2] = 0x80000000u;
+  f8.install();
+  check(run(f8) == 0, "zero K scale status");
+  compare(f8, "zero K scales on pages 1 and 2");
+  f8.ks[1] = 0x7E800000u;  // 2^126 with c near 2^-130 in the product
+  f8.ks[2] = 0x0C000000u;  // 2^-103
+  f8.ks[3] = 0x7F7FFFFFu;
+  f8.scale_c = 0x00900000u;
+  f8.install();
+  check(run(f8) == 0, "extreme K scale status");
+  compare(f8, "K scales of 2^-103 to 2^128 with c near 2^-126");
+
+  // FP8: c = 0 with a NaN K scale still makes the rows that see the page NaN
+  f8.scale_c = 0;
+  f8.ks[3] = 0x7FC00000u;
+  f8.install();
+  check(run(f8) == 0, "NaN K scale with c = 0 status");
+  bool nan_rows = true;
+  for (int r = 0; r < 4; r++) nan_rows &= f8.lse_bits(r) == 0x7FC00000u;
+  check(nan_rows, "NaN K scale wins over c = 0");
+}
+
 void test_extremes() {
   // Scores that saturate: tokens 0 to 3 high, the rest low
   Scene sc;
@@ -1241,26 +1475,30 @@ void test_extremes() {
   check(run(sc) == 0, "small score status");
   compare(sc, "very small q and k");
 
-  // p below the flush floor: token 1 sits 65 below token 0
+  // Flush floor at i < -126. Token 0 scores 100, token 1 sits 127, 126 or 65
+  // below it, the rest 200 below. Column 3 of token 0 holds zero, so that
+  // column's output comes from token 1 alone.
   std::fill(sc.q.begin(), sc.q.end(), 0);
   std::fill(sc.k.begin(), sc.k.end(), 0);
   sc.q[0] = 0x3F80;
-  sc.k[0] = 0x42C8;             // 100
-  sc.k[1 * d] = 0x420C;         // 35
+  sc.k[0] = 0x42C8;                                    // 100
   for (int t = 2; t < 16; t++) sc.k[t * d] = 0xC2C8;  // -100
-  sc.install();
-  check(run(sc) == 0, "flush status");
-  ok = true;
-  for (int e = 0; e < d; e++) ok &= sc.out_bits(0, e) == sc.v[e];
-  check(ok, "p below 2^-64 flushes, output is token 0 exactly");
+  sc.v[3] = 0;
+  sc.v[1 * d + 3] = 0x3F80;
   const uint32_t lse100 = fp32_bits(100.0f * fp32_value(0x3F317218u));
-  check(sc.lse_bits(0) == lse100, "flushed p adds nothing to l");
-
-  // Token 1 at exactly 64 below keeps p = 2^-64
-  sc.k[1 * d] = 0x4210;  // 36
-  sc.install();
-  check(run(sc) == 0, "floor status");
-  check(sc.lse_bits(0) == lse100, "2^-64 vanishes in l by rounding");
+  const uint16_t below[3] = {0xC1D8, 0xC1D0, 0x420C};  // -27, -26, 35
+  const uint16_t col3[3] = {0x0000, 0x0080, 0x1F00};   // 0, 2^-126, 2^-65
+  const char *name[3] = {"127 below flushes", "126 below is kept as 2^-126", "65 below is kept"};
+  for (int c = 0; c < 3; c++) {
+    sc.k[1 * d] = below[c];
+    sc.install();
+    check(run(sc) == 0, std::string("floor status, ") + name[c]);
+    ok = true;
+    for (int e = 0; e < d; e++) ok &= e == 3 || sc.out_bits(0, e) == sc.v[e];
+    check(ok && sc.out_bits(0, 3) == col3[c], std::string("floor, ") + name[c]);
+    check(sc.lse_bits(0) == lse100, std::string("l keeps 1, ") + name[c]);
+  }
+  sc.v[3] = 0x3F80;
 
   // Very large values: accumulator overflow gives infinity
   std::fill(sc.q.begin(), sc.q.end(), 0);
@@ -1774,6 +2012,7 @@ int main() {
   test_fully_masked();
   test_window();
   test_fp8_nan();
+  test_scales();
   test_extremes();
   test_cancel();
   test_rows_not_multiple();

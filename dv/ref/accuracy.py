@@ -119,7 +119,7 @@ class Scene:
 
         # Rounded inputs, zero mean
         self.q = ref.to_bf16(rng.standard_normal((rows, dim), dtype=np.float32))
-        self.c = ref.to_fp32(math.log2(math.e) / math.sqrt(dim))
+        self.c = ref.to_fp32(math.log2(math.e) / math.sqrt(dim) * args.sharpness)
         padded = (last + 1) * ref.PAGE_TOKENS
         shape = (padded, dim)
         if fp8:
@@ -383,6 +383,8 @@ def main():
     parser.add_argument("--tree", type=lambda x: int(x, 0), default=0)
     parser.add_argument("--window", type=int, default=0)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sharpness", type=float, default=1.0,
+                        help="factor on the softmax scale log2(e) / sqrt(D)")
     parser.add_argument("--part", type=int, default=0, help="descriptor partition size, 0 for the CSR default")
     parser.add_argument("--part-default", type=int, default=None, help="CSR default partition size")
     parser.add_argument("--sweep", nargs="?", const="table", choices=["table", "many", "budget", "full"],

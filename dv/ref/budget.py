@@ -16,16 +16,18 @@ import ew_ref as ref  # noqa: E402
 
 # Study stages of the model, in pipeline order
 STAGES = [
-    ("q' scaling", 0x01),
-    ("score alignment and floors", 0x02),
-    ("exponential", 0x04),
-    ("p and pv rounding", 0x08),
-    ("accumulation", 0x10),
-    ("finalize and merge wide adds", 0x20),
-    ("l and the reciprocal", 0x40),
-    ("BF16 rounding", 0x80),
+    ("aligned sum", 0x001),
+    ("combined scale (FP8)", 0x002),
+    ("16.32 score floor", 0x004),
+    ("exponential", 0x008),
+    ("p floor and pv flush", 0x010),
+    ("p and pv rounding", 0x020),
+    ("accumulation", 0x040),
+    ("finalize and merge wide adds", 0x080),
+    ("l and the reciprocal", 0x100),
+    ("BF16 rounding", 0x200),
 ]
-ALL = 0xFF
+ALL = 0x3FF
 
 # Shapes measured: dtype, D, L, G, partition pages (0 for the default)
 SHAPES = [
@@ -88,7 +90,7 @@ def budget(lib, seed=1, quick=False):
         if quick and context > 4096:
             continue
         shape = argparse.Namespace(dtype=dtype, dim=dim, context=context, groups=groups, tokens=1,
-                                   mask=0, tree=0, window=0, seed=seed, part=part,
+                                   mask=0, tree=0, window=0, seed=seed, part=part, sharpness=1.0,
                                    part_default=None)
         start = time.time()
         floor, total, mismatch, alone, removed, median = measure(shape, lib)

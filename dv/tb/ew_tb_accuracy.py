@@ -4,6 +4,7 @@
 # Engine outputs against float64 attention, in BF16 ULPs
 # =============================================================================
 
+import argparse
 import os
 import sys
 
@@ -64,12 +65,12 @@ def read_dump(path):
 # =============================================================================
 
 
-def check(cmd):
+def inputs(cmd):
+    """Queries, keys and values as float64, with zeros where no row looks."""
     rows = cmd["groups"] * cmd["tokens"]
     dim = cmd["dim"]
     length = cmd["len"]
     q = np.array([cmd["q"][r] for r in range(rows)])
-    out = np.array([cmd["o"][r] for r in range(rows)])
     k = np.zeros((length, dim))
     v = np.zeros((length, dim))
     for pos, row in cmd["k"].items():
@@ -88,13 +89,74 @@ def check(cmd):
     unseen = ~vis.any(axis=0)
     k[unseen] = 0.0
     v[unseen] = 0.0
+    return q, k, v, vis
+
+
+# =============================================================================
+# Model rerun
+# =============================================================================
+
+
+def model_run(lib, cmd):
+    """Outputs and LSE of the dumped command run again through the model.
+
+    FP8 commands are dumped dequantized, so they run as BF16 commands. With
+    the power-of-two scales of a dumped FP8 command the scores, p and products
+    are the same bits, except that the FP8 path also flushes pv = p x vs below
+    2^-126.
+    """
+    import accuracy as acc
+
+    rows = cmd["groups"] * cmd["tokens"]
+    dim = cmd["dim"]
+    length = cmd["len"]
+    q, k, v, _ = inputs(cmd)
+    first = ref.first_page(length, cmd["tokens"], cmd["window"])
+    last = (length - 1) // ref.PAGE_TOKENS
+    pages = last - first + 1
+    padded = np.zeros(((last + 1) * ref.PAGE_TOKENS, dim))
+    k_bits = ref.bf16_bits(ref.to_bf16(np.vstack([k, padded[length:]])))
+    v_bits = ref.bf16_bits(ref.to_bf16(np.vstack([v, padded[length:]])))
+    lo = first * ref.PAGE_TOKENS
+
+    lib.ew_model_reset()
+    acc.write(lib, acc.K_BASE, np.ascontiguousarray(k_bits[lo:]))
+    acc.write(lib, acc.V_BASE, np.ascontiguousarray(v_bits[lo:]))
+    table = np.full(last + 1, 0xFFFFFFFF, dtype=np.uint32)
+    table[first:] = np.arange(pages, dtype=np.uint32)
+    acc.write(lib, acc.BT_BASE, table)
+    acc.write(lib, acc.Q_ADDR, ref.bf16_bits(ref.to_bf16(q)))
+    inline = np.zeros(4, dtype=np.uint32)
+    inline[:min(4, pages)] = np.arange(min(4, pages), dtype=np.uint32)
+    tree = sum(b << (8 * i) for i, b in enumerate(cmd["tree"]))
+    shape = argparse.Namespace(dtype="bf16", mask=cmd["mask"], window=cmd["window"] or 0,
+                               groups=cmd["groups"], tokens=cmd["tokens"], part=0, tree=tree)
+    block_log2 = int(np.log2(ref.PAGE_TOKENS * dim * 2))
+    words = acc.descriptor(shape, {64: 0, 128: 1, 256: 2}[dim], length, first, inline,
+                           block_log2, ref.fp32_bits(cmd["c"]))
+    acc.write(lib, acc.DESC_ADDR, words)
+    status = lib.ew_model_run(acc.DESC_ADDR)
+    if status != 0:
+        raise ValueError(f"tag {cmd['tag']}: model status {status}")
+    out = ref.bits_bf16(acc.read(lib, acc.O_ADDR, np.uint16, rows * dim).reshape(rows, dim))
+    lse = acc.read(lib, acc.LSE_ADDR, np.uint32, rows).view(np.float32).astype(np.float64)
+    return out, lse
+
+
+def check(cmd, lib=None):
+    rows = cmd["groups"] * cmd["tokens"]
+    q, k, v, vis = inputs(cmd)
+    if lib is None:
+        out = np.array([cmd["o"][r] for r in range(rows)])
+        lse = np.array([cmd["lse"][r] for r in range(rows)])
+    else:
+        out, lse = model_run(lib, cmd)
     exp_out, exp_lse = ref.attention(q, k, v, cmd["c"], vis)
     ulp = ref.bf16_ulp(exp_out)
     with np.errstate(invalid="ignore"):
         dist = np.abs(out - exp_out) / ulp
     dist = np.where(np.isnan(dist), np.inf, dist)
 
-    lse = np.array([cmd["lse"][r] for r in range(rows)])
     seen = np.isfinite(exp_lse)
     lse_ok = np.all(np.isneginf(lse[~seen])) if (~seen).any() else True
     lse_err = np.abs(lse[seen] - exp_lse[seen]) / np.maximum(np.abs(exp_lse[seen]), 1e-30)
@@ -102,10 +164,16 @@ def check(cmd):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: ew_tb_accuracy.py DUMP")
-        return 2
-    cmds = read_dump(sys.argv[1])
+    parser = argparse.ArgumentParser(description="Dumped outputs against float64 attention")
+    parser.add_argument("dump")
+    parser.add_argument("--model", metavar="LIB",
+                        help="check the outputs of the model library on the dumped inputs instead")
+    args = parser.parse_args()
+    lib = None
+    if args.model:
+        import accuracy as acc
+        lib = acc.load_model(args.model)
+    cmds = read_dump(args.dump)
     if not cmds:
         print("accuracy: no command in the dump")
         return 1
@@ -115,7 +183,7 @@ def main():
     worst = 0.0
     ok = True
     for cmd in cmds:
-        out, exp_out, dist, lse_ok, lse_err = check(cmd)
+        out, exp_out, dist, lse_ok, lse_err = check(cmd, lib)
         total += dist.size
         within += int(np.count_nonzero(dist <= 1.0))
         worst = max(worst, float(dist.max()))
