@@ -79,11 +79,6 @@ failing the suite.
 10.3 Failing tests
 ------------------
 
-* ``top_fp8_random2``: the engine matches the model bit for bit, but two
-  outputs of tag 265 miss the accuracy bound (177.8 ULP at row 19, column 7,
-  and 2.7 ULP at row 20, column 35). The token with the largest score has an
-  exact FP8 zero value in those columns, so each output comes from tokens whose
-  p lies below the 2^-64 flush floor of section 4.4, which float64 keeps.
 * ``top_append_meas_256_t8_bf16``: a 256-token context at D = 128 with an
   append of eight tokens at G = 1 takes 1,477 cycles in BF16 against the
   256-token limit of 1,450, and 1,445 without append. Both read ports carry R
@@ -113,6 +108,11 @@ failing the suite.
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a
   48-bit mantissa, which a BF16 output almost never shows, and no test looks at
   the wide add's result directly.
+* With FP8 values and ``|vs|`` below 1, ``pv = rnd40(p x vs)`` flushes below
+  2^-126, so a token whose p lies between 2^-126 and 2^-126 / ``|vs|`` counts
+  in l but adds nothing to the output. An output that depends on such tokens
+  lies outside the accurate domain (section 4.9). ``model_unit`` checks the
+  floor of p with BF16 values only.
 * The rounding carry of p in the exponential cannot occur with the committed
   tables (y is at most 2^41 - 356), so unit_softmax reports that cover point
   as unreachable.
