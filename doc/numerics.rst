@@ -46,7 +46,7 @@ says otherwise.
   2\ :sup:`-126` in magnitude is then replaced by a zero of the same sign, and a
   result of 2\ :sup:`128` or more by an infinity of the same sign.
   ``rnd16(x)`` does the same with an 8-bit significand (BF16) and ``rnd40(x)``
-  with a 32-bit significand (X40). ``rnd24u(x)`` rounds like ``rnd32`` but
+  with a 32-bit significand (X40). ``rnd40u(x)`` rounds like ``rnd40`` but
   keeps the unbounded exponent, so it never flushes or overflows.
 * An exact zero sum of operands of opposite sign is +0. The sum of two -0 is -0.
 * A product of an infinity and a zero is NaN. A NaN produced anywhere is the
@@ -74,17 +74,19 @@ combined scale is formed as listed below.
 keys        operands                         cs
 ==========  ===============================  ======================================
 BF16        c finite                         ``c``
-FP8         c and ks finite                  ``rnd24u(c x ks)``
+FP8         c and ks finite                  ``rnd40u(c x ks)``
 both        c or ks zero                     0
 both        c or ks NaN or infinity          none, rows are nonfinite (below)
 ==========  ===============================  ======================================
 
 With BF16 keys ks is not read. The product ``c x ks`` is exact before its one
-rounding, and zero means an exponent field of 0. A nonzero cs is written as ``(-1)^sign x mcs x 2^ecs``
-with ``2^23 <= mcs < 2^24``. With BF16 keys ``mcs`` is the significand of c
-with its hidden bit and ``ecs = ec - 150``, where ``ec`` is the exponent field
-of c. With FP8 keys ``ecs`` lies between -275 and 232. The sign of cs is the
-sign of c, or the sign of c xor the sign of ks with FP8 keys.
+rounding, and zero means an exponent field of 0. A nonzero cs is written as
+``(-1)^sign x mcs x 2^ecs`` with ``2^31 <= mcs < 2^32``. With BF16 keys
+``mcs`` is the 24-bit significand of c (hidden bit included) times 2\ :sup:`8`
+and ``ecs = ec - 158``, where ``ec`` is the exponent field of c, so cs equals c
+exactly. With FP8 keys the 48-bit product of the two significands is rounded to
+32 bits, and ``ecs`` lies between -283 and 224. The sign of cs is the sign of c,
+or the sign of c xor the sign of ks with FP8 keys.
 
 A nonfinite c makes every row of the command a nonfinite row, including a row
 that sees no token. A nonfinite ks makes every row that sees a token of the page
@@ -116,9 +118,10 @@ onto the 16.32 grid::
 
    s = floor(sign(cs) * mcs * S * 2^(ecs + E - 258))     saturated to [-2^47, 2^47 - 1]
 
-``s`` is in LSBs of 2\ :sup:`-32`. The product ``mcs x S`` is exact (71 bits
-signed). A right shift is arithmetic, so the floor rounds negative values
-toward minus infinity, and a left shift saturates. A zero cs, a zero ``S`` or
+``s`` is in LSBs of 2\ :sup:`-32`. The product ``mcs x S`` of the 32-bit
+unsigned ``mcs`` and the 47-bit signed ``S`` is exact (79 bits signed). A right
+shift is arithmetic, so the floor rounds negative values toward minus infinity,
+and a left shift saturates. A zero cs, a zero ``S`` or
 an all-zero key (``Ek[t] = 0``) gives ``s = 0``.
 
 The fields of a NaN or infinity (exponent field 255) enter ``Eq``, ``Ek`` and
@@ -336,10 +339,10 @@ results stay defined bit for bit outside it.
   per-score budget of 2\ :sup:`-22` (log2 units) while
   ``|cs| x max|q| x max|k|`` is at most 2\ :sup:`14` / D (2\ :sup:`6` at
   D = 256, 2\ :sup:`8` at D = 64).
-* With FP8 keys the rounding of cs changes a score by up to 2\ :sup:`-24` of
+* With FP8 keys the rounding of cs changes a score by up to 2\ :sup:`-32` of
   its magnitude, differently on pages with different K scales. That stays
-  within 2\ :sup:`-22` while every score the row sees is at most 2 in
-  magnitude.
+  within 2\ :sup:`-22` while every score the row sees is at most 2\ :sup:`10`
+  in magnitude.
 * Beyond these two limits the score error grows in proportion. A score error
   of ``e`` moves an output by at most about ``e x ln 2`` times the largest
   distance between the output and a value the row sees.

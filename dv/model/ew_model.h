@@ -30,9 +30,9 @@ uint32_t ew_k_max_exp16(const uint16_t *x, int n);
 // LSB weighs 2^(Eq + Ek - 290)
 int64_t ew_k_score_sum(const uint16_t *q_bf16, const uint16_t *k_bf16, int d);
 
-// Combined scale cs = c (fp8 = 0) or rnd24u(c * ks) (fp8 = 1), packed as
-// [23:0] mcs (0 for a zero or nonfinite cs), [24] sign, [25] zero,
-// [26] nonfinite, [47:32] ecs as int16 (0 for a zero or nonfinite cs).
+// Combined scale cs = c (fp8 = 0) or rnd40u(c * ks) (fp8 = 1), packed as
+// [31:0] mcs (0 for a zero or nonfinite cs), [32] sign, [33] zero,
+// [34] nonfinite, [63:48] ecs as int16 (0 for a zero or nonfinite cs).
 // Nonfinite wins over zero. The sign is that of c, xor that of ks with FP8.
 uint64_t ew_k_score_cs(uint32_t c_fp32, uint32_t ks_fp32, int fp8);
 
@@ -128,7 +128,7 @@ uint32_t ew_model_record(int word);
 
 // Stages that ew_model_study computes exactly (long double) instead of bit-exact
 #define EW_STUDY_SUM    0x001u  // aligned sum truncation
-#define EW_STUDY_CSCALE 0x002u  // combined scale rnd24u(c ks), FP8 keys
+#define EW_STUDY_CSCALE 0x002u  // combined scale rnd40u(c ks), FP8 keys
 #define EW_STUDY_SCORE  0x004u  // 16.32 floor and saturation of the score
 #define EW_STUDY_EXP    0x008u  // table exponential
 #define EW_STUDY_FLOOR  0x010u  // p floor at 2^-126 and the flush of pv

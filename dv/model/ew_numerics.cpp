@@ -434,25 +434,25 @@ Scale combined_scale(uint32_t c_fp32, uint32_t ks_fp32, bool fp8) {
     return cs;
   }
   if (!fp8) {
-    cs.man = uint32_t(c.sig);
-    cs.exp = c.exp;
+    cs.man = uint32_t(c.sig) << 8;
+    cs.exp = c.exp - 8;
     return cs;
   }
 
-  // rnd24u: nearest even, no flush and no overflow
+  // rnd40u: nearest even, no flush and no overflow
   uint64_t sig;
   int sexp;
-  round_sig(u128(c.sig) * ks.sig, c.exp + ks.exp, 24, &sig, &sexp);
+  round_sig(u128(c.sig) * ks.sig, c.exp + ks.exp, 32, &sig, &sexp);
   cs.man = uint32_t(sig);
   cs.exp = sexp;
   return cs;
 }
 
 uint64_t cs_pack(const Scale &cs) {
-  uint64_t bits = (uint64_t(cs.sign) << 24) | (uint64_t(cs.zero) << 25) |
-                  (uint64_t(cs.nonfinite) << 26);
+  uint64_t bits = (uint64_t(cs.sign) << 32) | (uint64_t(cs.zero) << 33) |
+                  (uint64_t(cs.nonfinite) << 34);
   if (cs.zero || cs.nonfinite) return bits;
-  return bits | cs.man | (uint64_t(uint16_t(int16_t(cs.exp))) << 32);
+  return bits | cs.man | (uint64_t(uint16_t(int16_t(cs.exp))) << 48);
 }
 
 static const int64_t kScoreMax = (int64_t(1) << 47) - 1;
@@ -471,8 +471,8 @@ int64_t score_scaled(int64_t sum, int e, const Scale &cs) {
   if (cs.sign) prod = -prod;
   int shift = cs.exp + e - 258;
 
-  // |prod| >= 2^23, so a left shift of 24 or more always saturates
-  if (shift >= 24) return prod > 0 ? kScoreMax : kScoreMin;
+  // |prod| >= 2^31, so a left shift of 16 or more always saturates
+  if (shift >= 16) return prod > 0 ? kScoreMax : kScoreMin;
   if (shift >= 0) return saturate_score(prod << shift);
   int rs = -shift;
   if (rs > 100) rs = 100;

@@ -49,7 +49,7 @@ int64_t rsh(int64_t x, int64_t sh);
 // y = 2^(f / 2^32) * 2^40 from the exp2 tables, 2^40 <= y < 2^41
 uint64_t exp2_y(uint32_t f);
 
-// Combined scale, sign * man * 2^exp with 2^23 <= man < 2^24 when finite and nonzero
+// Combined scale, sign * man * 2^exp with 2^31 <= man < 2^32 when finite and nonzero
 struct Scale {
   bool     sign      = false;
   bool     zero      = false;

@@ -923,23 +923,23 @@ i128 exact_dot(const uint16_t *q, const uint16_t *k, int d, int e_bound) {
 }
 
 // Packed combined scale fields
-uint32_t cs_man(uint64_t cs) { return uint32_t(cs & 0xFFFFFF); }
-bool cs_sign(uint64_t cs) { return (cs >> 24) & 1; }
-bool cs_zero(uint64_t cs) { return (cs >> 25) & 1; }
-bool cs_bad(uint64_t cs) { return (cs >> 26) & 1; }
-int cs_exp(uint64_t cs) { return int(int16_t(uint16_t(cs >> 32))); }
+uint32_t cs_man(uint64_t cs) { return uint32_t(cs & 0xFFFFFFFFu); }
+bool cs_sign(uint64_t cs) { return (cs >> 32) & 1; }
+bool cs_zero(uint64_t cs) { return (cs >> 33) & 1; }
+bool cs_bad(uint64_t cs) { return (cs >> 34) & 1; }
+int cs_exp(uint64_t cs) { return int(int16_t(uint16_t(cs >> 48))); }
 uint64_t cs_bits(uint32_t man, bool sign, int exp) {
-  return man | (uint64_t(sign) << 24) | (uint64_t(uint16_t(int16_t(exp))) << 32);
+  return man | (uint64_t(sign) << 32) | (uint64_t(uint16_t(int16_t(exp))) << 48);
 }
 
-// The score from S and cs by the definition, with a 128-bit product
-int64_t score_of(int64_t sum, int e_bound, uint64_t cs) {
+// The score from S and sign * man * 2^exp by the definition, with a 128-bit product
+int64_t score_parts(int64_t sum, int e_bound, uint64_t man, bool sign, int exp) {
   const i128 hi = (i128(1) << 47) - 1;
   const i128 lo = -(i128(1) << 47);
-  if (cs_zero(cs) || cs_bad(cs) || sum == 0) return 0;
-  i128 prod = i128(cs_man(cs)) * sum;
-  if (cs_sign(cs)) prod = -prod;
-  int shift = cs_exp(cs) + e_bound - 258;
+  if (man == 0 || sum == 0) return 0;
+  i128 prod = i128(man) * sum;
+  if (sign) prod = -prod;
+  int shift = exp + e_bound - 258;
   if (shift > 0) {
     for (int i = 0; i < shift; i++) {
       prod *= 2;
@@ -954,6 +954,11 @@ int64_t score_of(int64_t sum, int e_bound, uint64_t cs) {
   if (prod > hi) return int64_t(hi);
   if (prod < lo) return int64_t(lo);
   return int64_t(prod);
+}
+
+int64_t score_of(int64_t sum, int e_bound, uint64_t cs) {
+  if (cs_zero(cs) || cs_bad(cs)) return 0;
+  return score_parts(sum, e_bound, cs_man(cs), cs_sign(cs), cs_exp(cs));
 }
 
 // BF16 of sig (hidden bit included, 128..255) at exponent field e
@@ -1056,55 +1061,82 @@ void test_scores() {
   check(ew_k_score(q.data(), k.data(), 64, 0x00800000u, 0, 0) == -1, "-2^-378 floors to -1 LSB");
 
   // Combined scale, hand values
-  check(ew_k_score_cs(one, 0, 0) == cs_bits(0x800000u, false, -23), "cs of 1");
-  check(ew_k_score_cs(0xC0400000u, 0x7FC00000u, 0) == cs_bits(0xC00000u, true, -22), "cs of -3, ks unused");
-  check(ew_k_score_cs(0x3F800001u, 0x3F800001u, 1) == cs_bits(0x800002u, false, -23),
-        "(1 + 2^-23)^2 rounds to 1 + 2^-22");
-  check(ew_k_score_cs(0x3F800001u, 0x3FC00000u, 1) == cs_bits(0xC00002u, false, -23),
-        "1.5 (1 + 2^-23) ties to even, up");
-  check(ew_k_score_cs(0x3F800003u, 0x3FC00000u, 1) == cs_bits(0xC00004u, false, -23),
-        "1.5 (1 + 3 x 2^-23) ties to even, down");
-  check(ew_k_score_cs(0xBF800000u, 0xC0000000u, 1) == cs_bits(0x800000u, false, -22), "signs cancel");
-  check(ew_k_score_cs(0x7F7FFFFFu, 0x7F7FFFFFu, 1) == cs_bits(0xFFFFFEu, false, 232),
-        "largest c and ks, no overflow");
-  check(ew_k_score_cs(0x00800000u, 0x00800000u, 1) == cs_bits(0x800000u, false, -275),
-        "smallest c and ks, no flush");
-  check(ew_k_score_cs(0x7F7FFFFFu, 0x3F800000u, 0) == cs_bits(0xFFFFFFu, false, 104), "largest c, BF16");
-  check(ew_k_score_cs(0u, one, 1) == (uint64_t(1) << 25), "c = 0 gives a zero cs");
-  check(ew_k_score_cs(0x00400000u, one, 1) == (uint64_t(1) << 25), "subnormal c is zero");
-  check(ew_k_score_cs(one, 0x80000000u, 1) == ((uint64_t(1) << 25) | (uint64_t(1) << 24)), "ks = -0, sign kept");
-  check(ew_k_score_cs(0x7F800000u, one, 0) == (uint64_t(1) << 26), "infinite c");
-  check(ew_k_score_cs(0xFFC00001u, one, 1) == ((uint64_t(1) << 26) | (uint64_t(1) << 24)), "NaN c");
-  check(ew_k_score_cs(0u, 0x7FC00000u, 1) == (uint64_t(1) << 26), "NaN ks wins over zero c");
-  check(ew_k_score_cs(one, 0x7F800000u, 0) == cs_bits(0x800000u, false, -23), "infinite ks unused with BF16");
+  check(ew_k_score_cs(one, 0, 0) == cs_bits(0x80000000u, false, -31), "cs of 1");
+  check(ew_k_score_cs(0xC0400000u, 0x7FC00000u, 0) == cs_bits(0xC0000000u, true, -30), "cs of -3, ks unused");
+  check(ew_k_score_cs(0x3F800001u, 0x3F800001u, 1) == cs_bits(0x80000200u, false, -31),
+        "(1 + 2^-23)^2 rounds down to 1 + 2^-22");
+  check(ew_k_score_cs(0x3F800001u, 0x3FC00000u, 1) == cs_bits(0xC0000180u, false, -31),
+        "1.5 (1 + 2^-23) is exact in 32 bits");
+  check(ew_k_score_cs(0x3F800001u, 0x3F804000u, 1) == cs_bits(0x80400100u, false, -31),
+        "tie at bit 32 to even, down");
+  check(ew_k_score_cs(0x3F800001u, 0x3F80C000u, 1) == cs_bits(0x80C00102u, false, -31),
+        "tie at bit 32 to even, up");
+  check(ew_k_score_cs(0x3F800001u, 0x3FFFFFFEu, 1) == cs_bits(0x80000000u, false, -30),
+        "2 - 2^-45 carries into the exponent");
+  check(ew_k_score_cs(0xBF800000u, 0xC0000000u, 1) == cs_bits(0x80000000u, false, -30), "signs cancel");
+  check(ew_k_score_cs(0x7F7FFFFFu, 0x7F7FFFFFu, 1) == cs_bits(0xFFFFFE00u, false, 224),
+        "largest c and ks, ecs = 224, no overflow");
+  check(ew_k_score_cs(0x00800000u, 0x00800000u, 1) == cs_bits(0x80000000u, false, -283),
+        "smallest c and ks, ecs = -283, no flush");
+  check(ew_k_score_cs(0x7F7FFFFFu, 0x3F800000u, 0) == cs_bits(0xFFFFFF00u, false, 96), "largest c, BF16");
+  check(ew_k_score_cs(0x00800000u, 0x3F800000u, 0) == cs_bits(0x80000000u, false, -157), "smallest c, BF16");
+  check(ew_k_score_cs(0u, one, 1) == (uint64_t(1) << 33), "c = 0 gives a zero cs");
+  check(ew_k_score_cs(0x00400000u, one, 1) == (uint64_t(1) << 33), "subnormal c is zero");
+  check(ew_k_score_cs(one, 0x80000000u, 1) == ((uint64_t(1) << 33) | (uint64_t(1) << 32)), "ks = -0, sign kept");
+  check(ew_k_score_cs(0x7F800000u, one, 0) == (uint64_t(1) << 34), "infinite c");
+  check(ew_k_score_cs(0xFFC00001u, one, 1) == ((uint64_t(1) << 34) | (uint64_t(1) << 32)), "NaN c");
+  check(ew_k_score_cs(0u, 0x7FC00000u, 1) == (uint64_t(1) << 34), "NaN ks wins over zero c");
+  check(ew_k_score_cs(one, 0x7F800000u, 0) == cs_bits(0x80000000u, false, -31), "infinite ks unused with BF16");
   q[0] = 0x3F80;
   k[0] = 0x3F80;
   check(ew_k_score(q.data(), k.data(), 64, 0u, one, 1) == 0, "zero cs gives s = 0");
   check(ew_k_score(q.data(), k.data(), 64, one, 0x7FC00000u, 1) == 0, "nonfinite cs gives s = 0");
 
-  // Combined scale against the nearest even float of the exact product
+  // Combined scale against the nearest even 32-bit significand of the exact
+  // product, and the BF16 scale against the 24-bit form mcs = c's significand,
+  // ecs = ec - 150
   std::mt19937_64 rng(17);
   int bad_cs = 0;
+  int bad_bf16 = 0;
+  int ties = 0;
   for (int it = 0; it < 200000; it++) {
     uint32_t c = uint32_t(rng() % 254 + 1) << 23 | uint32_t(rng() & 0x7FFFFF) | uint32_t(rng() & 1) << 31;
     uint32_t ks = uint32_t(rng() % 254 + 1) << 23 | uint32_t(rng() & 0x7FFFFF) | uint32_t(rng() & 1) << 31;
-    if (it % 3 == 0) ks &= 0xFFFFF000u;  // short significands give ties
+    // 14 or 15 trailing zeros in the product give ties at bit 32
+    if (it % 3 == 0) {
+      c = (c & ~0xFFu) | 0x80u;
+      ks = (ks & ~0xFFu) | 0x80u;
+    } else if (it % 3 == 1) {
+      c = (c & ~0xFFu) | 0x80u;
+      ks = (ks & ~0x1FFu) | 0x100u;
+    }
     uint64_t cs = ew_k_score_cs(c, ks, 1);
-    // c ks exact in long double, moved to [1, 2) and rounded by the float cast
+
+    // c ks is exact in long double, nearbyintl rounds to nearest even
     long double prod = (long double)fp32_value((c & 0x807FFFFFu) | 0x3F800000u) *
                        (long double)fp32_value((ks & 0x807FFFFFu) | 0x3F800000u);
     int shift = int((c >> 23) & 0xFF) + int((ks >> 23) & 0xFF) - 254;
-    float r = float(prod);
-    int re;
-    float rm = std::frexp(r, &re);  // r = rm 2^re, 0.5 <= |rm| < 1
-    uint32_t want_man = uint32_t(std::ldexp(std::fabs(rm), 24));
-    int want_exp = re - 24 + shift;
-    if (cs != cs_bits(want_man, std::signbit(r), want_exp)) {
+    int pe = std::fabs(prod) >= 2 ? 1 : 0;
+    long double scaled = std::ldexp(std::fabs(prod), 31 - pe);
+    if (scaled - std::floor(scaled) == 0.5L) ties++;
+    long double r = std::nearbyintl(scaled);
+    int want_exp = pe - 31 + shift;
+    if (r == 0x1p32L) {
+      r = 0x1p31L;
+      want_exp++;
+    }
+    if (cs != cs_bits(uint32_t(r), std::signbit(prod), want_exp)) {
       if (bad_cs < 4) printf("  cs c %08x ks %08x got %llx\n", c, ks, static_cast<unsigned long long>(cs));
       bad_cs++;
     }
+
+    uint64_t cb = ew_k_score_cs(c, ks, 0);
+    uint32_t sig24 = (c & 0x7FFFFFu) | 0x800000u;
+    int e24 = int((c >> 23) & 0xFF) - 150;
+    if (cb != cs_bits(sig24 << 8, c >> 31, e24 - 8)) bad_bf16++;
   }
-  check(bad_cs == 0, "combined scale is the nearest even 24-bit significand of c ks");
+  check(bad_cs == 0 && ties > 1000, "combined scale is the nearest even 32-bit significand of c ks");
+  check(bad_bf16 == 0, "BF16 cs is c's significand shifted by 8, ecs = ec - 158");
 
   // Random rows: S against the exact sum, s against the definition and the
   // exact scaled dot product. Exponent spreads up to 48 reach the truncation.
@@ -1153,13 +1185,19 @@ void test_scores() {
     int64_t s = ew_k_score(q.data(), k.data(), d, c, ks, fp8);
     if (s != score_of(sum, e, cs)) bad_def++;
 
+    // BF16 keys: the same s as the 24-bit form of c
+    if (!fp8) {
+      uint32_t sig24 = (c & 0x7FFFFFu) | 0x800000u;
+      if (s != score_parts(sum, e, sig24, c >> 31, int((c >> 23) & 0xFF) - 150)) bad_bf16++;
+    }
+
     // |s - 2^32 c ks q.k| below the sum, cs and floor errors (unsaturated)
     long double cks = (long double)fp32_value(c) * (fp8 ? (long double)fp32_value(ks) : 1.0L);
     long double want = cks * std::ldexp((long double)exact, e - 328 + 32);
     if (std::fabs(want) < std::ldexp(1.0L, 46)) {
       unsaturated++;
-      long double bound = std::fabs(cks) * d * std::ldexp(1.0L, e - 290 + 32) * (1 + 0x1p-23L) +
-                          (fp8 ? std::fabs(want) * 0x1p-24L : 0) + 1;
+      long double bound = std::fabs(cks) * d * std::ldexp(1.0L, e - 290 + 32) * (1 + 0x1p-31L) +
+                          (fp8 ? std::fabs(want) * 0x1p-32L : 0) + 1;
       long double err = std::fabs((long double)s - want);
       if (err > bound) bad_exact++;
       if (bound > 0) worst = std::fmax(worst, err / bound);
@@ -1171,6 +1209,7 @@ void test_scores() {
   check(bad_sum == 0, "S within D LSBs of the exact dot product");
   check(bad_def == 0, "s is the floored product of S and cs");
   check(bad_exact == 0, "s within the sum, scale and floor bound of 2^32 c ks q.k");
+  check(bad_bf16 == 0, "BF16 s equals the score of the 24-bit scale form");
 
   // Ceiling
   check(ew_k_ceil(0) == 0, "ceil 0");
