@@ -90,17 +90,6 @@ failing the suite.
 10.4 Targets
 ------------
 
-* Accuracy (99.9% within 1 BF16 ULP, none beyond 4): missed by the model in
-  FP8 with the combined scale ``rnd24u(c x ks)`` of section 4.2. ``make
-  accuracy`` was stopped in its many-command part. Its commands of seeds 1 to
-  1,024 (3,127,936 outputs) give 17 outputs beyond 1 ULP and 5 beyond 4 ULP
-  (largest 9.46), every one FP8 and nearly cancelling (1.0 x 10^-7 to
-  4.2 x 10^-6 of its column's spread), and the seeds up to 2,094 reach
-  20.1 ULP. Its 18-run table has one miss (1.262 ULP, FP8, D = 256,
-  L = 131,072). With the combined scale exact in the error-budget study each
-  of the 17 is within 0.500 ULP, and with it rounded to a 32-bit significand
-  the 1,024 commands give none beyond 1 ULP (largest 0.500 ULP).
-
 * First high-priority key read within 96 cycles: met (7 cycles in every
   ``top_preempt_lat_*`` case) for a high command with no other high command
   running or queued. A high command accepted while another one is running or

@@ -48,6 +48,19 @@ port 0 busy after the first key lands, 160 tokens        none      542       ``t
 bits reached by the widest statistics counter (of 64)    none      21        ``top_stats_range``
 =======================================================  ========  ========  ===================================
 
+The accuracy target was measured on the C++ model by ``make accuracy``
+against float64 attention on the same rounded inputs (section 6.3), as listed
+below.
+
+=======================================================  ========  ========  ===================================
+figure                                                   limit     measured  make target
+=======================================================  ========  ========  ===================================
+short commands, outputs within 1 BF16 ULP (10,064,832)   99.9%     100%      ``make accuracy``
+short commands, largest distance in BF16 ULP             4         0.523     ``make accuracy``
+18 runs to 131,072 tokens, outputs within 1 ULP          99.9%     100%      ``make accuracy``
+18 runs to 131,072 tokens, largest distance in ULP       4         0.500     ``make accuracy``
+=======================================================  ========  ========  ===================================
+
 The 256-token figure with a write-response latency of 200 is for information,
 because no design can meet 1,450 cycles with it. The first key read is
 measured from the R handshake of the high descriptor's last beat to the AR

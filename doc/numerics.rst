@@ -121,8 +121,8 @@ onto the 16.32 grid::
 ``s`` is in LSBs of 2\ :sup:`-32`. The product ``mcs x S`` of the 32-bit
 unsigned ``mcs`` and the 47-bit signed ``S`` is exact (79 bits signed). A right
 shift is arithmetic, so the floor rounds negative values toward minus infinity,
-and a left shift saturates. A zero cs, a zero ``S`` or
-an all-zero key (``Ek[t] = 0``) gives ``s = 0``.
+and a left shift saturates. A zero cs, a zero ``S`` or an all-zero key
+(``Ek[t] = 0``) gives ``s = 0``.
 
 The fields of a NaN or infinity (exponent field 255) enter ``Eq``, ``Ek`` and
 the sum like those of a finite element. The scores of a nonfinite row are

@@ -30,7 +30,7 @@ engine and every memory write through the write path.
           |        |                | query      |                  |
           |        |                | loader     |                  |
           |        |                +-----+------+                  v
-          |        |                      | q', masks        +------------+  AR/R x 2
+          |        |                      | q, masks         +------------+  AR/R x 2
           |        |                +-----v------+  keys     | KV fetch   +<=========> memory
           |        |                | score      |<----+     | engine     |
           |        |                | array      |     |     +-----+------+

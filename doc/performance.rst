@@ -110,11 +110,12 @@ FP8, D = 128   100% / 0.499          100% / 0.500          100% / 0.500
 FP8, D = 256   100% / 0.500          100% / 0.499          100% / 0.500
 =============  ====================  ====================  ====================
 
-``make accuracy`` also runs 3,584 short commands of mixed shape (seeds 1 to
-3,584, BF16 and FP8, D = 64, 128 and 256, G and T from 1 to 8, contexts up to
+``make accuracy`` also runs 3,456 short commands of mixed shape (seeds 1 to
+3,456, BF16 and FP8, D = 64, 128 and 256, G and T from 1 to 8, contexts up to
 1,024 tokens, every mask mode, some with a window or with partitions of 1 to 4
-pages). Of their 10,470,208 outputs none is beyond 1 ULP, and the largest
-distance is 0.500 ULP. No output of either measurement misses the target.
+pages). Of their 10,064,832 outputs none is beyond 1 ULP, and the largest
+distance is 0.523 ULP (FP8, D = 256, 645 tokens, seed 3,018). No output of
+either measurement misses the target.
 
 6.4 Measured results
 --------------------

@@ -357,6 +357,8 @@ def many(args):
                 if max_ulp > worst:
                     worst = max_ulp
                     worst_name = name
+            print(f"  seeds to {seed - 1}: {total} outputs, {len(misses)} beyond 1 ULP, {beyond4} beyond 4, "
+                  f"max ULP {worst:.3f}, {time.time() - start:.0f} s", flush=True)
     seeds = seed - args.seed_base
     fraction = within / total if total else 0.0
     print(f"many: {seeds} commands (seeds {args.seed_base} to {seed - 1}), {total} outputs, "
