@@ -54,19 +54,24 @@ and every other stage exact (long double), as the largest error over the
 budget's runs divided by the RMS of the values the row sees in that column. The
 runs are BF16 at D = 64, 128 and 256 and FP8 at D = 64 and 256 with 4,096
 tokens (G = 8), BF16 at D = 64 with 4,096 tokens in partitions of one page
-(255 merges), and BF16 and FP8 at D = 64 with 131,072 tokens (G = 2), all with
-zero-mean inputs and seed 1. The last column gives the largest error of the
-stage in ULPs of the output over the same runs.
+(255 merges), BF16 and FP8 at D = 64 and FP8 at D = 256 with 131,072 tokens
+(G = 2), all with zero-mean inputs and seed 1. The last column gives the
+largest error of the stage in ULPs of the output over the same runs. A 0 means
+no error above that of the study with every stage exact, which reproduces
+float64 attention to 2\ :sup:`-51` of the spread.
 
 ===============================  =============================================  =========  =========  =========
 term                             bound                                          BF16       FP8        ULP
 ===============================  =============================================  =========  =========  =========
-q' scaling                       exact (8 x 24-bit product in 32 bits)          0          0          0
-score alignment and floors       D x 2^(E-298) + 2^-32 per score (log2 units)   2^-37.6    2^-36.3    2^-13.1
+query store                      BF16 kept, c applied after the sum             0          0          0
+aligned sum                      D x 2^(E-290) x abs(cs) per score (log2)       2^-47.1    0          2^-26.9
+combined scale                   2^-32 of the score, FP8 only                   0          2^-32.6    2^-13.5
+16.32 score floor                2^-32 per score (log2 units)                   2^-37.6    2^-35.7    2^-13.0
 exponential                      4.9 x 2^-40 of y, 2^-37.7 of p                 2^-44.3    2^-43.0    2^-20.0
+p floor and pv flush             2^-108 of the largest abs(v) seen              0          0          0
 p and pv rounding                2^-32 of p, another 2^-32 of pv with FP8       2^-36.5    2^-34.6    2^-10.4
 accumulation                     one LSB per token, 2^-43 of the running peak   2^-44.4    2^-43.3    2^-20.2
-finalize and merge wide adds     two LSBs per wide add                          2^-41.2    2^-43.5    2^-18.7
+finalize and merge wide adds     two LSBs per wide add                          2^-41.2    2^-42.7    2^-18.7
 l and the reciprocal             2^-21.6 + 2^-24 per FP32 add, of the output    2^-25.3    2^-24.2    2^-13.0
 BF16 rounding                    half an ULP, 2^-9 of the output                2^-12.0    2^-10.3    0.500
 ===============================  =============================================  =========  =========  =========
@@ -75,23 +80,27 @@ Only the BF16 rounding reaches a visible size, and the largest term before it
 stays near 2^-10 ULP. The term of l and the reciprocal scales with the output,
 so it moves an output by a small fraction of its own ULP whatever the output's
 size (the reciprocal by at most 2^-13.6 ULP). The terms that scale with the
-values stay below 2^-34 of the spread, so an output must cancel to about 2^-26
-of its column's spread before they reach 1 ULP. With every stage exact the
-study reproduces float64 attention to 2^-52 of the spread, and with every stage
-bit-exact it equals the model's outputs bit for bit.
+values stay below 2^-32 of the spread, so an output must cancel to about 2^-24
+of its column's spread before they reach 1 ULP. With every stage bit-exact the
+study equals the model's outputs bit for bit.
 
-The widths follow from these terms. q' keeps the whole product of a BF16 query
-and the FP32 scale, so scaling adds nothing. The score sum keeps 46 bits per
-aligned product, which holds the alignment error inside the budget while
-``max|q'| x max|k|`` stays within 2\ :sup:`11`. p keeps a 32-bit significand,
-the largest value-scaled term that remains, and the two-table exponential is
-kept an order of magnitude below it. The wide accumulator rounds to nearest
-with a 48-bit mantissa, so its error is unbiased and about 2\ :sup:`-44` of
-the running peak, and the wide add moves up only when a mantissa reaches
-2\ :sup:`45`, so the merge keeps that resolution over any number of
-partitions. The running sum l, its page tree and the reciprocal stay at FP32,
-because their error is relative to the output and far below its ULP. The area
-cost of these widths is reported by ``make synth``.
+The widths follow from these terms. The query is kept as BF16 and the scale
+multiplies the exact sum once per score, so the query store adds nothing and
+the score is truncated only once. Each aligned product keeps 22 bits below the
+product of the row's largest exponents, which holds the alignment error inside
+the budget while ``|cs| x max|q| x max|k|`` stays within 2\ :sup:`14` / D
+(section 4.9). The combined scale keeps a 32-bit significand. Its rounding
+differs between pages with different K scales, so it does not cancel in the
+normalization and becomes the largest value-scaled term with FP8 keys. With a
+24-bit significand ``make accuracy`` found nearly cancelling FP8 outputs up to
+20.1 ULP from float64. p keeps a 32-bit significand, and the two-table
+exponential is kept an order of magnitude below it. The wide accumulator
+rounds to nearest with a 48-bit mantissa, so its error is unbiased and about
+2\ :sup:`-44` of the running peak, and the wide add moves up only when a
+mantissa reaches 2\ :sup:`45`, so the merge keeps that resolution over any
+number of partitions. The running sum l, its page tree and the reciprocal stay
+at FP32, because their error is relative to the output and far below its ULP.
+The area cost of these widths is reported by ``make synth``.
 
 The figures below were measured by ``make accuracy`` on the C++ model with
 zero-mean random inputs, G = 8, T = 1, the default partition size (64 pages)
