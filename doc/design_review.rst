@@ -16,7 +16,10 @@ stale reads, marker job, first-key buffer, suspend store), by a reviewer given
 only the requirements, the plan, the datasheet and the protocol, added rows 27
 to 38. A review of the append writer's plan, by a reviewer given the
 requirements, the plan, the datasheet, the model and the append plan, added
-rows 39 to 48. Each finding is listed below with its failing
+rows 39 to 48. A review of the query path's number formats (BF16 queries
+kept, the softmax scale applied once after the exact dot product), by a reviewer
+given only the requirements and the revised section 4, added rows 49 to 55.
+Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
 
@@ -440,4 +443,61 @@ here that is listed in section 10 does not yet pass.
      - None. High requests are issued first, the wait is bounded by one
        FIFO of beats, and it is listed in section 10.
      - none
-
+   * - 49
+     - D = 64, L = 17: the tail page holds one visible token with a score 10
+       above the running maximum. Read literally, section 4.5 rescaled only
+       the accumulator that the token reaches, leaving three accumulators at
+       the old scale (output 10.83 against -0.969).
+     - high (text)
+     - The model and the engine rescale every accumulator of the row at every
+       page, and section 4.5 now says so, with the order of the adds.
+     - ``top_tail_one``, ``top_random``, ``model_accuracy``
+   * - 50
+     - D = 64, scores 0, one column with +1 and -1 in one partial and
+       2^-50 in another: the first partial cancels to ``man = 0`` at a high
+       exponent, and the wide add floors the small partial onto that exponent,
+       so the output is +0 against 2^-50 / 5.
+     - medium
+     - Not built. The wide add would have to leave an operand with
+       ``man = 0`` out of the exponent choice, in the model, the output array,
+       finalize and the merge bank. Section 4.9 puts such outputs outside the
+       accurate domain and section 10 lists it.
+     - none
+   * - 51
+     - D = 256, one accumulator takes 2^-50, +1 and -1: the small term is
+       shifted out when +1 arrives, and the output is +0 against 2^-50 / 3.
+       Section 4.9 did not exclude such outputs.
+     - medium
+     - Section 4.9 now bounds the domain by the accumulator's running peak
+       (outputs below about 2^-24 of the sum of p x abs(v) over l are outside).
+     - none (domain statement)
+   * - 52
+     - The flush-floor bound of section 4.9 was 2^-108 x M, but a dropped
+       weight moves an output by up to 2w M / l.
+     - low
+     - The bound is 2^-107 x M in sections 4.9 and 6.3.
+     - none (text)
+   * - 53
+     - D = 256, FP8: the aligned-sum limit and the combined-scale limit of
+       section 4.9 can both be reached in one score, about 1.8 x 2^-22.
+     - low
+     - Section 4.9 states that the two limits add.
+     - none (text)
+   * - 54
+     - ``mc = ceil(mx)`` read literally on the 16.32 grid, ``k`` naming both
+       the rescale and the fine-table index, ``c`` both the scale and the
+       rescale code, and a NaN query on a row that sees no token.
+     - low
+     - ``mc = ceil(mx / 2^32)``, the fine-table index is ``h`` and the rescale
+       code ``g``, and a nonfinite query row is nonfinite whether or not it
+       sees a token, as the model does.
+     - ``model_unit``
+   * - 55
+     - The requirements' unit list applies the softmax scale in the query
+       loader. Section 4.2 keeps the query as BF16 and the score array applies
+       the scale after the exact sum.
+     - low
+     - Deliberate: the scale is one scalar per page, so one multiply per row
+       and token replaces the per-element product and its 40-bit store. The
+       datasheet and section 10 state the change from the unit list.
+     - ``unit_score_array``, ``unit_query_load``

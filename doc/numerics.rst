@@ -63,7 +63,7 @@ The query loader keeps each element ``q[r][d]`` as the BF16 value read from
 memory. The softmax scale is not applied to the query. For each row it records
 ``Eq[r]``, the largest exponent field of ``q[r][d]`` over the row's D elements,
 which is 0 when every element is zero or flushed. A row with a BF16 NaN or
-infinity is a nonfinite row.
+infinity is a nonfinite row, whether or not it sees a token.
 
 The softmax scale c (the descriptor's FP32 value, which already includes
 log2 e) and, with FP8 keys, the page's K scale ks are combined into one scale
@@ -136,7 +136,7 @@ minus infinity before the first visible token) and an FP32 running sum ``l``.
 For each page, over the tokens the row sees::
 
    mx    = largest visible s of the page
-   mc    = ceil(mx)                          (integer)
+   mc    = ceil(mx / 2^32)                   (integer)
    m_new = max(m_old, mc)                    (m_old when no token is visible)
    k     = m_new - m_old                     (k >= 0, and 0 when m_old is minus infinity)
 
@@ -145,15 +145,15 @@ For a visible token, ``x = s - m_new * 2^32`` is at most 0. Its integer part
 product of a coarse and a fine table value. Every bit of ``f`` is used::
 
    p = 0                                            when i < -126
-   j = f[31:22]    k = f[21:12]    u = f[11:0]
-   V = D2[k] + floor((D2[k+1] - D2[k]) * u / 2^12)
+   j = f[31:22]    h = f[21:12]    u = f[11:0]
+   V = D2[h] + floor((D2[h+1] - D2[h]) * u / 2^12)
    y = T1[j] + floor((T1[j] >> 9) * V / 2^31)        2^40 <= y < 2^41
    p   = rne(y / 2^9)  * 2^(i - 31)                 X40, 32-bit significand
    p24 = rne(y / 2^17) * 2^(i - 23)                 FP32
 
 The coarse table holds ``T1[j] = floor(2^(j/1024) * 2^40 + 1/2)`` (41 bits, j
-from 0 to 1023) and the fine table ``D2[k] = floor((2^(k/2^20) - 1) * 2^40 +
-1/2)`` (30 bits, k from 0 to 1024, steps below 2\ :sup:`20`). Both roundings
+from 0 to 1023) and the fine table ``D2[h] = floor((2^(h/2^20) - 1) * 2^40 +
+1/2)`` (30 bits, h from 0 to 1024, steps below 2\ :sup:`20`). Both roundings
 are taken from ``y``, never from each other. When a rounding carries to
 2\ :sup:`32` (or 2\ :sup:`24`) the significand becomes 2\ :sup:`31` (2\ :sup:`23`)
 and the exponent rises by one. p goes to the output array and p24 to the
@@ -194,15 +194,17 @@ a page (t from 0 to 15) and element d of the token go to accumulator
 
 An accumulator holds ``man x 2^exp`` with a 48-bit signed ``man``, a 12-bit
 signed ``exp`` and a sticky ``nan`` flag. At the start of a partition it is
-fresh (``nan = 0``, ``man = 0``, ``exp = -2048``). The first time a page
-touches an accumulator, it is rescaled with the code ``c = min(k, 255)`` of the
-page's row state::
+fresh (``nan = 0``, ``man = 0``, ``exp = -2048``). At every page, before the
+page's first add, every accumulator of the row is rescaled with the code
+``g = min(k, 255)`` of the page's row state, whether or not a visible token of
+the page reaches it::
 
    nan set                          unchanged
-   c = 255 or exp - c < -2048       man = 0, exp = -2048
-   otherwise                        exp = exp - c
+   g = 255 or exp - g < -2048       man = 0, exp = -2048
+   otherwise                        exp = exp - g
 
-Then each token the row sees adds its product. With the significands ``sig``
+Then each token the row sees adds its product, in token order within the page
+and in page order. With the significands ``sig``
 (32 bits for pv, 8 bits for v) and exponent fields ``ef``::
 
    nan set                          unchanged
@@ -324,7 +326,7 @@ listed below.
 module                       entries  width    entry
 ===========================  =======  =======  ==========================================
 ``ew_exp2_coarse_table``     1,024    41       T1[j] = floor(2^(j/1024) x 2^40 + 1/2)
-``ew_exp2_fine_table``       1,025    30       D2[k] = floor((2^(k/2^20) - 1) x 2^40 + 1/2)
+``ew_exp2_fine_table``       1,025    30       D2[h] = floor((2^(h/2^20) - 1) x 2^40 + 1/2)
 ``ew_recip_table``           1,025    25       R[j] = floor(2^24 / (1 + j/1024) + 1/2)
 ``ew_log2_table``            1,025    31       G[j] = floor(log2(1 + j/1024) x 2^30 + 1/2)
 ===========================  =======  =======  ==========================================
@@ -349,9 +351,19 @@ results stay defined bit for bit outside it.
 * Tokens with p below 2\ :sup:`-126`, and with FP8 values tokens with
   ``p x |vs|`` below 2\ :sup:`-126`, add nothing to the output, which the
   float64 reference keeps. Because the largest p of a row is above 1/2, they
-  move an output by less than ``2^-108 x M``, where M is the largest of
+  move an output by less than ``2^-107 x M``, where M is the largest of
   ``|v|`` and ``|v x vs|`` over the tokens the row sees. An output whose
   magnitude is below ``2^-96 x M`` (for example a column whose tokens above the
   floor all hold a zero value) is outside the domain.
 * Outputs below 2\ :sup:`-126` in magnitude are flushed to zero (section 4.7)
   and are outside the domain.
+* An accumulator keeps the resolution of its own running peak (section 4.5),
+  and over up to 2\ :sup:`17` adds of half an LSB each its error can reach
+  about 2\ :sup:`-30` of that peak. An output below about 2\ :sup:`-24` of
+  ``sum(p x |v|) / l`` over the tokens the row sees is outside the domain.
+* The wide add of section 4.6 floors an operand onto the other's exponent even
+  when the other has cancelled to ``man = 0``, so a small partial sum beside an
+  exactly cancelled one is lost (design review row 50). Such outputs are outside
+  the domain.
+* The two per-score limits above are separate budgets. Where both are reached
+  at once a score error can approach 2\ :sup:`-21`.

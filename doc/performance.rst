@@ -68,7 +68,7 @@ aligned sum                      D x 2^(E-290) x abs(cs) per score (log2)       
 combined scale                   2^-32 of the score, FP8 only                   0          2^-32.6    2^-13.5
 16.32 score floor                2^-32 per score (log2 units)                   2^-37.6    2^-35.7    2^-13.0
 exponential                      4.9 x 2^-40 of y, 2^-37.7 of p                 2^-44.3    2^-43.0    2^-20.0
-p floor and pv flush             2^-108 of the largest abs(v) seen              0          0          0
+p floor and pv flush             2^-107 of the largest abs(v) seen              0          0          0
 p and pv rounding                2^-32 of p, another 2^-32 of pv with FP8       2^-36.5    2^-34.6    2^-10.4
 accumulation                     one LSB per token, 2^-43 of the running peak   2^-44.4    2^-43.3    2^-20.2
 finalize and merge wide adds     two LSBs per wide add                          2^-41.2    2^-42.7    2^-18.7
