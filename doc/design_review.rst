@@ -448,7 +448,7 @@ here that is listed in section 10 does not yet pass.
        above the running maximum. Read literally, section 4.5 rescaled only
        the accumulator that the token reaches, leaving three accumulators at
        the old scale (output 10.83 against -0.969).
-     - high (text)
+     - high
      - The model and the engine rescale every accumulator of the row at every
        page, and section 4.5 now says so, with the order of the adds.
      - ``top_tail_one``, ``top_random``, ``model_accuracy``
