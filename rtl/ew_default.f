@@ -12,7 +12,6 @@ rtl/ew_csr.sv
 rtl/ew_exp2_coarse_table.sv
 rtl/ew_exp2_fine_table.sv
 rtl/ew_fifo.sv
-rtl/ew_fp8_kscale.sv
 rtl/ew_fp8_scale.sv
 rtl/ew_fp8_vscale.sv
 rtl/ew_fp_add32.sv
@@ -32,7 +31,6 @@ rtl/ew_out_bank.sv
 rtl/ew_out_mac.sv
 rtl/ew_query_load.sv
 rtl/ew_query_mask.sv
-rtl/ew_query_scale.sv
 rtl/ew_rd_arb.sv
 rtl/ew_rd_mgr.sv
 rtl/ew_rd_tracker.sv
@@ -41,7 +39,9 @@ rtl/ew_rst_sync.sv
 rtl/ew_sched.sv
 rtl/ew_score_array.sv
 rtl/ew_score_convert.sv
+rtl/ew_score_cs.sv
 rtl/ew_score_row.sv
+rtl/ew_score_scale.sv
 rtl/ew_skid.sv
 rtl/ew_softmax.sv
 rtl/ew_softmax_exp2.sv

@@ -101,7 +101,10 @@ package ew_pkg;
   localparam int EW_TOKENS = 16;
   localparam int EW_SCORE_W = 48;  // 16 integer and 32 fraction bits
   localparam int EW_SCORE_FRAC = 32;
-  localparam int EW_SUM_W = 56;  // exact aligned product sum of one score
+  localparam int EW_SUM_W = 47;  // exact aligned product sum S of one score
+  localparam int EW_CS_W = 25;  // signed significand of the combined scale cs
+  localparam int EW_CS_EXP_W = 10;  // signed exponent of the cs significand LSB
+  localparam int EW_PROD_W = EW_CS_W + EW_SUM_W - 1;  // cs x S, signed
   localparam int EW_X40_W = 40;  // q' and p: sign, 8-bit exponent, 31-bit fraction
   localparam int EW_X40_SIG = 32;  // significand bits, hidden bit included
   localparam int EW_WACC_MAN_W = 48;  // wide accumulator: two's complement mantissa
@@ -359,7 +362,15 @@ package ew_pkg;
     logic [3:0]           rows;
     ew_status_e           err;         // read error on the query
     logic [31:0]          err_detail;
+    logic [31:0]          scale_c;     // FP32 softmax scale c
   } ew_qinfo_t;
+
+  // Combined scale cs of one page (score array)
+  typedef struct packed {
+    logic signed [EW_CS_W-1:0]     mult;       // sign and significand, zero when zero or nonfinite
+    logic signed [EW_CS_EXP_W-1:0] exp;        // weight of the significand LSB
+    logic                          nonfinite;  // c or the page's K scale is NaN or infinity
+  } ew_cscale_t;
 
   // ===========================================================================
   // Page job (scheduler, walker, fetch, staging, compute)

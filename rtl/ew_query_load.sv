@@ -1,6 +1,6 @@
 // =============================================================================
 // ew_query_load.sv
-// Query fetch, scaling and the two query buffers
+// Query fetch, row exponent bounds and the two query buffers
 // =============================================================================
 
 module ew_query_load
@@ -31,7 +31,7 @@ module ew_query_load
   output logic                                         q_valid_o,
   output qinfo_t                                       q_info_o,
   input  logic [1:0]                                   q_chunk_sel_i,
-  output logic [EW_ROWS-1:0][EW_LANES-1:0][EW_X40_W-1:0] q_chunk_o,
+  output logic [EW_ROWS-1:0][EW_LANES-1:0][15:0]     q_chunk_o,
   output logic [EW_ROWS-1:0][7:0]                      q_exp_o,
   output logic [EW_ROWS-1:0]                           q_nonfinite_o,
   input  logic [EW_LPAGE_W-1:0]                        mask_lpage_i,
@@ -49,8 +49,6 @@ module ew_query_load
   localparam int SLOT_W     = $clog2(SLOTS);
   localparam int ROW_W      = $clog2(EW_ROWS);
   localparam int LEN_W      = EW_LEN_W;
-  localparam int EXP_LO     = EW_X40_SIG - 1;             // exponent field of an X40 word
-  localparam int EXP_HI     = EW_X40_W - 2;
 
   if ((CFG.rows != EW_ROWS) || (CFG.lanes != EW_LANES) || (CFG.page_tokens != EW_TOKENS))
   begin : g_shape_check
@@ -63,7 +61,8 @@ module ew_query_load
     BUF_READY = 2'd2
   } buf_state_e;
 
-  typedef logic [SLOTS-1:0][BEAT_ELEMS-1:0][EW_X40_W-1:0] qrow_t;
+  typedef logic [BEAT_ELEMS-1:0][15:0] qbeat_t;
+  typedef qbeat_t [SLOTS-1:0]         qrow_t;
 
   // ===========================================================================
   // Reset release
@@ -266,36 +265,62 @@ module ew_query_load
   end
 
   // ===========================================================================
-  // Response landing: capture, scale, store
+  // Response landing and beat bounds
   // ===========================================================================
 
-  logic [PORTS-1:0]                 land0_valid_q;
-  logic [PORTS-1:0]                 land1_valid_q;
-  logic [PORTS-1:0]                 land2_valid_q;
-  logic [PORTS-1:0]                 land0_buf_q;
-  logic [PORTS-1:0]                 land1_buf_q;
-  logic [PORTS-1:0]                 land2_buf_q;
-  logic [PORTS-1:0][BEAT_W-1:0]     land0_beat_q;
-  logic [PORTS-1:0][BEAT_W-1:0]     land1_beat_q;
-  logic [PORTS-1:0][BEAT_W-1:0]     land2_beat_q;
-  logic [PORTS-1:0][1:0]            land0_resp_q;
-  logic [PORTS-1:0][1:0]            land1_resp_q;
-  logic [PORTS-1:0][1:0]            land2_resp_q;
-  logic [PORTS-1:0][EW_DATA_W-1:0]  land0_data_q;
+  logic [PORTS-1:0]                land0_valid_q;
+  logic [PORTS-1:0]                land1_valid_q;
+  logic [PORTS-1:0]                land0_buf_q;
+  logic [PORTS-1:0]                land1_buf_q;
+  logic [PORTS-1:0][BEAT_W-1:0]    land0_beat_q;
+  logic [PORTS-1:0][1:0]           land0_resp_q;
+  logic [PORTS-1:0][1:0]           land1_resp_q;
+  logic [PORTS-1:0][EW_DATA_W-1:0] land0_data_q;
+  logic [PORTS-1:0][ROW_W-1:0]     land1_row_q;
+  logic [PORTS-1:0][7:0]           land1_exp_q;
+  logic [PORTS-1:0]                land1_nonfinite_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land0_valid_q <= '0;
       land1_valid_q <= '0;
-      land2_valid_q <= '0;
     end else begin
       land0_valid_q <= rd_rsp_valid_i & {PORTS{run_q}};
       land1_valid_q <= land0_valid_q;
-      land2_valid_q <= land1_valid_q;
     end
   end
 
-  logic [PORTS-1:0][BEAT_ELEMS-1:0][EW_X40_W-1:0] land2_q;
+  // Largest exponent field of one beat, as a tree
+  function automatic logic [7:0] beat_max_exp(input qbeat_t beat);
+    logic [BEAT_ELEMS-1:0][7:0] level;
+    for (int n = 0; n < BEAT_ELEMS; n++) level[n] = beat[n][14:7];
+    for (int width = BEAT_ELEMS / 2; width >= 1; width /= 2) begin
+      for (int n = 0; n < width; n++) begin
+        level[n] = (level[2*n] > level[2*n+1]) ? level[2*n] : level[2*n+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Row and slot of each landed beat
+  qbeat_t [PORTS-1:0]           land_beat;
+  logic [PORTS-1:0][ROW_W-1:0]  land_row;
+  logic [PORTS-1:0][SLOT_W-1:0] land_slot;
+  logic [PORTS-1:0]             land_nonfinite;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      logic [1:0] dcode;
+      dcode           = dcode_q[land0_buf_q[port]];
+      land_beat[port] = land0_data_q[port];
+      land_row[port]  = ROW_W'(land0_beat_q[port] >> (dcode + 2'd1));
+      land_slot[port] = SLOT_W'(land0_beat_q[port] & BEAT_W'((2 << dcode) - 1));
+      land_nonfinite[port] = 1'b0;
+      for (int n = 0; n < BEAT_ELEMS; n++) begin
+        land_nonfinite[port] = land_nonfinite[port] | bf16_nonfinite(land_beat[port][n]);
+      end
+    end
+  end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     always_ff @(posedge clk_i) begin
@@ -306,83 +331,11 @@ module ew_query_load
         land0_data_q[port] <= rd_rsp_i[port].data;
       end
       if (land0_valid_q[port]) begin
-        land1_buf_q[port]  <= land0_buf_q[port];
-        land1_beat_q[port] <= land0_beat_q[port];
-        land1_resp_q[port] <= land0_resp_q[port];
-      end
-      if (land1_valid_q[port]) begin
-        land2_buf_q[port]  <= land1_buf_q[port];
-        land2_beat_q[port] <= land1_beat_q[port];
-        land2_resp_q[port] <= land1_resp_q[port];
-      end
-    end
-
-    ew_query_scale #(
-      .ELEMS (BEAT_ELEMS)
-    ) u_scale (
-      .clk_i      (clk_i),
-      .load_i     (land0_valid_q[port]),
-      .q_i        (land0_data_q[port]),
-      .scale_i    (scale_q[land0_buf_q[port]]),
-      .round_i    (land1_valid_q[port]),
-      .q_scaled_o (land2_q[port])
-    );
-  end
-
-  // Largest exponent field of one beat, as a tree
-  function automatic logic [7:0] beat_max_exp(input logic [BEAT_ELEMS-1:0][EW_X40_W-1:0] beat);
-    logic [BEAT_ELEMS-1:0][7:0] level;
-    for (int n = 0; n < BEAT_ELEMS; n++) level[n] = beat[n][EXP_HI:EXP_LO];
-    for (int width = BEAT_ELEMS / 2; width >= 1; width /= 2) begin
-      for (int n = 0; n < width; n++) begin
-        level[n] = (level[2*n] > level[2*n+1]) ? level[2*n] : level[2*n+1];
-      end
-    end
-    return level[0];
-  endfunction
-
-  // Row and slot of each landed beat
-  logic [PORTS-1:0][ROW_W-1:0]  land_row;
-  logic [PORTS-1:0][SLOT_W-1:0] land_slot;
-  logic [PORTS-1:0]             land_nonfinite;
-
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      logic [1:0] dcode;
-      dcode           = dcode_q[land2_buf_q[port]];
-      land_row[port]  = ROW_W'(land2_beat_q[port] >> (dcode + 2'd1));
-      land_slot[port] = SLOT_W'(land2_beat_q[port] & BEAT_W'((2 << dcode) - 1));
-      land_nonfinite[port] = 1'b0;
-      for (int n = 0; n < BEAT_ELEMS; n++) begin
-        land_nonfinite[port] = land_nonfinite[port] | (&land2_q[port][n][EXP_HI:EXP_LO]);
-      end
-    end
-  end
-
-  // Stage 3 carries each beat's row bound into the buffer state
-  logic [PORTS-1:0]             land3_valid_q;
-  logic [PORTS-1:0]             land3_buf_q;
-  logic [PORTS-1:0][ROW_W-1:0]  land3_row_q;
-  logic [PORTS-1:0][7:0]        land3_exp_q;
-  logic [PORTS-1:0]             land3_nonfinite_q;
-  logic [PORTS-1:0][1:0]        land3_resp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      land3_valid_q <= '0;
-    end else begin
-      land3_valid_q <= land2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int port = 0; port < PORTS; port++) begin
-      if (land2_valid_q[port]) begin
-        land3_buf_q[port]       <= land2_buf_q[port];
-        land3_row_q[port]       <= land_row[port];
-        land3_exp_q[port]       <= beat_max_exp(land2_q[port]);
-        land3_nonfinite_q[port] <= land_nonfinite[port];
-        land3_resp_q[port]      <= land2_resp_q[port];
+        land1_buf_q[port]       <= land0_buf_q[port];
+        land1_row_q[port]       <= land_row[port];
+        land1_exp_q[port]       <= beat_max_exp(land_beat[port]);
+        land1_nonfinite_q[port] <= land_nonfinite[port];
+        land1_resp_q[port]      <= land0_resp_q[port];
       end
     end
   end
@@ -403,9 +356,9 @@ module ew_query_load
       for (int row = 0; row < EW_ROWS; row++) begin
         for (int slot = 0; slot < SLOTS; slot++) begin
           for (int port = 0; port < PORTS; port++) begin
-            if (land2_valid_q[port] && (land2_buf_q[port] == 1'(b))
+            if (land0_valid_q[port] && (land0_buf_q[port] == 1'(b))
                 && (land_row[port] == ROW_W'(row)) && (land_slot[port] == SLOT_W'(slot))) begin
-              store_q[b][row][slot] <= land2_q[port];
+              store_q[b][row][slot] <= land_beat[port];
             end
           end
         end
@@ -422,10 +375,10 @@ module ew_query_load
         bound     = exp_q[b][row];
         nonfinite = nonfinite_q[b][row];
         for (int port = 0; port < PORTS; port++) begin
-          if (land3_valid_q[port] && (land3_buf_q[port] == 1'(b))
-              && (land3_row_q[port] == ROW_W'(row))) begin
-            if (land3_exp_q[port] > bound) bound = land3_exp_q[port];
-            nonfinite = nonfinite | land3_nonfinite_q[port];
+          if (land1_valid_q[port] && (land1_buf_q[port] == 1'(b))
+              && (land1_row_q[port] == ROW_W'(row))) begin
+            if (land1_exp_q[port] > bound) bound = land1_exp_q[port];
+            nonfinite = nonfinite | land1_nonfinite_q[port];
           end
         end
         if (accept && (alloc_ptr_q == 1'(b))) begin
@@ -457,11 +410,11 @@ module ew_query_load
         logic [COUNT_W-1:0] landed;
         landed = '0;
         for (int port = 0; port < PORTS; port++) begin
-          if (land3_valid_q[port] && (land3_buf_q[port] == 1'(b))) begin
+          if (land1_valid_q[port] && (land1_buf_q[port] == 1'(b))) begin
             landed = landed + 1'b1;
-            if ((land3_resp_q[port] != EW_RESP_OKAY) && (err_q[b] == EW_ST_OK)) begin
+            if ((land1_resp_q[port] != EW_RESP_OKAY) && (err_q[b] == EW_ST_OK)) begin
               err_q[b]        <= EW_ST_RDERR;
-              err_detail_q[b] <= 32'(land3_resp_q[port]);
+              err_detail_q[b] <= 32'(land1_resp_q[port]);
             end
           end
         end
@@ -509,6 +462,7 @@ module ew_query_load
     q_info_o.rows       = rows_q[cur_ptr_q];
     q_info_o.err        = err_q[cur_ptr_q];
     q_info_o.err_detail = err_detail_q[cur_ptr_q];
+    q_info_o.scale_c    = scale_q[cur_ptr_q];
   end
 
   // Rows beyond the pass read as zero
@@ -532,6 +486,7 @@ module ew_query_load
   end
 
   ew_query_mask u_mask (
+    .clk_i        (clk_i),
     .lpage_i      (mask_lpage_i),
     .len_i        (len_q[cur_ptr_q]),
     .new_page_i   (new_page_q[cur_ptr_q]),
@@ -570,8 +525,8 @@ module ew_query_load
       rd_rsp_valid_i[port] |-> (rd_rsp_i[port].tag[EW_TAG_W-1:BURST_W+1] == '0));
 
     a_land_loading : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      land3_valid_q[port] |-> ((state_q[land3_buf_q[port]] == BUF_LOAD)
-                               && (count_q[land3_buf_q[port]] < total_q[land3_buf_q[port]])));
+      land1_valid_q[port] |-> ((state_q[land1_buf_q[port]] == BUF_LOAD)
+                               && (count_q[land1_buf_q[port]] < total_q[land1_buf_q[port]])));
 
     a_last_beat : assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_rsp_valid_i[port] |-> (rd_rsp_i[port].last
@@ -581,8 +536,8 @@ module ew_query_load
   end
 
   a_no_slot_clash : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (&land2_valid_q) |-> ((land2_buf_q[0] != land2_buf_q[1])
-                          || (land2_beat_q[0] != land2_beat_q[1])));
+    (&land0_valid_q) |-> ((land0_buf_q[0] != land0_buf_q[1])
+                          || (land0_beat_q[0] != land0_beat_q[1])));
 
   a_count_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (count_q[0] <= total_q[0] || state_q[0] == BUF_FREE)

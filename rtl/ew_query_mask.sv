@@ -6,6 +6,11 @@
 module ew_query_mask
   import ew_pkg::*;
 (
+  // Clock of the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                                  clk_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
   input  logic [EW_LPAGE_W-1:0]                 lpage_i,
   input  logic [EW_LEN_W-1:0]                   len_i,        // L
   input  logic [EW_LEN_W-5:0]                   new_page_i,   // page of position L - T
@@ -63,17 +68,20 @@ module ew_query_mask
 
 `ifndef SYNTHESIS
   // Rows beyond the pass, the tail and the window start stay hidden
-  always_comb begin
-    for (int row = 0; row < EW_ROWS; row++) begin
-      for (int t = 0; t < EW_TOKENS; t++) begin
-        logic [EW_LEN_W-1:0] position;
-        position = {page, 4'(t)};
-        if (mask_o[row][t]) begin
-          a_row_live : assert final (4'(row) < rows_i);
-          a_before_tail : assert final (position < len_i);
-          a_in_window : assert final (position >= window_lo_i[row]);
-        end
-      end
+  for (genvar row = 0; row < EW_ROWS; row++) begin : g_check
+    for (genvar t = 0; t < EW_TOKENS; t++) begin : g_token
+      logic [EW_LEN_W-1:0] position;
+
+      assign position = {page, 4'(t)};
+
+      a_row_live : assert property (@(posedge clk_i)
+        mask_o[row][t] |-> (4'(row) < rows_i));
+
+      a_before_tail : assert property (@(posedge clk_i)
+        mask_o[row][t] |-> (position < len_i));
+
+      a_in_window : assert property (@(posedge clk_i)
+        mask_o[row][t] |-> (position >= window_lo_i[row]));
     end
   end
 `endif

@@ -30,7 +30,7 @@ module ew_score_array
   input  logic                                         q_valid_i,
   input  qinfo_t                                       q_info_i,
   output logic [1:0]                                   q_chunk_sel_o,
-  input  logic [EW_ROWS-1:0][EW_LANES-1:0][EW_X40_W-1:0] q_chunk_i,
+  input  logic [EW_ROWS-1:0][EW_LANES-1:0][15:0]     q_chunk_i,
   input  logic [EW_ROWS-1:0][7:0]                      q_exp_i,
   input  logic [EW_ROWS-1:0]                           q_nonfinite_i,
   output logic [EW_LPAGE_W-1:0]                        mask_lpage_o,
@@ -46,9 +46,8 @@ module ew_score_array
 
   // Output queue entries, one per token in flight. Eight cover the seven
   // cycles from stage 0 to the queue head, so an always-ready consumer sees one
-  // score per cycle. The FP8 K scale adds four cycles.
-  localparam int KSTAGES  = CFG.fp8_en ? 4 : 0;
-  localparam int CREDITS  = 8 + KSTAGES;
+  // score per cycle.
+  localparam int CREDITS  = 8;
   localparam int CREDIT_W = $clog2(CREDITS + 1);
   localparam int LAST_TOK = EW_TOKENS - 1;
 
@@ -57,12 +56,14 @@ module ew_score_array
     $error("ew_score_array: rows, lanes and page tokens are fixed by the stream types");
   end
 
-  // Conversion shift of one row, planned from the row bound E. One LSB of the
-  // sum weighs 2^(E - 298) and one LSB of the score 2^-32.
-  localparam int SHIFT_W    = $clog2(EW_SUM_W);
-  localparam int SUM_OFFSET = 266;
+  // Conversion shift of one row, planned from E = Eq + Ek and the scale
+  // exponent. One LSB of cs x S weighs 2^(ecs + E - 290) and one LSB of the
+  // score 2^-32.
+  localparam int SHIFT_W    = $clog2(EW_PROD_W);
+  localparam int SHIFT_FULL = 12;
+  localparam int SUM_OFFSET = 258;
   localparam int TOP        = EW_SCORE_W - 1;
-  localparam int SUM_TOP    = EW_SUM_W - 1;
+  localparam int PROD_TOP   = EW_PROD_W - 1;
 
   typedef struct packed {
     logic               left;
@@ -71,20 +72,21 @@ module ew_score_array
     logic [SHIFT_W-1:0] spill;
   } plan_t;
 
-  function automatic plan_t shift_plan(input logic [7:0] q_exp, input logic [7:0] k_exp);
-    plan_t              plan;
-    logic signed [10:0] shift;
-    logic signed [10:0] spill;
-    shift       = signed'(11'(q_exp) + 11'(k_exp)) - 11'(SUM_OFFSET);
+  function automatic plan_t shift_plan(input logic [8:0] bound,
+                                       input logic signed [EW_CS_EXP_W-1:0] cs_exp);
+    plan_t                         plan;
+    logic signed [SHIFT_FULL-1:0] shift;
+    logic signed [SHIFT_FULL-1:0] spill;
+    shift       = SHIFT_FULL'(cs_exp) + signed'(SHIFT_FULL'(bound)) - SHIFT_FULL'(SUM_OFFSET);
     plan.left   = (shift >= 0);
-    plan.beyond = plan.left && (shift > 11'(TOP));
+    plan.beyond = plan.left && (shift > SHIFT_FULL'(TOP));
     if (plan.left) begin
       plan.amount = plan.beyond ? SHIFT_W'(TOP) : SHIFT_W'(shift);
       plan.spill  = SHIFT_W'(TOP) - plan.amount;
     end else begin
-      spill       = 11'(TOP) - shift;
-      plan.amount = (-shift > 11'(SUM_TOP)) ? SHIFT_W'(SUM_TOP) : SHIFT_W'(-shift);
-      plan.spill  = (spill > 11'(SUM_TOP)) ? SHIFT_W'(SUM_TOP) : SHIFT_W'(spill);
+      spill       = SHIFT_FULL'(TOP) - shift;
+      plan.amount = (-shift > SHIFT_FULL'(PROD_TOP)) ? SHIFT_W'(PROD_TOP) : SHIFT_W'(-shift);
+      plan.spill  = (spill > SHIFT_FULL'(PROD_TOP)) ? SHIFT_W'(PROD_TOP) : SHIFT_W'(spill);
     end
     return plan;
   endfunction
@@ -146,11 +148,7 @@ module ew_score_array
   logic [CREDIT_W-1:0] credits_q;
   logic                q_match;
   logic                credit_ok;
-  logic                s0_fp8;
-  logic                fp8_busy;
 
-  // A BF16 chunk waits while FP8 tokens are still in the longer pipeline, so
-  // scores leave in order
   // A stale chunk runs without its query, which may already be released,
   // except the chunk that releases it. Its score is dropped by the softmax.
   // The closing token of a stale page can follow part of a token, so it
@@ -162,11 +160,10 @@ module ew_score_array
 
   assign s0_stale   = job_stale(cut_i, s0.job);
   assign s0_release = s0.tok_end && (s0.tok == 4'(LAST_TOK)) && s0.job.pass_last;
-  assign s0_fp8    = CFG.fp8_en && s0.job.fp8;
-  assign q_present = q_valid_i && (q_info_i.cmd == s0.job.cmd) && (q_info_i.pass == s0.job.pass);
-  assign q_match   = q_present || (s0_stale && !s0_release);
-  assign credit_ok = !s0.tok_end || (credits_q != CREDIT_W'(CREDITS));
-  assign advance   = s0_valid && q_match && credit_ok && (s0_fp8 || !fp8_busy);
+  assign q_present  = q_valid_i && (q_info_i.cmd == s0.job.cmd) && (q_info_i.pass == s0.job.pass);
+  assign q_match    = q_present || (s0_stale && !s0_release);
+  assign credit_ok  = !s0.tok_end || (credits_q != CREDIT_W'(CREDITS));
+  assign advance    = s0_valid && q_match && credit_ok;
 
   assign q_release_o = advance && s0_release;
 
@@ -174,20 +171,22 @@ module ew_score_array
   // Stage 1: key decode and query capture
   // ===========================================================================
 
-  logic                            s1_valid_q;
-  logic [31:0]                     s1_kscale_q;
-  logic [31:0]                     s1_vscale_q;
-  logic                            s1_first_q;
-  logic                            s1_end_q;
-  score_t                          s1_side_q;
-  logic [7:0]                      s1_kexp_q;
-  logic [EW_ROWS-1:0][7:0]         s1_qexp_q;
-  logic [EW_ROWS-1:0]              s1_live_q;
-  ew_chunk_t                       s1_key_q;
+  logic                    s1_valid_q;
+  logic [31:0]             s1_kscale_q;
+  logic [31:0]             s1_vscale_q;
+  logic [31:0]             s1_c_q;
+  logic                    s1_fp8_q;
+  logic                    s1_first_q;
+  logic                    s1_end_q;
+  score_t                  s1_side_q;
+  logic [7:0]              s1_kexp_q;
+  logic [EW_ROWS-1:0][7:0] s1_qexp_q;
+  logic [EW_ROWS-1:0]      s1_live_q;
+  ew_chunk_t               s1_key_q;
 
-  score_t                          side0;
-  logic [EW_ROWS-1:0]              vis0;
-  logic [EW_ROWS-1:0]              rows0;
+  score_t                  side0;
+  logic [EW_ROWS-1:0]      vis0;
+  logic [EW_ROWS-1:0]      rows0;
 
   // Token sideband, with the query's error folded into an error-free job
   always_comb begin
@@ -220,13 +219,15 @@ module ew_score_array
     if (advance) begin
       s1_kscale_q <= s0_entry.kscale;
       s1_vscale_q <= s0_entry.vscale;
-      s1_first_q <= (s0.chunk == 2'd0) || (s0_stale && s0.tok_end);
-      s1_end_q   <= s0.tok_end;
-      s1_side_q  <= side0;
-      s1_kexp_q  <= s0.kexp;
-      s1_qexp_q  <= s0_stale ? '1 : q_exp_i;
-      s1_live_q  <= rows0;
-      s1_key_q   <= s0.data;
+      s1_c_q      <= q_info_i.scale_c;
+      s1_fp8_q    <= CFG.fp8_en && s0.job.fp8;
+      s1_first_q  <= (s0.chunk == 2'd0) || (s0_stale && s0.tok_end);
+      s1_end_q    <= s0.tok_end;
+      s1_side_q   <= side0;
+      s1_kexp_q   <= s0.kexp;
+      s1_qexp_q   <= s0_stale ? '1 : q_exp_i;
+      s1_live_q   <= rows0;
+      s1_key_q    <= s0.data;
     end
   end
 
@@ -234,7 +235,7 @@ module ew_score_array
   logic [EW_LANES-1:0][7:0] key_shift1;
   logic [EW_LANES-1:0]      key_sign1;
   logic                     key_nonfinite1;
-  plan_t [EW_ROWS-1:0]      plan1;
+  logic [EW_ROWS-1:0][8:0]  bound1;
 
   always_comb begin
     key_nonfinite1 = 1'b0;
@@ -247,120 +248,88 @@ module ew_score_array
       key_nonfinite1   = key_nonfinite1 | bf16_nonfinite(s1_key_q[lane]);
     end
     for (int row = 0; row < EW_ROWS; row++) begin
-      plan1[row] = shift_plan(s1_qexp_q[row], s1_kexp_q);
+      bound1[row] = 9'(s1_qexp_q[row]) + 9'(s1_kexp_q);
     end
   end
 
   // ===========================================================================
-  // Stages 2 to 4: token sideband
+  // Stages 2 and 3: token sideband and accumulation
   // ===========================================================================
 
-  logic                           s2_valid_q;
-  logic                           s3_valid_q;
-  logic                           s4_valid_q;
-  logic                           s2_first_q;
-  logic                           s3_first_q;
-  logic                           s4_first_q;
-  logic                           s2_end_q;
-  logic                           s3_end_q;
-  logic                           s4_end_q;
-  logic                           s2_knf_q;
-  logic                           s3_knf_q;
-  logic                           s4_knf_q;
-  score_t                         s2_side_q;
-  score_t                         s3_side_q;
-  score_t                         s4_side_q;
-  logic [1:0][31:0]               s2_scale_q;
-  logic [1:0][31:0]               s3_scale_q;
-  logic [1:0][31:0]               s4_scale_q;
-  plan_t [EW_ROWS-1:0]             s2_plan_q;
-  plan_t [EW_ROWS-1:0]             s3_plan_q;
-  plan_t [EW_ROWS-1:0]             s4_plan_q;
-  logic [EW_ROWS-1:0]             s2_live_q;
-  logic [EW_ROWS-1:0]             s3_live_q;
-  logic [EW_ROWS-1:0]             s4_live_q;
+  logic                    s2_valid_q;
+  logic                    s3_valid_q;
+  logic                    s2_first_q;
+  logic                    s2_end_q;
+  logic                    s3_end_q;
+  logic                    s2_knf_q;
+  logic                    s3_knf_q;
+  score_t                  s2_side_q;
+  score_t                  s3_side_q;
+  logic [31:0]             s2_vscale_q;
+  logic [31:0]             s3_vscale_q;
+  logic [EW_ROWS-1:0][8:0] s2_bound_q;
+  logic [EW_ROWS-1:0][8:0] s3_bound_q;
+  logic [EW_ROWS-1:0]      s2_live_q;
+  logic [EW_ROWS-1:0]      s3_live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_first_q <= s1_first_q;
-      s2_end_q   <= s1_end_q;
-      s2_knf_q   <= key_nonfinite1;
-      s2_side_q  <= s1_side_q;
-      s2_scale_q <= {s1_vscale_q, s1_kscale_q};
-      s2_plan_q <= plan1;
-      s2_live_q  <= s1_live_q;
+      s2_first_q  <= s1_first_q;
+      s2_end_q    <= s1_end_q;
+      s2_knf_q    <= key_nonfinite1;
+      s2_side_q   <= s1_side_q;
+      s2_vscale_q <= s1_vscale_q;
+      s2_bound_q  <= bound1;
+      s2_live_q   <= s1_live_q;
     end
     if (s2_valid_q) begin
-      s3_first_q <= s2_first_q;
-      s3_end_q   <= s2_end_q;
-      s3_knf_q   <= s2_knf_q;
-      s3_side_q  <= s2_side_q;
-      s3_scale_q <= s2_scale_q;
-      s3_plan_q <= s2_plan_q;
-      s3_live_q  <= s2_live_q;
-    end
-    if (s3_valid_q) begin
-      s4_first_q <= s3_first_q;
-      s4_end_q   <= s3_end_q;
-      s4_knf_q   <= s3_knf_q;
-      s4_side_q  <= s3_side_q;
-      s4_scale_q <= s3_scale_q;
-      s4_plan_q <= s3_plan_q;
-      s4_live_q  <= s3_live_q;
+      s3_end_q    <= s2_end_q;
+      s3_knf_q    <= s2_first_q ? s2_knf_q : (s3_knf_q | s2_knf_q);
+      s3_side_q   <= s2_side_q;
+      s3_vscale_q <= s2_vscale_q;
+      s3_bound_q  <= s2_bound_q;
+      s3_live_q   <= s2_live_q;
     end
   end
 
   // ===========================================================================
-  // Stage 5: token accumulation
+  // Combined scale
   // ===========================================================================
 
-  logic                    s5_valid_q;
-  logic                    s5_end_q;
-  logic                    s5_knf_q;
-  score_t                  s5_side_q;
-  logic [1:0][31:0]        s5_scale_q;
-  plan_t [EW_ROWS-1:0]      s5_plan_q;
-  logic [EW_ROWS-1:0]      s5_live_q;
+  logic       s3_emit;
+  ew_cscale_t s4_cs;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s5_valid_q <= 1'b0;
-    end else begin
-      s5_valid_q <= s4_valid_q;
-    end
-  end
+  assign s3_emit = s3_valid_q && s3_end_q;
 
-  always_ff @(posedge clk_i) begin
-    if (s4_valid_q) begin
-      s5_end_q   <= s4_end_q;
-      s5_knf_q   <= s4_first_q ? s4_knf_q : (s5_knf_q | s4_knf_q);
-      s5_side_q  <= s4_side_q;
-      s5_scale_q <= s4_scale_q;
-      s5_plan_q <= s4_plan_q;
-      s5_live_q  <= s4_live_q;
-    end
-  end
+  ew_score_cs u_cs (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i ({s2_valid_q, s1_valid_q}),
+    .load_i  (s3_emit),
+    .c_i     (s1_c_q),
+    .ks_i    (s1_kscale_q),
+    .fp8_i   (s1_fp8_q),
+    .cs_o    (s4_cs)
+  );
 
   // ===========================================================================
   // Row datapaths
   // ===========================================================================
 
-  logic                                 s5_emit;
-  logic [EW_ROWS-1:0][EW_SUM_W-1:0]     sum6;
-
-  assign s5_emit = s5_valid_q && s5_end_q;
+  logic                                   s4_valid_q;
+  logic                                   s5_valid_q;
+  logic [EW_ROWS-1:0][EW_SUM_W-1:0]       sum4;
+  logic [EW_ROWS-1:0][EW_PROD_W-1:0]      product6;
 
   for (genvar row = 0; row < EW_ROWS; row++) begin : g_row
     ew_score_row u_row (
@@ -373,66 +342,84 @@ module ew_score_array
       .key_sign_i  (key_sign1),
       .s1_valid_i  (s1_valid_q),
       .s2_valid_i  (s2_valid_q),
-      .s3_valid_i  (s3_valid_q),
-      .s4_valid_i  (s4_valid_q),
-      .s4_first_i  (s4_first_q),
-      .s5_end_i    (s5_emit),
-      .sum_o       (sum6[row])
+      .s2_first_i  (s2_first_q),
+      .s3_end_i    (s3_emit),
+      .sum_o       (sum4[row])
     );
+
+    ew_score_scale u_scale (
+      .clk_i     (clk_i),
+      .load_i    (s4_valid_q),
+      .next_i    (s5_valid_q),
+      .mult_i    (s4_cs.mult),
+      .sum_i     (sum4[row]),
+      .product_o (product6[row])
+    );
+  end
+
+  // ===========================================================================
+  // Stages 4 to 6: shift plans and the token's sideband
+  // ===========================================================================
+
+  logic                    s6_valid_q;
+  logic                    s4_knf_q;
+  score_t                  s4_side_q;
+  score_t                  s5_side_q;
+  score_t                  s6_side_q;
+  logic [31:0]             s4_vscale_q;
+  logic [31:0]             s5_vscale_q;
+  logic [31:0]             s6_vscale_q;
+  logic [EW_ROWS-1:0][8:0] s4_bound_q;
+  logic [EW_ROWS-1:0]      s4_live_q;
+  plan_t [EW_ROWS-1:0]     s5_plan_q;
+  plan_t [EW_ROWS-1:0]     s6_plan_q;
+  plan_t [EW_ROWS-1:0]     plan4;
+  score_t                  side4;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_emit;
+      s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
+    end
+  end
+
+  // A nonfinite key, c or K scale marks every live row, and the softmax keeps
+  // the mark only for rows that see the token
+  always_comb begin
+    for (int row = 0; row < EW_ROWS; row++) begin
+      plan4[row] = shift_plan(s4_bound_q[row], s4_cs.exp);
+    end
+    side4           = s4_side_q;
+    side4.nonfinite = s4_side_q.nonfinite | ({EW_ROWS{s4_knf_q || s4_cs.nonfinite}} & s4_live_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_emit) begin
+      s4_knf_q    <= s3_knf_q;
+      s4_side_q   <= s3_side_q;
+      s4_vscale_q <= s3_vscale_q;
+      s4_bound_q  <= s3_bound_q;
+      s4_live_q   <= s3_live_q;
+    end
+    if (s4_valid_q) begin
+      s5_side_q   <= side4;
+      s5_vscale_q <= s4_vscale_q;
+      s5_plan_q   <= plan4;
+    end
+    if (s5_valid_q) begin
+      s6_side_q   <= s5_side_q;
+      s6_vscale_q <= s5_vscale_q;
+      s6_plan_q   <= s5_plan_q;
+    end
   end
 
   // ===========================================================================
   // Stage 6: conversion to the score format
-  // ===========================================================================
-
-  logic                    s6_valid_q;
-  logic                    s6_knf_q;
-  score_t                  s6_side_q;
-  logic [1:0][31:0]        s6_scale_q;
-  plan_t [EW_ROWS-1:0]      s6_plan_q;
-  logic [EW_ROWS-1:0]      s6_live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s6_valid_q <= 1'b0;
-    end else begin
-      s6_valid_q <= s5_emit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s5_emit) begin
-      s6_knf_q   <= s5_knf_q;
-      s6_side_q  <= s5_side_q;
-      s6_scale_q <= s5_scale_q;
-      s6_plan_q <= s5_plan_q;
-      s6_live_q  <= s5_live_q;
-    end
-  end
-
-  score_t                             score6;
-  logic [EW_ROWS-1:0][EW_SCORE_W-1:0] converted6;
-
-  always_comb begin
-    score6       = s6_side_q;
-    score6.score = converted6;
-    score6.nonfinite = s6_side_q.nonfinite | ({EW_ROWS{s6_knf_q}} & s6_live_q);
-  end
-
-  for (genvar row = 0; row < EW_ROWS; row++) begin : g_convert
-    ew_score_convert u_convert (
-      .valid_i  (s6_valid_q),
-      .left_i   (s6_plan_q[row].left),
-      .beyond_i (s6_plan_q[row].beyond),
-      .amount_i (s6_plan_q[row].amount),
-      .spill_i  (s6_plan_q[row].spill),
-      .sum_i    (sum6[row]),
-      .score_o  (converted6[row])
-    );
-  end
-
-  // ===========================================================================
-  // FP8 K scale stages
   // ===========================================================================
 
   typedef struct packed {
@@ -440,91 +427,32 @@ module ew_score_array
     logic [31:0] vscale;
   } out_entry_t;
 
-  logic        s6_fp8;
-  logic        out_valid;
-  out_entry_t  out_entry;
+  score_t                             score6;
+  logic [EW_ROWS-1:0][EW_SCORE_W-1:0] converted6;
+  logic                               out_valid;
+  out_entry_t                         out_entry;
 
-  assign s6_fp8 = CFG.fp8_en && s6_side_q.job.fp8;
-
-  if (CFG.fp8_en) begin : g_kscale
-    logic   [KSTAGES-1:0]                   k_valid_q;
-    score_t [KSTAGES-1:0]                   k_side_q;
-    logic   [KSTAGES-1:0][31:0]             k_vscale_q;
-    logic   [EW_ROWS-1:0][EW_SCORE_W-1:0]   k1_score_q;
-    logic signed [24:0]                     k1_mult_q;
-    logic signed [8:0]                      k1_exp_q;
-    logic                                   k1_zero_q;
-    logic   [EW_ROWS-1:0][EW_SCORE_W-1:0]   scaled;
-    score_t                                 k_out;
-    logic                                   k_bad;
-
-    // A nonfinite K scale makes every live row nonfinite, and the softmax
-    // keeps it only for rows that see a token. The scale is decoded into k1.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        k_valid_q <= '0;
-      end else begin
-        k_valid_q <= {k_valid_q[KSTAGES-2:0], s6_valid_q && s6_fp8};
-      end
-    end
-
-    assign k_bad = fp32_nonfinite(s6_scale_q[0]);
-
-    always_ff @(posedge clk_i) begin
-      if (s6_valid_q && s6_fp8) begin
-        k1_score_q           <= converted6;
-        k1_mult_q            <= s6_scale_q[0][31] ? -signed'({2'b01, s6_scale_q[0][22:0]})
-                                                  : signed'({2'b01, s6_scale_q[0][22:0]});
-        k1_exp_q             <= signed'({1'b0, s6_scale_q[0][30:23]}) - 9'sd150;
-        k1_zero_q            <= (s6_scale_q[0][30:23] == 8'd0) || k_bad;
-        k_side_q[0]          <= score6;
-        k_side_q[0].nonfinite <= score6.nonfinite | ({EW_ROWS{k_bad}} & s6_live_q);
-        k_vscale_q[0]        <= s6_scale_q[1];
-      end
-      for (int k = 1; k < KSTAGES; k++) begin
-        if (k_valid_q[k-1]) begin
-          k_side_q[k]   <= k_side_q[k-1];
-          k_vscale_q[k] <= k_vscale_q[k-1];
-        end
-      end
-    end
-
-    for (genvar row = 0; row < EW_ROWS; row++) begin : g_row_scale
-      ew_fp8_kscale u_kscale (
-        .clk_i    (clk_i),
-        .valid_i  (k_valid_q[2:0]),
-        .score_i  (k1_score_q[row]),
-        .mult_i   (k1_mult_q),
-        .exp_i    (k1_exp_q),
-        .zero_i   (k1_zero_q),
-        .score_o  (scaled[row])
-      );
-    end
-
-    always_comb begin
-      k_out       = k_side_q[KSTAGES-1];
-      k_out.score = scaled;
-    end
-
-    assign out_valid = (s6_valid_q && !s6_fp8) || k_valid_q[KSTAGES-1];
-    assign out_entry = k_valid_q[KSTAGES-1] ? '{score: k_out, vscale: k_vscale_q[KSTAGES-1]}
-                                            : '{score: score6, vscale: s6_scale_q[1]};
-    assign fp8_busy  = (s1_valid_q && s1_side_q.job.fp8) || (s2_valid_q && s2_side_q.job.fp8)
-                       || (s3_valid_q && s3_side_q.job.fp8) || (s4_valid_q && s4_side_q.job.fp8)
-                       || (s5_valid_q && s5_side_q.job.fp8) || (s6_valid_q && s6_fp8)
-                       || (k_valid_q != '0);
-
-`ifndef SYNTHESIS
-    a_one_source : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(s6_valid_q && !s6_fp8 && k_valid_q[KSTAGES-1]));
-`endif
-  end else begin : g_no_kscale
-    logic unused_kscale;
-    assign unused_kscale = ^{s6_scale_q[0], s6_fp8};
-    assign out_valid     = s6_valid_q;
-    assign out_entry     = '{score: score6, vscale: s6_scale_q[1]};
-    assign fp8_busy      = 1'b0;
+  for (genvar row = 0; row < EW_ROWS; row++) begin : g_convert
+    ew_score_convert u_convert (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (s6_valid_q),
+      .left_i    (s6_plan_q[row].left),
+      .beyond_i  (s6_plan_q[row].beyond),
+      .amount_i  (s6_plan_q[row].amount),
+      .spill_i   (s6_plan_q[row].spill),
+      .product_i (product6[row]),
+      .score_o   (converted6[row])
+    );
   end
+
+  always_comb begin
+    score6       = s6_side_q;
+    score6.score = converted6;
+  end
+
+  assign out_valid = s6_valid_q;
+  assign out_entry = '{score: score6, vscale: s6_vscale_q};
 
   // ===========================================================================
   // Output queue and credits

@@ -6,41 +6,34 @@
 module ew_score_row
   import ew_pkg::*;
 (
-  input  logic                              clk_i,
+  input  logic                         clk_i,
 
   // Stage 1 capture
-  input  logic                              load_i,
-  input  logic [EW_LANES-1:0][EW_X40_W-1:0] q_chunk_i,
+  input  logic                         load_i,
+  input  logic [EW_LANES-1:0][15:0]    q_chunk_i,
 
   // Stage 1 operands
-  input  logic [7:0]                        q_exp_i,
-  input  logic [EW_LANES-1:0][7:0]          key_sig_i,
-  input  logic [EW_LANES-1:0][7:0]          key_shift_i,
-  input  logic [EW_LANES-1:0]               key_sign_i,
+  input  logic [7:0]                   q_exp_i,
+  input  logic [EW_LANES-1:0][7:0]     key_sig_i,
+  input  logic [EW_LANES-1:0][7:0]     key_shift_i,
+  input  logic [EW_LANES-1:0]          key_sign_i,
 
   // Stage enables
-  input  logic                              s1_valid_i,
-  input  logic                              s2_valid_i,
-  input  logic                              s3_valid_i,
-  input  logic                              s4_valid_i,
-  input  logic                              s4_first_i,
-  input  logic                              s5_end_i,
+  input  logic                         s1_valid_i,
+  input  logic                         s2_valid_i,
+  input  logic                         s2_first_i,
+  input  logic                         s3_end_i,
 
-  output logic [EW_SUM_W-1:0]               sum_o
+  output logic [EW_SUM_W-1:0]          sum_o
 );
 
   localparam int SUM_W   = EW_SUM_W;
-  localparam int FRAC_W  = EW_X40_SIG - 1;
-  localparam int EXP_LO  = EW_X40_SIG - 1;
-  localparam int EXP_HI  = EW_X40_W - 2;
-  localparam int SIGN    = EW_X40_W - 1;
-  localparam int PROD_W  = EW_X40_SIG + 8;               // 32 x 8 significand product
-  localparam int GUARD_W = 6;                            // fraction bits kept below a product
-  localparam int TERM_W  = PROD_W + GUARD_W;             // a shift of TERM_W or more gives 0
+  localparam int PROD_W  = 16;                           // 8 x 8 significand product
+  localparam int FRAC_W  = 22;                           // fraction bits kept below a product
+  localparam int TERM_W  = PROD_W + FRAC_W;              // a shift of TERM_W or more gives 0
   localparam int SHIFT_W = $clog2(TERM_W);
   localparam int POP_W   = 7;
-  localparam int L2_N    = EW_LANES / 2;
-  localparam int L3_N    = EW_LANES / 8;
+  localparam int L1_N    = EW_LANES / 2;
 
   typedef logic [SUM_W-1:0] sum_t;
 
@@ -66,24 +59,6 @@ module ew_score_row
     return {csa_carry(s1, c1, d), csa_sum(s1, c1, d)};
   endfunction
 
-  // ===========================================================================
-  // Stage 1: query capture, products and shift amounts
-  // ===========================================================================
-
-  logic [EW_LANES-1:0][EW_X40_W-1:0] q1_q;
-
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      q1_q <= q_chunk_i;
-    end
-  end
-
-  logic [EW_LANES-1:0][PROD_W-1:0]  prod1;
-  logic [EW_LANES-1:0][SHIFT_W-1:0] shift1;
-  logic [EW_LANES-1:0]              kill1;
-  logic [EW_LANES-1:0]              neg1;
-  logic [POP_W-1:0]                 pop1;
-
   // Count of negative terms, as an adder tree
   function automatic logic [POP_W-1:0] popcount(input logic [EW_LANES-1:0] bits);
     logic [EW_LANES-1:0][POP_W-1:0] level;
@@ -94,145 +69,118 @@ module ew_score_row
     return level[0];
   endfunction
 
-  // The 32 x 8 product has the 256 partial-product bits of a 16 x 16
-  // multiply and half its rows, so it is kept to this one stage.
+  // ===========================================================================
+  // Stage 1: products, alignment and the first compressor level
+  // ===========================================================================
+
+  logic [EW_LANES-1:0][15:0] q1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      q1_q <= q_chunk_i;
+    end
+  end
+
+  // A negative term is entered as its ones' complement. The missing ones are
+  // added back as the count of negative terms in stage 2.
+  sum_t [EW_LANES-1:0] term1;
+  sum_t [L1_N-1:0]     level1;
+  logic [EW_LANES-1:0] neg1;
+  logic [POP_W-1:0]    pop1;
+
   always_comb begin
     for (int lane = 0; lane < EW_LANES; lane++) begin
-      logic [7:0]            q_exp;
-      logic [EW_X40_SIG-1:0] q_sig;
-      logic [8:0]            shift;
+      logic [7:0]        q_exp;
+      logic [7:0]        q_sig;
+      logic [PROD_W-1:0] product;
+      logic [8:0]        shift;
+      logic [TERM_W-1:0] aligned;
 
-      q_exp = q1_q[lane][EXP_HI:EXP_LO];
-      q_sig = (q_exp != 8'd0) ? {1'b1, q1_q[lane][FRAC_W-1:0]} : '0;
+      q_exp = q1_q[lane][14:7];
+      q_sig = (q_exp != 8'd0) ? {1'b1, q1_q[lane][6:0]} : 8'd0;
 
       // Row bound minus own exponents, both differences are nonnegative
-      shift = {1'b0, q_exp_i - q_exp} + {1'b0, key_shift_i[lane]};
+      shift   = {1'b0, q_exp_i - q_exp} + {1'b0, key_shift_i[lane]};
+      product = q_sig * key_sig_i[lane];
+      aligned = (shift >= 9'(TERM_W)) ? '0
+              : ({product, FRAC_W'(0)} >> shift[SHIFT_W-1:0]);
 
-      prod1[lane]  = q_sig * key_sig_i[lane];
-      shift1[lane] = shift[SHIFT_W-1:0];
-      kill1[lane]  = (shift >= 9'(TERM_W));
-      neg1[lane]   = q1_q[lane][SIGN] ^ key_sign_i[lane];
+      neg1[lane]  = q1_q[lane][15] ^ key_sign_i[lane];
+      term1[lane] = {{(SUM_W - TERM_W) {1'b0}}, aligned} ^ {SUM_W{neg1[lane]}};
+    end
+    for (int n = 0; n < EW_LANES / 4; n++) begin
+      {level1[2*n+1], level1[2*n]} = csa42(term1[4*n], term1[4*n+1], term1[4*n+2],
+                                           term1[4*n+3]);
     end
   end
 
   assign pop1 = popcount(neg1);
 
   // ===========================================================================
-  // Stage 2: alignment and first compressor level
+  // Stage 2: sign correction, compressor tree and token accumulation
   // ===========================================================================
 
-  logic [EW_LANES-1:0][PROD_W-1:0]  prod2_q;
-  logic [EW_LANES-1:0][SHIFT_W-1:0] shift2_q;
-  logic [EW_LANES-1:0]              kill2_q;
-  logic [EW_LANES-1:0]              neg2_q;
-  logic [POP_W-1:0]                 pop2_q;
+  sum_t [L1_N-1:0]  level2_q;
+  logic [POP_W-1:0] pop2_q;
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_i) begin
-      prod2_q  <= prod1;
-      shift2_q <= shift1;
-      kill2_q  <= kill1;
-      neg2_q   <= neg1;
+      level2_q <= level1;
       pop2_q   <= pop1;
     end
   end
 
-  // A negative term is entered as its ones' complement. The missing ones are
-  // added back as the count of negative terms in stage 3.
-  sum_t [EW_LANES-1:0] term2;
-  sum_t [L2_N-1:0]     level2;
+  sum_t [L1_N-1:0]   level2a;
+  sum_t [L1_N/2-1:0] level2b;
+  sum_t [L1_N/4-1:0] level2c;
+  sum_t [L1_N/8-1:0] level2d;
+  sum_t [1:0]        level2e;
+  sum_t [1:0]        acc2;
+  sum_t [1:0]        acc3_q;
 
   always_comb begin
-    for (int lane = 0; lane < EW_LANES; lane++) begin
-      logic [TERM_W-1:0] aligned;
-      aligned     = kill2_q[lane] ? '0 : ({prod2_q[lane], GUARD_W'(0)} >> shift2_q[lane]);
-      term2[lane] = {{(SUM_W - TERM_W) {1'b0}}, aligned} ^ {SUM_W{neg2_q[lane]}};
+    level2a         = level2_q;
+    level2a[L1_N-2] = csa_sum(level2_q[L1_N-2], level2_q[L1_N-1], SUM_W'(pop2_q));
+    level2a[L1_N-1] = csa_carry(level2_q[L1_N-2], level2_q[L1_N-1], SUM_W'(pop2_q));
+    for (int n = 0; n < L1_N / 4; n++) begin
+      {level2b[2*n+1], level2b[2*n]} = csa42(level2a[4*n], level2a[4*n+1], level2a[4*n+2],
+                                             level2a[4*n+3]);
     end
-    for (int n = 0; n < EW_LANES / 4; n++) begin
-      {level2[2*n+1], level2[2*n]} = csa42(term2[4*n], term2[4*n+1], term2[4*n+2],
-                                           term2[4*n+3]);
+    for (int n = 0; n < L1_N / 8; n++) begin
+      {level2c[2*n+1], level2c[2*n]} = csa42(level2b[4*n], level2b[4*n+1], level2b[4*n+2],
+                                             level2b[4*n+3]);
+    end
+    for (int n = 0; n < L1_N / 16; n++) begin
+      {level2d[2*n+1], level2d[2*n]} = csa42(level2c[4*n], level2c[4*n+1], level2c[4*n+2],
+                                             level2c[4*n+3]);
+    end
+    level2e = csa42(level2d[0], level2d[1], level2d[2], level2d[3]);
+    if (s2_first_i) begin
+      acc2 = level2e;
+    end else begin
+      acc2 = csa42(level2e[0], level2e[1], acc3_q[0], acc3_q[1]);
     end
   end
 
   // ===========================================================================
-  // Stage 3: sign correction and two compressor levels
+  // Stage 3: accumulator and carry-propagate sum
   // ===========================================================================
-
-  sum_t [L2_N-1:0]   level3_q;
-  logic [POP_W-1:0]  pop3_q;
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_i) begin
-      level3_q <= level2;
-      pop3_q   <= pop2_q;
+      acc3_q <= acc2;
     end
   end
 
-  sum_t [L2_N-1:0]   level3a;
-  sum_t [L2_N/2-1:0] level3b;
-  sum_t [L3_N-1:0]   level3c;
-
-  always_comb begin
-    level3a           = level3_q;
-    level3a[L2_N-2]   = csa_sum(level3_q[L2_N-2], level3_q[L2_N-1], SUM_W'(pop3_q));
-    level3a[L2_N-1]   = csa_carry(level3_q[L2_N-2], level3_q[L2_N-1], SUM_W'(pop3_q));
-    for (int n = 0; n < L2_N / 4; n++) begin
-      {level3b[2*n+1], level3b[2*n]} = csa42(level3a[4*n], level3a[4*n+1], level3a[4*n+2],
-                                             level3a[4*n+3]);
-    end
-    for (int n = 0; n < L2_N / 8; n++) begin
-      {level3c[2*n+1], level3c[2*n]} = csa42(level3b[4*n], level3b[4*n+1], level3b[4*n+2],
-                                             level3b[4*n+3]);
-    end
-  end
-
-  // ===========================================================================
-  // Stage 4: last compressor levels and token accumulation
-  // ===========================================================================
-
-  sum_t [L3_N-1:0] level4_q;
+  sum_t sum4_q;
 
   always_ff @(posedge clk_i) begin
-    if (s3_valid_i) begin
-      level4_q <= level3c;
+    if (s3_end_i) begin
+      sum4_q <= acc3_q[0] + acc3_q[1];
     end
   end
 
-  sum_t [3:0] level4a;
-  sum_t [1:0] level4b;
-  sum_t [1:0] acc4;
-  sum_t [1:0] acc5_q;
-
-  always_comb begin
-    {level4a[1], level4a[0]} = csa42(level4_q[0], level4_q[1], level4_q[2], level4_q[3]);
-    {level4a[3], level4a[2]} = csa42(level4_q[4], level4_q[5], level4_q[6], level4_q[7]);
-    {level4b[1], level4b[0]} = csa42(level4a[0], level4a[1], level4a[2], level4a[3]);
-    if (s4_first_i) begin
-      acc4 = level4b;
-    end else begin
-      acc4 = csa42(level4b[0], level4b[1], acc5_q[0], acc5_q[1]);
-    end
-  end
-
-  // ===========================================================================
-  // Stages 5 and 6: accumulator and carry-propagate sum
-  // ===========================================================================
-
-  always_ff @(posedge clk_i) begin
-    if (s4_valid_i) begin
-      acc5_q <= acc4;
-    end
-  end
-
-  sum_t sum6_q;
-
-  always_ff @(posedge clk_i) begin
-    if (s5_end_i) begin
-      sum6_q <= acc5_q[0] + acc5_q[1];
-    end
-  end
-
-  assign sum_o = sum6_q;
+  assign sum_o = sum4_q;
 
   // ===========================================================================
   // Assertions
@@ -244,7 +192,7 @@ module ew_score_row
   always_comb begin
     q_exp_max1 = '0;
     for (int lane = 0; lane < EW_LANES; lane++) begin
-      if (q1_q[lane][EXP_HI:EXP_LO] > q_exp_max1) q_exp_max1 = q1_q[lane][EXP_HI:EXP_LO];
+      if (q1_q[lane][14:7] > q_exp_max1) q_exp_max1 = q1_q[lane][14:7];
     end
   end
 
@@ -253,17 +201,17 @@ module ew_score_row
     s1_valid_i |-> (q_exp_max1 <= q_exp_i));
 
   a_accumulate_order : assert property (@(posedge clk_i)
-    s5_end_i |-> !s4_valid_i || s4_first_i);
+    s3_end_i |-> !s2_valid_i || s2_first_i);
 
-  // Up to 256 terms below 2^46 keep the sum below 2^54 in magnitude
-  sum_t sum5;
+  // Up to 256 terms below 2^38 keep the sum below 2^46 in magnitude
+  sum_t sum3;
 
-  assign sum5 = acc5_q[0] + acc5_q[1];
+  assign sum3 = acc3_q[0] + acc3_q[1];
 
   localparam logic signed [SUM_W-1:0] SUM_BOUND = {2'b01, {(SUM_W - 2) {1'b0}}};
 
   a_sum_range : assert property (@(posedge clk_i)
-    s5_end_i |-> ((signed'(sum5) >= -SUM_BOUND) && (signed'(sum5) < SUM_BOUND)));
+    s3_end_i |-> ((signed'(sum3) >= -SUM_BOUND) && (signed'(sum3) < SUM_BOUND)));
 `endif
 
 endmodule

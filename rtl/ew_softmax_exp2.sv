@@ -40,7 +40,7 @@ module ew_softmax_exp2
   localparam int P_DROP = COARSE_W - EW_X40_SIG;
   localparam int P24_DROP = COARSE_W - FP32_FRAC_W - 1;
   localparam int EXP_W = 8;
-  localparam logic signed [EW_M_W-1:0] FLOOR = -64;
+  localparam logic signed [EW_M_W-1:0] FLOOR = -126;
   localparam int BIAS = 127;
   localparam logic [SUM_W-1:0] HALF_P = SUM_W'(1) << (PRODUCT_SHIFT + P_DROP - 1);
   localparam logic [SUM_W-1:0] HALF_P24 = SUM_W'(1) << (PRODUCT_SHIFT + P24_DROP - 1);
@@ -91,7 +91,7 @@ module ew_softmax_exp2
       .next_o (fine_next)
   );
 
-  // The integer part lies in [-64, 0] for a kept token, so eight bits of the
+  // The integer part lies in [-126, 0] for a kept token, so eight bits of the
   // biased exponent suffice
   always_ff @(posedge clk_i) begin
     if (advance_i) begin

@@ -227,7 +227,7 @@ module ew_top
   logic                                                           q_valid;
   ew_qinfo_t                                                      q_info;
   logic           [           1:0]                                q_chunk_sel;
-  logic           [   EW_ROWS-1:0][   EW_LANES-1:0][EW_X40_W-1:0] q_chunk;
+  logic           [   EW_ROWS-1:0][   EW_LANES-1:0][        15:0] q_chunk;
   logic           [   EW_ROWS-1:0][            7:0]               q_exp;
   logic           [   EW_ROWS-1:0]                                q_nonfinite;
   logic           [EW_LPAGE_W-1:0]                                mask_lpage;

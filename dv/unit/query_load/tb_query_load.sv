@@ -10,11 +10,10 @@ module tb_query_load;
   // Model interface
   // ===========================================================================
 
-  typedef bit [255:0][EW_X40_W-1:0] qrow_t;
-  typedef logic [EW_X40_W-1:0]      x40_t;
+  typedef bit [255:0][15:0] qrow_t;
+  typedef logic [15:0]      bf16_t;
 
-  import "DPI-C" function longint tb_qscale(input int q_bf16, input int c_fp32);
-  import "DPI-C" function int tb_max_exp40(input qrow_t q, input int d);
+  import "DPI-C" function int tb_max_exp16(input qrow_t q, input int d);
 
   // ===========================================================================
   // Settings
@@ -44,7 +43,7 @@ module tb_query_load;
   logic                                         q_valid;
   ew_qinfo_t                                    q_info;
   logic [1:0]                                   q_chunk_sel;
-  logic [EW_ROWS-1:0][EW_LANES-1:0][EW_X40_W-1:0] q_chunk;
+  logic [EW_ROWS-1:0][EW_LANES-1:0][15:0]       q_chunk;
   logic [EW_ROWS-1:0][7:0]                      q_exp;
   logic [EW_ROWS-1:0]                           q_nonfinite;
   logic [EW_LPAGE_W-1:0]                        mask_lpage;
@@ -106,7 +105,7 @@ module tb_query_load;
 
   ew_pass_t    pass_tab   [PASSES];
   int          first_row  [PASSES];
-  x40_t        expect_q   [PASSES][EW_ROWS][256];
+  bf16_t       expect_q   [PASSES][EW_ROWS][256];
   logic [7:0]  expect_exp [PASSES][EW_ROWS];
   logic        expect_nf  [PASSES][EW_ROWS];
   logic [1:0]  expect_resp[PASSES];
@@ -125,8 +124,7 @@ module tb_query_load;
         if (chance(5)) return chance(50) ? {x[15], 8'hFF, 7'd0} : {x[15], 8'hFF, x[6:1], 1'b1};
         return {x[15], 8'(120 + rnd_below(16)), x[6:0]};
       end
-      // Exponent edges, which with a scale near one give q' at its largest and
-      // smallest exponents, or just past them
+      // Exponent edges
       5: begin
         case (rnd_below(4))
           0:       return {x[15], 8'd1, x[6:0]};
@@ -161,21 +159,17 @@ module tb_query_load;
     endcase
   endfunction
 
-  // Value classes of q' at the format limits
+  // Query values at the format limits
   int seen_top_exp;
   int seen_bottom_exp;
-  int seen_overflow;
+  int seen_nonfinite;
   int seen_flush;
 
-  function automatic void count_class(logic [15:0] q, logic [31:0] c, x40_t s);
-    bit q_finite;
-    bit c_finite;
-    q_finite = (q[14:7] != 8'd0) && (q[14:7] != 8'hFF);
-    c_finite = (c[30:23] != 8'd0) && (c[30:23] != 8'hFF);
-    if (s[38:31] == 8'd254) seen_top_exp++;
-    if (s[38:31] == 8'd1) seen_bottom_exp++;
-    if (q_finite && c_finite && s[38:31] == 8'hFF) seen_overflow++;
-    if (q_finite && c_finite && s[38:31] == 8'd0) seen_flush++;
+  function automatic void count_class(bf16_t q);
+    if (q[14:7] == 8'd254) seen_top_exp++;
+    if (q[14:7] == 8'd1) seen_bottom_exp++;
+    if (q[14:7] == 8'hFF) seen_nonfinite++;
+    if (q[14:7] == 8'd0 && q[6:0] != '0) seen_flush++;
   endfunction
 
   function automatic void gen_pass(int n);
@@ -215,31 +209,29 @@ module tb_query_load;
     p.q_addr    = EW_ADDR_W'(base);
     pass_tab[n] = p;
 
-    // Query rows in memory and their scaled values
+    // Query rows in memory
     d     = 64 << p.dcode;
     bytes = int'(p.rows) * d * 2;
     for (int row = 0; row < EW_ROWS; row++) begin
-      qrow_t scaled;
-      scaled = '0;
+      qrow_t qrow;
+      qrow = '0;
       expect_nf[n][row] = 1'b0;
       for (int e = 0; e < 256; e++) begin
-        logic [15:0] q;
-        x40_t        s;
-        longint      addr;
-        s = '0;
+        bf16_t  q;
+        longint addr;
+        q = '0;
         if (row < int'(p.rows) && e < d) begin
           q    = gen_q(mode);
-          s    = x40_t'(tb_qscale(int'(q), int'(p.scale_c)));
           addr = base + longint'(row * d * 2 + e * 2);
           if (!mem.exists(addr >> 6)) mem[addr >> 6] = '0;
           mem[addr >> 6][16 * ((addr >> 1) % 32) +: 16] = q;
-          if (&s[38:31]) expect_nf[n][row] = 1'b1;
-          count_class(q, p.scale_c, s);
+          if (bf16_nonfinite(q)) expect_nf[n][row] = 1'b1;
+          count_class(q);
         end
-        expect_q[n][row][e] = s;
-        scaled[e]           = s;
+        expect_q[n][row][e] = q;
+        qrow[e]             = q;
       end
-      expect_exp[n][row] = (row < int'(p.rows)) ? 8'(tb_max_exp40(scaled, d)) : 8'd0;
+      expect_exp[n][row] = (row < int'(p.rows)) ? 8'(tb_max_exp16(qrow, d)) : 8'd0;
     end
 
     // A failing burst on some passes
@@ -395,9 +387,10 @@ module tb_query_load;
       if (latency < ready_latency_min) ready_latency_min = latency;
       if (latency > ready_latency_max) ready_latency_max = latency;
     end
-    if (q_info.cmd != p.cmd || q_info.pass != p.pass || q_info.rows != p.rows)
-      $fatal(1, "pass %0d: buffer holds cmd %0d pass %0d rows %0d", n, q_info.cmd, q_info.pass,
-             q_info.rows);
+    if (q_info.cmd != p.cmd || q_info.pass != p.pass || q_info.rows != p.rows ||
+        q_info.scale_c != p.scale_c)
+      $fatal(1, "pass %0d: buffer holds cmd %0d pass %0d rows %0d c %h", n, q_info.cmd,
+             q_info.pass, q_info.rows, q_info.scale_c);
     if (expect_resp[n] == EW_RESP_OKAY) begin
       if (q_info.err != EW_ST_OK) $fatal(1, "pass %0d: unexpected error", n);
     end else if (q_info.err != EW_ST_RDERR || q_info.err_detail != 32'(expect_resp[n])) begin
@@ -405,7 +398,7 @@ module tb_query_load;
              q_info.err_detail, expect_resp[n]);
     end
 
-    // Scaled rows, bounds and nonfinite flags. Data of a failed burst is not
+    // Query rows, bounds and nonfinite flags. Data of a failed burst is not
     // defined.
     for (int chunk = 0; chunk < (1 << p.dcode); chunk++) begin
       q_chunk_sel = 2'(chunk);
@@ -414,9 +407,8 @@ module tb_query_load;
         if (expect_resp[n] == EW_RESP_OKAY) begin
           for (int lane = 0; lane < EW_LANES; lane++) begin
             if (q_chunk[row][lane] !== expect_q[n][row][64 * chunk + lane])
-              $fatal(1, "pass %0d row %0d element %0d: q' %h, want %h (q scale %h)", n, row,
-                     64 * chunk + lane, q_chunk[row][lane], expect_q[n][row][64 * chunk + lane],
-                     p.scale_c);
+              $fatal(1, "pass %0d row %0d element %0d: q %h, want %h", n, row,
+                     64 * chunk + lane, q_chunk[row][lane], expect_q[n][row][64 * chunk + lane]);
             checked_elems++;
           end
         end
@@ -492,7 +484,7 @@ module tb_query_load;
     seen_masked   = 0;
     seen_top_exp    = 0;
     seen_bottom_exp = 0;
-    seen_overflow   = 0;
+    seen_nonfinite  = 0;
     seen_flush      = 0;
     for (int n = 0; n < PASSES; n++) gen_pass(n);
 
@@ -506,7 +498,7 @@ module tb_query_load;
     // Every pass in order
     passes_made = PASSES - 8;
     for (int n = 0; n < PASSES - 8; n++) check_pass(n);
-    $display("%0d passes checked, %0d q' elements, %0d mask bits (%0d visible)", PASSES - 8,
+    $display("%0d passes checked, %0d query elements, %0d mask bits (%0d visible)", PASSES - 8,
              checked_elems, checked_masks, seen_visible);
 
     // Reset while reads are in flight, then the remaining passes
@@ -522,11 +514,11 @@ module tb_query_load;
     for (int n = PASSES - 4; n < PASSES; n++) check_pass(n);
 
     if (seen_visible == 0 || seen_masked == 0) $fatal(1, "masks never varied");
-    $display("q' classes: %0d at exponent 254, %0d at exponent 1, %0d overflowed, %0d flushed",
-             seen_top_exp, seen_bottom_exp, seen_overflow, seen_flush);
-    if (seen_top_exp == 0 || seen_bottom_exp == 0 || seen_overflow == 0 || seen_flush == 0)
-      $fatal(1, "a q' class at the format limits was never generated");
-    $display("%0d q' elements and %0d mask bits checked", checked_elems, checked_masks);
+    $display("query classes: %0d at exponent 254, %0d at exponent 1, %0d nonfinite, %0d flushed",
+             seen_top_exp, seen_bottom_exp, seen_nonfinite, seen_flush);
+    if (seen_top_exp == 0 || seen_bottom_exp == 0 || seen_nonfinite == 0 || seen_flush == 0)
+      $fatal(1, "a query class at the format limits was never generated");
+    $display("%0d query elements and %0d mask bits checked", checked_elems, checked_masks);
     $display("MEASURE query_load last response beat to q_valid: %0d to %0d cycles",
              ready_latency_min, ready_latency_max);
     $display("TEST PASSED");

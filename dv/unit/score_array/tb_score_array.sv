@@ -10,15 +10,14 @@ module tb_score_array;
   // Model interface
   // ===========================================================================
 
-  typedef bit [255:0][EW_X40_W-1:0] qrow_t;
-  typedef bit [255:0][15:0]         krow_t;
-  typedef logic [EW_X40_W-1:0]      x40_t;
+  typedef bit [255:0][15:0] qrow_t;
+  typedef bit [255:0][15:0] krow_t;
+  typedef logic [15:0]      bf16_t;
 
-  import "DPI-C" function longint tb_score(input qrow_t q, input krow_t k, input int d);
-  import "DPI-C" function int tb_max_exp40(input qrow_t q, input int d);
+  import "DPI-C" function longint tb_score(input qrow_t q, input krow_t k, input int d,
+                                           input int c_fp32, input int ks_fp32, input int fp8);
+  import "DPI-C" function longint tb_score_sum(input qrow_t q, input krow_t k, input int d);
   import "DPI-C" function int tb_max_exp16(input krow_t k, input int d);
-  import "DPI-C" function longint tb_qscale(input int q_bf16, input int c_fp32);
-  import "DPI-C" function longint tb_score_scale(input longint s, input int ks_fp32);
 
   // ===========================================================================
   // Settings
@@ -28,7 +27,6 @@ module tb_score_array;
   localparam int MAX_PAGES  = 4;
   localparam int WATCHDOG   = 200000;
   localparam int LATENCY    = 8;
-  localparam int FP8_LATENCY = LATENCY + 4;
 
   typedef enum int {
     V_NORMAL,
@@ -41,18 +39,27 @@ module tb_score_array;
     V_NONFINITE,
     V_FLUSH,
     V_EDGE,
-    V_SCALE_EDGE,
     V_KILL,
     V_SAT,
     V_BOUND,
     V_MODES
   } vmode_e;
 
-  // Row and token exponents of the kill and saturation classes. Their sum is
-  // the conversion offset, so one LSB of the sum is one LSB of the score.
+  // Row and token exponents of the kill and saturation classes. With the kill
+  // class's scale of 2^-8 one LSB of the sum is one LSB of the score.
   localparam int KILL_QEXP = 140;
   localparam int KILL_KEXP = 126;
+  localparam int KILL_CEXP = 119;
   localparam int SAT_QEXP  = 131;
+
+  // Bound class: 13264529 x 10610063 = 2^47 - 1, and keys of 1.0 with a row
+  // bound of 140 put the conversion shift at -13 (scale exponent 128) or -12
+  // (scale 4.0)
+  localparam int          BOUND_QEXP = 140;
+  localparam logic [31:0] BOUND_TOP_C = {1'b0, 8'd128, 23'(13264529 - (1 << 23))};
+  localparam logic [31:0] BOUND_BOTTOM_C = 32'h4080_0000;
+  localparam longint      BOUND_TOP_S = 64'd10610063 << 13;
+  localparam longint      BOUND_BOTTOM_S = 64'd1 << 36;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -70,7 +77,7 @@ module tb_score_array;
   logic                                         q_valid;
   ew_qinfo_t                                    q_info;
   logic [1:0]                                   q_chunk_sel;
-  logic [EW_ROWS-1:0][EW_LANES-1:0][EW_X40_W-1:0] q_chunk;
+  logic [EW_ROWS-1:0][EW_LANES-1:0][15:0]       q_chunk;
   logic [EW_ROWS-1:0][7:0]                      q_exp;
   logic [EW_ROWS-1:0]                           q_nonfinite;
   logic [EW_LPAGE_W-1:0]                        mask_lpage;
@@ -137,7 +144,7 @@ module tb_score_array;
   // Emulated query store
   // ===========================================================================
 
-  x40_t          qmem      [MAX_PASSES][EW_ROWS][256];
+  bf16_t         qmem      [MAX_PASSES][EW_ROWS][256];
   logic [7:0]    qexp_tab  [MAX_PASSES][EW_ROWS];
   logic          qnf_tab   [MAX_PASSES][EW_ROWS];
   ew_qinfo_t     qinfo_tab [MAX_PASSES];
@@ -155,6 +162,7 @@ module tb_score_array;
     q_info  = qinfo_tab[qcur % MAX_PASSES];
     // A buffer of another pass, which the array must not use
     if (qdelay != 0) begin
+      q_info.scale_c    = ~q_info.scale_c;
       q_info.cmd        = q_info.cmd + 1'b1;
       q_info.pass       = ~q_info.pass;
       q_info.err        = EW_ST_PAGEFAULT;
@@ -168,7 +176,7 @@ module tb_score_array;
           mask_tab[qcur % MAX_PASSES][page % MAX_PAGES][row] : 16'hxxxx;
       for (int lane = 0; lane < EW_LANES; lane++) begin
         q_chunk[row][lane] = qmem[qcur % MAX_PASSES][row][64 * int'(q_chunk_sel) + lane];
-        if (qdelay != 0) q_chunk[row][lane] = q_chunk[row][lane] ^ 40'h80_0000_0000;
+        if (qdelay != 0) q_chunk[row][lane] = q_chunk[row][lane] ^ 16'h8000;
       end
       if (qdelay != 0) mask[row] = ~mask[row];
     end
@@ -197,44 +205,35 @@ module tb_score_array;
   int tok_zero_percent;
   int cur_dcode;
 
-  function automatic x40_t gen_q(vmode_e mode, int c_fp32);
-    logic [63:0] x;
+  function automatic bf16_t gen_q(vmode_e mode);
+    logic [15:0] x;
     int          e;
-    x = {rnd(), rnd()};
+    x = 16'(rnd());
     case (mode)
-      V_ZERO:       return {x[39], 39'd0};
+      V_ZERO:       return {x[15], 15'd0};
       V_NEG:        e = 110 + rnd_below(30);
       V_WIDE:       e = 1 + rnd_below(254);
       V_HUGE:       e = 230 + rnd_below(25);
       V_TINY:       e = 1 + rnd_below(12);
       V_SPARSE:     begin
-        if (chance(80)) return {x[39], 39'd0};
+        if (chance(80)) return {x[15], 15'd0};
         e = chance(10) ? 200 : 100 + rnd_below(60);
       end
       V_NONFINITE:  begin
-        if (chance(4)) return chance(50) ? {x[39], 8'hFF, 31'd0} : 40'h7F_C000_0000;
+        if (chance(4)) return chance(50) ? {x[15], 8'hFF, 7'd0} : 16'h7FC0;
         e = 120 + rnd_below(14);
       end
+      V_FLUSH:      e = chance(50) ? 0 : 120 + rnd_below(14);
       V_EDGE:       e = chance(50) ? 1 : 254;
-      V_SCALE_EDGE: begin
-        // A scale far from one, so q * c overflows, flushes or lands at an edge
-        logic [31:0] c;
-        c = chance(50) ? {x[63], 8'(190 + rnd_below(64)), x[62:40]}
-                       : {x[63], 8'(1 + rnd_below(64)), x[62:40]};
-        return x40_t'(tb_qscale(int'({x[15], 8'(1 + rnd_below(254)), x[6:0]}), int'(c)));
-      end
       V_KILL:       e = chance(10) ? KILL_QEXP : KILL_QEXP - 19 - rnd_below(3);
       V_SAT:        begin
-        x[39] = row_sign;
+        x[15] = row_sign;
         e     = SAT_QEXP;
       end
-      default: begin
-        // q' as the loader forms it, from a BF16 query and a scale
-        return x40_t'(tb_qscale(int'(x[15:0] & 16'h87FF | 16'h3C00), c_fp32));
-      end
+      default:      e = 118 + rnd_below(18);
     endcase
-    if (mode == V_NEG) x[39] = 1'b1;
-    return {x[39], 8'(e), x[30:0]};
+    if (mode == V_NEG) x[15] = 1'b1;
+    return {x[15], 8'(e), x[6:0]};
   endfunction
 
   function automatic logic [15:0] gen_k(vmode_e mode);
@@ -263,13 +262,13 @@ module tb_score_array;
       end
       V_FLUSH:     e = chance(50) ? 0 : 120 + rnd_below(14);
       V_EDGE:      e = chance(50) ? 1 : 254;
-      V_KILL:      e = chance(10) ? KILL_KEXP : KILL_KEXP - 24 - rnd_below(3);
+      V_KILL:      e = chance(10) ? KILL_KEXP : KILL_KEXP - 16 - rnd_below(3);
       V_SAT:       begin
         // Row and token exponents put a full sum of large terms just around
         // the top of the score
         if (chance(tok_zero_percent)) return {x[15], 15'd0};
         x[15] = tok_sign;
-        e     = 266 - 4 - cur_dcode - SAT_QEXP;
+        e     = 262 - cur_dcode - SAT_QEXP + int'(rnd_below(2));
       end
       default:     e = 118 + rnd_below(18);
     endcase
@@ -278,91 +277,102 @@ module tb_score_array;
   endfunction
 
   function automatic vmode_e pick_mode();
-    return vmode_e'(rnd_below(V_MODES));
+    return vmode_e'(rnd_below(V_BOUND));
   endfunction
 
-  // Terms at the kill boundary, counted where the score shows one LSB of the
-  // sum (conversion shift zero) and is not saturated
-  int seen_kill45_one;
-  int seen_kill45_zero;
-  int seen_kill46;
+  // Terms at the kill boundary, counted where one LSB of the sum shows in
+  // the score and the score is not saturated
+  int seen_kill37_one;
+  int seen_kill37_zero;
+  int seen_kill38;
 
   function automatic void count_kills(qrow_t q, krow_t k, int d, int q_bound, int k_bound,
-                                      logic [EW_SCORE_W-1:0] want);
-    if (q_bound + k_bound != 266 || want == {1'b0, {(EW_SCORE_W - 1) {1'b1}}}
+                                      logic [31:0] c, bit fp8, logic [EW_SCORE_W-1:0] want);
+    if (fp8 || int'(c[30:23]) - 150 + q_bound + k_bound - 258 < -23 || c[30:23] == 8'hFF
+        || c[30:23] == 8'd0 || want == {1'b0, {(EW_SCORE_W - 1) {1'b1}}}
         || want == {1'b1, {(EW_SCORE_W - 1) {1'b0}}}) return;
     for (int e = 0; e < d; e++) begin
       int          q_exp;
       int          k_exp;
       int          shift;
-      logic [39:0] product;
-      q_exp = int'(q[e][38:31]);
+      logic [15:0] product;
+      q_exp = int'(q[e][14:7]);
       k_exp = int'(k[e][14:7]);
       if (q_exp == 0 || k_exp == 0) continue;
       shift   = (q_bound - q_exp) + (k_bound - k_exp);
-      product = {1'b1, q[e][30:0]} * {1'b1, k[e][6:0]};
-      if (shift == 45 && product[39]) seen_kill45_one++;
-      if (shift == 45 && !product[39]) seen_kill45_zero++;
-      if (shift == 46) seen_kill46++;
+      product = {1'b1, q[e][6:0]} * {1'b1, k[e][6:0]};
+      if (shift == 37 && product[15]) seen_kill37_one++;
+      if (shift == 37 && !product[15]) seen_kill37_zero++;
+      if (shift == 38) seen_kill38++;
     end
   endfunction
 
-  // Sums at the saturation bounds of the score. With keys of 1.0 at exponent
-  // 126, a q' element at the row bound adds mq * 2^13 to the sum and one 13
-  // below the bound adds mq, so any sum can be built from a few elements. Row
-  // r sets the sum to 2^(47 + g) + delta, g = 0 or 3 with the row bound lowered
-  // by g so that the score is the sum times 2^-g.
-  x40_t bound_q [64];
+  // Sums at the saturation bounds of the score. Every set bit b of the target
+  // sum is one query element of significand 1.0 at exponent BOUND_QEXP - 36 +
+  // b, which adds exactly 2^b against a key of 1.0. Rows 0 and 1 hit a bound,
+  // rows 2 and 3 pass it by one LSB of the sum, rows 4 to 7 repeat them with
+  // the sign flipped.
+  bit   bound_bottom;
   int   seen_bound;
 
   function automatic void bound_target(int row, output longint unsigned magnitude,
-                                       output bit negative, output int g,
-                                       output logic [EW_SCORE_W-1:0] want);
-    longint delta;
-    g        = (row >= 4) ? 3 : 0;
-    negative = row[1];
-    case (row % 4)
-      0:       delta = 0;   // just past the top, saturates
-      1:       delta = -1;  // the top itself
-      2:       delta = 1;   // just past the bottom, saturates
-      default: delta = 0;   // the bottom itself
-    endcase
-    magnitude = longint'(64'd1 << (47 + g)) + delta;
-    want      = negative ? {1'b1, {(EW_SCORE_W - 1) {1'b0}}} : {1'b0, {(EW_SCORE_W - 1) {1'b1}}};
+                                       output bit negative, output logic [EW_SCORE_W-1:0] want);
+    magnitude = (bound_bottom ? BOUND_BOTTOM_S : BOUND_TOP_S) + ((row % 4 >= 2) ? 1 : 0);
+    negative  = (row >= 4) ^ row[0];
+    if (bound_bottom) begin
+      want = negative ? {1'b1, {(EW_SCORE_W - 1) {1'b0}}} : {1'b0, {(EW_SCORE_W - 1) {1'b1}}};
+    end else if (row % 4 >= 2) begin
+      want = negative ? {1'b1, {(EW_SCORE_W - 1) {1'b0}}} : {1'b0, {(EW_SCORE_W - 1) {1'b1}}};
+    end else begin
+      want = negative ? {1'b1, {(EW_SCORE_W - 2) {1'b0}}, 1'b1} : {1'b0, {(EW_SCORE_W - 1) {1'b1}}};
+    end
   endfunction
 
-  function automatic void bound_row(int row, output x40_t q [64]);
-    longint unsigned magnitude;
-    longint unsigned low;
-    longint unsigned high;
-    longint unsigned each;
-    bit              negative;
-    int              g;
-    int              count;
+  function automatic void bound_row(int row, output bf16_t q [64]);
+    longint unsigned       magnitude;
+    bit                    negative;
     logic [EW_SCORE_W-1:0] want;
-    bound_target(row, magnitude, negative, g, want);
-    low   = (64'd1 << 31) + (magnitude & 64'h1FFF);
-    high  = (magnitude - low) >> 13;
-    count = int'((high + 64'd2_999_999_999) / 64'd3_000_000_000);
-    each  = high / longint'(count);
+    int                    count;
+    bound_target(row, magnitude, negative, want);
     foreach (q[e]) q[e] = '0;
-    for (int e = 0; e < count; e++) begin
-      longint unsigned sig;
-      sig  = (e == count - 1) ? high - each * longint'(count - 1) : each;
-      q[e] = {negative, 8'(140 - g), sig[30:0]};
-      if (sig[63:32] != 0 || !sig[31]) $fatal(1, "bound row %0d: significand %h", row, sig);
+    count = 0;
+    for (int b = 36; b >= 0; b--) begin
+      if (magnitude[b]) begin
+        q[count] = {negative, 8'(BOUND_QEXP - 36 + b), 7'd0};
+        count++;
+      end
     end
-    q[count] = {negative, 8'(127 - g), low[30:0]};
+    if (magnitude >= (64'd1 << 37) || !magnitude[36]) $fatal(1, "bound row %0d: sum %h", row, magnitude);
   endfunction
 
   function automatic void check_bound(int row, logic [EW_SCORE_W-1:0] score);
-    longint unsigned magnitude;
-    bit              negative;
-    int              g;
+    longint unsigned       magnitude;
+    bit                    negative;
     logic [EW_SCORE_W-1:0] want;
-    bound_target(row, magnitude, negative, g, want);
+    bound_target(row, magnitude, negative, want);
     if (score != want) $fatal(1, "bound row %0d: model score %h, want %h", row, score, want);
     seen_bound++;
+  endfunction
+
+  // Softmax scale c of one pass: near one, extremes, zero, negative and
+  // nonfinite, and odd significands that tie in the FP8 rounding
+  function automatic logic [31:0] gen_c(vmode_e mode);
+    logic [31:0] x;
+    x = {rnd()};
+    if (mode == V_KILL) return {1'b0, 8'(KILL_CEXP), x[22:0]};
+    if (mode == V_BOUND) return bound_bottom ? BOUND_BOTTOM_C : BOUND_TOP_C;
+    if (mode == V_SAT) return {1'b0, 8'd127, x[22:0]};
+    case (rnd_below(16))
+      0:       return {x[31], 8'd1, x[22:0]};
+      1:       return {x[31], 8'd254, x[22:0]};
+      2:       return {x[31], 8'(2 + rnd_below(40)), x[22:0]};
+      3:       return {x[31], 8'(200 + rnd_below(54)), x[22:0]};
+      4:       return {x[31], 8'd0, chance(50) ? 23'd0 : x[22:0]};
+      5:       return chance(50) ? {x[31], 8'hFF, 23'd0} : {x[31], 8'hFF, x[22:1], 1'b1};
+      6:       return {1'b1, 8'(120 + rnd_below(10)), x[22:0]};
+      7, 8:    return {1'b0, 8'(120 + rnd_below(10)), x[22:1], 1'b1};
+      default: return {1'b0, 8'(120 + rnd_below(10)), x[22:0]};
+    endcase
   endfunction
 
   // One pass with its pages, chunks and expected scores
@@ -373,10 +383,12 @@ module tb_score_array;
   logic [63:0] chunk_scale_q[$];
   logic [31:0] expect_vs_q[$];
 
-  function automatic logic [31:0] gen_kscale();
+  function automatic logic [31:0] gen_kscale(logic [31:0] c);
     logic [31:0] x;
+    logic [47:0] low;
+    logic [24:0] sig;
     x = {rnd()};
-    case (rnd_below(10))
+    case (rnd_below(15))
       0, 1, 2: x[30:23] = 8'(120 + rnd_below(14));
       3: x[30:23] = 8'(rnd_below(256));
       4: x[30:23] = 8'(60 + rnd_below(30));
@@ -384,23 +396,48 @@ module tb_score_array;
       6: x[30:0] = '0;
       7: x[30:23] = 8'hFF;
       8: x = 32'h3F80_0000;
+      9: x[30:23] = chance(50) ? 8'd1 : 8'd254;
+      10, 11: x[22:0] = 23'h40_0000;
+      12: x[22:0] = '1;
+      13: begin
+        // Smallest K significand whose product with c's rounds up to 2^24
+        low = 48'h7FFF_FFC0_0000;
+        sig = 25'((low + 48'({1'b1, c[22:0]}) - 1) / 48'({1'b1, c[22:0]}));
+        if (sig[24:23] == 2'b01) x[22:0] = sig[22:0];
+      end
       default: x = 32'hBF80_0000;
     endcase
     return x;
+  endfunction
+
+  // Ties and carries of the FP8 scale rounding, from the operands
+  int seen_cs_tie;
+  int seen_cs_carry;
+
+  function automatic void count_cs(logic [31:0] c, logic [31:0] ks);
+    logic [47:0] product;
+    logic        top;
+    if (c[30:23] == 8'd0 || c[30:23] == 8'hFF || ks[30:23] == 8'd0 || ks[30:23] == 8'hFF) return;
+    product = {1'b1, c[22:0]} * {1'b1, ks[22:0]};
+    top     = product[47];
+    if (top ? (product[23:0] == 24'h80_0000) : (product[22:0] == 23'h40_0000)) seen_cs_tie++;
+    if (top ? (&product[47:23]) : (&product[46:22])) seen_cs_carry++;
   endfunction
 
   function automatic void gen_pass(int dcode, vmode_e q_mode, vmode_e k_mode, int pages,
                                    int rows, bit pass_last_cmd);
     int          slot;
     int          d;
-    int          c_fp32;
+    logic [31:0] c_fp32;
+    bf16_t       bound_q [64];
     qrow_t       qrow [EW_ROWS];
     bit          q_err;
     ew_job_t     job;
     slot      = passes % MAX_PASSES;
     d         = 64 << dcode;
     cur_dcode = dcode;
-    c_fp32 = {1'b0, 8'(120 + rnd_below(10)), 23'(rnd())};
+    bound_bottom = chance(50);
+    c_fp32 = gen_c(q_mode);
     q_err  = chance(4);
 
     // Query rows
@@ -412,14 +449,14 @@ module tb_score_array;
       qnf_tab[slot][row] = 1'b0;
       if (mode == V_BOUND) bound_row(row, bound_q);
       for (int e = 0; e < 256; e++) begin
-        x40_t v;
+        bf16_t v;
         if (mode == V_BOUND) v = (row < rows && e < 64) ? bound_q[e] : '0;
-        else v = (row < rows && e < d) ? gen_q(mode, c_fp32) : '0;
+        else v = (row < rows && e < d) ? gen_q(mode) : '0;
         qmem[slot][row][e] = v;
         qrow[row][e]       = v;
-        if (&v[38:31]) qnf_tab[slot][row] = 1'b1;
+        if (bf16_nonfinite(v)) qnf_tab[slot][row] = 1'b1;
       end
-      qexp_tab[slot][row] = 8'(tb_max_exp40(qrow[row], d));
+      qexp_tab[slot][row] = 8'(tb_max_exp16(qrow[row], d));
       // Rows beyond the pass carry noise the array must ignore
       if (row >= rows) qnf_tab[slot][row] = chance(30);
     end
@@ -430,6 +467,7 @@ module tb_score_array;
     qinfo_tab[slot].rows       = 4'(rows);
     qinfo_tab[slot].err        = q_err ? EW_ST_RDERR : EW_ST_OK;
     qinfo_tab[slot].err_detail = q_err ? 32'(2 + rnd_below(2)) : 32'd0;
+    qinfo_tab[slot].scale_c    = c_fp32;
     lpage0_tab[slot]           = rnd_below(1000);
 
     // Pages
@@ -456,7 +494,8 @@ module tb_score_array;
       job.o_addr     = {rnd(), rnd()};
       job.err        = EW_ST_OK;
       job.fp8        = chance(fp8_percent);
-      page_ks        = job.fp8 ? gen_kscale() : 32'h3F80_0000;
+      page_ks        = job.fp8 ? gen_kscale(c_fp32) : {rnd()};
+      if (job.fp8) count_cs(c_fp32, page_ks);
       page_vs        = job.fp8 ? {rnd()} : 32'h3F80_0000;
       // A read error can land on any token of a page
       err_tok     = chance(10) ? rnd_below(16) : 16;
@@ -487,7 +526,7 @@ module tb_score_array;
         key_nonfinite = 1'b0;
         for (int e = 0; e < d; e++) begin
           // Keys of 1.0 (exponent field 126 is the row bound of that class)
-          if (mode == V_BOUND) krow[e] = nodata ? 16'd0 : 16'h3F00;
+          if (mode == V_BOUND) krow[e] = nodata ? 16'd0 : 16'h3F80;
           else krow[e] = nodata ? 16'd0 : gen_k(mode);
           if (bf16_nonfinite(krow[e])) key_nonfinite = 1'b1;
         end
@@ -515,18 +554,21 @@ module tb_score_array;
           exp_score.job.err_detail = qinfo_tab[slot].err_detail;
         end
         for (int row = 0; row < EW_ROWS; row++) begin
-          exp_score.score[row]     = EW_SCORE_W'(tb_score(qrow[row], krow, d));
-          count_kills(qrow[row], krow, d, int'(qexp_tab[slot][row]), kexp, exp_score.score[row]);
-          if (job.fp8) begin
-            exp_score.score[row] = EW_SCORE_W'(tb_score_scale(longint'($signed(exp_score.score[row])),
-                                                              page_ks));
-          end
+          exp_score.score[row] = EW_SCORE_W'(tb_score(qrow[row], krow, d, c_fp32, page_ks,
+                                                       int'(job.fp8)));
+          count_kills(qrow[row], krow, d, int'(qexp_tab[slot][row]), kexp, c_fp32, job.fp8,
+                      exp_score.score[row]);
           if (row < rows && q_mode == V_BOUND && mode == V_BOUND && !nodata && !job.fp8) begin
             check_bound(row, exp_score.score[row]);
           end
           exp_score.vis[row]       = (row < rows) && !nodata && mask_tab[slot][page][row][tok];
           exp_score.nonfinite[row] = (row < rows) && (qnf_tab[slot][row] || key_nonfinite ||
-                                                      (job.fp8 && (&page_ks[30:23])));
+                                                      fp32_nonfinite(c_fp32) ||
+                                                      (job.fp8 && fp32_nonfinite(page_ks)));
+          if (exp_score.nonfinite[row] && fp32_nonfinite(c_fp32)) seen_c_nonfinite++;
+          if (exp_score.nonfinite[row] && job.fp8 && fp32_nonfinite(page_ks)) seen_ks_nonfinite++;
+          if (row < rows && !nodata && c_fp32[30:23] == 8'd0 && tb_score_sum(qrow[row], krow, d) != 0)
+            seen_c_zero++;
         end
         expect_q.push_back(exp_score);
         expect_vs_q.push_back(page_vs);
@@ -614,6 +656,9 @@ module tb_score_array;
   int  seen_nonfinite;
   int  seen_query_err;
   int  seen_other_buffer;
+  int  seen_c_nonfinite;
+  int  seen_ks_nonfinite;
+  int  seen_c_zero;
 
   // Error the job carried before the query's error was folded in
   ew_status_e job_err_tab[$];
@@ -759,9 +804,14 @@ module tb_score_array;
     seen_minus_one    = 0;
     seen_near_max     = 0;
     seen_near_min     = 0;
-    seen_kill45_one   = 0;
-    seen_kill45_zero  = 0;
-    seen_kill46       = 0;
+    seen_kill37_one   = 0;
+    seen_kill37_zero  = 0;
+    seen_kill38       = 0;
+    seen_cs_tie       = 0;
+    seen_cs_carry     = 0;
+    seen_c_nonfinite  = 0;
+    seen_ks_nonfinite = 0;
+    seen_c_zero       = 0;
     seen_bound        = 0;
     seen_nonfinite    = 0;
     seen_query_err    = 0;
@@ -787,7 +837,7 @@ module tb_score_array;
     if (first_score_cycle - first_key_cycle != LATENCY) $fatal(1, "latency changed");
     if (throughput_cycles > throughput_tokens + LATENCY + 1) $fatal(1, "chunk rate below one");
 
-    // FP8 K scale at full rate, D = 64
+    // FP8 pages at full rate, D = 64
     fp8_percent = 100;
     throughput_tokens = tokens_sent;
     first_key_cycle   = -1;
@@ -798,13 +848,13 @@ module tb_score_array;
     throughput_cycles = last_score_cycle - first_key_cycle + 1;
     $display("MEASURE score_array FP8 latency %0d cycles key chunk to score, %0d tokens in %0d cycles at D=64",
              first_score_cycle - first_key_cycle, throughput_tokens, throughput_cycles);
-    if (first_score_cycle - first_key_cycle != FP8_LATENCY) $fatal(1, "FP8 latency changed");
-    if (throughput_cycles > throughput_tokens + FP8_LATENCY + 1) $fatal(1, "FP8 chunk rate below one");
+    if (first_score_cycle - first_key_cycle != LATENCY) $fatal(1, "FP8 latency changed");
+    if (throughput_cycles > throughput_tokens + LATENCY + 1) $fatal(1, "FP8 chunk rate below one");
     fp8_percent = 40;
 
     // Directed value classes at every head dimension
     for (int dcode = 0; dcode < 3; dcode++) begin
-      for (int mode = 0; mode < V_MODES; mode++) begin
+      for (int mode = 0; mode < V_BOUND; mode++) begin
         gen_pass(dcode, vmode_e'(mode), vmode_e'(mode), 1, 1 + rnd_below(8), 1'b1);
       end
       gen_pass(dcode, V_HUGE, V_HUGE, 1, 8, 1'b1);
@@ -812,6 +862,8 @@ module tb_score_array;
       gen_pass(dcode, V_HUGE, V_TINY, 1, 8, 1'b1);
       gen_pass(dcode, V_ZERO, V_NORMAL, 1, 8, 1'b1);
       gen_pass(dcode, V_BOUND, V_BOUND, 1, 8, 1'b1);
+      gen_pass(dcode, V_BOUND, V_BOUND, 1, 8, 1'b1);
+      gen_pass(dcode, V_KILL, V_KILL, 2, 8, 1'b1);
       gen_pass(dcode, V_NORMAL, V_ZERO, 1, 8, 1'b1);
     end
     drain("directed value classes");
@@ -870,20 +922,28 @@ module tb_score_array;
              scores_checked, seen_sat_max, seen_sat_min, seen_minus_one);
     $display("%0d unsaturated in [2^14, 2^15), %0d unsaturated in (-2^15, -2^14)",
              seen_near_max, seen_near_min);
-    $display("%0d terms at shift 45 giving one, %0d giving zero, %0d at shift 46",
-             seen_kill45_one, seen_kill45_zero, seen_kill46);
+    $display("%0d terms at shift 37 giving one, %0d giving zero, %0d at shift 38",
+             seen_kill37_one, seen_kill37_zero, seen_kill38);
     $display("%0d scores at a saturation bound built exactly", seen_bound);
     $display("%0d nonfinite rows, %0d tokens with the query's error", seen_nonfinite,
              seen_query_err);
     $display("%0d cycles with another pass's buffer presented", seen_other_buffer);
     if (seen_sat_max == 0 || seen_sat_min == 0 || seen_minus_one == 0 || seen_nonfinite == 0 ||
         seen_query_err == 0 || seen_other_buffer == 0 || seen_near_max == 0 ||
-        seen_near_min == 0 || seen_kill45_one == 0 || seen_kill45_zero == 0 ||
-        seen_kill46 == 0 || seen_bound == 0) begin
+        seen_near_min == 0 || seen_kill37_one == 0 || seen_kill37_zero == 0 ||
+        seen_kill38 == 0 || seen_bound == 0 || seen_c_zero == 0 || seen_c_nonfinite == 0) begin
       $fatal(1, "a directed class was never reached");
     end
-    $display("%0d FP8 tokens, %0d FP8 row 0 scores saturated", fp8_tokens, seen_fp8_sat);
-    if (fp8_tokens == 0 || seen_fp8_sat == 0) $fatal(1, "an FP8 class was never reached");
+    $display("%0d rows with a zero c and a nonzero sum, %0d marked by a nonfinite c",
+             seen_c_zero, seen_c_nonfinite);
+    $display("%0d FP8 tokens, %0d FP8 row 0 scores saturated, %0d rows marked by a nonfinite K scale",
+             fp8_tokens, seen_fp8_sat, seen_ks_nonfinite);
+    $display("%0d FP8 pages with a tie in the scale rounding, %0d with a carry", seen_cs_tie,
+             seen_cs_carry);
+    if (fp8_tokens == 0 || seen_fp8_sat == 0 || seen_ks_nonfinite == 0 || seen_cs_tie == 0 ||
+        seen_cs_carry == 0) begin
+      $fatal(1, "an FP8 class was never reached");
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -98,8 +98,8 @@ module tb_softmax;
       "p24 carry",
       "p rounding tie",
       "p24 rounding tie",
-      "i = -64 kept",
-      "i = -65 flushed",
+      "i = -126 kept",
+      "i = -127 flushed",
       "f = 0",
       "f all ones",
       "m rise 0",
@@ -239,10 +239,10 @@ module tb_softmax;
     case ($urandom_range(
         8
     ))
-      0: return top - longint'($urandom_range(66)) * ONE;
-      1: return top - longint'($urandom_range(65)) * ONE - 1;
-      2: return top - 64'sd64 * ONE + (($urandom_range(3) == 0) ? 64'sd0 : rand_frac());
-      3: return top - 64'sd65 * ONE + (($urandom_range(3) == 0) ? ONE - 1 : rand_frac());
+      0: return top - longint'($urandom_range(128)) * ONE;
+      1: return top - longint'($urandom_range(127)) * ONE - 1;
+      2: return top - 64'sd126 * ONE + (($urandom_range(3) == 0) ? 64'sd0 : rand_frac());
+      3: return top - 64'sd127 * ONE + (($urandom_range(3) == 0) ? ONE - 1 : rand_frac());
       4: return top - below * ONE - longint'($urandom_range(1, 400));
       5: return top - (below + 1) * ONE + found_frac(FIND_TIE_P);
       6: return top - (below + 1) * ONE + found_frac(FIND_TIE_P24);
@@ -260,10 +260,10 @@ module tb_softmax;
         case ($urandom_range(
             3
         ))
-          0: return base - 64'sd100 * ONE + rand_frac();
-          1: return base - 64'sd64 * ONE + longint'($urandom_range(3));
-          2: return base - 64'sd65 * ONE + rand_frac();
-          default: return base - longint'($urandom_range(70)) * ONE + rand_frac();
+          0: return base - 64'sd160 * ONE + rand_frac();
+          1: return base - 64'sd126 * ONE + longint'($urandom_range(3));
+          2: return base - 64'sd127 * ONE + rand_frac();
+          default: return base - longint'($urandom_range(132)) * ONE + rand_frac();
         endcase
       end
       K_LIMIT: begin

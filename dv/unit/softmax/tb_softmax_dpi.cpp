@@ -65,8 +65,8 @@ enum Cover {
   kCoverCarryP24,
   kCoverTieP,
   kCoverTieP24,
-  kCoverKeptAt64,
-  kCoverFlushAt65,
+  kCoverKeptAtFloor,
+  kCoverFlushBelow,
   kCoverFracZero,
   kCoverFracOnes,
   kCoverRise0,
@@ -106,8 +106,9 @@ uint32_t bit(int cover, bool hit) { return hit ? (1u << cover) : 0u; }
 uint32_t token_cover(int64_t x, uint64_t p, uint32_t p24) {
   int64_t i = x >> 32;
   uint32_t f = uint32_t(x & 0xFFFFFFFF);
-  uint32_t mask = bit(kCoverKeptAt64, i == -64 && p != 0) | bit(kCoverFlushAt65, i == -65 && p == 0);
-  if (i < -64) return mask;
+  uint32_t mask = bit(kCoverKeptAtFloor, i == -126 && p != 0) |
+                  bit(kCoverFlushBelow, i == -127 && p == 0);
+  if (i < -126) return mask;
   bool carry_p = int64_t((p >> 31) & 0xFF) == i + 128;
   bool carry_p24 = int64_t((p24 >> 23) & 0xFF) == i + 128;
   uint64_t y = exp2_y(f);
