@@ -79,11 +79,6 @@ failing the suite.
 10.3 Failing tests
 ------------------
 
-* ``top_fp8_random2``: the engine matches the model bit for bit, but two
-  outputs of tag 265 miss the accuracy bound (177.8 ULP at row 19, column 7,
-  and 2.7 ULP at row 20, column 35). The token with the largest score has an
-  exact FP8 zero value in those columns, so each output comes from tokens whose
-  p lies below the 2^-64 flush floor of section 4.4, which float64 keeps.
 * ``top_append_meas_256_t8_bf16``: a 256-token context at D = 128 with an
   append of eight tokens at G = 1 takes 1,477 cycles in BF16 against the
   256-token limit of 1,450, and 1,445 without append. Both read ports carry R
@@ -94,6 +89,16 @@ failing the suite.
 
 10.4 Targets
 ------------
+
+* Accuracy (99.9% within 1 BF16 ULP, none beyond 4): missed by the model in
+  FP8 with the combined scale ``rnd24u(c x ks)`` of section 4.2. ``make
+  accuracy`` was stopped in its many-command part. Its commands of seeds 1 to
+  1,024 (3,127,936 outputs) give 17 outputs beyond 1 ULP and 5 beyond 4 ULP
+  (largest 9.46), every one FP8 and nearly cancelling (down to 1.7 x 10^-7 of
+  its column's spread), and the seeds up to 2,094 reach 20.1 ULP. Its
+  18-run table has one miss (1.262 ULP, FP8, D = 256, L = 131,072). With the
+  combined scale exact in the error-budget study, or rounded to a 32-bit
+  significand, the same commands give none beyond 1 ULP (largest 0.500 ULP).
 
 * First high-priority key read within 96 cycles: met (7 cycles in every
   ``top_preempt_lat_*`` case) for a high command with no other high command
@@ -113,6 +118,11 @@ failing the suite.
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a
   48-bit mantissa, which a BF16 output almost never shows, and no test looks at
   the wide add's result directly.
+* With FP8 values and ``|vs|`` below 1, ``pv = rnd40(p x vs)`` flushes below
+  2^-126, so a token whose p lies between 2^-126 and 2^-126 / ``|vs|`` counts
+  in l but adds nothing to the output. An output that depends on such tokens
+  lies outside the accurate domain (section 4.9). ``model_unit`` checks the
+  floor of p with BF16 values only.
 * The rounding carry of p in the exponential cannot occur with the committed
   tables (y is at most 2^41 - 356), so unit_softmax reports that cover point
   as unreachable.
