@@ -342,31 +342,72 @@ scale read has returned.
 --------------------------------
 
 The query loader holds two query buffers. For each pass request it reads the
-pass's rows (``rows x D x 2`` bytes from ``q_addr``), scales them (section 4.2),
-and records each row's exponent bound, nonfinite flag, and mask parameters. The
-buffer becomes current (``q_valid``) when complete. The score array selects one
-64-element chunk of all eight rows with ``q_chunk_sel`` and reads the page's
+pass's rows (``rows x D x 2`` bytes from ``q_addr``) and stores them as read, in
+BF16. For each row it records the exponent bound ``Eq`` and the nonfinite flag
+of section 4.2, and for the pass the softmax scale c and the mask parameters.
+The buffer becomes current (``q_valid``) when complete. The score array selects
+one 64-element chunk of all eight rows with ``q_chunk_sel`` and reads the page's
 mask bits by presenting ``mask_lpage``. Both are combinational reads of the
 current buffer. The score array pulses ``q_release`` after it has read the
 query for the last chunk of a job with ``pass_last``. Rows beyond ``rows`` are
 masked for every token.
 
-The score array takes one key chunk per cycle, forms the eight rows' partial
-sums (section 4.3), and emits one ``ew_score_t`` per token after its last chunk.
-It ORs the query buffer's error into the job's ``err`` when the job has none.
-A row's ``vis`` is its mask bit for rows below ``rows`` and tokens with data,
-and 0 otherwise. Its ``nonfinite`` flag is set when the row's query or any key
-element of the token is a NaN or an infinity, for rows below ``rows``.
+The buffers are flops, 2 x 8 rows x 256 elements x 16 bits (65,536 bits). The
+current buffer is read at 8,192 bits a cycle while the other one takes up to
+two 512-bit beats a cycle. The platform's macro (``fakeram7_64x256``) has one
+port and 256-bit words, so an SRAM store would need 32 macros per buffer for
+the read width alone and a separate set for the buffer being filled. The 64
+macros would take about 97,100 um2 (1,517.4 um2 each) and hold 16 times the
+data, against the whole loader's area in flops given in section 6.5.2.
 
 The query loader's read tags are ``{3'b000, buffer, burst[3:0]}``, and a beat's
 index within the pass is ``{burst, beat}``. A pass is accepted once the previous
 pass's reads have all issued, its eight-cycle row setup is done and the next
-buffer is free. The first read issues one cycle after acceptance, and the buffer
-becomes current six cycles after its last beat lands. The first error response
-sets the buffer's error, and the buffer still becomes current so that the pass
-reaches its end. The score array takes eight cycles from a key chunk to its
-token's score and raises ``q_release`` as the last chunk of a pass enters its
-first stage, so the next buffer is current without a bubble.
+buffer is free. The first read issues one cycle after acceptance. A landed beat
+is written into its buffer one cycle after it arrives, its largest exponent
+field and nonfinite flag are folded into the row's bound a cycle later, and the
+buffer becomes current four cycles after its last beat lands. The first error
+response sets the buffer's error, and the buffer still becomes current so that
+the pass reaches its end.
+
+The score array takes one key chunk per cycle and emits one ``ew_score_t`` per
+token after its last chunk, following section 4.3. Its stages are listed
+below. Each stage is the logic behind the named registers.
+
+=====  =====================================================================
+stage  work
+=====  =====================================================================
+0      input slice, query chunk and mask reads, query match and release
+1      8 x 8 significand products, alignment to ``E = Eq + Ek`` with 22
+       fraction bits, negative terms as ones' complements, first 4:2 level
+       (64 vectors to 32), partial products of ``c x ks``
+2      count of negative terms added back, 4:2 levels to two vectors,
+       accumulation over the token's chunks, ``c x ks`` summed to 48 bits
+3      carry-save accumulator, ``cs`` rounded to 24 bits and signed
+4      exact 47-bit sum ``S`` and ``cs``, six 16 x 16 pieces of ``cs x S``,
+       the shift plan of each row
+5      carry-save sum of the pieces and one carry-propagate add to the
+       71-bit product
+6      truncating shift onto the 16.32 grid with saturation, into the score
+       FIFO
+=====  =====================================================================
+
+The combined scale is formed in stages 1 to 3 from the c of the current query
+buffer and the K scale that travels with the chunk, and it is taken with the
+token's last chunk. Every chunk of a page carries the same K scale, so every
+token of the page sees the same ``cs``, and one 24 x 24 multiplier serves all
+eight rows. A BF16 page multiplies c by 1.0, which leaves it exact. A key chunk
+reaches the score FIFO eight cycles after it is taken, with BF16 and FP8 keys
+alike, and eight FIFO entries keep an always-ready consumer at one score per
+cycle.
+
+The array ORs the query buffer's error into the job's ``err`` when the job has
+none. A row's ``vis`` is its mask bit for rows below ``rows`` and tokens with
+data, and 0 otherwise. Its ``nonfinite`` flag is set, for rows below ``rows``,
+when the row's query, any key element of the token, c, or the K scale of an
+FP8 page is a NaN or an infinity. A nonfinite c or K scale gives the token a
+zero scale, so its scores are 0. The score array raises ``q_release`` as the last chunk of a pass
+enters its first stage, so the next buffer is current without a bubble.
 
 While a cut is held (section 5.9), the score array passes chunks of stale jobs
 on without waiting for their query, because a stale page's pass may already have
