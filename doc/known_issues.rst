@@ -39,16 +39,16 @@ failing the suite.
   synth`` times the design in levels before placement, without wire parasitics
   (section 6.5).
 * The top (``ew_top``) has not been timed, so no result covers the paths
-  between units. Its run waits for the model of every unit, and the last pass
-  of ``make synth`` was stopped before the score array and the query loader
-  had models.
-* ``ew_score_array`` and ``ew_query_load`` have not been timed whole (section
-  6.5.2). The query loader now synthesizes (98 minutes), but its timing step
-  was stopped unfinished. The score conversion has no register and is timed only inside
-  ``ew_score_convert_syn``, whose registers stand for those of the score array,
-  and that wrapper, the row-sum wrapper, ``ew_fp8_scale`` and ``ew_csr`` were
-  not run again on the present RTL. The rows of ``ew_append`` and
-  ``ew_write_path`` come from their RTL before the last change to each.
+  between units, among them the combinational read of the query store into
+  the score rows' stage 1 registers. Its run waits for the model of every
+  unit.
+* The score conversion has no register and is timed only inside
+  ``ew_score_convert_syn``, whose registers stand for those of the score array.
+  The row-sum wrapper, ``ew_fp8_scale`` and ``ew_csr`` were not run again on
+  the present RTL. The rows of ``ew_append`` and
+  ``ew_write_path`` come from their RTL before the last change to each, and
+  the row of ``ew_softmax_exp2`` from its RTL before its flush floor moved to
+  -126.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The

@@ -358,7 +358,8 @@ two 512-bit beats a cycle. The platform's macro (``fakeram7_64x256``) has one
 port and 256-bit words, so an SRAM store would need 32 macros per buffer for
 the read width alone and a separate set for the buffer being filled. The 64
 macros would take about 97,100 um2 (1,517.4 um2 each) and hold 16 times the
-data, against the whole loader's area in flops given in section 6.5.2.
+data, while the 65,536 flops take about 19,100 um2 at the platform's smallest
+flop (0.2916 um2), so the store is kept in flops.
 
 The query loader's read tags are ``{3'b000, buffer, burst[3:0]}``, and a beat's
 index within the pass is ``{burst, beat}``. A pass is accepted once the previous

@@ -161,7 +161,9 @@ The leaf results are listed below, as the worst setup slack of each path group
 in picoseconds ("none" marks a group without paths). They were measured by
 ``make synth`` on the present RTL, except the rows of ``ew_append`` and
 ``ew_write_path``, which were measured before the append writer's source read
-moved ahead of the translation and before the write path's error order change.
+moved ahead of the translation and before the write path's error order change,
+and the row of ``ew_softmax_exp2``, which was measured with the flush floor of
+p at an integer part of -64 instead of -126.
 Rows marked "no result" were not run in the last pass of ``make synth``.
 
 ========================  =========  ========  ==========  =========  ==========  =========
@@ -169,14 +171,13 @@ unit                      cells      area um2  reg to reg  in to reg  reg to out
 ========================  =========  ========  ==========  =========  ==========  =========
 ``ew_out_mac``            6,907      814.2     1,956.6     1,141.7    1,836.6     914.5
 ``ew_out_bank``           5,127      582.9     847.3       33.6       1,838.0     937.0
-``ew_score_row``          159,673    19,595.6  1,100.5     304.8      1,949.7     none
-``ew_fp8_kscale``         11,963     1,400.2   1,787.2     836.8      781.0       none
+``ew_score_row``          70,043     8,391.4   1,586.4     805.5      1,949.7     none
+``ew_score_scale``        8,421      1,021.1   1,701.7     797.9      1,950.6     none
 ``ew_softmax_exp2``       28,197     3,141.9   1,631.0     1,106.9    1,950.7     none
 ``ew_softmax_sum``        18,797     2,116.5   454.6       -312.4     -448.8      857.9
 ``ew_fp8_vscale``         6,181      743.3     1,739.8     908.9      1,950.6     none
 ``ew_merge_lane``         15,555     1,846.0   1,301.1     301.9      740.1       none
 ``ew_merge_prep``         23,662     2,594.4   1,373.4     1,241.4    1,926.0     none
-``ew_query_scale``        54,867     6,534.3   2,268.6     751.0      1,950.6     none
 ``ew_cmd_proc``           62,409     8,833.0   1,790.6     1,063.2    1,341.9     1,126.6
 ``ew_sched``              14,833     2,221.2   1,595.9     818.5      1,645.0     895.3
 ``ew_bt_walker``          35,709     4,984.0   1,999.6     1,281.0    1,479.5     747.2
@@ -189,15 +190,15 @@ unit                      cells      area um2  reg to reg  in to reg  reg to out
 ``ew_fp8_scale``          no result
 ``ew_csr``                no result
 ``ew_softmax_sum_syn``    no result
-``ew_score_convert_syn``  no result
+``ew_score_convert_syn``  2,724      304.9     2,103.8     2,020.0    1,950.8     none
 ========================  =========  ========  ==========  =========  ==========  =========
 
 ``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
 ``ew_cmd_proc``. The two timing wrappers are timed only. ``ew_softmax_sum_syn``
 drives the row sum's inputs from registers and writes ``l_o`` into a register
 as the row-state FIFO does, and ``ew_score_convert_syn`` places the
-register-free score conversion between the stage 6 registers of the score
-array and a register that stands for the FIFO write. The page-record array of
+register-free score conversion between the product and plan registers of the
+score array's stage 6 and a register that stands for the FIFO write. The page-record array of
 ``ew_kv_stage`` (32 entries of 460 bits) is read at four pointers in one cycle,
 which no platform macro serves, so the flow configuration lets that unit keep
 it in flops. The area of ``ew_susp_store`` includes its 24 RAM macros
@@ -218,11 +219,11 @@ its models. They were measured by ``make synth``.
 ==================  =========  =========  ==========  =========  ==========  =========
 unit                cells      area um2   reg to reg  in to reg  reg to out  in to out
 ==================  =========  =========  ==========  =========  ==========  =========
-``ew_score_array``  no result
+``ew_score_array``  96,729     88,443.1   1,280.5     1,233.2    1,407.2     637.8
 ``ew_out_array``    132,730    727,953.1  362.4       1,165.2    1,178.8     573.6
 ``ew_softmax``      143,205    68,394.6   171.6       1,193.6    1,633.6     698.0
 ``ew_merge_fin``    57,328     128,858.5  998.8       1,428.2    1,592.5     758.8
-``ew_query_load``   no result
+``ew_query_load``   460,267    59,671.3   1,540.2     916.1      1,123.3     672.0
 ``ew_top``          no result
 ==================  =========  =========  ==========  =========  ==========  =========
 
@@ -236,14 +237,35 @@ adder (+171.6 ps), so the port paths the row sum misses alone pass inside its
 parent. In the merge and finalize unit it runs from the stage metadata
 (``stage_meta_q``) into the merge lanes (+998.8 ps).
 
-Rows marked "no result" have none from the last pass. The first run of the
-score array stopped at the flow's memory limit on its output FIFO (12 entries
-of 884 bits), which the flow configuration now keeps in flops, and its second
-run had not finished its timing when the pass was stopped. The query loader
-finished synthesis after the store change, in 98 minutes (1,124,653 cells and
-158,822.6 um2 with its two beat scalers as models), but its timing had not
-finished when the pass was stopped. The top was not run, because it waits for
-the models of every unit.
+In the score array the worst register path runs from the key register of
+stage 1 (``s1_key_q``) into the rows' significand inputs (``key_sig_i``), with
+1,280.5 ps after buffering. In the query loader it runs from a landed beat
+(``land0_data_q``) through the beat's exponent maximum into ``land1_exp_q``
+(+1,540.2 ps). Its worst register-to-port path runs from the buffer pointer
+(``cur_ptr_q``) through the mask logic to ``mask_o`` (1,123.3 ps), so the
+query store's read into ``q_chunk_o`` leaves at least as much of the port
+budget. The query loader holds no models, so its run has no
+buffering step. Rows marked "no result" have none from the last pass. The top
+was not run, because it waits for the models of every unit.
+
+The query loader and the score array were rebuilt when the query store changed
+from the scaled X40 query to BF16 with the combined scale applied after the
+exact sum (sections 4.2 and 4.3). Their figures from the last ``make synth``
+pass on the X40 design and on the present RTL are listed below, per instance
+for the replicated cells. The X40 score array and query loader gave no timing.
+The BF16 query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
+query store.
+
+==============================  ===========  ==========  =========  ==========
+unit                            X40 cells    X40 um2     cells      um2
+==============================  ===========  ==========  =========  ==========
+``ew_query_load``               1,124,653    158,822.6   460,267    59,671.3
+``ew_query_scale`` (2)          54,867       6,534.3     removed    removed
+``ew_score_array``              no result    no result   96,729     88,443.1
+``ew_score_row`` (8)            159,673      19,595.6    70,043     8,391.4
+``ew_fp8_kscale`` (8)           11,963       1,400.2     removed    removed
+``ew_score_scale`` (8)          new          new         8,421      1,021.1
+==============================  ===========  ==========  =========  ==========
 
 Before the leaf cells had models, the flow's slang front end (run with
 ``--keep-hierarchy``) made every instance of a replicated cell a module of its
