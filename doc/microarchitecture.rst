@@ -358,8 +358,9 @@ two 512-bit beats a cycle. The platform's macro (``fakeram7_64x256``) has one
 port and 256-bit words, so an SRAM store would need 32 macros per buffer for
 the read width alone and a separate set for the buffer being filled. The 64
 macros would take about 97,100 um2 (1,517.4 um2 each) and hold 16 times the
-data, while the 65,536 flops take about 19,100 um2 at the platform's smallest
-flop (0.2916 um2), so the store is kept in flops.
+data, while the whole loader in flops takes 59,671.3 um2, of which its
+67,897 flops take 24,700 um2 (section 6.5.2). The store is therefore kept in
+flops.
 
 The query loader's read tags are ``{3'b000, buffer, burst[3:0]}``, and a beat's
 index within the pass is ``{burst, beat}``. A pass is accepted once the previous
