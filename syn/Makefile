@@ -67,3 +67,4 @@ $(foreach unit,$(PARENT_UNITS) $(TOP_UNITS),$(eval $(DONE)/$(unit): $(addprefix 
 
 pnr: flow-home
 	$(FLOW) NUM_CORES=$(PNR_CORES) DESIGN_NAME=$(or $(UNIT),ew_top) finish
+	$(PYTHON) $(CURDIR)/../tools/pnr_check.py $(BUILD) $(or $(UNIT),ew_top)
