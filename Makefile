@@ -24,10 +24,11 @@ VLT_WAIVE  := lint/waivers.vlt
 # Every generated C++ file is compiled alone (no output groups), so a changed
 # module recompiles only its own files. The code that runs once (constructors,
 # initial blocks) is compiled at -O0 and the rest at -O1.
-VFLAGS     := --binary --timing --assert -Wno-fatal --x-assign unique \
+VCOMMON    := --timing --assert -Wno-fatal --x-assign unique \
               --x-initial unique -O2 --threads 1 -j $(VJOBS) --output-groups 0 \
               -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VLT_WAIVE)
+VFLAGS     := --binary $(VCOMMON)
 
 # Compiler cache for the Verilator C++. Paths are hashed relative to the
 # repository and without the working folder, so that the mutant copies under
@@ -44,16 +45,19 @@ endif
 
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append
 
-.PHONY: all ci lint test elab formal formal-lint coverage model accuracy mutants synth pnr clean
+.PHONY: all ci lint test elab formal formal-lint coverage coverage-check model accuracy mutants \
+        synth pnr clean
 
 all: lint test elab
 
 # The single-threaded checks and the testbench builds share the make job
 # slots. The suite and the mutants each start one process per core, so they
-# run alone to keep every test inside its time-out.
+# run alone to keep every test inside its time-out. The coverage check reads
+# the data that the suite's top-level runs leave.
 ci:
 	$(MAKE) lint elab formal $(TEST_BINS)
 	$(MAKE) test
+	$(MAKE) coverage-check
 	$(MAKE) mutants
 
 # =============================================================================
@@ -117,11 +121,20 @@ $(eval $(call UNIT_RULE,kv_fetch_small,kv_fetch,+define+TB_CFG=EW_CFG_SMALL))
 # Top-level testbench
 # =============================================================================
 
-$(BUILD)/tb/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC)
+# One build serves the suite and the coverage check. Line coverage counts
+# every branch arm as its own point, and user coverage counts the cover
+# properties. The testbench's own lines carry no points, because counting
+# them slowed every run. The main in tools writes one data file per run into
+# EW_COVERAGE_DIR, because runs side by side would share Verilator's default
+# file.
+TB_COV     := --coverage-line --coverage-user tools/tb_coverage.vlt
+
+$(BUILD)/tb/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC) tools/tb_top_main.cpp \
+                     tools/tb_coverage.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	$(VERILATOR) --cc --exe --build $(VCOMMON) $(TB_COV) -Mdir $(@D) -o Vtb_top --top-module tb_top \
 	  -f $(RTL_F) $(SIM_MODELS) -f dv/tb/ew_tb.f \
-	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC) tools/tb_top_main.cpp) \
 	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
 
 # =============================================================================
@@ -132,8 +145,14 @@ TEST_BINS := $(BUILD)/model/test_model $(BUILD)/model/libewmodel.so \
              $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) \
              $(BUILD)/unit/kv_fetch_small/Vtb_kv_fetch $(BUILD)/tb/Vtb_top
 
+COV_DATA   := $(BUILD)/cov/data
+COV_EXCL   := dv/tests/coverage_exclusions.txt
+
 test: $(TEST_BINS)
-	SUITE_JOBS=$(JOBS) tools/run_suite.sh dv/tests/suite.txt doc/known_issues.rst $(BUILD)/suite
+	rm -rf $(COV_DATA)
+	mkdir -p $(COV_DATA)
+	EW_COVERAGE_DIR=$(abspath $(COV_DATA)) SUITE_JOBS=$(JOBS) \
+	  tools/run_suite.sh dv/tests/suite.txt doc/known_issues.rst $(BUILD)/suite
 
 accuracy: $(BUILD)/model/libewmodel.so
 	$(PYTHON) dv/ref/accuracy.py --sweep full
@@ -201,27 +220,16 @@ formal-lint:
 	done
 
 # =============================================================================
-# Coverage (outside CI)
+# Coverage
 # =============================================================================
 
-# Line coverage in Verilator counts every branch arm as its own point, so the
-# figure covers lines and branches together.
-$(BUILD)/cov/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --coverage-line --coverage-user -Mdir $(@D) -o Vtb_top \
-	  --top-module tb_top -f $(RTL_F) $(SIM_MODELS) -f dv/tb/ew_tb.f \
-	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) \
-	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
+# At least 90% of the RTL's line and branch points, and every cp_ cover point
+# hit or excluded with its reason. The unit testbenches are not counted.
+coverage-check:
+	$(PYTHON) tools/cov_summary.py --data $(COV_DATA) --rtl rtl --exclusions $(COV_EXCL) --min 90
 
-coverage: $(BUILD)/cov/Vtb_top
-	rm -f $(BUILD)/cov/*.dat
-	grep '^top_' dv/tests/suite.txt | while read -r name limit cmd; do \
-	  args=$${cmd#build/tb/Vtb_top}; \
-	  timeout $$limit $(BUILD)/cov/Vtb_top $$args +verilator+coverage+file+$(BUILD)/cov/$$name.dat \
-	    > $(BUILD)/cov/$$name.log 2>&1 || echo "$$name failed, its coverage still counts"; \
-	done
-	verilator_coverage --write-info $(BUILD)/cov/top.info $(BUILD)/cov/*.dat
-	$(PYTHON) tools/cov_summary.py $(BUILD)/cov/top.info rtl
+coverage: test
+	$(MAKE) coverage-check
 
 # =============================================================================
 # Model checking, mutants and implementation (outside CI except mutants)

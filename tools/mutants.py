@@ -17,8 +17,11 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 CONTROL_UNITS = ["cmd_proc", "sched", "bt_walker", "kv_fetch", "kv_stage", "write_path"]
@@ -59,6 +62,11 @@ OPERATORS = [
 ]
 
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
+
+# A line that fails the test whatever follows: a testbench error, which every
+# testbench counts into its exit status, or a Verilator assertion or $fatal.
+# The run stops there, since the rest of the test cannot make it pass.
+FAILED_CHECK = re.compile(r"^(ERROR|TEST FAILED)|%(Error|Fatal)")
 
 
 # File name prefixes of each unit's modules
@@ -249,13 +257,31 @@ def run_one(row, args, tests):
                            capture_output=True, text=True)
     if built.returncode != 0:
         return row["id"], "does not build"
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=work, capture_output=True,
-                                text=True, timeout=limit)
-    except subprocess.TimeoutExpired:
-        return row["id"], "time-out (not a kill)"
-    passed = result.returncode == 0 and "TEST PASSED" in result.stdout + result.stderr
-    return row["id"], "survived" if passed else "killed"
+    return row["id"], run_test(command, work, limit)
+
+
+def run_test(command, work, limit):
+    """Runs a test until it ends or prints its first failing check."""
+    deadline = time.monotonic() + limit
+    with subprocess.Popen(["bash", "-c", command], cwd=work, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, text=True,
+                          errors="replace", start_new_session=True) as proc:
+        timer = threading.Timer(limit, os.killpg, (proc.pid, signal.SIGKILL))
+        timer.start()
+        passed = False
+        try:
+            for line in proc.stdout:
+                if FAILED_CHECK.match(line):
+                    os.killpg(proc.pid, signal.SIGKILL)
+                    proc.wait()
+                    return "killed"
+                passed = passed or "TEST PASSED" in line
+            proc.wait()
+        finally:
+            timer.cancel()
+    if time.monotonic() >= deadline:
+        return "time-out (not a kill)"
+    return "survived" if passed and proc.returncode == 0 else "killed"
 
 
 def run(args):

@@ -28,7 +28,23 @@ run_test() {
   start=$(date +%s)
   timeout "$limit" bash -c "$cmd" < /dev/null > "$log" 2>&1
   rc=$?
-  echo "$rc $(( $(date +%s) - start ))" > "$logdir/$name.rc"
+  times > "$logdir/$name.times"
+  echo "$rc $(( $(date +%s) - start )) $(cpu_seconds "$logdir/$name.times")" > "$logdir/$name.rc"
+  rm -f "$logdir/$name.times"
+}
+
+# User and system seconds of the test, from the second line of the times
+# builtin (for example "1m2.500s 0m0.250s"). The builtin must run in the
+# test's own subshell, because a command substitution would report its own.
+cpu_seconds() {
+  sed -n 2p "$1" | awk '{
+    total = 0
+    for (i = 1; i <= 2; i++) {
+      split($i, part, "m")
+      total += part[1] * 60 + substr(part[2], 1, length(part[2]) - 1)
+    }
+    printf "%d", total + 0.5
+  }'
 }
 
 # Read the list
@@ -59,14 +75,15 @@ done
 wait
 
 # Report in list order
-pass=0; fail=0; knownfail=0; fixed=0
+pass=0; fail=0; knownfail=0; fixed=0; cpu_total=0
 for name in "${names[@]}"; do
   log="$logdir/$name.log"
   if [[ -f "$logdir/$name.rc" ]]; then
-    read -r rc secs < "$logdir/$name.rc"
+    read -r rc secs cpu < "$logdir/$name.rc"
   else
-    rc=255; secs=0
+    rc=255; secs=0; cpu=0
   fi
+  cpu_total=$((cpu_total + ${cpu:-0}))
   grep -q "TEST PASSED" "$log" && ok=1 || ok=0
   [[ $rc -ne 0 ]] && ok=0
   listed=0
@@ -89,4 +106,5 @@ for name in "${names[@]}"; do
 done
 
 echo "suite: $pass passed, $knownfail known failures, $fail unexpected failures, $fixed known issues now passing"
+echo "suite: $cpu_total CPU seconds in the tests"
 [[ $fail -eq 0 ]]
