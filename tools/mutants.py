@@ -9,8 +9,9 @@
 #       OPERATORS and appends rows to the table. Rows already in the table are
 #       kept, so a later draw only adds rows.
 # run:  applies each row to a copy of the tree, rebuilds the row's test and
-#       runs it. A failing test (including its cycle watchdog) kills the
-#       mutant. A build error or a wall-clock time-out is not a kill.
+#       runs it until its first failing line. A failing test (including its
+#       cycle watchdog) kills the mutant. A build error or a wall-clock
+#       time-out is not a kill.
 
 import argparse
 import csv

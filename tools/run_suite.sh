@@ -10,7 +10,8 @@
 # the suite. A known issue that passes is reported so it can be removed.
 #
 # Tests run in parallel (SUITE_JOBS, or the processor count), each under its
-# own time-out, and the report follows the order of the list.
+# own time-out, and the report follows the order of the list. Each test's exit
+# code, wall-clock seconds and CPU seconds are kept in <log folder>/<name>.rc.
 
 set -u
 list=$1
