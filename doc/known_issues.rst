@@ -23,10 +23,10 @@ failing the suite.
 10.2 Checks not run or not complete
 -----------------------------------
 
-* Coverage is measured by ``make coverage`` outside CI. The last figure (96.9%
-  of line and branch points, section 8.6) was taken before the wide number
-  pipeline, the statistics and the FP8 path, and was not measured again. The
-  test plan's cover points are not written.
+* ``make coverage-check`` runs in CI, but its figure over the whole suite was
+  not measured. Three top-level runs covered 82.8% of the RTL's line and branch
+  points (section 8.6). No ``cp_`` cover point exists yet, so that part of the
+  check reports zero points.
 * Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
   every accepted command completes exactly once and that every page is consumed
   once per pass in block-table order are not proved. The high-priority bound is
@@ -57,15 +57,19 @@ failing the suite.
 * Elaboration runs on the default build only, as one flat run. Wide cells are
   split into one-bit gates before the loop check, which keeps every driver and
   path (section 8.1). The minimal and small builds are linted but not
-  elaborated.
-* A full CI run took 44 minutes on 8 cores, against the aim of half an hour.
-  From the measured parts its CPU time is estimated at about 13,700 s, which
-  on a 2-core machine would be about 115 to 120 minutes against the
-  120-minute limit of a CI run. It was not run on 2 cores. The suite (about
-  5,400 s of tests) is the largest part.
-* The output array's unit testbench inlines its pass tasks into one function of
-  about 100,000 generated lines, whose compile (about 330 s) dominates a cold
-  build of that testbench.
+  elaborated, because each elaboration takes about 14 minutes and the two
+  would add about 1,700 CPU seconds to a CI run that is already over its
+  budget.
+* A CI run is estimated at about 13,500 CPU seconds (section 8.1), nearly
+  twice the 7,200 s that two cores give in the 120-minute limit, so it would
+  not finish on such a machine. It was not run on two cores. The suite's top-level
+  runs are the largest part (about 4,700 s, and about 40% more with coverage),
+  and the full mutant run was not measured.
+* The test top_rule_ring_base reached its 600 s time-out on a heavily loaded
+  machine after 132 CPU seconds, so its CPU time is not known.
+* The test top_append_random2 failed once on a heavily loaded machine, with
+  the accuracy script exiting 1, and the same script passed on the same dump
+  when run again. The cause was not found.
 * Mutant 16 is waived as equivalent by reasoning, because an eqy run on it had
   not finished after 17 minutes and was stopped.
 * The Murphi models of ``make model`` do not include the append writer or the

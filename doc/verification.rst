@@ -20,17 +20,64 @@ from float64, never from the design.
 
 CI runs ``make ci``, which is the targets listed below.
 
-==============  ==========================================================================
-target          what it runs
-==============  ==========================================================================
-``lint``        Verilator ``-Wall`` and slang ``-Werror`` on the default, minimal and small builds, and
-                Verilator ``-Wall`` on the top-level testbench
-``test``        every line of ``dv/tests/suite.txt`` (model, unit and top-level tests)
-``elab``        Yosys with ``read_slang`` on the default build: no latch, logic loop, undriven
-                or multiply driven net
-``formal``      the SymbiYosys proofs of ``dv/formal`` and their concurrent form in Verilator
-``mutants``     the rows of ``dv/mutants/table.csv`` whose test passes, each on a copy of the tree
-==============  ==========================================================================
+==================  ======================================================================
+target              what it runs
+==================  ======================================================================
+``lint``            Verilator ``-Wall`` and slang ``-Werror`` on the default, minimal and small
+                    builds, and Verilator ``-Wall`` on the top-level testbench
+``test``            every line of ``dv/tests/suite.txt`` (model, unit and top-level tests)
+``coverage-check``  line and branch coverage of ``rtl/`` and the ``cp_`` cover points, from
+                    the top-level runs of ``test`` (section 8.6)
+``elab``            Yosys with ``read_slang`` on the default build: no latch, logic loop,
+                    undriven or multiply driven net
+``formal``          the SymbiYosys proofs of ``dv/formal`` and their concurrent form in Verilator
+``mutants``         the rows of ``dv/mutants/table.csv`` whose test passes, each on a copy of
+                    the tree
+==================  ======================================================================
+
+A CI run must end within 120 minutes on a machine of two cores, which allows
+about 7,200 CPU seconds. The times below are user plus system seconds, from
+``/usr/bin/time`` for the steps and from the suite's own record for its lines
+(``build/suite/<test>.rc``). They were measured on the 8-core development
+machine while other jobs shared it. The output array build ran with the
+compiler cache off, and the top-level build had no cached object of its
+generated code. The elaboration figure is from an earlier run of the same script, and the formal
+proofs were not run for this table.
+
+=========================================  ===============================================  ==============
+step                                       command                                          CPU time
+=========================================  ===============================================  ==============
+lint                                       ``make lint``                                    217 s
+elaboration, default build                 ``make elab``                                    678 s
+build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      366 s
+build, top-level testbench with coverage   ``make build/tb/Vtb_top``                        1,091 s
+suite, the 44 longest top-level lines      ``make test``                                    2,346 s
+suite, 16 other lines as a sample          ``make test``                                    170 s
+coverage check, three runs' data           ``make coverage-check``                          under 1 s
+mutants, rows 24 and 35                    ``make mutants``                                 44 s
+=========================================  ===============================================  ==============
+
+The suite lines above ran without coverage. Three top-level runs on seed 77
+(``random``, ``bf16_d128`` and ``fp8_d256``) took 37%, 52% and 41% more CPU
+time in a build with line coverage of the testbench's code as well, run
+alongside the uninstrumented build. The build of the table, without those
+points, was timed later under a heavier load and gave no comparable figure.
+From these parts the suite is estimated at about 5,300 CPU seconds without
+coverage and about 7,000 with it, and a whole CI run at about 13,500, nearly
+twice the budget (section 10).
+
+The output array testbench compiled in 875 CPU seconds before its test plan
+became a list of steps run from one loop. Verilator inlines a task into every
+call site, and the calls written out one by one made one C++ function of about
+100,000 lines. Each pass task now has one call site, and the largest function
+of the testbench is the design's own.
+
+The top-level testbench is built once, with line and user coverage, and the
+suite runs that build. Coverage adds about 40% to a top-level run, but a
+second, uninstrumented build for the suite would leave the coverage runs to
+repeat every top-level test at that cost. Line points are kept out of the
+testbench's own code (``tools/tb_coverage.vlt``), which leaves the RTL's lines
+and branches and the cover properties.
 
 Before ``check``, the elaboration rewrites the table reads as ``$pmux`` cells
 and splits bitwise cells and muxes of 1,024 bits or more into one-bit gates,
@@ -41,23 +88,19 @@ CPU seconds without the rewrite.
 
 Elaboration runs on the default build only. The minimal and small builds
 differ from it in table sizes and build options, and each elaboration takes
-about 14 minutes, so they are linted but not elaborated.
+about 14 minutes, so the two would add about 1,700 CPU seconds to a run that
+is already over its budget. They are linted but not elaborated (section 10).
 
 The suite starts its longest lines first (by their time in the previous run
 of the same log folder, or else by their time-out), and the mutant rows start
 in the order of their tests' times in the suite. Every C++ file that Verilator
 writes is compiled on its own through ccache, with the cache in the build
 folder, so a mutant row recompiles only the files that its changed line alters.
-Against a cold build of 875 CPU seconds
-(``make build/unit/out_array/Vtb_out_array``), four of the six rows of the
-output array testbench compiled their C++ in 13 to 21 s, and the two rows in
-the MAC, which Verilator keeps as its own class, in 176 to 193 s. A row that
-changes a class header recompiles every file that includes it (row 2, 395 s).
-The eleven rows of the output array and command testbenches took 2,089 CPU
-seconds in all, tests included (``make mutants``, two at a time). A full
-``.ci/run`` on a clean clone took 44 minutes on 8 cores with the cache (10
-minutes for lint, elaboration, formal and the builds, 16 for the suite and 18
-for the mutants), against 66 minutes before it.
+A row that changes a class header recompiles every file that includes it.
+
+The integrator's two-core measurement is started from a clean clone as
+``time taskset -c 0,1 env CI=true bash .ci/run``. ``nproc`` then reports two
+cores, so ``make``, the suite and the mutants each run two jobs at a time.
 
 A test passes when it exits 0 and prints ``TEST PASSED``. A failing test listed
 in section 10 is reported as known and does not fail CI. Unit and top-level
@@ -197,6 +240,16 @@ not. A survivor fails the target unless it is waived in the table with its
 reason, and so does a time-out or a row that no longer builds or whose line is
 gone, because such a row must leave the table.
 
+A mutant's test stops at its first failing line, which is an ``ERROR`` or
+``TEST FAILED`` line of the testbench or a Verilator ``%Error`` or ``%Fatal``.
+Every testbench counts such a line into its exit status, so the rest of the
+run cannot make the test pass, and no passing test of the suite prints one.
+With the test stopped there, rows 24 and 35 (softmax) took 44 CPU seconds
+together, their builds included. Before the output array's test plan change,
+the eleven rows of the output array and command testbenches took 2,089 CPU
+seconds in all, and a row in the MAC of the output array, which Verilator keeps
+as its own class, recompiled for 176 to 193 s.
+
 Rows 25, 27 and 29 left the table when the wide number pipeline removed their
 lines, and rows 31 to 33 were drawn in the same units to replace them
 (``tools/mutants.py draw --kind datapath --units``). Rows 9 (walker) and 22
@@ -241,16 +294,34 @@ table with this reason, which makes it the second and last waived row.
 8.6 Coverage
 ------------
 
-``make coverage`` builds the top-level testbench with Verilator's line
-coverage, in which every branch arm is a point of its own, runs every top-level
-test of the suite and sums the points of ``rtl/``. The last run covered 2,536 of
-2,616 points (96.9%) with no exclusion. The files below 90% are the FP8
-converter of the staging buffer (52.6%, the FP8 path is not driven at the top
-level), the FP32 adder's special cases (76.9%), the CSR block (80.8%, registers
-that the top-level tests never write) and the staging buffer's FP8 exponent
-path (84.4%). The unit testbenches are not counted. The target is not in CI yet,
-because the instrumented build and its runs take about 35 minutes, and the test
-plan's cover points are not written (section 10).
+The top-level testbench is built with Verilator's line and user coverage. Every
+branch arm is a line point of its own, so the line figure covers lines and
+branches together, and each cover property is a user point. Every top-level run
+of ``make test`` writes its own data file into ``build/cov/data``
+(``tools/tb_top_main.cpp``), and ``make coverage-check`` sums the points of
+``rtl/`` over all of them (``tools/cov_summary.py``). The unit testbenches are
+not counted.
+
+The check fails when fewer than 90% of the line and branch points are hit, and
+when a point whose name contains ``cp_`` was never hit and is not listed in
+``dv/tests/coverage_exclusions.txt``. Every line of that file excludes points
+and gives its reason, as one of the forms below.
+
+==============================  ==================================================
+line                            points left out
+==============================  ==================================================
+``file <path> <reason>``        every line and branch point of the file
+``line <path>:<n> <reason>``    the line and branch points of line n (or n-m)
+``cover <name> <reason>``       the cover point of that name
+==============================  ==================================================
+
+A missing data folder, a data file with an unparsed line, an exclusion without
+a reason or a run with no point under ``rtl/`` fails the check. An exclusion
+that matches no point is reported. The file holds no exclusion yet.
+
+Three top-level runs (``random``, ``bf16_d128`` and ``fp8_d256``, seed 77)
+covered 2,299 of 2,775 points (82.8%). The figure over the whole suite was not
+measured (section 10).
 
 8.7 Preemption tests
 --------------------

@@ -62,7 +62,7 @@ done < "$list"
 # is its time in the previous run of this log folder, or else its time-out.
 order=$(for name in "${names[@]}"; do
   secs=${limits[$name]}
-  [[ -f "$logdir/$name.rc" ]] && read -r _ secs < "$logdir/$name.rc"
+  [[ -f "$logdir/$name.rc" ]] && read -r _ secs _ < "$logdir/$name.rc"
   echo "$secs $name"
 done | sort -s -k1,1nr | cut -d' ' -f2)
 

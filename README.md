@@ -61,43 +61,52 @@ Every open item is listed in `doc/known_issues.rst`.
 
 The test command is `make ci`, which runs lint, elaboration, the formal proofs
 and the testbench builds side by side, then the test suite (its lines in
-parallel, the longest first) and then the mutants. CI runs it through `.ci/run`
-as `make -j $(nproc) ci`, after installing the packages it needs (ccache from
-Debian, NumPy and ml-dtypes from PyPI). The tools are Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, g++, ccache and Python 3.11.
+parallel, the longest first), the coverage check and the mutants. CI runs it
+through `.ci/run` as `make -j $(nproc) ci`, after installing the packages it
+needs (ccache from Debian, NumPy and ml-dtypes from PyPI). The tools are
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++, ccache and
+Python 3.11.
 
-Every C++ file that Verilator writes is compiled on its own through ccache, and
-the cache is kept in the build folder. A mutant row rebuilds its testbench in a
-copy of the tree, so only the files that its changed line alters are compiled
-again and the rest is taken from the main build. The CPU times below were
-measured on the 8-core development machine while other jobs shared it. The
-mutant rows are single-threaded build times, with the Verilator run and without
-the test.
+A CI run must finish in 120 minutes on a machine that may have two cores, so
+the whole run must stay under about 7,200 CPU seconds. The CPU times below
+(user plus system) were measured with `/usr/bin/time` on the 8-core
+development machine while other jobs shared it, with no cached object of the
+testbench builds' generated code.
 
-| step                                        | make target                                | CPU time      |
-|---------------------------------------------|--------------------------------------------|---------------|
-| cold build, output array testbench          | `make build/unit/out_array/Vtb_out_array`  | 875 s         |
-| cold build, command testbench               | `make build/unit/cmd_write/Vtb_cmd_write`  | 281 s         |
-| cold build, top-level testbench             | `make build/tb/Vtb_top`                    | 801 s         |
-| rebuild of one mutant row, output array     | `make mutants`                             | 71 to 254 s   |
-| rebuild of one mutant row, command          | `make mutants`                             | 25 to 405 s   |
-| elaboration                                 | `make elab`                                | 678 s         |
+| step                                        | make target                               | CPU time   |
+|---------------------------------------------|-------------------------------------------|------------|
+| lint of the three builds, testbench, wrappers | `make lint`                             | 217 s      |
+| elaboration of the default build            | `make elab`                               | 678 s, earlier run |
+| formal proofs                               | `make formal`                             | not measured, held under 900 s |
+| build, output array testbench               | `make build/unit/out_array/Vtb_out_array` | 366 s, was 875 s |
+| build, top-level testbench with coverage    | `make build/tb/Vtb_top`                   | 1,091 s    |
+| suite, the 44 longest top-level lines       | `make test`                               | 2,346 s without coverage |
+| suite, 16 other lines as a sample           | `make test`                               | 170 s      |
+| coverage in a top-level run                 | `make test`                               | 37% to 52% more, three runs |
+| coverage check, three runs' data            | `make coverage-check`                     | under 1 s  |
+| mutants, rows 24 and 35 (softmax)           | `make mutants`                            | 44 s       |
 
-A mutant row costs most when its change alters a class header, because every
-file that includes the header is compiled again, or when it falls in a module
-that Verilator keeps as its own large class (the MAC of the output array). A full `.ci/run` on a clean
-clone with the compiler cache took 44 minutes on 8 cores (10 for lint,
-elaboration, formal and the builds, 16 for the suite, 18 for the mutants),
-against 66 minutes before it.
+From these parts a CI run on the present tree is estimated at about 13,500
+CPU seconds, nearly twice the budget. The suite alone is about 5,300 s without
+coverage and about 7,000 s with it, because the top-level runs are most of
+it. The full suite and the full mutant run were not measured for this table.
+The open items are listed in `doc/known_issues.rst`.
+
+To time a run on two cores, start it as `time taskset -c 0,1 env CI=true bash
+.ci/run` from a clean clone. `nproc` then reports two cores, so the builds,
+the suite and the mutants run two at a time. Each suite line's wall-clock and
+CPU seconds are kept in `build/suite/<test>.rc`, and the suite report ends
+with their CPU total.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
 | `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds, the top-level testbench and the synthesis wrappers | yes |
 | `make test`     | model, unit and top-level tests of `dv/tests/suite.txt`          | yes   |
+| `make coverage-check` | line and branch coverage of the RTL and the `cp_` cover points, from the data of `make test` | yes |
+| `make coverage` | `make test`, then `make coverage-check`                          | yes, as the two steps |
 | `make elab`     | Yosys elaboration: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
 | `make formal`   | SymbiYosys proofs of the fetch engine, FIFO and skid buffer      | yes   |
-| `make coverage` | line and branch coverage of the RTL under the top-level tests    | no    |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
 | `make synth`    | OpenROAD flow synthesis and timing in levels, or single units (`UNIT=...`) | no    |
