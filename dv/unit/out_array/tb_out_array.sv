@@ -993,6 +993,9 @@ module tb_out_array;
     bit    probe;
     bit    idle_after;
     bit    reset_before;
+    bit    draw;
+    int    pages_max;
+    int    part_max;
   } step_t;
 
   localparam int PHASES = 7;
@@ -1020,6 +1023,9 @@ module tb_out_array;
     step.probe        = 1'b0;
     step.idle_after   = 1'b0;
     step.reset_before = 1'b0;
+    step.draw         = 1'b0;
+    step.pages_max    = 0;
+    step.part_max     = 0;
     return step;
   endfunction
 
@@ -1051,6 +1057,27 @@ module tb_out_array;
     step.twice     = twice;
     step.with_err  = with_err;
     step.late      = late;
+    return step;
+  endfunction
+
+  // Sizes drawn when the step runs, so the random sequence follows the
+  // order of the runs
+  function automatic step_t drawn_pass_step(int pages_min, int pages_max, int part_min,
+                                            int part_max);
+    /*verilator no_inline_task*/
+    step_t step;
+    step           = pass_step(-1, CASE_RANDOM, 1'b1, pages_min, part_min);
+    step.draw      = 1'b1;
+    step.pages_max = pages_max;
+    step.part_max  = part_max;
+    return step;
+  endfunction
+
+  function automatic step_t drawn_susp_step();
+    /*verilator no_inline_task*/
+    step_t step;
+    step      = blank_step(STEP_SUSP);
+    step.draw = 1'b1;
     return step;
   endfunction
 
@@ -1109,15 +1136,9 @@ module tb_out_array;
           plan.push_back(pass_step(dcode, CASE_BIG, 1'b0, 4, 1));
           plan.push_back(pass_step(dcode, CASE_FLOOR, 1'b0, 12, 5));
         end
-        repeat (30) begin
-          plan.push_back(pass_step(-1, CASE_RANDOM, 1'b1, int'($urandom_range(1, 8)),
-                                   int'($urandom_range(1, 4))));
-        end
+        repeat (30) plan.push_back(drawn_pass_step(1, 8, 1, 4));
         plan.push_back(traffic_step(10, 80, 1'b1));
-        repeat (10) begin
-          plan.push_back(pass_step(-1, CASE_RANDOM, 1'b1, int'($urandom_range(2, 6)),
-                                   int'($urandom_range(1, 3))));
-        end
+        repeat (10) plan.push_back(drawn_pass_step(2, 6, 1, 3));
         plan[plan.size()-1].idle_after = 1'b1;
       end
 
@@ -1136,12 +1157,7 @@ module tb_out_array;
           plan.push_back(susp_step(dcode, 4, 0, 1'b1, 1'b0));
           plan.push_back(susp_step(dcode, 5, 2, 1'b0, 1'b1));
         end
-        repeat (15) begin
-          plan.push_back(traffic_step(int'($urandom_range(30)), 80, 1'b0));
-          plan.push_back(susp_step(int'($urandom_range(2)), int'($urandom_range(2, 7)),
-                                   int'($urandom_range(0, 3)), ($urandom_range(7) == 0),
-                                   ($urandom_range(3) == 0)));
-        end
+        repeat (15) plan.push_back(drawn_susp_step());
       end
 
       // The cut page carries a read error, and the page after the resume ends
@@ -1171,6 +1187,18 @@ module tb_out_array;
     foreach (plan[i]) begin
       step_t step;
       step = plan[i];
+      if (step.draw && (step.op == STEP_PASS)) begin
+        step.pages     = int'($urandom_range(step.pages, step.pages_max));
+        step.part_size = int'($urandom_range(step.part_size, step.part_max));
+      end
+      if (step.draw && (step.op == STEP_SUSP)) begin
+        gap_pct        = int'($urandom_range(30));
+        step.dcode     = int'($urandom_range(2));
+        step.pages     = int'($urandom_range(2, 7));
+        step.part_size = int'($urandom_range(0, 3));
+        step.none_case = ($urandom_range(7) == 0);
+        step.twice     = ($urandom_range(3) == 0);
+      end
       if (step.reset_before) begin
         repeat (int'($urandom_range(60, 200))) @(posedge clk);
         rst_n = 1'b0;
