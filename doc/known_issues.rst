@@ -65,6 +65,11 @@ failing the suite.
   not finish on such a machine. It was not run on two cores. The suite's top-level
   runs are the largest part (about 4,700 s, and about 40% more with coverage),
   and the full mutant run was not measured.
+* With the sizes of its random suspend cases drawn before the runs instead of
+  as each case runs (seed 2, not a suite line), the output array's unit test
+  saw two second suspends whose cut did not keep the images where the test
+  expects them kept ("cut kept 0, expected 1"). The random order of the suite
+  lines does not reach this case, and it was not analysed.
 * The test top_rule_ring_base reached its 600 s time-out on a heavily loaded
   machine after 132 CPU seconds, so its CPU time is not known.
 * The test top_append_random2 failed once on a heavily loaded machine, with
