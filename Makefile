@@ -123,8 +123,8 @@ $(eval $(call UNIT_RULE,kv_fetch_small,kv_fetch,+define+TB_CFG=EW_CFG_SMALL))
 
 # One build serves the suite and the coverage check. Line coverage counts
 # every branch arm as its own point, and user coverage counts the cover
-# properties. The testbench's own lines carry no points, because counting
-# them slowed every run. The main in tools writes one data file per run into
+# properties. The testbench's own lines carry no points, since only the
+# RTL is measured. The main in tools writes one data file per run into
 # EW_COVERAGE_DIR, because runs side by side would share Verilator's default
 # file.
 TB_COV     := --coverage-line --coverage-user tools/tb_coverage.vlt

@@ -35,7 +35,6 @@ int main(int argc, char** argv) {
         contextp->coverageFilename(std::string(folder) + "/" + std::to_string(getpid()) + ".dat");
     }
     if (named || (folder != nullptr && *folder != '\0')) {
-        contextp->coveragep()->forcePerInstance(true);
         contextp->coveragep()->write();
     }
     return 0;
