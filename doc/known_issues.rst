@@ -60,16 +60,19 @@ failing the suite.
   elaborated, because each elaboration takes about 14 minutes and the two
   would add about 1,700 CPU seconds to a CI run that is already over its
   budget.
-* A CI run is estimated at about 13,500 CPU seconds (section 8.1), nearly
+* A CI run is estimated at about 14,000 CPU seconds (section 8.1), nearly
   twice the 7,200 s that two cores give in the 120-minute limit, so it would
   not finish on such a machine. It was not run on two cores. The suite's top-level
   runs are the largest part (about 4,700 s, and about 40% more with coverage),
   and the full mutant run was not measured.
-* With the sizes of its random suspend cases drawn before the runs instead of
-  as each case runs (seed 2, not a suite line), the output array's unit test
-  saw two second suspends whose cut did not keep the images where the test
-  expects them kept ("cut kept 0, expected 1"). The random order of the suite
-  lines does not reach this case, and it was not analysed.
+* The output array's unit testbench inlines its pass tasks into one function of
+  about 100,000 generated lines, whose compile (about 330 s) dominates a cold
+  build of that testbench. A version that runs its plan from one loop built in
+  366 CPU seconds instead of 875, but its changed random sequence made one of
+  the three seeds fail a suspend check (seed 2, and seed 1 in a second
+  version): a second suspend within the first resumed page did not keep the
+  images ("cut kept 0, expected 1"). Whether the design or the
+  test's expectation is wrong was not analysed, and the testbench is unchanged.
 * The test top_rule_ring_base reached its 600 s time-out on a heavily loaded
   machine after 132 CPU seconds, so its CPU time is not known.
 * The test top_append_random2 failed once on a heavily loaded machine, with

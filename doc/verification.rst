@@ -39,17 +39,16 @@ A CI run must end within 120 minutes on a machine of two cores, which allows
 about 7,200 CPU seconds. The times below are user plus system seconds, from
 ``/usr/bin/time`` for the steps and from the suite's own record for its lines
 (``build/suite/<test>.rc``). They were measured on the 8-core development
-machine while other jobs shared it. The output array build ran with the
-compiler cache off, and the top-level build had no cached object of its
-generated code. The elaboration figure is from an earlier run of the same script, and the formal
-proofs were not run for this table.
+machine while other jobs shared it. The top-level build had no cached object
+of its generated code. The elaboration and output array build figures are
+from earlier runs, and the formal proofs were not run for this table.
 
 =========================================  ===============================================  ==============
 step                                       command                                          CPU time
 =========================================  ===============================================  ==============
 lint                                       ``make lint``                                    217 s
 elaboration, default build                 ``make elab``                                    678 s
-build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      366 s
+build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      875 s
 build, top-level testbench with coverage   ``make build/tb/Vtb_top``                        1,091 s
 suite, the 44 longest top-level lines      ``make test``                                    2,346 s
 suite, 16 other lines as a sample          ``make test``                                    170 s
@@ -63,14 +62,15 @@ time in a build with line coverage of the testbench's code as well, run
 alongside the uninstrumented build. The build of the table, without those
 points, was timed later under a heavier load and gave no comparable figure.
 From these parts the suite is estimated at about 5,300 CPU seconds without
-coverage and about 7,000 with it, and a whole CI run at about 13,500, nearly
+coverage and about 7,000 with it, and a whole CI run at about 14,000, nearly
 twice the budget (section 10).
 
-The output array testbench compiled in 875 CPU seconds before its test plan
-became a list of steps run from one loop. Verilator inlines a task into every
-call site, and the calls written out one by one made one C++ function of about
-100,000 lines. Each pass task now has one call site, and the largest function
-of the testbench is the design's own.
+The output array testbench's build is dominated by one generated C++ function
+of about 100,000 lines, because Verilator inlines the pass tasks into every
+call site of its test plan. A plan run from one loop, with each pass task
+called from one site, built in 366 CPU seconds with the compiler cache off,
+but it changes the random sequence of the test, and one of the three seeds
+then failed a suspend check (section 10), so the testbench is unchanged.
 
 The top-level testbench is built once, with line and user coverage, and the
 suite runs that build. Coverage adds about 40% to a top-level run, but a
@@ -245,10 +245,10 @@ A mutant's test stops at its first failing line, which is an ``ERROR`` or
 Every testbench counts such a line into its exit status, so the rest of the
 run cannot make the test pass, and no passing test of the suite prints one.
 With the test stopped there, rows 24 and 35 (softmax) took 44 CPU seconds
-together, their builds included. Before the output array's test plan change,
-the eleven rows of the output array and command testbenches took 2,089 CPU
-seconds in all, and a row in the MAC of the output array, which Verilator keeps
-as its own class, recompiled for 176 to 193 s.
+together, their builds included. In an earlier run the eleven rows of the
+output array and command testbenches took 2,089 CPU seconds in all, and a row
+in the MAC of the output array, which Verilator keeps as its own class,
+recompiled for 176 to 193 s.
 
 Rows 25, 27 and 29 left the table when the wide number pipeline removed their
 lines, and rows 31 to 33 were drawn in the same units to replace them

@@ -863,14 +863,6 @@ module tb_out_array;
     end
   endtask
 
-  // Passes of a suspend case, generated ahead: the high pass, the second
-  // high pass and the pass that is cut
-  int           susp_ccmd;
-  ew_prob_t     pend_prob_q    [3][$];
-  side_t        pend_side_q    [3][$];
-  ew_vchunk_t   pend_val_q     [3][$];
-  ew_rowstate_t pend_rowst_q   [3][$];
-
   // A normal pass is suspended for a high pass and resumed. With twice set it
   // is suspended again before its first resumed page ends, which keeps the
   // images, and resumed once more after a second high pass.
@@ -885,20 +877,41 @@ module tb_out_array;
     ew_cut_t seen;
     ew_cut_t seen2;
 
-    ccmd = susp_ccmd;
-    hp   = pend_prob_q[0];
-    hs   = pend_side_q[0];
-    hv   = pend_val_q[0];
-    hr   = pend_rowst_q[0];
-    h2p  = pend_prob_q[1];
-    h2s  = pend_side_q[1];
-    h2v  = pend_val_q[1];
-    h2r  = pend_rowst_q[1];
-    cp   = pend_prob_q[2];
-    cs   = pend_side_q[2];
-    cv   = pend_val_q[2];
-    cr   = pend_rowst_q[2];
-
+    wait_idle();
+    case_saved = 1'b0;
+    ccmd = int'($urandom_range(3));
+    defer = 1'b1;
+    gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 3)), int'($urandom_range(0, 2)),
+             (ccmd + 1) % 4, 1'b1, 1'b1);
+    hp = d_prob_q;
+    hs = d_side_q;
+    hv = d_val_q;
+    hr = d_rowst_q;
+    d_prob_q.delete();
+    d_side_q.delete();
+    d_val_q.delete();
+    d_rowst_q.delete();
+    if (twice) begin
+      gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 2)), 0, (ccmd + 2) % 4, 1'b1, 1'b1);
+      h2p = d_prob_q;
+      h2s = d_side_q;
+      h2v = d_val_q;
+      h2r = d_rowst_q;
+      d_prob_q.delete();
+      d_side_q.delete();
+      d_val_q.delete();
+      d_rowst_q.delete();
+    end
+    gen_pass(dcode, CASE_RANDOM, 1'b0, pages, part_size, ccmd, 1'b0, 1'b1, with_err);
+    cp = d_prob_q;
+    cs = d_side_q;
+    cv = d_val_q;
+    cr = d_rowst_q;
+    d_prob_q.delete();
+    d_side_q.delete();
+    d_val_q.delete();
+    d_rowst_q.delete();
+    defer = 1'b0;
     // Only the pass's last page ends the command
     foreach (cp[i]) if (!cp[i].job.pass_last) cp[i].job.cmd_last = 1'b0;
     foreach (cv[i]) if (!cv[i].job.pass_last) cv[i].job.cmd_last = 1'b0;
@@ -959,357 +972,6 @@ module tb_out_array;
     wait_idle();
   endtask
 
-  // ===========================================================================
-  // Test plan
-  // ===========================================================================
-
-  // The plan is a list of steps run from one loop, so that gen_pass and
-  // gen_susp each have one call site. Verilator inlines a task into every
-  // call site, and the calls written out one by one made one C++ function of
-  // about 100,000 lines. The step builders are pure and kept out of line for
-  // the same reason.
-  typedef enum int {
-    STEP_PASS,
-    STEP_SUSP,
-    STEP_TRAFFIC
-  } step_e;
-
-  typedef struct {
-    step_e op;
-    int    dcode;
-    case_e kind;
-    bit    allow_err;
-    int    pages;
-    int    part_size;
-    int    cmd;
-    bit    cmd_last;
-    bit    none_case;
-    bit    twice;
-    bit    with_err;
-    bit    late;
-    int    gap_pct;
-    int    wr_ready_pct;
-    bit    nonfinite;
-    bit    probe;
-    bit    idle_after;
-    bit    reset_before;
-    bit    draw;
-    int    pages_max;
-    int    part_max;
-  } step_t;
-
-  localparam int PHASES = 7;
-
-  step_t plan[$];
-
-  function automatic step_t blank_step(step_e op);
-    /*verilator no_inline_task*/
-    step_t step;
-    step.op           = op;
-    step.dcode        = -1;
-    step.kind         = CASE_RANDOM;
-    step.allow_err    = 1'b0;
-    step.pages        = 0;
-    step.part_size    = 0;
-    step.cmd          = -1;
-    step.cmd_last     = 1'b0;
-    step.none_case    = 1'b0;
-    step.twice        = 1'b0;
-    step.with_err     = 1'b0;
-    step.late         = 1'b0;
-    step.gap_pct      = 0;
-    step.wr_ready_pct = 100;
-    step.nonfinite    = 1'b0;
-    step.probe        = 1'b0;
-    step.idle_after   = 1'b0;
-    step.reset_before = 1'b0;
-    step.draw         = 1'b0;
-    step.pages_max    = 0;
-    step.part_max     = 0;
-    return step;
-  endfunction
-
-  function automatic step_t pass_step(int dcode = -1, case_e kind = CASE_RANDOM,
-                                      bit allow_err = 1'b1, int pages = 0, int part_size = 0,
-                                      int cmd = -1, bit cmd_last = 1'b0);
-    /*verilator no_inline_task*/
-    step_t step;
-    step           = blank_step(STEP_PASS);
-    step.dcode     = dcode;
-    step.kind      = kind;
-    step.allow_err = allow_err;
-    step.pages     = pages;
-    step.part_size = part_size;
-    step.cmd       = cmd;
-    step.cmd_last  = cmd_last;
-    return step;
-  endfunction
-
-  function automatic step_t susp_step(int dcode, int pages, int part_size, bit none_case,
-                                      bit twice, bit with_err = 1'b0, bit late = 1'b0);
-    /*verilator no_inline_task*/
-    step_t step;
-    step           = blank_step(STEP_SUSP);
-    step.dcode     = dcode;
-    step.pages     = pages;
-    step.part_size = part_size;
-    step.none_case = none_case;
-    step.twice     = twice;
-    step.with_err  = with_err;
-    step.late      = late;
-    return step;
-  endfunction
-
-  // Sizes drawn when the step runs, so the random sequence follows the
-  // order of the runs
-  function automatic step_t drawn_pass_step(int pages_min, int pages_max, int part_min,
-                                            int part_max);
-    /*verilator no_inline_task*/
-    step_t step;
-    step           = pass_step(-1, CASE_RANDOM, 1'b1, pages_min, part_min);
-    step.draw      = 1'b1;
-    step.pages_max = pages_max;
-    step.part_max  = part_max;
-    return step;
-  endfunction
-
-  function automatic step_t drawn_susp_step();
-    /*verilator no_inline_task*/
-    step_t step;
-    step      = blank_step(STEP_SUSP);
-    step.draw = 1'b1;
-    return step;
-  endfunction
-
-  function automatic step_t traffic_step(int gap, int ready, bit nonfinite);
-    /*verilator no_inline_task*/
-    step_t step;
-    step              = blank_step(STEP_TRAFFIC);
-    step.gap_pct      = gap;
-    step.wr_ready_pct = ready;
-    step.nonfinite    = nonfinite;
-    return step;
-  endfunction
-
-  function automatic void plan_phase(int phase);
-    case (phase)
-      // Latency at each head dimension, row state waiting, no backpressure
-      0: begin
-        plan.push_back(traffic_step(0, 100, 1'b0));
-        for (int dcode = 0; dcode < 3; dcode++) begin
-          plan.push_back(pass_step(dcode, CASE_RANDOM, 1'b0));
-          plan[plan.size()-1].probe      = 1'b1;
-          plan[plan.size()-1].idle_after = 1'b1;
-        end
-      end
-
-      // Limits of the accumulator and of the finalize rounding
-      1: begin
-        plan.push_back(traffic_step(10, 80, 1'b0));
-        for (int dcode = 0; dcode < 3; dcode++) begin
-          plan.push_back(pass_step(dcode, CASE_EXTREME));
-          plan.push_back(pass_step(dcode, CASE_BIG));
-          plan.push_back(pass_step(dcode, CASE_FLOOR));
-        end
-        repeat (3) plan.push_back(pass_step(0, CASE_CANCEL));
-        for (int dcode = 0; dcode < 3; dcode++) plan.push_back(pass_step(dcode, CASE_TIE));
-        plan[plan.size()-1].idle_after = 1'b1;
-      end
-
-      // Random passes, then with nonfinite values
-      2: begin
-        plan.push_back(traffic_step(20, 70, 1'b0));
-        repeat (40) plan.push_back(pass_step());
-        plan[plan.size()-1].idle_after = 1'b1;
-        plan.push_back(traffic_step(5, 30, 1'b1));
-        repeat (20) plan.push_back(pass_step());
-        plan[plan.size()-1].idle_after = 1'b1;
-      end
-
-      // Split-K partitions of 1, 2, 3 and 5 pages, then random sizes
-      3: begin
-        plan.push_back(traffic_step(10, 80, 1'b0));
-        for (int dcode = 0; dcode < 3; dcode++) begin
-          plan.push_back(pass_step(dcode, CASE_RANDOM, 1'b0, 5, 1));
-          plan.push_back(pass_step(dcode, CASE_RANDOM, 1'b0, 6, 2));
-          plan.push_back(pass_step(dcode, CASE_RANDOM, 1'b0, 7, 3));
-          plan.push_back(pass_step(dcode, CASE_BIG, 1'b0, 4, 1));
-          plan.push_back(pass_step(dcode, CASE_FLOOR, 1'b0, 12, 5));
-        end
-        repeat (30) plan.push_back(drawn_pass_step(1, 8, 1, 4));
-        plan.push_back(traffic_step(10, 80, 1'b1));
-        repeat (10) plan.push_back(drawn_pass_step(2, 6, 1, 3));
-        plan[plan.size()-1].idle_after = 1'b1;
-      end
-
-      // Suspend at random tokens, at partition ends, before any page, and
-      // twice. Every slot's command ends first, as a command always does, so
-      // the array holds no page record of an earlier command.
-      4: begin
-        plan.push_back(traffic_step(10, 80, 1'b0));
-        for (int slot = 0; slot < 4; slot++) begin
-          plan.push_back(pass_step(-1, CASE_RANDOM, 1'b0, 1, 0, slot, 1'b1));
-        end
-        for (int dcode = 0; dcode < 3; dcode++) begin
-          plan.push_back(susp_step(dcode, 3, 0, 1'b0, 1'b0));
-          plan.push_back(susp_step(dcode, 6, 2, 1'b0, 1'b0));
-          plan.push_back(susp_step(dcode, 5, 1, 1'b0, 1'b0));
-          plan.push_back(susp_step(dcode, 4, 0, 1'b1, 1'b0));
-          plan.push_back(susp_step(dcode, 5, 2, 1'b0, 1'b1));
-        end
-        repeat (15) plan.push_back(drawn_susp_step());
-      end
-
-      // The cut page carries a read error, and the page after the resume ends
-      // in the cycle of the second suspend request
-      5: begin
-        plan.push_back(traffic_step(0, 80, 1'b0));
-        for (int dcode = 0; dcode < 3; dcode++) begin
-          plan.push_back(susp_step(dcode, 4, 0, 1'b0, 1'b0, 1'b1));
-        end
-        repeat (6) plan.push_back(susp_step(0, 6, 2, 1'b0, 1'b1, 1'b0, 1'b1));
-      end
-
-      // Reset in mid-traffic, then traffic from the first cycle after it
-      6: begin
-        plan.push_back(traffic_step(10, 80, 1'b0));
-        repeat (6) plan.push_back(pass_step());
-        plan.push_back(traffic_step(0, 80, 1'b0));
-        plan[plan.size()-1].reset_before = 1'b1;
-        repeat (10) plan.push_back(pass_step());
-      end
-
-      default: ;
-    endcase
-  endfunction
-
-  task automatic run_plan();
-    foreach (plan[i]) begin
-      step_t step;
-      step = plan[i];
-      if (step.draw && (step.op == STEP_PASS)) begin
-        step.pages     = int'($urandom_range(step.pages, step.pages_max));
-        step.part_size = int'($urandom_range(step.part_size, step.part_max));
-      end
-      if (step.draw && (step.op == STEP_SUSP)) begin
-        gap_pct        = int'($urandom_range(30));
-        step.dcode     = int'($urandom_range(2));
-        step.pages     = int'($urandom_range(2, 7));
-        step.part_size = int'($urandom_range(0, 3));
-        step.none_case = ($urandom_range(7) == 0);
-        step.twice     = ($urandom_range(3) == 0);
-      end
-      if (step.reset_before) begin
-        repeat (int'($urandom_range(60, 200))) @(posedge clk);
-        rst_n = 1'b0;
-        prob_q.delete();
-        side_q.delete();
-        val_q.delete();
-        rowst_q.delete();
-        oa_reset();
-        repeat (3) @(posedge clk);
-      end
-      if (step.op == STEP_TRAFFIC) begin
-        gap_pct        = step.gap_pct;
-        wr_ready_pct   = step.wr_ready_pct;
-        nonfinite_mode = step.nonfinite;
-        continue;
-      end
-      if (step.probe) begin
-        first_drain_cycle = -1;
-        first_wr_cycle    = -1;
-        probe_armed       = 1'b1;
-      end
-      if (step.op == STEP_SUSP) begin
-        wait_idle();
-        case_saved = 1'b0;
-        susp_ccmd  = int'($urandom_range(3));
-        defer      = 1'b1;
-      end
-      for (int pass = 0; pass < 3; pass++) begin
-        int pass_dcode;
-        int pass_pages;
-        int pass_part;
-        int pass_cmd;
-        bit pass_high;
-        bit pass_last;
-        bit pass_err;
-        if ((step.op == STEP_PASS) && (pass > 0)) break;
-        if ((step.op == STEP_SUSP) && (pass == 1) && !step.twice) continue;
-        pass_dcode = step.dcode;
-        pass_pages = step.pages;
-        pass_part  = step.part_size;
-        pass_cmd   = (step.op == STEP_SUSP) ? susp_ccmd : step.cmd;
-        pass_high  = 1'b0;
-        pass_last  = step.cmd_last || (step.op == STEP_SUSP);
-        pass_err   = step.with_err;
-        if ((step.op == STEP_SUSP) && (pass < 2)) begin
-          pass_dcode = -1;
-          pass_pages = (pass == 0) ? int'($urandom_range(1, 3)) : int'($urandom_range(1, 2));
-          pass_part  = (pass == 0) ? int'($urandom_range(0, 2)) : 0;
-          pass_cmd   = (susp_ccmd + 1 + pass) % 4;
-          pass_high  = 1'b1;
-          pass_err   = 1'b0;
-        end
-        gen_pass(pass_dcode, step.kind, step.allow_err, pass_pages, pass_part, pass_cmd,
-                 pass_high, pass_last, pass_err);
-        if (step.op == STEP_SUSP) begin
-          pend_prob_q[pass]  = d_prob_q;
-          pend_side_q[pass]  = d_side_q;
-          pend_val_q[pass]   = d_val_q;
-          pend_rowst_q[pass] = d_rowst_q;
-          d_prob_q.delete();
-          d_side_q.delete();
-          d_val_q.delete();
-          d_rowst_q.delete();
-        end
-      end
-      if (step.op == STEP_SUSP) begin
-        defer = 1'b0;
-        gen_susp(step.dcode, step.pages, step.part_size, step.none_case, step.twice,
-                 step.with_err, step.late);
-      end
-      if (step.idle_after) wait_idle();
-      if (step.probe) begin
-        probe_armed = 1'b0;
-        $display(
-            "latency at D = %0d: last value chunk in to first drain beat %0d cycles, first drain beat to first write beat %0d cycles",
-            64 << step.dcode, first_drain_cycle - last_val_cycle,
-            first_wr_cycle - first_drain_cycle);
-      end
-    end
-    plan.delete();
-  endtask
-
-  task automatic end_phase(int phase);
-    case (phase)
-      3: begin
-        oa_merge_counts();
-        $display("partition merges take %0d cycles each over %0d boundaries",
-                 (merge_starts == 0) ? 0 : merge_cycles / merge_starts, merge_starts);
-      end
-      4: begin
-        $display(
-            "suspends: %0d, of which %0d before any page, %0d kept, %0d at a partition end, %0d with a bank image, %0d restores",
-            susp_cases, susp_none, susp_kept, susp_part_end, susp_bank, restore_count);
-      end
-      5: begin
-        $display("suspends with the first resumed page ending at the request: %0d", susp_late);
-        if ((susp_none == 0) || (susp_kept == 0) || (susp_bank == 0) || (restore_count == 0)
-            || (susp_late == 0)) begin
-          $fatal(1, "a suspend case was never reached");
-        end
-      end
-      6: begin
-        #1 rst_n = 1'b1;
-        @(posedge clk);
-        gap_pct = 20;
-        wait_idle();
-      end
-      default: ;
-    endcase
-  endtask
-
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1345,11 +1007,116 @@ module tb_out_array;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    for (int phase = 0; phase < PHASES; phase++) begin
-      plan_phase(phase);
-      run_plan();
-      end_phase(phase);
+    // Latency at each head dimension, row state waiting, no backpressure
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      first_drain_cycle = -1;
+      first_wr_cycle    = -1;
+      probe_armed       = 1'b1;
+      gen_pass(dcode, CASE_RANDOM, 1'b0);
+      wait_idle();
+      probe_armed = 1'b0;
+      $display(
+          "latency at D = %0d: last value chunk in to first drain beat %0d cycles, first drain beat to first write beat %0d cycles",
+          64 << dcode, first_drain_cycle - last_val_cycle, first_wr_cycle - first_drain_cycle);
     end
+
+    // Limits of the accumulator and of the finalize rounding
+    gap_pct      = 10;
+    wr_ready_pct = 80;
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      gen_pass(dcode, CASE_EXTREME);
+      gen_pass(dcode, CASE_BIG);
+      gen_pass(dcode, CASE_FLOOR);
+    end
+    repeat (3) gen_pass(0, CASE_CANCEL);
+    for (int dcode = 0; dcode < 3; dcode++) gen_pass(dcode, CASE_TIE);
+    wait_idle();
+
+    gap_pct      = 20;
+    wr_ready_pct = 70;
+    repeat (40) gen_pass();
+    wait_idle();
+
+    nonfinite_mode = 1'b1;
+    gap_pct        = 5;
+    wr_ready_pct   = 30;
+    repeat (20) gen_pass();
+    wait_idle();
+
+    // Split-K partitions of 1, 2, 3 and 5 pages, then random sizes
+    nonfinite_mode = 1'b0;
+    gap_pct        = 10;
+    wr_ready_pct   = 80;
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      gen_pass(dcode, CASE_RANDOM, 1'b0, 5, 1);
+      gen_pass(dcode, CASE_RANDOM, 1'b0, 6, 2);
+      gen_pass(dcode, CASE_RANDOM, 1'b0, 7, 3);
+      gen_pass(dcode, CASE_BIG, 1'b0, 4, 1);
+      gen_pass(dcode, CASE_FLOOR, 1'b0, 12, 5);
+    end
+    repeat (30) begin
+      gen_pass(-1, CASE_RANDOM, 1'b1, int'($urandom_range(1, 8)), int'($urandom_range(1, 4)));
+    end
+    nonfinite_mode = 1'b1;
+    repeat (10) begin
+      gen_pass(-1, CASE_RANDOM, 1'b1, int'($urandom_range(2, 6)), int'($urandom_range(1, 3)));
+    end
+    wait_idle();
+    oa_merge_counts();
+    $display("partition merges take %0d cycles each over %0d boundaries",
+             (merge_starts == 0) ? 0 : merge_cycles / merge_starts, merge_starts);
+
+    // Suspend at random tokens, at partition ends, before any page, and twice.
+    // Every slot's command ends first, as a command always does, so the array
+    // holds no page record of an earlier command.
+    gap_pct      = 10;
+    wr_ready_pct = 80;
+    for (int slot = 0; slot < 4; slot++) gen_pass(-1, CASE_RANDOM, 1'b0, 1, 0, slot, 1'b0, 1'b1);
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      gen_susp(dcode, 3, 0, 1'b0, 1'b0);
+      gen_susp(dcode, 6, 2, 1'b0, 1'b0);
+      gen_susp(dcode, 5, 1, 1'b0, 1'b0);
+      gen_susp(dcode, 4, 0, 1'b1, 1'b0);
+      gen_susp(dcode, 5, 2, 1'b0, 1'b1);
+    end
+    repeat (15) begin
+      gap_pct = int'($urandom_range(30));
+      gen_susp(int'($urandom_range(2)), int'($urandom_range(2, 7)), int'($urandom_range(0, 3)),
+               ($urandom_range(7) == 0), ($urandom_range(3) == 0));
+    end
+    $display(
+        "suspends: %0d, of which %0d before any page, %0d kept, %0d at a partition end, %0d with a bank image, %0d restores",
+        susp_cases, susp_none, susp_kept, susp_part_end, susp_bank, restore_count);
+    // The cut page carries a read error, and the page after the resume ends
+    // in the cycle of the second suspend request
+    gap_pct = 0;
+    for (int dcode = 0; dcode < 3; dcode++) gen_susp(dcode, 4, 0, 1'b0, 1'b0, 1'b1);
+    repeat (6) gen_susp(0, 6, 2, 1'b0, 1'b1, 1'b0, 1'b1);
+    $display("suspends with the first resumed page ending at the request: %0d", susp_late);
+    if ((susp_none == 0) || (susp_kept == 0) || (susp_bank == 0) || (restore_count == 0)
+        || (susp_late == 0)) begin
+      $fatal(1, "a suspend case was never reached");
+    end
+
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    nonfinite_mode = 1'b0;
+    gap_pct        = 10;
+    wr_ready_pct   = 80;
+    repeat (6) gen_pass();
+    repeat (int'($urandom_range(60, 200))) @(posedge clk);
+    rst_n = 1'b0;
+    prob_q.delete();
+    side_q.delete();
+    val_q.delete();
+    rowst_q.delete();
+    oa_reset();
+    repeat (3) @(posedge clk);
+    gap_pct = 0;
+    repeat (10) gen_pass();
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+    gap_pct = 20;
+    wait_idle();
 
     $display("checked %0d drain beats and %0d write requests over %0d passes", drains_checked,
              beats_checked, pass_count);

@@ -78,7 +78,7 @@ testbench builds' generated code.
 | lint of the three builds, testbench, wrappers | `make lint`                             | 217 s      |
 | elaboration of the default build            | `make elab`                               | 678 s, earlier run |
 | formal proofs                               | `make formal`                             | not measured, held under 900 s |
-| build, output array testbench               | `make build/unit/out_array/Vtb_out_array` | 366 s, was 875 s |
+| build, output array testbench               | `make build/unit/out_array/Vtb_out_array` | 875 s, earlier run |
 | build, top-level testbench with coverage    | `make build/tb/Vtb_top`                   | 1,091 s    |
 | suite, the 44 longest top-level lines       | `make test`                               | 2,346 s without coverage |
 | suite, 16 other lines as a sample           | `make test`                               | 170 s      |
@@ -86,7 +86,7 @@ testbench builds' generated code.
 | coverage check, three runs' data            | `make coverage-check`                     | under 1 s  |
 | mutants, rows 24 and 35 (softmax)           | `make mutants`                            | 44 s       |
 
-From these parts a CI run on the present tree is estimated at about 13,500
+From these parts a CI run on the present tree is estimated at about 14,000
 CPU seconds, nearly twice the budget. The suite alone is about 5,300 s without
 coverage and about 7,000 s with it, because the top-level runs are most of
 it. The full suite and the full mutant run were not measured for this table.
