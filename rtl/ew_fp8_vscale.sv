@@ -145,4 +145,44 @@ module ew_fp8_vscale
   logic unused_hidden;
   assign unused_hidden = rounded[31];
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The stages hold no reset, so the checks on stages e2 and e3 hold for any
+  // register contents and the class checks look at stage e1 one advance on
+`ifndef SYNTHESIS
+  logic scale_nan;
+  logic scale_inf;
+
+  assign scale_nan = (v_exp == EXP_ONES) && (vscale_i[22:0] != '0);
+  assign scale_inf = (v_exp == EXP_ONES) && (vscale_i[22:0] == '0);
+
+  // Masked tokens leave as +0, NaN scales and infinity times zero as NaN
+  a_masked_zero :
+  assert property (@(posedge clk_i) (advance_i && !vis_i) |=> (e1_kind_q == OUT_ZERO) && !e1_sign_q);
+  a_nan_scale :
+  assert property (@(posedge clk_i) (advance_i && vis_i && scale_nan) |=> (e1_kind_q == OUT_NAN));
+  a_inf_zero :
+  assert property (@(posedge clk_i)
+    (advance_i && vis_i && scale_inf && (p_exp == 8'd0)) |=> (e1_kind_q == OUT_NAN));
+  a_sign_rule :
+  assert property (@(posedge clk_i)
+    (advance_i && vis_i) |=> (e1_sign_q == $past(p_i[EW_X40_W-1] ^ vscale_i[31])));
+
+  // The top partial product of two normal significands keeps its top bits
+  a_product_range :
+  assert property (@(posedge clk_i)
+    (advance_i && vis_i && (p_exp != 8'd0) && (v_exp != 8'd0) && (v_exp != EXP_ONES)) |=>
+    (e1_hh_q >= 28'(1 << 26)));
+
+  // Result classes
+  a_nan_out : assert property (@(posedge clk_i) (e2_kind_q == OUT_NAN) |-> (pv == X40_NAN));
+  a_zero_out : assert property (@(posedge clk_i) (e2_kind_q == OUT_ZERO) |-> (pv[38:0] == '0));
+  a_number_no_nan :
+  assert property (@(posedge clk_i)
+    (e2_kind_q == OUT_NUMBER) |-> ((pv[38:31] != EXP_ONES) || (pv[30:0] == '0)));
+  a_round_carry : assert property (@(posedge clk_i) !rounded[32] || (rounded[31:0] == '0));
+`endif
+
 endmodule

@@ -139,11 +139,45 @@ module ew_fp_add32 (
 
   // Combinational, with no handshake or state, so only the datapath is checked
 `ifndef SYNTHESIS
+  logic finite_in;
+  logic major_normal;
+  logic result_zero;
+
+  assign finite_in    = !a_nan && !b_nan && !a_inf && !b_inf;
+  assign major_normal = (major[30:23] != 8'd0);
+  assign result_zero  = (result[30:0] == '0);
+
   always_comb begin
     a_normalized : assert final ((sum == '0) || norm[SUM_W-1]);
     a_round_carry : assert final (!rounded[SIG_W] || (rounded[SIG_W-1:0] == '0));
     a_nan_canonical :
     assert final ((result[30:23] != 8'hFF) || (result[22:0] == '0) || (result == QNAN));
+
+    // NaN in, NaN out, and infinities of opposite sign cancel to NaN
+    a_nan_in : assert final (!(a_nan || b_nan) || (result == QNAN));
+    a_inf_cancel : assert final (!(a_inf && b_inf && effective_sub) || (result == QNAN));
+    a_inf_kept :
+    assert final (!(a_inf && !b_nan && !b_inf) || (result == a_i));
+    a_inf_kept_b :
+    assert final (!(b_inf && !a_nan && !a_inf) || (result == b_i));
+
+    // Finite sums never give NaN or a subnormal
+    a_finite_no_nan : assert final (!finite_in || (result != QNAN));
+    a_flush : assert final ((result[30:23] != 8'd0) || (result[22:0] == '0));
+
+    // Exact cancellation gives +0
+    a_cancel_zero :
+    assert final (!(finite_in && effective_sub && (a_i[30:0] == b_i[30:0])) || (result == 32'd0));
+
+    // Rounding to nearest keeps an add at or above and a subtract at or below
+    // the larger operand
+    a_add_range :
+    assert final (!(finite_in && major_normal && !effective_sub) || (result[30:0] >= major[30:0]));
+    a_sub_range :
+    assert final (!(finite_in && effective_sub) || (result[30:0] <= major[30:0]));
+
+    // A nonzero finite result has the sign of the larger operand
+    a_sign_major : assert final (!finite_in || result_zero || (result[31] == major[31]));
   end
 `endif
 

@@ -48,6 +48,16 @@ module ew_fp_rescale (
     a_sign_kept : assert final ((y_o == QNAN) || (y_o[31] == x_i[31]));
     a_fraction_kept :
     assert final ((y_o[30:23] == 8'd0) || (y_o[30:23] == 8'hFF) || (y_o[22:0] == x_i[22:0]));
+
+    // NaN stays NaN, and infinity stays infinity unless cleared
+    a_nan_out : assert final (!(nonfinite && (x_i[22:0] != '0)) || (y_o == QNAN));
+    a_inf_kept : assert final (!(nonfinite && (x_i[22:0] == '0) && !clear) || (y_o == x_i));
+
+    // No subnormal leaves, and a finite nonzero result is exact
+    a_flush : assert final ((y_o[30:23] != 8'd0) || (y_o[22:0] == '0));
+    a_exact_shift :
+    assert final (nonfinite || (y_o[30:23] == 8'd0) || (y_o[30:23] == exponent - shift_i));
+    a_identity : assert final (nonfinite || (exponent == 8'd0) || (shift_i != 8'd0) || (y_o == x_i));
   end
 `endif
 

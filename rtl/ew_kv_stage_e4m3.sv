@@ -37,4 +37,34 @@ module ew_kv_stage_e4m3 #(
     end
   end
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Combinational, with no handshake or state, so only the datapath is checked
+`ifndef SYNTHESIS
+  logic [LANES-1:0] nan_ok;
+  logic [LANES-1:0] sign_ok;
+  logic [LANES-1:0] zero_ok;
+  logic [LANES-1:0] range_ok;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      nan_ok[i]   = (fp8_i[i][6:0] == 7'h7F) == (bf16_o[i] == 16'h7FC0);
+      sign_ok[i]  = (fp8_i[i][6:0] == 7'h7F) || (bf16_o[i][15] == fp8_i[i][7]);
+      zero_ok[i]  = (fp8_i[i][6:0] == '0) == (bf16_o[i][14:0] == '0);
+      range_ok[i] = (fp8_i[i][6:0] == 7'h7F) || (bf16_o[i][14:0] == '0)
+                 || ((bf16_o[i][14:7] >= 8'd118) && (bf16_o[i][14:7] <= 8'd135)
+                     && (bf16_o[i][3:0] == '0));
+    end
+  end
+
+  always_comb begin
+    a_nan_map : assert final (&nan_ok);
+    a_sign_kept : assert final (&sign_ok);
+    a_zero_map : assert final (&zero_ok);
+    a_exact_range : assert final (&range_ok);
+  end
+`endif
+
 endmodule

@@ -61,6 +61,37 @@ module ew_wacc_add
     sum_o.man = x_aligned + y_aligned;
   end
 
-  // Combinational, with no state or handshake to check
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Combinational, with no handshake or state, so only the datapath is checked.
+  // The exponent bound is waived where the raised exponent wraps, which only
+  // the random state of an unwritten accumulator can reach.
+`ifndef SYNTHESIS
+  logic signed [MAN_W:0] exact_sum;
+  logic                  exp_wrap;
+  logic                  x_positive;
+  logic                  y_positive;
+
+  assign exact_sum  = $signed({x_aligned[MAN_W-1], x_aligned}) + $signed({y_aligned[MAN_W-1], y_aligned});
+  assign exp_wrap   = (x_big && (x_i.exp == {1'b0, {(EXP_W - 1) {1'b1}}}))
+                   || (y_big && (y_i.exp == {1'b0, {(EXP_W - 1) {1'b1}}}));
+  assign x_positive = !x_i.man[MAN_W-1];
+  assign y_positive = !y_i.man[MAN_W-1];
+
+  always_comb begin
+    a_nan_either : assert final (sum_o.nan == (x_i.nan || y_i.nan));
+    a_winner_shift : assert final ((x_wins ? x_shift : y_shift) <= SHIFT_W'(1));
+    a_no_overflow : assert final (exact_sum[MAN_W] == exact_sum[MAN_W-1]);
+    a_sign_positive :
+    assert final (!(x_positive && y_positive) || !sum_o.man[MAN_W-1]);
+    a_sign_negative :
+    assert final (!(!x_positive && !y_positive) || sum_o.man[MAN_W-1]);
+    a_exp_bound :
+    assert final (exp_wrap || (($signed(sum_o.exp) >= $signed(x_i.exp))
+                               && ($signed(sum_o.exp) >= $signed(y_i.exp))));
+  end
+`endif
 
 endmodule
