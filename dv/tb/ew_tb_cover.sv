@@ -1,0 +1,669 @@
+// =============================================================================
+// ew_tb_cover.sv
+// Test plan cover points, bound into the engine top
+// =============================================================================
+
+module ew_tb_cover
+  import ew_pkg::*;
+#(
+    parameter ew_cfg_t CFG = EW_CFG_DEFAULT
+) (
+    // verilator lint_off UNUSEDSIGNAL
+    input logic clk_i,
+    input logic rst_ni,
+    input logic rst_n,
+
+    // Ports
+    input logic s_axil_awvalid_i,
+    input logic s_axil_wvalid_i,
+    input logic s_axil_arvalid_i,
+    input logic m_axi_rd0_arvalid_o,
+    input logic m_axi_rd0_arready_i,
+    input logic m_axi_rd0_rvalid_i,
+    input logic m_axi_rd0_rlast_i,
+    input logic m_axi_rd1_arvalid_o,
+    input logic m_axi_rd1_arready_i,
+    input logic m_axi_rd1_rvalid_i,
+    input logic m_axi_rd1_rlast_i,
+    input logic m_axi_wr_awvalid_o,
+    input logic m_axi_wr_awready_i,
+    input logic m_axi_wr_bvalid_i,
+    input logic m_axi_wr_bready_o,
+
+    // Unit interconnect
+    input logic            cmd_valid,
+    input logic            cmd_ready,
+    input ew_cmd_t         cmd,
+    input logic            rec_valid,
+    input logic            rec_ready,
+    input ew_rec_t         rec,
+    input logic            rec_done,
+    input logic [     1:0] rec_resp,
+    input logic            done_valid,
+    input logic            done_ready,
+    input ew_done_t        done,
+    input logic            stat_busy,
+    input logic            sched_job_valid,
+    input logic            sched_job_ready,
+    input ew_job_t         sched_job,
+    input logic            susp_req,
+    input logic [EW_CMD_W-1:0] susp_cmd,
+    input ew_cut_t         cut,
+    input logic            stat_resume,
+    input logic            hoist_valid,
+    input logic            hoist_ready,
+    input logic            restore_req_valid,
+    input logic            restore_valid,
+    input logic            key_valid,
+    input logic            key_ready,
+    input ew_kchunk_t      key,
+    input logic            val_valid,
+    input logic            val_ready,
+    input ew_vchunk_t      val,
+    input logic            score_valid,
+    input logic            score_ready,
+    input ew_score_t       score,
+    input logic            rowst_valid,
+    input logic            rowst_ready,
+    input ew_rowstate_t    rowst,
+    input logic            stage_page_ready,
+
+    // Unit state
+    input logic [1:0]                                ring_halt,
+    input logic [1:0][$clog2(CFG.cmd_slots+1)-1:0]   cmd_credit,
+    input logic [$clog2(CFG.cpl_queue+1)-1:0]        cpl_held,
+    input logic                                      cring_room,
+    input logic [1:0]                                desc_queue_ready,
+    input logic [1:0]                                app_queue_ready,
+    input logic [5:0]                                app_land_held,
+    input logic                                      walker_skid_full,
+    input logic                                      fetch_skid_ready,
+    input logic                                      fetch_rec_ready,
+    input logic [1:0]                                blk_ready,
+    input logic [1:0]                                trk_normal_ok,
+    input logic [1:0]                                trk_free_ok,
+    input logic [1:0][$clog2(CFG.stage_bytes/256+1)-1:0] stage_free,
+    input logic                                      replay_valid,
+    input logic                                      replay_ready,
+    input logic                                      scale_queue_ready,
+    input logic                                      key_slice_ready,
+    input logic                                      score_queue_ready,
+    input logic [1:0]                                score_halves,
+    input logic                                      rowst_queue_ready,
+    input logic                                      write_queue_ready,
+    input logic                                      app_skid_ready,
+    input logic                                      aw_queue_ready,
+    input logic                                      w_queue_ready,
+    input logic                                      b_queue_ready,
+    input logic [2:0]                                susp_used
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int SLOTS = 1 << EW_CMD_W;
+  localparam int CREDIT_W = $clog2(CFG.cmd_slots + 1);
+  localparam int CPL_W = $clog2(CFG.cpl_queue + 1);
+  localparam logic [5:0] APP_LAND_DEPTH = 6'd16;
+
+  // ===========================================================================
+  // Reset tracking
+  // ===========================================================================
+
+  // The first flags are set from an initial block so that the reset at time 0,
+  // which finds random state, is not taken for a reset in mid-traffic
+  logic       armed;
+  logic       busy_before;
+  logic       reads_before;
+  logic       writes_before;
+  logic       susp_before;
+  logic       rst_ni_q;
+  logic [1:0] up_q;
+
+  initial begin
+    armed = 1'b0;
+    rst_ni_q = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    rst_ni_q <= rst_ni;
+    if (rst_n) armed <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      up_q <= '0;
+    end else begin
+      up_q <= {up_q[0], 1'b1};
+    end
+  end
+
+  // Bursts in flight
+  logic [7:0] reads_out_q;
+  logic [7:0] writes_out_q;
+  logic [1:0] ar_fire;
+  logic [1:0] r_end;
+  logic       aw_fire;
+  logic       b_fire;
+
+  assign ar_fire = {m_axi_rd1_arvalid_o && m_axi_rd1_arready_i, m_axi_rd0_arvalid_o && m_axi_rd0_arready_i};
+  assign r_end   = {m_axi_rd1_rvalid_i && m_axi_rd1_rlast_i, m_axi_rd0_rvalid_i && m_axi_rd0_rlast_i};
+  assign aw_fire = m_axi_wr_awvalid_o && m_axi_wr_awready_i;
+  assign b_fire  = m_axi_wr_bvalid_i && m_axi_wr_bready_o;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_out_q  <= '0;
+      writes_out_q <= '0;
+    end else begin
+      reads_out_q  <= reads_out_q + 8'(ar_fire[0]) + 8'(ar_fire[1]) - 8'(r_end[0]) - 8'(r_end[1]);
+      writes_out_q <= writes_out_q + 8'(aw_fire) - 8'(b_fire);
+    end
+  end
+
+  // ===========================================================================
+  // Command and task tracking
+  // ===========================================================================
+
+  logic              accept;
+  logic              job_fire;
+  logic              score_fire;
+  logic              done_fire;
+  logic              rec_fire;
+  logic [SLOTS-1:0]  fp8_slot_q;
+  logic [SLOTS-1:0]  emitting_q;
+  logic              seeking_q;
+  logic              susp_open_q;
+  logic              high_wait_q;
+  logic [EW_CMD_W-1:0] high_slot_q;
+  logic              cut_valid_q;
+
+  assign accept     = cmd_valid && cmd_ready;
+  assign job_fire   = sched_job_valid && sched_job_ready && !sched_job.susp;
+  assign score_fire = score_valid && score_ready && !score.job.susp && !job_stale(cut, score.job);
+  assign done_fire  = done_valid && done_ready;
+  assign rec_fire   = rec_valid && rec_ready;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fp8_slot_q  <= '0;
+      emitting_q  <= '0;
+      seeking_q   <= 1'b0;
+      susp_open_q <= 1'b0;
+      high_wait_q <= 1'b0;
+      high_slot_q <= '0;
+      cut_valid_q <= 1'b0;
+    end else begin
+      cut_valid_q <= cut.valid;
+      if (accept) begin
+        fp8_slot_q[cmd.slot] <= cmd.desc.fp8;
+        emitting_q[cmd.slot] <= 1'b1;
+      end
+      if (job_fire && sched_job.cmd_last) begin
+        emitting_q[sched_job.cmd] <= 1'b0;
+      end
+
+      // The scheduler seeks the resume point from the resume pulse to the
+      // first job of the resumed task
+      if (stat_resume) begin
+        seeking_q <= 1'b1;
+      end else if (susp_req || (job_fire && sched_job.resume)) begin
+        seeking_q <= 1'b0;
+      end
+
+      if (susp_req) begin
+        susp_open_q <= 1'b1;
+      end else if (stat_resume || (done_fire && (done.cmd == susp_cmd))) begin
+        susp_open_q <= 1'b0;
+      end
+
+      // A high command accepted and not yet started
+      if (accept && cmd.high) begin
+        high_wait_q <= 1'b1;
+        high_slot_q <= cmd.slot;
+      end else if (job_fire && sched_job.high && (sched_job.cmd == high_slot_q)) begin
+        high_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      busy_before   <= armed && stat_busy;
+      reads_before  <= armed && (reads_out_q != '0);
+      writes_before <= armed && (writes_out_q != '0);
+      susp_before   <= armed && susp_open_q;
+    end
+  end
+
+  // ===========================================================================
+  // Partition tracking
+  // ===========================================================================
+
+  // Rows that see a token of the running partition, per command slot
+  logic [SLOTS-1:0][EW_ROWS-1:0] part_seen_q;
+  logic [EW_ROWS-1:0]            part_seen;
+  logic [EW_ROWS-1:0]            rows_on;
+  logic                          part_end;
+
+  assign rows_on   = EW_ROWS'((9'd1 << score.job.rows) - 9'd1);
+  assign part_seen = (((score.tok == '0) && score.job.part_first) ? '0 : part_seen_q[score.job.cmd])
+                   | (score.vis & rows_on);
+  assign part_end  = score_fire && (score.tok == 4'(EW_TOKENS - 1)) && score.job.part_last;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      part_seen_q <= '0;
+    end else if (score_fire) begin
+      part_seen_q[score.job.cmd] <= part_seen;
+    end
+  end
+
+  // ===========================================================================
+  // Chunk contents
+  // ===========================================================================
+
+  function automatic logic chunk_nan(input ew_chunk_t data);
+    for (int i = 0; i < EW_LANES; i++) begin
+      if ((data[i][14:7] == 8'hFF) && (data[i][6:0] != '0)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic key_fire;
+  logic val_fire;
+
+  assign key_fire = key_valid && key_ready && !key.nodata && key.job.fp8;
+  assign val_fire = val_valid && val_ready && !val.nodata && val.job.fp8;
+
+  // ===========================================================================
+  // Record fields
+  // ===========================================================================
+
+  logic [ 7:0] rec_status;
+  logic [ 7:0] rec_flags;
+  logic [31:0] rec_detail;
+  logic [31:0] rec_sat;
+
+  assign rec_status = rec.record[23:16];
+  assign rec_flags  = rec.record[31:24];
+  assign rec_detail = rec.record[63:32];
+  assign rec_sat    = rec.record[95:64];
+
+  // ===========================================================================
+  // Descriptor fields
+  // ===========================================================================
+
+  logic [17:0] ctx_len;
+  logic [13:0] app_first_page;
+  logic [13:0] app_last_page;
+  logic signed [33:0] window_start;
+
+  assign ctx_len        = cmd.desc.len[17:0];
+  assign app_first_page = 14'((ctx_len - 18'(cmd.desc.tokens)) >> 4);
+  assign app_last_page  = 14'((ctx_len - 18'd1) >> 4);
+  assign window_start   = 34'(ctx_len) - 34'(cmd.desc.tokens) - 34'(cmd.desc.window) + 34'sd1;
+
+  // ===========================================================================
+  // Mask modes and shapes
+  // ===========================================================================
+
+  // verilog_format: off
+  cp_mask_none : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.mask_mode == EW_MASK_NONE) && !cmd.desc.window_en);
+  cp_mask_causal : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.mask_mode == EW_MASK_CAUSAL) && !cmd.desc.window_en);
+  cp_mask_tree : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.mask_mode == EW_MASK_TREE) && !cmd.desc.window_en);
+  cp_mask_window : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.mask_mode == EW_MASK_NONE) && cmd.desc.window_en);
+  cp_mask_window_causal : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.mask_mode == EW_MASK_CAUSAL) && cmd.desc.window_en);
+  cp_mask_window_tree : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.mask_mode == EW_MASK_TREE) && cmd.desc.window_en);
+  cp_mask_window_mid : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && cmd.desc.window_en && (window_start > 0) && (window_start[3:0] != '0));
+  cp_mask_window_wide : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && cmd.desc.window_en && (window_start <= 0));
+  cp_mask_row_unseen : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rowst_valid && rowst_ready && !rowst.job.susp
+    && ((~rowst.m_valid & EW_ROWS'((9'd1 << rowst.job.rows) - 9'd1)) != '0));
+
+  cp_ctx_one : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (ctx_len == 18'd1));
+  cp_ctx_tail_one : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (ctx_len > 18'd16) && (ctx_len[3:0] == 4'd1));
+
+  cp_dim_64_bf16 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.dcode == 2'd0) && !cmd.desc.fp8);
+  cp_dim_128_bf16 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.dcode == 2'd1) && !cmd.desc.fp8);
+  cp_dim_256_bf16 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.dcode == 2'd2) && !cmd.desc.fp8);
+  cp_dim_64_fp8 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.dcode == 2'd0) && cmd.desc.fp8);
+  cp_dim_128_fp8 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.dcode == 2'd1) && cmd.desc.fp8);
+  cp_dim_256_fp8 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && (cmd.desc.dcode == 2'd2) && cmd.desc.fp8);
+
+`define EW_CP_SHAPE(g, t) \
+  cp_shape_g``g``_t``t : cover property (@(posedge clk_i) disable iff (!rst_n) \
+    accept && (cmd.desc.groups == 4'(g)) && (cmd.desc.tokens == 4'(t)));
+
+  `EW_CP_SHAPE(1, 1) `EW_CP_SHAPE(1, 2) `EW_CP_SHAPE(1, 3) `EW_CP_SHAPE(1, 4)
+  `EW_CP_SHAPE(1, 5) `EW_CP_SHAPE(1, 6) `EW_CP_SHAPE(1, 7) `EW_CP_SHAPE(1, 8)
+  `EW_CP_SHAPE(2, 1) `EW_CP_SHAPE(2, 2) `EW_CP_SHAPE(2, 3) `EW_CP_SHAPE(2, 4)
+  `EW_CP_SHAPE(2, 5) `EW_CP_SHAPE(2, 6) `EW_CP_SHAPE(2, 7) `EW_CP_SHAPE(2, 8)
+  `EW_CP_SHAPE(3, 1) `EW_CP_SHAPE(3, 2) `EW_CP_SHAPE(3, 3) `EW_CP_SHAPE(3, 4)
+  `EW_CP_SHAPE(3, 5) `EW_CP_SHAPE(3, 6) `EW_CP_SHAPE(3, 7) `EW_CP_SHAPE(3, 8)
+  `EW_CP_SHAPE(4, 1) `EW_CP_SHAPE(4, 2) `EW_CP_SHAPE(4, 3) `EW_CP_SHAPE(4, 4)
+  `EW_CP_SHAPE(4, 5) `EW_CP_SHAPE(4, 6) `EW_CP_SHAPE(4, 7) `EW_CP_SHAPE(4, 8)
+  `EW_CP_SHAPE(5, 1) `EW_CP_SHAPE(5, 2) `EW_CP_SHAPE(5, 3) `EW_CP_SHAPE(5, 4)
+  `EW_CP_SHAPE(5, 5) `EW_CP_SHAPE(5, 6) `EW_CP_SHAPE(5, 7) `EW_CP_SHAPE(5, 8)
+  `EW_CP_SHAPE(6, 1) `EW_CP_SHAPE(6, 2) `EW_CP_SHAPE(6, 3) `EW_CP_SHAPE(6, 4)
+  `EW_CP_SHAPE(6, 5) `EW_CP_SHAPE(6, 6) `EW_CP_SHAPE(6, 7) `EW_CP_SHAPE(6, 8)
+  `EW_CP_SHAPE(7, 1) `EW_CP_SHAPE(7, 2) `EW_CP_SHAPE(7, 3) `EW_CP_SHAPE(7, 4)
+  `EW_CP_SHAPE(7, 5) `EW_CP_SHAPE(7, 6) `EW_CP_SHAPE(7, 7) `EW_CP_SHAPE(7, 8)
+  `EW_CP_SHAPE(8, 1) `EW_CP_SHAPE(8, 2) `EW_CP_SHAPE(8, 3) `EW_CP_SHAPE(8, 4)
+  `EW_CP_SHAPE(8, 5) `EW_CP_SHAPE(8, 6) `EW_CP_SHAPE(8, 7) `EW_CP_SHAPE(8, 8)
+
+`undef EW_CP_SHAPE
+
+  // ===========================================================================
+  // FP8 NaN and append saturation
+  // ===========================================================================
+
+  cp_fp8_nan_key : cover property (@(posedge clk_i) disable iff (!rst_n)
+    key_fire && chunk_nan(key.data));
+  cp_fp8_nan_value : cover property (@(posedge clk_i) disable iff (!rst_n)
+    val_fire && chunk_nan(val.data));
+  cp_fp8_nonfinite_flag : cover property (@(posedge clk_i) disable iff (!rst_n)
+    done_fire && fp8_slot_q[done.cmd] && done.flags[EW_CF_NONFINITE]);
+  cp_append_saturated : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_fire && rec_flags[EW_CF_SATURATED] && (rec_sat != '0));
+
+  // ===========================================================================
+  // Appends
+  // ===========================================================================
+
+  cp_append_bf16 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && cmd.desc.append && !cmd.desc.fp8);
+  cp_append_fp8 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && cmd.desc.append && cmd.desc.fp8);
+  cp_append_two_pages : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && cmd.desc.append && (app_first_page != app_last_page));
+  cp_append_two_lines : cover property (@(posedge clk_i) disable iff (!rst_n)
+    accept && cmd.desc.append && (app_first_page[13:4] != app_last_page[13:4]));
+
+  // ===========================================================================
+  // Partitions
+  // ===========================================================================
+
+  cp_part_boundary : cover property (@(posedge clk_i) disable iff (!rst_n)
+    part_end && !score.job.pass_last);
+  cp_part_one_page : cover property (@(posedge clk_i) disable iff (!rst_n)
+    job_fire && sched_job.part_first && sched_job.part_last && !sched_job.pass_last);
+  cp_part_masked_row : cover property (@(posedge clk_i) disable iff (!rst_n)
+    part_end && !(score.job.part_first && score.job.pass_last) && (part_seen != rows_on));
+  cp_part_masked_all : cover property (@(posedge clk_i) disable iff (!rst_n)
+    part_end && !(score.job.part_first && score.job.pass_last) && (part_seen == '0));
+  cp_pass_second : cover property (@(posedge clk_i) disable iff (!rst_n)
+    job_fire && (sched_job.pass != '0));
+
+  // ===========================================================================
+  // Preemption
+  // ===========================================================================
+
+  cp_preempt_streaming : cover property (@(posedge clk_i) disable iff (!rst_n)
+    susp_req && emitting_q[susp_cmd] && !seeking_q);
+  cp_preempt_drained : cover property (@(posedge clk_i) disable iff (!rst_n)
+    susp_req && !emitting_q[susp_cmd]);
+  cp_preempt_seek : cover property (@(posedge clk_i) disable iff (!rst_n)
+    susp_req && seeking_q);
+  cp_preempt_restore : cover property (@(posedge clk_i) disable iff (!rst_n)
+    susp_req && (restore_req_valid || restore_valid));
+  cp_preempt_reads_out : cover property (@(posedge clk_i) disable iff (!rst_n)
+    susp_req && (reads_out_q != '0));
+  cp_preempt_fp8 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    susp_req && fp8_slot_q[susp_cmd]);
+
+  cp_cut_none : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cut.valid && !cut_valid_q && cut.none);
+  cp_cut_kept : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cut.valid && !cut_valid_q && !cut.none && cut.kept);
+  cp_cut_mid_part : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cut.valid && !cut_valid_q && !cut.none && !cut.part_last);
+  cp_cut_part_end : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cut.valid && !cut_valid_q && !cut.none && cut.part_last && !cut.pass_last);
+  cp_cut_pass_end : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cut.valid && !cut_valid_q && !cut.none && cut.pass_last && !cut.cmd_last);
+  cp_cut_cmd_end : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cut.valid && !cut_valid_q && !cut.none && cut.cmd_last);
+  cp_cut_later_part : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cut.valid && !cut_valid_q && !cut.none && (cut.part != '0));
+  cp_cut_later_pass : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cut.valid && !cut_valid_q && !cut.none && (cut.pass != '0));
+
+  cp_resume : cover property (@(posedge clk_i) disable iff (!rst_n)
+    job_fire && sched_job.resume);
+  cp_resume_bank : cover property (@(posedge clk_i) disable iff (!rst_n)
+    job_fire && sched_job.resume && sched_job.susp_bank);
+  cp_resume_starved : cover property (@(posedge clk_i) disable iff (!rst_n)
+    stat_resume && high_wait_q);
+
+  // First-key buffer busy when the next high command asks for it, and loaded
+  // but kept from staging
+  cp_hoist_wait : cover property (@(posedge clk_i) disable iff (!rst_n)
+    hoist_valid && !hoist_ready && up_q[1]);
+  cp_hoist_held : cover property (@(posedge clk_i) disable iff (!rst_n)
+    replay_valid && !replay_ready);
+
+  // ===========================================================================
+  // Completion status and detail
+  // ===========================================================================
+
+  cp_status_ok : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_fire && (rec_status == 8'(EW_ST_OK)));
+  cp_status_pagefault_first_line : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_fire && (rec_status == 8'(EW_ST_PAGEFAULT)) && (rec_detail < 32'd16));
+  cp_status_pagefault_later_line : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_fire && (rec_status == 8'(EW_ST_PAGEFAULT)) && (rec_detail >= 32'd16));
+  cp_status_read_slverr : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_fire && (rec_status == 8'(EW_ST_RDERR)) && (rec_detail == 32'(EW_RESP_SLVERR)));
+  cp_status_read_decerr : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_fire && (rec_status == 8'(EW_ST_RDERR)) && (rec_detail == 32'(EW_RESP_DECERR)));
+  cp_status_write_slverr : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_fire && (rec_status == 8'(EW_ST_WRERR)) && (rec_detail == 32'(EW_RESP_SLVERR)));
+  cp_status_write_decerr : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_fire && (rec_status == 8'(EW_ST_WRERR)) && (rec_detail == 32'(EW_RESP_DECERR)));
+
+`define EW_CP_RULE(n) \
+  cp_status_invalid_rule``n : cover property (@(posedge clk_i) disable iff (!rst_n) \
+    rec_fire && (rec_status == 8'(EW_ST_INVALID)) && rec_detail[n]);
+
+  `EW_CP_RULE(0) `EW_CP_RULE(1) `EW_CP_RULE(2) `EW_CP_RULE(3)
+  `EW_CP_RULE(4) `EW_CP_RULE(5) `EW_CP_RULE(6) `EW_CP_RULE(7)
+  `EW_CP_RULE(8) `EW_CP_RULE(9) `EW_CP_RULE(10)
+
+`undef EW_CP_RULE
+
+  cp_err_desc_normal : cover property (@(posedge clk_i) disable iff (!rst_n) ring_halt[0]);
+  cp_err_desc_high : cover property (@(posedge clk_i) disable iff (!rst_n) ring_halt[1]);
+  cp_err_record_write : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rec_done && (rec_resp != EW_RESP_OKAY));
+
+  // ===========================================================================
+  // FIFOs and credit counters at full
+  // ===========================================================================
+
+  cp_full_desc_queue_normal : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !desc_queue_ready[0]);
+  cp_full_desc_queue_high : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !desc_queue_ready[1]);
+  cp_full_cmd_credits : cover property (@(posedge clk_i) disable iff (!rst_n)
+    (cmd_credit[0] + cmd_credit[1]) == CREDIT_W'(CFG.cmd_slots));
+  cp_full_cmd_credits_normal : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cmd_credit[0] == CREDIT_W'(CFG.cmd_slots - 1));
+  cp_full_cpl_queue : cover property (@(posedge clk_i) disable iff (!rst_n)
+    cpl_held == CPL_W'(CFG.cpl_queue));
+  cp_full_cpl_ring : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !cring_room);
+  cp_full_app_queue_normal : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !app_queue_ready[0]);
+  cp_full_app_queue_high : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !app_queue_ready[1]);
+  cp_full_app_land : cover property (@(posedge clk_i) disable iff (!rst_n)
+    app_land_held == APP_LAND_DEPTH);
+  cp_full_walker_skid : cover property (@(posedge clk_i) disable iff (!rst_n)
+    walker_skid_full);
+  cp_full_fetch_skid : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !fetch_skid_ready);
+  cp_full_fetch_records : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !fetch_rec_ready);
+  cp_full_blk_queue_port0 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !blk_ready[0]);
+  cp_full_blk_queue_port1 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !blk_ready[1]);
+  cp_full_tracker_normal_port0 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !trk_normal_ok[0]);
+  cp_full_tracker_normal_port1 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !trk_normal_ok[1]);
+  cp_full_tracker_port0 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !trk_free_ok[0]);
+  cp_full_tracker_port1 : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !trk_free_ok[1]);
+  cp_full_stage_keys : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && (stage_free[0] == '0));
+  cp_full_stage_values : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && (stage_free[1] == '0));
+  cp_full_stage_pages : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !stage_page_ready);
+  cp_full_scale_queue : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !scale_queue_ready);
+  cp_full_key_slice : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !key_slice_ready);
+  cp_full_score_queue : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !score_queue_ready);
+  cp_full_page_scores : cover property (@(posedge clk_i) disable iff (!rst_n)
+    score_halves == 2'b11);
+  cp_full_rowstate_queue : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !rowst_queue_ready);
+  cp_full_write_queue : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !write_queue_ready);
+  cp_full_append_skid : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !app_skid_ready);
+  cp_full_aw_queue : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !aw_queue_ready);
+  cp_full_w_queue : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !w_queue_ready);
+  cp_full_b_queue : cover property (@(posedge clk_i) disable iff (!rst_n)
+    up_q[1] && !b_queue_ready);
+  cp_full_susp_two : cover property (@(posedge clk_i) disable iff (!rst_n)
+    $countones(susp_used) == 2);
+  cp_full_susp_store : cover property (@(posedge clk_i) disable iff (!rst_n)
+    susp_used == 3'b111);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  cp_reset_busy : cover property (@(posedge clk_i) !rst_ni && busy_before);
+  cp_reset_reads_out : cover property (@(posedge clk_i) !rst_ni && reads_before);
+  cp_reset_writes_out : cover property (@(posedge clk_i) !rst_ni && writes_before);
+  cp_reset_suspended : cover property (@(posedge clk_i) !rst_ni && susp_before);
+  cp_csr_read_first_cycle : cover property (@(posedge clk_i)
+    armed && rst_ni && !rst_ni_q && s_axil_arvalid_i);
+  cp_csr_write_first_cycle : cover property (@(posedge clk_i)
+    armed && rst_ni && !rst_ni_q && (s_axil_awvalid_i || s_axil_wvalid_i));
+  cp_csr_read_first_live : cover property (@(posedge clk_i)
+    armed && rst_n && !up_q[0] && s_axil_arvalid_i);
+  // verilog_format: on
+
+endmodule
+
+bind ew_top ew_tb_cover #(
+    .CFG(CFG)
+) u_cover (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .rst_n              (rst_n),
+    .s_axil_awvalid_i   (s_axil_awvalid_i),
+    .s_axil_wvalid_i    (s_axil_wvalid_i),
+    .s_axil_arvalid_i   (s_axil_arvalid_i),
+    .m_axi_rd0_arvalid_o(m_axi_rd0_arvalid_o),
+    .m_axi_rd0_arready_i(m_axi_rd0_arready_i),
+    .m_axi_rd0_rvalid_i (m_axi_rd0_rvalid_i),
+    .m_axi_rd0_rlast_i  (m_axi_rd0_rlast_i),
+    .m_axi_rd1_arvalid_o(m_axi_rd1_arvalid_o),
+    .m_axi_rd1_arready_i(m_axi_rd1_arready_i),
+    .m_axi_rd1_rvalid_i (m_axi_rd1_rvalid_i),
+    .m_axi_rd1_rlast_i  (m_axi_rd1_rlast_i),
+    .m_axi_wr_awvalid_o (m_axi_wr_awvalid_o),
+    .m_axi_wr_awready_i (m_axi_wr_awready_i),
+    .m_axi_wr_bvalid_i  (m_axi_wr_bvalid_i),
+    .m_axi_wr_bready_o  (m_axi_wr_bready_o),
+    .cmd_valid          (cmd_valid),
+    .cmd_ready          (cmd_ready),
+    .cmd                (cmd),
+    .rec_valid          (rec_valid),
+    .rec_ready          (rec_ready),
+    .rec                (rec),
+    .rec_done           (rec_done),
+    .rec_resp           (rec_resp),
+    .done_valid         (done_valid),
+    .done_ready         (done_ready),
+    .done               (done),
+    .stat_busy          (stat_busy),
+    .sched_job_valid    (sched_job_valid),
+    .sched_job_ready    (sched_job_ready),
+    .sched_job          (sched_job),
+    .susp_req           (susp_req),
+    .susp_cmd           (susp_cmd),
+    .cut                (cut),
+    .stat_resume        (stat_resume),
+    .hoist_valid        (hoist_valid),
+    .hoist_ready        (hoist_ready),
+    .restore_req_valid  (restore_req_valid),
+    .restore_valid      (restore_valid),
+    .key_valid          (key_valid),
+    .key_ready          (key_ready),
+    .key                (key),
+    .val_valid          (val_valid),
+    .val_ready          (val_ready),
+    .val                (val),
+    .score_valid        (score_valid),
+    .score_ready        (score_ready),
+    .score              (score),
+    .rowst_valid        (rowst_valid),
+    .rowst_ready        (rowst_ready),
+    .rowst              (rowst),
+    .stage_page_ready   (stage_page_ready),
+    .ring_halt          (u_cmd_proc.u_fetch.ring_halt_o),
+    .cmd_credit         (u_cmd_proc.u_fetch.credit_q),
+    .cpl_held           (u_cmd_proc.u_cpl.held_q),
+    .cring_room         (u_cmd_proc.u_cpl.cring_room_i),
+    .desc_queue_ready   ({u_cmd_proc.g_queue[1].u_queue.in_ready_o, u_cmd_proc.g_queue[0].u_queue.in_ready_o}),
+    .app_queue_ready    ({u_append.g_queue[1].u_queue.in_ready_o, u_append.g_queue[0].u_queue.in_ready_o}),
+    .app_land_held      (u_append.held_q),
+    .walker_skid_full   (u_bt_walker.skid_valid_q),
+    .fetch_skid_ready   (u_kv_fetch.u_plan.u_in_skid.in_ready_o),
+    .fetch_rec_ready    (u_kv_fetch.u_plan.u_rec_fifo.in_ready_o),
+    .blk_ready          ({u_kv_fetch.g_port[1].u_mgr.blk_ready_o, u_kv_fetch.g_port[0].u_mgr.blk_ready_o}),
+    .trk_normal_ok      ({u_kv_fetch.g_port[1].u_mgr.u_tracker.normal_ok_o,
+                          u_kv_fetch.g_port[0].u_mgr.u_tracker.normal_ok_o}),
+    .trk_free_ok        ({u_kv_fetch.g_port[1].u_mgr.u_tracker.free_ok_o,
+                          u_kv_fetch.g_port[0].u_mgr.u_tracker.free_ok_o}),
+    .stage_free         (u_kv_fetch.stage_free_q),
+    .replay_valid       (u_kv_fetch.replay_valid),
+    .replay_ready       (u_kv_fetch.replay_ready),
+    .scale_queue_ready  (u_kv_stage.g_scale.u_scale.u_queue.in_ready_o),
+    .key_slice_ready    (u_score_array.u_key_slice.in_ready_o),
+    .score_queue_ready  (u_score_array.u_score_fifo.in_ready_o),
+    .score_halves       (u_softmax.full_q),
+    .rowst_queue_ready  (u_softmax.u_rowst_fifo.in_ready_o),
+    .write_queue_ready  (u_merge_fin.u_write_queue.in_ready_o),
+    .app_skid_ready     (u_write_path.u_app_skid.in_ready_o),
+    .aw_queue_ready     (u_write_path.u_aw_fifo.in_ready_o),
+    .w_queue_ready      (u_write_path.u_w_fifo.in_ready_o),
+    .b_queue_ready      (u_write_path.u_b_fifo.in_ready_o),
+    .susp_used          (u_susp_store.used_q)
+);
