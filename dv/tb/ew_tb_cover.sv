@@ -53,7 +53,11 @@ module ew_tb_cover
     input logic            hoist_valid,
     input logic            hoist_ready,
     input logic            restore_req_valid,
+    input logic            restore_req_ready,
+    input ew_job_t         restore_req,
     input logic            restore_valid,
+    input logic            restore_ready,
+    input logic            restore_last,
     input logic            key_valid,
     input logic            key_ready,
     input ew_kchunk_t      key,
@@ -119,8 +123,12 @@ module ew_tb_cover
   logic [1:0] up_q;
 
   initial begin
-    armed = 1'b0;
-    rst_ni_q = 1'b0;
+    armed         = 1'b0;
+    busy_before   = 1'b0;
+    reads_before  = 1'b0;
+    writes_before = 1'b0;
+    susp_before   = 1'b0;
+    rst_ni_q      = 1'b0;
   end
 
   always @(posedge clk_i) begin
@@ -175,6 +183,7 @@ module ew_tb_cover
   logic              high_wait_q;
   logic [EW_CMD_W-1:0] high_slot_q;
   logic              cut_valid_q;
+  logic              restoring_q;
 
   assign accept     = cmd_valid && cmd_ready;
   assign job_fire   = sched_job_valid && sched_job_ready && !sched_job.susp;
@@ -191,8 +200,18 @@ module ew_tb_cover
       high_wait_q <= 1'b0;
       high_slot_q <= '0;
       cut_valid_q <= 1'b0;
+      restoring_q <= 1'b0;
     end else begin
       cut_valid_q <= cut.valid;
+
+      // A restore with an image to move runs from the store's request
+      // handshake to the image's last beat, and a new cut abandons it
+      if (restore_req_valid && restore_req_ready
+          && (!restore_req.part_first || restore_req.susp_bank)) begin
+        restoring_q <= 1'b1;
+      end else if ((restore_valid && restore_ready && restore_last) || susp_req) begin
+        restoring_q <= 1'b0;
+      end
       if (accept) begin
         fp8_slot_q[cmd.slot] <= cmd.desc.fp8;
         emitting_q[cmd.slot] <= 1'b1;
@@ -420,7 +439,7 @@ module ew_tb_cover
   cp_preempt_seek : cover property (@(posedge clk_i) disable iff (!rst_n)
     susp_req && seeking_q);
   cp_preempt_restore : cover property (@(posedge clk_i) disable iff (!rst_n)
-    susp_req && (restore_req_valid || restore_valid));
+    susp_req && (restore_req_valid || restoring_q));
   cp_preempt_reads_out : cover property (@(posedge clk_i) disable iff (!rst_n)
     susp_req && (reads_out_q != '0));
   cp_preempt_fp8 : cover property (@(posedge clk_i) disable iff (!rst_n)
@@ -623,7 +642,11 @@ bind ew_top ew_tb_cover #(
     .hoist_valid        (hoist_valid),
     .hoist_ready        (hoist_ready),
     .restore_req_valid  (restore_req_valid),
+    .restore_req_ready  (restore_req_ready),
+    .restore_req        (restore_req),
     .restore_valid      (restore_valid),
+    .restore_ready      (restore_ready),
+    .restore_last       (restore_last),
     .key_valid          (key_valid),
     .key_ready          (key_ready),
     .key                (key),
