@@ -249,8 +249,98 @@ converter of the staging buffer (52.6%, the FP8 path is not driven at the top
 level), the FP32 adder's special cases (76.9%), the CSR block (80.8%, registers
 that the top-level tests never write) and the staging buffer's FP8 exponent
 path (84.4%). The unit testbenches are not counted. The target is not in CI yet,
-because the instrumented build and its runs take about 35 minutes, and the test
-plan's cover points are not written (section 10).
+because the instrumented build and its runs take about 35 minutes.
+
+8.6.1 Cover points
+~~~~~~~~~~~~~~~~~~
+
+The test plan's cover points are concurrent cover properties in
+``dv/tb/ew_tb_cover.sv``, a module that the top-level testbench binds into
+``ew_top``. Each point is named ``cp_`` and counts the cycles in which its
+condition holds. The conditions are taken at the top's ports, on the streams
+between units and, for the FIFOs and counters, at the ready outputs and
+counters of the units. Verilator's ``--coverage-user`` writes the counts into
+each run's coverage data file, and ``verilator_coverage`` sums them. A point
+with a count of 0 fails the coverage check unless
+``dv/tests/coverage_exclusions.txt`` lists it as ``cover <name> <reason>``, and
+only points that the specification or the configuration makes unreachable are
+listed there.
+
+The points are listed below. A command is counted when the scheduler takes it,
+so invalid descriptors are seen only through their records.
+
+========================================  ========================================================
+point                                     condition
+========================================  ========================================================
+``cp_mask_none``, ``_causal``, ``_tree``  a command of that mask mode without a window
+``cp_mask_window``, ``_window_causal``,   a command with a window and mask mode none, causal or
+``_window_tree``                          tree
+``cp_mask_window_mid``                    the window starts inside a page (L - T - W + 1 > 0 and
+                                          not a multiple of 16)
+``cp_mask_window_wide``                   the window reaches back to position 0
+``cp_mask_row_unseen``                    a row of a pass sees no token (row state without m)
+``cp_ctx_one``, ``cp_ctx_tail_one``       L = 1, and L > 16 with one token in the tail page
+``cp_dim_<D>_bf16``, ``cp_dim_<D>_fp8``   each head dimension in each cache format (6 points)
+``cp_shape_g<G>_t<T>``                    each pair of G and T from 1 to 8 (64 points)
+``cp_fp8_nan_key``, ``cp_fp8_nan_value``  a key or value chunk of an FP8 page with a NaN code
+``cp_fp8_nonfinite_flag``                 an FP8 command completes with the nonfinite flag
+``cp_append_saturated``                   a record with the saturation flag and a count above 0
+``cp_append_bf16``, ``cp_append_fp8``     an append command in each cache format
+``cp_append_two_pages``                   positions L - T and L - 1 lie in different pages
+``cp_append_two_lines``                   they lie in different block-table lines
+``cp_part_boundary``                      a partition ends before the end of its pass
+``cp_part_one_page``                      a partition of one page that is not the pass's last
+``cp_part_masked_row``                    a row sees no token of a partition of a split pass
+``cp_part_masked_all``                    no row sees a token of a partition of a split pass
+``cp_pass_second``                        a page job of a second or later pass
+``cp_preempt_streaming``                  a suspend while the scheduler still emits the task's
+                                          jobs
+``cp_preempt_drained``                    a suspend after the task's last job has left the
+                                          scheduler
+``cp_preempt_seek``                       a suspend while a resumed task seeks its resume page
+``cp_preempt_restore``                    a suspend while the suspend store restores an image
+``cp_preempt_reads_out``                  a suspend with reads outstanding on the ports
+``cp_preempt_fp8``                        a suspend of an FP8 task
+``cp_cut_none``                           a cut before any page of the task was accumulated
+``cp_cut_kept``                           a cut whose images the store already holds
+``cp_cut_mid_part``, ``_part_end``,       a cut inside a partition, at a partition's last page,
+``_pass_end``, ``_cmd_end``               at a pass's last page and at the command's last page
+``cp_cut_later_part``, ``_later_pass``    a cut in a second or later partition or pass
+``cp_resume``, ``cp_resume_bank``         a resumed task's first job, and one with a merge bank
+                                          image
+``cp_resume_starved``                     a resume while a high command waits (starvation limit)
+``cp_hoist_wait``                         a high command's first key request waits for the
+                                          first-key buffer
+``cp_hoist_held``                         the first-key buffer holds a landed burst that staging
+                                          does not take
+``cp_status_ok``                          a record with status 0
+``cp_status_invalid_rule<N>``             a record with status 1 and detail bit N (11 points)
+``cp_status_pagefault_first_line``,       a page fault on a logical page below 16, and on one of
+``_later_line``                           16 or more
+``cp_status_read_slverr``, ``_decerr``    status 3 with each response code
+``cp_status_write_slverr``, ``_decerr``   status 4 with each response code
+``cp_err_desc_normal``, ``_high``         a descriptor read error halts that ring
+``cp_err_record_write``                   a completion record write ends with an error response
+``cp_full_<queue>``                       each FIFO, skid buffer and counter at its limit: both
+                                          descriptor queues, the command credits (all and the
+                                          normal share), the record queue, the completion ring,
+                                          both append queues and the append landing credits, the
+                                          walker's output skid, the fetch planner's input skid and
+                                          record FIFO, both block queues and both trackers (the
+                                          normal share and all 64 entries) of each read port, the
+                                          key and value staging units, the staging page records,
+                                          the FP8 scale queue, the score array's key skid and
+                                          score FIFO, both halves of the softmax page buffer, the
+                                          row state FIFO, the finalize write queue, the write
+                                          path's append skid and its AW, W and B FIFOs, and two
+                                          and three suspend store slots in use (33 points)
+``cp_reset_busy``, ``_reads_out``,        ``rst_ni`` asserted while ``STATUS.busy`` is set, with
+``_writes_out``, ``_suspended``           reads or writes outstanding, and with a task suspended
+``cp_csr_read_first_cycle``,              a CSR read or write presented in the first cycle after
+``cp_csr_write_first_cycle``              ``rst_ni`` rises
+``cp_csr_read_first_live``                a CSR read presented in the first cycle after the
+                                          synchronized reset ends
+========================================  ========================================================
 
 8.7 Preemption tests
 --------------------
