@@ -26,7 +26,20 @@ failing the suite.
 * Coverage is measured by ``make coverage`` outside CI. The last figure (96.9%
   of line and branch points, section 8.6) was taken before the wide number
   pipeline, the statistics and the FP8 path, and was not measured again. The
-  test plan's cover points are not written.
+  test plan's cover points (section 8.6.1) were counted on 50 of the 140
+  top-level tests, without the line figure, and 28 reachable points were
+  reached by none of them. They fail the coverage check until the test
+  changes listed in section 8.6.1 reach them, and the other 90 tests may
+  reach some of them.
+* The cover points of FIFOs and counters and of the first-key buffer read
+  internal names of ``ew_cmd_proc``, ``ew_append``, ``ew_bt_walker``,
+  ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_score_array``, ``ew_softmax``,
+  ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
+  ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
+  testbench build until the bind follows.
+* The assertions of ``ew_wacc_add`` ran in the top-level tests of section
+  8.6.1 only. ``unit_out_array``, whose extreme exponents reach them hardest,
+  was not run with them.
 * Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
   every accepted command completes exactly once and that every page is consumed
   once per pass in block-table order are not proved. The high-priority bound is

@@ -342,6 +342,53 @@ point                                     condition
                                           synchronized reset ends
 ========================================  ========================================================
 
+The points were counted on 50 of the 140 top-level tests of the suite, run
+one or two at a time on ``make build/cov/Vtb_top`` with assertions on, and all
+50 passed. The tests were ``top_append_back2back``, ``_cross``,
+``_page_fault``, ``_preempt``, ``_random1``, ``_saturate``, ``_src_error`` and
+``_write_error``, ``top_back2back``, ``top_causal``, ``top_cring_full``,
+``top_csr_first_cycle``, ``_halt`` and ``_stats``, ``top_ctx_one``,
+``top_fp8_back2back``, ``_errors``, ``_masks``, ``_nan``, ``_random1``,
+``_reset_mid`` and ``_window_mid``, ``top_invalid_desc``, ``top_masked_row``,
+``top_page_fault``, ``top_preempt_back_to_back``, ``_errors``, ``_free_order``,
+``_key_slot``, ``_lat_fp8_d64``, ``_phases``, ``_replay_idle``, ``_reset``,
+``_restore``, ``_spaced``, ``_splitk``, ``_stale_late`` and ``_starve_window``,
+``top_random``, ``top_read_error``, ``top_replay_busy``, ``top_reset_mid``,
+``top_rule_wrerr_mix``, ``top_shapes``, ``top_splitk_fp8``, ``_hidden`` and
+``_p1``, ``top_tail_one``, ``top_window_mid`` and ``top_write_error``. The
+other 90 were not run. Of the 174 points, 140 were reached. Six are excluded as
+unreachable in ``dv/tests/coverage_exclusions.txt``, each with its reason.
+
+The 28 reachable points that no run reached are listed below, each with the
+test change that would reach it. Until then they fail the coverage check.
+
+=====================================  =================================================================
+point                                  test change
+=====================================  =================================================================
+18 of the ``cp_shape_g<G>_t<T>``       ``top_shapes`` extended to every pair of G and T once, with short
+points                                 contexts at D = 64
+``cp_append_two_lines``                a case of ``top_append_cross`` with L - T below 256 and L - 1 at
+                                       or above it (L = 260, T = 8)
+``cp_preempt_seek``                    a high command accepted in the cycles in which a resumed task of
+                                       several passes seeks its pass, which the ports do not show, so the
+                                       acceptance time must be swept
+``cp_cut_pass_end``                    the value bursts of the last page of the first pass of a 16-row
+                                       command held, as ``top_preempt_splitk`` does for other pages
+``cp_err_desc_high``                   ``top_csr_halt`` repeated on the high ring
+``cp_err_record_write``                a write error on one completion ring slot, with
+                                       ``IRQ_STATUS[2]``, ``ERR_CODE`` 3 and the ring's advance checked
+``cp_full_cpl_queue``                  ``top_cring_full`` with four commands (three normal, one high)
+                                       finishing while the ring is full
+``cp_full_fetch_records``              a long FP8 context at D = 64 with its scale-table reads held
+                                       until the planner has two page records waiting
+``cp_full_tracker_port1``              a high command whose page data fills the reserved entries of
+                                       port 1 while a normal command holds its whole share there
+``cp_full_rowstate_queue``             passes of one-token contexts at 64 rows with AW and W held, so
+                                       two row states wait for finalize
+``cp_full_b_queue``                    64-row commands at D = 256 with short contexts and a write
+                                       latency of several hundred cycles
+=====================================  =================================================================
+
 8.7 Preemption tests
 --------------------
 
