@@ -342,9 +342,9 @@ point                                     condition
                                           synchronized reset ends
 ========================================  ========================================================
 
-The points were counted on 50 of the 140 top-level tests of the suite, run
+The points were counted on 51 of the 140 top-level tests of the suite, run
 one or two at a time on ``make build/cov/Vtb_top`` with assertions on, and all
-50 passed. The tests were ``top_append_back2back``, ``_cross``,
+51 passed. The tests were ``top_append_back2back``, ``_cross``,
 ``_page_fault``, ``_preempt``, ``_random1``, ``_saturate``, ``_src_error`` and
 ``_write_error``, ``top_back2back``, ``top_causal``, ``top_cring_full``,
 ``top_csr_first_cycle``, ``_halt`` and ``_stats``, ``top_ctx_one``,
@@ -354,18 +354,21 @@ one or two at a time on ``make build/cov/Vtb_top`` with assertions on, and all
 ``_key_slot``, ``_lat_fp8_d64``, ``_phases``, ``_replay_idle``, ``_reset``,
 ``_restore``, ``_spaced``, ``_splitk``, ``_stale_late`` and ``_starve_window``,
 ``top_random``, ``top_read_error``, ``top_replay_busy``, ``top_reset_mid``,
-``top_rule_wrerr_mix``, ``top_shapes``, ``top_splitk_fp8``, ``_hidden`` and
-``_p1``, ``top_tail_one``, ``top_window_mid`` and ``top_write_error``. The
-other 90 were not run. Of the 174 points, 140 were reached. Six are excluded as
-unreachable in ``dv/tests/coverage_exclusions.txt``, each with its reason.
+``top_rule_wrerr_mix``, ``top_shapes``, ``top_splitk_fp8``, ``_hidden``,
+``_p1`` and ``_random3``, ``top_tail_one``, ``top_window_mid`` and
+``top_write_error``. The other 89 were not run. Of the 174 points, 146 were
+reached, and six are excluded as unreachable in
+``dv/tests/coverage_exclusions.txt``, each with its reason. The last change to
+``cp_preempt_restore`` (a wider restore window) was built after these runs, and
+``top_append_random1`` and ``top_preempt_restore`` were run again on it.
 
-The 28 reachable points that no run reached are listed below, each with the
+The 22 reachable points that no run reached are listed below, each with the
 test change that would reach it. Until then they fail the coverage check.
 
 =====================================  =================================================================
 point                                  test change
 =====================================  =================================================================
-18 of the ``cp_shape_g<G>_t<T>``       ``top_shapes`` extended to every pair of G and T once, with short
+12 of the ``cp_shape_g<G>_t<T>``       ``top_shapes`` extended to every pair of G and T once, with short
 points                                 contexts at D = 64
 ``cp_append_two_lines``                a case of ``top_append_cross`` with L - T below 256 and L - 1 at
                                        or above it (L = 260, T = 8)
