@@ -26,10 +26,10 @@ failing the suite.
 * Coverage is measured by ``make coverage`` outside CI. The last figure (96.9%
   of line and branch points, section 8.6) was taken before the wide number
   pipeline, the statistics and the FP8 path, and was not measured again. The
-  test plan's cover points (section 8.6.1) were counted on 51 of the 140
-  top-level tests, without the line figure, and 22 reachable points were
+  test plan's cover points (section 8.6.1) were counted on 53 of the 140
+  top-level tests, without the line figure, and 16 reachable points were
   reached by none of them. They fail the coverage check until the test
-  changes listed in section 8.6.1 reach them, and the other 89 tests may
+  changes listed in section 8.6.1 reach them, and the other 87 tests may
   reach some of them.
 * The cover points of FIFOs and counters and of the first-key buffer read
   internal names of ``ew_cmd_proc``, ``ew_append``, ``ew_bt_walker``,

@@ -342,9 +342,9 @@ point                                     condition
                                           synchronized reset ends
 ========================================  ========================================================
 
-The points were counted on 51 of the 140 top-level tests of the suite, run
+The points were counted on 53 of the 140 top-level tests of the suite, run
 one or two at a time on ``make build/cov/Vtb_top`` with assertions on, and all
-51 passed. The tests were ``top_append_back2back``, ``_cross``,
+53 passed. The tests were ``top_append_back2back``, ``_cross``,
 ``_page_fault``, ``_preempt``, ``_random1``, ``_saturate``, ``_src_error`` and
 ``_write_error``, ``top_back2back``, ``top_causal``, ``top_cring_full``,
 ``top_csr_first_cycle``, ``_halt`` and ``_stats``, ``top_ctx_one``,
@@ -355,21 +355,23 @@ one or two at a time on ``make build/cov/Vtb_top`` with assertions on, and all
 ``_restore``, ``_spaced``, ``_splitk``, ``_stale_late`` and ``_starve_window``,
 ``top_random``, ``top_read_error``, ``top_replay_busy``, ``top_reset_mid``,
 ``top_rule_wrerr_mix``, ``top_shapes``, ``top_splitk_fp8``, ``_hidden``,
-``_p1`` and ``_random3``, ``top_tail_one``, ``top_window_mid`` and
-``top_write_error``. The other 89 were not run. Of the 174 points, 146 were
-reached, and six are excluded as unreachable in
+``_p1``, ``_random3``, ``_random4`` and ``_random5``, ``top_tail_one``,
+``top_window_mid`` and ``top_write_error``. The other 87 were not run. Of the
+174 points, 152 were reached, and six are excluded as unreachable in
 ``dv/tests/coverage_exclusions.txt``, each with its reason. The last change to
-``cp_preempt_restore`` (a wider restore window) was built after these runs, and
+``cp_preempt_restore`` (a wider restore window) was built after the first 51
+runs. ``top_splitk_random4`` and ``_random5`` ran on it, and
 ``top_append_random1`` and ``top_preempt_restore`` were run again on it.
 
-The 22 reachable points that no run reached are listed below, each with the
+The 16 reachable points that no run reached are listed below, each with the
 test change that would reach it. Until then they fail the coverage check.
 
 =====================================  =================================================================
 point                                  test change
 =====================================  =================================================================
-12 of the ``cp_shape_g<G>_t<T>``       ``top_shapes`` extended to every pair of G and T once, with short
-points                                 contexts at D = 64
+``cp_shape_g4_t7``, ``_g5_t5``,        ``top_shapes`` extended to every pair of G and T once, with short
+``_g5_t8``, ``_g6_t4``, ``_g6_t5``,    contexts at D = 64
+``_g8_t5``
 ``cp_append_two_lines``                a case of ``top_append_cross`` with L - T below 256 and L - 1 at
                                        or above it (L = 260, T = 8)
 ``cp_preempt_seek``                    a high command accepted in the cycles in which a resumed task of
