@@ -23,10 +23,16 @@ failing the suite.
 10.2 Checks not run or not complete
 -----------------------------------
 
-* ``make coverage-check`` runs in CI, but its figure over the whole suite was
-  not measured. Three top-level runs covered 82.8% of the RTL's line and branch
-  points (section 8.6). No ``cp_`` cover point exists yet, so that part of the
-  check reports zero points.
+* ``make coverage-check`` runs in CI over the whole suite. COVERAGE_FIGURE
+* The cover points of FIFOs and counters and of the first-key buffer read
+  internal names of ``ew_cmd_proc``, ``ew_append``, ``ew_bt_walker``,
+  ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_score_array``, ``ew_softmax``,
+  ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
+  ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
+  testbench build until the bind follows.
+* The assertions of ``ew_wacc_add`` ran in the top-level tests of section
+  8.6.1 only. ``unit_out_array``, whose extreme exponents reach them hardest,
+  was not run with them.
 * Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
   every accepted command completes exactly once and that every page is consumed
   once per pass in block-table order are not proved. The high-priority bound is
