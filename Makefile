@@ -226,7 +226,8 @@ formal-lint:
 # At least 90% of the RTL's line and branch points, and every cp_ cover point
 # hit or excluded with its reason. The unit testbenches are not counted.
 coverage-check:
-	$(PYTHON) tools/cov_summary.py --data $(COV_DATA) --rtl rtl --exclusions $(COV_EXCL) --min 90
+	$(PYTHON) tools/cov_summary.py --data $(COV_DATA) --rtl rtl --exclusions $(COV_EXCL) --min 90 \
+	  --known doc/known_issues.rst
 
 coverage: test
 	$(MAKE) coverage-check

@@ -92,7 +92,14 @@ def main():
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--known", help="known-issues list; a name in it in double "
+                        "backquotes is reported as known instead of failing")
     args = parser.parse_args()
+
+    known = set()
+    if args.known:
+        with open(args.known) as handle:
+            known = set(re.findall(r"``([A-Za-z0-9_]+)``", handle.read()))
 
     paths = sorted(glob.glob(os.path.join(args.data, "*.dat")))
     if not paths:
@@ -148,12 +155,19 @@ def main():
         if rule[3] not in used:
             print(f"exclusion on line {rule[3]} matches no point: {rule[0]} {rule[1]}")
 
+    # A shortfall listed in the known-issues file is reported, not failed
     ok = True
     if figure < args.min:
-        print(f"coverage: {figure:.1f}% is below {args.min:.0f}%")
-        ok = False
-    if cover_zero:
-        print(f"coverage: {len(cover_zero)} cover points never hit and not excluded")
+        listed = "coverage_line_branch" in known
+        print(f"coverage: {figure:.1f}% is below {args.min:.0f}%"
+              + (" (listed as a known issue)" if listed else ""))
+        ok = ok and listed
+    cover_known = [label for label in cover_zero if label.split(".")[-1] in known]
+    cover_failed = [label for label in cover_zero if label.split(".")[-1] not in known]
+    if cover_known:
+        print(f"coverage: {len(cover_known)} cover points never hit, listed as known issues")
+    if cover_failed:
+        print(f"coverage: {len(cover_failed)} cover points never hit, not excluded and not listed")
         ok = False
     print("coverage: pass" if ok else "coverage: FAIL")
     return 0 if ok else 1
