@@ -221,12 +221,6 @@ failing the suite.
   that class's translation. A high command's rows can therefore wait behind a
   normal command's, including for up to two block-table reads (design review
   row 48).
-* ``top_rule_wrerr_order`` fails on its own check that the case was reached.
-  Its four records match the model, which names the first failing append row
-  (section 3.5). In one of the four commands (FP8, codes swapped, L = 100) the
-  delayed source beat no longer makes the value row's write go out before the
-  key row's, since the source read now starts in parallel with the
-  translation, and the delay was not re-aimed.
 * The staging buffer keeps an append store's owner as a command slot. A later
   command in the same slot could read the previous owner's rows if its tail
   token reached staging before the writer's next claim of that class. The

@@ -138,7 +138,7 @@ test                     what it checks
 ``top_append_*``         appends with BF16 and FP8 caches, their errors, saturation and targets (section 8.8)
 ``top_rule_*``           write error details when append rows and outputs fail with different codes
                          (``_wrerr_mix``), a failing key row written after a failing value row because
-                         its source beat returns late (``_wrerr_order``), output and LSE writes failing
+                         every source beat of the key row returns late (``_wrerr_order``), output and LSE writes failing
                          with two codes (``_wrerr_outputs``), ring base low bits written as ones and
                          rings used after such writes (``_ring_base``), a ``PART_DEFAULT`` of 0 with
                          ``part_pages`` 0 (``_part_zero``), an error on one unused FP8 scale entry in a

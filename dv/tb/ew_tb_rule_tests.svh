@@ -77,6 +77,15 @@ class ew_tb_rule_tests extends ew_tb_meas_tests;
     join_none
   endtask
 
+  // First AW handshake at any beat of a row, 0 when none
+  function longint unsigned first_row_aw(longint unsigned row, longint unsigned bytes);
+    longint unsigned first = 0;
+    for (longint unsigned a = row & ~64'h3F; a < row + bytes; a += 64) begin
+      if (aw_cycle.exists(a) && (first == 0 || aw_cycle[a] < first)) first = aw_cycle[a];
+    end
+    return first;
+  endfunction
+
   // ===========================================================================
   // Write error detail
   // ===========================================================================
@@ -115,6 +124,8 @@ class ew_tb_rule_tests extends ew_tb_meas_tests;
 
   // The first key row's source beats return late, so the last value row is
   // written before it. Both rows fail, and the key row's code is the detail.
+  // The delay covers every source beat of the key row, because an FP8 row
+  // takes both halves of its line from two source beats.
   task t_wrerr_order();
     setup();
     env.waive_accuracy("because every command ends in a write error");
@@ -124,6 +135,8 @@ class ew_tb_rule_tests extends ew_tb_meas_tests;
         ew_tb_cmd c;
         longint unsigned key_row;
         longint unsigned value_row;
+        longint unsigned key_at;
+        longint unsigned value_at;
         bit [1:0] key_resp = (swap != 0) ? EW_RESP_DECERR : EW_RESP_SLVERR;
         bit [1:0] value_resp = (swap != 0) ? EW_RESP_SLVERR : EW_RESP_DECERR;
 
@@ -133,26 +146,28 @@ class ew_tb_rule_tests extends ew_tb_meas_tests;
         value_row = c.cache_row(1'b1, c.len - 1);
         err_cache_row(c, 1'b0, c.len - c.tokens, key_resp);
         err_cache_row(c, 1'b1, c.len - 1, value_resp);
-        env.mem.add_read_delay(c.app_addr, c.app_addr + 64, SOURCE_DELAY);
+        env.mem.add_read_delay(c.app_addr, c.app_addr + 64'(2 * c.dim), SOURCE_DELAY);
         queue_app(c, 1'b1, 1'b0, EW_ST_WRERR);
         expect_model(c, EW_ST_WRERR, 32'(key_resp));
         env.wait_all();
 
-        // The case is reached only when the value row's AW came first
-        if (!aw_cycle.exists(key_row) || !aw_cycle.exists(value_row)) begin
+        // The case is reached only when the value row's first AW came first
+        key_at   = first_row_aw(key_row, 64'(c.dim * c.elem_bytes()));
+        value_at = first_row_aw(value_row, 64'(c.dim * c.elem_bytes()));
+        if (key_at == 0 || value_at == 0) begin
           error($sformatf(
                 "%s appended rows %h and %h were not both written", c.describe(), key_row, value_row
                 ));
-        end else if (aw_cycle[value_row] >= aw_cycle[key_row]) begin
+        end else if (value_at >= key_at) begin
           error($sformatf(
                 "%s key row AW at cycle %0d before the value row's at %0d",
                 c.describe(),
-                aw_cycle[key_row],
-                aw_cycle[value_row]
+                key_at,
+                value_at
                 ));
         end else begin
-          $display("test: %s value row AW at cycle %0d, key row AW at %0d", c.describe(),
-                   aw_cycle[value_row], aw_cycle[key_row]);
+          $display("test: %s value row AW at cycle %0d, key row AW at %0d", c.describe(), value_at,
+                   key_at);
         end
       end
     end
