@@ -12,6 +12,7 @@ module tb_top;
   `include "ew_tb_append_tests.svh"
   `include "ew_tb_meas_tests.svh"
   `include "ew_tb_rule_tests.svh"
+  `include "ew_tb_closure_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -135,12 +136,12 @@ module tb_top;
   // ===========================================================================
 
   initial begin
-    ew_tb_env               env;
-    ew_tb_rule_tests        tests;
-    string                  name;
-    int unsigned            seed;
-    int unsigned            latency;
-    bit              [31:0] build;
+    ew_tb_env                  env;
+    ew_tb_closure_tests        tests;
+    string                     name;
+    int unsigned               seed;
+    int unsigned               latency;
+    bit                 [31:0] build;
 
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=name given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -235,8 +236,15 @@ module tb_top;
   else $fatal(1, "a port is active during reset");
 
   a_ready_live :
-  assert property (@(posedge clk) engine_live |-> rd0_if.rready && rd1_if.rready && wr_if.bready)
-  else $fatal(1, "RREADY or BREADY low outside reset");
+  assert property (@(posedge clk) engine_live |-> rd1_if.rready && wr_if.bready)
+  else $fatal(1, "RREADY of read port 1 or BREADY low outside reset");
+
+  // Read port 0 lowers RREADY only for a first-key replay, four cycles each
+  a_rd0_replay_window :
+  assert property (@(posedge clk) disable iff (!engine_live) $fell(
+      rd0_if.rready
+  ) |-> !rd0_if.rready [* 4] ##1 rd0_if.rready)
+  else $fatal(1, "RREADY of read port 0 low for other than four cycles");
 
   a_ar0_hold :
   assert property (@(posedge clk) disable iff (!axil_if.rst_n)
