@@ -92,6 +92,27 @@ failing the suite.
   difference. Page bursts that lie wholly within appended rows (64 beats here)
   are still read (design review row 40).
 
+* ``top_replay_bound`` and ``top_preempt_after_replay``: read port 0 never
+  holds ``RREADY`` low, so no replayed first-key burst has the window of
+  section 3.7, because the RTL replays the burst in cycles without an R beat.
+  The second high command of ``top_preempt_after_replay`` that is accepted
+  while the first one runs waits for the first-key buffer.
+* ``top_preempt_err_window``: a read error on page 4 whose response lands
+  four cycles before the high descriptor's is reported with detail 0 instead
+  of its response code, and so is a value error on the cut page that lands
+  after the suspend (two of three cases). Both records differ from the
+  model's record of the command run alone.
+* ``top_scale_err_stop``: after a scale read error the engine still reads
+  every page of the command (288 to 1,152 bursts past the inline pages, none
+  of them translated before the error), against section 3.5.
+* ``top_append_fail_stop``: after a failed source read or tail-page
+  translation the engine still reads every page of the command (280 to 1,120
+  bursts past the inline pages), against section 3.5.
+* ``top_num_zero_dom_bf16`` and ``top_num_zero_dom_fp8``: the engine matches
+  the model bit for bit, but column 7 of row 0 misses the float64 bound in
+  every command (33 to 1,427 ULP), because the tokens that form it have p
+  below the 2\ :sup:`-64` flush floor of section 4.4.
+
 10.4 Targets
 ------------
 

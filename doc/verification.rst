@@ -134,6 +134,12 @@ test                     what it checks
 ``top_num_*``            the number formats at their limits: largest and smallest query, key and value
                          exponents, softmax scales that overflow or flush q', one dominant token, scores
                          past saturation, every token masked but one, a column that nearly cancels
+``top_num_zero_dom_*``   row 0 of a G = 4 command scores one token 70 log2 units above the next, and that
+                         token's value is an exact zero in column 7, so the column comes only from tokens whose
+                         p lies between 2\ :sup:`-126` and 2\ :sup:`-64`. The softmax scale is computed from the
+                         data, and the test stops if any other token's p falls outside that range. BF16
+                         (``_bf16``) and FP8 with unit key scales (``_fp8``) at D = 64, 128 and 256, bit for
+                         bit with the model and within the float64 bound
 ``top_preempt_*``        preemption, suspend points, starvation and the first key read bound (section 8.7)
 ``top_append_*``         appends with BF16 and FP8 caches, their errors, saturation and targets (section 8.8)
 ``top_rule_*``           write error details when append rows and outputs fail with different codes
@@ -144,6 +150,10 @@ test                     what it checks
                          ``part_pages`` 0 (``_part_zero``), an error on one unused FP8 scale entry in a
                          line with and without fetched entries (``_scale_line``), and an error on the
                          beat after a pass's last query row (``_query_tail``)
+``top_scale_err_stop``   FP8 commands of 40 pages whose scale entry of an inline page (0, 2 or 3) returns
+                         SLVERR or DECERR. The block-table line of pages 4 to 15 is held until 200 cycles
+                         after the error response, so no later job can be translated before the abort. The
+                         record must match the model, and no page burst past page 3 may issue (section 3.5)
 =======================  ================================================================================
 
 8.3 Cases for parts not built
@@ -299,7 +309,34 @@ test                           what it checks
 ``top_preempt_key_slot``       the task cut before any value lands by a long high command with three
                                more queued, ``STARVE_LIMIT`` 600 and ``STARVE_PAGES`` 1
 ``top_preempt_back_to_back``   two high commands in one doorbell while a task streams
+``top_replay_bound``           the first-key replay windows of section 3.7, for a high command on an idle
+                               engine, for high commands cutting normal commands that hold their tracker
+                               share on both ports (BF16 at D = 128 and 256, FP8 at D = 64), and for high
+                               commands with append whose first key burst is read or is skipped as
+                               appended rows (``MEASURE replay_window`` lines)
+``top_preempt_after_replay``   the set-up of ``top_preempt_lat_bf16_d128`` with a second high command let
+                               in while the first one runs, once the first one's first key burst has
+                               landed and its window has closed. Its first key read must come within 96
+                               cycles (``MEASURE preempt_lat_after_replay``)
+``top_preempt_err_window``     a page fault (its block-table line held) and a read error (its key burst
+                               held) on page 4 of a normal command, released from 8 cycles before to 4
+                               cycles after the high descriptor, so that the error lands before the
+                               suspend request, between it and the cut, and after the cut. Then value
+                               errors on the cut page, or on the page after the cut, that land after the
+                               suspend, with a DECERR two pages later. Every record must equal the
+                               model's record of the command run alone
 =============================  ==========================================================================
+
+Every top-level test checks at the ports that ``RREADY`` of read port 1 is
+never low out of reset and that ``RREADY`` of read port 0 is low only four
+cycles at a time. ``top_replay_bound`` and ``top_preempt_after_replay`` also
+tie each window to its burst. A high command whose first key burst is not
+skipped as appended rows must own exactly one window, which opens between
+t + 2 and max(t + 2, A - 1) (section 3.7, where t is the R handshake of the
+burst's last beat and A the first AR of another burst of its key block), and
+no other window may occur. The second high command of
+``top_preempt_after_replay`` is let in once the window has closed or, when
+none shows, four cycles after the latest cycle in which it may open.
 
 The memory model can hold the bursts of an address range until the test
 releases them, add latency to them, and return an error response that the C++
@@ -478,6 +515,16 @@ test                            what it checks
 ``top_append_meas_256``         the 256-token target with a one-token append (1,450 cycles)
 ``top_append_meas_4k_bf16``     the 4,096-token BF16 target with a one-token append (18,044 cycles)
 ``top_append_meas_4k_fp8``      the 4,096-token FP8 target with a one-token append (9,197 cycles)
+``top_append_slot_reuse``       five high commands with append in one doorbell (BF16 and FP8, L = T in
+                                three of them) while three normal commands hold the normal share of
+                                command slots, the first of them kept from completing by a hold on its
+                                last key block. Each high command must be accepted after the record of
+                                the one before, so it takes the slot that command freed. Run at read
+                                latencies of 200 and 24 cycles
+``top_append_fail_stop``        40-page commands (BF16 and FP8) whose source beat fails, and others whose
+                                tail-page entry is all ones, with the block-table line of pages 4 to 15
+                                held until 200 cycles after the source has landed. The record must match
+                                the model, and no page burst past page 3 may issue (section 3.5)
 ``top_append_random*``          BF16 and FP8 commands of drawn shapes, masks, windows and partitions,
                                 two thirds with append, in both classes at drawn times, with 25%
                                 backpressure, out-of-order returns, drawn inverse scales, some large

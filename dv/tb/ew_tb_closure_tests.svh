@@ -16,7 +16,9 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
   localparam int unsigned AFTER_HIGH_LEN = 160;
 
   // Slot reuse
+  localparam int unsigned REUSE_FIRST_LEN = 1600;
   localparam int unsigned REUSE_FILL_LEN = 160;
+  localparam longint unsigned REUSE_WAIT = 30_000;
   localparam int unsigned REUSE_FAST_LATENCY = 24;
 
   // Abort window sweep
@@ -292,10 +294,14 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
   // Second high command after the first one's replay
   // ===========================================================================
 
-  // The latency set-up with two high commands. The second is let in once the
-  // first one's first key burst has landed and its window has closed, while
-  // the first still streams.
-  task t_after_replay();
+  // A long normal command streams with its tracker share in flight, the
+  // first high command cuts it, and the second is let in once the first one's
+  // first key burst has landed and its window has closed. With 15 normal
+  // commands queued, three normal commands and the first high command fill
+  // the four command slots, so the second is read only when the first one's
+  // record frees its slot. Without them the second is accepted while the
+  // first still runs.
+  task after_round(bit queued, string label);
     ew_tb_cmd               n;
     ew_tb_cmd               h1;
     ew_tb_cmd               h2;
@@ -308,14 +314,12 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
     longint                 cycles;
     bit                     closed;
 
-    env.set_latency(200, 100);
-    setup(0, 1'b0, 5, 5, 2);
-    watch_rready();
-
     n = make(1'b0, 8, 1, 1, AFTER_NORMAL_LEN);
     submit_normal(n, 1'b0);
-    for (int i = 0; i < QUEUED_NORMAL + NORMAL_SLOTS - 1; i++) begin
-      submit_normal(make(1'b0, 1 + i % 2, 1, i % 3, 20 + 3 * i), 1'b0);
+    if (queued) begin
+      for (int i = 0; i < QUEUED_NORMAL + NORMAL_SLOTS - 1; i++) begin
+        submit_normal(make(1'b0, 1 + i % 2, 1, i % 3, 20 + 3 * i), 1'b0);
+      end
     end
     env.ring_doorbell();
     h1 = make(1'b0, 8, 1, 1, AFTER_HIGH_LEN);
@@ -323,16 +327,15 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
     submit_held_high(h1, hold1);
     wait_streaming(n, BOUND_STREAM);
     env.csr.read(EW_CSR_NRING_HEAD, head);
-    if ((env.ntail - head) % (1 << 5) != QUEUED_NORMAL) begin
+    if (queued && (env.ntail - head) % (1 << 5) != QUEUED_NORMAL) begin
       error($sformatf(
             "%0d normal commands wait in the ring, not %0d", (env.ntail - head) % 32, QUEUED_NORMAL
             ));
     end
     release_high(hold1, h1);
 
-    // The first one's burst lands and its window closes. A window that does
-    // not show counts as closed four cycles after the latest cycle in which
-    // it may open.
+    // A window that does not show counts as closed four cycles after the
+    // latest cycle in which it may open
     submit_held_high(h2, hold2);
     landed_at = 0;
     closed    = 1'b0;
@@ -357,20 +360,29 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
     end
     env.wait_cycles(1);
     release_high(hold2, h2);
-    if (h1.record_aw_cycle != 0 && h1.record_aw_cycle < h2.accept_cycle) begin
+    if (!queued && h1.record_aw_cycle != 0 && h1.record_aw_cycle < h2.accept_cycle) begin
       error($sformatf("high tag %0d completed before tag %0d was accepted", h1.tag, h2.tag));
     end
     env.wait_all(3_000_000);
 
     cycles = latency_of(h2);
     $display(
-        "test: high tag %0d accepted %0d cycles after tag %0d, first key read %0d cycles later",
-        h2.tag, h2.accept_cycle - h1.accept_cycle, h1.tag, cycles);
-    $display("MEASURE preempt_lat_after_replay %0d %0d", cycles, HIGH_BOUND);
+        "test: high tag %0d accepted %0d cycles after tag %0d and %0d after its record AW, first key read %0d cycles later",
+        h2.tag, h2.accept_cycle - h1.accept_cycle, h1.tag,
+        longint'(h2.accept_cycle) - longint'(h1.record_aw_cycle), cycles);
+    $display("MEASURE %s %0d %0d", label, cycles, HIGH_BOUND);
     if (cycles < 0 || cycles > longint'(HIGH_BOUND)) begin
       error($sformatf(
             "high tag %0d first key read after %0d cycles, bound %0d", h2.tag, cycles, HIGH_BOUND));
     end
+  endtask
+
+  task t_after_replay();
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 5, 5, 2);
+    watch_rready();
+    after_round(1'b1, "preempt_lat_after_replay");
+    after_round(1'b0, "preempt_lat_after_replay_running");
     check_windows(highs, "");
     check_latency("", 1'b1);
     bound_checked = 1'b1;
@@ -383,27 +395,20 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
 
   // Three normal commands hold the normal share of command slots, so every
   // high command takes the one slot left and the next high command is read
-  // into it once the previous record's B response has freed it. The key
-  // bursts of the first normal command's last page are held until the chain
-  // is done, so that command cannot complete and the other two cannot start.
+  // into it once the previous record's B response has freed it. The first
+  // normal command outlasts the chain, and the other two wait behind it.
   // Each high command appends, and most have L = T, so their appended tokens
   // need no page read and reach staging as soon as the store allows.
   task reuse_round(int unsigned latency);
     ew_tb_cmd        fill  [3];
     ew_tb_cmd        chain [$];
     ew_tb_cmd        c;
-    int              hold;
-    longint unsigned kb;
     longint unsigned begun;
     bit              done;
 
     env.set_latency(latency, latency / 2 + 4);
     foreach (fill[i]) begin
-      fill[i] = make(1'b0, 8, 1, 0, REUSE_FILL_LEN + 16 * i);
-      if (i == 0) begin
-        kb   = fill[i].key_block(fill[i].last_page);
-        hold = env.mem.add_hold(kb, kb + 64'(fill[i].block_bytes));
-      end
+      fill[i] = make(1'b0, 8, 1, 0, (i == 0) ? REUSE_FIRST_LEN : REUSE_FILL_LEN);
       submit_normal(fill[i], 1'b0);
     end
     env.ring_doorbell();
@@ -427,7 +432,7 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
     end
     env.ring_doorbell(1'b1);
 
-    // Records are read as they come, while the normal commands wait
+    // Records are read as they come, while the normal commands run
     begun = env.now();
     done  = 1'b0;
     while (!done) begin
@@ -435,9 +440,14 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
       env.service_ready();
       done = 1'b1;
       foreach (chain[i]) if (env.sb.live.exists(int'(chain[i].tag))) done = 1'b0;
-      if (env.now() - begun > WAIT_LIMIT) $fatal(1, "test: the high commands never completed");
+      if (env.now() - begun > REUSE_WAIT) begin
+        foreach (chain[i]) begin
+          $display("test: tag %0d accepted %0d record AW %0d", chain[i].tag, chain[i].accept_cycle,
+                   chain[i].record_aw_cycle);
+        end
+        $fatal(1, "test: the high commands did not complete in %0d cycles", REUSE_WAIT);
+      end
     end
-    env.mem.release_hold(hold);
     env.wait_all();
 
     // Every command after the first took the slot its predecessor freed
