@@ -96,7 +96,8 @@ failing the suite.
   holds ``RREADY`` low, so no replayed first-key burst has the window of
   section 3.7, because the RTL replays the burst in cycles without an R beat.
   The second high command of ``top_preempt_after_replay`` that is accepted
-  while the first one runs waits for the first-key buffer.
+  while the first one runs waits for the first-key buffer, and its first key
+  read comes 541 cycles after its acceptance.
 * ``top_preempt_err_window``: a read error on page 4 whose response lands
   four cycles before the high descriptor's is reported with detail 0 instead
   of its response code, and so is a value error on the cut page that lands

@@ -315,9 +315,12 @@ test                           what it checks
                                commands with append whose first key burst is read or is skipped as
                                appended rows (``MEASURE replay_window`` lines)
 ``top_preempt_after_replay``   the set-up of ``top_preempt_lat_bf16_d128`` with a second high command let
-                               in while the first one runs, once the first one's first key burst has
-                               landed and its window has closed. Its first key read must come within 96
-                               cycles (``MEASURE preempt_lat_after_replay``)
+                               in once the first one's first key burst has landed and its window has
+                               closed. With 15 normal commands queued the four command slots are full,
+                               so the second is read when the first one's record frees its slot
+                               (``MEASURE preempt_lat_after_replay``). Without them it is accepted while
+                               the first one runs (``MEASURE preempt_lat_after_replay_running``). Each
+                               first key read must come within 96 cycles
 ``top_preempt_err_window``     a page fault (its block-table line held) and a read error (its key burst
                                held) on page 4 of a normal command, released from 8 cycles before to 4
                                cycles after the high descriptor, so that the error lands before the
@@ -517,10 +520,10 @@ test                            what it checks
 ``top_append_meas_4k_fp8``      the 4,096-token FP8 target with a one-token append (9,197 cycles)
 ``top_append_slot_reuse``       five high commands with append in one doorbell (BF16 and FP8, L = T in
                                 three of them) while three normal commands hold the normal share of
-                                command slots, the first of them kept from completing by a hold on its
-                                last key block. Each high command must be accepted after the record of
-                                the one before, so it takes the slot that command freed. Run at read
-                                latencies of 200 and 24 cycles
+                                command slots, the first of them long enough to outlast the five. Each
+                                high command must be accepted after the record of the one before and
+                                before the first normal command completes, so it takes the slot that
+                                the one before freed. Run at read latencies of 200 and 24 cycles
 ``top_append_fail_stop``        40-page commands (BF16 and FP8) whose source beat fails, and others whose
                                 tail-page entry is all ones, with the block-table line of pages 4 to 15
                                 held until 200 cycles after the source has landed. The record must match
