@@ -38,8 +38,8 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
   // the next one, so every other p lies between 2^-126 and 2^-64
   localparam int unsigned ZERO_COL = 7;
   localparam real ZERO_GAP = 70.0;
-  localparam real P_FLOOR_NEW = -126.0;
-  localparam real P_FLOOR_OLD = -64.0;
+  localparam real P_LOW = -126.0;
+  localparam real P_HIGH = -64.0;
 
   typedef struct {
     longint unsigned start;
@@ -123,13 +123,11 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
   function bit first_burst_skipped(ew_tb_cmd c);
     int unsigned size = c.dim * c.elem_bytes();
     int unsigned page_lo = EW_TOKENS * c.first_page;
-    int unsigned first;
     int unsigned last;
     if (!c.append || c.len - c.tokens > page_lo) return 1'b0;
-    first = 0;
-    last  = c.len - 1 - page_lo;
+    last = c.len - 1 - page_lo;
     if (last >= EW_TOKENS) last = EW_TOKENS - 1;
-    return first == 0 && (last + 1) * size >= 256;
+    return (last + 1) * size >= 256;
   endfunction
 
   // Last R beat of the first key burst after the acceptance, 0 when none
@@ -751,8 +749,8 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
 
     if ($cast(f, c)) begin
       for (int unsigned d = 0; d < c.dim; d++) begin
-        bit [15:0] q = c.get16(env.mem, c.q_addr + 64'(2 * d));
-        f.put8(env.mem, f.fp8_key_addr(dom) + 64'(d), {q[15], 4'd12, 3'(stim_range(7))});
+        bit sign = 1'(c.get16(env.mem, c.q_addr + 64'(2 * d)) >> 15);
+        f.put8(env.mem, f.fp8_key_addr(dom) + 64'(d), {sign, 4'd12, 3'(stim_range(7))});
       end
       f.put8(env.mem, f.fp8_value_addr(dom) + 64'(ZERO_COL), 8'h00);
     end else begin
@@ -773,7 +771,7 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
     p_lo  = -scale * (top - low);
     $display("test: %s token %0d dominates row 0, other p from 2^%0.1f to 2^%0.1f", c.describe(),
              dom, p_lo, p_hi);
-    if (p_hi >= P_FLOOR_OLD || p_lo <= P_FLOOR_NEW) begin
+    if (p_hi >= P_HIGH || p_lo <= P_LOW) begin
       $fatal(1, "test: %s puts p outside 2^-126 to 2^-64", c.describe());
     end
     c.scale_c = real_to_fp32(scale);
