@@ -335,6 +335,16 @@ its bytes returns SLVERR or DECERR. A scale entry is read with its whole 64-byte
 line, so an error response on that line fails every page whose scale entry lies
 in it, including entries that the faulty bytes do not touch.
 
+A read error on a scale entry stops the pass at its page as a key read error
+does, and the detail is its response code. A failed append (a read error on a
+source beat, or a read error or an all-ones entry in the block-table line of a
+new position's page) stops every pass of its command once the append writer has
+finished with its source. That is when the source beats still in flight have
+landed after a failed source beat, and when the whole source has been read
+after a failed translation. After a scale read error or a failed append, the
+page reads of jobs that the block-table walker had already translated still
+issue, and their data is not used.
+
 When a pass stops, its in-flight reads land and are dropped, nothing more of the
 command is written, and rows of passes already finished stay in memory. A
 command whose append fails writes no output or LSE. A source read error may
@@ -344,6 +354,15 @@ error is reported only when the command has no earlier read-side error. A read
 error on a descriptor halts its ring (``STATUS`` bit 1 or 2, ``IRQ_STATUS[1]``,
 ``ERR_CODE``, ``ERR_ADDR``) at that descriptor, and writing ``RESUME`` fetches
 it again.
+
+A suspend never changes a completion record. A command that is suspended and
+resumed completes with the status, detail, flags and saturation count that it
+has when it runs alone, error cases included. An error on a page after the cut
+is not reported, even when its response returns before the cut is fixed. The
+page is read again after the resume, and its error is reported then. An error
+on a page up to the cut, or an append that fails while the command is
+suspended, stops the resumed task before it reads any page, and the record
+carries the first error in the order given above.
 
 3.6 Memory layouts
 ------------------
@@ -384,7 +403,10 @@ append rows and another command's reads      the order is free; software waits f
 two append commands of one class             the second starts its append when the first command's record is queued
 preemption in mid-page                       the page whose values are being accumulated completes; later pages are refetched
 stale read of a suspended task               its beats land and are dropped, and its staging units may already hold another page
-page fault after the suspend point           not reported; the page is read again on resume and faults then
+error on a page after the suspend point      not reported, even when it returns before the cut is fixed; the page is read again on resume and fails then
+error on a page up to the suspend point      the resumed task reads no page and writes nothing; its record carries the first error of section 3.5
+append fails while its command is suspended  the resumed task reads no page and writes nothing; its record carries the append's error
+scale read error or failed append            page reads of the command's jobs not yet translated do not issue (section 3.5)
 two high commands queued                     served in acceptance order; only the first has the 96-cycle first-read bound
 high command while a command has failed      the failed command is not suspended and runs its remaining jobs without reads
 error in mid-command                         section 3.5

@@ -84,13 +84,15 @@ first job, and jobs do not wait for the pass request to be taken. The row
 counters step one row per cycle, so a pass of fewer than eight pages can delay
 the next pass request by up to eight cycles.
 
-When ``abort_i`` names the running command, the scheduler turns the command's
-next job into its end job (``pass_last``, ``part_last`` and ``cmd_last`` set,
-``ppage_ok`` clear). When the abort falls between passes, the next pass request
-is still sent and is followed by the end job, so every pass request is matched
-by a pass end downstream. An abort naming another slot is ignored, except that
-an abort of a suspended task is kept and makes its first resumed job the end
-job.
+When ``abort_i`` or ``app_abort_i`` names the running command, the scheduler
+turns the command's next job into its end job (``pass_last``, ``part_last`` and
+``cmd_last`` set, ``ppage_ok`` clear). When the abort falls between passes, the
+next pass request is still sent and is followed by the end job, so every pass
+request is matched by a pass end downstream. An abort naming another slot is
+ignored, except that an abort of a suspended task is kept and makes its first
+resumed job the end job. ``abort_i`` carries the page aborts of the walker, the
+fetch engine and the staging buffer's scale reads, and ``app_abort_i`` the
+append writer's fail report.
 
 5.2.1 Suspend and resume
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -111,6 +113,16 @@ the steps below.
    not awaited when the cut has ``none``, ``kept``, ``pass_last`` or
    ``cmd_last`` set. The slots reported with ``save_done_i`` are kept for the
    resume, and a ``kept`` cut leaves the slots of the earlier save in place.
+
+A page abort of the task between the cycle of the suspend decision and the
+marker's arrival at the output array (``marker_done_i``) is dropped, because it
+may come from a page after the cut. With ``marker_done_i`` the output array
+reports on ``marker_fail_i`` whether a page of the task up to the cut carried an
+error, and that sets the task's abort. Aborts from ``app_abort_i`` are never
+dropped. An aborted task resumes with its end job, which carries read error
+with detail 0, because the walker and the fetch engine keep no abort of a
+suspended task across its cut. That error is never the first of the pass, since
+the failing page or the restored pass error comes ahead of it.
 
 A task whose cut has ``cmd_last`` set is complete and is not resumed. Otherwise
 the task is reloaded from its saved descriptor when the cut is cleared, the
@@ -170,23 +182,22 @@ or the suspend marker) is forwarded unchanged, with no line read, no fault and
 no change to the read-ahead. A ``resume`` job is treated like the first job of a
 command for the cache (every line invalid) but keeps any error the slot has
 taken. Its read-ahead starts at its own line when it is past the inline pages. A
-stale job, a stale ``cmd_last`` job included, leaves the slot's error and open
-state unchanged. While a cut without ``cmd_last`` is held, an abort of its slot
-is taken even when the task's last job has already gone by, because the task
-emits more jobs after its resume. An error that the slot took before or during
-the suspend therefore marks every job emitted after the resume. A job translated
-in the few cycles before the cut is registered can still fault. Its error is
-kept across the suspend, and the scheduler ends the resumed task at once with
-its end job, which carries that error.
+stale job, a stale ``cmd_last`` job included, leaves the slot's open state
+unchanged. While a cut without ``cmd_last`` is held, the slot's error is cleared
+and aborts of the slot are dropped. A job translated in the few cycles before
+the cut is registered can still fault. Its page is after the cut, so the fault
+is forgotten and the page faults again after the resume. An abort taken after
+the cut is cleared marks the resumed jobs.
 
 An all-ones entry, or an error response on the line read, makes the job a
 fault: ``err`` is set to page fault (detail: the logical page) or read error
 (detail: the response code), ``ppage_ok`` stays clear, and the walker pulses
 ``abort_o`` for the slot. Every later job of the same command up to its
 ``cmd_last`` is forwarded with the same error and no translation. The walker
-does the same for a slot named by ``abort_i`` from the fetch engine, with detail
-0. One job already presented on ``job_o`` may leave unmarked, and the fetch
-engine's own per-command state covers it. Every job with an error leaves the
+does the same for a slot named by ``abort_i``, with detail 0. ``abort_i``
+carries the aborts of the fetch engine, the staging buffer's scale reads and
+the append writer's fail report. One job already presented on ``job_o`` may
+leave unmarked, and the fetch engine's own per-command state covers it. Every job with an error leaves the
 walker with ``ppage_ok`` clear.
 
 5.4 KV fetch engine
@@ -238,10 +249,10 @@ and the suspend marker, reserves no units and issues no read. Its staging page
 record still goes to the staging buffer in job order, with ``unit_count = 0``
 and the job unchanged. A stale page whose key block had already gone out keeps
 the units it reserved, and the staging buffer frees them. A stale job or the
-marker leaves the command's abort state unchanged, and an abort of the cut's
-slot is kept while a cut without ``cmd_last`` is held, even after the task's
-last job has been taken. An abort taken before or during the suspend therefore
-also marks every job of the task after its resume.
+marker leaves the command's abort state unchanged. While a cut without
+``cmd_last`` is held, the slot's abort state is cleared and its aborts do not
+set it, because an abort raised just before the cut may come from a page after
+the cut. The bursts that an abort drops are dropped as before.
 
 Page data of a stale page is marked for drop wherever it is held. The marks take
 effect in the first cycle the cut is seen, which is never later than the cycle
@@ -336,7 +347,9 @@ so frees stay in ring order behind the live pages ahead. A done record that was
 already on its way when the cut came and that names a unit released in the
 same cycle is ignored. FP8 scale reads of stale pages are not waited for. Their
 responses are still accepted, and a page record slot is not reused until its
-scale read has returned.
+scale read has returned. An error response to a scale read of a page that is
+not stale pulses ``scale_abort_o`` for the page's command one cycle later, which
+the scheduler and the walker take as a page abort.
 
 5.6 Query loader and score array
 --------------------------------
@@ -424,7 +437,11 @@ command slot and whether the suspend store holds that slot's images. A resumed
 task that has finished no page since its resume gets the cut of its previous
 suspend with ``kept`` set. Its open page is then dropped and a restore in
 progress is abandoned. ``none`` is set when no page of the command has been
-taken.
+taken. The array also keeps a fail bit per command slot, set when a page of the
+slot completes with an error in either stream and cleared by the completion of
+its ``cmd_last`` page. A page dropped by a ``kept`` cut never completes and sets
+nothing. ``marker_fail`` is the fail bit of the cut's command, presented with
+``marker_done``.
 
 **Stale tokens and the save.** Stale probabilities and stale value chunks are
 taken and dropped on each input on its own. The cut page completes normally,
@@ -434,19 +451,22 @@ holds its inputs and sends the task's images on the drain stream with
 ``job.susp`` set. The accumulators of all eight rows go first, unless the cut
 page ended a partition, and the merge bank follows when it holds a partition,
 with ``job.susp_bank`` set on its beats. ``last`` marks the final beat of the
-save. The bank leaves through the drain stream, which already reads it, so the
-bank's own save port (``save_*``) is not used for a suspend. ``marker_done`` pulses once the marker has arrived on both inputs, and
+save. The bank leaves through the drain stream, which already reads it, so it
+has no save port of its own. ``marker_done`` pulses once the marker has arrived on both inputs, and
 ``page_done`` pulses with ``page_done_job`` after the last token of every page
 that is not stale. The save's beats carry the pass's first error as the array
-has seen it. That error is cleared when the save ends, and when a ``kept`` cut
-drops an open page, so the next command does not inherit it.
+has seen it, and the suspend store returns it with the images. That error is
+cleared when the save ends, and when a ``kept`` cut drops an open page or a
+restore, so the next command does not inherit it.
 
 **Restore.** When the first token of a ``resume`` job reaches the output array
 and the job continues a partition or names a bank image, the array waits for
 its pipeline and any drain to finish and sends the job on ``restore_req``. It
 then takes one restore beat per row and accumulator index, into the
 accumulators or, with ``restore_bank``, into the merge bank, until
-``restore_last``. A job that starts a partition without a bank image starts
+``restore_last``. With the last beat the array loads the pass error that the
+store returns (``restore_err`` and ``restore_detail``), so a value-block error
+before the cut stays the pass's first error. A job that starts a partition without a bank image starts
 fresh and needs no restore.
 
 **Softmax unit.** The softmax unit drops scores of stale jobs. A stale page in
@@ -512,6 +532,7 @@ A save takes the lowest free slot for each image at the image's first beat (row
 0, accumulator 0) and records the owning command slot. ``save_done`` pulses once
 the beat marked ``last`` is written and the row state has arrived, and
 ``save_slot``, ``save_bank`` and ``save_bank_slot`` then name the slots used.
+The error and detail of the first beat of each image are held for the restore.
 The images and the row state are released when a page of the owning command
 completes while no cut is held, which is the resumed task's first page after its
 resume or the end of the command. A page whose last token was taken in the cycle
@@ -540,6 +561,7 @@ port                     direction  peer                meaning
 ``restore_valid_o``      out        output array        restore beat ``restore_data_o`` for ``restore_row_o`` and ``restore_acc_o``, into the bank when ``restore_bank_o`` is set
 ``restore_ready_i``      in         output array        restore beat taken
 ``restore_last_o``       out        output array        last beat of the restore
+``restore_err_o``        out        output array        pass error saved with the images, with ``restore_detail_o``, held
 ``rowst_valid_o``        out        online softmax      row state ``rowst_o`` held, with ``bank_m_o``, ``bank_l_o`` and ``bank_seen_o``
 =======================  =========  ==================  ==========================================
 

@@ -85,6 +85,20 @@ that job reaches them. A resumed task produces the same bits as an
 uninterrupted one, because partitions depend only on the descriptor and every
 merge is done in the same order.
 
+A suspend also leaves the completion record unchanged, errors included. An
+error response on a page after the cut can return before the units have
+registered the cut. The scheduler therefore drops the task's page aborts from
+the suspend request until the marker has reached the output array, and the
+walker and the fetch engine clear the task's error state when they see the cut
+and drop its aborts while the cut is held. A page after the cut is read again
+after the resume and fails then. The errors of the pages up to the cut travel in the task's own
+streams, so at the marker the output array knows whether the task has failed.
+A failed task resumes with its end job, which carries an error and reads
+nothing. The first error of the open pass is saved with the task's images and
+restored with them, so a value-block error before the cut is still reported
+ahead of any later error. An append that fails while the task is suspended
+also makes its first resumed job the end job.
+
 A suspended task must not starve. Its timer starts at its first suspension,
 keeps running across resumes, and is cleared once the task has completed
 ``STARVE_PAGES`` pages after a resume. When the timer passes ``STARVE_LIMIT``
@@ -113,9 +127,9 @@ add), and merges the running sum L itself. The output array merges its
 accumulators into the merge bank in place at each partition end, one
 accumulator index per cycle over every row and lane, so a boundary stalls it
 for four cycles. A pass of one partition skips the merge and drains the
-accumulators directly, and finalize otherwise reads the bank. The bank has a
-save and restore port of one accumulator index of one row per beat, which the
-suspend store will use.
+accumulators directly, and finalize otherwise reads the bank. A suspend saves
+the bank through the drain stream and restores it through the restore port,
+one accumulator index of one row per beat.
 
 2.5 Append
 ----------
@@ -159,7 +173,7 @@ The append's own errors come first in the command's status. A read error on a
 source beat completes the command with a read error, and a read error on a
 block-table line or an all-ones entry of a new position's page completes it
 with a read error or a page fault. Such a command writes no output or LSE, its
-passes end at their first appended token, and its record carries no flags and a
+passes stop as section 2.6 describes, and its record carries no flags and a
 saturation count of 0. When a source beat fails, the rows whose source beats
 had already arrived may have been written to the cache. Which of them were is
 free, and software must treat the tail page rows as unknown. A failed
@@ -176,6 +190,15 @@ outstanding page bursts stale, and the staging buffer delivers the remaining
 tokens of the pass as empty tokens so that every unit reaches the pass end in
 step. Merge and finalize writes nothing for a failed pass. A write error does
 not stop the command's other writes.
+
+A scale read error and a failed append stop the command in the same way. The
+staging buffer aborts the command when an error response to a scale read of a
+page that is not stale returns, and the append writer's fail report aborts its
+command once the writer has finished with its source. These two aborts reach
+the scheduler and the walker but not the fetch engine, so the pages that the
+walker had already translated are still read, and every pass then ends with an
+error. A pass still waiting for its appended tokens also ends with an error
+when it reaches them.
 
 2.7 Reset
 ---------
