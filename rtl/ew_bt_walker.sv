@@ -124,12 +124,26 @@ module ew_bt_walker
   assign head_value = line_data_q[head_cslot][head_entry];
   assign head_hit   = line_valid_q[head_cslot] && (line_tag_q[head_cslot] == head_line);
 
+  // The suspended task's aborts are dropped while its cut is held. One raised
+  // before the cut may come from a page after it, which is read again after
+  // the resume, and the scheduler stops a task that failed up to its cut.
+  logic [SLOTS-1:0] cut_hold;
+  logic [SLOTS-1:0] abort_live;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      cut_hold[s] = cut_i.valid && !cut_i.cmd_last && (cut_i.cmd == EW_CMD_W'(s));
+    end
+  end
+
+  assign abort_live = abort_i & ~cut_hold;
+
   // An abort in this cycle marks the job in the lookup stage but does not let
   // it pass early, which keeps abort_i off the path to job_ready_o.
   always_comb begin
     slot_err    = err_q[head_slot];
     slot_detail = detail_q[head_slot];
-    if ((err_q[head_slot] == EW_ST_OK) && abort_i[head_slot]) begin
+    if ((err_q[head_slot] == EW_ST_OK) && abort_live[head_slot]) begin
       slot_err    = EW_ST_RDERR;
       slot_detail = '0;
     end
@@ -226,9 +240,9 @@ module ew_bt_walker
       head_q <= job_i;
     end
     if (!out_valid_q || job_ready_i) begin
-      out_q <= skid_valid_q ? mark_abort(skid_q, abort_i) : head_out;
+      out_q <= skid_valid_q ? mark_abort(skid_q, abort_live) : head_out;
     end else if (skid_valid_q) begin
-      skid_q <= mark_abort(skid_q, abort_i);
+      skid_q <= mark_abort(skid_q, abort_live);
     end else if (head_go) begin
       skid_q <= head_out;
     end
@@ -241,14 +255,6 @@ module ew_bt_walker
   // Command slots and faults
   // ===========================================================================
 
-  logic [SLOTS-1:0] cut_hold;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      cut_hold[s] = cut_i.valid && !cut_i.cmd_last && (cut_i.cmd == EW_CMD_W'(s));
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
@@ -260,10 +266,8 @@ module ew_bt_walker
     end else begin
       abort_q <= '0;
 
-      // A suspended task takes an abort of its cut page even when its last
-      // job has already gone by, because it still has jobs to emit.
       for (int s = 0; s < SLOTS; s++) begin
-        if ((open_q[s] || cut_hold[s]) && abort_i[s] && (err_q[s] == EW_ST_OK)) begin
+        if (open_q[s] && abort_live[s] && (err_q[s] == EW_ST_OK)) begin
           err_q[s]    <= EW_ST_RDERR;
           detail_q[s] <= '0;
         end
@@ -275,15 +279,23 @@ module ew_bt_walker
         abort_q[head_slot]  <= 1'b1;
       end
 
-      // A stale last job leaves the slot open. The task's error must survive
-      // the suspend, because its resumed jobs are marked with it.
+      // A held cut clears the task's error, including one taken from a page
+      // after the cut just before the cut was registered
+      for (int s = 0; s < SLOTS; s++) begin
+        if (cut_hold[s]) begin
+          err_q[s]    <= EW_ST_OK;
+          detail_q[s] <= '0;
+        end
+      end
+
+      // A stale last job leaves the slot open for the resumed jobs
       if (head_go && head_q.cmd_last && !head_stale) begin
         open_q[head_slot]   <= 1'b0;
         err_q[head_slot]    <= EW_ST_OK;
         detail_q[head_slot] <= '0;
       end
 
-      // A resumed task keeps the error it may have taken while suspended
+      // A resumed task keeps an error taken after its cut was cleared
       if (cmd_start) begin
         open_q[job_i.cmd] <= 1'b1;
         if (job_i.cmd_first) begin
@@ -493,7 +505,8 @@ module ew_bt_walker
     if (!rst_ni) begin
       stale_went_q <= 1'b0;
     end else begin
-      stale_went_q <= head_go && head_stale && !abort_i[head_slot];
+      stale_went_q <= head_go && head_stale && !abort_live[head_slot]
+                      && !(cut_hold[head_slot] && (err_q[head_slot] != EW_ST_OK));
     end
   end
   always_ff @(posedge clk_i) begin

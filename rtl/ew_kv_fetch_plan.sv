@@ -146,6 +146,8 @@ module ew_kv_fetch_plan
   // slot clean, because the next command in that slot must issue normally.
   // A suspended task is the exception, because it emits jobs after its resume.
   // Its stale jobs and the marker leave the state alone for the same reason.
+  // While its cut is held its aborts are dropped and its state is cleared,
+  // because an abort just before the cut may come from a page after it.
   logic [EW_SLOTS-1:0] cut_hold;
   logic                alloc_cut;
 
@@ -164,7 +166,9 @@ module ew_kv_fetch_plan
         if (alloc_take && !alloc_cut && (alloc_cmd == EW_CMD_W'(s))) begin
           open_q[s]    <= !alloc_job_q.cmd_last;
           aborted_q[s] <= alloc_aborted && !alloc_job_q.cmd_last;
-        end else if (abort_i[s] && (open_q[s] || cut_hold[s])) begin
+        end else if (cut_hold[s]) begin
+          aborted_q[s] <= 1'b0;
+        end else if (abort_i[s] && open_q[s]) begin
           aborted_q[s] <= 1'b1;
         end
       end

@@ -48,6 +48,7 @@ module ew_kv_stage
     output rd_req_t       scale_req_o,
     input  logic    [1:0] scale_rsp_valid_i,
     input  rd_rsp_t [1:0] scale_rsp_i,
+    output logic    [(1<<EW_CMD_W)-1:0] scale_abort_o,
 
     // Key chunks, with the page's K and V scales
     output logic           key_valid_o,
@@ -152,6 +153,27 @@ module ew_kv_stage
         .out_kscale_o      (key_kscale_o),
         .out_vscale_o      (key_vscale_o)
     );
+
+    // A failed scale read aborts its command as a failed page burst does. A
+    // stale page's response is still taken, and it aborts nothing.
+    logic [(1<<EW_CMD_W)-1:0] scale_abort_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scale_abort_q <= '0;
+      end else begin
+        scale_abort_q <= '0;
+        for (int p = 0; p < 2; p++) begin
+          if (scale_rsp_valid_i[p] && (scale_rsp_i[p].resp != EW_RESP_OKAY)) begin
+            if (!job_stale(cut_i, page_q[scale_rsp_i[p].tag[INDEX_W-1:0]].job)) begin
+              scale_abort_q[page_q[scale_rsp_i[p].tag[INDEX_W-1:0]].job.cmd] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    assign scale_abort_o = scale_abort_q;
   end else begin : g_no_scale
     logic unused_scale;
     assign unused_scale      = ^{scale_req_ready_i, scale_rsp_valid_i, scale_rsp_i};
@@ -163,6 +185,7 @@ module ew_kv_stage
     assign key_resp          = '0;
     assign key_kscale_o      = 32'h3F80_0000;
     assign key_vscale_o      = 32'h3F80_0000;
+    assign scale_abort_o     = '0;
   end
 
   // ===========================================================================

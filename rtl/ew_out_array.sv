@@ -32,13 +32,6 @@ module ew_out_array
     input  logic   drain_ready_i,
     output drain_t drain_o,
 
-    // Merge bank save, one row and accumulator a beat, read while presented
-    input  logic                    save_valid_i,
-    output logic                    save_ready_o,
-    input  logic     [         2:0] save_row_i,
-    input  logic     [         1:0] save_acc_i,
-    output ew_wacc_t [EW_LANES-1:0] save_data_o,
-
     // Restore of accumulators and merge bank, requested by a resume job
     output logic                    restore_req_valid_o,
     input  logic                    restore_req_ready_i,
@@ -50,6 +43,8 @@ module ew_out_array
     input  logic     [         2:0] restore_row_i,
     input  logic     [         1:0] restore_acc_i,
     input  ew_wacc_t [EW_LANES-1:0] restore_data_i,
+    input  ew_status_e              restore_err_i,
+    input  logic     [        31:0] restore_detail_i,
 
     // Suspend point
     input  logic                   susp_req_i,
@@ -57,6 +52,7 @@ module ew_out_array
     input  logic                   cut_clear_i,
     output ew_cut_t                cut_o,
     output logic                   marker_done_o,
+    output logic                   marker_fail_o,
 
     // Page completions
     output logic    page_done_o,
@@ -99,6 +95,10 @@ module ew_out_array
   logic                 val_stale;
   logic                 prob_drop;
   logic                 val_drop;
+  ew_status_e           pass_err_q;
+  logic    [      31:0] pass_detail_q;
+  ew_status_e           err_now;
+  logic    [      31:0] detail_now;
 
   // Inputs are refused through reset and accepted from the first cycle after it
   logic                 live_q;
@@ -167,6 +167,8 @@ module ew_out_array
 
   ew_cut_t [SLOTS-1:0] last_q;
   logic    [SLOTS-1:0] kept_q;
+  logic    [SLOTS-1:0] fail_q;
+  logic                marker_fail_q;
   logic                page_open_q;
   ew_job_t             page_job_q;
   logic                bank_used_q;
@@ -237,11 +239,14 @@ module ew_out_array
       prob_marker_q <= 1'b0;
       val_marker_q  <= 1'b0;
       marker_done_q <= 1'b0;
+      marker_fail_q <= 1'b0;
+      fail_q        <= '0;
       page_done_q   <= 1'b0;
     end else begin
       page_open_q   <= page_open_next;
       page_done_q   <= fire_last;
       marker_done_q <= prob_marker_next && val_marker_next;
+      marker_fail_q <= prob_marker_next && val_marker_next && fail_q[cut_q.cmd];
       prob_marker_q <= prob_marker_next && !val_marker_next;
       val_marker_q  <= val_marker_next && !prob_marker_next;
       if (fire_last) begin
@@ -251,6 +256,14 @@ module ew_out_array
         end
         if (!cut_q.valid) begin
           kept_q[val_i.job.cmd] <= 1'b0;
+        end
+
+        // A command has failed once a completed page carries an error. A page
+        // dropped by a kept cut never completes, so its error is not counted.
+        if (val_i.job.cmd_last) begin
+          fail_q[val_i.job.cmd] <= 1'b0;
+        end else if (err_now != EW_ST_OK) begin
+          fail_q[val_i.job.cmd] <= 1'b1;
         end
       end
       if (susp_req_i) begin
@@ -280,6 +293,7 @@ module ew_out_array
 
   assign cut_o           = cut_q;
   assign marker_done_o   = marker_done_q;
+  assign marker_fail_o   = marker_fail_q;
   assign page_done_o     = page_done_q;
   assign page_done_job_o = page_done_job_q;
 
@@ -420,10 +434,6 @@ module ew_out_array
   logic              save_bank_q;
   ew_job_t           drain_job_q;
   ew_job_t           save_job;
-  ew_status_e        pass_err_q;
-  logic       [31:0] pass_detail_q;
-  ew_status_e        err_now;
-  logic       [31:0] detail_now;
 
   assign drain_last = (drain_row_q == 3'(pass_rows(drain_job_q.rows) - 1)) && (drain_acc_q == 2'd3);
   assign image_last = (drain_row_q == 3'(ROWS - 1)) && (drain_acc_q == 2'd3);
@@ -515,9 +525,17 @@ module ew_out_array
           end
         end
       end
+      // The pass error saved with the images comes back with them
+      if (restore_fire && restore_last_i) begin
+        pass_err_q    <= restore_err_i;
+        pass_detail_q <= restore_detail_i;
+      end
+
       if (susp_req_i && kept_q[susp_cmd_i] && !(fire_c && fire_last)
           && (restoring_q || restored_q)) begin
-        bank_used_q <= 1'b0;
+        bank_used_q   <= 1'b0;
+        pass_err_q    <= EW_ST_OK;
+        pass_detail_q <= '0;
       end
 
       // An abandoned page leaves no error behind for the next command
@@ -557,12 +575,8 @@ module ew_out_array
   ew_wacc_t [ROWS-1:0][LANES-1:0] acc;
   ew_wacc_t [ROWS-1:0][LANES-1:0] bank;
   logic     [     1:0]            acc_read;
-  logic     [     1:0]            bank_read;
-  logic     [     2:0]            bank_row;
 
-  assign acc_read  = merging_q ? merge_acc_q : drain_acc_q;
-  assign bank_read = (draining_q || saving_q) ? drain_acc_q : save_acc_i;
-  assign bank_row  = (draining_q || saving_q) ? drain_row_q : save_row_i;
+  assign acc_read = merging_q ? merge_acc_q : drain_acc_q;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar n = 0; n < LANES; n++) begin : g_lane
@@ -579,7 +593,7 @@ module ew_out_array
           .restore_i     (restore_fire && restore_bank_i && (restore_row_i == 3'(r))),
           .restore_acc_i (restore_acc_i),
           .restore_data_i(restore_data_i[n]),
-          .read_acc_i    (bank_read),
+          .read_acc_i    (drain_acc_q),
           .bank_o        (bank[r][n])
       );
 
@@ -611,15 +625,13 @@ module ew_out_array
     drain_o.acc  = drain_acc_q;
     drain_o.last = saving_q ? (image_last && (save_bank_q || !bank_used_q)) : drain_last;
     if (saving_q) begin
-      drain_o.data = save_bank_q ? bank[bank_row] : acc[drain_row_q];
+      drain_o.data = save_bank_q ? bank[drain_row_q] : acc[drain_row_q];
     end else begin
-      drain_o.data = bank_used_q ? bank[bank_row] : acc[drain_row_q];
+      drain_o.data = bank_used_q ? bank[drain_row_q] : acc[drain_row_q];
     end
   end
 
   assign drain_valid_o = draining_q || saving_q;
-  assign save_ready_o  = live_q && !draining_q && !merging_q && !saving_q;
-  assign save_data_o   = bank[bank_row];
 
   // ===========================================================================
   // Assertions
@@ -666,9 +678,6 @@ module ew_out_array
   assert property (@(posedge clk_i) disable iff (!rst_ni) (draining_q || merging_q) |-> !fire);
   a_merge_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merging_q |-> (pending_merge == '0));
-  a_save_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (save_valid_i && !save_ready_o) |=> save_valid_i);
   a_merge_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(merging_q && draining_q));
   a_merge_start :

@@ -32,6 +32,7 @@ module ew_sched
     output job_t job_o,
 
     input logic [(1<<EW_CMD_W)-1:0] abort_i,
+    input logic [(1<<EW_CMD_W)-1:0] app_abort_i,
 
     // Starvation limits from the CSRs
     input logic [31:0] starve_limit_i,
@@ -43,6 +44,7 @@ module ew_sched
     input  ew_cut_t                cut_i,
     output logic                   cut_clear_o,
     input  logic                   marker_done_i,
+    input  logic                   marker_fail_i,
     input  logic                   page_done_i,
     // Only the slot, class and last-page flag of a finished page are used.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -400,7 +402,7 @@ module ew_sched
         resume_q     <= resume_load;
       end
 
-      if ((state_q == SCHED_RUN) && abort_i[slot_q]) begin
+      if ((state_q == SCHED_RUN) && (abort_i[slot_q] || app_abort_i[slot_q])) begin
         aborted_q <= 1'b1;
       end
 
@@ -513,6 +515,14 @@ module ew_sched
   logic                 marker_last_q;
   logic [EW_PASS_W-1:0] task_pass_q;
 
+  // A page abort between the suspend request and the marker's arrival may come
+  // from a page after the cut, which is read again after the resume. It is
+  // dropped here, and the output array reports at the marker whether a page
+  // up to the cut failed.
+  logic [(1<<EW_CMD_W)-1:0] task_abort;
+
+  assign task_abort = (susp_go || (susp_busy_q && !marker_seen_q)) ? '0 : abort_i;
+
   assign save_need = !(cut_q.none || cut_q.kept || cut_q.pass_last || cut_q.cmd_last);
   assign clear_go = susp_busy_q && cut_got_q && marker_seen_q && (save_seen_q || !save_need);
   assign task_page_done = page_done_i && !page_done_job_i.high
@@ -566,7 +576,10 @@ module ew_sched
       if (job_emit && !high_q) begin
         task_pass_q <= pass_q;
       end
-      if (task_live_q && abort_i[task_cmd_q.slot]) begin
+      if (task_live_q && (task_abort[task_cmd_q.slot] || app_abort_i[task_cmd_q.slot])) begin
+        task_aborted_q <= 1'b1;
+      end
+      if (susp_busy_q && marker_done_i && marker_fail_i) begin
         task_aborted_q <= 1'b1;
       end
       if (task_page_done && page_done_job_i.cmd_last) begin
@@ -761,6 +774,12 @@ module ew_sched
     job_d.lse_addr       = lse_addr_q;
     job_d.err            = EW_ST_OK;
     job_d.err_detail     = '0;
+
+    // The walker and the fetch engine forget a suspended task's aborts, so an
+    // aborted resume carries its own error to stop translation and reads
+    if (resume_q && aborted_q) begin
+      job_d.err = EW_ST_RDERR;
+    end
     job_d.resume         = resume_q;
     job_d.susp_slot      = resume_q ? susp_slot_q : 2'd0;
     job_d.susp_bank      = resume_q && susp_bank_q;
@@ -784,6 +803,7 @@ module ew_sched
       job_d.pass_last      = marker_last_q;
       job_d.cmd_last       = 1'b0;
       job_d.high           = 1'b0;
+      job_d.err            = EW_ST_OK;
       job_d.susp           = 1'b1;
       job_d.resume         = 1'b0;
       job_d.susp_slot      = '0;

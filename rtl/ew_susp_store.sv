@@ -56,6 +56,8 @@ module ew_susp_store
     output logic     [         2:0] restore_row_o,
     output logic     [         1:0] restore_acc_o,
     output ew_wacc_t [EW_LANES-1:0] restore_data_o,
+    output ew_status_e              restore_err_o,
+    output logic     [        31:0] restore_detail_o,
 
     // Row state held for the softmax unit
     output logic                                rowst_valid_o,
@@ -250,12 +252,16 @@ module ew_susp_store
     end
   end
 
+  // The pass error seen by the output array up to the cut travels with the
+  // images and is restored with them
   always_ff @(posedge clk_i) begin
     if (save_fire) begin
       save_beat_q <= save_i;
     end
     if (alloc) begin
-      image_slot_q <= alloc_slot;
+      restore_err_o    <= save_i.job.err;
+      restore_detail_o <= save_i.job.err_detail;
+      image_slot_q     <= alloc_slot;
       if (save_i.job.susp_bank) begin
         save_bank_slot_q <= alloc_slot;
       end else begin

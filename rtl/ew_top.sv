@@ -117,6 +117,8 @@ module ew_top
   logic           [          15:0]                                part_default;
   logic           [     SLOTS-1:0]                                abort_walk;
   logic           [     SLOTS-1:0]                                abort_fetch;
+  logic           [     SLOTS-1:0]                                abort_scale;
+  logic           [     SLOTS-1:0]                                abort_app;
   logic           [          31:0]                                starve_limit;
   logic           [          15:0]                                starve_pages;
 
@@ -128,6 +130,7 @@ module ew_top
   ew_cut_t                                                        cut;
   logic                                                           cut_clear;
   logic                                                           marker_done;
+  logic                                                           marker_fail;
   logic                                                           page_done;
   ew_job_t                                                        page_done_job;
   logic                                                           save_done;
@@ -163,6 +166,8 @@ module ew_top
   logic           [           2:0]                                restore_row;
   logic           [           1:0]                                restore_acc;
   ew_wacc_t       [  EW_LANES-1:0]                                restore_data;
+  ew_status_e                                                     restore_err;
+  logic           [          31:0]                                restore_detail;
   logic                                                           restore_rowst_valid;
   ew_rowstate_t                                                   restore_rowst;
   logic           [   EW_ROWS-1:0][     EW_M_W-1:0]               restore_bank_m;
@@ -216,12 +221,6 @@ module ew_top
   logic           [   EW_ROWS-1:0]                                bank_seen;
   logic           [   EW_ROWS-1:0][EW_WACC_EXP_W:0]               bank_shift;
   logic           [   EW_ROWS-1:0][EW_WACC_EXP_W:0]               part_shift;
-
-  // Merge bank save and restore, reserved for the suspend store
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                           bank_save_ready;
-  ew_wacc_t       [  EW_LANES-1:0]                                bank_save_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Query store
   logic                                                           q_valid;
@@ -371,7 +370,8 @@ module ew_top
       .job_valid_o     (sched_job_valid),
       .job_ready_i     (sched_job_ready),
       .job_o           (sched_job),
-      .abort_i         (abort_walk | abort_fetch),
+      .abort_i         (abort_walk | abort_fetch | abort_scale),
+      .app_abort_i     (abort_app),
       .starve_limit_i  (starve_limit),
       .starve_pages_i  (starve_pages),
       .susp_req_o      (susp_req),
@@ -379,6 +379,7 @@ module ew_top
       .cut_i           (cut),
       .cut_clear_o     (cut_clear),
       .marker_done_i   (marker_done),
+      .marker_fail_i   (marker_fail),
       .page_done_i     (page_done),
       .page_done_job_i (page_done_job),
       .save_done_i     (save_done),
@@ -415,7 +416,7 @@ module ew_top
       .rd_req_o      (cl_req[EW_CL_BT]),
       .rd_rsp_valid_i(cl_rsp_valid[EW_CL_BT]),
       .rd_rsp_i      (cl_rsp),
-      .abort_i       (abort_fetch),
+      .abort_i       (abort_fetch | abort_scale | abort_app),
       .abort_o       (abort_walk),
       .cut_i         (cut)
   );
@@ -510,6 +511,7 @@ module ew_top
       .scale_req_o       (cl_req[EW_CL_SCALE]),
       .scale_rsp_valid_i (cl_rsp_valid[EW_CL_SCALE]),
       .scale_rsp_i       (cl_rsp),
+      .scale_abort_o     (abort_scale),
       .key_valid_o       (key_valid),
       .key_ready_i       (key_ready),
       .key_o             (key),
@@ -653,11 +655,6 @@ module ew_top
       .bank_seen_i        (bank_seen),
       .bank_shift_i       (bank_shift),
       .part_shift_i       (part_shift),
-      .save_valid_i       (1'b0),
-      .save_ready_o       (bank_save_ready),
-      .save_row_i         (3'd0),
-      .save_acc_i         (2'd0),
-      .save_data_o        (bank_save_data),
       .restore_req_valid_o(restore_req_valid),
       .restore_req_ready_i(restore_req_ready),
       .restore_req_o      (restore_req),
@@ -668,11 +665,14 @@ module ew_top
       .restore_row_i      (restore_row),
       .restore_acc_i      (restore_acc),
       .restore_data_i     (restore_data),
+      .restore_err_i      (restore_err),
+      .restore_detail_i   (restore_detail),
       .susp_req_i         (susp_req),
       .susp_cmd_i         (susp_cmd),
       .cut_clear_i        (cut_clear),
       .cut_o              (cut),
       .marker_done_o      (marker_done),
+      .marker_fail_o      (marker_fail),
       .page_done_o        (page_done),
       .page_done_job_o    (page_done_job)
   );
@@ -749,6 +749,8 @@ module ew_top
       .restore_row_o      (restore_row),
       .restore_acc_o      (restore_acc),
       .restore_data_o     (restore_data),
+      .restore_err_o      (restore_err),
+      .restore_detail_o   (restore_detail),
       .rowst_valid_o      (restore_rowst_valid),
       .rowst_o            (restore_rowst),
       .bank_m_o           (restore_bank_m),
@@ -841,6 +843,14 @@ module ew_top
       .wr_ready_i       (app_req_ready),
       .wr_o             (app_req)
   );
+
+  // A failed append stops its command's passes once the writer is done
+  always_comb begin
+    abort_app = '0;
+    if (app_ready_valid && app_ready.fail) begin
+      abort_app[app_ready.cmd] = 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Statistics

@@ -110,8 +110,6 @@ module tb_out_array;
   } side_t;
 
   side_t                                   side;
-  logic                                    save_ready;
-  ew_wacc_t     [   LANES-1:0]             save_data;
 
   // Suspend point and the suspend store
   logic                                    susp_req;
@@ -131,6 +129,9 @@ module tb_out_array;
   logic         [         2:0]             restore_row;
   logic         [         1:0]             restore_acc;
   ew_wacc_t     [   LANES-1:0]             restore_data;
+  ew_status_e                              restore_err;
+  logic         [        31:0]             restore_detail;
+  logic                                    marker_fail;
   logic                                    susp_valid;
   logic                                    susp_ready;
   ew_drain_t                               susp_beat;
@@ -171,11 +172,6 @@ module tb_out_array;
       .bank_seen_i        (side.bank_seen),
       .bank_shift_i       (side.bank_shift),
       .part_shift_i       (side.part_shift),
-      .save_valid_i       (1'b0),
-      .save_ready_o       (save_ready),
-      .save_row_i         (3'd0),
-      .save_acc_i         (2'd0),
-      .save_data_o        (save_data),
       .restore_req_valid_o(restore_req_valid),
       .restore_req_ready_i(restore_req_ready),
       .restore_req_o      (restore_req),
@@ -186,11 +182,14 @@ module tb_out_array;
       .restore_row_i      (restore_row),
       .restore_acc_i      (restore_acc),
       .restore_data_i     (restore_data),
+      .restore_err_i      (restore_err),
+      .restore_detail_i   (restore_detail),
       .susp_req_i         (susp_req),
       .susp_cmd_i         (susp_cmd),
       .cut_clear_i        (cut_clear),
       .cut_o              (cut),
       .marker_done_o      (marker_done),
+      .marker_fail_o      (marker_fail),
       .page_done_o        (page_done),
       .page_done_job_o    (page_done_job)
   );
@@ -259,6 +258,8 @@ module tb_out_array;
       .restore_row_o      (restore_row),
       .restore_acc_o      (restore_acc),
       .restore_data_o     (restore_data),
+      .restore_err_o      (restore_err),
+      .restore_detail_o   (restore_detail),
       .rowst_valid_o      (held_valid),
       .rowst_o            (held_rowst),
       .bank_m_o           (held_bank_m),

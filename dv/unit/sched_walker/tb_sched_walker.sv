@@ -74,6 +74,9 @@ module tb_sched_walker;
   ew_cut_t                   cut;
   logic                      cut_clear;
   logic                      marker_done;
+  logic                      marker_fail;
+  logic                      fail_bit;
+  logic       [   SLOTS-1:0] app_abort;
   logic                      page_done;
   ew_job_t                   page_done_job;
   logic                      save_done;
@@ -105,6 +108,7 @@ module tb_sched_walker;
       .job_ready_i     (sj_ready),
       .job_o           (sj),
       .abort_i         (abort_walk | abort_fetch),
+      .app_abort_i     (app_abort),
       .starve_limit_i  (starve_limit),
       .starve_pages_i  (starve_pages),
       .susp_req_o      (susp_req),
@@ -112,6 +116,7 @@ module tb_sched_walker;
       .cut_i           (cut),
       .cut_clear_o     (cut_clear),
       .marker_done_i   (marker_done),
+      .marker_fail_i   (marker_fail),
       .page_done_i     (page_done),
       .page_done_job_i (page_done_job),
       .save_done_i     (save_done),
@@ -144,7 +149,7 @@ module tb_sched_walker;
       .rd_req_o      (rq),
       .rd_rsp_valid_i(rs_valid),
       .rd_rsp_i      (rs),
-      .abort_i       (abort_fetch),
+      .abort_i       (abort_fetch | app_abort),
       .abort_o       (abort_walk),
       .cut_i         (cut)
   );
@@ -237,6 +242,11 @@ module tb_sched_walker;
     int                fault_idx;
     int                abort_after;
     longint            abort_edge;
+    int                abort_idx;  // job whose page the abort stands for
+    bit                abort_app;  // the abort came from the append writer
+    int                pend_idx;
+    int                err_idx;  // job that first carried err_seen
+    bit                failed;  // a page up to now carried an error at the output array
     int                out_count;
     int                pass_count;
     int                final_pass;
@@ -430,6 +440,10 @@ module tb_sched_walker;
         c.cmd           = cmd;
         c.abort_after   = offered.abort_after;
         c.abort_edge    = -1;
+        c.abort_idx     = -1;
+        c.pend_idx      = -1;
+        c.err_idx       = -1;
+        c.failed        = 1'b0;
         c.out_count     = 0;
         c.pass_count    = 0;
         c.final_pass    = -1;
@@ -647,6 +661,32 @@ module tb_sched_walker;
   int      n_susp_abort_late;
   int      n_resume_stat;
   int      n_clear;
+  bit      marker_sent;
+  time     marker_time;
+  int      n_window_early;
+  int      n_abort_failed;
+  int      n_abort_forgot;
+  int      n_fault_forgot;
+  int      n_fail_resume;
+  int      app_abort_pct;
+  bit      abort_is_app;
+  int      n_app_abort;
+  int      n_app_abort_susp;
+
+  assign marker_fail = marker_done && fail_bit;
+
+  // An abort that the scheduler drops in a suspend: a page up to the cut has
+  // failed in the task's streams, a page after it is read again on resume
+  function automatic void window_abort(exp_cmd c);
+    if (c.abort_idx <= c.cut_idx) begin
+      c.failed = 1'b1;
+      fail_bit = 1'b1;
+      n_abort_failed++;
+    end else begin
+      c.abort_edge = -1;
+      n_abort_forgot++;
+    end
+  endfunction
 
   // Returns 1 when the job is the marker or lies after the cut
   task automatic check_job(ew_job_t a, longint seen, output int idx, output bit stale);
@@ -675,6 +715,13 @@ module tb_sched_walker;
         c.suspended          = 1'b0;
         c.pages_since_resume = 0;
         n_resume++;
+        if (c.failed) begin
+          c.err_seen   = 1'b1;
+          c.err_code   = EW_ST_RDERR;
+          c.err_detail = '0;
+          c.err_idx    = c.cut_idx + 1;
+          n_fail_resume++;
+        end
         if (c.saved && (a.susp_slot != c.slot_acc || a.susp_bank != c.slot_bank
             || (c.slot_bank && a.susp_bank_slot != c.slot_bank_idx))) begin
           job_error("resume slots", a, a);
@@ -698,16 +745,11 @@ module tb_sched_walker;
     end
     if (a.app_here && a.app_row == 0) n_app_first++;
     if (a.app_here && a.app_row != 0) n_app_second++;
-    // A fault taken in the cycle before the cut was registered stays with the
-    // command, and the same page would fault again on resume.
+    // A fault taken in the cycle before the cut was registered is forgotten,
+    // and the same page faults again after the resume
     if (stale) begin
       n_stale++;
       c.out_count++;
-      if (a.err != EW_ST_OK && !c.err_seen) begin
-        c.err_seen   = 1'b1;
-        c.err_code   = a.err;
-        c.err_detail = a.err_detail;
-      end
       return;
     end
 
@@ -734,6 +776,7 @@ module tb_sched_walker;
       c.err_seen   = 1'b1;
       c.err_code   = EW_ST_RDERR;
       c.err_detail = '0;
+      c.err_idx    = j;
       n_abort++;
     end else if (j == c.fault_idx) begin
       if (a.err != e.err || a.err_detail != e.err_detail || a.ppage_ok) begin
@@ -742,6 +785,7 @@ module tb_sched_walker;
       c.err_seen   = 1'b1;
       c.err_code   = e.err;
       c.err_detail = e.err_detail;
+      c.err_idx    = j;
       if (e.err == EW_ST_PAGEFAULT) n_pagefault++;
       else n_lineerr++;
     end else if (a.err != EW_ST_OK || !a.ppage_ok || a.ppage != e.ppage) begin
@@ -760,8 +804,10 @@ module tb_sched_walker;
       wj_ready    <= 1'b0;
       wj_hold     <= 1'b0;
       abort_fetch <= '0;
+      app_abort   <= '0;
     end else begin
       abort_fetch <= '0;
+      app_abort   <= '0;
       if (wj_valid && !wj_hold) wj_seen = cycle;
       if (wj_valid && wj_ready) begin
         exp_cmd  c;
@@ -780,17 +826,33 @@ module tb_sched_walker;
         // Fetch-side abort a few cycles after a planned number of jobs of the command
         if (c != null && !c.done && !stale && c.abort_after > 0 && c.out_count == c.abort_after)
         begin
-          abort_cmd   = c;
-          abort_delay = $urandom_range(6);
+          abort_cmd    = c;
+          abort_delay  = $urandom_range(6);
+          abort_is_app = ($urandom_range(99) < app_abort_pct);
+          c.pend_idx   = idx;
         end
       end
       if (abort_cmd != null) begin
         if (abort_cmd.done) begin
           abort_cmd = null;
         end else if (abort_delay == 0) begin
-          abort_fetch[abort_cmd.cmd.slot] <= 1'b1;
           abort_cmd.abort_edge = cycle;
-          abort_cmd            = null;
+          abort_cmd.abort_idx  = abort_cmd.pend_idx;
+          abort_cmd.abort_app  = abort_is_app;
+          // The scheduler drops a page abort of the task up to the marker's
+          // report, and only a page up to the cut makes the task fail. An
+          // append abort is never dropped.
+          if (abort_is_app) begin
+            app_abort[abort_cmd.cmd.slot] <= 1'b1;
+            n_app_abort++;
+            if (susp_open && susp_task == abort_cmd) n_app_abort_susp++;
+          end else begin
+            abort_fetch[abort_cmd.cmd.slot] <= 1'b1;
+            if (susp_open && susp_task == abort_cmd && (!marker_sent || marker_time == $time)) begin
+              window_abort(abort_cmd);
+            end
+          end
+          abort_cmd = null;
         end else begin
           abort_delay--;
         end
@@ -817,6 +879,8 @@ module tb_sched_walker;
       save_bank      <= 1'b0;
       save_bank_slot <= '0;
       oa_q.delete();
+      marker_sent  = 1'b0;
+      fail_bit     = 1'b0;
       susp_open    = 1'b0;
       susp_task    = null;
       marker_at_oa = 1'b0;
@@ -843,6 +907,7 @@ module tb_sched_walker;
           page_done     <= 1'b1;
           page_done_job <= ent.job;
           c.done_idx = ent.idx;
+          if (ent.job.err != EW_ST_OK) c.failed = 1'b1;
           c.pages_since_resume++;
           if (ent.job.cmd_last) begin
             c.done = 1'b1;
@@ -888,6 +953,16 @@ module tb_sched_walker;
           end
           cut <= k;
           c.cut_idx   = c.done_idx;
+          marker_sent = 1'b0;
+          fail_bit    = c.failed;
+          if (c.abort_edge >= 0 && !c.abort_app) begin
+            n_window_early++;
+            window_abort(c);
+          end
+          if (c.err_seen && c.err_idx > c.cut_idx) begin
+            c.err_seen = 1'b0;
+            n_fault_forgot++;
+          end
           c.suspended = 1'b1;
           c.cleared   = 1'b0;
           c.suspends++;
@@ -909,10 +984,17 @@ module tb_sched_walker;
           end
           save_delay = $urandom_range(40, 2);
 
-          // Fetch abort of the cut page while the cut is held
+          // Fetch abort of the cut page while the cut is held, or of the page
+          // after it, which the task reads again after its resume
           if (!k.cmd_last && abort_cmd == null && $urandom_range(99) < susp_abort_pct) begin
-            abort_cmd   = c;
-            abort_delay = 1;
+            abort_cmd    = c;
+            abort_delay  = 1;
+            abort_is_app = ($urandom_range(99) < app_abort_pct);
+            c.pend_idx   = c.cut_idx;
+            if ((c.cut_idx + 1 < c.jobs.size()) && $urandom_range(1) == 1) begin
+              c.pend_idx = c.cut_idx + 1;
+              if (c.abort_after <= c.cut_idx + 1) c.abort_after = c.cut_idx + 2;
+            end
             n_susp_abort++;
             if (c.last_out) n_susp_abort_late++;
           end
@@ -925,6 +1007,8 @@ module tb_sched_walker;
         if (marker_delay == 0) begin
           marker_done <= 1'b1;
           marker_at_oa = 1'b0;
+          marker_sent  = 1'b1;
+          marker_time  = $time;
         end else begin
           marker_delay--;
         end
@@ -1338,6 +1422,14 @@ module tb_sched_walker;
     susp_abort_pct    = 0;
     n_susp_abort      = 0;
     n_susp_abort_late = 0;
+    n_window_early    = 0;
+    n_abort_failed    = 0;
+    n_abort_forgot    = 0;
+    n_fault_forgot    = 0;
+    n_fail_resume     = 0;
+    app_abort_pct     = 0;
+    n_app_abort       = 0;
+    n_app_abort_susp  = 0;
     n_susp_req    = 0;
     n_preempt     = 0;
     n_resume_stat = 0;
@@ -1508,12 +1600,23 @@ module tb_sched_walker;
     set_knobs(80, 80, 80, 2, 20, 80, 0, 4, 80);
     susp_abort_pct = 100;
     fork
-      for (int i = 0; i < 24; i++) short_normal();
-      high_stream(60, 20, 120);
+      for (int i = 0; i < 96; i++) short_normal();
+      high_stream(200, 20, 120);
     join
     wait_idle("abort in suspend");
     check_passes("abort in suspend");
+    flush_board();
+
+    // The same with the aborts from the append writer
+    app_abort_pct = 100;
+    fork
+      for (int i = 0; i < 48; i++) short_normal();
+      high_stream(100, 20, 120);
+    join
+    wait_idle("append abort in suspend");
+    check_passes("append abort in suspend");
     susp_abort_pct = 0;
+    app_abort_pct  = 0;
     flush_board();
 
     // The same with a STARVE_PAGES of 0
@@ -1614,6 +1717,16 @@ module tb_sched_walker;
     $display("covered: %0d guarded resumes with STARVE_PAGES = 0", n_guard_zero);
     $display("covered: %0d aborts in a suspend, %0d of them after the last job", n_susp_abort,
              n_susp_abort_late);
+    $display(
+        "covered: %0d aborts before the cut, %0d failing the task, %0d forgotten, %0d faults forgotten, %0d failed resumes",
+        n_window_early, n_abort_failed, n_abort_forgot, n_fault_forgot, n_fail_resume);
+    $display("covered: %0d append aborts, %0d of them in a suspend", n_app_abort,
+             n_app_abort_susp);
+    if (n_abort_failed < 3 || n_abort_forgot < 3 || n_fail_resume < 3 || n_app_abort_susp < 3)
+    begin
+      $display("ERROR: too few aborts in a suspend reached");
+      errors++;
+    end
     if (n_susp_req < 20 || n_stale < 5 || n_resume < 10 || n_guard < 1 || n_none < 1
         || n_guard_zero < 1 || n_susp_abort_late < 3) begin
       $display("ERROR: too few preemption cases reached");
