@@ -398,7 +398,10 @@ here that is listed in section 10 does not yet pass.
        stop the command, so a long command streams every pass before it fails
        at its tail page.
      - medium
-     - None. The record is right, and the time is listed in section 10.
+     - The append writer's fail report aborts the command once the writer has
+       finished with its source, so its passes stop there instead of at their
+       first appended token. Page reads of jobs that the walker had already
+       translated still issue (section 3.5).
      - ``top_append_page_fault``, ``top_append_src_error``
    * - 44
      - Two logical pages of one command mapped to the same physical page see
@@ -440,4 +443,41 @@ here that is listed in section 10 does not yet pass.
      - None. High requests are issued first, the wait is bounded by one
        FIFO of beats, and it is listed in section 10.
      - none
-
+   * - 67
+     - An error response on a page after the cut, returned in the cycles between
+       the suspend request and the cut's registration, aborted the task. The
+       abort was kept across the suspend, so the resumed task ended at once with
+       read error detail 0, where the command run alone reports the page's own
+       status and detail.
+     - medium
+     - The scheduler drops the task's page aborts from the suspend decision
+       until the marker reaches the output array, and the walker and the fetch
+       engine clear the slot's abort state when they see the cut. The output
+       array reports with the marker whether a page up to the cut failed, and
+       only then is the task resumed as its end job.
+     - ``unit_sched_walker``, ``unit_sched_walker2``, ``top_preempt_errors``
+   * - 68
+     - A value-block error of the suspended pass was not saved with the images.
+       After the resume the output array started with no pass error, so a later
+       error could be named in the record.
+     - medium
+     - The save's beats carry the pass error, the suspend store holds it with
+       the images, and the output array loads it with the last restore beat.
+     - none (section 10)
+   * - 69
+     - A scale read error failed its page but did not stop the command's later
+       reads, as a key or value read error does.
+     - low
+     - The staging buffer aborts the command when an error response to a scale
+       read of a page that is not stale returns. The abort reaches the scheduler
+       and the walker, so jobs already translated are still read (section
+       3.5), which section 10 lists.
+     - ``top_fp8_errors``, ``top_rule_scale_line``
+   * - 70
+     - An append failure reported while its command was suspended would have
+       been dropped with the page aborts of the suspend window, so the resumed
+       task would have streamed to its first appended token.
+     - low
+     - The append writer's fail report reaches the scheduler on its own input,
+       which no suspend filters.
+     - none

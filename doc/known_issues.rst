@@ -128,8 +128,6 @@ failing the suite.
   stall counters are checked exactly only by unit_cmd_write, and at the top
   level only against the busy count. The staging-stall counter counts refusals
   at the fetch engine's input, not at the planner's allocation stage.
-* A scale read error completes the command with a read error but does not stop
-  its later reads, as a key or value read error does.
 * The testbench memory answers every beat of a read burst with the error of any
   range that the burst touches, so no top-level test returns an error on one
   beat of a burst while its other beats succeed. The engine's query, key, value
@@ -164,14 +162,6 @@ failing the suite.
   cycles. With partitions of 4 pages, where the merge bank is saved as well,
   it completes 824 cycles later and the high command takes 862
   (top_preempt_cost_4k_p4).
-* A value-stream error of the suspended pass reaches finalize after a resume
-  only through the restored row state, because the output array's own first
-  error is not saved. When a later value error follows, the completion record
-  can name the later one.
-* An abort raised by a job after the cut in the two or three cycles between the
-  suspend request and the cut's registration is kept. The resumed task then
-  ends at its resume point with that error, and a fetch-side error reads
-  detail 0 where an uninterrupted command would give the response code.
 * The first-key buffer is replayed into staging only in cycles without an R
   beat on read port 0, so under continuous port-0 traffic it stays held for 200
   to 870 cycles. That delays the high command's first page, and a following
@@ -213,9 +203,19 @@ failing the suite.
   record. Six such commands of one class (contexts of 20 to 165 tokens, one
   doorbell) take 9,257 cycles from the first acceptance to the last record AW in
   top_append_back2back, which has no limit to compare with.
-* A failed append does not stop the command early. Its passes run to their
-  first appended token and then fail, so the record is right but a long
-  command takes its full streaming time (design review row 43).
+* A scale read error and a failed append abort their command through the
+  scheduler and the walker only. The page bursts of jobs already translated,
+  which a key or value read error drops in the fetch engine, are still read. A
+  failed append translation aborts the command only after the whole source has
+  been read, because the writer reads its source to the end (design review
+  rows 43 and 69).
+* No unit test checks ``marker_fail`` of the output array or the pass error
+  that it restores from the suspend store, and no test yet makes a value-block
+  error on a page up to the cut that a later error of the same pass follows
+  (design review row 68).
+* By reading the RTL, a read error on a query pass fails that pass but raises
+  no abort, so the command's later passes are still read and can be written,
+  where section 3.5 stops the command. No test was run on it.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a
