@@ -43,11 +43,11 @@ module ew_kv_stage
     input logic       app_claim_high_i,
 
     // FP8 scale reads
-    output logic          scale_req_valid_o,
-    input  logic          scale_req_ready_i,
-    output rd_req_t       scale_req_o,
-    input  logic    [1:0] scale_rsp_valid_i,
-    input  rd_rsp_t [1:0] scale_rsp_i,
+    output logic                        scale_req_valid_o,
+    input  logic                        scale_req_ready_i,
+    output rd_req_t                     scale_req_o,
+    input  logic    [              1:0] scale_rsp_valid_i,
+    input  rd_rsp_t [              1:0] scale_rsp_i,
     output logic    [(1<<EW_CMD_W)-1:0] scale_abort_o,
 
     // Key chunks, with the page's K and V scales

@@ -33,18 +33,18 @@ module ew_out_array
     output drain_t drain_o,
 
     // Restore of accumulators and merge bank, requested by a resume job
-    output logic                    restore_req_valid_o,
-    input  logic                    restore_req_ready_i,
-    output ew_job_t                 restore_req_o,
-    input  logic                    restore_valid_i,
-    output logic                    restore_ready_o,
-    input  logic                    restore_bank_i,
-    input  logic                    restore_last_i,
-    input  logic     [         2:0] restore_row_i,
-    input  logic     [         1:0] restore_acc_i,
-    input  ew_wacc_t [EW_LANES-1:0] restore_data_i,
-    input  ew_status_e              restore_err_i,
-    input  logic     [        31:0] restore_detail_i,
+    output logic                      restore_req_valid_o,
+    input  logic                      restore_req_ready_i,
+    output ew_job_t                   restore_req_o,
+    input  logic                      restore_valid_i,
+    output logic                      restore_ready_o,
+    input  logic                      restore_bank_i,
+    input  logic                      restore_last_i,
+    input  logic       [         2:0] restore_row_i,
+    input  logic       [         1:0] restore_acc_i,
+    input  ew_wacc_t   [EW_LANES-1:0] restore_data_i,
+    input  ew_status_e                restore_err_i,
+    input  logic       [        31:0] restore_detail_i,
 
     // Suspend point
     input  logic                   susp_req_i,
@@ -76,32 +76,32 @@ module ew_out_array
   // Pairing of probabilities and value chunks
   // ===========================================================================
 
-  logic                 draining_q;
-  logic                 merging_q;
-  logic                 saving_q;
-  logic                 save_due_q;
-  logic                 restore_hold;
-  logic                 cut_open;
-  logic    [STAGES-1:0] stage_valid_q;
-  logic                 fire;
-  logic                 fire_last;
-  logic                 part_end;
-  logic                 pass_end;
-  logic                 token_first;
-  logic    [       1:0] acc_index;
-  logic    [       5:0] token_chunk;
-  ew_cut_t              cut_q;
-  logic                 prob_stale;
-  logic                 val_stale;
-  logic                 prob_drop;
-  logic                 val_drop;
-  ew_status_e           pass_err_q;
-  logic    [      31:0] pass_detail_q;
-  ew_status_e           err_now;
-  logic    [      31:0] detail_now;
+  logic                    draining_q;
+  logic                    merging_q;
+  logic                    saving_q;
+  logic                    save_due_q;
+  logic                    restore_hold;
+  logic                    cut_open;
+  logic       [STAGES-1:0] stage_valid_q;
+  logic                    fire;
+  logic                    fire_last;
+  logic                    part_end;
+  logic                    pass_end;
+  logic                    token_first;
+  logic       [       1:0] acc_index;
+  logic       [       5:0] token_chunk;
+  ew_cut_t                 cut_q;
+  logic                    prob_stale;
+  logic                    val_stale;
+  logic                    prob_drop;
+  logic                    val_drop;
+  ew_status_e              pass_err_q;
+  logic       [      31:0] pass_detail_q;
+  ew_status_e              err_now;
+  logic       [      31:0] detail_now;
 
   // Inputs are refused through reset and accepted from the first cycle after it
-  logic                 live_q;
+  logic                    live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,15 +425,15 @@ module ew_out_array
   // Drain and save control
   // ===========================================================================
 
-  logic       [ 2:0] drain_row_q;
-  logic       [ 1:0] drain_acc_q;
-  logic              drain_last;
-  logic              image_last;
-  logic              drain_fire;
-  logic              save_start;
-  logic              save_bank_q;
-  ew_job_t           drain_job_q;
-  ew_job_t           save_job;
+  logic    [2:0] drain_row_q;
+  logic    [1:0] drain_acc_q;
+  logic          drain_last;
+  logic          image_last;
+  logic          drain_fire;
+  logic          save_start;
+  logic          save_bank_q;
+  ew_job_t       drain_job_q;
+  ew_job_t       save_job;
 
   assign drain_last = (drain_row_q == 3'(pass_rows(drain_job_q.rows) - 1)) && (drain_acc_q == 2'd3);
   assign image_last = (drain_row_q == 3'(ROWS - 1)) && (drain_acc_q == 2'd3);

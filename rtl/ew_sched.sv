@@ -497,23 +497,23 @@ module ew_sched
   // Suspend and resume
   // ===========================================================================
 
-  logic                 cut_got_q;
-  logic                 marker_seen_q;
-  logic                 save_seen_q;
-  logic                 save_need;
-  logic                 clear_go;
-  logic                 task_page_done;
-  logic [          1:0] susp_slot_q;
-  logic                 susp_bank_q;
-  logic [          1:0] susp_bank_slot_q;
-  logic                 starve_on_q;
-  logic [         31:0] starve_cnt_q;
-  logic [         15:0] pages_q;
-  logic                 pages_met;
-  logic                 starve_clear;
-  logic [EW_PASS_W-1:0] marker_pass_q;
-  logic                 marker_last_q;
-  logic [EW_PASS_W-1:0] task_pass_q;
+  logic                     cut_got_q;
+  logic                     marker_seen_q;
+  logic                     save_seen_q;
+  logic                     save_need;
+  logic                     clear_go;
+  logic                     task_page_done;
+  logic [              1:0] susp_slot_q;
+  logic                     susp_bank_q;
+  logic [              1:0] susp_bank_slot_q;
+  logic                     starve_on_q;
+  logic [             31:0] starve_cnt_q;
+  logic [             15:0] pages_q;
+  logic                     pages_met;
+  logic                     starve_clear;
+  logic [    EW_PASS_W-1:0] marker_pass_q;
+  logic                     marker_last_q;
+  logic [    EW_PASS_W-1:0] task_pass_q;
 
   // A page abort between the suspend request and the marker's arrival may come
   // from a page after the cut, which is read again after the resume. It is
@@ -774,16 +774,16 @@ module ew_sched
     job_d.lse_addr       = lse_addr_q;
     job_d.err            = EW_ST_OK;
     job_d.err_detail     = '0;
+    job_d.resume         = resume_q;
+    job_d.susp_slot      = resume_q ? susp_slot_q : 2'd0;
+    job_d.susp_bank      = resume_q && susp_bank_q;
+    job_d.susp_bank_slot = resume_q ? susp_bank_slot_q : 2'd0;
 
     // The walker and the fetch engine forget a suspended task's aborts, so an
     // aborted resume carries its own error to stop translation and reads
     if (resume_q && aborted_q) begin
       job_d.err = EW_ST_RDERR;
     end
-    job_d.resume         = resume_q;
-    job_d.susp_slot      = resume_q ? susp_slot_q : 2'd0;
-    job_d.susp_bank      = resume_q && susp_bank_q;
-    job_d.susp_bank_slot = resume_q ? susp_bank_slot_q : 2'd0;
 
     // Tail pages of an append
     if (app_on_q && (lpage_q >= app_page_q)) begin

@@ -44,20 +44,20 @@ module ew_susp_store
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Restore of accumulators and bank into the output array
-    input  logic                    restore_req_valid_i,
-    output logic                    restore_req_ready_o,
+    input  logic                      restore_req_valid_i,
+    output logic                      restore_req_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ew_job_t                 restore_req_i,
+    input  ew_job_t                   restore_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    restore_valid_o,
-    input  logic                    restore_ready_i,
-    output logic                    restore_bank_o,
-    output logic                    restore_last_o,
-    output logic     [         2:0] restore_row_o,
-    output logic     [         1:0] restore_acc_o,
-    output ew_wacc_t [EW_LANES-1:0] restore_data_o,
-    output ew_status_e              restore_err_o,
-    output logic     [        31:0] restore_detail_o,
+    output logic                      restore_valid_o,
+    input  logic                      restore_ready_i,
+    output logic                      restore_bank_o,
+    output logic                      restore_last_o,
+    output logic       [         2:0] restore_row_o,
+    output logic       [         1:0] restore_acc_o,
+    output ew_wacc_t   [EW_LANES-1:0] restore_data_o,
+    output ew_status_e                restore_err_o,
+    output logic       [        31:0] restore_detail_o,
 
     // Row state held for the softmax unit
     output logic                                rowst_valid_o,

@@ -1720,10 +1720,8 @@ module tb_sched_walker;
     $display(
         "covered: %0d aborts before the cut, %0d failing the task, %0d forgotten, %0d faults forgotten, %0d failed resumes",
         n_window_early, n_abort_failed, n_abort_forgot, n_fault_forgot, n_fail_resume);
-    $display("covered: %0d append aborts, %0d of them in a suspend", n_app_abort,
-             n_app_abort_susp);
-    if (n_abort_failed < 3 || n_abort_forgot < 3 || n_fail_resume < 3 || n_app_abort_susp < 3)
-    begin
+    $display("covered: %0d append aborts, %0d of them in a suspend", n_app_abort, n_app_abort_susp);
+    if (n_abort_failed < 3 || n_abort_forgot < 3 || n_fail_resume < 3 || n_app_abort_susp < 3) begin
       $display("ERROR: too few aborts in a suspend reached");
       errors++;
     end
