@@ -383,11 +383,11 @@ stage  work
        (64 vectors to 32), partial products of ``c x ks``
 2      count of negative terms added back, 4:2 levels to two vectors,
        accumulation over the token's chunks, ``c x ks`` summed to 48 bits
-3      carry-save accumulator, ``cs`` rounded to 24 bits and signed
+3      carry-save accumulator, ``cs`` rounded to 32 bits and signed
 4      exact 47-bit sum ``S`` and ``cs``, six 16 x 16 pieces of ``cs x S``,
        the shift plan of each row
 5      carry-save sum of the pieces and one carry-propagate add to the
-       71-bit product
+       79-bit product
 6      truncating shift onto the 16.32 grid with saturation, into the score
        FIFO
 =====  =====================================================================

@@ -102,7 +102,7 @@ package ew_pkg;
   localparam int EW_SCORE_W = 48;  // 16 integer and 32 fraction bits
   localparam int EW_SCORE_FRAC = 32;
   localparam int EW_SUM_W = 47;  // exact aligned product sum S of one score
-  localparam int EW_CS_W = 25;  // signed significand of the combined scale cs
+  localparam int EW_CS_W = 33;  // signed significand of the combined scale cs
   localparam int EW_CS_EXP_W = 10;  // signed exponent of the cs significand LSB
   localparam int EW_PROD_W = EW_CS_W + EW_SUM_W - 1;  // cs x S, signed
   localparam int EW_X40_W = 40;  // q' and p: sign, 8-bit exponent, 31-bit fraction

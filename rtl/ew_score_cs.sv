@@ -20,7 +20,7 @@ module ew_score_cs
 );
 
   localparam logic [31:0] ONE = 32'h3F80_0000;
-  localparam int          BIAS_SUM = 277;  // 2 x 150 minus the 23 bits kept below the product top
+  localparam int          BIAS_SUM = 285;  // 2 x 150 minus the 15 bits dropped below the kept 32
 
   // ===========================================================================
   // Stage 1: operand decode and the four partial products
@@ -92,34 +92,37 @@ module ew_score_cs
   end
 
   // ===========================================================================
-  // Stage 3: rounding to 24 bits, nearest even, and the sign
+  // Stage 3: rounding to 32 bits, nearest even, and the sign
   // ===========================================================================
 
-  // The product of two significands lies in [2^46, 2^48)
+  // The product of two significands lies in [2^46, 2^48). A negative scale is
+  // formed in the rounding adder as ~kept + !up, which equals -(kept + up).
   logic                          top;
-  logic [23:0]                   kept;
+  logic [31:0]                   kept;
   logic                          round_bit;
   logic                          sticky;
-  logic [24:0]                   rounded;
-  logic [23:0]                   sig;
+  logic                          up;
+  logic                          carry;
+  logic [EW_CS_W-1:0]            signed_sig;
   logic signed [EW_CS_EXP_W-1:0] exponent;
   logic signed [EW_CS_W-1:0]     mult;
 
   always_comb begin
-    top       = product3_q[47];
-    kept      = top ? product3_q[47:24] : product3_q[46:23];
-    round_bit = top ? product3_q[23] : product3_q[22];
-    sticky    = top ? (product3_q[22:0] != '0) : (product3_q[21:0] != '0);
-    rounded   = {1'b0, kept} + 25'(round_bit && (sticky || kept[0]));
-    sig       = rounded[24] ? 24'h80_0000 : rounded[23:0];
-    exponent  = signed'(EW_CS_EXP_W'(exp_sum3_q)) - EW_CS_EXP_W'(BIAS_SUM)
-              + EW_CS_EXP_W'(top) + EW_CS_EXP_W'(rounded[24]);
+    top        = product3_q[47];
+    kept       = top ? product3_q[47:16] : product3_q[46:15];
+    round_bit  = top ? product3_q[15] : product3_q[14];
+    sticky     = top ? (product3_q[14:0] != '0) : (product3_q[13:0] != '0);
+    up         = round_bit && (sticky || kept[0]);
+    carry      = up && (&kept);
+    signed_sig = {sign3_q, kept ^ {32{sign3_q}}} + EW_CS_W'(up ^ sign3_q);
+    exponent   = signed'(EW_CS_EXP_W'(exp_sum3_q)) - EW_CS_EXP_W'(BIAS_SUM)
+               + EW_CS_EXP_W'(top) + EW_CS_EXP_W'(carry);
     if (zero3_q || bad3_q) begin
       mult = '0;
-    end else if (sign3_q) begin
-      mult = -signed'({1'b0, sig});
+    end else if (carry) begin
+      mult = signed'({sign3_q, 1'b1, 31'd0});
     end else begin
-      mult = signed'({1'b0, sig});
+      mult = signed'(signed_sig);
     end
   end
 
@@ -161,7 +164,7 @@ module ew_score_cs
   a_nonfinite_zero : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (result_q && cs_o.nonfinite) |-> (cs_o.mult == '0));
 
-  // A finite nonzero scale has its significand in [2^23, 2^24)
+  // A finite nonzero scale has its significand in [2^31, 2^32)
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [EW_CS_W-1:0]     magnitude;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -174,7 +177,7 @@ module ew_score_cs
     (result_q && !cs_o.nonfinite && !zero_q) |-> (magnitude[EW_CS_W-1:EW_CS_W-2] == 2'b01));
 
   a_exp_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (result_q && !cs_o.nonfinite && !zero_q) |-> ((exp_check >= -10'sd275) && (exp_check <= 10'sd233)));
+    (result_q && !cs_o.nonfinite && !zero_q) |-> ((exp_check >= -10'sd283) && (exp_check <= 10'sd224)));
 `endif
 
 endmodule
