@@ -30,6 +30,10 @@ extern "C" long long tb_score_sum(const svBitVecVal *q, const svBitVecVal *k, in
   return ew_k_score_sum(qq, kk, d);
 }
 
+extern "C" long long tb_score_cs(int c_fp32, int ks_fp32, int fp8) {
+  return (long long)ew_k_score_cs(uint32_t(c_fp32), uint32_t(ks_fp32), fp8);
+}
+
 extern "C" int tb_max_exp16(const svBitVecVal *k, int d) {
   uint16_t kk[256];
   unpack16(k, kk, d);

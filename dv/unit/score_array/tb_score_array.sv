@@ -17,6 +17,7 @@ module tb_score_array;
   import "DPI-C" function longint tb_score(input qrow_t q, input krow_t k, input int d,
                                            input int c_fp32, input int ks_fp32, input int fp8);
   import "DPI-C" function longint tb_score_sum(input qrow_t q, input krow_t k, input int d);
+  import "DPI-C" function longint tb_score_cs(input int c_fp32, input int ks_fp32, input int fp8);
   import "DPI-C" function int tb_max_exp16(input krow_t k, input int d);
 
   // ===========================================================================
@@ -118,6 +119,68 @@ module tb_score_array;
     .score_o       (score),
     .score_vscale_o(score_vscale)
   );
+
+  // ===========================================================================
+  // Combined scale against the model
+  // ===========================================================================
+
+  // The operands follow the unit's own stage enables, so this compares the
+  // arithmetic of every page's scale. Its timing is covered by the scores.
+  logic [31:0] cs_c2;
+  logic [31:0] cs_c3;
+  logic [31:0] cs_c4;
+  logic [31:0] cs_ks2;
+  logic [31:0] cs_ks3;
+  logic [31:0] cs_ks4;
+  logic        cs_fp8_2;
+  logic        cs_fp8_3;
+  logic        cs_fp8_4;
+  logic        cs_due;
+  int          cs_checked;
+  int          cs_carried;
+
+  always_ff @(posedge clk) begin
+    if (u_dut.u_cs.valid_i[0]) begin
+      cs_c2    <= u_dut.u_cs.c_i;
+      cs_ks2   <= u_dut.u_cs.ks_i;
+      cs_fp8_2 <= u_dut.u_cs.fp8_i;
+    end
+    if (u_dut.u_cs.valid_i[1]) begin
+      cs_c3    <= cs_c2;
+      cs_ks3   <= cs_ks2;
+      cs_fp8_3 <= cs_fp8_2;
+    end
+    if (u_dut.u_cs.load_i) begin
+      cs_c4    <= cs_c3;
+      cs_ks4   <= cs_ks3;
+      cs_fp8_4 <= cs_fp8_3;
+    end
+    cs_due <= rst_n && u_dut.u_cs.load_i;
+  end
+
+  always @(posedge clk) begin
+    if (cs_due) begin
+      logic [63:0]        packed_cs;
+      logic [EW_CS_W-1:0] want_mult;
+      logic               zero;
+      logic               nonfinite;
+      packed_cs = 64'(tb_score_cs(cs_c4, cs_ks4, int'(cs_fp8_4)));
+      zero      = packed_cs[33];
+      nonfinite = packed_cs[34];
+      want_mult = (zero || nonfinite) ? '0
+                : packed_cs[32] ? -EW_CS_W'(packed_cs[31:0]) : EW_CS_W'(packed_cs[31:0]);
+      if (u_dut.u_cs.cs_o.mult != want_mult || u_dut.u_cs.cs_o.nonfinite != nonfinite
+          || (!zero && !nonfinite
+              && int'(u_dut.u_cs.cs_o.exp) != int'(signed'(packed_cs[63:48])))) begin
+        $fatal(1, "cs of c %h, ks %h, fp8 %0d: mult %h exp %0d nonfinite %0d, model %h",
+               cs_c4, cs_ks4, cs_fp8_4, u_dut.u_cs.cs_o.mult, u_dut.u_cs.cs_o.exp,
+               u_dut.u_cs.cs_o.nonfinite, packed_cs);
+      end
+      cs_checked++;
+      if (cs_fp8_4 && !zero && !nonfinite && packed_cs[31:0] == 32'h8000_0000
+          && cs_c4[22:0] != '0 && cs_ks4[22:0] != '0) cs_carried++;
+    end
+  end
 
   // ===========================================================================
   // Random numbers
@@ -355,7 +418,8 @@ module tb_score_array;
   endfunction
 
   // Softmax scale c of one pass: near one, extremes, zero, negative and
-  // nonfinite, and odd significands that tie in the FP8 rounding
+  // nonfinite, odd significands that tie in the FP8 rounding, and significands
+  // just above 2^23 that can carry in it
   function automatic logic [31:0] gen_c(vmode_e mode);
     logic [31:0] x;
     x = {rnd()};
@@ -371,6 +435,7 @@ module tb_score_array;
       5:       return chance(50) ? {x[31], 8'hFF, 23'd0} : {x[31], 8'hFF, x[22:1], 1'b1};
       6:       return {1'b1, 8'(120 + rnd_below(10)), x[22:0]};
       7, 8:    return {1'b0, 8'(120 + rnd_below(10)), x[22:1], 1'b1};
+      9, 10:   return {1'b0, 8'(120 + rnd_below(10)), 23'(1 + rnd_below(90))};
       default: return {1'b0, 8'(120 + rnd_below(10)), x[22:0]};
     endcase
   endfunction
@@ -383,12 +448,26 @@ module tb_score_array;
   logic [63:0] chunk_scale_q[$];
   logic [31:0] expect_vs_q[$];
 
-  function automatic logic [31:0] gen_kscale(logic [31:0] c);
-    logic [31:0] x;
+  // Smallest K significand whose product with c's rounds up to 2^32, which
+  // exists only for c significands just above 2^23
+  function automatic logic [31:0] carry_kscale(logic [31:0] c, logic [31:0] x);
     logic [47:0] low;
     logic [24:0] sig;
+    low = 48'h7FFF_FFFF_C000;
+    sig = 25'((low + 48'({1'b1, c[22:0]}) - 1) / 48'({1'b1, c[22:0]}));
+    if (sig[24:23] == 2'b01 && 48'(sig) * 48'({1'b1, c[22:0]}) < 48'h8000_0000_0000)
+      x[22:0] = sig[22:0];
+    return x;
+  endfunction
+
+  function automatic logic [31:0] gen_kscale(logic [31:0] c);
+    logic [31:0] x;
     x = {rnd()};
-    case (rnd_below(15))
+    if (c[22:0] != '0 && c[22:0] <= 23'd90 && chance(50)) begin
+      x[30:23] = 8'(120 + rnd_below(14));
+      return carry_kscale(c, x);
+    end
+    case (rnd_below(16))
       0, 1, 2: x[30:23] = 8'(120 + rnd_below(14));
       3: x[30:23] = 8'(rnd_below(256));
       4: x[30:23] = 8'(60 + rnd_below(30));
@@ -397,14 +476,9 @@ module tb_score_array;
       7: x[30:23] = 8'hFF;
       8: x = 32'h3F80_0000;
       9: x[30:23] = chance(50) ? 8'd1 : 8'd254;
-      10, 11: x[22:0] = 23'h40_0000;
+      10, 11: x[22:0] = {x[22:15], 1'b1, 14'd0};
       12: x[22:0] = '1;
-      13: begin
-        // Smallest K significand whose product with c's rounds up to 2^24
-        low = 48'h7FFF_FFC0_0000;
-        sig = 25'((low + 48'({1'b1, c[22:0]}) - 1) / 48'({1'b1, c[22:0]}));
-        if (sig[24:23] == 2'b01) x[22:0] = sig[22:0];
-      end
+      13, 14: x = carry_kscale(c, x);
       default: x = 32'hBF80_0000;
     endcase
     return x;
@@ -420,8 +494,8 @@ module tb_score_array;
     if (c[30:23] == 8'd0 || c[30:23] == 8'hFF || ks[30:23] == 8'd0 || ks[30:23] == 8'hFF) return;
     product = {1'b1, c[22:0]} * {1'b1, ks[22:0]};
     top     = product[47];
-    if (top ? (product[23:0] == 24'h80_0000) : (product[22:0] == 23'h40_0000)) seen_cs_tie++;
-    if (top ? (&product[47:23]) : (&product[46:22])) seen_cs_carry++;
+    if (top ? (product[15:0] == 16'h8000) : (product[14:0] == 15'h4000)) seen_cs_tie++;
+    if (top ? (&product[47:15]) : (&product[46:14])) seen_cs_carry++;
   endfunction
 
   function automatic void gen_pass(int dcode, vmode_e q_mode, vmode_e k_mode, int pages,
@@ -940,8 +1014,10 @@ module tb_score_array;
              fp8_tokens, seen_fp8_sat, seen_ks_nonfinite);
     $display("%0d FP8 pages with a tie in the scale rounding, %0d with a carry", seen_cs_tie,
              seen_cs_carry);
+    $display("%0d combined scales checked, %0d FP8 scales rounded up to 2^31", cs_checked,
+             cs_carried);
     if (fp8_tokens == 0 || seen_fp8_sat == 0 || seen_ks_nonfinite == 0 || seen_cs_tie == 0 ||
-        seen_cs_carry == 0) begin
+        seen_cs_carry == 0 || cs_checked == 0 || cs_carried == 0) begin
       $fatal(1, "an FP8 class was never reached");
     end
     $display("TEST PASSED");
