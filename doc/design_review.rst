@@ -16,7 +16,9 @@ stale reads, marker job, first-key buffer, suspend store), by a reviewer given
 only the requirements, the plan, the datasheet and the protocol, added rows 27
 to 38. A review of the append writer's plan, by a reviewer given the
 requirements, the plan, the datasheet, the model and the append plan, added
-rows 39 to 48. Each finding is listed below with its failing
+rows 39 to 48. Rows 61 to 66 are the failing cases worked through the bounded
+first-key replay, the skipped append bursts and the append store release
+before their RTL. Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
 
@@ -286,10 +288,13 @@ here that is listed in section 10 does not yet pass.
      - One first-key buffer: a high command accepted while another high
        command runs waits for the buffer, far beyond 96 cycles.
      - high
-     - None in this release. The bound is specified for a high command with no
-       other high command running or queued (section 2.3), and the case is
-       listed in section 10.
-     - ``top_preempt_restore``, ``top_preempt_starve_stream`` (measured)
+     - The replay is bounded (row 61), so the buffer is free within six
+       cycles of the later of its burst's last beat and its first page's
+       staging allocation. A high command accepted after that meets the bound
+       (section 3.7). One accepted earlier waits for the buffer, and the
+       scheduler still holds one high command.
+     - ``top_preempt_restore``, ``top_preempt_spaced``,
+       ``top_preempt_starve_stream`` (measured)
    * - 31
      - An AR held by backpressure when the cut registers cannot be withdrawn,
        and its beats would land in units already reused.
@@ -365,10 +370,9 @@ here that is listed in section 10 does not yet pass.
        so the 256-token target loses one cycle per extra beat on a port, about
        1,478 cycles with G = 1, T = 8 and no margin with G = 8, T = 1.
      - high
-     - None. Page bursts that lie wholly within appended rows are still
-       read. With a one-token append the target is met by one cycle.
-       With G = 1 and T = 8 it is met in FP8 (1,339) and missed in BF16
-       (1,477), which section 10 lists.
+     - Page bursts that lie wholly within appended rows are not read, and
+       their tokens come from the append store (row 62). With G = 1 and T = 8
+       at D = 128 that removes 64 page beats, as many as the source adds.
      - ``top_append_meas_256`` (1,449 against 1,450),
        ``top_append_meas_256_t8_bf16``, ``top_append_meas_256_t8_fp8``
    * - 41
@@ -381,7 +385,9 @@ here that is listed in section 10 does not yet pass.
        block-table read no longer adds to the store wait. The landing FIFO
        still holds 16 beats, so 64 source beats take four read round trips,
        or five when the source does not start on a 256-byte boundary. The
-       remaining wait is listed in section 10.
+       remaining wait is listed in section 10. Since bursts within appended
+       rows are skipped (row 62), the tail page's appended tokens wait for the
+       store alone.
      - ``top_append_back2back`` prints the cycles of two append commands,
        ``top_append_meas_256_t8_fp8`` times an FP8 append of 64 source beats,
        ``unit_append`` lands source beats during the translation
@@ -440,4 +446,65 @@ here that is listed in section 10 does not yet pass.
      - None. High requests are issued first, the wait is bounded by one
        FIFO of beats, and it is listed in section 10.
      - none
-
+   * - 61
+     - Streaming normal command on read port 0 (top_preempt_spaced): the
+       first-key replay waited for a cycle without an R beat, so the buffer
+       was held for 200 to 870 cycles and the next high command's first key
+       read waited 99 cycles, 141 in top_preempt_restore.
+     - high
+     - Port 0 holds ``RREADY`` low for the four replay cycles, which start 2
+       cycles after the burst's last beat or 1 cycle after the binding,
+       whichever is later (section 3.7). The replay still goes through port
+       0's landing register, so the case of row 32 cannot return.
+     - ``unit_kv_fetch_replay1``, ``top_preempt_spaced``,
+       ``top_preempt_restore``, ``top_replay_busy``
+   * - 62
+     - BF16, D = 128, L = 256, G = 1, T = 8: the eight appended key and value
+       rows of page 15 were read as 16 bursts (64 beats) that the staging
+       buffer never used, and with the 64 source beats the command took
+       1,477 cycles against 1,450.
+     - high
+     - Bursts wholly within appended rows are skipped by the burst
+       generators, and the staging buffer counts their units as finished
+       (sections 5.4 and 5.5). A burst that holds any token outside the
+       appended rows is still read, and that token waits for it, so no beat
+       lands after its block is freed (row 39).
+     - ``unit_kv_fetch_skip1``, ``unit_kv_stage_skip7``,
+       ``top_append_meas_256_t8_bf16``
+   * - 63
+     - BF16, D = 128, L = 250, T = 8: the appended tokens 2 to 9 of page 15
+       lie between read bursts, since tokens 10 to 15 lie beyond the context.
+       A generator that only shortened the block would read them all.
+     - medium
+     - Each port's generator jumps over the skipped range and reads the
+       bursts after it.
+     - ``unit_kv_fetch_skip1``
+   * - 64
+     - FP8, D = 64, a high command with L = 16 and T = 8: units 2 and 3 of its
+       first key block are skipped, and unit 0 is the read-ahead burst, so
+       port 0 has no burst left for the block and must pass it at once. With
+       L = T = 8 unit 0 itself is appended, and a replay would send a done
+       record for a skipped unit.
+     - medium
+     - A block with no burst left on a port leaves that port's generator in
+       the cycle it is loaded. A first job that skips its first key burst
+       does not bind the buffer, and the request is dropped when the burst
+       lands.
+     - ``unit_kv_fetch_skip1``
+   * - 65
+     - An append command in slot s of one class completes, and a new command
+       with L = T = 8 takes slot s in the same class. Its only page needs no
+       read, so its tokens wait only for a store valid for slot s, which the
+       earlier command left set until the new command's claim.
+     - high
+     - The writer releases the store in the cycle after the owner's done is
+       taken, which comes before the record's B response frees the slot
+       (section 5.10).
+     - ``unit_append`` (release at done), ``unit_kv_stage_skip7``
+   * - 66
+     - The done of the normal class's owner is taken in the cycle that a
+       high append command is picked, and both need a pulse on the single
+       claim port in the next cycle.
+     - low
+     - A claim waits one cycle when a release is due.
+     - ``unit_append`` (release at done)

@@ -36,9 +36,10 @@ Every burst is INCR with 64-byte beats (``ARSIZE`` and ``AWSIZE`` 6). Read
 bursts are four beats for keys, values and query rows, two for descriptors and
 one for block-table lines. A read goes to the manager selected by bit 8 of its
 address. Each outstanding read on a manager has its own ARID, so bursts may
-return in any order and beats of different IDs may interleave. ``RREADY`` is
-high whenever the engine is out of reset. Writes use AWID 0 and bursts of at
-most four beats that never cross a 256-byte boundary. ``BREADY`` is high
+return in any order and beats of different IDs may interleave. ``RREADY`` of
+``m_axi_rd1`` is high whenever the engine is out of reset, and ``RREADY`` of
+``m_axi_rd0`` is high except in the replay windows of section 3.7. Writes use
+AWID 0 and bursts of at most four beats that never cross a 256-byte boundary. ``BREADY`` is high
 whenever the engine is out of reset.
 
 The AXI4-Lite port takes one read and one write at a time. AW and W may arrive
@@ -331,9 +332,11 @@ the pass's LSE beat.
 
 Read responses apply to whole 64-byte beats. A query pass, a key or value
 block, a block-table entry or a source row fails when a beat that holds any of
-its bytes returns SLVERR or DECERR. A scale entry is read with its whole 64-byte
-line, so an error response on that line fails every page whose scale entry lies
-in it, including entries that the faulty bytes do not touch.
+its bytes returns SLVERR or DECERR. A key or value burst that lies wholly within
+appended rows is not read (section 3.7), so its bytes cannot fail the block. A
+scale entry is read with its whole 64-byte line, so an error response on that
+line fails every page whose scale entry lies in it, including entries that the
+faulty bytes do not touch.
 
 When a pass stops, its in-flight reads land and are dropped, nothing more of the
 command is written, and rows of passes already finished stay in memory. A
@@ -379,19 +382,50 @@ two commands write the same bytes            writes land in command order (one A
 a command reads bytes an earlier one wrote   the order is free; software waits for the earlier completion
 block table changed while in use             the order is free; software may change a table once no accepted command uses it
 table reused by the next command             the walker's cache is cleared at every command's first page, so new entries are seen
-append rows and the command's page reads     the command reads its appended tokens from the append store, whatever the page read returns
+append rows and the command's page reads     the command reads its appended tokens from the append store, whatever the page read returns; bursts wholly within appended rows are not read (below)
+append store and a later command of a slot   the store is released at its owner's done, before the slot can be reused, so no command reads another's rows
 append rows and another command's reads      the order is free; software waits for the appending command's completion
 two append commands of one class             the second starts its append when the first command's record is queued
 preemption in mid-page                       the page whose values are being accumulated completes; later pages are refetched
 stale read of a suspended task               its beats land and are dropped, and its staging units may already hold another page
 page fault after the suspend point           not reported; the page is read again on resume and faults then
-two high commands queued                     served in acceptance order; only the first has the 96-cycle first-read bound
+two high commands queued                     served in acceptance order; the second has the 96-cycle first-read bound when accepted after the first one's replay window (below)
+first-key replay and R beats of port 0       ``m_axi_rd0`` holds ``RREADY`` low for four cycles (below); ``m_axi_rd1`` is not affected
 high command while a command has failed      the failed command is not suspended and runs its remaining jobs without reads
 error in mid-command                         section 3.5
 ``CTRL.enable`` cleared while busy           commands already fetched complete; no new descriptor is fetched
 base or size written while enabled or busy   ignored
 ``PART_DEFAULT`` written while busy          commands accepted later use the new value
 ===========================================  =====================================================================
+
+The first key burst of a high command is read at acceptance into a buffer
+outside the staging banks and is later replayed into the staging unit of the
+command's first page. Read port 0 holds ``RREADY`` low for the replay. For each
+replayed burst, ``m_axi_rd0_rready_o`` is low for exactly four consecutive
+cycles, and it is never low at other times out of reset. The window opens in
+cycle max(t + 2, b + 1), where t is the cycle of the R handshake of the burst's
+last beat and b is the cycle in which the first page is given its staging
+units. A page is given its units at least 2 cycles before the AR handshake of
+any burst of its key block, so the window opens no later than cycle
+max(t + 2, A - 1), where A is the first AR handshake of another burst of that
+key block. A burst is replayed when the command's first page is given staging
+units and reads its key block's first burst, also when the command fails
+later. It is not replayed, and ``RREADY`` stays high, when the first page
+carries an error, reads another address or has that burst skipped as appended
+rows. A high command accepted after the previous high command's first-key
+burst has landed and that burst's window, if any, has closed issues its first
+key read within the 96-cycle bound of the targets.
+
+A key or value block is read as 256-byte bursts at 256-byte offsets of the
+block. In a page that holds appended positions (L - T to L - 1), a burst whose
+bytes all belong to appended tokens is not issued, and those tokens are taken
+from the append store. With a token of S bytes (2D at BF16, D at FP8) and the
+page's appended tokens a to h, the bursts lo to hi - 1 of each block are
+skipped, where lo = ceil(a x S / 256) and hi = floor((h + 1) x S / 256), and none
+is skipped when lo is not below hi. The other bursts of the page are read, in
+every pass and again after a resume. The first-key burst of a high command is
+issued at acceptance even when it lies within appended rows, and it is then
+dropped with its response.
 
 3.8 Reset
 ---------

@@ -217,11 +217,14 @@ never hold a reserved entry.
 Client reads (descriptors, block-table lines, query rows) win over page data at
 the port their address selects. A client response is delivered on the port it
 returned on (``cl_rsp_valid[client][port]``). A client must accept every beat
-in the cycle it is presented, since RREADY is never low outside reset.
+in the cycle it is presented, since the port cannot hold a beat after its R
+handshake.
 
 Both blocks' staging units are reserved when a job is taken, and its staging
 page record, naming the key and value units, goes to the staging buffer in job
-order at once, ahead of the page's first AR. A value block issues right after
+order at once, ahead of the page's first AR. Units are reserved for the whole
+block even when some of its bursts are skipped as appended rows (below). A
+value block issues right after
 the next page's key block, or as soon as no key block can issue and both
 managers' block queues are empty. Because every block is an even number of
 units and ``k_base`` and ``v_base`` are 512-byte aligned, a unit's parity equals
@@ -229,6 +232,16 @@ bit 8 of its address, so each manager writes only its own half of the banks. A j
 error produces a staging page record with ``unit_count = 0`` and issues nothing. An
 error response on a page burst is reported with its ``stage_done`` record, and
 the fetch engine pulses ``abort_o`` for the command.
+
+A job with ``app_here`` set names its appended tokens ``app_tok`` to ``tok_hi``.
+Its blocks skip the bursts ``skip_lo`` to ``skip_hi - 1`` (units of the block),
+where ``skip_lo`` is the appended tokens' first byte rounded up to 256 bytes and
+``skip_hi`` their end rounded down, both formed by ``app_skip_lo`` and
+``app_skip_hi`` of ``ew_kv_fetch_pkg`` and carried in the block. Each port's
+burst generator steps through its own units of the block (every second unit,
+starting at the port number) and jumps over the skipped range, so a block may
+issue no burst at all on a port. No ``stage_done`` is sent for a skipped unit,
+and the staging buffer forms the same range from the job (section 5.5).
 
 5.4.1 Suspend cut
 ~~~~~~~~~~~~~~~~~
@@ -284,11 +297,17 @@ port 0 from the spare tracker entry, and its four beats land in a 256-byte
 buffer outside the staging banks. When the command's first job (``cmd_first``
 and ``high``) reaches allocation with the same slot and key block address, the
 key block's first burst is skipped by port 0's generator and the buffer is
-bound to the block's first unit. Once the burst has landed, the buffer is
-replayed into that unit as four stage writes and one done record, through port
-0's landing register in cycles with no R beat on port 0. The done record
-carries the burst's response, and an error response aborts the command as on
-any page burst. A replay of a command aborted before it is replayed writes no
+bound to the block's first unit. Once the burst has landed and the buffer is
+bound, it is replayed into that unit as four stage writes and one done record
+through port 0's landing register, one beat per cycle. Port 0 holds
+``RREADY`` low in those four cycles, so the replay never waits for a gap in the
+R beats and never meets one in the landing register. The replay starts two
+cycles after the last beat's R handshake or one cycle after the binding,
+whichever is later (section 3.7), and the buffer is free in the cycle after the
+replay. The done record carries the burst's response, and an error response
+aborts the command as on any page burst. A first job whose key block skips its
+first burst as appended rows does not need the buffer, so the request is
+dropped. A replay of a command aborted before it is replayed writes no
 data and reports a stale done.
 
 The buffer is released after its replay. A request whose first job needs no
@@ -316,7 +335,11 @@ once. A read that meets a write in its bank retries the next cycle.
 
 Tokens are delivered in page order and token order. A token's key chunks go to
 the score array once every burst covering the token has finished and every
-earlier token has been delivered. Value chunks go to the output array the same
+earlier token has been delivered. A unit that the fetch engine skips as
+appended rows (section 5.4) never gets a done record and counts as finished,
+so a token held wholly in skipped units waits only for the append store. Every
+burst that is read holds a token that is not appended, and that token waits for
+it, so every read burst has landed before its block is freed. Value chunks go to the output array the same
 way, independently of the keys. A token is ``D x 2`` bytes and is delivered as
 ``D / 64`` chunks of 128 bytes (``chunk`` 0 first, ``tok_end`` on the last). The
 key chunk carries the token's largest key exponent field, formed from the beats
@@ -550,8 +573,12 @@ The append writer (``ew_append``) watches the command handshake at the
 scheduler's input. Each append command is queued in its class's queue, and the
 two classes are served independently. A command starts when its class's append
 store is free, which is after reset and after the previous owner's done record
-has been taken by the command processor. At the start the writer pulses
-``app_claim`` to the staging buffer, which forgets the class's old rows.
+has been taken by the command processor. The writer pulses ``app_claim`` to the
+staging buffer in the cycle after that done record is taken (the release) and
+again at the next command's start (the claim), and each pulse makes the
+staging buffer forget the class's rows, valid bit and key exponents. A release
+and a claim of the other class never share a cycle, because a claim waits one
+cycle when a release is due.
 
 The writer translates the page of position L - T and, when different, the page
 of position L - 1, each from the descriptor's inline pages or with one
@@ -577,7 +604,12 @@ Each staging side keeps its append store in four ``fakeram7_64x256`` macros
 behind ``ew_sram_1p``. Byte offset ``o`` of an appended row lies in macro
 ``o[6:5]`` at word ``{class, row, o[8:7]}``, so a class holds up to eight rows
 of 512 bytes. Each class has a valid bit with its
-command slot and a fail bit. A token of a page job is appended when
+command slot and a fail bit. The valid bit is set by ``app_ready`` and cleared
+by the release at its owner's done. A command slot is given to a new command
+only after the B response of the previous owner's completion record, which
+follows that done, so a command that finds the bit set for its own slot is the
+command whose rows the store holds. The owner reads no appended token after its
+done, because the done waits for the command's last pass to end. A token of a page job is appended when
 ``app_here`` is set and the token lies between ``app_tok`` and ``tok_hi``, and
 its row is ``app_row`` plus its distance from ``app_tok``. An appended token of
 a live page waits until its class's store is valid for its command, then its
@@ -585,6 +617,7 @@ chunks are read from the store in place of the banks, through the same E4M3
 conversion for FP8, and the key side delivers the row's largest key exponent,
 formed as the store was written. A failed append makes every appended token
 nodata with an error, so the pass ends without outputs. A store write wins its
-macros, and a chunk read that meets it retries the next cycle. Memory beats of
-appended rows are still written to the banks and never read.
+macros, and a chunk read that meets it retries the next cycle. Bursts wholly
+within appended rows are not read (section 5.4). Memory beats of appended rows
+in the other bursts are written to the banks and never read.
 
