@@ -182,13 +182,24 @@ module ew_append
   logic   [CLASSES-1:0]               store_busy_q;
   logic   [CLASSES-1:0][EW_CMD_W-1:0] store_owner_q;
   logic   [CLASSES-1:0]               pick;
+  logic   [CLASSES-1:0]               release_store;
   logic                               done_fire;
 
   assign done_fire = done_valid_i && done_ready_i;
 
+  // The owner's done releases its store at once, before its slot can be
+  // given to a later command. A claim waits while a release takes the port.
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      release_store[c] = done_fire && store_busy_q[c] && (store_owner_q[c] == done_i.cmd);
+    end
+  end
+
   // Each class waits only for its own store. One claim per cycle, high first.
-  assign pick[1]   = (state_q[1] == ST_IDLE) && queue_valid[1] && !store_busy_q[1];
-  assign pick[0]   = (state_q[0] == ST_IDLE) && queue_valid[0] && !store_busy_q[0] && !pick[1];
+  assign pick[1]   = (state_q[1] == ST_IDLE) && queue_valid[1] && !store_busy_q[1]
+                     && !(|release_store);
+  assign pick[0]   = (state_q[0] == ST_IDLE) && queue_valid[0] && !store_busy_q[0] && !pick[1]
+                     && !(|release_store);
   assign queue_pop = pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,7 +208,7 @@ module ew_append
       store_owner_q <= '0;
     end else begin
       for (int c = 0; c < CLASSES; c++) begin
-        if (done_fire && store_busy_q[c] && (store_owner_q[c] == done_i.cmd)) begin
+        if (release_store[c]) begin
           store_busy_q[c] <= 1'b0;
         end
         if (pick[c]) begin
@@ -216,9 +227,9 @@ module ew_append
       claim_valid_q <= 1'b0;
       claim_high_q  <= 1'b0;
     end else begin
-      claim_valid_q <= |pick;
-      if (|pick) begin
-        claim_high_q <= pick[1];
+      claim_valid_q <= (|pick) || (|release_store);
+      if ((|pick) || (|release_store)) begin
+        claim_high_q <= pick[1] || release_store[1];
       end
     end
   end
@@ -744,7 +755,7 @@ module ew_append
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
 
   a_one_claim :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pick, release_store}));
 
   a_end_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -24,6 +24,8 @@ package ew_kv_fetch_pkg;
     logic [EW_ADDR_W-1:0]  addr;
     logic [EW_UNIT_W-1:0]  unit;
     logic [5:0]            unit_count;
+    logic [5:0]            skip_lo;     // units skip_lo to skip_hi - 1 are appended rows
+    logic [5:0]            skip_hi;
   } ew_fetch_blk_t;
 
   // Landing place of one outstanding burst
@@ -56,6 +58,27 @@ package ew_kv_fetch_pkg;
     job.pass  = pass;
     job.lpage = lpage;
     return job_stale(cut, job);
+  endfunction
+
+  // ===========================================================================
+  // Bursts wholly within appended rows
+  // ===========================================================================
+
+  // A token is 2^(7 + dcode - fp8) bytes. The skipped units start at the
+  // first appended byte rounded up to a unit and end at the last appended
+  // byte rounded down, so an empty range has skip_lo >= skip_hi.
+  function automatic logic [5:0] app_skip_lo(input logic app_here, input logic [3:0] app_tok,
+                                             input logic [1:0] dcode, input logic fp8);
+    logic [13:0] first_byte;
+    first_byte = 14'(app_tok) << (4'd7 + 4'(dcode) - 4'(fp8));
+    return app_here ? 6'((first_byte + 14'd255) >> 8) : 6'd0;
+  endfunction
+
+  function automatic logic [5:0] app_skip_hi(input logic app_here, input logic [3:0] tok_hi,
+                                             input logic [1:0] dcode, input logic fp8);
+    logic [13:0] end_byte;
+    end_byte = (14'(tok_hi) + 14'd1) << (4'd7 + 4'(dcode) - 4'(fp8));
+    return app_here ? 6'(end_byte >> 8) : 6'd0;
   endfunction
 
 endpackage

@@ -94,10 +94,14 @@ module ew_kv_fetch_plan
 
   logic [EW_ADDR_W-1:0] page_ofs;
   logic [          5:0] in_units;
+  logic                 in_fp8;
+  logic                 in_app;
 
   // Bytes per block are 16 x D x element size, in 256-byte units
   assign page_ofs = EW_ADDR_W'(in_job.ppage) << in_job.page_shift;
   assign in_units = in_job.fp8 ? (6'd4 << in_job.dcode) : (6'd8 << in_job.dcode);
+  assign in_fp8   = CFG.fp8_en && in_job.fp8;
+  assign in_app   = CFG.append_en && in_job.app_here;
 
   logic                 alloc_valid_q;
   job_t                 alloc_job_q;
@@ -105,6 +109,9 @@ module ew_kv_fetch_plan
   logic [EW_ADDR_W-1:0] alloc_kaddr_q;
   logic [EW_ADDR_W-1:0] alloc_vaddr_q;
   logic [          5:0] alloc_units_q;
+  logic [          5:0] alloc_skip_lo_q;
+  logic [          5:0] alloc_skip_hi_q;
+  logic                 alloc_skip_first;
   logic                 alloc_take;
 
   assign in_ready = !alloc_valid_q || alloc_take;
@@ -123,9 +130,14 @@ module ew_kv_fetch_plan
       alloc_ok_q    <= (in_job.err == EW_ST_OK) && in_job.ppage_ok;
       alloc_kaddr_q <= in_job.k_base + page_ofs;
       alloc_vaddr_q <= in_job.v_base + page_ofs;
-      alloc_units_q <= in_units;
+      alloc_units_q   <= in_units;
+      alloc_skip_lo_q <= app_skip_lo(in_app, in_job.app_tok, in_job.dcode, in_fp8);
+      alloc_skip_hi_q <= app_skip_hi(in_app, in_job.tok_hi, in_job.dcode, in_fp8);
     end
   end
+
+  // The key block's first burst lies in appended rows
+  assign alloc_skip_first = (alloc_skip_lo_q == '0) && (alloc_skip_hi_q != '0);
 
   // ===========================================================================
   // Command abort state
@@ -242,6 +254,8 @@ module ew_kv_fetch_plan
     kblk.addr       = alloc_kaddr_q;
     kblk.unit       = khead_q;
     kblk.unit_count = alloc_units_q;
+    kblk.skip_lo    = alloc_skip_lo_q;
+    kblk.skip_hi    = alloc_skip_hi_q;
 
     vblk            = kblk;
     vblk.side       = 1'b1;
@@ -255,7 +269,7 @@ module ew_kv_fetch_plan
   assign first_cmd_o   = alloc_cmd;
   assign first_kaddr_o = alloc_kaddr_q;
   assign first_unit_o  = khead_q;
-  assign first_need_o  = need;
+  assign first_need_o  = need && !alloc_skip_first;
   assign first_take_o  = alloc_take;
 
   assign k_cand        = alloc_valid_q && need && space && rec_ready && !vdue_valid_q;

@@ -5,6 +5,8 @@
 
 module ew_kv_stage_side
   import ew_pkg::*;
+  import ew_kv_fetch_pkg::app_skip_lo;
+  import ew_kv_fetch_pkg::app_skip_hi;
 #(
     parameter ew_cfg_t     CFG          = EW_CFG_DEFAULT,
     parameter bit          SIDE         = 1'b0,
@@ -150,6 +152,11 @@ module ew_kv_stage_side
   logic [       3:0] tok_shift;
   logic [UNIT_W-1:0] unit_first;
   logic [UNIT_W-1:0] unit_last;
+  logic [       5:0] rel_first;
+  logic [       5:0] rel_last;
+  logic [       5:0] skip_lo;
+  logic [       5:0] skip_hi;
+  logic              tok_skipped;
   logic              tok_ready;
   logic [       5:0] chunk_index;
   logic [BEAT_W-1:0] read_beat;
@@ -188,18 +195,23 @@ module ew_kv_stage_side
   assign tok_shift   = 4'd7 + 4'(rec_dcode_i) - 4'(fp8);
 
   always_comb begin
-    unit_first = base;
-    unit_last  = base;
     case (tok_shift)
-      4'd6: unit_first = base + UNIT_W'(tok_q[3:2]);
-      4'd7: unit_first = base + UNIT_W'(tok_q[3:1]);
-      4'd8: unit_first = base + UNIT_W'(tok_q);
-      default: unit_first = base + UNIT_W'({tok_q, 1'b0});
+      4'd6: rel_first = 6'(tok_q[3:2]);
+      4'd7: rel_first = 6'(tok_q[3:1]);
+      4'd8: rel_first = 6'(tok_q);
+      default: rel_first = 6'({tok_q, 1'b0});
     endcase
-    unit_last = unit_first + UNIT_W'(tok_shift == 4'd9);
+    rel_last   = rel_first + 6'(tok_shift == 4'd9);
+    unit_first = base + UNIT_W'(rel_first);
+    unit_last  = base + UNIT_W'(rel_last);
   end
 
-  assign tok_ready = empty_page || (done_q[unit_first] && done_q[unit_last]);
+  // Units that the fetch engine skips as appended rows never get a done
+  assign skip_lo = app_skip_lo(CFG.append_en && rec_app_here_i, rec_app_tok_i, rec_dcode_i, fp8);
+  assign skip_hi = app_skip_hi(CFG.append_en && rec_app_here_i, rec_tok_hi_i, rec_dcode_i, fp8);
+  assign tok_skipped = (rel_first >= skip_lo) && (rel_last < skip_hi);
+
+  assign tok_ready = empty_page || tok_skipped || (done_q[unit_first] && done_q[unit_last]);
 
   // Chunk and token positions in beats
   assign chunk_index = (6'(tok_q) << rec_dcode_i) | 6'(chunk_q);
@@ -659,7 +671,22 @@ module ew_kv_stage_side
 
   a_read_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (issue && !empty_page) |-> (done_q[unit_first] && done_q[unit_last]));
+    (issue && !empty_page && !tok_skipped) |-> (done_q[unit_first] && done_q[unit_last]));
+
+  a_skipped_appended :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rec_valid && tok_skipped) |-> app_tok);
+
+  for (genvar p = 0; p < 2; p++) begin : g_skip_checks
+    logic [5:0] done_rel;
+    assign done_rel = 6'(done_i[p].unit[UNIT_W-1:0] - base);
+
+    a_no_done_skipped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rec_valid && !empty_page && done_valid_i[p] && (done_i[p].side == SIDE)
+       && page_units[done_i[p].unit[UNIT_W-1:0]])
+      |-> !((done_rel >= skip_lo) && (done_rel < skip_hi)));
+  end
 
   a_dcode_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> (rec_dcode_i != 2'd3));

@@ -95,7 +95,6 @@ module ew_rd_mgr
   localparam logic [2:0] SIZE_64B = 3'd6;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] PAGE_LEN = 2'd3;
-  localparam int unsigned STEP_B = 2 * EW_BURST_B;
 
   logic run_q;
 
@@ -168,8 +167,13 @@ module ew_rd_mgr
 
   logic                  gen_valid_q;
   logic [ EW_ADDR_W-1:0] gen_addr_q;
+  logic [ EW_ADDR_W-1:0] gen_base_q;
   logic [ EW_UNIT_W-1:0] gen_unit_q;
-  logic [           4:0] gen_left_q;
+  logic [ EW_UNIT_W-1:0] gen_unit0_q;
+  logic [           6:0] gen_rel_q;
+  logic [           6:0] gen_count_q;
+  logic [           6:0] gen_lo_q;
+  logic [           6:0] gen_hi_q;
   logic                  gen_side_q;
   logic [  EW_CMD_W-1:0] gen_cmd_q;
   logic                  gen_high_q;
@@ -180,37 +184,56 @@ module ew_rd_mgr
   logic                  gen_drop_q;
   logic                  gen_skip;
   logic                  gen_load;
+  logic                  gen_last;
+  logic [           6:0] head_rel;
+  logic [           6:0] next_rel;
   logic                  page_go;
   logic                  client_go;
 
-  // This port takes every other burst of a block, starting at unit PORT. A
-  // block cut off by a suspend is dropped whole, with no AR, since the
+  // First unit at or after rel on this port that is not appended rows
+  function automatic logic [6:0] port_unit(input logic [6:0] rel, input logic [6:0] lo,
+                                           input logic [6:0] hi);
+    logic [6:0] past;
+    past = hi + 7'(hi[0] != PORT[0]);
+    return ((rel >= lo) && (rel < hi)) ? past : rel;
+  endfunction
+
+  // This port takes every other burst of a block, starting at unit PORT, and
+  // jumps over the bursts that lie within appended rows. A block with no
+  // burst left for this port leaves the generator in the cycle it is loaded.
+  // A block cut off by a suspend is dropped whole, with no AR, since the
   // staging buffer frees its units without waiting for data.
   assign gen_drop  = gen_valid_q && (gen_drop_q ||
                      cut_drop(cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q));
   assign gen_skip  = queue_head.skip && (PORT == 0);
+  assign head_rel  = port_unit(7'(PORT) + (gen_skip ? 7'd2 : 7'd0), 7'(queue_head.skip_lo),
+                               7'(queue_head.skip_hi));
+  assign next_rel  = port_unit(gen_rel_q + 7'd2, gen_lo_q, gen_hi_q);
+  assign gen_last  = (next_rel >= gen_count_q);
   assign gen_load  = (queue_count_q != '0) &&
-                     (!gen_valid_q || gen_drop || (page_go && (gen_left_q == 5'd1)));
+                     (!gen_valid_q || gen_drop || (page_go && gen_last));
   assign queue_pop = gen_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_valid_q <= 1'b0;
     end else if (gen_load) begin
-      gen_valid_q <= 1'b1;
-    end else if (gen_drop || (page_go && (gen_left_q == 5'd1))) begin
+      gen_valid_q <= (head_rel < 7'(queue_head.unit_count));
+    end else if (gen_drop || (page_go && gen_last)) begin
       gen_valid_q <= 1'b0;
     end
   end
 
-  // The read-ahead burst is the first unit of its key block, on port 0
   always_ff @(posedge clk_i) begin
     if (gen_load) begin
-      gen_addr_q  <= (queue_head.addr | EW_ADDR_W'(PORT * EW_BURST_B))
-                     + (gen_skip ? EW_ADDR_W'(STEP_B) : '0);
-      gen_unit_q  <= (queue_head.unit + EW_UNIT_W'(PORT) + (gen_skip ? EW_UNIT_W'(2) : '0))
-                     & RING_MASK;
-      gen_left_q  <= queue_head.unit_count[5:1] - 5'(gen_skip);
+      gen_base_q  <= queue_head.addr;
+      gen_addr_q  <= queue_head.addr + (EW_ADDR_W'(head_rel) << 8);
+      gen_unit0_q <= queue_head.unit;
+      gen_unit_q  <= (queue_head.unit + EW_UNIT_W'(head_rel)) & RING_MASK;
+      gen_rel_q   <= head_rel;
+      gen_count_q <= 7'(queue_head.unit_count);
+      gen_lo_q    <= 7'(queue_head.skip_lo);
+      gen_hi_q    <= 7'(queue_head.skip_hi);
       gen_side_q  <= queue_head.side;
       gen_cmd_q   <= queue_head.cmd;
       gen_high_q  <= queue_head.high;
@@ -220,9 +243,9 @@ module ew_rd_mgr
       gen_stale_q <= queue_head.stale || abort_i[queue_head.cmd];
     end else begin
       if (page_go) begin
-        gen_addr_q <= gen_addr_q + EW_ADDR_W'(STEP_B);
-        gen_unit_q <= (gen_unit_q + EW_UNIT_W'(2)) & RING_MASK;
-        gen_left_q <= gen_left_q - 5'd1;
+        gen_addr_q <= gen_base_q + (EW_ADDR_W'(next_rel) << 8);
+        gen_unit_q <= (gen_unit0_q + EW_UNIT_W'(next_rel)) & RING_MASK;
+        gen_rel_q  <= next_rel;
       end
       if (abort_i[gen_cmd_q]) begin
         gen_stale_q <= 1'b1;
@@ -315,8 +338,9 @@ module ew_rd_mgr
   logic                stale_now;
   logic          [1:0] stale_resp;
 
-  assign rready_o = run_q;
-  assign beat     = rvalid_i && run_q;
+  // The replay of the read-ahead buffer holds R for its four cycles
+  assign rready_o = run_q && !replay_valid_i;
+  assign beat     = rvalid_i && rready_o;
 
   ew_rd_tracker #(
       .CFG(CFG)
@@ -367,8 +391,7 @@ module ew_rd_mgr
   assign drop_now  = rd_entry.page && (rd_entry.drop ||
                      cut_drop(cut_i, rd_entry.high, rd_entry.cmd, rd_entry.pass, rd_entry.lpage));
 
-  // The replay takes the landing register in cycles with no R beat
-  assign replay_ready_o = run_q && !rvalid_i;
+  assign replay_ready_o = run_q;
   assign replay_go      = replay_valid_i && replay_ready_o;
   assign replay_resp    = (replay_stale_i && (abort_code_i[replay_cmd_i] > replay_resp_i)) ?
                           abort_code_i[replay_cmd_i] : replay_resp_i;
@@ -506,9 +529,18 @@ module ew_rd_mgr
   a_replay_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(replay_valid_i && ((PORT != 0) || replay_unit_i[0])));
-  a_skip_leaves_bursts :
+  a_skip_outside_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (gen_load && gen_skip) |-> (queue_head.unit_count[5:1] > 5'd1));
+    (gen_load && gen_skip) |-> (queue_head.skip_lo != '0) || (queue_head.skip_hi == '0));
+  a_issue_outside_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    page_go |-> !((gen_rel_q >= gen_lo_q) && (gen_rel_q < gen_hi_q)) && (gen_rel_q < gen_count_q)
+                && (gen_rel_q[0] == PORT[0]));
+  a_replay_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (replay_valid_i && (replay_beat_i != PAGE_LEN)) |=> replay_valid_i);
+  a_rready_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rready_o |-> replay_valid_i || !run_q);
 `endif
 
 endmodule

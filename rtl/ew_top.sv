@@ -955,11 +955,15 @@ module ew_top
     && (m_axi_wr_awid_o == '0) && (m_axi_wr_awaddr_o[5:0] == '0)
     && ({2'b00, m_axi_wr_awaddr_o[7:6]} + {2'b00, m_axi_wr_awlen_o[1:0]} <= 4'd3));
 
-  // R and B are always taken once out of reset
+  // R and B are always taken once out of reset, except on read port 0 in
+  // the four cycles of a first-key replay
   a_ready_live :
   assert property (@(posedge clk_i) disable iff (!rst_n) $past(
       rst_n
-  ) |-> m_axi_rd0_rready_o && m_axi_rd1_rready_o && m_axi_wr_bready_o);
+  ) |-> m_axi_rd1_rready_o && m_axi_wr_bready_o);
+  a_rd0_ready_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    ($past(rst_n) && !m_axi_rd0_rready_o) |-> u_kv_fetch.replay_valid);
 `endif
 
 endmodule

@@ -602,7 +602,8 @@ module ew_rd_mgr_fv
   assign blk_legal = !blk_valid_i ||
                      ((blk_i.unit_count[0] == 1'b0) && (blk_i.unit_count != '0) &&
                       (blk_i.unit[0] == 1'b0) && (blk_i.addr[8:0] == '0) &&
-                      ((blk_i.unit & ~RING_MASK) == '0));
+                      ((blk_i.unit & ~RING_MASK) == '0) &&
+                      (blk_i.skip_lo == '0) && (blk_i.skip_hi == '0));
   assign cl_legal  = !cl_valid_i ||
                      ((32'(cl_client_i) < EW_CLIENTS) && (cl_req_i.addr[8] == PORT[0]));
   assign r_legal   = !rvalid_i ||

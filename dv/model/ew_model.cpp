@@ -8,6 +8,7 @@
 
 #include <stdint.h>
 
+#include <algorithm>
 #include <cmath>
 #include <cstring>
 #include <memory>
@@ -432,6 +433,7 @@ class Run {
 
  private:
   bool read_ok(uint64_t addr, uint64_t bytes);
+  bool block_read_ok(uint64_t addr, uint32_t lpage);
   void write(uint64_t addr, const uint8_t *data, uint64_t bytes, bool append);
   bool translate(uint32_t lpage, uint32_t *ppage);
   bool do_append();
@@ -471,6 +473,26 @@ bool Run::read_ok(uint64_t addr, uint64_t bytes) {
   status = kStReadErr;
   detail = uint32_t(resp);
   return false;
+}
+
+// The 256-byte bursts of a block that hold appended tokens only are not read,
+// so their bytes cannot fail it.
+bool Run::block_read_ok(uint64_t addr, uint32_t lpage) {
+  uint64_t skip_lo = 0;
+  uint64_t skip_hi = 0;
+  if (d_.append) {
+    int64_t page0 = int64_t(lpage) * kPageTokens;
+    int64_t first = std::max(int64_t(d_.len) - int64_t(d_.tokens), page0) - page0;
+    int64_t last = std::min(int64_t(d_.len) - 1, page0 + kPageTokens - 1) - page0;
+    uint64_t token_bytes = block_bytes_ / kPageTokens;
+    if (first <= last) {
+      skip_lo = (uint64_t(first) * token_bytes + 255) / 256 * 256;
+      skip_hi = uint64_t(last + 1) * token_bytes / 256 * 256;
+    }
+  }
+  if (skip_lo >= skip_hi) return read_ok(addr, block_bytes_);
+  if (skip_lo > 0 && !read_ok(addr, skip_lo)) return false;
+  return skip_hi >= block_bytes_ || read_ok(addr + skip_hi, block_bytes_ - skip_hi);
 }
 
 // A write answered with an error leaves memory unchanged. The response covers
@@ -978,8 +1000,8 @@ bool Run::do_pass(int pass) {
     }
     uint64_t k_addr = d_.k_base + (uint64_t(ppage) << d_.page_shift);
     uint64_t v_addr = d_.v_base + (uint64_t(ppage) << d_.page_shift);
-    if (!read_ok(k_addr, block_bytes_)) return false;
-    if (!read_ok(v_addr, block_bytes_)) return false;
+    if (!block_read_ok(k_addr, lpage)) return false;
+    if (!block_read_ok(v_addr, lpage)) return false;
     load_block(k_addr, keys.data());
     load_block(v_addr, values.data());
 

@@ -37,6 +37,8 @@ class ew_tb_axi_rd;
   bit                  id_busy                                         [1<<EW_ID_W];
   int                  current;  // burst on R, -1 when none
   int unsigned         since_reset;
+  int unsigned         low_run;  // consecutive RREADY-low cycles
+  longint unsigned     low_windows;
   longint unsigned     bursts;
   longint unsigned     beats;
   longint unsigned     beat_cycles                                     [         $];
@@ -80,6 +82,7 @@ class ew_tb_axi_rd;
       foreach (id_busy[i]) id_busy[i] = 1'b0;
       current     = -1;
       since_reset = 0;
+      low_run     = 0;
       ar_waiting  = 1'b0;
       vif.arready <= 1'b0;
       vif.rvalid  <= 1'b0;
@@ -87,8 +90,15 @@ class ew_tb_axi_rd;
     end
     since_reset++;
 
+    // Only port 0 lowers RREADY, for exactly four cycles per first-key replay
     if (since_reset > RESET_GRACE && vif.rready !== 1'b1) begin
-      $fatal(1, "rd%0d: RREADY low outside reset", port);
+      if (port != 0) $fatal(1, "rd%0d: RREADY low outside reset", port);
+      low_run++;
+      if (low_run > 4) $fatal(1, "rd%0d: RREADY low for more than four cycles", port);
+    end else if (low_run != 0) begin
+      if (low_run != 4) $fatal(1, "rd%0d: RREADY low for %0d cycles", port, low_run);
+      low_windows++;
+      low_run = 0;
     end
 
     // R beat taken

@@ -234,8 +234,10 @@ module tb_top;
                    !axil_if.bvalid && !axil_if.rvalid)
   else $fatal(1, "a port is active during reset");
 
+  // Read port 0 may lower RREADY for a first-key replay, which its memory
+  // model checks
   a_ready_live :
-  assert property (@(posedge clk) engine_live |-> rd0_if.rready && rd1_if.rready && wr_if.bready)
+  assert property (@(posedge clk) engine_live |-> rd1_if.rready && wr_if.bready)
   else $fatal(1, "RREADY or BREADY low outside reset");
 
   a_ar0_hold :

@@ -171,6 +171,8 @@ module tb_append;
   int                          seen_two_err;
   int                          seen_both;
   int                          seen_early;
+  int                          seen_release;
+  int                          seen_release_wait;
 
   function automatic logic [15:0] gen_x(int mode);
     logic [15:0] x;
@@ -573,6 +575,7 @@ module tb_append;
   int done_at[SLOTS];  // cycle the completion is due, 0 until its end
   int class_queue[2][$];  // appended commands in claim order
   int owner[2];  // command holding the class store, -1 when free
+  longint release_at[2];  // cycle of the owner's done, for the release the cycle after
   bit owner_ready[2];
   row_t store[2][2][8];  // [class][side][row]
   int start_due;  // slot whose start is due this cycle, -1 for none
@@ -638,6 +641,7 @@ module tb_append;
         if (app_tab[n]) begin
           if (owner[high_tab[n]] != n) $fatal(1, "command %0d done without its store", n);
           owner[high_tab[n]] = -1;
+          release_at[high_tab[n]] = cycle;
         end
         slot_cmd[done.cmd] = -1;
         cmds_done = cmds_done + 1;
@@ -688,8 +692,16 @@ module tb_append;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Claim
-      if (app_claim_valid) begin
+      // Release the cycle after the owner's done, or a claim
+      for (int c = 0; c < 2; c++) begin
+        if (release_at[c] == cycle - 1 && !(app_claim_valid && app_claim_high == 1'(c)))
+          $fatal(1, "class %0d store not released after its owner's done", c);
+      end
+      if (app_claim_valid && release_at[app_claim_high] == cycle - 1) begin
+        seen_release++;
+        if (class_queue[!app_claim_high].size() != 0 && owner[!app_claim_high] < 0)
+          seen_release_wait++;
+      end else if (app_claim_valid) begin
         int c;
         int n;
         c = int'(app_claim_high);
@@ -848,6 +860,7 @@ module tb_append;
       class_queue[c].delete();
       owner[c]       = -1;
       owner_ready[c] = 1'b0;
+      release_at[c]  = -10;
     end
   endtask
 
@@ -885,6 +898,8 @@ module tb_append;
     cmds_lost     = 0;
     beats_checked = 0;
     stall_run     = 0;
+    seen_release      = 0;
+    seen_release_wait = 0;
     start_due     = -1;
     clear_state();
     cmds_lost = 0;
@@ -941,12 +956,14 @@ module tb_append;
     $display("%0d cycles with both classes appending, reset %0d cycles into an append", seen_both,
              cut);
     $display("%0d source beats landed during their translation", seen_early);
+    $display("%0d stores released at their owner's done, %0d with the other class waiting to claim",
+             seen_release, seen_release_wait);
     for (int t = 1; t <= 8; t++) if (seen_tokens[t] == 0) $fatal(1, "T = %0d never ran", t);
     for (int c = 0; c < 3; c++) if (seen_dcode[c] == 0) $fatal(1, "D = %0d never ran", 64 << c);
     if (seen_fp8 == 0 || seen_bf16 == 0 || seen_high == 0 || seen_sat == 0
         || seen_two_page_fp8 == 0 || seen_src_err == 0 || seen_bt_err == 0 || seen_fault == 0
         || seen_inline == 0 || seen_bt == 0 || seen_stall == 0 || seen_tie == 0
-        || seen_two_err == 0 || seen_both == 0 || seen_early == 0)
+        || seen_two_err == 0 || seen_both == 0 || seen_early == 0 || seen_release == 0)
       $fatal(1, "a case was never generated");
     $display("TEST PASSED");
     $finish;

@@ -48,6 +48,8 @@ module tb_axi_mem
   logic   [47:0] ar_addr_q;
   logic   [ 7:0] ar_len_q;
   int            r_burst_q;
+  int            low_run;
+  int            live;
 
   assign outstanding_o = bursts.size();
 
@@ -68,6 +70,8 @@ module tb_axi_mem
       ar_pending_q <= 1'b0;
       r_burst_q    <= -1;
       cur = -1;
+      low_run = 0;
+      live = 0;
       beats_o <= 0;
     end else begin
       // Entries held by the block: outstanding bursts plus an AR not yet taken
@@ -110,9 +114,20 @@ module tb_axi_mem
       end
       arready_o <= ($urandom_range(99) < ar_ready_pct);
 
+      // Only port 0 lowers RREADY, for exactly four cycles per first-key replay.
+      // The first cycle after reset is still quiet.
+      if (live < 2) live++;
+      if (!rready_i && live >= 2) begin
+        if (PORT != 0) fail("RREADY low on port 1");
+        low_run++;
+        if (low_run > 4) fail("RREADY low for more than four cycles");
+      end else if (low_run != 0) begin
+        if (low_run != 4) fail($sformatf("RREADY low for %0d cycles", low_run));
+        low_run = 0;
+      end
+
       // R beat taken
-      if (rvalid_o) begin
-        if (!rready_i) fail("RREADY low outside reset");
+      if (rvalid_o && rready_i) begin
         beats_o <= beats_o + 1;
         foreach (bursts[i]) begin
           if (bursts[i].id == rid_o) begin
@@ -127,9 +142,10 @@ module tb_axi_mem
         end
       end
 
-      // Next beat: any burst past its latency, interleaved or burst by burst
-      rvalid_o <= 1'b0;
-      if ($urandom_range(99) < r_valid_pct) begin
+      // Next beat: any burst past its latency, interleaved or burst by burst.
+      // A beat not taken is held.
+      if (!(rvalid_o && !rready_i)) rvalid_o <= 1'b0;
+      if (!(rvalid_o && !rready_i) && $urandom_range(99) < r_valid_pct) begin
         int pick;
         int ready[$];
         pick = -1;

@@ -40,6 +40,7 @@ module tb_kv_fetch;
   bit          reset_mid;
   bit          preempt;
   int unsigned episodes;
+  int unsigned app_pct;
   longint      reset_at;
   longint      reset_release;
 
@@ -70,13 +71,14 @@ module tb_kv_fetch;
     reset_mid      = 1'b0;
     preempt        = 1'b0;
     episodes       = 0;
+    app_pct        = 0;
     max_cycles     = 1000000;
     case (test_name)
       "main": begin
         lat_min = 200;
         lat_max = 200;
       end
-      "random", "error", "reset": begin
+      "random", "error", "reset", "skip": begin
         lat_min        = 1;
         lat_max        = 60;
         ar_ready_pct   = 70;
@@ -100,16 +102,25 @@ module tb_kv_fetch;
           reset_mid    = 1'b1;
           n_jobs       = 300;
         end
+        // Pages with appended rows, whose bursts within them are not read
+        if (test_name == "skip") begin
+          err_permille = 10;
+          err_salt     = seed;
+          app_pct      = 50;
+        end
       end
       // Suspend cuts with reads outstanding, then a high command whose first
       // key burst is read ahead
-      "preempt", "preempt_rand": begin
+      "preempt", "preempt_rand", "preempt_skip", "replay": begin
         preempt      = 1'b1;
         episodes     = 24;
         strict_order = 1'b0;
         n_jobs     = 1000000;
         held_limit = CFG.trk_entries;
-        if (test_name == "preempt_rand") begin
+        if (test_name == "preempt_skip") app_pct = 50;
+        // Client reads keep port 0 busy around every replay
+        if (test_name == "replay") client_pct = 60;
+        if (test_name == "preempt_rand" || test_name == "preempt_skip") begin
           lat_min        = 1;
           lat_max        = 60;
           ar_ready_pct   = 70;
@@ -322,6 +333,7 @@ module tb_kv_fetch;
   int              n_stale;
   int              n_rec_aborted;
   int              n_err_done;
+  int              n_skipped;
   longint          first_cl_after_reset;
   longint          first_job_after_reset;
 
@@ -399,6 +411,25 @@ module tb_kv_fetch;
     return 1'b1;
   endfunction
 
+  // A burst is skipped when every token it holds is appended
+  function automatic bit unit_skipped(input ew_job_t j, input int u);
+    int tok_bytes;
+    int first_tok;
+    int last_tok;
+    if (!CFG.append_en || !j.app_here) return 1'b0;
+    tok_bytes = ((CFG.fp8_en && j.fp8) ? 64 : 128) << j.dcode;
+    first_tok = (u * 256) / tok_bytes;
+    last_tok  = (u * 256 + 255) / tok_bytes;
+    return (first_tok >= int'(j.app_tok)) && (last_tok <= int'(j.tok_hi));
+  endfunction
+
+  // At most eight appended tokens, ending at the page's last valid token
+  function automatic void set_append(inout ew_job_t j);
+    j.app_here = 1'b1;
+    j.app_tok  = 4'($urandom_range(j.tok_hi, (j.tok_hi > 4'd7) ? j.tok_hi - 4'd7 : 4'd0));
+    j.app_row  = 3'($urandom_range(7 - (j.tok_hi - j.app_tok)));
+  endfunction
+
   function automatic void new_job();
     tjob_t t;
     ew_job_t j;
@@ -447,6 +478,7 @@ module tb_kv_fetch;
     j.o_addr      = 48'($urandom());
     j.lse_addr    = 48'($urandom());
     j.err         = EW_ST_OK;
+    if ($urandom_range(99) < app_pct) set_append(j);
     if ($urandom_range(99) < err_job_pct) begin
       case ($urandom_range(
           2
@@ -535,6 +567,12 @@ module tb_kv_fetch;
   bit          hoist_ar_seen;
   logic [47:0] first_kaddr;
   int          first_kaddr_ars;
+  logic [ 5:0] hoist_rid;
+  longint      hoist_last_beat;
+  longint      hoist_other_ar;
+  int          replay_windows;
+  int          replay_wait_max;
+  int          replay_busy;
 
   function automatic bit all_complete();
     foreach (jobs[j]) if (!jobs[j].complete) return 1'b0;
@@ -588,6 +626,27 @@ module tb_kv_fetch;
     j.err         = EW_ST_OK;
     j.susp        = marker;
     j.resume      = resume;
+    if (!marker && $urandom_range(99) < app_pct) set_append(j);
+
+    // The high command's first page: its first key burst appended, or only
+    // later bursts
+    if (!marker && app_pct != 0 && first && cmds[c].high) begin
+      case (ep_count % 3)
+        0: begin
+          j.app_here = 1'b1;
+          j.app_tok  = 4'd0;
+          j.tok_hi   = 4'd7;
+          j.app_row  = 3'd0;
+        end
+        1: begin
+          j.app_here = 1'b1;
+          j.app_tok  = 4'd8;
+          j.tok_hi   = 4'd15;
+          j.app_row  = 3'd0;
+        end
+        default: ;
+      endcase
+    end
     t.job         = j;
     t.cmd_seq     = c;
     t.taken       = -1;
@@ -604,13 +663,27 @@ module tb_kv_fetch;
     jobs.push_back(t);
   endfunction
 
+  function automatic bit replay_expected();
+    return (ep_hoist == HOIST_NORMAL || ep_hoist == HOIST_ERROR) && ep_h0 >= 0
+           && ep_h0 < jobs.size() && !unit_skipped(jobs[ep_h0].job, 0);
+  endfunction
+
   function automatic void end_episode();
-    if (first_kaddr_ars != 1)
+    int reads_expected;
+    reads_expected = (!unit_skipped(jobs[ep_h0].job, 0) ||
+                      (hoist_ar_seen && ep_hoist != HOIST_WRONG)) ? 1 : 0;
+    if (first_kaddr_ars != reads_expected)
       fail($sformatf("episode %0d: first key burst read %0d times", ep_count, first_kaddr_ars));
     if (ep_hoist == HOIST_NORMAL || ep_hoist == HOIST_ERROR) begin
       if (!hoist_ar_seen) fail($sformatf("episode %0d: first key burst not read ahead", ep_count));
-      else n_hoist_replays++;
     end
+    if (replay_windows != (replay_expected() ? 1 : 0))
+      fail($sformatf("episode %0d: %0d RREADY-low windows", ep_count, replay_windows));
+    if (replay_windows == 1) n_hoist_replays++;
+    replay_windows = 0;
+    hoist_last_beat = -1;
+    hoist_other_ar  = -1;
+    hoist_ar_seen   = 1'b0;
     if ((ep_hoist == HOIST_LATE || ep_hoist == HOIST_NONE) && hoist_ar_seen)
       fail("read-ahead burst for a late request");
     err_addr = '1;
@@ -969,6 +1042,7 @@ module tb_kv_fetch;
             (ep_hoist == HOIST_NORMAL || ep_hoist == HOIST_WRONG || ep_hoist == HOIST_ERROR)) begin
           // The read-ahead burst, ahead of its job
           hoist_ar_seen = 1'b1;
+          hoist_rid     = arid[p];
           if (hoist_accept < 0) fail("read-ahead AR before its request was taken");
           if (cycle - hoist_accept > hoist_lat_max) hoist_lat_max = int'(cycle - hoist_accept);
           $display("[%0d] episode %0d: first key request mode %0d, AR %0d cycles after it was taken, %0d bursts out on port 0",
@@ -987,6 +1061,9 @@ module tb_kv_fetch;
             end
           end
           if (hit < 0) fail($sformatf("AR %h matches no recent job", araddr[p]));
+          if (unit_skipped(jobs[hit].job, int'((araddr[p] - (side ? jobs[hit].vaddr : jobs[hit].kaddr)) >> 8)))
+            fail($sformatf("job %0d read burst %h within appended rows", hit, araddr[p]));
+          if (preempt && hit == ep_h0 && side == 0 && hoist_other_ar < 0) hoist_other_ar = cycle;
           if (jobs[hit].stale && cut.valid && ar_load_cycle[p] > cut_cycle + 1)
             fail($sformatf("job %0d after the cut issued a read", hit));
           ar_job_of[p][arid[p]] = hit;
@@ -999,6 +1076,46 @@ module tb_kv_fetch;
           if (first_ar[hit][side][p] < 0) first_ar[hit][side][p] = cycle;
           if (first_ar_latency < 0) first_ar_latency = cycle - jobs[hit].taken;
         end
+      end
+    end
+  end
+
+  // RREADY of port 0 is low for the four cycles of each replay, opening in
+  // cycle max(t + 2, b + 1), no later than max(t + 2, A - 1)
+  logic rready0_q;
+  int   live_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rready0_q   <= 1'b0;
+      live_cycles = 0;
+    end else begin
+      live_cycles++;
+      rready0_q <= rready[0] || (live_cycles < 3);
+      if (rready[1] !== 1'b1 && live_cycles > 2) fail("RREADY of port 1 low");
+      if (preempt && hoist_ar_seen && hoist_last_beat < 0 && rvalid[0] && rready[0] && rlast[0]
+          && rid[0] == hoist_rid) begin
+        hoist_last_beat = cycle;
+      end
+      if (!rready[0] && rready0_q) begin
+        longint latest;
+        if (!preempt || hoist_last_beat < 0) fail("RREADY low before the first key burst landed");
+        if (cycle < hoist_last_beat + 2) fail("RREADY low within two cycles of the last beat");
+        latest = hoist_last_beat + 2;
+        if (hoist_other_ar >= 0 && hoist_other_ar - 1 > latest) latest = hoist_other_ar - 1;
+        if (hoist_other_ar >= 0 && cycle > latest)
+          fail($sformatf("replay window at %0d, bound %0d", cycle, latest));
+        if (cycle - (hoist_last_beat + 2) > replay_wait_max)
+          replay_wait_max = int'(cycle - (hoist_last_beat + 2));
+        if (rvalid[0]) replay_busy++;
+        replay_windows++;
+      end
+      if (preempt && replay_expected() && replay_windows == 0 && hoist_last_beat >= 0
+          && hoist_other_ar >= 0 && cycle > hoist_last_beat + 2 && cycle > hoist_other_ar - 1
+          && rready[0]) begin
+        fail($sformatf("first-key replay window missed its bound (last beat %0d, other AR %0d, mode %0d, app %0d %0d-%0d)",
+                       hoist_last_beat, hoist_other_ar, ep_hoist, jobs[ep_h0].job.app_here,
+                       jobs[ep_h0].job.app_tok, jobs[ep_h0].job.tok_hi));
       end
     end
   end
@@ -1149,6 +1266,17 @@ module tb_kv_fetch;
       u = (b.unit + i) % RING;
       a = (s ? t.vaddr : t.kaddr) + 48'(i * 256);
       last_w = -1;
+      if (unit_skipped(t.job, i)) begin
+        for (int bt = 0; bt < 4; bt++) begin
+          if (w_count[s][u][bt] != 0)
+            fail($sformatf("job %0d side %0d unit %0d: skipped unit written", b.job_idx, s, u));
+        end
+        if (d_count[s][u] != 0)
+          fail($sformatf("job %0d side %0d unit %0d: done for a skipped unit", b.job_idx, s, u));
+        n_skipped++;
+        clear_unit(s, u);
+        continue;
+      end
       for (int bt = 0; bt < 4; bt++) begin
         if (w_count[s][u][bt] == 1) begin
           if (w_data[s][u][bt] != beat_data(a + 48'(bt * 64))) begin
@@ -1307,7 +1435,8 @@ module tb_kv_fetch;
           b = blocks[s][0];
           all_done = 1'b1;
           for (int i = 0; i < int'(b.unit_count); i++) begin
-            if (d_count[s][(b.unit+i)%RING] == 0) all_done = 1'b0;
+            if (d_count[s][(b.unit+i)%RING] == 0 && !unit_skipped(jobs[b.job_idx].job, i))
+              all_done = 1'b0;
           end
           // A stale page is freed without its data, as the staging buffer does
           if (jobs[b.job_idx].stale && cut.valid && cycle > cut_cycle + 1) all_done = 1'b1;
@@ -1409,12 +1538,16 @@ module tb_kv_fetch;
                  cmds.size(), aborts.size(), cl_done, cycle);
         $display("error bursts %0d, stale bursts %0d, jobs discarded after abort %0d", n_err_done,
                  n_stale, n_rec_aborted);
-        $display("FP8 pages issued %0d", fp8_records);
+        $display("FP8 pages issued %0d, bursts skipped as appended rows %0d", fp8_records, n_skipped);
+        if (app_pct != 0 && n_skipped == 0) fail("no burst was skipped");
+        if (test_name == "replay" && replay_busy == 0) fail("no replay met an R beat");
         if (preempt) begin
           $display("cuts %0d: stale records %0d, stale blocks freed %0d, stale bursts landing after the cut %0d, after their units were freed %0d",
                    ep_count, n_stale_recs, n_stale_units, n_stale_late, n_stale_reused);
           $display("first key requests %0d, replays %0d, request to AR at most %0d cycles",
                    n_hoists, n_hoist_replays, hoist_lat_max);
+          $display("replay windows opened at most %0d cycles after t + 2, %0d with an R beat waiting",
+                   replay_wait_max, replay_busy);
           if (ep_count != int'(episodes)) fail("episodes not all run");
           if (n_stale_units == 0 || n_stale_late == 0) fail("no cut with reads outstanding");
           if (n_hoist_replays == 0) fail("no first key burst replayed");
@@ -1440,6 +1573,12 @@ module tb_kv_fetch;
     n_hoist_replays       = 0;
     hoist_lat_max         = 0;
     n_stale_recs          = 0;
+    n_skipped             = 0;
+    replay_windows        = 0;
+    replay_wait_max       = 0;
+    replay_busy           = 0;
+    hoist_last_beat       = -1;
+    hoist_other_ar        = -1;
     n_stale_units         = 0;
     n_stale_late          = 0;
     n_stale_reused        = 0;

@@ -284,6 +284,9 @@ module tb_kv_stage;
   int   app_fail_pct;
   int   app_late_pct;
   int   app_empty_pct;
+  bit   app_same_slot;
+  int   n_skipped;
+  int   n_reuse_wait;
 
   // Coverage
   int   n_app_data     [2] [3];
@@ -302,6 +305,16 @@ module tb_kv_stage;
 
   function automatic int token_bytes(page_c p);
     return p.fp8 ? dim_of_page(p) : 2 * dim_of_page(p);
+  endfunction
+
+  // The fetch engine reads no burst whose tokens are all appended
+  function automatic bit unit_skipped(page_c p, int u);
+    int first_tok;
+    int last_tok;
+    if (!CFG.append_en || p.app < 0 || !p.job.app_here) return 1'b0;
+    first_tok = (u * 256) / token_bytes(p);
+    last_tok  = (u * 256 + 255) / token_bytes(p);
+    return (first_tok >= int'(p.job.app_tok)) && (last_tok <= int'(p.job.tok_hi));
   endfunction
 
   function automatic logic [7:0] block_byte(page_c p, int side, int b);
@@ -656,6 +669,7 @@ module tb_kv_stage;
   // Slots of one class alternate, so the next append never finds the store
   // still holding its own slot
   function automatic int next_app_slot(bit high);
+    if (app_same_slot) return app_slot[high];
     app_slot[high] = (app_slot[high] % 2 == 0) ? app_slot[high] + 1 : app_slot[high] - 1;
     return app_slot[high];
   endfunction
@@ -693,7 +707,7 @@ module tb_kv_stage;
       if (a.pages[i] >= next_alloc) return 1'b0;
       for (int s = 0; s < 2; s++) begin
         for (int u = 0; u < p.unit_count; u++) begin
-          if (p.done_at[s][u] < 0) return 1'b0;
+          if (p.done_at[s][u] < 0 && !unit_skipped(p, u)) return 1'b0;
         end
       end
     end
@@ -718,11 +732,15 @@ module tb_kv_stage;
     order[0] = rnd_below(2);
     order[1] = 1 - order[0];
 
+    // The owner's done releases the store on the claim port, and no claim
+    // shares that cycle
     for (int c = 0; c < 2; c++) begin
-      if (app_owner[c] >= 0 && apps[app_owner[c]].state == APP_READY &&
+      if (!app_claim_valid && app_owner[c] >= 0 && apps[app_owner[c]].state == APP_READY &&
           app_pages_out(apps[app_owner[c]])) begin
         apps[app_owner[c]].state = APP_RELEASED;
-        app_owner[c] = -1;
+        app_owner[c]    = -1;
+        app_claim_valid = 1'b1;
+        app_claim_high  = 1'(c);
       end
     end
 
@@ -730,6 +748,7 @@ module tb_kv_stage;
     foreach (order[k]) begin
       int c;
       c = order[k];
+      if (app_claim_valid) break;
       if (app_owner[c] < 0 && chance(app_claim_pct)) begin
         foreach (apps[i]) begin
           if (apps[i].high == 1'(c) && apps[i].state == APP_QUEUED) begin
@@ -737,6 +756,7 @@ module tb_kv_stage;
             app_claim_high   = 1'(c);
             apps[i].state    = APP_CLAIMED;
             apps[i].claim_at = cycle;
+            if (app_same_slot && apps[i].pages[0] < next_record) n_reuse_wait++;
             app_owner[c]     = i;
             break;
           end
@@ -796,7 +816,7 @@ module tb_kv_stage;
     // A command's slot is reused only after the previous user completed, and
     // the class's next append claims the store sooner than the new command's
     // first page can reach the staging buffer.
-    if (p.app >= 0) begin
+    if (p.app >= 0 && !app_same_slot) begin
       for (int i = 0; i < p.app; i++) begin
         if (apps[i].high == apps[p.app].high && apps[i].state == APP_QUEUED) return;
       end
@@ -814,6 +834,10 @@ module tb_kv_stage;
       used[s] += p.unit_count;
       for (int u = 0; u < p.unit_count; u++) begin
         burst_t b;
+        if (unit_skipped(p, u)) begin
+          n_skipped++;
+          continue;
+        end
         b.page = next_alloc;
         b.side = s;
         b.rel  = u;
@@ -1172,6 +1196,7 @@ module tb_kv_stage;
     for (int u = 0; u < p.unit_count; u++) begin
       int f;
       logic [1:0] r;
+      if (unit_skipped(p, u)) continue;
       f = p.fault[side][u];
       r = (f == F_SLVERR || f == F_STALE_ERROR) ? EW_RESP_SLVERR : (f == F_DECERR) ? EW_RESP_DECERR : 2'b00;
       if (f != F_GOOD) begin
@@ -1210,6 +1235,7 @@ module tb_kv_stage;
     end
     if (p.unit_count > 0) begin
       for (int u = first_unit; u <= last_unit; u++) begin
+        if (unit_skipped(p, u)) continue;
         if (p.done_at[side][u] < 0 || p.done_at[side][u] >= cycle - 1)
           fail($sformatf("%s: delivered before unit %0d was done", tag, u));
       end
@@ -1287,7 +1313,8 @@ module tb_kv_stage;
     end
 
     // Latency from the token's last stage_done to its first key chunk
-    if (side == 0 && out_chunk[side] == 0 && p.unit_count > 0) begin
+    if (side == 0 && out_chunk[side] == 0 && p.unit_count > 0 &&
+        !unit_skipped(p, first_unit) && !unit_skipped(p, last_unit)) begin
       int last_done;
       last_done = 0;
       for (int u = first_unit; u <= last_unit; u++) begin
@@ -1422,6 +1449,7 @@ module tb_kv_stage;
     app_fail_pct      = 0;
     app_late_pct      = 30;
     app_empty_pct     = 0;
+    app_same_slot     = 1'b0;
   endfunction
 
   function automatic bit apps_done();
@@ -1543,6 +1571,41 @@ module tb_kv_stage;
     run_until_done("append, failures");
   endtask
 
+  // Skipped bursts, and commands that reuse the previous owner's slot with
+  // their tail page at the staging buffer before their claim
+  task automatic run_skip_phases();
+    n_skipped    = 0;
+    n_reuse_wait = 0;
+    idle_inputs();
+    clear_model();
+    default_settings();
+    ready_pct[0] = 80;
+    ready_pct[1] = 70;
+    add_app_mix(120, 90, 5);
+    run_until_done("skip, mixed");
+
+    idle_inputs();
+    clear_model();
+    default_settings();
+    app_same_slot = 1'b1;
+    app_claim_pct = 2;
+    app_late_pct  = 0;
+    alloc_pct     = 100;
+    record_pct    = 100;
+    for (int i = 0; i < 60; i++) begin
+      bit high;
+      int tokens;
+      high   = 1'(i % 2);
+      tokens = 1 + rnd_below(8);
+      add_app_cmd(high, next_app_slot(high), 0, rnd_below(3), CFG.fp8_en && chance(40), tokens,
+                  chance(50) ? 0 : 16 - tokens, 0);
+    end
+    run_until_done("skip, slot reused before the claim");
+    $display("skip: %0d bursts skipped, %0d tokens waited for a store not yet claimed",
+             n_skipped, n_reuse_wait);
+    if (n_skipped < 100 || n_reuse_wait < 20) fail("a skip case was not reached");
+  endtask
+
   task automatic check_append_cover(bit cuts);
     $display("append tokens with data: bf16 %0d %0d %0d, fp8 %0d %0d %0d (d64 d128 d256)",
              n_app_data[0][0], n_app_data[0][1], n_app_data[0][2], n_app_data[1][0],
@@ -1620,6 +1683,12 @@ module tb_kv_stage;
     if (mode == "append") begin
       run_append_phases(3);
       check_append_cover(1'b0);
+      idle_inputs();
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end else if (mode == "skip") begin
+      run_skip_phases();
       idle_inputs();
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
