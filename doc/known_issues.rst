@@ -85,26 +85,35 @@ failing the suite.
   exact FP8 zero value in those columns, so each output comes from tokens whose
   p lies below the 2^-64 flush floor of section 4.4, which float64 keeps.
 * ``top_append_meas_256_t8_bf16``: a 256-token context at D = 128 with an
-  append of eight tokens at G = 1 takes 1,477 cycles in BF16 against the
-  256-token limit of 1,450, and 1,445 without append. Both read ports carry R
-  beats without a gap from the first page beat to the last, and the append adds
-  64 source beats and one block-table line, 32 beats on each port, which is the
-  difference. Page bursts that lie wholly within appended rows (64 beats here)
-  are still read (design review row 40).
+  append of eight tokens at G = 1 takes 1,453 cycles in BF16 against the
+  256-token limit of 1,450, and 1,445 without append. The 64 page beats of the
+  appended rows are no longer read (design review row 62), which offsets the
+  64 source beats, so both read ports carry their last beat 1,248 and 1,249
+  cycles after the acceptance, as without append. The appended tokens are the
+  last eight of the page, so their 16 value chunks leave the append store
+  after the last read burst, where without append they left as their beats
+  landed.
+* ``top_preempt_spaced`` fails on the online softmax unit's assertion
+  ``a_meta_free`` at cycle 5,001, after the fifth high command of the test. It
+  passed before the first-key replay was bounded, which moves each high
+  command's first page earlier. No fetch or staging assertion fires, and the
+  cause was not analysed.
 
 10.4 Targets
 ------------
 
 * First high-priority key read within 96 cycles: met (7 cycles in every
-  ``top_preempt_lat_*`` case) for a high command with no other high command
-  running or queued. A high command accepted while another one is running or
-  queued waits until the scheduler takes it, because the scheduler holds one
-  high command and the fetch engine one first-key buffer (design review row
-  30). top_preempt_restore measures 141 cycles for such a command.
+  ``top_preempt_lat_*`` case run) for a high command with no other high
+  command running or queued, and for one accepted after the previous high
+  command's replay window (7 cycles for both such commands of
+  top_preempt_restore, 141 before the replay was bounded). A high command
+  accepted before that window waits for the first-key buffer, and one accepted
+  while the scheduler still holds another high command waits for the
+  scheduler (design review row 30).
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
-  without a one-token append, and with an eight-token append at G = 1 and
-  D = 128 in FP8 (1,339 cycles), and missed with that append in BF16 (1,477
-  cycles, section 10.3).
+  without a one-token append (1,445 in top_append_meas_256), and with an
+  eight-token append at G = 1 and D = 128 in FP8 (1,339 cycles), and missed
+  with that append in BF16 (1,453 cycles, section 10.3).
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -148,10 +157,15 @@ failing the suite.
 * High-class client reads (query and scale) are counted in the normal share of
   tracker entries, because a client request carries no class. Only the
   first-key burst has an entry of its own on each port.
-* The first-key replay waits for a cycle without an R beat on read port 0. It
-  cannot starve, since a full staging ring stops new reads, but its delay is
-  not bounded by a test. The ports show it only through the first output
-  write, which top_replay_busy measures (see the first-key buffer below).
+* The bound of the first-key replay window (section 3.7) is checked against
+  the AR of the page's next key burst by the fetch engine's unit tests
+  (``unit_kv_fetch_replay1`` and the other preemption cases). The top-level
+  memory model checks only that ``RREADY`` of port 0 is low for exactly four
+  cycles at a time and that port 1 never lowers it.
+* The fetch engine's formal proofs were not run again after the bounded replay
+  and the skipped bursts. The read manager's proof holds the skip range empty,
+  so the skipped bursts are covered by simulation only, and the Murphi models
+  of ``make model`` include neither change.
 * The suspend save and the restore each move their images one after the other
   at 128 bytes per cycle (up to 256 cycles with a merge bank), and the restore
   starts only when the resume job reaches the output array, so every
@@ -172,19 +186,6 @@ failing the suite.
   suspend request and the cut's registration is kept. The resumed task then
   ends at its resume point with that error, and a fetch-side error reads
   detail 0 where an uninterrupted command would give the response code.
-* The first-key buffer is replayed into staging only in cycles without an R
-  beat on read port 0, so under continuous port-0 traffic it stays held for 200
-  to 870 cycles. That delays the high command's first page, and a following
-  high command's first key read waits for the buffer (99 cycles in
-  top_preempt_spaced, 141 in top_preempt_restore, with the earlier high command
-  not yet complete).
-  Most of that traffic is the high command's own reads. In top_replay_busy
-  port 0 carries R beats for 76 cycles after the first key burst of a
-  16-token high command (G = 8, D = 128) lands and for 542 cycles with 160
-  tokens, and the first output write follows the acceptance by 392 and 1,210
-  cycles on an idle engine, against 343 and 921 for a normal command of the
-  same shape. Cutting a streaming normal command, the high command writes its
-  first output after 414 and 1,247 cycles.
 * Where a token of the held page has landed, the preemption tests cannot tell
   from the ports whether the output array has started that page, so they
   accept a cut at that page or the one before and check the rest against the
@@ -198,12 +199,13 @@ failing the suite.
   stale page is released was caught by two of four seeds of a deliberate fault,
   and the case of a stale page retiring before its FP8 scale lands occurs only
   one to four times per seed.
-* Page bursts that lie wholly within appended rows are still read, and the
-  append's source and block-table reads share the ports with page data. The
-  256-token target with a one-token append is met by one cycle (1,449 in
-  top_append_meas_256). With G = 1 and T = 8, where the review estimated about
-  1,478 cycles (design review row 40), it is missed with 1,477 cycles in BF16
-  and met with 1,339 in FP8 (section 10.3).
+* The append's source and block-table reads share the ports with page data.
+  Page bursts that lie wholly within appended rows are not read, but a burst
+  that also holds a token outside them is, so at D = 64 in BF16 and in FP8 an
+  append that does not start on a burst boundary still reads its first
+  appended rows. The 256-token target with a one-token append is met with
+  1,445 cycles in top_append_meas_256, and with G = 1 and T = 8 it is missed
+  with 1,453 cycles in BF16 and met with 1,339 in FP8 (section 10.3).
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's
@@ -227,10 +229,4 @@ failing the suite.
   delayed source beat no longer makes the value row's write go out before the
   key row's, since the source read now starts in parallel with the
   translation, and the delay was not re-aimed.
-* The staging buffer keeps an append store's owner as a command slot. A later
-  command in the same slot could read the previous owner's rows if its tail
-  token reached staging before the writer's next claim of that class. The
-  claim follows the previous owner's done record within a few cycles and the
-  slot is reused only after that record's B response, so no test reaches the
-  case.
 
