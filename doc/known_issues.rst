@@ -213,8 +213,9 @@ failing the suite.
   short context therefore waits for its store (design review row 41), and the
   next append command of the same class starts its source read only after that
   record. Six such commands of one class (contexts of 20 to 165 tokens, one
-  doorbell) take 9,257 cycles from the first acceptance to the last record AW in
-  top_append_back2back, which has no limit to compare with.
+  doorbell) take 9,227 cycles in the normal class and 9,276 in the high class
+  from the first acceptance to the last record AW in top_append_back2back,
+  which has no limit to compare with.
 * A failed append does not stop the command early. Its passes run to their
   first appended token and then fail, so the record is right but a long
   command takes its full streaming time (design review row 43).
