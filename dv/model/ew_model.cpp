@@ -390,7 +390,12 @@ StudyAcc study_wadd(const StudyAcc &x, const StudyAcc &y) {
   int ex = x.exp + (big_man(x.man) ? 1 : 0);
   int ey = y.exp + (big_man(y.man) ? 1 : 0);
   StudyAcc r;
-  r.exp = ex > ey ? ex : ey;
+  if (x.man == 0 && y.man != 0)
+    r.exp = ey;
+  else if (y.man == 0 && x.man != 0)
+    r.exp = ex;
+  else
+    r.exp = ex > ey ? ex : ey;
   r.man = shift_real(x.man, r.exp - x.exp, false, !exact) +
           shift_real(y.man, r.exp - y.exp, false, !exact);
   return r;

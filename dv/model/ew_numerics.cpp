@@ -775,6 +775,8 @@ uint64_t ew_k_wacc_fma(uint64_t acc, uint64_t pv_x40, uint16_t v_bf16) {
   return wacc_pack(w);
 }
 
+// An operand at zero leaves the exponent to the other one, so a partial
+// that cancelled exactly does not floor a small partial beside it.
 uint64_t ew_k_wacc_add(uint64_t a, uint64_t b) {
   Wacc x = wacc_unpack(a);
   Wacc y = wacc_unpack(b);
@@ -782,7 +784,12 @@ uint64_t ew_k_wacc_add(uint64_t a, uint64_t b) {
   int ey = y.exp + (wacc_big(y.man) ? 1 : 0);
   Wacc r;
   r.nan = x.nan || y.nan;
-  r.exp = ex > ey ? ex : ey;
+  if (x.man == 0 && y.man != 0)
+    r.exp = ey;
+  else if (y.man == 0 && x.man != 0)
+    r.exp = ex;
+  else
+    r.exp = ex > ey ? ex : ey;
   r.man = asr(x.man, r.exp - x.exp) + asr(y.man, r.exp - y.exp);
   return wacc_pack(r);
 }

@@ -860,9 +860,11 @@ void test_wacc() {
   }
   check(wacc_man(big_pos) > 0 && wacc_man(big_neg) < 0, "10^5 largest products stay in range");
 
-  // Wide add: an operand moves up one step only at |man| >= 2^45, both
-  // floored, 0 <= exact - sum < 2^(exp + 1)
+  // Wide add: an operand moves up one step only at |man| >= 2^45, an operand
+  // at zero leaves the exponent to the other, both floored,
+  // 0 <= exact - sum < 2^(exp + 1)
   bad = 0;
+  int zeros = 0;
   for (int it = 0; it < 200000; it++) {
     int64_t mx = int64_t(rng() & ((uint64_t(1) << 47) - 1)) - (int64_t(1) << 46);
     int64_t my = int64_t(rng() & ((uint64_t(1) << 47) - 1)) - (int64_t(1) << 46);
@@ -879,15 +881,42 @@ void test_wacc() {
     i128 diff = wacc_exact(x, lsb) + wacc_exact(y, lsb) - wacc_exact(r, lsb);
     int bx = (mx < -(int64_t(1) << 45) || mx >= (int64_t(1) << 45)) ? 1 : 0;
     int by = (my < -(int64_t(1) << 45) || my >= (int64_t(1) << 45)) ? 1 : 0;
-    bool ok = wacc_exp(r) == std::max(ex + bx, ey + by) && diff >= 0 &&
+    int want = std::max(ex + bx, ey + by);
+    if (mx == 0 && my != 0) want = ey + by;
+    if (my == 0 && mx != 0) want = ex + bx;
+    if (mx == 0 || my == 0) zeros++;
+    bool ok = wacc_exp(r) == want && diff >= 0 &&
               diff < (i128(1) << (wacc_exp(r) + 1 - lsb)) && !wacc_nan(r);
     if (!ok) bad++;
   }
-  check(bad == 0, "wide add against exact sums, 2 x 10^5 pairs");
+  check(bad == 0 && zeros > 100, "wide add against exact sums, 2 x 10^5 pairs");
   check(ew_k_wacc_add(wacc(3, -10, true), wacc(4, -10)) == wacc(7, -10, true), "wide add keeps nan");
   check(ew_k_wacc_add(fresh, fresh) == fresh, "two fresh accumulators");
   check(ew_k_wacc_add(wacc(int64_t(1) << 45, -10), wacc(3, -10)) == wacc((int64_t(1) << 44) + 1, -9),
         "big operand moves both up one step");
+
+  // Operands at zero take no part in the exponent
+  const int64_t small = int64_t(1) << 43;
+  check(ew_k_wacc_add(wacc(0, -43), wacc(small, -93)) == wacc(small, -93),
+        "cancelled partial as x keeps 2^-50");
+  check(ew_k_wacc_add(wacc(small, -93), wacc(0, -43)) == wacc(small, -93),
+        "cancelled partial as y keeps 2^-50");
+  check(ew_k_wacc_add(wacc(-3, -2000), wacc(0, 200)) == wacc(-3, -2000),
+        "zero at a far larger exponent keeps the smallest step");
+  check(ew_k_wacc_add(wacc(0, -43), wacc(0, -93)) == wacc(0, -43) &&
+            ew_k_wacc_add(wacc(0, -93), wacc(0, -43)) == wacc(0, -43),
+        "two zeros keep the larger exponent");
+  check(ew_k_wacc_add(wacc(0, -43, true), wacc(small, -93)) == wacc(small, -93, true) &&
+            ew_k_wacc_add(wacc(small, -93), wacc(0, -43, true)) == wacc(small, -93, true),
+        "nan with man 0 takes no part in the exponent");
+  check(ew_k_wacc_add(wacc(0, -43, true), wacc(0, -93)) == wacc(0, -43, true),
+        "nan with man 0 beside a zero");
+  check(ew_k_wacc_add(wacc(int64_t(1) << 45, -10), wacc(0, 50)) == wacc(int64_t(1) << 44, -9) &&
+            ew_k_wacc_add(wacc(0, 50), wacc(-(int64_t(1) << 46), -10)) ==
+                wacc(-(int64_t(1) << 45), -9),
+        "big operand beside a zero moves up one step alone");
+  check(ew_k_wacc_add(wacc(0, -100), wacc(int64_t(1) << 45, -10)) == wacc(int64_t(1) << 44, -9),
+        "big operand beside a lower zero");
 
   // 300 merges of similar values keep the bank's precision
   uint64_t bank = wacc(int64_t(5) << 42, -40);
@@ -1595,6 +1624,50 @@ void test_cancel() {
   }
 }
 
+// Column 3 holds +1 and -1 in one accumulator and 2^-50 in another, so one
+// partial of the final or merge add cancels exactly to zero
+void test_wadd_cancel() {
+  struct Case {
+    uint32_t len;
+    uint32_t part;
+    int      pos_one;
+    int      neg_one;
+    int      small_pos;
+  };
+  const Case cases[4] = {
+      {5, 0, 0, 4, 1},     // final add, acc[0] against acc[1]
+      {5, 1, 0, 4, 1},     // one partition, same adds
+      {17, 1, 0, 4, 16},   // the merge bank holds the cancelled partial
+      {21, 1, 16, 20, 0},  // the incoming partition holds it
+  };
+  for (int dcode = 0; dcode <= 1; dcode++) {
+    for (const Case &c : cases) {
+      Scene sc;
+      sc.len = c.len;
+      sc.part = c.part;
+      sc.dcode = dcode;
+      sc.groups = 2;
+      setup(sc, 131);
+      int d = sc.dim();
+      std::fill(sc.q.begin(), sc.q.end(), 0);
+      for (uint32_t t = 0; t < c.len; t++) sc.v[t * d + 3] = 0;
+      sc.v[c.pos_one * d + 3] = 0x3F80;
+      sc.v[c.neg_one * d + 3] = 0xBF80;
+      sc.v[c.small_pos * d + 3] = 0x2680;  // 2^-50
+      sc.install();
+      std::string what = "cancelled partial, D = " + std::to_string(d) + " L = " +
+                         std::to_string(c.len) + " part " + std::to_string(c.part);
+      check(run(sc) == 0, what + " status");
+      double want = std::ldexp(1.0, -50) / double(c.len);
+      for (int r = 0; r < 2; r++) {
+        double got = bf16_value(sc.out_bits(r, 3));
+        check(std::fabs(got - want) <= 0.5 * bf16_ulp(want), what + " within half an ULP");
+      }
+      compare(sc, what);
+    }
+  }
+}
+
 void test_rows_not_multiple() {
   Scene sc;
   sc.len = 70;
@@ -2054,6 +2127,7 @@ int main() {
   test_scales();
   test_extremes();
   test_cancel();
+  test_wadd_cancel();
   test_rows_not_multiple();
   test_causal_and_tree();
   test_split();
