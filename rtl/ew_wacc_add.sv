@@ -25,6 +25,8 @@ module ew_wacc_add
   diff_t                     distance;
   logic                      x_big;
   logic                      y_big;
+  logic                      x_zero;
+  logic                      y_zero;
   logic                      x_wins;
   logic        [SHIFT_W-1:0] x_shift;
   logic        [SHIFT_W-1:0] y_shift;
@@ -37,7 +39,18 @@ module ew_wacc_add
   assign x_big    = (x_i.man[MAN_W-1-:3] != 3'b000) && (x_i.man[MAN_W-1-:3] != 3'b111);
   assign y_big    = (y_i.man[MAN_W-1-:3] != 3'b000) && (y_i.man[MAN_W-1-:3] != 3'b111);
   assign distance = diff_t'($signed(x_i.exp)) - diff_t'($signed(y_i.exp));
-  assign x_wins   = (distance + diff_t'({1'b0, x_big}) - diff_t'({1'b0, y_big})) >= 0;
+
+  // An operand at zero leaves the exponent to the other one, so a partial
+  // that cancelled exactly does not floor a small partial beside it
+  assign x_zero   = x_i.man == '0;
+  assign y_zero   = y_i.man == '0;
+  always_comb begin
+    if (x_zero != y_zero) begin
+      x_wins = y_zero;
+    end else begin
+      x_wins = (distance + diff_t'({1'b0, x_big}) - diff_t'({1'b0, y_big})) >= 0;
+    end
+  end
 
   always_comb begin
     if (x_wins) begin
