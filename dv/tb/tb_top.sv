@@ -12,6 +12,7 @@ module tb_top;
   `include "ew_tb_append_tests.svh"
   `include "ew_tb_meas_tests.svh"
   `include "ew_tb_rule_tests.svh"
+  `include "ew_tb_num_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -136,7 +137,7 @@ module tb_top;
 
   initial begin
     ew_tb_env               env;
-    ew_tb_rule_tests        tests;
+    ew_tb_num_tests         tests;
     string                  name;
     int unsigned            seed;
     int unsigned            latency;
