@@ -790,7 +790,7 @@ uint64_t ew_k_wacc_add(uint64_t a, uint64_t b) {
     r.exp = ex;
   else
     r.exp = ex > ey ? ex : ey;
-  r.man = asr(x.man, r.exp - x.exp) + asr(y.man, r.exp - y.exp);
+  r.man = (x.man ? asr(x.man, r.exp - x.exp) : 0) + (y.man ? asr(y.man, r.exp - y.exp) : 0);
   return wacc_pack(r);
 }
 
