@@ -458,11 +458,10 @@ here that is listed in section 10 does not yet pass.
        exponent, and the wide add floors the small partial onto that exponent,
        so the output is +0 against 2^-50 / 5.
      - medium
-     - Not built. The wide add would have to leave an operand with
-       ``man = 0`` out of the exponent choice, in the model, the output array,
-       finalize and the merge bank. Section 4.9 puts such outputs outside the
-       accurate domain and section 10 lists it.
-     - none
+     - The wide add leaves an operand with ``man = 0`` out of the exponent
+       choice (section 4.6). The model and ``ew_wacc_add`` carry the rule, so
+       the output array's merge bank and the finalize adds both have it.
+     - ``top_num_wadd_cancel``, ``model_unit``
    * - 51
      - D = 256, one accumulator takes 2^-50, +1 and -1: the small term is
        shifted out when +1 arrives, and the output is +0 against 2^-50 / 3.

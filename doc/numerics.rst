@@ -234,15 +234,23 @@ of the peak.
 ------------------------------
 
 Partial sums are combined by the wide add, which floors both operands onto the
-larger of their exponents and moves an operand up by one step only when its
-``man`` has reached 2\ :sup:`45`::
+larger exponent of its nonzero operands and moves an operand up by one step only
+when its ``man`` has reached 2\ :sup:`45`::
 
-   e    = max(x.exp + big(x), y.exp + big(y))
+   ex   = x.exp + big(x)
+   ey   = y.exp + big(y)
+   e    = ey                   x.man = 0 and y.man != 0
+          ex                   y.man = 0 and x.man != 0
+          max(ex, ey)          otherwise
    man  = floor(x.man * 2^(x.exp - e)) + floor(y.man * 2^(y.exp - e))
    nan  = x.nan or y.nan
 
-Each shifted operand lies in [-2\ :sup:`46`, 2\ :sup:`46`), so the sum fits
-48 bits. A NaN operand's ``man`` and ``exp`` are used as for a finite one.
+An operand with ``man = 0`` takes no part in the choice of e, so a partial that
+cancelled exactly does not floor a small partial beside it, as in the
+accumulator of section 4.5. When both are 0 the result is 0 at the larger
+exponent. Each shifted operand lies in [-2\ :sup:`46`, 2\ :sup:`46`), so the
+sum fits 48 bits. A NaN operand's ``man`` and ``exp`` are used as for a finite
+one, the rule for ``man = 0`` included.
 
 A pass is cut into partitions of P pages (the descriptor's partition size, or
 the CSR default when it is 0), counted from the first fetched page. Each
@@ -361,9 +369,10 @@ results stay defined bit for bit outside it.
   and over up to 2\ :sup:`17` adds of half an LSB each its error can reach
   about 2\ :sup:`-30` of that peak. An output below about 2\ :sup:`-24` of
   ``sum(p x |v|) / l`` over the tokens the row sees is outside the domain.
-* The wide add of section 4.6 floors an operand onto the other's exponent even
-  when the other has cancelled to ``man = 0``, so a small partial sum beside an
-  exactly cancelled one is lost (design review row 50). Such outputs are outside
-  the domain.
+* The wide add of section 4.6 floors both operands onto the exponent of the
+  larger nonzero one, which follows that operand's running peak. Each add loses
+  less than 2\ :sup:`-42` of that peak, which the accumulator limit above
+  covers. An operand that cancelled exactly to ``man = 0`` takes no part, so a
+  small partial sum beside it is kept.
 * The two per-score limits above are separate budgets. Where both are reached
   at once a score error can approach 2\ :sup:`-21`.
