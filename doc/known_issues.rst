@@ -41,9 +41,22 @@ failing the suite.
   two-port proof of the fetch engine is bounded at depth 16, and every proof
   ties the suspend cut inactive, so the drop of stale reads is covered by
   simulation only.
-* ``make pnr`` was not run, and the flat design was not synthesized. ``make
-  synth`` times the design in levels before placement, without wire parasitics
-  (section 6.5).
+* ``make pnr`` has laid out one unit, ``ew_out_mac`` of the small build
+  (section 6.5). Every net was routed with no router DRC violation, the worst
+  setup slack over the WC and BC corners is +703.2 ps and the worst hold slack
+  +25.9 ps (7,657 cells, 865.2 um2, 69 minutes on one core, 2.4 GB). A first
+  run without a hold margin ended at -2.9 ps of hold slack, so the flow now
+  repairs hold with a 30 ps margin. No other unit has been laid out, the flat
+  design was not synthesized, and the gate-level test and the reset check from
+  unknown values were not run. ``make synth`` times the design in levels before
+  placement, without wire parasitics (section 6.5).
+* The score array's scale multiply was synthesized and timed with the 24-bit
+  combined scale (``ew_score_scale``, +1,701.7 ps). Its final add is now 79
+  bits wide for the 32-bit combined scale and has not been timed again.
+* The requirements' unit list applies the softmax scale in the query loader.
+  The query loader now keeps the BF16 query and the score array applies the
+  scale once per score after the exact sum (section 4.2, design review row
+  55), which moves the multiply but not the result's definition.
 * The top (``ew_top``) has not been timed, so no result covers the paths
   between units, among them the combinational read of the query store into
   the score rows' stage 1 registers. Its run waits for the model of every

@@ -531,7 +531,8 @@ module ew_rd_mgr_fv
     gen_blk.stale = u_dut.gen_stale_q;
     gen_blk.addr  = u_dut.gen_addr_q;
     gen_blk.unit  = u_dut.gen_unit_q;
-    gen_blk.left  = u_dut.gen_left_q;
+    // Bursts left on this port, with the skip range held empty by the assumptions
+    gen_blk.left  = 5'((u_dut.gen_count_q - u_dut.gen_rel_q + 7'd1) >> 1);
 
     ar_burst_old = ar_new ? ar_fresh : ar_burst_q;
   end
@@ -556,6 +557,12 @@ module ew_rd_mgr_fv
     if (gen_valid) begin
       gen_ok = gen_ok && (blocks_pop_count == 3'(queue_count) + 3'd1) &&
                (gen_blk == blocks_old[0]);
+      // Generator position within its block, with no skip range
+      gen_ok = gen_ok && (u_dut.gen_lo_q == '0) && (u_dut.gen_hi_q == '0) &&
+               (u_dut.gen_rel_q[0] == PORT[0]) && (u_dut.gen_rel_q < u_dut.gen_count_q) &&
+               (u_dut.gen_count_q[0] == 1'b0) && (u_dut.gen_base_q[8:0] == '0) &&
+               (u_dut.gen_addr_q == u_dut.gen_base_q + (EW_ADDR_W'(u_dut.gen_rel_q) << 8)) &&
+               (u_dut.gen_unit_q == ((u_dut.gen_unit0_q + EW_UNIT_W'(u_dut.gen_rel_q)) & RING_MASK));
       if (queue_count != '0) begin
         queue_ok = blk_match(blocks_old[1], queue_first);
       end

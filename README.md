@@ -36,10 +36,11 @@ on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
 - Split-K partitions of the descriptor's size (or the `PART_DEFAULT` CSR),
   merged by log-sum-exp into an in-place merge bank in four cycles per
   boundary.
-- Bit-accurate number pipeline (datasheet section 4): exact q', 56-bit exact
-  score sums, a two-table exponential, 32-bit p and 61-bit wide accumulators,
-  defined by the C++ model in `dv/model` and checked bit for bit at unit and top
-  level.
+- Bit-accurate number pipeline (datasheet section 4): BF16 queries kept as
+  read, 47-bit exact score sums of 8 x 8 products, the softmax scale (and the
+  FP8 key scale) applied once per score as a 32-bit combined scale, a
+  two-table exponential, 32-bit p and 61-bit wide accumulators, defined by the
+  C++ model in `dv/model` and checked bit for bit at unit and top level.
 - Two command rings, a completion ring, a level interrupt, 64-bit statistics
   counters with a snapshot rule, and errors (page fault, read error, write
   error, invalid descriptor) that complete only the command concerned.
