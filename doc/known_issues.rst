@@ -50,6 +50,12 @@ failing the suite.
   design was not synthesized, and the gate-level test and the reset check from
   unknown values were not run. ``make synth`` times the design in levels before
   placement, without wire parasitics (section 6.5).
+* The read manager proofs (``ew_rd_mgr``, both ports) are bounded at depth 8.
+  They were unbounded by k-induction at k = 8 before the generator learned to
+  skip bursts within appended rows, and with its new position registers the
+  induction at k = 8 failed after 11 minutes, while the base case to depth 8
+  passed. Their environment holds the skip range empty, so the skip itself is
+  not proved.
 * The score array's scale multiply was synthesized and timed with the 24-bit
   combined scale (``ew_score_scale``, +1,701.7 ps). Its final add is now 79
   bits wide for the 32-bit combined scale and has not been timed again.

@@ -225,7 +225,7 @@ unit                       engine              properties                       
 ``ew_fifo`` (depth 2, 3)   abc pdr             count bound, no loss, order        proved unbounded
 ``ew_skid``                abc pdr             no loss, no duplicate, order       proved unbounded
 ``ew_kv_fetch_plan``       abc pdr             staging free counters exact        proved unbounded
-``ew_rd_mgr`` (port 0,1)   smtbmc boolector    every beat lands once, no entry    proved by k-induction, k = 8
+``ew_rd_mgr`` (port 0,1)   smtbmc boolector    every beat lands once, no entry    bounded, depth 8
                                                or ARID reused while outstanding,
                                                stale beats write nothing, class
                                                counts bounded, AR rules

@@ -79,8 +79,9 @@ module ew_wacc_add
   // ===========================================================================
 
   // Combinational, with no handshake or state, so only the datapath is checked.
-  // The exponent bound is waived where the raised exponent wraps, which only
-  // the random state of an unwritten accumulator can reach.
+  // The exponent bound holds for each nonzero operand, and is waived where the
+  // raised exponent wraps, which only the random state of an unwritten
+  // accumulator can reach.
 `ifndef SYNTHESIS
   logic signed [MAN_W:0] exact_sum;
   logic                  exp_wrap;
@@ -102,8 +103,8 @@ module ew_wacc_add
     a_sign_negative :
     assert final (!(!x_positive && !y_positive) || sum_o.man[MAN_W-1]);
     a_exp_bound :
-    assert final (exp_wrap || (($signed(sum_o.exp) >= $signed(x_i.exp))
-                               && ($signed(sum_o.exp) >= $signed(y_i.exp))));
+    assert final (exp_wrap || ((x_zero || ($signed(sum_o.exp) >= $signed(x_i.exp)))
+                               && (y_zero || ($signed(sum_o.exp) >= $signed(y_i.exp)))));
   end
 `endif
 

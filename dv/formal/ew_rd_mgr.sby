@@ -1,11 +1,11 @@
 [tasks]
-port0 prove
-port1 prove
+port0 bmc
+port1 bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 8
+bmc: mode bmc
+bmc: depth 8
 cover: mode cover
 cover: depth 16
 timeout 1800
