@@ -432,7 +432,7 @@ module ew_kv_fetch_fv
     end else begin
       f_ar_fresh    : assert (ar_fresh == 2'b11);
       f_ar_hold     : assert (ar_hold == 2'b11);
-      f_rready      : assert (!live_q || (rready == 2'b11));
+      f_rready      : assert (!live_q || (rready == {1'b1, !u_dut.replay_valid}));
       f_grant_legal : assert (grant_legal);
       f_land_one    : assert (land_one == 2'b11);
       f_hoist_bound : assert (hoist_bound);
@@ -452,7 +452,7 @@ module ew_kv_fetch_fv
     (arvalid[1] && !arready_i[1]) |=> arvalid[1] && $stable(arid[1]) && $stable(araddr[1]) &&
                                       $stable(arlen[1]));
   a_rready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> rready == 2'b11);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q |-> rready == {1'b1, !u_dut.replay_valid});
   a_grant_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_legal);
   a_land_one :
