@@ -23,7 +23,21 @@ failing the suite.
 10.2 Checks not run or not complete
 -----------------------------------
 
-* ``make coverage-check`` runs in CI over the whole suite. COVERAGE_FIGURE
+* ``make coverage-check`` runs in CI over the whole suite. The suite covered
+  2,725 of 2,766 line and branch points of the RTL (98.5%, no exclusion), and
+  158 of the 174 cover points of section 8.6.1. Six of the others are
+  excluded as unreachable. The ten below are reachable and no test reaches
+  them, so the check reports them as known:
+
+  - ``cp_cut_pass_end``, ``cp_preempt_seek``, ``cp_err_desc_high``,
+    ``cp_err_record_write``, ``cp_full_cpl_queue``,
+    ``cp_full_fetch_records``, ``cp_full_tracker_port1``,
+    ``cp_full_rowstate_queue`` and ``cp_full_b_queue``, each with the test
+    change that would reach it in section 8.6.1.
+  - ``cp_hoist_held``, a first-key buffer held with its replay waiting. The
+    replay now takes port 0's R cycles and is never refused, so the point's
+    condition cannot occur and it must be redefined on the wait for the
+    page's staging units.
 * The cover points of FIFOs and counters and of the first-key buffer read
   internal names of ``ew_cmd_proc``, ``ew_append``, ``ew_bt_walker``,
   ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_score_array``, ``ew_softmax``,
@@ -46,7 +60,12 @@ failing the suite.
   setup slack over the WC and BC corners is +703.2 ps and the worst hold slack
   +25.9 ps (7,657 cells, 865.2 um2, 69 minutes on one core, 2.4 GB). A first
   run without a hold margin ended at -2.9 ps of hold slack, so the flow now
-  repairs hold with a 30 ps margin. No other unit has been laid out, the flat
+  repairs hold with a 30 ps margin. ``make pnr UNIT=ew_sched`` stopped in
+  clock tree synthesis (RSZ-0060, maximum buffer count), after the hold repair
+  found 2,908 endpoints with hold violations and inserted 3,327 buffers. The
+  SDC's 50 ps clock uncertainty applies to hold as well as setup, and the
+  inputs' minimum delay is 5% of the period, which was not revised. No other
+  unit has been laid out, the flat
   design was not synthesized, and the gate-level test and the reset check from
   unknown values were not run. ``make synth`` times the design in levels before
   placement, without wire parasitics (section 6.5).
@@ -56,9 +75,10 @@ failing the suite.
   induction at k = 8 failed after 11 minutes, while the base case to depth 8
   passed. Their environment holds the skip range empty, so the skip itself is
   not proved.
-* The score array's scale multiply was synthesized and timed with the 24-bit
-  combined scale (``ew_score_scale``, +1,701.7 ps). Its final add is now 79
-  bits wide for the 32-bit combined scale and has not been timed again.
+* The score array (``ew_score_array``, 96,729 cells) was synthesized and timed
+  with the 24-bit combined scale. Its scale multiply (``ew_score_scale``) was
+  run again with the 32-bit combined scale (10,804 cells, +1,615.9 ps register
+  to register), but the score array was not run again on its new model.
 * The requirements' unit list applies the softmax scale in the query loader.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row
@@ -85,11 +105,12 @@ failing the suite.
   elaborated, because each elaboration takes about 14 minutes and the two
   would add about 1,700 CPU seconds to a CI run that is already over its
   budget.
-* A CI run is estimated at about 14,000 CPU seconds (section 8.1), nearly
-  twice the 7,200 s that two cores give in the 120-minute limit, so it would
-  not finish on such a machine. It was not run on two cores. The suite's top-level
-  runs are the largest part (about 4,700 s, and about 40% more with coverage),
-  and the full mutant run was not measured.
+* A CI run is over the 7,200 CPU seconds that two cores give in the
+  120-minute limit, so it would not finish on such a machine. It was not run
+  on two cores. On 8 cores with a warm compiler cache, ``.ci/run`` took 25
+  minutes and about 10,900 CPU seconds up to the coverage check, of which the
+  suite's tests took 7,497 CPU seconds with coverage, and the mutant stage
+  followed. A cold build adds about 3,000 CPU seconds (section 8.1).
 * The output array's unit testbench inlines its pass tasks into one function of
   about 100,000 generated lines, whose compile (about 330 s) dominates a cold
   build of that testbench. A version that runs its plan from one loop built in
@@ -126,32 +147,10 @@ failing the suite.
   after the last read burst, where without append they left as their beats
   landed.
 * ``top_preempt_spaced`` fails on the online softmax unit's assertion
-  ``a_meta_free`` at cycle 5,001, after the fifth high command of the test. It
-  passed before the first-key replay was bounded, which moves each high
-  command's first page earlier. No fetch or staging assertion fires, and the
-  cause was not analysed.
-
-* ``top_replay_bound`` and ``top_preempt_after_replay``: read port 0 never
-  holds ``RREADY`` low, so no replayed first-key burst has the window of
-  section 3.7, because the RTL replays the burst in cycles without an R beat.
-  The second high command of ``top_preempt_after_replay`` that is accepted
-  while the first one runs waits for the first-key buffer, and its first key
-  read comes 541 cycles after its acceptance.
-* ``top_preempt_err_window``: a read error on page 4 whose response lands
-  four cycles before the high descriptor's is reported with detail 0 instead
-  of its response code, and so is a value error on the cut page that lands
-  after the suspend (two of three cases). Both records differ from the
-  model's record of the command run alone.
-* ``top_scale_err_stop``: after a scale read error the engine still reads
-  every page of the command (288 to 1,152 bursts past the inline pages, none
-  of them translated before the error), against section 3.5.
-* ``top_append_fail_stop``: after a failed source read or tail-page
-  translation the engine still reads every page of the command (280 to 1,120
-  bursts past the inline pages), against section 3.5.
-* ``top_num_zero_dom_bf16`` and ``top_num_zero_dom_fp8``: the engine matches
-  the model bit for bit, but column 7 of row 0 misses the float64 bound in
-  every command (33 to 1,427 ULP), because the tokens that form it have p
-  below the 2\ :sup:`-64` flush floor of section 4.4.
+  ``a_meta_free`` at cycle 4,087. It passed before the first-key replay was bounded,
+  which moves each high command's first page earlier. No fetch or staging
+  assertion fires, and the cause was not analysed, so a fault of the softmax
+  unit's page bookkeeping under closely spaced preemptions is possible.
 
 10.4 Targets
 ------------

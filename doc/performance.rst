@@ -182,7 +182,7 @@ unit                      cells      area um2  reg to reg  in to reg  reg to out
 ``ew_out_mac``            6,907      814.2     1,956.6     1,141.7    1,836.6     914.5
 ``ew_out_bank``           5,127      582.9     847.3       33.6       1,838.0     937.0
 ``ew_score_row``          70,043     8,391.4   1,586.4     805.5      1,949.7     none
-``ew_score_scale``        8,421      1,021.1   1,701.7     797.9      1,950.6     none
+``ew_score_scale``        10,804     1,308.6   1,615.9     747.4      1,949.6     none
 ``ew_softmax_exp2``       28,197     3,141.9   1,631.0     1,106.9    1,950.7     none
 ``ew_softmax_sum``        18,797     2,116.5   454.6       -312.4     -448.8      857.9
 ``ew_fp8_vscale``         6,181      743.3     1,739.8     908.9      1,950.6     none
@@ -274,7 +274,7 @@ unit                            X40 cells    X40 um2     cells      um2
 ``ew_score_array``              no result    no result   96,729     88,443.1
 ``ew_score_row`` (8)            159,673      19,595.6    70,043     8,391.4
 ``ew_fp8_kscale`` (8)           11,963       1,400.2     removed    removed
-``ew_score_scale`` (8)          new          new         8,421      1,021.1
+``ew_score_scale`` (8)          new          new         10,804     1,308.6
 ==============================  ===========  ==========  =========  ==========
 
 Before the leaf cells had models, the flow's slang front end (run with

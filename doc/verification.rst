@@ -317,7 +317,25 @@ when a point whose name contains ``cp_`` was never hit and is not listed in
 ``dv/tests/coverage_exclusions.txt``. Every line of that file excludes points
 and gives its reason, as one of the forms below.
 
-==============================  ===========================================
+==============================  ==================================================
+line                            points left out
+==============================  ==================================================
+``file <path> <reason>``        every line and branch point of the file
+``line <path>:<n> <reason>``    the line and branch points of line n (or n-m)
+``cover <name> <reason>``       the cover point of that name
+==============================  ==================================================
+
+A missing data folder, a data file with an unparsed line, an exclusion without
+a reason or a run with no point under ``rtl/`` fails the check. An exclusion
+that matches no point is reported. A cover point that no test reaches and
+that section 10 names is reported as known instead of failing the check, as a
+listed test is.
+
+The whole suite covered 2,725 of 2,766 line and branch points of the RTL
+(98.5%, no exclusion) in a ``.ci/run`` of the present tree, and 158 of the 174
+cover points. Six points are excluded as unreachable and ten are listed in
+section 10.
+
 8.6.1 Cover points
 ~~~~~~~~~~~~~~~~~~
 

@@ -87,10 +87,12 @@ testbench builds' generated code.
 | coverage check, three runs' data            | `make coverage-check`                     | under 1 s  |
 | mutants, rows 24 and 35 (softmax)           | `make mutants`                            | 44 s       |
 
-From these parts a CI run on the present tree is estimated at about 14,000
-CPU seconds, nearly twice the budget. The suite alone is about 5,300 s without
-coverage and about 7,000 s with it, because the top-level runs are most of
-it. The full suite and the full mutant run were not measured for this table.
+A full `.ci/run` of the present tree on the 8-core machine, with a compiler
+cache already warm from other builds, took 25 minutes and about 10,900 CPU
+seconds up to the coverage check (the suite's tests 7,497 s with coverage),
+before the mutant stage. From these parts a cold run is estimated at about
+14,000 CPU seconds, nearly twice the budget, and it was not run on two cores.
+The top-level runs are most of the suite. The full suite and the full mutant run were not measured for this table.
 The open items are listed in `doc/known_issues.rst`.
 
 To time a run on two cores, start it as `time taskset -c 0,1 env CI=true bash
@@ -107,7 +109,7 @@ with their CPU total.
 | `make coverage` | `make test`, then `make coverage-check`                          | yes, as the two steps |
 | `make elab`     | Yosys elaboration: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
-| `make formal`   | SymbiYosys proofs of the fetch engine, FIFO and skid buffer      | yes   |
+| `make formal`   | SymbiYosys proofs of the fetch engine, read managers, scheduler, completion queue, write path, FIFO and skid buffer | yes |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
 | `make synth`    | OpenROAD flow synthesis and timing in levels, or single units (`UNIT=...`) | no    |
@@ -126,36 +128,38 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | 4,096-token context, D = 256                   | none   | 33,262   | `make test` (`top_meas_4k_d256`) |
 | 256-token context, write-response latency 200  | none   | 1,545    | `make test` (`top_meas_256_b200`) |
 | 4,096-token context, D = 128, partitions of 4 pages | 18,044 | 16,815 | `make test` (`top_splitk_meas_4k_p4`) |
-| FP8, 256-token context, D = 128                | 1,450  | 1,038    | `make test` (`top_fp8_meas_256`) |
-| FP8, 4,096-token context, D = 128              | 9,197  | 8,898    | `make test` (`top_fp8_meas_4k_d128`) |
-| FP8, 4,096-token context, D = 64               | none   | 4,872    | `make test` (`top_fp8_meas_4k_d64`) |
+| FP8, 256-token context, D = 128                | 1,450  | 1,035    | `make test` (`top_fp8_meas_256`) |
+| FP8, 4,096-token context, D = 128              | 9,197  | 8,890    | `make test` (`top_fp8_meas_4k_d128`) |
+| FP8, 4,096-token context, D = 64               | none   | 4,868    | `make test` (`top_fp8_meas_4k_d64`) |
 | FP8, 4,096-token context, D = 256              | none   | 17,117   | `make test` (`top_fp8_meas_4k_d256`) |
 | first high-priority key read, 15 normal commands queued, BF16 and FP8, D = 64 to 256 | 96 | 7 | `make test` (`top_preempt_lat_*`) |
-| 256-token context with a one-token append, D = 128 | 1,450 | 1,449 | `make test` (`top_append_meas_256`) |
+| 256-token context with a one-token append, D = 128 | 1,450 | 1,445 | `make test` (`top_append_meas_256`) |
 | 4,096-token context with a one-token append, D = 128 | 18,044 | 16,790 | `make test` (`top_append_meas_4k_bf16`) |
-| FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,902 | `make test` (`top_append_meas_4k_fp8`) |
+| FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,890 | `make test` (`top_append_meas_4k_fp8`) |
 | first key read of a high command with append, D = 256, 15 normal commands queued | 96 | 7 | `make test` (`top_append_preempt_lat`) |
 | 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,445 | `make test` (`top_append_meas_256_t8_bf16`) |
-| 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,477, missed | `make test` (`top_append_meas_256_t8_bf16`) |
-| FP8, 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,038 | `make test` (`top_append_meas_256_t8_fp8`) |
-| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,339 | `make test` (`top_append_meas_256_t8_fp8`) |
-| 4,096-token context, D = 128, alone and cut once by a 64-token high command | none | 16,813 and 17,481 | `make test` (`top_preempt_cost_4k`) |
+| 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,453, missed | `make test` (`top_append_meas_256_t8_bf16`) |
+| FP8, 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,035 | `make test` (`top_append_meas_256_t8_fp8`) |
+| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,335 | `make test` (`top_append_meas_256_t8_fp8`) |
+| 4,096-token context, D = 128, alone and cut once by a 64-token high command | none | 16,813 and 17,437 | `make test` (`top_preempt_cost_4k`) |
 | the same in partitions of 4 pages, alone and cut once | none | 16,815 and 17,639 | `make test` (`top_preempt_cost_4k_p4`) |
-| the 64-token high command of each cut | none | 882 and 862 | `make test` (`top_preempt_cost_4k`, `top_preempt_cost_4k_p4`) |
+| the 64-token high command of each cut | none | 688 and 698 | `make test` (`top_preempt_cost_4k`, `top_preempt_cost_4k_p4`) |
 | first output write of a 16-token normal command, idle | none | 343 | `make test` (`top_replay_busy`) |
-| first output write of a 16-token high command, idle and cutting a streaming command | none | 392 and 414 | `make test` (`top_replay_busy`) |
+| first output write of a 16-token high command, idle and cutting a streaming command | none | 347 and 369 | `make test` (`top_replay_busy`) |
 | first output write of a 160-token normal command, idle | none | 921 | `make test` (`top_replay_busy`) |
-| first output write of a 160-token high command, idle and cutting a streaming command | none | 1,210 and 1,247 | `make test` (`top_replay_busy`) |
-| R beats on read port 0 after a high command's first key burst lands, 16 and 160 tokens | none | 76 and 542 | `make test` (`top_replay_busy`) |
+| first output write of a 160-token high command, idle and cutting a streaming command | none | 923 and 976 | `make test` (`top_replay_busy`) |
+| cycles from a high command's first key burst landing to its replay, 16 and 160 tokens, idle and cutting | none | 1 | `make test` (`top_replay_busy`) |
+| first key read of a second high command accepted after the first one's replay, 15 normal commands queued | 96 | 7 | `make test` (`top_preempt_after_replay`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
-| outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.47 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.500 ULP | `make accuracy` |
-| cells and slack at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, timed hierarchically: leaves alone, parents on Liberty timing models of their cells, the top on models of its units; every leaf timed passes its register paths, and the output array, softmax and merge and finalize units pass on their cell models; the score array, the query loader and the top have no result yet | `make synth` |
+| outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
+| cells and slack at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, timed hierarchically: every leaf timed passes its register paths, and the output array, softmax, merge and finalize units, the score array (96,729 cells) and the query loader (460,267 cells, from 1,124,653) pass on their cell models; the top has no result yet | `make synth` |
+| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
+| layout of `ew_out_mac` (small build): routed, router DRC, worst setup and hold slack over WC and BC | clean, no negative slack | all nets, 0, +703.2 ps and +25.9 ps | `make pnr UNIT=ew_out_mac` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information. The 256-token target is missed with an
 eight-token append at G = 1 in BF16, which is listed in `doc/known_issues.rst`.
 The preemption, replay and statistics figures have no limit. Synthesis is timed
-in levels (the flat design does not fit one run), the score array, the query
-loader and the top are not yet timed, and layout has not been run. Line and branch coverage
-(`make coverage`, 96.9% before the current number formats and statistics) was
-not measured again.
+in levels (the flat design does not fit one run), and the top is not yet timed.
+Layout has run for `ew_out_mac` alone, and the gate-level test has not been
+run.
