@@ -43,8 +43,8 @@ first output write, high command, 16 tokens, cutting     none      369       ``t
 first output write, normal command, 160 tokens, idle     none      921       ``top_replay_busy``
 first output write, high command, 160 tokens, idle       none      923       ``top_replay_busy``
 first output write, high command, 160 tokens, cutting    none      976       ``top_replay_busy``
-cycles from first key burst to replay, 16 tokens         none      1         ``top_replay_busy``
-cycles from first key burst to replay, 160 tokens        none      1         ``top_replay_busy``
+port 0 busy after the first key lands, 16 tokens         none      1         ``top_replay_busy``
+port 0 busy after the first key lands, 160 tokens        none      1         ``top_replay_busy``
 bits reached by the widest statistics counter (of 64)    none      21        ``top_stats_range``
 =======================================================  ========  ========  ===================================
 

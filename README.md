@@ -148,7 +148,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | first output write of a 16-token high command, idle and cutting a streaming command | none | 347 and 369 | `make test` (`top_replay_busy`) |
 | first output write of a 160-token normal command, idle | none | 921 | `make test` (`top_replay_busy`) |
 | first output write of a 160-token high command, idle and cutting a streaming command | none | 923 and 976 | `make test` (`top_replay_busy`) |
-| cycles from a high command's first key burst landing to its replay, 16 and 160 tokens, idle and cutting | none | 1 | `make test` (`top_replay_busy`) |
+| R beats on read port 0 after a high command's first key burst lands, 16 and 160 tokens | none | 1 and 1 | `make test` (`top_replay_busy`) |
 | first key read of a second high command accepted after the first one's replay, 15 normal commands queued | 96 | 7 | `make test` (`top_preempt_after_replay`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
