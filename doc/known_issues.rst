@@ -44,17 +44,6 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* The assertions of ``ew_wacc_add`` ran in the top-level tests of section
-  8.6.1 only. ``unit_out_array``, whose extreme exponents reach them hardest,
-  was not run with them.
-* Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
-  every accepted command completes exactly once and that every page is consumed
-  once per pass in block-table order are not proved. The high-priority bound is
-  proved on the fetch engine alone (its first-key read issues within two cycles
-  of the request), bounded at depth 16, and not from descriptor acceptance. The
-  two-port proof of the fetch engine is bounded at depth 16, and every proof
-  ties the suspend cut inactive, so the drop of stale reads is covered by
-  simulation only.
 * ``make pnr`` has laid out one unit, ``ew_out_mac`` of the small build
   (section 6.5). Every net was routed with no router DRC violation, the worst
   setup slack over the WC and BC corners is +703.2 ps and the worst hold slack
@@ -65,8 +54,7 @@ failing the suite.
   found 2,908 endpoints with hold violations and inserted 3,327 buffers. The
   SDC's 50 ps clock uncertainty applies to hold as well as setup, and the
   inputs' minimum delay is 5% of the period, which was not revised. No other
-  unit has been laid out, the flat
-  design was not synthesized, and the gate-level test and the reset check from
+  unit has been laid out, the flat design was not synthesized, and the gate-level test and the reset check from
   unknown values were not run. ``make synth`` times the design in levels before
   placement, without wire parasitics (section 6.5).
 * The read manager proofs (``ew_rd_mgr``, both ports) are bounded at depth 8.
@@ -178,8 +166,8 @@ failing the suite.
 * With FP8 values and ``|vs|`` below 1, ``pv = rnd40(p x vs)`` flushes below
   2^-126, so a token whose p lies between 2^-126 and 2^-126 / ``|vs|`` counts
   in l but adds nothing to the output. An output that depends on such tokens
-  lies outside the accurate domain (section 4.9). ``model_unit`` checks the
-  floor of p with BF16 values only.
+  lies outside the accurate domain (section 4.9). The model's own unit test
+  checks the floor of p with BF16 values only.
 * The rounding carry of p in the exponential cannot occur with the committed
   tables (y is at most 2^41 - 356), so unit_softmax reports that cover point
   as unreachable.
@@ -215,13 +203,13 @@ failing the suite.
   first-key burst has an entry of its own on each port.
 * The bound of the first-key replay window (section 3.7) is checked against
   the AR of the page's next key burst by the fetch engine's unit tests
-  (``unit_kv_fetch_replay1`` and the other preemption cases). The top-level
+  (the replay and preemption cases of the fetch engine's testbench). The top-level
   memory model checks only that ``RREADY`` of port 0 is low for exactly four
   cycles at a time and that port 1 never lowers it.
-* The fetch engine's formal proofs were not run again after the bounded replay
-  and the skipped bursts. The read manager's proof holds the skip range empty,
-  so the skipped bursts are covered by simulation only, and the Murphi models
-  of ``make model`` include neither change.
+* The fetch engine's proofs pass with the bounded replay, whose RREADY window
+  on port 0 they allow, but the read manager's proof holds the skip range
+  empty, so the skipped bursts are covered by simulation only, and the Murphi
+  models of ``make model`` include neither change.
 * The suspend save and the restore each move their images one after the other
   at 128 bytes per cycle (up to 256 cycles with a merge bank), and the restore
   starts only when the resume job reaches the output array, so every
