@@ -174,14 +174,19 @@ elab-%:
 SBY        ?= sby
 FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv \
               rtl/ew_kv_fetch_plan.sv rtl/ew_rd_arb.sv rtl/ew_rd_tracker.sv \
-              rtl/ew_rd_mgr.sv rtl/ew_kv_fetch.sv
-FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv
+              rtl/ew_rd_mgr.sv rtl/ew_kv_fetch.sv rtl/ew_cmd_cpl.sv rtl/ew_sched.sv \
+              rtl/ew_write_path.sv
+FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv \
+              ew_cmd_cpl_fv ew_sched_fv ew_write_path_fv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
-FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan. ew_rd_mgr.port0 \
-              ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover \
-              ew_kv_fetch.hoist ew_kv_fetch.hoist_cover
+FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv_fetch_plan.cut \
+              ew_rd_mgr.port0 ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover \
+              ew_kv_fetch.hoist ew_kv_fetch.hoist_cover ew_kv_fetch.cut ew_kv_fetch.cut_cover \
+              ew_cmd_cpl.prove ew_cmd_cpl.cover ew_sched.resume ew_sched.passes \
+              ew_sched.resume_cover ew_sched.passes_cover \
+              ew_write_path.bmc ew_write_path.cover
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) formal-lint
 	@echo "formal: all proofs passed"

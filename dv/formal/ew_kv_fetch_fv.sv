@@ -8,7 +8,8 @@ module ew_kv_fetch_fv
   import ew_kv_fetch_pkg::*;
 #(
     parameter ew_cfg_t CFG   = EW_CFG_SMALL,
-    parameter bit      HOIST = 1'b0
+    parameter bit      HOIST = 1'b0,
+    parameter bit      CUT   = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +19,8 @@ module ew_kv_fetch_fv
 
     input logic      hoist_valid_i,
     input ew_hoist_t hoist_i,
+
+    input ew_cut_t cut_i,
 
     input logic       [EW_CLIENTS-1:0] cl_req_valid_i,
     input ew_rd_req_t [EW_CLIENTS-1:0] cl_req_i,
@@ -70,8 +73,12 @@ module ew_kv_fetch_fv
   logic                     hoist_ready;
   logic                     hoist_valid;
 
-  // The first key request is driven only in the read-ahead proof
-  assign hoist_valid = HOIST && hoist_valid_i;
+  ew_cut_t                  cut;
+
+  // The first key request is driven only in the read-ahead and cut proofs,
+  // and the suspend cut only in the cut proof
+  assign hoist_valid = (HOIST || CUT) && hoist_valid_i;
+  assign cut         = CUT ? cut_i : '0;
 
   ew_kv_fetch #(
       .CFG(CFG)
@@ -81,7 +88,7 @@ module ew_kv_fetch_fv
       .job_valid_i       (job_valid_i),
       .job_ready_o       (job_ready),
       .job_i             (job_i),
-      .cut_i             ('0),
+      .cut_i             (cut),
       .hoist_valid_i     (hoist_valid),
       .hoist_ready_o     (hoist_ready),
       .hoist_i           (hoist_i),
@@ -131,8 +138,7 @@ module ew_kv_fetch_fv
 
   always_comb if (init_q) assume (!rst_ni);
 
-  // The cut is tied inactive in these proofs, the first key request in all
-  // but the read-ahead proof, and no job is a suspend marker
+  // No job is a suspend marker
   always_comb assume (!job_valid_i || !job_i.susp);
 `endif
 
@@ -268,9 +274,9 @@ module ew_kv_fetch_fv
 
   // A request is held until taken and names a key block's first burst. The
   // read-ahead proof keeps port 0's ARREADY high.
-  assign hoist_legal = !HOIST || ((!(live_q && hoist_wait_q) ||
-                                   (hoist_valid_i && (hoist_i == hoist_q))) &&
-                                  (hoist_i.addr[8:0] == '0) && arready_i[0]);
+  assign hoist_legal = !(HOIST || CUT) ||
+                       ((!(live_q && hoist_wait_q) || (hoist_valid_i && (hoist_i == hoist_q))) &&
+                        (hoist_i.addr[8:0] == '0) && (arready_i[0] || !HOIST));
 
   assign job_legal = (!(live_q && job_wait_q) || (job_valid_i && (job_i == job_q))) &&
                      (!job_valid_i || ((job_i.dcode != 2'd3) && (job_i.page_shift >= 6'd9) &&
@@ -301,6 +307,25 @@ module ew_kv_fetch_fv
     end
   end
 
+  // A cut is held unchanged until it is cleared
+  logic    cut_legal;
+  logic    cut_valid_q;
+  ew_cut_t cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_valid_q <= 1'b0;
+    end else begin
+      cut_valid_q <= cut.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cut_q <= cut;
+  end
+
+  assign cut_legal = !(cut_valid_q && cut.valid) || (cut == cut_q);
+
 `ifdef FORMAL
   always_comb begin
     m_job_legal  : assume (job_legal);
@@ -308,6 +333,7 @@ module ew_kv_fetch_fv
     m_free_legal : assume (free_legal);
     m_r_legal    : assume (r_legal);
     m_hoist_legal: assume (hoist_legal);
+    m_cut_legal  : assume (cut_legal);
   end
 `else
   m_job_legal  : assume property (@(posedge clk_i) job_legal);
@@ -315,6 +341,7 @@ module ew_kv_fetch_fv
   m_free_legal : assume property (@(posedge clk_i) free_legal);
   m_r_legal    : assume property (@(posedge clk_i) r_legal);
   m_hoist_legal: assume property (@(posedge clk_i) hoist_legal);
+  m_cut_legal  : assume property (@(posedge clk_i) cut_legal);
 `endif
 
   // ===========================================================================
@@ -338,6 +365,122 @@ module ew_kv_fetch_fv
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (cl_rsp_valid[EW_CL_QUERY] != '0) && (stage_wr_valid != '0));
 `endif
+
+  // ===========================================================================
+  // Beat accounting
+  // ===========================================================================
+
+  // Kind of every outstanding burst, taken at its AR handshake. A command is
+  // touched once it has been aborted or named by a cut, and its page beats
+  // may then be discarded. Page beats of an untouched command must land.
+  logic [1:0][ENTRIES-1:0]               rec_page_q;
+  logic [1:0][ENTRIES-1:0]               rec_hoist_q;
+  logic [1:0][ENTRIES-1:0][EW_CMD_W-1:0] rec_cmd_q;
+  logic [EW_SLOTS-1:0]                   touched_q;
+  logic [EW_SLOTS-1:0]                   touched;
+  logic                                  hoist_ar_q;
+  logic [1:0]                            land_page_q;
+  logic [1:0]                            land_done_q;
+  logic [1:0]                            land_client_q;
+  logic [1:0]                            land_hoist_q;
+  logic [1:0]                            land_any_q;
+
+  always_comb begin
+    for (int c = 0; c < EW_SLOTS; c++) begin
+      touched[c] = touched_q[c] || abort[c] || (cut.valid && (cut.cmd == EW_CMD_W'(c)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touched_q     <= '0;
+      hoist_ar_q    <= 1'b0;
+      land_page_q   <= '0;
+      land_done_q   <= '0;
+      land_client_q <= '0;
+      land_hoist_q  <= '0;
+      land_any_q    <= '0;
+    end else begin
+      touched_q <= touched;
+      if (u_dut.hoist_ar_valid && u_dut.hoist_ar_ready) begin
+        hoist_ar_q <= 1'b1;
+      end else if (arvalid[0] && arready_i[0]) begin
+        hoist_ar_q <= 1'b0;
+      end
+      for (int p = 0; p < 2; p++) begin
+        land_page_q[p]   <= beat[p] && rec_page_q[p][rid_slot[p]] && !rec_hoist_q[p][rid_slot[p]] &&
+                            !touched[rec_cmd_q[p][rid_slot[p]]];
+        land_done_q[p]   <= beat[p] && rlast_i[p] && rec_page_q[p][rid_slot[p]] &&
+                            !rec_hoist_q[p][rid_slot[p]] && !touched[rec_cmd_q[p][rid_slot[p]]];
+        land_client_q[p] <= beat[p] && !rec_page_q[p][rid_slot[p]];
+        land_hoist_q[p]  <= beat[p] && rec_hoist_q[p][rid_slot[p]];
+        land_any_q[p]    <= beat[p] && !(rec_page_q[p][rid_slot[p]] &&
+                                         !rec_hoist_q[p][rid_slot[p]]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      for (int e = 0; e < int'(ENTRIES); e++) begin
+        if (arvalid[p] && arready_i[p] && (arid_slot[p] == IDX_W'(e))) begin
+          rec_page_q[p][e]  <= stat_ar_page[p];
+          rec_hoist_q[p][e] <= (p == 0) && hoist_ar_q;
+          rec_cmd_q[p][e]   <= stat_ar_cmd[p];
+        end
+      end
+    end
+  end
+
+  logic [1:0] beat_lands;
+  logic [1:0] beat_cause;
+  logic [1:0] client_rsp;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      client_rsp[p] = 1'b0;
+      for (int c = 0; c < EW_CLIENTS; c++) begin
+        client_rsp[p] = client_rsp[p] || cl_rsp_valid[c][p];
+      end
+      beat_lands[p] = (!land_page_q[p] || stage_wr_valid[p]) &&
+                      (!land_done_q[p] || (stage_done_valid[p] && !stage_done[p].stale)) &&
+                      (client_rsp[p] == land_client_q[p]) &&
+                      (u_dut.port_hoist_beat[p] == land_hoist_q[p]);
+      beat_cause[p] = !land_any_q[p] || (!stage_wr_valid[p] && !stage_done_valid[p]);
+    end
+  end
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  logic [1:0][EW_ID_W:0] trk_normal;
+  logic [1:0][EW_ID_W:0] trk_high;
+  logic [1:0][EW_ID_W:0] trk_hoist;
+  logic [1:0]            trk_ok;
+  logic                  stage_ok;
+
+  assign trk_normal[0] = u_dut.g_port[0].u_mgr.u_tracker.held_normal_q;
+  assign trk_normal[1] = u_dut.g_port[1].u_mgr.u_tracker.held_normal_q;
+  assign trk_high[0]   = u_dut.g_port[0].u_mgr.u_tracker.held_high_q;
+  assign trk_high[1]   = u_dut.g_port[1].u_mgr.u_tracker.held_high_q;
+  assign trk_hoist[0]  = u_dut.g_port[0].u_mgr.u_tracker.held_hoist_q;
+  assign trk_hoist[1]  = u_dut.g_port[1].u_mgr.u_tracker.held_hoist_q;
+
+  // Every entry is held from its AR to its last beat, normal and high-class
+  // entries leave one for the first-key burst, and only port 0 takes it
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      trk_ok[p] = (32'(trk_normal[p]) <= CFG.trk_normal) &&
+                  (32'(trk_normal[p]) + 32'(trk_high[p]) <= ENTRIES - 1) &&
+                  (trk_hoist[p] <= ((p == 0) ? (EW_ID_W + 1)'(1) : '0)) &&
+                  (32'(trk_normal[p]) + 32'(trk_high[p]) + 32'(trk_hoist[p]) ==
+                   32'($countones(out_q[p])) + 32'(arvalid[p]));
+    end
+  end
+
+  assign stage_ok = (32'(u_dut.stage_free_q[0]) + 32'(key_owed_q) == RING_UNITS) &&
+                    (32'(u_dut.stage_free_q[1]) + 32'(value_owed_q) == RING_UNITS);
 
   // ===========================================================================
   // Properties
@@ -383,7 +526,8 @@ module ew_kv_fetch_fv
     end
   end
 
-  assign hoist_bound = !hoist_pend_q || (hoist_age_q < HOIST_BOUND) ||
+  // The bound needs ARREADY high, so the cut proof leaves it out
+  assign hoist_bound = !HOIST || !hoist_pend_q || (hoist_age_q < HOIST_BOUND) ||
                        ((hoist_age_q == HOIST_BOUND) && arvalid[0] &&
                         (araddr[0] == hoist_addr_q));
 
@@ -392,6 +536,12 @@ module ew_kv_fetch_fv
     if (rst_ni && HOIST) begin
       c_hoist_ar   : cover (hoist_pend_q && arvalid[0] && (araddr[0] == hoist_addr_q));
       c_replay_end : cover (u_dut.replay_end);
+    end
+    if (rst_ni && CUT) begin
+      c_cut_drop   : cover (beat_q[0] && !stage_wr_valid[0] && !client_rsp[0] &&
+                            !u_dut.port_hoist_beat[0] && cut.valid);
+      c_cut_replay : cover (u_dut.replay_end && cut.valid);
+      c_cut_land   : cover ((stage_wr_valid == 2'b11) && cut.valid);
     end
   end
 `endif
@@ -436,6 +586,10 @@ module ew_kv_fetch_fv
       f_grant_legal : assert (grant_legal);
       f_land_one    : assert (land_one == 2'b11);
       f_hoist_bound : assert (hoist_bound);
+      f_beat_lands  : assert (beat_lands == 2'b11);
+      f_beat_cause  : assert (beat_cause == 2'b11);
+      f_trk_counts  : assert (trk_ok == 2'b11);
+      f_stage_count : assert (stage_ok);
     end
   end
 `else
@@ -459,6 +613,14 @@ module ew_kv_fetch_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) land_one == 2'b11);
   a_hoist_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hoist_bound);
+  a_beat_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_lands == 2'b11);
+  a_beat_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_cause == 2'b11);
+  a_trk_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_ok == 2'b11);
+  a_stage_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_ok);
 `endif
 
 endmodule

@@ -1,3 +1,7 @@
+[tasks]
+base
+cut
+
 [options]
 mode prove
 timeout 600
@@ -6,7 +10,8 @@ timeout 600
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_kv_fetch_plan_fv.sv --top ew_kv_fetch_plan_fv
+base: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_kv_fetch_plan_fv.sv --top ew_kv_fetch_plan_fv
+cut: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_skid.sv ew_fifo.sv ew_kv_fetch_plan.sv ew_kv_fetch_plan_fv.sv --top ew_kv_fetch_plan_fv -G CUT=1
 prep -top ew_kv_fetch_plan_fv
 
 [files]

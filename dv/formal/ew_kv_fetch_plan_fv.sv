@@ -7,7 +7,8 @@ module ew_kv_fetch_plan_fv
   import ew_pkg::*;
   import ew_kv_fetch_pkg::*;
 #(
-    parameter ew_cfg_t CFG = EW_CFG_SMALL
+    parameter ew_cfg_t CFG = EW_CFG_SMALL,
+    parameter bit      CUT = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,7 +24,10 @@ module ew_kv_fetch_plan_fv
     input logic blk_idle_i,
 
     input logic [EW_SLOTS-1:0] abort_i,
-    input logic [         1:0] abort_resp_i
+    input logic [         1:0] abort_resp_i,
+
+    input ew_cut_t cut_i,
+    input logic    skip_i
 );
 
   localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
@@ -46,6 +50,13 @@ module ew_kv_fetch_plan_fv
   logic [EW_UNIT_W-1:0] first_unit;
   logic                 first_need;
   logic                 first_take;
+  ew_cut_t              cut;
+  logic                 skip;
+
+  // The cut, the read-ahead skip and suspend markers are free only in the
+  // cut proof
+  assign cut  = CUT ? cut_i : '0;
+  assign skip = CUT && skip_i;
 
   ew_kv_fetch_plan #(
       .CFG(CFG)
@@ -66,14 +77,14 @@ module ew_kv_fetch_plan_fv
       .blk_idle_i  (blk_idle_i),
       .abort_i      (abort_i),
       .abort_resp_i (abort_resp_i),
-      .cut_i        ('0),
+      .cut_i        (cut),
       .first_valid_o(first_valid),
       .first_cmd_o  (first_cmd),
       .first_kaddr_o(first_kaddr),
       .first_unit_o (first_unit),
       .first_need_o (first_need),
       .first_take_o (first_take),
-      .first_skip_i (1'b0)
+      .first_skip_i (skip)
   );
 
   // ===========================================================================
@@ -87,9 +98,7 @@ module ew_kv_fetch_plan_fv
 
   always_comb if (init_q) assume (!rst_ni);
 
-  // The cut and the read-ahead skip are tied inactive in this proof, and no
-  // job is a suspend marker
-  always_comb assume (!job_valid_i || !job_i.susp);
+  always_comb assume (CUT || !job_valid_i || !job_i.susp);
 `endif
 
   logic    live_q;
