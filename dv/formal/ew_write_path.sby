@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 8
 cover: mode cover
 cover: depth 24
 timeout 900

@@ -286,14 +286,16 @@ module ew_write_path_fv
 
   assign wr_legal = (!(live_q && wr_wait_q) || (wr_valid_i && (wr_i == wr_q))) &&
                     (!wr_valid_i || (cmd_q[wr_i.cmd] == CMD_OPEN)) &&
-                    (!wr_valid_i || (wr_i.kind != EW_WR_APP_END)) &&
+                    (!wr_valid_i || (wr_i.kind == EW_WR_DATA) || (wr_i.kind == EW_WR_END)) &&
                     (!wr_valid_i || (wr_i.kind != EW_WR_DATA) || beat_ok(wr_i, wr_open_q, wr_left_q)) &&
                     (!wr_valid_i || (wr_i.kind != EW_WR_END) || !wr_open_q) &&
                     (!(wr_valid_i && wr_open_q) ||
                      ((wr_i.kind == EW_WR_DATA) && (wr_i.cmd == wr_cmd_q)));
 
   assign app_legal = (!(live_q && app_wait_q) || (app_valid_i && (app_i == app_q))) &&
-                     (!app_valid_i || (app_open_q[app_i.cmd] && (app_i.kind != EW_WR_END))) &&
+                     (!app_valid_i || (app_open_q[app_i.cmd] &&
+                                       ((app_i.kind == EW_WR_DATA) ||
+                                        (app_i.kind == EW_WR_APP_END)))) &&
                      (!app_valid_i || (app_i.kind != EW_WR_DATA) ||
                       beat_ok(app_i, app_burst_q, app_left_q)) &&
                      (!app_valid_i || (app_i.kind != EW_WR_APP_END) || !app_burst_q) &&
