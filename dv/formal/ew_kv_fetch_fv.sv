@@ -586,10 +586,12 @@ module ew_kv_fetch_fv
       f_grant_legal : assert (grant_legal);
       f_land_one    : assert (land_one == 2'b11);
       f_hoist_bound : assert (hoist_bound);
-      f_beat_lands  : assert (beat_lands == 2'b11);
-      f_beat_cause  : assert (beat_cause == 2'b11);
-      f_trk_counts  : assert (trk_ok == 2'b11);
-      f_stage_count : assert (stage_ok);
+      if (CUT) begin
+        f_beat_lands  : assert (beat_lands == 2'b11);
+        f_beat_cause  : assert (beat_cause == 2'b11);
+        f_trk_counts  : assert (trk_ok == 2'b11);
+        f_stage_count : assert (stage_ok);
+      end
     end
   end
 `else

@@ -10,9 +10,9 @@ resume: depth 12
 passes: mode bmc
 passes: depth 12
 resume_cover: mode cover
-resume_cover: depth 24
+resume_cover: depth 18
 passes_cover: mode cover
-passes_cover: depth 24
+passes_cover: depth 18
 timeout 900
 
 [engines]

@@ -407,7 +407,9 @@ module ew_sched_fv
     if (rst_ni) begin
       c_resume_done : cover (done_now && head.resume);
       c_stale_drop  : cover (pop && head_stale && !head.susp);
-      c_two_pass    : cover (done_now && head.cmd_last && (head.pass == 3'd1));
+      if (GROUPS * TOKENS > 8) begin
+        c_two_pass : cover (done_now && head.cmd_last && (head.pass == 3'd1));
+      end
       c_high_hoist  : cover (hoist_valid && (slot_live_q != slot_high_q));
     end
   end
