@@ -27,14 +27,33 @@ failing the suite.
   of line and branch points, section 8.6) was taken before the wide number
   pipeline, the statistics and the FP8 path, and was not measured again. The
   test plan's cover points are not written.
-* Formal proofs cover the fetch engine, the FIFO and the skid buffer only. That
-  every accepted command completes exactly once and that every page is consumed
-  once per pass in block-table order are not proved. The high-priority bound is
-  proved on the fetch engine alone (its first-key read issues within two cycles
-  of the request), bounded at depth 16, and not from descriptor acceptance. The
-  two-port proof of the fetch engine is bounded at depth 16, and every proof
-  ties the suspend cut inactive, so the drop of stale reads is covered by
-  simulation only.
+* Formal proofs of the acceptance properties are partly bounded and split over
+  units (section 8.4). The scheduler proof is bounded at depth 12 with two
+  fixed command shapes, so the resume of a suspended task (reached at step 15)
+  and a second pass (step 14) lie beyond it. Deeper runs were stopped after
+  several minutes (smtbmc with boolector and yices, abc bmc3 past depth 13),
+  and abc pdr did not converge within 300 seconds, so the page order after a
+  resume is checked by ``a_page_order`` in the top-level tests only.
+* That every accepted command completes exactly once is proved on the
+  completion queue (unbounded), the scheduler (depth 12) and the write path
+  (depth 8, abc pdr did not converge within 300 seconds), each with abstract
+  neighbours, and not across the units in one proof. No proof shows that a
+  command completes at all.
+* Page order is proved on the scheduler only. The block-table walker, the
+  fetch engine's delivery order, the staging buffer and the append store are
+  not part of a proof.
+* Read tracking with the suspend cut, the reserved entries and the first-key
+  buffer active is bounded at depth 10 on the fetch engine, so the replay of
+  the first-key buffer under a cut (step 13) is reached only by a cover. The
+  unbounded read manager proof still ties the cut inactive.
+* The high-priority bound is proved in two pieces (scheduler, then fetch
+  engine with ARREADY high), not from descriptor acceptance, and the
+  composition assumes the first-key buffer is free while no high command is
+  live. The command processor's class queues are not part of a proof.
+* The append landing, suspend store, write path order and descriptor credit
+  counters are checked by the assertions of ``dv/tb/ew_tb_props.sv`` in
+  simulation only, not by a proof. The output array has no credit counter in
+  the present RTL (its inputs use valid and ready), so no property covers one.
 * ``make pnr`` was not run, and the flat design was not synthesized. ``make
   synth`` times the design in levels before placement, without wire parasitics
   (section 6.5).
