@@ -384,6 +384,30 @@ module ew_kv_fetch_fv
   logic [1:0]                            land_client_q;
   logic [1:0]                            land_hoist_q;
   logic [1:0]                            land_any_q;
+  logic [1:0]                            land_drop_q;
+  logic [1:0][ENTRIES-1:0]               rec_drop_q;
+  logic [1:0][ENTRIES-1:0]               drop_now;
+  ew_trk_entry_t [1:0]                   ar_entry;
+
+  // The page of a burst is read from its tracker entry at the AR handshake.
+  // A burst is dropped once the cut names its page while it is outstanding.
+  assign ar_entry[0] = u_dut.g_port[0].u_mgr.u_tracker.entry_q[arid_slot[0]];
+  assign ar_entry[1] = u_dut.g_port[1].u_mgr.u_tracker.entry_q[arid_slot[1]];
+
+  logic [1:0][ENTRIES-1:0][EW_PASS_W-1:0]  rec_pass_q;
+  logic [1:0][ENTRIES-1:0][EW_LPAGE_W-1:0] rec_lpage_q;
+  logic [1:0][ENTRIES-1:0]                 rec_high_q;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int e = 0; e < int'(ENTRIES); e++) begin
+        drop_now[p][e] = rec_drop_q[p][e] ||
+                         (rec_page_q[p][e] && !rec_hoist_q[p][e] &&
+                          cut_drop(cut, rec_high_q[p][e], rec_cmd_q[p][e], rec_pass_q[p][e],
+                                   rec_lpage_q[p][e]));
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < EW_SLOTS; c++) begin
@@ -400,6 +424,7 @@ module ew_kv_fetch_fv
       land_client_q <= '0;
       land_hoist_q  <= '0;
       land_any_q    <= '0;
+      land_drop_q   <= '0;
     end else begin
       touched_q <= touched;
       if (u_dut.hoist_ar_valid && u_dut.hoist_ar_ready) begin
@@ -416,6 +441,7 @@ module ew_kv_fetch_fv
         land_hoist_q[p]  <= beat[p] && rec_hoist_q[p][rid_slot[p]];
         land_any_q[p]    <= beat[p] && !(rec_page_q[p][rid_slot[p]] &&
                                          !rec_hoist_q[p][rid_slot[p]]);
+        land_drop_q[p]   <= beat[p] && drop_now[p][rid_slot[p]];
       end
     end
   end
@@ -427,6 +453,14 @@ module ew_kv_fetch_fv
           rec_page_q[p][e]  <= stat_ar_page[p];
           rec_hoist_q[p][e] <= (p == 0) && hoist_ar_q;
           rec_cmd_q[p][e]   <= stat_ar_cmd[p];
+          rec_pass_q[p][e]  <= ar_entry[p].pass;
+          rec_lpage_q[p][e] <= ar_entry[p].lpage;
+          rec_high_q[p][e]  <= ar_entry[p].high;
+          rec_drop_q[p][e]  <= stat_ar_page[p] && !((p == 0) && hoist_ar_q) &&
+                               cut_drop(cut, ar_entry[p].high, stat_ar_cmd[p], ar_entry[p].pass,
+                                        ar_entry[p].lpage);
+        end else begin
+          rec_drop_q[p][e] <= drop_now[p][e];
         end
       end
     end
@@ -446,7 +480,8 @@ module ew_kv_fetch_fv
                       (!land_done_q[p] || (stage_done_valid[p] && !stage_done[p].stale)) &&
                       (client_rsp[p] == land_client_q[p]) &&
                       (u_dut.port_hoist_beat[p] == land_hoist_q[p]);
-      beat_cause[p] = !land_any_q[p] || (!stage_wr_valid[p] && !stage_done_valid[p]);
+      beat_cause[p] = !(land_any_q[p] || land_drop_q[p]) ||
+                      (!stage_wr_valid[p] && !stage_done_valid[p]);
     end
   end
 
@@ -542,6 +577,7 @@ module ew_kv_fetch_fv
                             !u_dut.port_hoist_beat[0] && cut.valid);
       c_cut_replay : cover (u_dut.replay_end && cut.valid);
       c_cut_land   : cover ((stage_wr_valid == 2'b11) && cut.valid);
+      c_drop_beat  : cover (land_drop_q != '0);
     end
   end
 `endif
