@@ -166,41 +166,44 @@ at the small size (2 command slots, a completion queue of 2, 8 tracker entries
 per port, 64 staging units per side), with abstract neighbours in each wrapper.
 The wrappers, assumptions and internal names read are described in
 ``dv/formal/README.rst``. The results are listed below, with CPU time from one
-run of ``make formal`` (657 CPU seconds in all). Each property is also
-compiled as concurrent SVA by Verilator (``make formal-lint``).
+run of ``make -j2 formal`` on a shared machine (785 CPU seconds in all). Each
+property is also compiled as concurrent SVA by Verilator (``make
+formal-lint``).
 
 =============================  ================================  ==================  ========================  ======
 unit and tasks                 properties                        engine              result                    CPU
 =============================  ================================  ==================  ========================  ======
 ``ew_fifo`` (depth 2, 3)       count bound, no loss, order       abc pdr             proved unbounded          1 s
 ``ew_skid``                    no loss, no duplicate, order      abc pdr             proved unbounded          < 1 s
-``ew_kv_fetch_plan``           staging free counters exact,      abc pdr             proved unbounded          38 s
+``ew_kv_fetch_plan``           staging free counters exact,      abc pdr             proved unbounded          54 s
                                ring order, record FIFO bound,
                                with and without the cut
-``ew_rd_mgr`` (port 0, 1)      every beat lands once, no entry   smtbmc boolector    proved by k-induction,    164 s
+``ew_rd_mgr`` (port 0, 1)      every beat lands once, no entry   smtbmc boolector    proved by k-induction,    199 s
                                or ARID reused while                                  k = 8
                                outstanding, stale beats write
                                nothing, class counts bounded,
                                AR rules, with the cut inactive
-``ew_kv_fetch`` (bmc, hoist)   the same across both ports,       smtbmc boolector    bounded, depth 16         286 s
+``ew_kv_fetch`` (bmc, hoist)   the same across both ports,       smtbmc boolector    bounded, depth 16         321 s
                                first-key AR within two cycles
                                of its request
-``ew_kv_fetch`` (cut)          beats of untouched commands       abc bmc3            bounded, depth 10         62 s
-                               land once, client and first-key
-                               beats land once, tracker class
-                               and staging counters exact, with
-                               the cut, reserved entries and
-                               first-key buffer active
+``ew_kv_fetch`` (cut)          beats of untouched commands       abc bmc3            bounded, depth 10         87 s
+                               land once, beats of a page named
+                               by the cut write nothing, client
+                               and first-key beats land once,
+                               tracker class and staging
+                               counters exact, with the cut,
+                               reserved entries and first-key
+                               buffer active
 ``ew_cmd_cpl``                 slots given once, one record      abc pdr             proved unbounded          7 s
                                per command and per invalid
                                descriptor, sent and retired
                                once in order, queue counters
-``ew_sched`` (two shapes)      finished pages in order per       abc bmc3            bounded, depth 12         59 s
+``ew_sched`` (two shapes)      finished pages in order per       abc bmc3            bounded, depth 12         70 s
                                pass, nothing after the last
                                page, high command taken at
                                once and its first-key request
                                in the next cycle
-``ew_write_path``              done only after every B and the   abc bmc3            bounded, depth 8          13 s
+``ew_write_path``              done only after every B and the   abc bmc3            bounded, depth 8          15 s
                                append end, one done per END
 =============================  ================================  ==================  ========================  ======
 
