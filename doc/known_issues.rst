@@ -31,9 +31,11 @@ failing the suite.
   units (section 8.4). The scheduler proof is bounded at depth 12 with two
   fixed command shapes, so the resume of a suspended task (reached at step 15)
   and a second pass (step 14) lie beyond it. Deeper runs were stopped after
-  several minutes (smtbmc with boolector and yices, abc bmc3 past depth 13),
-  and abc pdr did not converge within 300 seconds, so the page order after a
-  resume is checked by ``a_page_order`` in the top-level tests only.
+  one to four minutes (smtbmc with boolector and yices at depth 10 and 11, abc
+  bmc3 past depth 13, each step taking about three times the one before), and
+  two abc pdr runs were stopped unconverged after about two and a half
+  minutes, so the page order after a resume is checked by ``a_page_order`` in
+  the top-level tests only.
 * That every accepted command completes exactly once is proved on the
   completion queue (unbounded), the scheduler (depth 12) and the write path
   (depth 8, abc pdr did not converge within 300 seconds), each with abstract
