@@ -57,6 +57,23 @@ failing the suite.
   unit has been laid out, the flat design was not synthesized, and the gate-level test and the reset check from
   unknown values were not run. ``make synth`` times the design in levels before
   placement, without wire parasitics (section 6.5).
+* Formal proofs of the acceptance properties are partly bounded and split over
+  units (section 8.4). The scheduler proof is bounded at depth 12 with two
+  fixed command shapes, so the resume of a suspended task (reached at step 15)
+  and a second pass (step 14) lie beyond it, and it ties the append abort and
+  the output array's marker failure to zero. That every accepted command
+  completes exactly once is proved on the completion queue (unbounded), the
+  scheduler (depth 12) and the write path (depth 8), each with abstract
+  neighbours, and not across the units. Page order is proved on the
+  scheduler only. Read tracking with the suspend cut, the reserved entries
+  and the first-key buffer is bounded at depth 10 on the fetch engine. The
+  high-priority bound is proved in two pieces (scheduler, then fetch engine),
+  not from descriptor acceptance. The append landing, suspend store, write
+  path order and descriptor credit counters are in no proof.
+* The concurrent forms of the acceptance properties for the top-level
+  testbench were written, but they read internal names of units that changed
+  after they were written and were not run against the present RTL, so they
+  are not in the tree and no top-level test asserts them.
 * The read manager proofs (``ew_rd_mgr``, both ports) are bounded at depth 8.
   They were unbounded by k-induction at k = 8 before the generator learned to
   skip bursts within appended rows, and with its new position registers the
