@@ -75,19 +75,23 @@ module ew_cmd_fetch
   logic [         1:0]               credit_ok;
   logic [         1:0]               credit_take;
   logic [         1:0]               credit_give;
+  logic [         1:0][         1:0] credit_back;
 
   assign credit_total = credit_q[0] + credit_q[1];
   assign credit_ok[1] = credit_total < CREDIT_ALL;
   assign credit_ok[0] = (credit_total < CREDIT_ALL) && (credit_q[0] < CREDIT_NORMAL);
 
   for (genvar r = 0; r < 2; r++) begin : g_credit
-    assign credit_give[r] = ring_halt_o[r] || (retire_i && (retire_high_i == 1'(r)));
+    // A failed read and a retiring record of the same ring can meet in one
+    // cycle, so both credits come back together
+    assign credit_back[r] = 2'(ring_halt_o[r]) + 2'(retire_i && (retire_high_i == 1'(r)));
+    assign credit_give[r] = credit_back[r] != '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         credit_q[r] <= '0;
       end else begin
-        credit_q[r] <= credit_q[r] + CREDIT_W'(credit_take[r]) - CREDIT_W'(credit_give[r]);
+        credit_q[r] <= credit_q[r] + CREDIT_W'(credit_take[r]) - CREDIT_W'(credit_back[r]);
       end
     end
   end
@@ -248,7 +252,8 @@ module ew_cmd_fetch
     (credit_total <= CREDIT_ALL) && (credit_q[0] <= CREDIT_NORMAL));
   for (genvar r = 0; r < 2; r++) begin : g_ring_check
     a_credit_no_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_give[r] |-> (credit_q[r] != '0));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_give[r] |-> (credit_q[r] >= CREDIT_W'(credit_back[r])));
     a_take_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni) desc_ready_i[r] |-> desc_valid_o[r]);
   end
