@@ -26,14 +26,25 @@ failing the suite.
 * ``make coverage-check`` runs in CI over the whole suite. The suite covered
   2,725 of 2,766 line and branch points of the RTL (98.5%, no exclusion), and
   158 of the 174 cover points of section 8.6.1. Six of the others are
-  excluded as unreachable. The ten below are reachable and no test reaches
-  them, so the check reports them as known:
+  excluded as unreachable. The tests of section 8.9, each run alone with
+  coverage, reach six more (``cp_cut_pass_end``, ``cp_preempt_seek``,
+  ``cp_err_desc_high``, ``cp_err_record_write``, ``cp_full_cpl_queue`` and
+  ``cp_full_b_queue``), but the whole suite has not been run with them. The
+  four below are not reached, so the check reports them as known:
 
-  - ``cp_cut_pass_end``, ``cp_preempt_seek``, ``cp_err_desc_high``,
-    ``cp_err_record_write``, ``cp_full_cpl_queue``,
-    ``cp_full_fetch_records``, ``cp_full_tracker_port1``,
-    ``cp_full_rowstate_queue`` and ``cp_full_b_queue``, each with the test
-    change that would reach it in section 8.6.1.
+  - ``cp_full_fetch_records`` and ``cp_full_rowstate_queue``. Holding the
+    scale table of 80-page FP8 commands for 1,500 cycles
+    (``top_verif_fetch_records``) fills the staging units and page records
+    but not the planner's record FIFO. Holding AW and W for 1,500 cycles under
+    a 64-row command of one-page passes (``top_verif_write_queues``, and in
+    runs outside the suite at D = 256 and behind a one-pass command of 1 to 5
+    rows) fills finalize's write queue but not the row state FIFO.
+  - ``cp_full_tracker_port1``, every entry of read port 1's tracker in use.
+    Page data and client reads leave one entry free, only a first key burst
+    may take it, and that burst is always on port 0 because ``k_base`` is
+    512-byte aligned, so the point cannot occur as defined.
+    ``top_verif_tracker_port1`` held at most 63 reads on port 1 and 64 on
+    port 0. The point must be excluded or moved to 63 entries.
   - ``cp_hoist_held``, a first-key buffer held with its replay waiting. The
     replay now takes port 0's R cycles and is never refused, so the point's
     condition cannot occur and it must be redefined on the wait for the
@@ -156,6 +167,12 @@ failing the suite.
   which moves each high command's first page earlier. No fetch or staging
   assertion fires, and the cause was not analysed, so a fault of the softmax
   unit's page bookkeeping under closely spaced preemptions is possible.
+* ``top_verif_query_err``: a command whose query read fails (SLVERR in pass 0
+  of a normal command, DECERR in pass 1 of a normal command, SLVERR in pass 1
+  of a high command) completes with the model's record and writes nothing of
+  the failing pass or a later one, but it goes on issuing page bursts more
+  than 400 cycles after the error response (112, 756 and 148 bursts), where
+  sections 2.3 and 3.5 stop the page reads of a failed command.
 
 10.4 Targets
 ------------
@@ -279,9 +296,6 @@ failing the suite.
   that it restores from the suspend store, and no test yet makes a value-block
   error on a page up to the cut that a later error of the same pass follows
   (design review row 68).
-* By reading the RTL, a read error on a query pass fails that pass but raises
-  no abort, so the command's later passes are still read and can be written,
-  where section 3.5 stops the command. No test was run on it.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a

@@ -795,3 +795,63 @@ The measurements run as their ``top_meas_*`` and ``top_fp8_meas_*`` variants
 (G = 8, D = 128, read latency 200 and write latency 100 cycles, no
 backpressure), from the descriptor's last R beat to the AW handshake of the
 completion record.
+
+8.9 Error rule, cover point and bound tests
+-------------------------------------------
+
+The tests below check rules of sections 3.5 and 2.3 at the ports and reach
+cover points of section 8.6.1 that the other tests do not. Each compares every
+record, output and LSE with the model. Where a test places an error range that
+the model is not told of (a descriptor or a record), it says so.
+
+==============================  ==========================================================================
+test                            what it checks
+==============================  ==========================================================================
+``top_verif_query_err``         SLVERR on the query of pass 0 of a 12-row normal command, DECERR on the
+                                query of pass 1 of a 16-row normal command, and SLVERR on the query of
+                                pass 1 of a 16-row high command that cuts a streaming normal command. The
+                                record is read error with the response code, no output or LSE of the
+                                failing pass or a later one is written, and rows of earlier passes are.
+                                The failed command issues no page burst more than 400 cycles after the
+                                error response, other than the bursts of earlier passes, and the first
+                                command issues none past its inline pages, whose table line is held for
+                                those 400 cycles. A normal command queued behind each and a high command
+                                after each error complete bit for bit
+``top_verif_cut_value_err``     SLVERR on a value burst of the cut page, released 40 cycles after the
+                                high descriptor, 0 cycles (at a partition's last page) and 3 cycles
+                                before it, at D = 64, 128 and 256, and on the first value burst of the
+                                page after the cut, with a DECERR on a key and a value burst nine pages
+                                later. The record equals the model's record of the command alone
+``top_verif_desc_err_high``     DECERR on the second descriptor of the high ring (not told to the
+                                model): ``STATUS[2]``, ``HRING_HEAD``, ``IRQ_STATUS[1]``, ``ERR_CODE``
+                                0x302 and ``ERR_ADDR``, a normal command completing while the ring is
+                                halted, and both descriptors read again after ``RESUME``
+``top_verif_record_err``        SLVERR on the record write of ring slot 2 (not told to the model): the
+                                tail passes the slot, ``IRQ_STATUS[2]``, ``ERR_CODE`` 0x203 and
+                                ``ERR_ADDR`` are set, the slot keeps its old contents, the record seen on
+                                W equals the model's, ``STAT_DONE`` counts it, and 14 more commands wrap
+                                the ring
+``top_verif_cpl_queue_full``    a two-entry completion ring filled by one record, then three normal and
+                                one high command finishing while it is full: the tail stays, a fifth
+                                command is not fetched, and the records follow one by one as software
+                                frees the ring
+``top_verif_write_queues``      a 64-row command at D = 64 with AW and W held for 1,500 cycles, then
+                                64-row and 32-row commands at D = 256 with a write latency of 700 cycles
+``top_verif_fetch_records``     80-page FP8 commands at D = 64 whose scale table is held for 1,500
+                                cycles, with 8-byte and 512-byte scale strides
+``top_verif_tracker_port1``     a D = 64 normal command streaming at a read latency of 600 cycles with
+                                its tracker share taken on both ports when a D = 64, G = 8 high command
+                                is accepted. The largest number of reads in flight on each port while
+                                the high command runs is printed, and port 1, which never carries a
+                                first key burst, must keep one of its 64 entries free
+``top_verif_cut_pass_end``      the value bursts of the last page of pass 0 held in 16-row and 12-row
+                                commands, so the cut ends a pass and the task resumes at pass 1 (or at
+                                that page when the cut lags)
+``top_verif_preempt_seek``      a 64-row command cut in pass 7. One round finds when the resumed pass's
+                                query is read, and four rounds accept a second high command 12 to 66
+                                cycles before that read, while the scheduler skips the earlier passes
+``top_verif_high_lat_append``   the first key read of a D = 256, G = 8 high command with a two-token
+                                append while a D = 256 normal command holds its tracker share on both
+                                ports and 15 normal commands wait in the ring, against 96 cycles
+                                (``MEASURE verif_high_lat_append_d256``)
+==============================  ==========================================================================

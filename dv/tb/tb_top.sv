@@ -14,6 +14,7 @@ module tb_top;
   `include "ew_tb_rule_tests.svh"
   `include "ew_tb_closure_tests.svh"
   `include "ew_tb_num_tests.svh"
+  `include "ew_tb_verif_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -138,7 +139,7 @@ module tb_top;
 
   initial begin
     ew_tb_env               env;
-    ew_tb_num_tests         tests;
+    ew_tb_verif_tests       tests;
     string                  name;
     int unsigned            seed;
     int unsigned            latency;
