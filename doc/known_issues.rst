@@ -34,16 +34,16 @@ failing the suite.
 
   - ``cp_full_fetch_records`` and ``cp_full_rowstate_queue``. Holding the
     scale table of 80-page FP8 commands for 1,500 cycles
-    (``top_verif_fetch_records``) fills the staging units and page records
+    (top_verif_fetch_records) fills the staging units and page records
     but not the planner's record FIFO. Holding AW and W for 1,500 cycles under
-    a 64-row command of one-page passes (``top_verif_write_queues``, and in
+    a 64-row command of one-page passes (top_verif_write_queues, and in
     runs outside the suite at D = 256 and behind a one-pass command of 1 to 5
     rows) fills finalize's write queue but not the row state FIFO.
   - ``cp_full_tracker_port1``, every entry of read port 1's tracker in use.
     Page data and client reads leave one entry free, only a first key burst
     may take it, and that burst is always on port 0 because ``k_base`` is
     512-byte aligned, so the point cannot occur as defined.
-    ``top_verif_tracker_port1`` held at most 63 reads on port 1 and 64 on
+    top_verif_tracker_port1 held at most 63 reads on port 1 and 64 on
     port 0. The point must be excluded or moved to 63 entries.
   - ``cp_hoist_held``, a first-key buffer held with its replay waiting. The
     replay now takes port 0's R cycles and is never refused, so the point's
@@ -184,7 +184,9 @@ failing the suite.
   top_preempt_restore, 141 before the replay was bounded). A high command
   accepted before that window waits for the first-key buffer, and one accepted
   while the scheduler still holds another high command waits for the
-  scheduler (design review row 30).
+  scheduler (design review row 30). A D = 256, G = 8 high command with a
+  two-token append behind a D = 256 normal command without append read its
+  first key 7 cycles after acceptance in top_verif_high_lat_append.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
   without a one-token append (1,445 in top_append_meas_256), and with an
   eight-token append at G = 1 and D = 128 in FP8 (1,339 cycles), and missed
@@ -293,9 +295,11 @@ failing the suite.
   been read, because the writer reads its source to the end (design review
   rows 43 and 69).
 * No unit test checks ``marker_fail`` of the output array or the pass error
-  that it restores from the suspend store, and no test yet makes a value-block
-  error on a page up to the cut that a later error of the same pass follows
-  (design review row 68).
+  that it restores from the suspend store. At the top level only
+  top_verif_cut_value_err makes a value-block error on a page up to the cut
+  that a later error of the same pass follows (design review row 68), in four
+  cases at D = 128 and 256, one of which lands before the acceptance, and a
+  fifth case at D = 64 has no later error.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a

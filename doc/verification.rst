@@ -818,10 +818,11 @@ test                            what it checks
                                 those 400 cycles. A normal command queued behind each and a high command
                                 after each error complete bit for bit
 ``top_verif_cut_value_err``     SLVERR on a value burst of the cut page, released 40 cycles after the
-                                high descriptor, 0 cycles (at a partition's last page) and 3 cycles
-                                before it, at D = 64, 128 and 256, and on the first value burst of the
-                                page after the cut, with a DECERR on a key and a value burst nine pages
-                                later. The record equals the model's record of the command alone
+                                high descriptor (D = 128, and D = 64 with 16 rows), with it (D = 256, at
+                                a partition's last page) and 3 cycles before it (D = 128), and on the
+                                first value burst of the page after the cut (D = 128). Where the context
+                                reaches nine pages past the cut page, a key and a value burst there
+                                answer DECERR. The record equals the model's record of the command alone
 ``top_verif_desc_err_high``     DECERR on the second descriptor of the high ring (not told to the
                                 model): ``STATUS[2]``, ``HRING_HEAD``, ``IRQ_STATUS[1]``, ``ERR_CODE``
                                 0x302 and ``ERR_ADDR``, a normal command completing while the ring is
@@ -855,3 +856,19 @@ test                            what it checks
                                 ports and 15 normal commands wait in the ring, against 96 cycles
                                 (``MEASURE verif_high_lat_append_d256``)
 ==============================  ==========================================================================
+
+Each test was run alone with coverage on the build of ``make build/tb/Vtb_top``.
+The points of the list of section 10.2 that each reached are given below.
+
+==============================  ===============================================
+test                            points reached
+==============================  ===============================================
+``top_verif_desc_err_high``     ``cp_err_desc_high``
+``top_verif_record_err``        ``cp_err_record_write``
+``top_verif_cpl_queue_full``    ``cp_full_cpl_queue``
+``top_verif_write_queues``      ``cp_full_b_queue``
+``top_verif_cut_pass_end``      ``cp_cut_pass_end``
+``top_verif_preempt_seek``      ``cp_preempt_seek``
+``top_verif_fetch_records``     none (``cp_full_fetch_records`` not reached)
+``top_verif_tracker_port1``     none (``cp_full_tracker_port1`` not reached)
+==============================  ===============================================
