@@ -38,9 +38,10 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     int unsigned     len;
   } aw_pending_t;
 
-  aw_pending_t         aw_open      [$];
-  line_t               w_open       [$];
-  bit          [255:0] record_bus   [longint unsigned];  // record words seen on W, by address
+  // Record words seen on W, by address
+  bit          [255:0] record_bus[longint unsigned];
+  aw_pending_t         aw_open                      [$];
+  line_t               w_open                       [$];
   bit                  bus_watching;
 
   function new(ew_tb_env environment);
@@ -83,7 +84,7 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
   // Page bursts of a command issued after a cycle, beyond the first `allowed`
   // page bursts of the command, which belong to passes before the failing one
   function int unsigned late_reads(ew_tb_cmd c, longint unsigned after, int unsigned allowed);
-    kv_ar_t      list [$];
+    kv_ar_t      list      [$];
     int unsigned early = 0;
     int unsigned keep;
     kv_reads(c, list);
@@ -103,7 +104,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     while (at == 0) begin
       env.wait_cycles(4);
       at = error_landing(lo, hi, 0);
-      if (env.now() - begun > WAIT_LIMIT) $fatal(1, "test: %s of tag %0d never failed", what, c.tag);
+      if (env.now() - begun > WAIT_LIMIT)
+        $fatal(1, "test: %s of tag %0d never failed", what, c.tag);
     end
   endtask
 
@@ -139,10 +141,10 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     int unsigned     lse_line;
     longint unsigned row_bytes = 64'(2 * c.dim);
     longint unsigned first_row = c.o_addr + row_bytes * 64'(8 * pass);
-    late       = late_reads(c, failed + 64'(QUERY_MARGIN), pass * pass_bursts(c) + 1);
+    late = late_reads(c, failed + 64'(QUERY_MARGIN), pass * pass_bursts(c) + 1);
     rows_after = writes_in(first_row, c.o_addr + row_bytes * 64'(c.rows));
-    lse_line   = writes_in((c.lse_addr + 64'(32 * pass)) & ~64'h3F,
-                           ((c.lse_addr + 64'(32 * pass)) & ~64'h3F) + 64);
+    lse_line = writes_in((c.lse_addr + 64'(32 * pass)) & ~64'h3F,
+                         ((c.lse_addr + 64'(32 * pass)) & ~64'h3F) + 64);
     $display(
         "test: %s query of pass %0d failed at cycle %0d, record status %0d detail %0d, %0d page bursts after the margin, %0d output bursts from pass %0d on, %0d LSE bursts on its line",
         c.describe(), pass, failed, c.status(), c.rec[1], late, rows_after, pass, lse_line);
@@ -155,7 +157,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
             ));
     end
     if (rows_after != 0) begin
-      error($sformatf("%s: %0d output bursts of pass %0d or later", c.describe(), rows_after, pass));
+      error($sformatf("%s: %0d output bursts of pass %0d or later", c.describe(), rows_after, pass
+            ));
     end
 
     // Pass 2p and 2p + 1 share an LSE line, so only pass 0's beat may be on it
@@ -163,8 +166,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
       error($sformatf("%s: %0d LSE bursts on the line of pass %0d", c.describe(), lse_line, pass));
     end
     if (c.status() != 32'(EW_ST_RDERR) || c.rec[1] != 32'(resp)) begin
-      error($sformatf("%s: the model gives status %0d detail %0d", c.describe(), c.status(), c.rec[1]
-            ));
+      error($sformatf(
+            "%s: the model gives status %0d detail %0d", c.describe(), c.status(), c.rec[1]));
     end
   endfunction
 
@@ -307,8 +310,12 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
         "test: %s value error at burst %0d of page %0d, descriptor %0d cycles before the release, model status %0d detail %0d",
         n.describe(), split, page, offset, n.status(), n.rec[1]);
     if (n.status() != 32'(EW_ST_RDERR) || n.rec[1] != 32'(EW_RESP_SLVERR)) begin
-      error($sformatf("%s: the model gives status %0d detail %0d, not the first error",
-                      n.describe(), n.status(), n.rec[1]));
+      error($sformatf(
+            "%s: the model gives status %0d detail %0d, not the first error",
+            n.describe(),
+            n.status(),
+            n.rec[1]
+            ));
     end
     case_counts(-1, $sformatf("value error on page %0d, offset %0d", page, offset));
   endtask
@@ -347,13 +354,13 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
   // ===========================================================================
 
   task t_desc_err_high();
-    ew_tb_cmd           h   [3];
-    ew_tb_cmd           n;
-    bit          [31:0] status;
-    int unsigned        polls = 0;
-    bit          [ 1:0] resp = EW_RESP_DECERR;
-    longint unsigned    bad;
-    longint unsigned    resumed;
+    ew_tb_cmd               h                     [3];
+    ew_tb_cmd               n;
+    bit              [31:0] status;
+    int unsigned            polls = 0;
+    bit              [ 1:0] resp = EW_RESP_DECERR;
+    longint unsigned        bad;
+    longint unsigned        resumed;
     env.set_latency(60, 40);
     setup(10, 1'b1, 4, 4, 2);
     foreach (h[i]) h[i] = make(1'b0, 2 + i, 1, i, 30 + 20 * i);
@@ -383,7 +390,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     submit_normal(n);
     while (n.record_aw_cycle == 0) begin
       env.wait_cycles(20);
-      if (env.now() - n.accept_cycle > WAIT_LIMIT) $fatal(1, "test: tag %0d never completed", n.tag);
+      if (env.now() - n.accept_cycle > WAIT_LIMIT)
+        $fatal(1, "test: tag %0d never completed", n.tag);
     end
     env.csr.expect_reg(EW_CSR_STATUS, 32'h4, 32'h4);
     env.csr.expect_reg(EW_CSR_HRING_HEAD, 1);
@@ -400,8 +408,12 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     env.csr.expect_reg(EW_CSR_HRING_HEAD, 3);
     for (int i = 1; i < 3; i++) begin
       if (h[i].accept_cycle < resumed) begin
-        error($sformatf("high tag %0d accepted at cycle %0d, before the resume at %0d", h[i].tag,
-                        h[i].accept_cycle, resumed));
+        error($sformatf(
+              "high tag %0d accepted at cycle %0d, before the resume at %0d",
+              h[i].tag,
+              h[i].accept_cycle,
+              resumed
+              ));
       end
     end
     end_test();
@@ -473,8 +485,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     int               tag;
     for (int i = 0; i < 8; i++) begin
       if (env.mem.get32(a + 4 * i) != 32'hDEAD_BEEF) begin
-        error($sformatf("failed record slot at %h word %0d changed to %h", a, i, env.mem.get32(
-              a + 4 * i)));
+        error($sformatf(
+              "failed record slot at %h word %0d changed to %h", a, i, env.mem.get32(a + 4 * i)));
       end
     end
     if (!record_bus.exists(a)) begin
@@ -507,16 +519,16 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
   endfunction
 
   task t_record_err();
-    ew_tb_cmd           c;
-    bit                 seen;
-    bit          [31:0] tail;
-    bit          [31:0] addr_lo;
-    bit          [31:0] addr_hi;
-    longint unsigned    bad;
-    longint unsigned    err_addr;
-    int unsigned        bad_slot = 2;
-    longint unsigned    begun;
-    bit          [ 1:0] resp = EW_RESP_SLVERR;
+    ew_tb_cmd               c;
+    bit                     seen;
+    bit              [31:0] tail;
+    bit              [31:0] addr_lo;
+    bit              [31:0] addr_hi;
+    longint unsigned        bad;
+    longint unsigned        err_addr;
+    int unsigned            bad_slot = 2;
+    longint unsigned        begun;
+    bit              [ 1:0] resp = EW_RESP_SLVERR;
     env.set_latency(60, 40);
     setup(10, 1'b1, 4, 4, 2);
     watch_records();
@@ -535,7 +547,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     do begin
       env.wait_cycles(50);
       env.csr.read(EW_CSR_CRING_TAIL, tail);
-      if (env.now() - begun > WAIT_LIMIT) $fatal(1, "test: the failed record never advanced the tail");
+      if (env.now() - begun > WAIT_LIMIT)
+        $fatal(1, "test: the failed record never advanced the tail");
     end while (tail != bad_slot + 1);
     env.mem.write_errors.delete();
 
@@ -544,7 +557,7 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     env.csr.expect_reg(EW_CSR_ERR_CODE, {22'b0, resp, 8'h03});
     env.csr.read(EW_CSR_ERR_ADDR_LO, addr_lo);
     env.csr.read(EW_CSR_ERR_ADDR_HI, addr_hi);
-    err_addr = 64'({addr_hi[15:0], addr_lo});
+    err_addr = {addr_hi, addr_lo};
     $display("test: ERR_ADDR %h, record at %h, its beat at %h", err_addr, bad, bad & ~64'h3F);
     if (err_addr != bad && err_addr != (bad & ~64'h3F)) begin
       error($sformatf("ERR_ADDR is %h, the failed record is at %h", err_addr, bad));
@@ -581,17 +594,17 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
   // records wait in the engine, every slot stays taken and a fourth normal
   // command is not fetched.
   task t_cpl_queue_full();
-    ew_tb_cmd           first;
-    ew_tb_cmd           held [$];
-    ew_tb_cmd           extra;
-    ew_tb_cmd           h;
-    bit          [31:0] tail;
+    ew_tb_cmd        first;
+    ew_tb_cmd        held  [$];
+    ew_tb_cmd        extra;
+    ew_tb_cmd        h;
+    bit       [31:0] tail;
     env.set_latency(60, 40);
     setup(0, 1'b0, 4, 1, 2);
     env.use_irq       = 1'b0;
     env.poll_interval = 100;
 
-    first = make(1'b0, 2, 1, 0, 24);
+    first             = make(1'b0, 2, 1, 0, 24);
     submit_normal(first);
     while (env.sb.rec_tail != 1) env.wait_cycles(10);
     for (int i = 0; i < 3; i++) begin
@@ -637,7 +650,7 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
 
     c = make(1'b0, 8, 8, 0, 8);
     env.wr.aw_stall_pct = 100;
-    env.wr.w_stall_pct  = 100;
+    env.wr.w_stall_pct = 100;
     env.submit(c);
     env.wait_cycles(WRITE_HOLD);
     $display("test: %s held AW and W for %0d cycles, %0d writes taken", c.describe(), WRITE_HOLD,
@@ -675,8 +688,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     queue_fp8(f);
     wait_ar(f.key_block(f.first_page), 0, "first key burst");
     env.wait_cycles(SCALE_HOLD);
-    $display("test: %s scale stride %0d bytes held for %0d cycles, %0d bursts issued", f.describe(),
-             1 << shift, SCALE_HOLD, env.rd[0].bursts + env.rd[1].bursts);
+    $display("test: %s scale stride %0d bytes held for %0d cycles, %0d bursts issued",
+             f.describe(), 1 << shift, SCALE_HOLD, env.rd[0].bursts + env.rd[1].bursts);
     env.mem.release_hold(hold);
     env.wait_all();
   endtask
@@ -722,7 +735,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     while (h.record_aw_cycle == 0) begin
       env.wait_cycles(1);
       foreach (most[p]) if (env.rd[p].outstanding() > most[p]) most[p] = env.rd[p].outstanding();
-      if (env.now() - h.accept_cycle > WAIT_LIMIT) $fatal(1, "test: tag %0d never completed", h.tag);
+      if (env.now() - h.accept_cycle > WAIT_LIMIT)
+        $fatal(1, "test: tag %0d never completed", h.tag);
     end
     $display("test: at most %0d and %0d reads in flight while high tag %0d ran", most[0], most[1],
              h.tag);
@@ -730,8 +744,11 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     // Port 1 never carries a first key burst, because k_base is 512-byte
     // aligned, so its last entry stays free
     if (most[1] > TRACKER_ENTRIES - 1) begin
-      error($sformatf("%0d reads in flight on port 1, page data must leave one of %0d entries free",
-                      most[1], TRACKER_ENTRIES));
+      error($sformatf(
+            "%0d reads in flight on port 1, page data must leave one of %0d entries free",
+            most[1],
+            TRACKER_ENTRIES
+            ));
     end
     env.wait_all();
     void'(check_suspend(n, h, -1, -1));
@@ -805,9 +822,10 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
       $display("test: tag %0d reads its pass 7 query again %0d cycles after the acceptance", n.tag,
                query_at);
     end else begin
-      $display("test: tag %0d, high tag %0d accepted %0d cycles after high tag %0d, query read at %0d",
-               n.tag, h2.tag, h2.accept_cycle - h1.accept_cycle, h1.tag,
-               first_ar(q7, h1.accept_cycle) - h1.accept_cycle);
+      $display(
+          "test: tag %0d, high tag %0d accepted %0d cycles after high tag %0d, query read at %0d",
+          n.tag, h2.tag, h2.accept_cycle - h1.accept_cycle, h1.tag, first_ar(q7, h1.accept_cycle
+          ) - h1.accept_cycle);
     end
     void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
   endtask
@@ -817,7 +835,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     env.set_latency(SEEK_LATENCY, 40);
     setup(0, 1'b0, 4, 4, 3);
     seek_round(-1, query_at);
-    if (query_at == 0 || query_at > 64'(WAIT_LIMIT)) $fatal(1, "test: the resumed query was not seen");
+    if (query_at == 0 || query_at > 64'(WAIT_LIMIT))
+      $fatal(1, "test: the resumed query was not seen");
     foreach (SEEK_STEPS[i]) seek_round(int'(SEEK_STEPS[i]), query_at);
     check_latency("", 1'b0);
     bound_checked = 1'b1;
@@ -833,13 +852,13 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
   // high command with append is let in, and its first key burst must issue
   // within the bound.
   task t_high_lat_append();
-    ew_tb_cmd           n;
-    ew_tb_cmd           h;
-    int                 hold;
-    int unsigned        in_flight[2];
-    bit          [31:0] head;
-    longint unsigned    slot;
-    longint             cycles;
+    ew_tb_cmd               n;
+    ew_tb_cmd               h;
+    int                     hold;
+    int unsigned            in_flight[2];
+    bit              [31:0] head;
+    longint unsigned        slot;
+    longint                 cycles;
 
     env.set_latency(200, 100);
     setup(0, 1'b0, 5, 5, 2);
@@ -880,8 +899,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     cycles = latency_of(h);
     $display("MEASURE verif_high_lat_append_d256 %0d %0d", cycles, HIGH_BOUND);
     if (cycles < 0 || cycles > longint'(HIGH_BOUND)) begin
-      error($sformatf("high tag %0d first key read after %0d cycles, bound %0d", h.tag, cycles,
-                      HIGH_BOUND));
+      error($sformatf(
+            "high tag %0d first key read after %0d cycles, bound %0d", h.tag, cycles, HIGH_BOUND));
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;

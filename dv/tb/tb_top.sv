@@ -138,12 +138,12 @@ module tb_top;
   // ===========================================================================
 
   initial begin
-    ew_tb_env               env;
-    ew_tb_verif_tests       tests;
-    string                  name;
-    int unsigned            seed;
-    int unsigned            latency;
-    bit              [31:0] build;
+    ew_tb_env                env;
+    ew_tb_verif_tests        tests;
+    string                   name;
+    int unsigned             seed;
+    int unsigned             latency;
+    bit               [31:0] build;
 
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=name given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
