@@ -39,12 +39,14 @@ failing the suite.
     a 64-row command of one-page passes (top_verif_write_queues, and in
     runs outside the suite at D = 256 and behind a one-pass command of 1 to 5
     rows) fills finalize's write queue but not the row state FIFO.
-  - ``cp_full_tracker_port1``, every entry of read port 1's tracker in use.
-    Page data and client reads leave one entry free, only a first key burst
-    may take it, and that burst is always on port 0 because ``k_base`` is
-    512-byte aligned, so the point cannot occur as defined.
-    top_verif_tracker_port1 held at most 63 reads on port 1 and 64 on
-    port 0. The point must be excluded or moved to 63 entries.
+  - ``cp_full_tracker_port1``. In top_verif_tracker_port1 port 1 held at
+    most 63 reads and its point was not reached, while port 0 held 64 and
+    reached its own. The point therefore appears to need all 64 entries in
+    use. Page data and client reads leave one entry free, only a first key
+    burst may take it, and that burst is always on port 0 because ``k_base``
+    is 512-byte aligned (section 5.4), so port 1 never has all 64 in use. The
+    tracker output that the point reads (``free_ok_o``) was not checked in the
+    RTL. The point must be excluded or moved to 63 entries.
   - ``cp_hoist_held``, a first-key buffer held with its replay waiting. The
     replay now takes port 0's R cycles and is never refused, so the point's
     condition cannot occur and it must be redefined on the wait for the
