@@ -26,14 +26,27 @@ failing the suite.
 * ``make coverage-check`` runs in CI over the whole suite. The suite covered
   2,725 of 2,766 line and branch points of the RTL (98.5%, no exclusion), and
   158 of the 174 cover points of section 8.6.1. Six of the others are
-  excluded as unreachable. The ten below are reachable and no test reaches
-  them, so the check reports them as known:
+  excluded as unreachable. The tests of section 8.9, each run alone with
+  coverage, reach six more (``cp_cut_pass_end``, ``cp_preempt_seek``,
+  ``cp_err_desc_high``, ``cp_err_record_write``, ``cp_full_cpl_queue`` and
+  ``cp_full_b_queue``), but the whole suite has not been run with them. The
+  four below are not reached, so the check reports them as known:
 
-  - ``cp_cut_pass_end``, ``cp_preempt_seek``, ``cp_err_desc_high``,
-    ``cp_err_record_write``, ``cp_full_cpl_queue``,
-    ``cp_full_fetch_records``, ``cp_full_tracker_port1``,
-    ``cp_full_rowstate_queue`` and ``cp_full_b_queue``, each with the test
-    change that would reach it in section 8.6.1.
+  - ``cp_full_fetch_records`` and ``cp_full_rowstate_queue``. Holding the
+    scale table of 80-page FP8 commands for 1,500 cycles
+    (top_verif_fetch_records) fills the staging units and page records
+    but not the planner's record FIFO. Holding AW and W for 1,500 cycles under
+    a 64-row command of one-page passes (top_verif_write_queues, and in
+    runs outside the suite at D = 256 and behind a one-pass command of 1 to 5
+    rows) fills finalize's write queue but not the row state FIFO.
+  - ``cp_full_tracker_port1``. In top_verif_tracker_port1 port 1 held at
+    most 63 reads and its point was not reached, while port 0 held 64 and
+    reached its own. The point therefore appears to need all 64 entries in
+    use. Page data and client reads leave one entry free, only a first key
+    burst may take it, and that burst is always on port 0 because ``k_base``
+    is 512-byte aligned (section 5.4), so port 1 never has all 64 in use. The
+    tracker output that the point reads (``free_ok_o``) was not checked in the
+    RTL. The point must be excluded or moved to 63 entries.
   - ``cp_hoist_held``, a first-key buffer held with its replay waiting. The
     replay now takes port 0's R cycles and is never refused, so the point's
     condition cannot occur and it must be redefined on the wait for the
@@ -156,6 +169,12 @@ failing the suite.
   which moves each high command's first page earlier. No fetch or staging
   assertion fires, and the cause was not analysed, so a fault of the softmax
   unit's page bookkeeping under closely spaced preemptions is possible.
+* ``top_verif_query_err``: a command whose query read fails (SLVERR in pass 0
+  of a normal command, DECERR in pass 1 of a normal command, SLVERR in pass 1
+  of a high command) completes with the model's record and writes nothing of
+  the failing pass or a later one, but it goes on issuing page bursts more
+  than 400 cycles after the error response (112, 756 and 148 bursts), where
+  sections 2.3 and 3.5 stop the page reads of a failed command.
 
 10.4 Targets
 ------------
@@ -167,7 +186,9 @@ failing the suite.
   top_preempt_restore, 141 before the replay was bounded). A high command
   accepted before that window waits for the first-key buffer, and one accepted
   while the scheduler still holds another high command waits for the
-  scheduler (design review row 30).
+  scheduler (design review row 30). A D = 256, G = 8 high command with a
+  two-token append behind a D = 256 normal command without append read its
+  first key 7 cycles after acceptance in top_verif_high_lat_append.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
   without a one-token append (1,445 in top_append_meas_256), and with an
   eight-token append at G = 1 and D = 128 in FP8 (1,339 cycles), and missed
@@ -276,12 +297,11 @@ failing the suite.
   been read, because the writer reads its source to the end (design review
   rows 43 and 69).
 * No unit test checks ``marker_fail`` of the output array or the pass error
-  that it restores from the suspend store, and no test yet makes a value-block
-  error on a page up to the cut that a later error of the same pass follows
-  (design review row 68).
-* By reading the RTL, a read error on a query pass fails that pass but raises
-  no abort, so the command's later passes are still read and can be written,
-  where section 3.5 stops the command. No test was run on it.
+  that it restores from the suspend store. At the top level only
+  top_verif_cut_value_err makes a value-block error on a page up to the cut
+  that a later error of the same pass follows (design review row 68), in four
+  cases at D = 128 and 256, one of which lands before the acceptance, and a
+  fifth case at D = 64 has no later error.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a
