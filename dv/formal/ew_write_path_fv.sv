@@ -337,6 +337,29 @@ module ew_write_path_fv
   logic reset_quiet;
   logic rec_done_q;
 
+  // The order queue holds only commands that are ready (END and APP_END
+  // taken, every burst answered) and not yet given as done, less the one
+  // waiting in the done register. An APP_END waits in the append skid, so
+  // the queue can hold fewer.
+  localparam int unsigned ORDER_W = $clog2(SLOTS + 1);
+
+  logic [ORDER_W-1:0] ready_count;
+  logic [ORDER_W-1:0] order_count;
+  logic               order_exact;
+  logic               order_bound;
+
+  always_comb begin
+    ready_count = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      ready_count = ready_count + ORDER_W'((cmd_q[s] == CMD_ENDED) && !app_open_q[s]
+                                           && (out_q[s] == '0));
+    end
+  end
+
+  assign order_count = u_dut.order_cnt_q;
+  assign order_exact = order_count + ORDER_W'(done_valid) <= ready_count;
+  assign order_bound = 32'(order_count) <= SLOTS;
+
   assign done_after_b = !done_valid || ((out_q[done.cmd] == '0) && !app_open_q[done.cmd]);
   assign done_once    = !done_valid || (cmd_q[done.cmd] == CMD_ENDED);
   assign reset_quiet  = !awvalid && !wvalid && !bready && !wr_ready && !rec_ready && !done_valid;
@@ -359,6 +382,8 @@ module ew_write_path_fv
       f_done_after_b : assert (done_after_b);
       f_done_once    : assert (done_once);
       f_rec_once     : assert (rec_once);
+      f_order_exact  : assert (order_exact);
+      f_order_bound  : assert (order_bound);
     end
   end
 
@@ -367,6 +392,7 @@ module ew_write_path_fv
       c_done_append : cover (done_valid && app_started_q[done.cmd]);
       c_done_error  : cover (done_valid && (done.status == EW_ST_WRERR));
       c_rec_done    : cover (rec_done);
+      c_order_full  : cover (32'(order_count) == SLOTS - 1);
     end
   end
 `else
@@ -378,6 +404,10 @@ module ew_write_path_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_once);
   a_rec_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_once);
+  a_order_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_exact);
+  a_order_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_bound);
 `endif
 
 endmodule
