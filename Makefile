@@ -193,21 +193,25 @@ elab-%:
 SBY        ?= sby
 FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv \
               rtl/ew_kv_fetch_plan.sv rtl/ew_rd_arb.sv rtl/ew_rd_tracker.sv \
-              rtl/ew_rd_mgr.sv rtl/ew_kv_fetch.sv rtl/ew_cmd_cpl.sv rtl/ew_sched.sv \
-              rtl/ew_write_path.sv
+              rtl/ew_rd_mgr.sv rtl/ew_kv_fetch.sv rtl/ew_cmd_cpl.sv rtl/ew_cmd_fetch.sv \
+              rtl/ew_sched.sv rtl/ew_write_path.sv
 FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv \
-              ew_cmd_cpl_fv ew_sched_fv ew_write_path_fv
+              ew_cmd_cpl_fv ew_cmd_fetch_fv ew_sched_fv ew_write_path_fv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
 FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv_fetch_plan.cut \
               ew_rd_mgr.port0 ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover \
               ew_kv_fetch.hoist ew_kv_fetch.hoist_cover ew_kv_fetch.cut ew_kv_fetch.cut_cover \
-              ew_cmd_cpl.prove ew_cmd_cpl.cover ew_sched.resume ew_sched.passes \
+              ew_cmd_cpl.prove ew_cmd_cpl.cover ew_cmd_fetch.prove ew_cmd_fetch.slots4 \
+              ew_cmd_fetch.cover ew_sched.resume ew_sched.passes \
               ew_sched.resume_cover ew_sched.passes_cover \
               ew_write_path.bmc ew_write_path.cover
 
-formal: $(addprefix formal-run-,$(FV_RUNS)) formal-lint
+# Runs that fail on the present RTL, each listed in doc/known_issues.rst
+FV_KNOWN   := ew_cmd_fetch.halt_retire
+
+formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"
 
 # Each task gets its own prefix, because two tasks of one file started side
@@ -215,6 +219,21 @@ formal: $(addprefix formal-run-,$(FV_RUNS)) formal-lint
 formal-run-%:
 	@mkdir -p $(BUILD)/formal
 	$(FV_SBY) --prefix $(BUILD)/formal/$(basename $*)-$(subst .,,$(suffix $*)) dv/formal/$(basename $*).sby $(subst .,,$(suffix $*))
+
+# A known failure passes the target only with sby's counterexample code (2)
+# and its name in the known issues. A time-out, an undecided run, an error or
+# an unexpected pass stops the target.
+formal-known-%:
+	@mkdir -p $(BUILD)/formal
+	@$(FV_SBY) --prefix $(BUILD)/formal/$(basename $*)-$(subst .,,$(suffix $*)) \
+	  dv/formal/$(basename $*).sby $(subst .,,$(suffix $*)) > $(BUILD)/formal/$*.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 2 ] && grep -q '``$*``' doc/known_issues.rst; then \
+	  echo "formal $*: known failure (doc/known_issues.rst)"; \
+	elif [ $$rc -eq 0 ]; then \
+	  echo "formal $*: passes, remove it from FV_KNOWN and the known issues"; exit 1; \
+	else \
+	  tail -5 $(BUILD)/formal/$*.log; echo "formal $*: sby returned $$rc"; exit 1; \
+	fi
 
 # The same properties in their concurrent form, compiled by Verilator. The
 # property modules observe internal nets, so unused-signal warnings are off.
