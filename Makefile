@@ -194,9 +194,10 @@ SBY        ?= sby
 FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv \
               rtl/ew_kv_fetch_plan.sv rtl/ew_rd_arb.sv rtl/ew_rd_tracker.sv \
               rtl/ew_rd_mgr.sv rtl/ew_kv_fetch.sv rtl/ew_cmd_cpl.sv rtl/ew_cmd_fetch.sv \
-              rtl/ew_sched.sv rtl/ew_write_path.sv
+              rtl/ew_sched.sv rtl/ew_write_path.sv rtl/ew_append_quant.sv rtl/ew_append_beat.sv \
+              rtl/ew_append.sv
 FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv \
-              ew_cmd_cpl_fv ew_cmd_fetch_fv ew_sched_fv ew_write_path_fv
+              ew_cmd_cpl_fv ew_cmd_fetch_fv ew_sched_fv ew_write_path_fv ew_append_fv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -206,7 +207,7 @@ FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv
               ew_cmd_cpl.prove ew_cmd_cpl.cover ew_cmd_fetch.prove ew_cmd_fetch.slots4 \
               ew_cmd_fetch.cover ew_sched.resume ew_sched.passes \
               ew_sched.resume_cover ew_sched.passes_cover \
-              ew_write_path.bmc ew_write_path.cover
+              ew_write_path.bmc ew_write_path.cover ew_append.prove ew_append.cover
 
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
 FV_KNOWN   := ew_cmd_fetch.halt_retire

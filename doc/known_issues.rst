@@ -68,12 +68,20 @@ failing the suite.
   scheduler only. Read tracking with the suspend cut, the reserved entries
   and the first-key buffer is bounded at depth 10 on the fetch engine. The
   high-priority bound is proved in two pieces (scheduler, then fetch engine),
-  not from descriptor acceptance. The append landing, suspend store, write
-  path order and descriptor credit counters are in no proof.
-* The concurrent forms of the acceptance properties for the top-level
-  testbench were written, but they read internal names of units that changed
-  after they were written and were not run against the present RTL, so they
-  are not in the tree and no top-level test asserts them.
+  not from descriptor acceptance. The write path's done order counter is
+  bounded at depth 8. The suspend store's slot count is in no proof, because
+  its bound rests on the output array and merge unit saving nothing for a
+  cut whose images are kept, and it is checked only by assertions in
+  simulation. Across the units the five properties are checked only in
+  simulation, by ``dv/tb/ew_tb_props.sv`` in every top-level test.
+* The top-level property module ``dv/tb/ew_tb_props.sv`` reads internal names
+  of ``ew_cmd_proc``, ``ew_kv_fetch`` (its read managers and trackers),
+  ``ew_write_path``, ``ew_append``, ``ew_susp_store`` and ``ew_score_array``
+  through its bind, so renaming one of them breaks the top-level testbench
+  build until the bind follows. Its first-key assertion applies only to a
+  high command accepted while no other high command is live, which is
+  narrower than the condition of section 3.7, and it does not count the
+  cycles in which port 0 presents an AR that the memory refuses.
 * The read manager proofs (``ew_rd_mgr``, both ports) are bounded at depth 8.
   They were unbounded by k-induction at k = 8 before the generator learned to
   skip bursts within appended rows, and with its new position registers the
@@ -282,6 +290,15 @@ failing the suite.
 * By reading the RTL, a read error on a query pass fails that pass but raises
   no abort, so the command's later passes are still read and can be written,
   where section 3.5 stops the command. No test was run on it.
+* ``ew_cmd_fetch.halt_retire`` fails. A descriptor read error that halts a
+  ring and the retirement of a completion record of the same class in the same
+  cycle give back one descriptor credit instead of two, because
+  ``ew_cmd_fetch`` decrements a class's credit counter by at most one per
+  cycle. Each such meeting loses one credit of the class until reset, and
+  after ``cmd_slots`` losses no descriptor of that class is fetched. The other
+  credit properties are proved with the two events kept apart (tasks prove
+  and slots4 of ``dv/formal/ew_cmd_fetch.sby``). No top-level test makes them
+  meet.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a

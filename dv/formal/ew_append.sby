@@ -1,0 +1,28 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 24
+timeout 600
+
+[engines]
+prove: smtbmc boolector
+cover: smtbmc boolector
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_fifo.sv ew_append_quant.sv ew_append_beat.sv ew_append.sv ew_append_fv.sv --top ew_append_fv
+prep -top ew_append_fv
+memory_map
+opt -fast
+
+[files]
+rtl/ew_pkg.sv
+rtl/ew_fifo.sv
+rtl/ew_append_quant.sv
+rtl/ew_append_beat.sv
+rtl/ew_append.sv
+dv/formal/ew_append_fv.sv
