@@ -45,7 +45,7 @@ endif
 
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append
 
-.PHONY: all ci lint test elab formal formal-lint coverage coverage-check model accuracy mutants \
+.PHONY: all ci lint test elab formal formal-lint formal-covers coverage coverage-check model accuracy mutants \
         synth pnr clean
 
 all: lint test elab
@@ -207,13 +207,18 @@ FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv
               ew_cmd_cpl.prove ew_cmd_cpl.cover ew_cmd_fetch.prove ew_cmd_fetch.slots4 \
               ew_cmd_fetch.cover ew_sched.resume ew_sched.passes \
               ew_sched.resume_cover ew_sched.passes_cover \
-              ew_write_path.bmc ew_write_path.cover ew_append.prove ew_append.cover
+              ew_write_path.bmc ew_write_path.cover ew_append.prove
+
+# Cover runs kept out of make formal for its CPU time (make formal-covers)
+FV_COVERS  := ew_append.cover
 
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
 FV_KNOWN   := ew_cmd_fetch.halt_retire
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"
+
+formal-covers: $(addprefix formal-run-,$(FV_COVERS))
 
 # Each task gets its own prefix, because two tasks of one file started side
 # by side under one prefix share sby's status database and can fail.

@@ -218,28 +218,30 @@ they check, what they found and what they leave out is in their README.
 at the small size (2 command slots, a completion queue of 2, 8 tracker entries
 per port, 64 staging units per side), with abstract neighbours in each wrapper.
 The wrappers, assumptions and internal names read are described in
-``dv/formal/README.rst``. The results are listed below, with CPU time from one
-run of ``make -j2 formal`` on a shared machine (785 CPU seconds in all). Each
-property is also compiled as concurrent SVA by Verilator (``make
-formal-lint``).
+``dv/formal/README.rst``. The results are listed below, with CPU time as sby
+reports it from one run of ``make -j2 formal`` on a shared machine. The whole
+target took 807 CPU seconds (user and system time of ``make`` and its
+children), the Verilator compile of the wrappers and the known failure below
+included. Each property is also compiled as concurrent SVA by Verilator
+(``make formal-lint``).
 
 =============================  ================================  ==================  ========================  ======
 unit and tasks                 properties                        engine              result                    CPU
 =============================  ================================  ==================  ========================  ======
 ``ew_fifo`` (depth 2, 3)       count bound, no loss, order       abc pdr             proved unbounded          1 s
 ``ew_skid``                    no loss, no duplicate, order      abc pdr             proved unbounded          < 1 s
-``ew_kv_fetch_plan``           staging free counters exact,      abc pdr             proved unbounded          54 s
+``ew_kv_fetch_plan``           staging free counters exact,      abc pdr             proved unbounded          47 s
                                ring order, record FIFO bound,
                                with and without the cut
-``ew_rd_mgr`` (port 0, 1)      every beat lands once, no entry   smtbmc boolector    bounded, depth 8          about 140 s
+``ew_rd_mgr`` (port 0, 1)      every beat lands once, no entry   smtbmc boolector    bounded, depth 8          149 s
                                or ARID reused while
                                outstanding, stale beats write
                                nothing, class counts bounded,
                                AR rules, with the cut inactive
-``ew_kv_fetch`` (bmc, hoist)   the same across both ports,       smtbmc boolector    bounded, depth 16         321 s
+``ew_kv_fetch`` (bmc, hoist)   the same across both ports,       smtbmc boolector    bounded, depth 16         333 s
                                first-key AR within two cycles
                                of its request
-``ew_kv_fetch`` (cut)          beats of untouched commands       abc bmc3            bounded, depth 10         87 s
+``ew_kv_fetch`` (cut)          beats of untouched commands       abc bmc3            bounded, depth 10         79 s
                                land once, beats of a page named
                                by the cut write nothing, client
                                and first-key beats land once,
@@ -247,34 +249,126 @@ unit and tasks                 properties                        engine         
                                counters exact, with the cut,
                                reserved entries and first-key
                                buffer active
-``ew_cmd_cpl``                 slots given once, one record      abc pdr             proved unbounded          7 s
+``ew_cmd_cpl``                 slots given once, one record      abc pdr             proved unbounded          4 s
                                per command and per invalid
                                descriptor, sent and retired
                                once in order, queue counters
-``ew_sched`` (two shapes)      finished pages in order per       abc bmc3            bounded, depth 12         70 s
+``ew_cmd_fetch`` (2 and 4      descriptor credits exact per      abc pdr             proved unbounded, with    4 s
+slots)                         class, within the slots, one      (abc bmc3 for       the error and the
+                               kept for the high class           ``halt_retire``)    retirement apart;
+                                                                                     ``halt_retire`` fails
+                                                                                     at step 10
+``ew_append``                  landing credits exact, FIFO       smtbmc boolector    proved unbounded,         50 s
+                               within its 16 beats                                   k-induction, k = 6
+``ew_sched`` (two shapes)      finished pages in order per       abc bmc3            bounded, depth 12         64 s
                                pass, nothing after the last
                                page, high command taken at
                                once and its first-key request
                                in the next cycle
-``ew_write_path``              done only after every B and the   abc bmc3            bounded, depth 8          15 s
-                               append end, one done per END
+``ew_write_path``              done only after every B and the   abc bmc3            bounded, depth 8          38 s
+                               append end, one done per END,
+                               done order queue bounded
 =============================  ================================  ==================  ========================  ======
 
-The CPU column includes each task's cover run. The cover traces that set the
-depths are listed in the README. The high-priority bound is proved in two
-pieces: the scheduler takes the command and presents its first-key request
-within one cycle, and the fetch engine issues the AR within two cycles of the
-request with ARREADY high, so the first key read follows the scheduler's
-handshake by at most 3 cycles against the 96 of the specification. The
-composition assumes that the first-key buffer is free while no high command is
-live. The
-command processor's queue step and the scheduler's suspend and resume path are
-outside the bounded proofs (section 10).
+The CPU column includes each task's cover run, except the append writer's
+cover, which is kept out of ``make formal`` for its CPU time. It holds every
+landing FIFO credit at step 9 and takes an APP_END at step 11 (``make
+formal-covers``, 63 CPU seconds). The other cover traces that set
+the depths are listed in the README. ``ew_cmd_fetch`` task ``halt_retire``
+fails on the RTL (section 10) and is run as a known failure, which passes the
+target only with sby's counterexample result and its name listed in section
+10. The high-priority bound is proved in two pieces: the scheduler takes the
+command and presents its first-key request within one cycle, and the fetch
+engine issues the AR within two cycles of the request with ARREADY high, so the
+first key read follows the scheduler's handshake by at most 3 cycles against
+the 96 of the specification. The composition assumes that the first-key buffer
+is free while no high command is live. The command processor's queue step and
+the scheduler's suspend and resume path are outside the bounded proofs, and the
+suspend store's slot count is in no proof (section 10).
 
-The concurrent forms of the acceptance properties (a bind file for the
-top-level testbench) are not part of this tree, because they read internal
-names of units that changed after they were written, and were not run against
-the present RTL (section 10).
+8.4.1 Top-level properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five acceptance properties are also written as concurrent assertions in
+``dv/tb/ew_tb_props.sv``, which is bound into ``ew_top`` and so runs in every
+top-level test, at the default size. The module keeps reference state of its
+own (each slot's life, the last page consumed of each command, the length,
+kind and beat count of every outstanding ARID of each port, the wait of a
+high command) and reads internal state where no port shows it. Its assertions
+are listed below.
+
+====  ==========================  ============================================================
+no.   assertions                  statement
+====  ==========================  ============================================================
+1     ``a_cpl_accept_idle``,      a slot is accepted only when idle, handed to the scheduler
+      ``a_cpl_sched_once``,       once, done once and freed once after its done, an invalid
+      ``a_cpl_done_once``,        descriptor retires one record, and a done comes only with
+      ``a_cpl_free_once``,        every write burst of its command answered and its append
+      ``a_cpl_invalid_once``,     closed
+      ``a_cpl_done_after_b``
+2     ``a_page_order``,           a page finished by the output array is the next page of its
+      ``a_page_live``,            pass, a pass starts after the last page of the one before,
+      ``a_page_first``,           pages finish only for a running command, the command's first
+      ``a_page_in_pass``          page opens pass 0, and no page lies past its pass's last
+                                  page (across partitions, suspends and resumes)
+3     ``a_trk0_*``, ``a_trk1_*``  an AR takes an ARID that is not outstanding, every R beat
+                                  has an outstanding ARID and RLAST on beat ARLEN, the tracker
+                                  entry's kind matches the AR, and in the next cycle each
+                                  client beat gives exactly one client response, each
+                                  first-key beat one buffer write, each page beat of a burst
+                                  neither stale nor cut off one staging write, each last beat
+                                  of a burst not cut off and each replay end one done record
+                                  with its stale bit, and nothing else lands
+4     ``a_high_first_key``        a high command accepted while no other high command is live
+                                  has its first key AR handshake within 96 cycles of its
+                                  acceptance, not counting cycles in which port 0's AR is
+                                  refused
+5     ``a_cnt_*``                 tracker classes within their limits and equal to the
+                                  outstanding ARIDs plus the presented AR, staging free
+                                  counters within the ring and equal to the planner's,
+                                  completion queue, descriptor credits (within the slots,
+                                  the normal class below them, and at least the slots in use
+                                  plus the invalid records owed), suspend store at most two
+                                  images, write path order queue, B queue and bursts awaiting
+                                  B, append landing credits, score array credits
+====  ==========================  ============================================================
+
+The tests below were run with the module bound, each as its suite line alone
+on the build of ``make build/tb/Vtb_top``, and each passed with no assertion
+failing. The CPU times were taken while other jobs shared the machine, and the
+module's cost on a run was not measured apart.
+
+=============================  ========  =======
+test                           result    CPU
+=============================  ========  =======
+``top_meas_256``               passed    11 s
+``top_random``                 passed    133 s
+``top_splitk_p1``              passed    81 s
+``top_splitk_random3``         passed    226 s
+``top_preempt_lat_bf16_d128``  passed    53 s
+``top_preempt_restore``        passed    44 s
+``top_preempt_after_replay``   passed    60 s
+``top_preempt_back_to_back``   passed    52 s
+``top_preempt_errors``         passed    70 s
+``top_preempt_reset``          passed    42 s
+``top_preempt_splitk``         passed    48 s
+``top_preempt_random2``        passed    374 s
+``top_replay_busy``            passed    66 s
+``top_append_meas_256``        passed    10 s
+``top_append_preempt``         passed    68 s
+``top_append_page_fault``      passed    31 s
+``top_append_src_error``       passed    31 s
+``top_page_fault``             passed    14 s
+``top_read_error``             passed    23 s
+``top_write_error``            passed    21 s
+``top_fp8_errors``             passed    19 s
+``top_invalid_desc``           passed    17 s
+``top_cring_full``             passed    35 s
+``top_reset_mid``              passed    15 s
+=============================  ========  =======
+
+The other top-level lines of the suite, the unit testbenches and the coverage
+check were not run with the module.
 
 8.5 Mutants
 -----------

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 6
 cover: mode cover
-cover: depth 24
+cover: depth 12
 timeout 600
 
 [engines]
