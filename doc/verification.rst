@@ -368,7 +368,12 @@ test                           result    CPU
 =============================  ========  =======
 
 The other top-level lines of the suite, the unit testbenches and the coverage
-check were not run with the module.
+check were not run with the module. As a probe, copies of the module with the
+first-key bound set to 6 and to 2 cycles were built outside the tree and run
+on ``top_preempt_lat_bf16_d128``. The copy with 6 cycles passed and the copy
+with 2 failed at ``a_high_first_key``, so the assertion is live and that
+test's first key read follows its acceptance by 2 to 5 counted cycles. No
+other assertion of the module was shown to fire on a fault.
 
 8.5 Mutants
 -----------
