@@ -81,12 +81,20 @@ failing the suite.
   scheduler only. Read tracking with the suspend cut, the reserved entries
   and the first-key buffer is bounded at depth 10 on the fetch engine. The
   high-priority bound is proved in two pieces (scheduler, then fetch engine),
-  not from descriptor acceptance. The append landing, suspend store, write
-  path order and descriptor credit counters are in no proof.
-* The concurrent forms of the acceptance properties for the top-level
-  testbench were written, but they read internal names of units that changed
-  after they were written and were not run against the present RTL, so they
-  are not in the tree and no top-level test asserts them.
+  not from descriptor acceptance. The write path's done order counter is
+  bounded at depth 8. The suspend store's slot count is in no proof, because
+  its bound rests on the output array and merge unit saving nothing for a
+  cut whose images are kept, and it is checked only by assertions in
+  simulation. Across the units the five properties are checked only in
+  simulation, by ``dv/tb/ew_tb_props.sv`` in every top-level test.
+* The top-level property module ``dv/tb/ew_tb_props.sv`` reads internal names
+  of ``ew_cmd_proc``, ``ew_kv_fetch`` (its read managers and trackers),
+  ``ew_write_path``, ``ew_append``, ``ew_susp_store`` and ``ew_score_array``
+  through its bind, so renaming one of them breaks the top-level testbench
+  build until the bind follows. Its first-key assertion applies only to a
+  high command accepted while no other high command is live, which is
+  narrower than the condition of section 3.7, and it does not count the
+  cycles in which port 0 presents an AR that the memory refuses.
 * The read manager proofs (``ew_rd_mgr``, both ports) are bounded at depth 8.
   They were unbounded by k-induction at k = 8 before the generator learned to
   skip bursts within appended rows, and with its new position registers the
