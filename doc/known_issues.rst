@@ -151,11 +151,6 @@ failing the suite.
   last eight of the page, so their 16 value chunks leave the append store
   after the last read burst, where without append they left as their beats
   landed.
-* ``top_preempt_spaced`` fails on the online softmax unit's assertion
-  ``a_meta_free`` at cycle 4,087. It passed before the first-key replay was bounded,
-  which moves each high command's first page earlier. No fetch or staging
-  assertion fires, and the cause was not analysed, so a fault of the softmax
-  unit's page bookkeeping under closely spaced preemptions is possible.
 
 10.4 Targets
 ------------

@@ -537,7 +537,9 @@ fresh and needs no restore.
 
 **Softmax unit.** The softmax unit drops scores of stale jobs. A stale page in
 its buffer that has not started is discarded, and a stale page that is partly
-issued runs out and its probabilities are dropped by the output array. Running
+issued runs out and its probabilities are dropped by the output array. Every
+other page is kept, including a high command's page whose last score is taken
+in the cycle the cut arrives. Running
 state that belongs to the cut command returns to its fresh value at the cut,
 which is the state every following command starts from. The marker leaves as one probability
 (p = 0, no visible row, no rescale) after the pages ahead of it. Stale tokens and

@@ -155,14 +155,19 @@ module ew_softmax
   /* verilator lint_on UNUSEDSIGNAL */
   ew_job_t [1:0] half_job_q;
   logic          dirty;
+  logic [   1:0] full_now;
   logic          keep_read;
   logic          keep_next;
 
   assign cut_rise = cut_i.valid && !cut_seen_q;
   assign score_stale = job_stale(cut_i, score_i.job);
   assign dirty = cut_rise && (wstate_job_q.cmd == cut_i.cmd) && !wstate_job_q.high;
-  assign keep_read = full_q[rsel_q] && (!job_stale(cut_i, half_job_q[rsel_q]) || (rtok_q != '0));
-  assign keep_next = keep_read && full_q[!rsel_q] && !job_stale(cut_i, half_job_q[!rsel_q]);
+  // A page whose last score is taken in the cycle of the cut is live, since a
+  // stale score is never taken into the buffer, so its half counts as full
+  // here. Without it a high page ending in that cycle would be dropped.
+  assign full_now = full_q | (page_in_end ? (2'b01 << wsel_q) : 2'b00);
+  assign keep_read = full_now[rsel_q] && (!job_stale(cut_i, half_job_q[rsel_q]) || (rtok_q != '0));
+  assign keep_next = keep_read && full_now[!rsel_q] && !job_stale(cut_i, half_job_q[!rsel_q]);
 
   assign slot_free = (rsel_q == wsel_q) && meta_ok_q[wsel_q] && (rtok_q > wtok_q);
   assign score_ready_o = live_q && (score_stale || ((!full_q[wsel_q] || slot_free) && !restore_need));
