@@ -586,7 +586,8 @@ here that is listed in section 10 does not yet pass.
        engine clear the slot's abort state when they see the cut. The output
        array reports with the marker whether a page up to the cut failed, and
        only then is the task resumed as its end job.
-     - ``unit_sched_walker``, ``unit_sched_walker2``, ``top_preempt_errors``
+     - ``unit_sched_walker``, ``unit_sched_walker2``, ``top_preempt_errors``,
+       ``unit_out_array`` (``marker_fail``)
    * - 68
      - A value-block error of the suspended pass was not saved with the images.
        After the resume the output array started with no pass error, so a later
@@ -594,7 +595,8 @@ here that is listed in section 10 does not yet pass.
      - medium
      - The save's beats carry the pass error, the suspend store holds it with
        the images, and the output array loads it with the last restore beat.
-     - none (section 10)
+     - ``unit_out_array`` (value-block error up to the cut, later end job
+       error), no top-level test (section 10)
    * - 69
      - A scale read error failed its page but did not stop the command's later
        reads, as a key or value read error does.

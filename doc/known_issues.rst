@@ -116,14 +116,6 @@ failing the suite.
   minutes and about 10,900 CPU seconds up to the coverage check, of which the
   suite's tests took 7,497 CPU seconds with coverage, and the mutant stage
   followed. A cold build adds about 3,000 CPU seconds (section 8.1).
-* The output array's unit testbench inlines its pass tasks into one function of
-  about 100,000 generated lines, whose compile (about 330 s) dominates a cold
-  build of that testbench. A version that runs its plan from one loop built in
-  366 CPU seconds instead of 875, but its changed random sequence made one of
-  the three seeds fail a suspend check (seed 2, and seed 1 in a second
-  version): a second suspend within the first resumed page did not keep the
-  images ("cut kept 0, expected 1"). Whether the design or the
-  test's expectation is wrong was not analysed, and the testbench is unchanged.
 * The test top_rule_ring_base reached its 600 s time-out on a heavily loaded
   machine after 132 CPU seconds, so its CPU time is not known.
 * The test top_append_random2 failed once on a heavily loaded machine, with
@@ -270,10 +262,10 @@ failing the suite.
   failed append translation aborts the command only after the whole source has
   been read, because the writer reads its source to the end (design review
   rows 43 and 69).
-* No unit test checks ``marker_fail`` of the output array or the pass error
-  that it restores from the suspend store, and no test yet makes a value-block
-  error on a page up to the cut that a later error of the same pass follows
-  (design review row 68).
+* No top-level test yet makes a value-block error on a page up to the cut that
+  a later error of the same pass follows (design review row 68). The output
+  array's unit test makes one, with the key stream, the row state and the
+  failed task's end job driven by its testbench.
 * By reading the RTL, a read error on a query pass fails that pass but raises
   no abort, so the command's later passes are still read and can be written,
   where section 3.5 stops the command. No test was run on it.

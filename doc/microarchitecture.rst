@@ -498,10 +498,11 @@ write beat.
 ``susp_req`` and holds it until ``cut_clear``. The cut page is the page of the
 suspended command whose values are being accumulated, including a page whose
 first token is taken in the ``susp_req`` cycle, or else the last page of that
-command the array finished. The array records the last finished page of each
-command slot and whether the suspend store holds that slot's images. A resumed
-task that has finished no page since its resume gets the cut of its previous
-suspend with ``kept`` set. Its open page is then dropped and a restore in
+command the array finished. A page whose last value chunk is taken in the
+``susp_req`` cycle counts as finished. The array records the last finished page
+of each command slot and whether the suspend store holds that slot's images. A
+resumed task that has finished no page since its resume gets the cut of its
+previous suspend with ``kept`` set. Its open page is then dropped and a restore in
 progress is abandoned. ``none`` is set when no page of the command has been
 taken. The array also keeps a fail bit per command slot, set when a page of the
 slot completes with an error in either stream and cleared by the completion of

@@ -65,12 +65,11 @@ From these parts the suite is estimated at about 5,300 CPU seconds without
 coverage and about 7,000 with it, and a whole CI run at about 14,000, nearly
 twice the budget (section 10).
 
-The output array testbench's build is dominated by one generated C++ function
-of about 100,000 lines, because Verilator inlines the pass tasks into every
-call site of its test plan. A plan run from one loop, with each pass task
-called from one site, built in 366 CPU seconds with the compiler cache off,
-but it changes the random sequence of the test, and one of the three seeds
-then failed a suspend check (section 10), so the testbench is unchanged.
+The output array testbench builds its test plan as a list of steps and runs it
+from one loop, so each task that generates passes has one call site. Verilator
+inlines a task into every call site, and when the plan called the pass tasks
+from each of its groups, the build was dominated by one generated C++ function
+of about 100,000 lines.
 
 The top-level testbench is built once, with line and user coverage, and the
 suite runs that build. Coverage adds about 40% to a top-level run, but a
@@ -128,10 +127,11 @@ test                     what it checks
                          of q x c), mask bits against section 4.8
 ``unit_softmax``         p, p24, rescales and row state against the model kernels, x on integer
                          boundaries, f all ones, i = -64 and -65, rounding ties and carries, m rising by
-                         0 to 256 or more
+                         0 to 256 or more, a cut that arrives with the last score of a high page
 ``unit_out_array``       every drain image and write request bit for bit against the model kernels,
                          extreme exponents, the big and zero rules, the exponent floor, rescales of 254
-                         and 255, exact cancellation, BF16 rounding ties, NaN values
+                         and 255, exact cancellation, BF16 rounding ties, NaN values, suspend cuts and
+                         kept cuts, ``marker_fail``, the pass error restored from the suspend store
 ``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
                          and stale discard, K one page ahead of V, port by address bit 8, reset in
                          mid-traffic, in the default and small builds

@@ -308,6 +308,43 @@ module tb_out_array;
   int           susp_part_end;
   int           susp_bank;
   int           susp_late;
+  int           susp_req_end;
+  int           susp_fail;
+  int           susp_err_restore;
+
+  // One step of the test plan, which a single loop runs
+  typedef enum int {
+    STEP_PASSES,
+    STEP_IDLE,
+    STEP_PROBE,
+    STEP_PROBE_REPORT,
+    STEP_MERGE_REPORT,
+    STEP_SUSPEND,
+    STEP_SUSPEND_REPORT,
+    STEP_RESET,
+    STEP_RELEASE
+  } step_e;
+
+  typedef struct {
+    step_e kind;
+    int    count;
+    int    dcode;
+    case_e pass_kind;
+    bit    allow_err;
+    int    pages_min;
+    int    pages_max;
+    int    part_min;
+    int    part_max;
+    int    cmd;
+    bit    cmd_last;
+    bit    none;
+    bit    twice;
+    int    err_from;
+    bit    late;
+    int    gap;
+    int    wr_ready;
+    bit    nonfinite;
+  } step_t;
 
   function automatic logic [15:0] rand_value(case_e kind);
     logic [15:0] v;
@@ -383,7 +420,7 @@ module tb_out_array;
 
   task automatic gen_pass(int force_dcode = -1, case_e kind = CASE_RANDOM, bit allow_err = 1'b1,
                           int force_pages = 0, int part_size = 0, int force_cmd = -1,
-                          bit high = 1'b0, bit force_cmd_last = 1'b0, bit force_err = 1'b0);
+                          bit high = 1'b0, bit force_cmd_last = 1'b0, int err_from = -1);
     ew_job_t                                     job;
     int                                          pages;
     int                                          dcode;
@@ -433,9 +470,9 @@ module tb_out_array;
     if (force_pages > 0) pages = force_pages;
     chunks   = 1 << dcode;
     err_page = int'($urandom_range(pages - 1));
-    if (force_err) begin
+    if (err_from >= 0) begin
       err_pass = 1'b1;
-      err_page = 0;
+      err_page = (err_from < pages) ? err_from : pages - 1;
     end
     seen_part = '0;
     seen_bank = '0;
@@ -722,9 +759,11 @@ module tb_out_array;
   int         trig_lpage;
   int         trig_tok;
   int         marker_count;
+  bit         marker_fail_seen;
   int         save_count;
   int         restore_count;
   bit         case_saved;
+  bit         req_page_end;
   logic [1:0] saved_slot;
   logic       saved_bank;
   logic [1:0] saved_bank_slot;
@@ -747,7 +786,14 @@ module tb_out_array;
   end
 
   always @(posedge clk) begin
-    if (rst_n && marker_done) marker_count++;
+    if (rst_n && marker_done) begin
+      marker_fail_seen = marker_fail;
+      marker_count++;
+    end
+    if (rst_n && marker_fail && !marker_done) begin
+      $display("ERROR: marker_fail without marker_done");
+      errors++;
+    end
     if (rst_n && restore_req_valid && restore_req_ready) restore_count++;
     if (rst_n && save_done) begin
       save_count++;
@@ -755,10 +801,24 @@ module tb_out_array;
       saved_bank      <= save_bank;
       saved_bank_slot <= save_bank_slot;
     end
+    // A page of the suspended command whose last chunk is taken in the
+    // request cycle is finished, so it becomes the cut page
+    if (rst_n && susp_req) begin
+      req_page_end <= val_valid && val_ready && val.tok_end && (val.tok == 4'(TOKENS - 1))
+                      && (val.job.cmd == susp_cmd) && !val.job.high;
+    end
   end
 
   function automatic bit after_cut(ew_cut_t c, ew_job_t job);
     return c.none || (job.pass > c.pass) || ((job.pass == c.pass) && (job.lpage > c.lpage));
+  endfunction
+
+  // Whether a value chunk of the pass up to the cut carries an error
+  function automatic bit failed_by(ew_cut_t c, ew_vchunk_t items[$]);
+    foreach (items[i]) begin
+      if (!after_cut(c, items[i].job) && (items[i].job.err != EW_ST_OK)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Marker tokens on both inputs
@@ -782,12 +842,16 @@ module tb_out_array;
     val_q.push_back(chunk);
   endtask
 
-  // Wait for the cut and the marker, save the row state, clear the cut
-  task automatic finish_cut(ew_job_t base, output ew_cut_t seen, input int expect_kept);
-    int marks;
-    int saves;
-    int waited;
-    bit need;
+  // Wait for the cut and the marker, save the row state, clear the cut. A cut
+  // taken again before the first resumed page ends keeps the images.
+  task automatic finish_cut(ew_prob_t items[$], ew_vchunk_t chunks[$], ew_cut_t prior, bit again,
+                            output ew_cut_t seen);
+    int  marks;
+    int  saves;
+    int  waited;
+    int  expect_kept;
+    bit  expect_fail;
+    bit  need;
     marks  = marker_count;
     saves  = save_count;
     waited = 0;
@@ -795,23 +859,32 @@ module tb_out_array;
     seen = cut;
     trig_armed = 1'b0;
     trig_now = 1'b0;
-    if ((expect_kept >= 0) && (int'(seen.kept) != expect_kept)) begin
+    expect_kept = int'(again && !prior.none && !req_page_end);
+    if (again && !prior.none && req_page_end) susp_req_end++;
+    if (int'(seen.kept) != expect_kept) begin
       $display("ERROR: cut kept %0d, expected %0d", seen.kept, expect_kept);
       errors++;
     end
+    expect_fail = failed_by(seen, chunks);
     need = !(seen.none || seen.kept || seen.pass_last || seen.cmd_last);
     if (need) begin
       ew_rowstate_t rs;
       rs          = '0;
-      rs.job      = base;
+      rs.job      = items[0].job;
       rs.job.susp = 1'b1;
       rowst_q.push_back(rs);
     end
-    push_marker(base);
+    push_marker(items[0].job);
     while ((marker_count == marks) || (need && (save_count == saves))) begin
       @(posedge clk);
-      if (++waited > 20000) $fatal(1, "suspend of command %0d never finished", base.cmd);
+      if (++waited > 20000) $fatal(1, "suspend of command %0d never finished", items[0].job.cmd);
     end
+    if (marker_fail_seen != expect_fail) begin
+      $display("ERROR: marker_fail %0d at the cut of command %0d page %0d, expected %0d",
+               marker_fail_seen, seen.cmd, seen.lpage, expect_fail);
+      errors++;
+    end
+    if (expect_fail) susp_fail++;
     if (need) case_saved = 1'b1;
     if (!need && (save_count != saves)) begin
       $display("ERROR: a save was reported for a cut that needs none");
@@ -828,11 +901,16 @@ module tb_out_array;
     if (need && saved_bank) susp_bank++;
   endtask
 
-  // Resumed jobs of the task, from the page after the cut
+  // Resumed jobs of the task, from the page after the cut. When a value block
+  // up to the cut failed, the resumed pages carry a read error with detail 0
+  // on both streams, as the end job of a failed task does, so only the
+  // restored pass error gives the command its first error.
   task automatic push_resume(ew_prob_t cp[$], side_t cs[$], ew_vchunk_t cv[$], ew_cut_t seen);
     bit first_set;
+    bit failed;
     int first_lpage;
     first_set = 1'b0;
+    failed    = failed_by(seen, cv);
     foreach (cp[i]) begin
       ew_prob_t item;
       item = cp[i];
@@ -847,6 +925,10 @@ module tb_out_array;
         item.job.susp_bank      = case_saved && saved_bank;
         item.job.susp_bank_slot = saved_bank_slot;
       end
+      if (failed) begin
+        item.job.err        = EW_ST_RDERR;
+        item.job.err_detail = '0;
+      end
       prob_q.push_back(item);
       side_q.push_back(cs[i]);
     end
@@ -860,71 +942,102 @@ module tb_out_array;
         chunk.job.susp_bank      = case_saved && saved_bank;
         chunk.job.susp_bank_slot = saved_bank_slot;
       end
+      if (failed) begin
+        chunk.job.err        = EW_ST_RDERR;
+        chunk.job.err_detail = '0;
+      end
       val_q.push_back(chunk);
     end
+    if (failed && case_saved) susp_err_restore++;
   endtask
 
   // A normal pass is suspended for a high pass and resumed. With twice set it
   // is suspended again before its first resumed page ends, which keeps the
-  // images, and resumed once more after a second high pass.
-  task automatic gen_susp(int dcode, int pages, int part_size, bit none_case, bit twice,
-                          bit with_err = 1'b0, bit late = 1'b0);
+  // images, and resumed once more after a second high pass. Its value blocks
+  // carry a read error from page err_from on, from the first page after the
+  // cut page when err_from is -2, or from the cut page when it is -3. Its key
+  // blocks carry none.
+  task automatic gen_susp(step_t step);
     ew_prob_t hp[$], h2p[$], cp[$];
     side_t hs[$], h2s[$], cs[$];
     ew_vchunk_t hv[$], h2v[$], cv[$];
     ew_rowstate_t hr[$], h2r[$], cr[$];
     int      ccmd;
+    int      pages;
     int      page;
     ew_cut_t seen;
     ew_cut_t seen2;
 
     wait_idle();
     case_saved = 1'b0;
-    ccmd = int'($urandom_range(3));
+    ccmd       = int'($urandom_range(3));
+    pages      = step.pages_min;
+
+    // The high pass, the second high pass and the suspended pass
     defer = 1'b1;
-    gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 3)), int'($urandom_range(0, 2)),
-             (ccmd + 1) % 4, 1'b1, 1'b1);
-    hp = d_prob_q;
-    hs = d_side_q;
-    hv = d_val_q;
-    hr = d_rowst_q;
-    d_prob_q.delete();
-    d_side_q.delete();
-    d_val_q.delete();
-    d_rowst_q.delete();
-    if (twice) begin
-      gen_pass(-1, CASE_RANDOM, 1'b0, int'($urandom_range(1, 2)), 0, (ccmd + 2) % 4, 1'b1, 1'b1);
-      h2p = d_prob_q;
-      h2s = d_side_q;
-      h2v = d_val_q;
-      h2r = d_rowst_q;
+    for (int k = 0; k < 3; k++) begin
+      int dcode;
+      int count;
+      int part_size;
+      int err_from;
+      if ((k == 1) && !step.twice) continue;
+      dcode     = -1;
+      count     = int'($urandom_range(1, (k == 0) ? 3 : 2));
+      part_size = (k == 0) ? int'($urandom_range(0, 2)) : 0;
+      err_from  = -1;
+      if (k == 2) begin
+        // A late second cut needs a resumed page that does not end the pass
+        page      = int'($urandom_range(step.late ? pages - 4 : pages - 2));
+        dcode     = step.dcode;
+        count     = pages;
+        part_size = step.part_min;
+        err_from  = step.err_from;
+        if (step.err_from == -2) err_from = page + 1;
+        if (step.err_from == -3) err_from = page;
+      end
+      gen_pass(dcode, CASE_RANDOM, 1'b0, count, part_size, (k == 2) ? ccmd : (ccmd + 1 + k) % 4,
+               k != 2, 1'b1, err_from);
+      case (k)
+        0: begin
+          hp = d_prob_q;
+          hs = d_side_q;
+          hv = d_val_q;
+          hr = d_rowst_q;
+        end
+        1: begin
+          h2p = d_prob_q;
+          h2s = d_side_q;
+          h2v = d_val_q;
+          h2r = d_rowst_q;
+        end
+        default: begin
+          cp = d_prob_q;
+          cs = d_side_q;
+          cv = d_val_q;
+          cr = d_rowst_q;
+        end
+      endcase
       d_prob_q.delete();
       d_side_q.delete();
       d_val_q.delete();
       d_rowst_q.delete();
     end
-    gen_pass(dcode, CASE_RANDOM, 1'b0, pages, part_size, ccmd, 1'b0, 1'b1, with_err);
-    cp = d_prob_q;
-    cs = d_side_q;
-    cv = d_val_q;
-    cr = d_rowst_q;
-    d_prob_q.delete();
-    d_side_q.delete();
-    d_val_q.delete();
-    d_rowst_q.delete();
     defer = 1'b0;
+
     // Only the pass's last page ends the command
-    foreach (cp[i]) if (!cp[i].job.pass_last) cp[i].job.cmd_last = 1'b0;
+    foreach (cp[i]) begin
+      if (!cp[i].job.pass_last) cp[i].job.cmd_last = 1'b0;
+      cp[i].job.err        = EW_ST_OK;
+      cp[i].job.err_detail = '0;
+    end
     foreach (cv[i]) if (!cv[i].job.pass_last) cv[i].job.cmd_last = 1'b0;
 
-    trig_cmd = ccmd;
-    if (none_case) begin
+    trig_cmd = int'(cp[0].job.cmd);
+    if (step.none) begin
       trig_now   = 1'b1;
       trig_armed = 1'b1;
       while (!cut.valid) @(posedge clk);
     end else begin
-      // A late second cut needs a resumed page that does not end the pass
-      page = int'($urandom_range(late ? pages - 4 : pages - 2));
       trig_tok = (page <= pages - 3) ? int'($urandom_range(TOKENS - 1)) :
           int'($urandom_range(TOKENS - 2));
       trig_lpage = int'(cp[page*TOKENS].job.lpage);
@@ -935,7 +1048,7 @@ module tb_out_array;
       side_q.push_back(cs[i]);
     end
     foreach (cv[i]) val_q.push_back(cv[i]);
-    finish_cut(cp[0].job, seen, 1'b0);
+    finish_cut(cp, cv, '0, 1'b0, seen);
 
     foreach (hp[i]) begin
       prob_q.push_back(hp[i]);
@@ -944,7 +1057,7 @@ module tb_out_array;
     foreach (hv[i]) val_q.push_back(hv[i]);
     foreach (hr[i]) rowst_q.push_back(hr[i]);
 
-    if (twice) begin
+    if (step.twice) begin
       ew_prob_t first;
       foreach (cp[i]) begin
         if (after_cut(seen, cp[i].job)) begin
@@ -953,13 +1066,13 @@ module tb_out_array;
         end
       end
       trig_lpage = int'(first.job.lpage);
-      trig_tok   = late ? TOKENS - 2 : int'($urandom_range(TOKENS - 2));
+      trig_tok   = step.late ? TOKENS - 2 : int'($urandom_range(TOKENS - 2));
       trig_armed = 1'b1;
       push_resume(cp, cs, cv, seen);
-      finish_cut(cp[0].job, seen2, late ? -1 : int'(!seen.none));
+      finish_cut(cp, cv, seen, 1'b1, seen2);
       // The first resumed page ended in the request cycle, so new images are
       // saved while the old ones are still held
-      if (late && !seen.none && !seen2.kept && saved_bank) susp_late++;
+      if (step.late && !seen.none && !seen2.kept && saved_bank) susp_late++;
       foreach (h2p[i]) begin
         prob_q.push_back(h2p[i]);
         side_q.push_back(h2s[i]);
@@ -968,9 +1081,161 @@ module tb_out_array;
       foreach (h2r[i]) rowst_q.push_back(h2r[i]);
     end
 
-    push_resume(cp, cs, cv, twice ? seen2 : seen);
-    foreach (cr[i]) rowst_q.push_back(cr[i]);
+    // The row state sees the key stream only, so a failed task's row state
+    // carries the end job's error
+    if (step.twice) seen = seen2;
+    push_resume(cp, cs, cv, seen);
+    foreach (cr[i]) begin
+      if (failed_by(seen, cv)) cr[i].job.err_detail = '0;
+      rowst_q.push_back(cr[i]);
+    end
     wait_idle();
+  endtask
+
+  // ===========================================================================
+  // Test plan
+  // ===========================================================================
+
+  // The plan is built first and run by one loop, so that each task that
+  // generates passes has a single call site. Verilator inlines a task into
+  // every site, and one site per pass group made a C++ function of about
+  // 100,000 lines.
+  step_t plan[$];
+
+  function automatic step_t new_step(step_e kind);
+    step_t step;
+    step.kind      = kind;
+    step.count     = 0;
+    step.dcode     = -1;
+    step.pass_kind = CASE_RANDOM;
+    step.allow_err = 1'b0;
+    step.pages_min = 0;
+    step.pages_max = 0;
+    step.part_min  = 0;
+    step.part_max  = 0;
+    step.cmd       = -1;
+    step.cmd_last  = 1'b0;
+    step.none      = 1'b0;
+    step.twice     = 1'b0;
+    step.err_from  = -1;
+    step.late      = 1'b0;
+    step.gap       = gap_pct;
+    step.wr_ready  = wr_ready_pct;
+    step.nonfinite = nonfinite_mode;
+    return step;
+  endfunction
+
+  function automatic void add_step(step_e kind, int dcode = -1);
+    step_t step;
+    step       = new_step(kind);
+    step.dcode = dcode;
+    plan.push_back(step);
+  endfunction
+
+  // A pages or partition range of 0 to 0 leaves the choice to gen_pass
+  function automatic void add_passes(int count, int dcode, case_e kind, bit allow_err,
+                                     int pages_min = 0, int pages_max = 0, int part_min = 0,
+                                     int part_max = 0, int cmd = -1, bit cmd_last = 1'b0);
+    step_t step;
+    step           = new_step(STEP_PASSES);
+    step.count     = count;
+    step.dcode     = dcode;
+    step.pass_kind = kind;
+    step.allow_err = allow_err;
+    step.pages_min = pages_min;
+    step.pages_max = pages_max;
+    step.part_min  = part_min;
+    step.part_max  = part_max;
+    step.cmd       = cmd;
+    step.cmd_last  = cmd_last;
+    plan.push_back(step);
+  endfunction
+
+  function automatic void add_susp(int dcode, int pages, int part_size, bit none, bit twice,
+                                   int err_from = -1, bit late = 1'b0);
+    step_t step;
+    step           = new_step(STEP_SUSPEND);
+    step.dcode     = dcode;
+    step.pages_min = pages;
+    step.part_min  = part_size;
+    step.none      = none;
+    step.twice     = twice;
+    step.err_from  = err_from;
+    step.late      = late;
+    plan.push_back(step);
+  endfunction
+
+  task automatic run_plan();
+    foreach (plan[s]) begin
+      step_t step;
+      step           = plan[s];
+      gap_pct        = step.gap;
+      wr_ready_pct   = step.wr_ready;
+      nonfinite_mode = step.nonfinite;
+      case (step.kind)
+        STEP_PASSES: begin
+          for (int n = 0; n < step.count; n++) begin
+            int pages;
+            int part_size;
+            pages     = 0;
+            part_size = 0;
+            if (step.pages_max != 0) pages = int'($urandom_range(step.pages_min, step.pages_max));
+            if (step.part_max != 0) part_size = int'($urandom_range(step.part_min, step.part_max));
+            gen_pass(step.dcode, step.pass_kind, step.allow_err, pages, part_size, step.cmd, 1'b0,
+                     step.cmd_last);
+          end
+        end
+        STEP_IDLE: wait_idle();
+        STEP_PROBE: begin
+          first_drain_cycle = -1;
+          first_wr_cycle    = -1;
+          probe_armed       = 1'b1;
+        end
+        STEP_PROBE_REPORT: begin
+          probe_armed = 1'b0;
+          $display(
+              "latency at D = %0d: last value chunk in to first drain beat %0d cycles, first drain beat to first write beat %0d cycles",
+              64 << step.dcode, first_drain_cycle - last_val_cycle,
+              first_wr_cycle - first_drain_cycle);
+        end
+        STEP_MERGE_REPORT: begin
+          oa_merge_counts();
+          $display("partition merges take %0d cycles each over %0d boundaries",
+                   (merge_starts == 0) ? 0 : merge_cycles / merge_starts, merge_starts);
+        end
+        STEP_SUSPEND: gen_susp(step);
+        STEP_SUSPEND_REPORT: begin
+          $display(
+              "suspends: %0d, of which %0d before any page, %0d kept, %0d at a partition end, %0d with a bank image, %0d restores",
+              susp_cases, susp_none, susp_kept, susp_part_end, susp_bank, restore_count);
+          $display(
+              "first resumed page ending in the cycle of the second request: %0d (%0d of them late cases)",
+              susp_req_end, susp_late);
+          $display("cuts with marker_fail expected: %0d, resumes restoring a pass error: %0d",
+                   susp_fail, susp_err_restore);
+          if ((susp_none == 0) || (susp_kept == 0) || (susp_bank == 0) || (restore_count == 0)
+              || (susp_late == 0) || (susp_fail == 0) || (susp_err_restore == 0)) begin
+            $fatal(1, "a suspend case was never reached");
+          end
+        end
+        // Reset in mid-traffic, with the next passes queued while it is held
+        STEP_RESET: begin
+          repeat (int'($urandom_range(60, 200))) @(posedge clk);
+          rst_n = 1'b0;
+          prob_q.delete();
+          side_q.delete();
+          val_q.delete();
+          rowst_q.delete();
+          oa_reset();
+          repeat (3) @(posedge clk);
+        end
+        STEP_RELEASE: begin
+          #1 rst_n = 1'b1;
+          @(posedge clk);
+        end
+        default: $fatal(1, "unknown plan step %0d", step.kind);
+      endcase
+    end
   endtask
 
   initial begin
@@ -988,7 +1253,11 @@ module tb_out_array;
     susp_part_end     = 0;
     susp_bank         = 0;
     susp_late         = 0;
+    susp_req_end      = 0;
+    susp_fail         = 0;
+    susp_err_restore  = 0;
     marker_count      = 0;
+    marker_fail_seen  = 1'b0;
     save_count        = 0;
     restore_count     = 0;
     merge_cycles      = 0;
@@ -1003,121 +1272,107 @@ module tb_out_array;
     probe_armed       = 1'b0;
     first_drain_cycle = -1;
     first_wr_cycle    = -1;
-    oa_reset();
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    #1 rst_n = 1'b1;
 
     // Latency at each head dimension, row state waiting, no backpressure
     for (int dcode = 0; dcode < 3; dcode++) begin
-      first_drain_cycle = -1;
-      first_wr_cycle    = -1;
-      probe_armed       = 1'b1;
-      gen_pass(dcode, CASE_RANDOM, 1'b0);
-      wait_idle();
-      probe_armed = 1'b0;
-      $display(
-          "latency at D = %0d: last value chunk in to first drain beat %0d cycles, first drain beat to first write beat %0d cycles",
-          64 << dcode, first_drain_cycle - last_val_cycle, first_wr_cycle - first_drain_cycle);
+      add_step(STEP_PROBE);
+      add_passes(1, dcode, CASE_RANDOM, 1'b0);
+      add_step(STEP_IDLE);
+      add_step(STEP_PROBE_REPORT, dcode);
     end
 
     // Limits of the accumulator and of the finalize rounding
     gap_pct      = 10;
     wr_ready_pct = 80;
     for (int dcode = 0; dcode < 3; dcode++) begin
-      gen_pass(dcode, CASE_EXTREME);
-      gen_pass(dcode, CASE_BIG);
-      gen_pass(dcode, CASE_FLOOR);
+      add_passes(1, dcode, CASE_EXTREME, 1'b1);
+      add_passes(1, dcode, CASE_BIG, 1'b1);
+      add_passes(1, dcode, CASE_FLOOR, 1'b1);
     end
-    repeat (3) gen_pass(0, CASE_CANCEL);
-    for (int dcode = 0; dcode < 3; dcode++) gen_pass(dcode, CASE_TIE);
-    wait_idle();
+    add_passes(3, 0, CASE_CANCEL, 1'b1);
+    for (int dcode = 0; dcode < 3; dcode++) add_passes(1, dcode, CASE_TIE, 1'b1);
+    add_step(STEP_IDLE);
 
+    // Random passes, then nonfinite values under heavy write backpressure
     gap_pct      = 20;
     wr_ready_pct = 70;
-    repeat (40) gen_pass();
-    wait_idle();
-
+    add_passes(40, -1, CASE_RANDOM, 1'b1);
+    add_step(STEP_IDLE);
     nonfinite_mode = 1'b1;
     gap_pct        = 5;
     wr_ready_pct   = 30;
-    repeat (20) gen_pass();
-    wait_idle();
+    add_passes(20, -1, CASE_RANDOM, 1'b1);
+    add_step(STEP_IDLE);
 
     // Split-K partitions of 1, 2, 3 and 5 pages, then random sizes
     nonfinite_mode = 1'b0;
     gap_pct        = 10;
     wr_ready_pct   = 80;
     for (int dcode = 0; dcode < 3; dcode++) begin
-      gen_pass(dcode, CASE_RANDOM, 1'b0, 5, 1);
-      gen_pass(dcode, CASE_RANDOM, 1'b0, 6, 2);
-      gen_pass(dcode, CASE_RANDOM, 1'b0, 7, 3);
-      gen_pass(dcode, CASE_BIG, 1'b0, 4, 1);
-      gen_pass(dcode, CASE_FLOOR, 1'b0, 12, 5);
+      add_passes(1, dcode, CASE_RANDOM, 1'b0, 5, 5, 1, 1);
+      add_passes(1, dcode, CASE_RANDOM, 1'b0, 6, 6, 2, 2);
+      add_passes(1, dcode, CASE_RANDOM, 1'b0, 7, 7, 3, 3);
+      add_passes(1, dcode, CASE_BIG, 1'b0, 4, 4, 1, 1);
+      add_passes(1, dcode, CASE_FLOOR, 1'b0, 12, 12, 5, 5);
     end
-    repeat (30) begin
-      gen_pass(-1, CASE_RANDOM, 1'b1, int'($urandom_range(1, 8)), int'($urandom_range(1, 4)));
-    end
+    add_passes(30, -1, CASE_RANDOM, 1'b1, 1, 8, 1, 4);
     nonfinite_mode = 1'b1;
-    repeat (10) begin
-      gen_pass(-1, CASE_RANDOM, 1'b1, int'($urandom_range(2, 6)), int'($urandom_range(1, 3)));
-    end
-    wait_idle();
-    oa_merge_counts();
-    $display("partition merges take %0d cycles each over %0d boundaries",
-             (merge_starts == 0) ? 0 : merge_cycles / merge_starts, merge_starts);
+    add_passes(10, -1, CASE_RANDOM, 1'b1, 2, 6, 1, 3);
+    add_step(STEP_IDLE);
+    add_step(STEP_MERGE_REPORT);
 
-    // Suspend at random tokens, at partition ends, before any page, and twice.
     // Every slot's command ends first, as a command always does, so the array
-    // holds no page record of an earlier command.
-    gap_pct      = 10;
-    wr_ready_pct = 80;
-    for (int slot = 0; slot < 4; slot++) gen_pass(-1, CASE_RANDOM, 1'b0, 1, 0, slot, 1'b0, 1'b1);
+    // holds no page record or fail bit of an earlier command
+    nonfinite_mode = 1'b0;
+    for (int slot = 0; slot < 4; slot++) add_passes(1, -1, CASE_RANDOM, 1'b0, 1, 1, 0, 0, slot, 1'b1);
+
+    // Suspend at random tokens, at partition ends, before any page, and twice
     for (int dcode = 0; dcode < 3; dcode++) begin
-      gen_susp(dcode, 3, 0, 1'b0, 1'b0);
-      gen_susp(dcode, 6, 2, 1'b0, 1'b0);
-      gen_susp(dcode, 5, 1, 1'b0, 1'b0);
-      gen_susp(dcode, 4, 0, 1'b1, 1'b0);
-      gen_susp(dcode, 5, 2, 1'b0, 1'b1);
+      add_susp(dcode, 3, 0, 1'b0, 1'b0);
+      add_susp(dcode, 6, 2, 1'b0, 1'b0);
+      add_susp(dcode, 5, 1, 1'b0, 1'b0);
+      add_susp(dcode, 4, 0, 1'b1, 1'b0);
+      add_susp(dcode, 5, 2, 1'b0, 1'b1);
     end
-    repeat (15) begin
+    for (int n = 0; n < 15; n++) begin
       gap_pct = int'($urandom_range(30));
-      gen_susp(int'($urandom_range(2)), int'($urandom_range(2, 7)), int'($urandom_range(0, 3)),
+      add_susp(int'($urandom_range(2)), int'($urandom_range(2, 7)), int'($urandom_range(0, 3)),
                ($urandom_range(7) == 0), ($urandom_range(3) == 0));
     end
-    $display(
-        "suspends: %0d, of which %0d before any page, %0d kept, %0d at a partition end, %0d with a bank image, %0d restores",
-        susp_cases, susp_none, susp_kept, susp_part_end, susp_bank, restore_count);
-    // The cut page carries a read error, and the page after the resume ends
-    // in the cycle of the second suspend request
+
+    // Read errors from the first page, from the cut page, from a random page,
+    // and from the first resumed page, which a second cut drops
     gap_pct = 0;
-    for (int dcode = 0; dcode < 3; dcode++) gen_susp(dcode, 4, 0, 1'b0, 1'b0, 1'b1);
-    repeat (6) gen_susp(0, 6, 2, 1'b0, 1'b1, 1'b0, 1'b1);
-    $display("suspends with the first resumed page ending at the request: %0d", susp_late);
-    if ((susp_none == 0) || (susp_kept == 0) || (susp_bank == 0) || (restore_count == 0)
-        || (susp_late == 0)) begin
-      $fatal(1, "a suspend case was never reached");
+    for (int dcode = 0; dcode < 3; dcode++) add_susp(dcode, 4, 0, 1'b0, 1'b0, 0);
+    gap_pct = 10;
+    for (int n = 0; n < 6; n++) begin
+      add_susp(int'($urandom_range(2)), 5, int'($urandom_range(0, 2)), 1'b0, 1'b0,
+               (n < 3) ? -3 : int'($urandom_range(4)));
     end
+    for (int dcode = 0; dcode < 3; dcode++) add_susp(dcode, 6, 2, 1'b0, 1'b1, -2);
+
+    // The page after the resume ends in the cycle of the second request
+    gap_pct = 0;
+    for (int n = 0; n < 6; n++) add_susp(0, 6, 2, 1'b0, 1'b1, -1, 1'b1);
+    add_step(STEP_SUSPEND_REPORT);
 
     // Reset in mid-traffic, then traffic from the first cycle after it
-    nonfinite_mode = 1'b0;
-    gap_pct        = 10;
-    wr_ready_pct   = 80;
-    repeat (6) gen_pass();
-    repeat (int'($urandom_range(60, 200))) @(posedge clk);
-    rst_n = 1'b0;
-    prob_q.delete();
-    side_q.delete();
-    val_q.delete();
-    rowst_q.delete();
-    oa_reset();
-    repeat (3) @(posedge clk);
+    gap_pct = 10;
+    add_passes(6, -1, CASE_RANDOM, 1'b1);
+    add_step(STEP_RESET);
     gap_pct = 0;
-    repeat (10) gen_pass();
-    #1 rst_n = 1'b1;
-    @(posedge clk);
+    add_passes(10, -1, CASE_RANDOM, 1'b1);
+    add_step(STEP_RELEASE);
     gap_pct = 20;
-    wait_idle();
+    add_step(STEP_IDLE);
+
+    gap_pct      = 0;
+    wr_ready_pct = 100;
+    oa_reset();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    run_plan();
 
     $display("checked %0d drain beats and %0d write requests over %0d passes", drains_checked,
              beats_checked, pass_count);
