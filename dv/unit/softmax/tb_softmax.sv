@@ -698,6 +698,8 @@ module tb_softmax;
   int   susp_restores;
   int   susp_part_end;
   int   split_hits;
+  bit   trig_score;
+  int   cut_end_hits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -712,7 +714,14 @@ module tb_softmax;
         cut.none  <= 1'b1;
         cut.cmd   <= EW_CMD_W'(susp_cmd);
         trig_hit  <= 1'b1;
-      end else if (trig_armed && !trig_hit && prob_valid && prob_ready
+      end else if (trig_armed && !trig_hit && trig_score && score_valid && score_ready
+                   && (int'(score.job.lpage) == trig_lpage) && (int'(score.tok) == trig_tok)) begin
+        cut       <= '0;
+        cut.valid <= 1'b1;
+        cut.none  <= 1'b1;
+        cut.cmd   <= EW_CMD_W'(susp_cmd);
+        trig_hit  <= 1'b1;
+      end else if (trig_armed && !trig_hit && !trig_score && prob_valid && prob_ready
                    && (int'(prob.job.cmd) == susp_cmd) && !prob.job.high
                    && (int'(prob.job.lpage) == trig_lpage) && (int'(prob.tok) == trig_tok)) begin
         cut           <= '0;
@@ -727,6 +736,11 @@ module tb_softmax;
         trig_hit      <= 1'b1;
       end
     end
+  end
+
+  // A live page whose last score is taken in the cycle the cut arrives
+  always @(posedge clk) begin
+    if (rst_n && dut.cut_rise && dut.page_in_end) cut_end_hits++;
   end
 
   // Trace of the suspend machinery, with +debug
@@ -894,6 +908,83 @@ module tb_softmax;
     wait_idle();
   endtask
 
+  // A normal command is cut before any page, in the cycle in which the last
+  // score of a high pass's first page is taken into an empty buffer. The high
+  // page must stay, and the normal pass then runs from its first page.
+  task automatic cut_at_page_end();
+    ew_score_t cq[$];
+    logic [31:0] cvq[$];
+    ew_score_t marker;
+    int        marks;
+    int        saves;
+    int        rows_seen;
+    int        hits;
+    int        waited;
+
+    wait_idle();
+    gap_pct        = 0;
+    prob_ready_pct = 100;
+    susp_cmd       = int'($urandom_range(3));
+    hits           = cut_end_hits;
+    trig_lpage     = lpage_count;
+    trig_tok       = TOKENS - 2;
+    trig_score     = 1'b1;
+    trig_armed     = 1'b1;
+    gen_pass(int'($urandom_range(1, 3)), 1'b0, 1'b0, K_ANY, 0, (susp_cmd + 1) % 4, 1'b1);
+    hold_gen = 1'b1;
+    gen_pass(int'($urandom_range(1, 3)), 1'b0, 1'b0, K_ANY, int'($urandom_range(0, 2)), susp_cmd,
+             1'b0);
+    cq  = hold_q;
+    cvq = hold_vs_q;
+    hold_q.delete();
+    hold_vs_q.delete();
+    hold_gen   = 1'b0;
+    rows_seen  = susp_rows_seen;
+    while (!cut.valid) @(posedge clk);
+    trig_armed = 1'b0;
+    trig_score = 1'b0;
+
+    marker          = '0;
+    marker.job      = cq[0].job;
+    marker.job.susp = 1'b1;
+    marker.tok      = 4'(TOKENS - 1);
+    marks           = marker_probs;
+    saves           = saves_seen;
+    in_q.push_back(marker);
+    in_vs_q.push_back(32'h3F80_0000);
+    waited = 0;
+    while (marker_probs == marks) begin
+      @(posedge clk);
+      if (++waited > 20000) $fatal(1, "marker of command %0d never left", susp_cmd);
+    end
+    if (saves_seen != saves) begin
+      $display("ERROR: a row state was saved for a cut before any page");
+      errors++;
+    end
+    @(posedge clk);
+    #1 cut_clear = 1'b1;
+    @(posedge clk);
+    #1 cut_clear = 1'b0;
+    if (cut_end_hits == hits) begin
+      $display("ERROR: the cut did not arrive with the last score of a page");
+      errors++;
+    end
+
+    foreach (cq[i]) begin
+      ew_score_t item;
+      item = cq[i];
+      if (int'(item.job.lpage) == int'(cq[0].job.lpage)) item.job.resume = 1'b1;
+      in_q.push_back(item);
+      in_vs_q.push_back(cvq[i]);
+    end
+    waited = 0;
+    while (susp_rows_seen == rows_seen) begin
+      @(posedge clk);
+      if (++waited > 40000) $fatal(1, "command %0d never finished after its cut", susp_cmd);
+    end
+    wait_idle();
+  endtask
+
   // Scores taken by an idle unit while its probabilities are held off: two
   // whole pages and the slots of the third already issued
   task automatic blocked_fill(output int taken);
@@ -943,6 +1034,8 @@ module tb_softmax;
     defer_on         = 1'b0;
     trig_armed       = 1'b0;
     trig_now         = 1'b0;
+    trig_score       = 1'b0;
+    cut_end_hits     = 0;
     cut_clear        = 1'b0;
     held_valid       = 1'b0;
     stale_probs      = 0;
@@ -1132,6 +1225,12 @@ module tb_softmax;
         errors++;
       end
     end
+
+    // Cuts that arrive with the last score of a high page
+    prob_ready_pct  = 100;
+    rowst_ready_pct = 100;
+    for (int n = 0; n < 4; n++) cut_at_page_end();
+    $display("cuts with the last score of a live page in the same cycle: %0d", cut_end_hits);
 
     $display("checked %0d probabilities and %0d row states", probs_checked, rows_checked);
     $display("covered: %0d flushed p, %0d rescales, %0d clearing rescales, %0d row states with NaN",
