@@ -230,8 +230,6 @@ failing the suite.
   from the ports whether the output array has started that page, so they
   accept a cut at that page or the one before and check the rest against the
   cut the resumed reads show.
-* The softmax bank sum restored before a second cut in the same partition is
-  reached only by top_preempt_random2, and no directed test covers it.
 * An older normal command whose pages are still in the pipeline is never
   suspended, so a high command's first values wait for its pages (design review
   row 37).

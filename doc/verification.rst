@@ -565,6 +565,9 @@ test                           what it checks
 ``top_preempt_key_slot``       the task cut before any value lands by a long high command with three
                                more queued, ``STARVE_LIMIT`` 600 and ``STARVE_PAGES`` 1
 ``top_preempt_back_to_back``   two high commands in one doorbell while a task streams
+``top_preempt_bank_recut``     a task with partitions of eight pages cut in its second partition, resumed
+                               with its bank restored, and cut again in the same partition after resumed
+                               pages have finished, so the second save carries the restored bank sum
 ``top_replay_bound``           the first-key replay windows of section 3.7, for a high command on an idle
                                engine, for high commands cutting normal commands that hold their tracker
                                share on both ports (BF16 at D = 128 and 256, FP8 at D = 64), and for high

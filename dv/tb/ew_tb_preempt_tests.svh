@@ -101,6 +101,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       "preempt_replay_idle":   t_replay_idle();
       "preempt_key_slot":      t_key_slot();
       "preempt_back_to_back":  t_back_to_back();
+      "preempt_bank_recut":    t_bank_recut();
       default:                 $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -1254,6 +1255,82 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
         return;
       end
     end
+  endtask
+
+  // Bursts that completed in [lo, hi) after a cycle, on either port
+  function int unsigned landed_after(longint unsigned lo, longint unsigned hi,
+                                     longint unsigned after);
+    int unsigned count = 0;
+    foreach (env.rd[p]) begin
+      foreach (env.rd[p].done_log[i]) begin
+        if (env.rd[p].done_log[i].cycle > after && env.rd[p].done_log[i].addr >= lo
+            && env.rd[p].done_log[i].addr < hi) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Bank sum restored and saved again. The task has partitions of eight pages
+  // and is cut in its second partition, so its bank holds the first one. It is
+  // resumed, and a second high command cuts it again at page 12 of the same
+  // partition, after resumed pages have finished, so the second save takes
+  // the bank sum that the restore put back. The value bursts of page 12 from
+  // its third on are held from the start, which also holds any stale read of
+  // them from before the first cut.
+  task t_bank_recut();
+    ew_tb_cmd        n;
+    ew_tb_cmd        h1;
+    ew_tb_cmd        h2;
+    int              cut;
+    int              cut2;
+    int              vhold;
+    int              dhold;
+    bit              lag1;
+    longint unsigned after;
+    longint unsigned begun;
+    longint unsigned vb;
+    longint unsigned kb;
+
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    n = part_cmd(8, 1, 1, 400, 8);
+    env.build(n);
+    h1 = make(1'b0, 4, 1, 1, 64);
+    h2 = make(1'b0, 2, 1, 0, 48);
+    vb = n.value_block(12);
+    kb = n.key_block(13);
+    vhold = env.mem.add_hold(vb + 512, vb + 64'(n.block_bytes));
+    preempt_at(n, h1, 9, 2, 0, 1'b1, cut);
+    lag1 = cut_may_lag;
+    submit_held_high(h2, dhold);
+    wait_resumed(n, h1);
+
+    // Two value bursts of page 12 and the keys of page 13 land after the resume
+    after = env.now();
+    begun = env.now();
+    while (landed_after(vb, vb + 512, after) < 2
+           || landed_after(kb, kb + 64'(n.block_bytes), after) < bursts(n)) begin
+      env.wait_cycles(4);
+      if (env.now() - begun > WAIT_LIMIT) $fatal(1, "test: page 12 of tag %0d never landed", n.tag);
+    end
+    // The landed beats do not show the output array's progress. The restore
+    // and pages 10 and 11 take a few hundred cycles, while page 12 stays held.
+    env.wait_cycles(1000);
+    cut2 = 12;
+    $display("test: tag %0d held again at value burst 2 of page 12, cut at page 12 or the page before",
+             n.tag);
+    release_high(dhold, h2);
+    env.wait_cycles(SETTLE);
+    env.mem.release_hold(vhold);
+    env.wait_all();
+    void'(check_suspend(n, h1, cut, cut + 1, lag1));
+    void'(check_suspend(n, h2, cut2, cut2 + 1, 1'b1));
+    check_latency("", 1'b1);
+    bound_checked = 1'b1;
+    check_counts(2, 2);
+    end_test();
   endtask
 
   // Ring order of stale frees. The first high command is accepted before any
