@@ -115,7 +115,8 @@ failing the suite.
   on two cores. On 8 cores with a warm compiler cache, ``.ci/run`` took 25
   minutes and about 10,900 CPU seconds up to the coverage check, of which the
   suite's tests took 7,497 CPU seconds with coverage, and the mutant stage
-  followed. A cold build adds about 3,000 CPU seconds (section 8.1).
+  followed. A cold build adds about 3,000 CPU seconds (section 8.1), measured
+  before the output array testbench's build fell from 917 to 543 CPU seconds.
 * The test top_rule_ring_base reached its 600 s time-out on a heavily loaded
   machine after 132 CPU seconds, so its CPU time is not known.
 * The test top_append_random2 failed once on a heavily loaded machine, with

@@ -40,15 +40,16 @@ about 7,200 CPU seconds. The times below are user plus system seconds, from
 ``/usr/bin/time`` for the steps and from the suite's own record for its lines
 (``build/suite/<test>.rc``). They were measured on the 8-core development
 machine while other jobs shared it. The top-level build had no cached object
-of its generated code. The elaboration and output array build figures are
-from earlier runs, and the formal proofs were not run for this table.
+of its generated code. The elaboration figure is from an earlier run, the
+output array build was timed alone later (below), and the formal proofs were
+not run for this table.
 
 =========================================  ===============================================  ==============
 step                                       command                                          CPU time
 =========================================  ===============================================  ==============
 lint                                       ``make lint``                                    217 s
 elaboration, default build                 ``make elab``                                    678 s
-build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      875 s
+build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      543 s
 build, top-level testbench with coverage   ``make build/tb/Vtb_top``                        1,091 s
 suite, the 44 longest top-level lines      ``make test``                                    2,346 s
 suite, 16 other lines as a sample          ``make test``                                    170 s
@@ -69,7 +70,12 @@ The output array testbench builds its test plan as a list of steps and runs it
 from one loop, so each task that generates passes has one call site. Verilator
 inlines a task into every call site, and when the plan called the pass tasks
 from each of its groups, the build was dominated by one generated C++ function
-of about 100,000 lines.
+of about 100,000 lines. With the compiler cache off and the machine shared with
+other jobs, ``make build/unit/out_array/Vtb_out_array`` took 543 CPU seconds,
+and the earlier testbench, built the same way under the same load, 917. The
+online softmax testbench took 142 CPU seconds (132 before its new suspend case
+and the unit's fix). A run of each ``unit_out_array`` line takes about 190 CPU
+seconds.
 
 The top-level testbench is built once, with line and user coverage, and the
 suite runs that build. Coverage adds about 40% to a top-level run, but a
