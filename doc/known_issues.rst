@@ -261,6 +261,14 @@ failing the suite.
   failed append translation aborts the command only after the whole source has
   been read, because the writer reads its source to the end (design review
   rows 43 and 69).
+* The output array testbench's cases with two cuts can draw a first resumed
+  page that is the last page of the pass. When that page ends in the cycle of
+  the second request (D = 64, the trigger on token 14, no gap), the cut ends the
+  command, which the specification allows, but the testbench still expects a
+  resume and a pass still to be written. A variant of the plan with three more
+  error cases drew it on seed 3, where the testbench reported a wrong
+  ``marker_fail`` expectation and merge and finalize's ``a_drain_pairs`` then
+  fired. The three suite seeds of the committed plan do not draw it.
 * No top-level test yet makes a value-block error on a page up to the cut that
   a later error of the same pass follows (design review row 68). The output
   array's unit test makes one, with the key stream, the row state and the

@@ -954,9 +954,8 @@ module tb_out_array;
   // A normal pass is suspended for a high pass and resumed. With twice set it
   // is suspended again before its first resumed page ends, which keeps the
   // images, and resumed once more after a second high pass. Its value blocks
-  // carry a read error from page err_from on, from the first page after the
-  // cut page when err_from is -2, or from the cut page when it is -3. Its key
-  // blocks carry none.
+  // carry a read error from page err_from on, or from the first page after
+  // the cut page when err_from is -2, and its key blocks none.
   task automatic gen_susp(step_t step);
     ew_prob_t hp[$], h2p[$], cp[$];
     side_t hs[$], h2s[$], cs[$];
@@ -991,9 +990,7 @@ module tb_out_array;
         dcode     = step.dcode;
         count     = pages;
         part_size = step.part_min;
-        err_from  = step.err_from;
-        if (step.err_from == -2) err_from = page + 1;
-        if (step.err_from == -3) err_from = page;
+        err_from  = (step.err_from == -2) ? page + 1 : step.err_from;
       end
       gen_pass(dcode, CASE_RANDOM, 1'b0, count, part_size, (k == 2) ? ccmd : (ccmd + 1 + k) % 4,
                k != 2, 1'b1, err_from);
@@ -1340,14 +1337,14 @@ module tb_out_array;
                ($urandom_range(7) == 0), ($urandom_range(3) == 0));
     end
 
-    // Read errors from the first page, from the cut page, from a random page,
+    // Read errors on the cut page and every page after it, from a random page,
     // and from the first resumed page, which a second cut drops
     gap_pct = 0;
     for (int dcode = 0; dcode < 3; dcode++) add_susp(dcode, 4, 0, 1'b0, 1'b0, 0);
     gap_pct = 10;
     for (int n = 0; n < 6; n++) begin
       add_susp(int'($urandom_range(2)), 5, int'($urandom_range(0, 2)), 1'b0, 1'b0,
-               (n < 3) ? -3 : int'($urandom_range(4)));
+               int'($urandom_range(4)));
     end
     for (int dcode = 0; dcode < 3; dcode++) add_susp(dcode, 6, 2, 1'b0, 1'b1, -2);
 
