@@ -117,6 +117,12 @@ failing the suite.
   suite's tests took 7,497 CPU seconds with coverage, and the mutant stage
   followed. A cold build adds about 3,000 CPU seconds (section 8.1), measured
   before the output array testbench's build fell from 917 to 543 CPU seconds.
+* The tests top_preempt_random1, top_preempt_random2 and top_preempt_random4
+  reached their 900 s time-out in a run of the preemption lines on a heavily
+  loaded machine, after 236, 218 and 323 CPU seconds. Run again alone without
+  the time-out, top_preempt_random1 passed in 460 CPU seconds (1,463 s of wall
+  time), top_preempt_random2 in 376 (931 s) and top_preempt_random4 in 421
+  (823 s).
 * The test top_rule_ring_base reached its 600 s time-out on a heavily loaded
   machine after 132 CPU seconds, so its CPU time is not known.
 * The test top_append_random2 failed once on a heavily loaded machine, with

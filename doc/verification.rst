@@ -74,7 +74,7 @@ of about 100,000 lines. With the compiler cache off and the machine shared with
 other jobs, ``make build/unit/out_array/Vtb_out_array`` took 543 CPU seconds,
 and the earlier testbench, built the same way under the same load, 917. The
 online softmax testbench took 142 CPU seconds (132 before its new suspend case
-and the unit's fix). A run of each ``unit_out_array`` line takes about 190 CPU
+and the unit's fix). A run of a ``unit_out_array`` line took 140 to 190 CPU
 seconds.
 
 The top-level testbench is built once, with line and user coverage, and the
