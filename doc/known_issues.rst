@@ -136,15 +136,14 @@ failing the suite.
   on two cores. On 8 cores with a warm compiler cache, ``.ci/run`` took 25
   minutes and about 10,900 CPU seconds up to the coverage check, of which the
   suite's tests took 7,497 CPU seconds with coverage, and the mutant stage
-  followed. A cold build adds about 3,000 CPU seconds (section 8.1).
-* The output array's unit testbench inlines its pass tasks into one function of
-  about 100,000 generated lines, whose compile (about 330 s) dominates a cold
-  build of that testbench. A version that runs its plan from one loop built in
-  366 CPU seconds instead of 875, but its changed random sequence made one of
-  the three seeds fail a suspend check (seed 2, and seed 1 in a second
-  version): a second suspend within the first resumed page did not keep the
-  images ("cut kept 0, expected 1"). Whether the design or the
-  test's expectation is wrong was not analysed, and the testbench is unchanged.
+  followed. A cold build adds about 3,000 CPU seconds (section 8.1), measured
+  before the output array testbench's build fell from 917 to 543 CPU seconds.
+* The tests top_preempt_random1, top_preempt_random2 and top_preempt_random4
+  reached their 900 s time-out in a run of the preemption lines on a heavily
+  loaded machine, after 236, 218 and 323 CPU seconds. Run again alone without
+  the time-out, top_preempt_random1 passed in 460 CPU seconds (1,463 s of wall
+  time), top_preempt_random2 in 376 (931 s) and top_preempt_random4 in 421
+  (823 s).
 * The test top_rule_ring_base reached its 600 s time-out on a heavily loaded
   machine after 132 CPU seconds, so its CPU time is not known.
 * The test top_append_random2 failed once on a heavily loaded machine, with
@@ -172,11 +171,6 @@ failing the suite.
   last eight of the page, so their 16 value chunks leave the append store
   after the last read burst, where without append they left as their beats
   landed.
-* ``top_preempt_spaced`` fails on the online softmax unit's assertion
-  ``a_meta_free`` at cycle 4,087. It passed before the first-key replay was bounded,
-  which moves each high command's first page earlier. No fetch or staging
-  assertion fires, and the cause was not analysed, so a fault of the softmax
-  unit's page bookkeeping under closely spaced preemptions is possible.
 * ``top_verif_query_err``: a command whose query read fails (SLVERR in pass 0
   of a normal command, DECERR in pass 1 of a normal command, SLVERR in pass 1
   of a high command) completes with the model's record and writes nothing of
@@ -272,8 +266,6 @@ failing the suite.
   from the ports whether the output array has started that page, so they
   accept a cut at that page or the one before and check the rest against the
   cut the resumed reads show.
-* The softmax bank sum restored before a second cut in the same partition is
-  reached only by top_preempt_random2, and no directed test covers it.
 * An older normal command whose pages are still in the pipeline is never
   suspended, so a high command's first values wait for its pages (design review
   row 37).
@@ -304,12 +296,21 @@ failing the suite.
   failed append translation aborts the command only after the whole source has
   been read, because the writer reads its source to the end (design review
   rows 43 and 69).
-* No unit test checks ``marker_fail`` of the output array or the pass error
-  that it restores from the suspend store. At the top level only
-  top_verif_cut_value_err makes a value-block error on a page up to the cut
+* The output array testbench's cases with two cuts can draw a first resumed
+  page that is the last page of the pass. When that page ends in the cycle of
+  the second request (D = 64, the trigger on token 14, no gap), the cut ends the
+  command, which the specification allows, but the testbench still expects a
+  resume and a pass still to be written. A variant of the plan with three more
+  error cases drew it on seed 3, where the testbench reported a wrong
+  ``marker_fail`` expectation and merge and finalize's ``a_drain_pairs`` then
+  fired. The three suite seeds of the committed plan do not draw it.
+* top_verif_cut_value_err makes a value-block error on a page up to a cut
   that a later error of the same pass follows (design review row 68), in four
   cases at D = 128 and 256, one of which lands before the acceptance, and a
-  fifth case at D = 64 has no later error.
+  fifth case at D = 64 has no later error. The output array's unit test makes
+  one as well, with the key stream, the row state and the failed task's end
+  job driven by its testbench, and checks ``marker_fail`` and the restored
+  pass error.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a

@@ -40,15 +40,16 @@ about 7,200 CPU seconds. The times below are user plus system seconds, from
 ``/usr/bin/time`` for the steps and from the suite's own record for its lines
 (``build/suite/<test>.rc``). They were measured on the 8-core development
 machine while other jobs shared it. The top-level build had no cached object
-of its generated code. The elaboration and output array build figures are
-from earlier runs, and the formal proofs were not run for this table.
+of its generated code. The elaboration figure is from an earlier run, the
+output array build was timed alone later (below), and the formal proofs were
+not run for this table.
 
 =========================================  ===============================================  ==============
 step                                       command                                          CPU time
 =========================================  ===============================================  ==============
 lint                                       ``make lint``                                    217 s
 elaboration, default build                 ``make elab``                                    678 s
-build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      875 s
+build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      543 s
 build, top-level testbench with coverage   ``make build/tb/Vtb_top``                        1,091 s
 suite, the 44 longest top-level lines      ``make test``                                    2,346 s
 suite, 16 other lines as a sample          ``make test``                                    170 s
@@ -65,12 +66,16 @@ From these parts the suite is estimated at about 5,300 CPU seconds without
 coverage and about 7,000 with it, and a whole CI run at about 14,000, nearly
 twice the budget (section 10).
 
-The output array testbench's build is dominated by one generated C++ function
-of about 100,000 lines, because Verilator inlines the pass tasks into every
-call site of its test plan. A plan run from one loop, with each pass task
-called from one site, built in 366 CPU seconds with the compiler cache off,
-but it changes the random sequence of the test, and one of the three seeds
-then failed a suspend check (section 10), so the testbench is unchanged.
+The output array testbench builds its test plan as a list of steps and runs it
+from one loop, so each task that generates passes has one call site. Verilator
+inlines a task into every call site, and when the plan called the pass tasks
+from each of its groups, the build was dominated by one generated C++ function
+of about 100,000 lines. With the compiler cache off and the machine shared with
+other jobs, ``make build/unit/out_array/Vtb_out_array`` took 543 CPU seconds,
+and the earlier testbench, built the same way under the same load, 917. The
+online softmax testbench took 142 CPU seconds (132 before its new suspend case
+and the unit's fix). A run of a ``unit_out_array`` line took 140 to 190 CPU
+seconds.
 
 The top-level testbench is built once, with line and user coverage, and the
 suite runs that build. Coverage adds about 40% to a top-level run, but a
@@ -128,10 +133,11 @@ test                     what it checks
                          of q x c), mask bits against section 4.8
 ``unit_softmax``         p, p24, rescales and row state against the model kernels, x on integer
                          boundaries, f all ones, i = -64 and -65, rounding ties and carries, m rising by
-                         0 to 256 or more
+                         0 to 256 or more, a cut that arrives with the last score of a high page
 ``unit_out_array``       every drain image and write request bit for bit against the model kernels,
                          extreme exponents, the big and zero rules, the exponent floor, rescales of 254
-                         and 255, exact cancellation, BF16 rounding ties, NaN values
+                         and 255, exact cancellation, BF16 rounding ties, NaN values, suspend cuts and
+                         kept cuts, ``marker_fail``, the pass error restored from the suspend store
 ``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
                          and stale discard, K one page ahead of V, port by address bit 8, reset in
                          mid-traffic, in the default and small builds
@@ -664,6 +670,9 @@ test                           what it checks
 ``top_preempt_key_slot``       the task cut before any value lands by a long high command with three
                                more queued, ``STARVE_LIMIT`` 600 and ``STARVE_PAGES`` 1
 ``top_preempt_back_to_back``   two high commands in one doorbell while a task streams
+``top_preempt_bank_recut``     a task with partitions of eight pages cut in its second partition, resumed
+                               with its bank restored, and cut again in the same partition after resumed
+                               pages have finished, so the second save carries the restored bank sum
 ``top_replay_bound``           the first-key replay windows of section 3.7, for a high command on an idle
                                engine, for high commands cutting normal commands that hold their tracker
                                share on both ports (BF16 at D = 128 and 256, FP8 at D = 64), and for high
