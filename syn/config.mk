@@ -67,8 +67,8 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
-# The 50 ps clock uncertainty also applies to hold, and routing adds a few ps
-# of skew after the last repair, so hold is repaired with a margin
+# Routing adds a few ps of skew after the last hold repair, so hold is
+# repaired with a margin
 export HOLD_SLACK_MARGIN  = 30
 
 # Floorplan and placement

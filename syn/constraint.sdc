@@ -8,7 +8,12 @@ set io_max       [expr {$clk_period * 0.30}]
 set io_min       [expr {$clk_period * 0.05}]
 
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks core_clock]
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+
+# Hold is checked on one edge, so cycle jitter drops out, and once the tree is
+# built the propagated clock carries the skew. The 10 ps left stand for on-chip
+# variation, which is not derated.
+set_clock_uncertainty -hold  10 [get_clocks core_clock]
 
 # Datapath cells synthesized alone have no reset port
 set reset_ports  [get_ports -quiet rst_ni]
