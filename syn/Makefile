@@ -65,6 +65,11 @@ $(DONE)/%: $(SOURCES) | flow-home
 # A parent waits for the models of its cells
 $(foreach unit,$(PARENT_UNITS) $(TOP_UNITS),$(eval $(DONE)/$(unit): $(addprefix $(DONE)/,$(MODELS_$(unit)))))
 
+# The flow's reports give the worst slack over both corners, so the slack of
+# each corner is reported from the routed layout before the check
 pnr: flow-home
 	$(FLOW) NUM_CORES=$(PNR_CORES) DESIGN_NAME=$(or $(UNIT),ew_top) finish
+	rm -f $(BUILD)/reports/asap7/englewood/$(or $(UNIT),ew_top)/ew_corners.rpt
+	$(FLOW) DESIGN_NAME=$(or $(UNIT),ew_top) run RUN_SCRIPT=$(CURDIR)/corners.tcl \
+	  RUN_LOG_NAME_STEM=ew_corners > /dev/null
 	$(PYTHON) $(CURDIR)/../tools/pnr_check.py $(BUILD) $(or $(UNIT),ew_top)

@@ -15,20 +15,16 @@ set_clock_uncertainty -setup 50 [get_clocks core_clock]
 # variation, which is not derated.
 set_clock_uncertainty -hold  10 [get_clocks core_clock]
 
-# Datapath cells synthesized alone have no reset port
-set reset_ports  [get_ports -quiet rst_ni]
-set data_inputs  [all_inputs -no_clocks]
-if {[llength $reset_ports] > 0} {
-  set data_inputs [delete_from_list $data_inputs $reset_ports]
-}
-
-set_input_delay  -max $io_max -clock core_clock $data_inputs
-set_input_delay  -min $io_min -clock core_clock $data_inputs
+# Every port but the clock has both delays, the reset included
+set inputs       [all_inputs -no_clocks]
+set_input_delay  -max $io_max -clock core_clock $inputs
+set_input_delay  -min $io_min -clock core_clock $inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
 set_output_delay -min $io_min -clock core_clock [all_outputs]
 
 # The reset is released through the synchronizer, so its input is not timed
-# against the clock
+# against the clock. Datapath cells synthesized alone have no reset port.
+set reset_ports  [get_ports -quiet rst_ni]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }

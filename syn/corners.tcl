@@ -1,0 +1,20 @@
+# =============================================================================
+# corners.tcl
+# Worst setup and hold slack of a routed layout per corner
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set report $::env(REPORTS_DIR)/ew_corners.rpt
+set handle [open $report w]
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  set setup [sta::format_time [sta::worst_slack_scene $scene max] 1]
+  set hold  [sta::format_time [sta::worst_slack_scene $scene min] 1]
+  puts $handle "corner $corner setup $setup hold $hold"
+}
+puts $handle "end"
+close $handle
