@@ -260,5 +260,53 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
+# =============================================================================
+# Gate level (outside CI)
+# =============================================================================
+
+# The units that drive the top's AXI valids and readies and the interrupt are
+# synthesized flat by the flow at the default size. Their netlists replace
+# the RTL in one top-level test and are started from X in Icarus.
+GATE        := $(BUILD)/gate
+GATE_UNITS  := ew_cmd_proc ew_kv_fetch ew_write_path
+GATE_NETS   := $(foreach unit,$(GATE_UNITS),$(GATE)/net/$(unit).v)
+GATE_TEST   := bf16_d64
+CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS := $(filter-out %/dff.v %/empty.v,$(wildcard $(CELL_DIR)/*.v))
+GATE_RTL    := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_UNITS)),$(shell cat $(RTL_F)))
+IVERILOG    ?= iverilog
+VVP         ?= vvp
+
+.PHONY: gate gate-test gate-reset
+
+gate: gate-reset gate-test
+
+$(GATE)/net/%.v: $(wildcard rtl/*.sv) syn/config.mk
+	@mkdir -p $(@D)
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(GATE)) EW_BUILD=default DESIGN_NAME=$* SYNTH_HIERARCHICAL=0 \
+	  synth > $(GATE)/$*.log 2>&1 || (tail -20 $(GATE)/$*.log; exit 1)
+	cp $(GATE)/results/asap7/englewood/$*/1_2_yosys.v $@
+
+# The cover bind reads names inside the replaced units, so it is left out
+$(GATE)/tb/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	  $(GATE_RTL) $(SIM_MODELS) $(CELL_MODELS) $(GATE_NETS) -Idv/tb \
+	  $(filter-out dv/tb/ew_tb_cover.sv,$(filter %.sv,$(shell cat dv/tb/ew_tb.f))) \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) > $(@D)/build.txt 2>&1 \
+	  || (tail -40 $(@D)/build.txt; exit 1)
+
+gate-test: $(GATE)/tb/Vtb_top
+	$(GATE)/tb/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +TEST=$(GATE_TEST) +SEED=1 \
+	  > $(GATE)/test.log 2>&1 || (tail -20 $(GATE)/test.log; exit 1)
+	@tail -3 $(GATE)/test.log
+
+gate-reset: $(GATE_NETS) dv/gate/tb_gate_reset.sv
+	$(IVERILOG) -g2012 -o $(GATE)/reset.vvp -s tb_gate_reset $(CELL_MODELS) $(GATE_NETS) \
+	  dv/gate/tb_gate_reset.sv > $(GATE)/reset_build.txt 2>&1 || (tail -20 $(GATE)/reset_build.txt; exit 1)
+	$(VVP) -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
+	@grep -q "^gate reset: pass" $(GATE)/reset.log
+
 clean:
 	rm -rf $(BUILD)
