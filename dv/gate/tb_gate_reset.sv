@@ -23,6 +23,7 @@ module tb_gate_reset;
   logic [PayloadW-1:0] payload;
   int                  errors;
   int                  checks;
+  int                  cycle;
 
   assign payload = 'x;
   assign ready   = in_reset ? 1'bx : 1'b1;
@@ -213,8 +214,9 @@ module tb_gate_reset;
   // ===========================================================================
 
   // AXI valids, the interrupt and the valids between units are low in reset
-  // and stay low with no request. AXI readies are low in reset. The readies
-  // between units and the abort lines need only be known.
+  // and stay low with no request. AXI readies are low in reset and known
+  // after it. A ready between units may look at its payload, which is not
+  // reset, so those and the abort lines are checked in reset only.
   wire [ 6:0] axi_valid = {axil_bvalid, axil_rvalid, arvalid, awvalid, wvalid};
   wire [ 5:0] axi_ready = {axil_awready, axil_wready, axil_arready, rready, bready};
   wire [22:0] unit_valid = {
@@ -237,7 +239,7 @@ module tb_gate_reset;
     for (int i = 0; i < width; i++) begin
       if (value[i] !== 1'b0) begin
         errors++;
-        $display("%0t ns: %s bit %0d is %b, expected 0 (%s)", $time, name, i, value[i],
+        $display("cycle %0d: %s bit %0d is %b, expected 0 (%s)", cycle, name, i, value[i],
                  in_reset ? "in reset" : "after reset");
       end
     end
@@ -248,7 +250,7 @@ module tb_gate_reset;
     for (int i = 0; i < width; i++) begin
       if (value[i] !== 1'b0 && value[i] !== 1'b1) begin
         errors++;
-        $display("%0t ns: %s bit %0d is %b (%s)", $time, name, i, value[i],
+        $display("cycle %0d: %s bit %0d is %b (%s)", cycle, name, i, value[i],
                  in_reset ? "in reset" : "after reset");
       end
     end
@@ -258,9 +260,12 @@ module tb_gate_reset;
     check_low("AXI valid", axi_valid, $bits(axi_valid));
     check_low("interrupt", irq, 1);
     check_low("unit valid", unit_valid, $bits(unit_valid));
-    if (in_reset) check_low("AXI ready", axi_ready, $bits(axi_ready));
-    else check_known("AXI ready", axi_ready, $bits(axi_ready));
-    check_known("unit ready", unit_known, $bits(unit_known));
+    if (in_reset) begin
+      check_low("AXI ready", axi_ready, $bits(axi_ready));
+      check_known("unit ready", unit_known, $bits(unit_known));
+    end else begin
+      check_known("AXI ready", axi_ready, $bits(axi_ready));
+    end
   endtask
 
   // ===========================================================================
@@ -268,6 +273,8 @@ module tb_gate_reset;
   // ===========================================================================
 
   always #(ClockHalf) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   // The netlists start from unknown state and run a few cycles before reset.
   // Reset is asserted between edges, as the synchronizer asserts it, and is
@@ -278,6 +285,7 @@ module tb_gate_reset;
     in_reset = 1'b0;
     errors   = 0;
     checks   = 0;
+    cycle    = 0;
     repeat (RunCycles) @(posedge clk);
 
     @(negedge clk);
