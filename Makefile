@@ -277,21 +277,26 @@ GATE_RTL    := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_UNITS)),$(shell cat $(R
 IVERILOG    ?= iverilog
 VVP         ?= vvp
 
-.PHONY: gate gate-test gate-reset
+.PHONY: gate gate-test gate-reset gate-cells
 
 gate: gate-reset gate-test
 
-$(GATE)/net/%.v: $(wildcard rtl/*.sv) syn/config.mk
+gate-cells:
+	@test -n "$(CELL_MODELS)" || (echo "no ASAP7 cell models, FLOW_HOME is '$(FLOW_HOME)'"; exit 1)
+
+$(GATE)/net/%.v: $(wildcard rtl/*.sv) syn/config.mk | gate-cells
 	@mkdir -p $(@D)
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(GATE)) EW_BUILD=default DESIGN_NAME=$* SYNTH_HIERARCHICAL=0 \
 	  synth > $(GATE)/$*.log 2>&1 || (tail -20 $(GATE)/$*.log; exit 1)
 	cp $(GATE)/results/asap7/englewood/$*/1_2_yosys.v $@
 
-# The cover bind reads names inside the replaced units, so it is left out
-$(GATE)/tb/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC)
+# The cover bind and one assertion of the top read names inside the replaced
+# units, so the bind is left out and the RTL is read without its assertions
+$(GATE)/tb/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC) | gate-cells
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Mdir $(@D) -o Vtb_top \
+	  --top-module tb_top \
 	  $(GATE_RTL) $(SIM_MODELS) $(CELL_MODELS) $(GATE_NETS) -Idv/tb \
 	  $(filter-out dv/tb/ew_tb_cover.sv,$(filter %.sv,$(shell cat dv/tb/ew_tb.f))) \
 	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) > $(@D)/build.txt 2>&1 \
@@ -300,9 +305,10 @@ $(GATE)/tb/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC)
 gate-test: $(GATE)/tb/Vtb_top
 	$(GATE)/tb/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +TEST=$(GATE_TEST) +SEED=1 \
 	  > $(GATE)/test.log 2>&1 || (tail -20 $(GATE)/test.log; exit 1)
-	@tail -3 $(GATE)/test.log
+	@grep -q "^TEST PASSED" $(GATE)/test.log || (tail -20 $(GATE)/test.log; exit 1)
+	@echo "gate test $(GATE_TEST): passed"
 
-gate-reset: $(GATE_NETS) dv/gate/tb_gate_reset.sv
+gate-reset: $(GATE_NETS) dv/gate/tb_gate_reset.sv | gate-cells
 	$(IVERILOG) -g2012 -o $(GATE)/reset.vvp -s tb_gate_reset $(CELL_MODELS) $(GATE_NETS) \
 	  dv/gate/tb_gate_reset.sv > $(GATE)/reset_build.txt 2>&1 || (tail -20 $(GATE)/reset_build.txt; exit 1)
 	$(VVP) -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
