@@ -7,23 +7,23 @@
 
 module tb_gate_reset;
 
-  localparam int ClockHalf = 5;
+  localparam int HalfPeriod = 5;
   localparam int RunCycles = 4;
   localparam int ResetCycles = 8;
   localparam int IdleCycles = 32;
 
-  // Payloads are driven unknown. The netlists take only the bits their ports
-  // hold.
-  localparam int PayloadW = 8192;
+  // Payloads are driven unknown, and each netlist takes only the bits its
+  // port holds. Readies from outside are unknown in reset.
+  localparam int PayloadWidth = 8192;
 
-  logic                clk;
-  logic                rst_n;
-  logic                in_reset;
-  logic                ready;
-  logic [PayloadW-1:0] payload;
-  int                  errors;
-  int                  checks;
-  int                  cycle;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    in_reset;
+  logic                    ready;
+  logic [PayloadWidth-1:0] payload;
+  int                      errors;
+  int                      checks;
+  int                      cycle;
 
   assign payload = 'x;
   assign ready   = in_reset ? 1'bx : 1'b1;
@@ -272,7 +272,7 @@ module tb_gate_reset;
   // Sequence
   // ===========================================================================
 
-  always #(ClockHalf) clk = ~clk;
+  always #(HalfPeriod) clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
