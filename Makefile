@@ -267,9 +267,13 @@ pnr:
 # The units that drive the top's AXI valids and readies and the interrupt are
 # synthesized flat by the flow at the default size. Their netlists replace
 # the RTL in one top-level test and are started from X in Icarus.
+# GATE_UNITS can name fewer of them for a shorter build of the test.
 GATE        := $(BUILD)/gate
-GATE_UNITS  := ew_cmd_proc ew_kv_fetch ew_write_path
+CTRL_UNITS  := ew_cmd_proc ew_kv_fetch ew_write_path
+CTRL_NETS   := $(foreach unit,$(CTRL_UNITS),$(GATE)/net/$(unit).v)
+GATE_UNITS  ?= $(CTRL_UNITS)
 GATE_NETS   := $(foreach unit,$(GATE_UNITS),$(GATE)/net/$(unit).v)
+GATE_TB     := $(GATE)/tb/$(shell echo $(GATE_UNITS) | tr ' ' '-')
 GATE_TEST   := bf16_d64
 CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS := $(filter-out %/dff.v %/empty.v,$(wildcard $(CELL_DIR)/*.v))
@@ -293,7 +297,7 @@ $(GATE)/net/%.v: $(wildcard rtl/*.sv) syn/config.mk | gate-cells
 
 # The cover bind and one assertion of the top read names inside the replaced
 # units, so the bind is left out and the RTL is read without its assertions
-$(GATE)/tb/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC) | gate-cells
+$(GATE_TB)/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC) | gate-cells
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Mdir $(@D) -o Vtb_top \
 	  --top-module tb_top \
@@ -302,14 +306,14 @@ $(GATE)/tb/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC) | gate-cells
 	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) > $(@D)/build.txt 2>&1 \
 	  || (tail -40 $(@D)/build.txt; exit 1)
 
-gate-test: $(GATE)/tb/Vtb_top
-	$(GATE)/tb/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +TEST=$(GATE_TEST) +SEED=1 \
-	  > $(GATE)/test.log 2>&1 || (tail -20 $(GATE)/test.log; exit 1)
-	@grep -q "^TEST PASSED" $(GATE)/test.log || (tail -20 $(GATE)/test.log; exit 1)
+gate-test: $(GATE_TB)/Vtb_top
+	$(GATE_TB)/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +TEST=$(GATE_TEST) +SEED=1 \
+	  > $(GATE_TB)/test.log 2>&1 || (tail -20 $(GATE_TB)/test.log; exit 1)
+	@grep -q "^TEST PASSED" $(GATE_TB)/test.log || (tail -20 $(GATE_TB)/test.log; exit 1)
 	@echo "gate test $(GATE_TEST): passed"
 
-gate-reset: $(GATE_NETS) dv/gate/tb_gate_reset.sv | gate-cells
-	$(IVERILOG) -g2012 -o $(GATE)/reset.vvp -s tb_gate_reset $(CELL_MODELS) $(GATE_NETS) \
+gate-reset: $(CTRL_NETS) dv/gate/tb_gate_reset.sv | gate-cells
+	$(IVERILOG) -g2012 -o $(GATE)/reset.vvp -s tb_gate_reset $(CELL_MODELS) $(CTRL_NETS) \
 	  dv/gate/tb_gate_reset.sv > $(GATE)/reset_build.txt 2>&1 || (tail -20 $(GATE)/reset_build.txt; exit 1)
 	$(VVP) -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
 	@grep -q "^gate reset: pass" $(GATE)/reset.log
