@@ -308,7 +308,7 @@ $(GATE_TB)/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC) | gate-cells
 
 gate-test: $(GATE_TB)/Vtb_top
 	$(GATE_TB)/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +TEST=$(GATE_TEST) +SEED=1 \
-	  > $(GATE_TB)/test.log 2>&1 || (tail -20 $(GATE_TB)/test.log; exit 1)
+	  +DUMP=$(GATE_TB)/$(GATE_TEST).dump > $(GATE_TB)/test.log 2>&1 || (tail -20 $(GATE_TB)/test.log; exit 1)
 	@grep -q "^TEST PASSED" $(GATE_TB)/test.log || (tail -20 $(GATE_TB)/test.log; exit 1)
 	@echo "gate test $(GATE_TEST): passed"
 
