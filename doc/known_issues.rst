@@ -44,19 +44,41 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out one unit, ``ew_out_mac`` of the small build
-  (section 6.5). Every net was routed with no router DRC violation, the worst
-  setup slack over the WC and BC corners is +703.2 ps and the worst hold slack
-  +25.9 ps (7,657 cells, 865.2 um2, 69 minutes on one core, 2.4 GB). A first
-  run without a hold margin ended at -2.9 ps of hold slack, so the flow now
-  repairs hold with a 30 ps margin. ``make pnr UNIT=ew_sched`` stopped in
-  clock tree synthesis (RSZ-0060, maximum buffer count), after the hold repair
-  found 2,908 endpoints with hold violations and inserted 3,327 buffers. The
-  SDC's 50 ps clock uncertainty applies to hold as well as setup, and the
-  inputs' minimum delay is 5% of the period, which was not revised. No other
-  unit has been laid out, the flat design was not synthesized, and the gate-level test and the reset check from
-  unknown values were not run. ``make synth`` times the design in levels before
-  placement, without wire parasitics (section 6.5).
+* ``make pnr`` has laid out one unit of the small build, ``ew_out_mac``, to a
+  routed result (section 6.5.3). ``make pnr UNIT=ew_sched`` passed clock tree
+  synthesis and global routing with no negative slack, but its detailed
+  routing had not finished when the figures were taken, so it has no result.
+  ``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``,
+  ``ew_susp_store`` and ``ew_stats`` have not been laid out, because one run of
+  about 20,000 cells takes more than an hour on the shared machine and only one
+  run goes at a time. The datapath units and the top have not been laid out
+  through their sub-blocks.
+* ``ew_out_mac`` was laid out with the earlier SDC (50 ps hold uncertainty, no
+  delays on the reset port) and before the per-corner report, so its slack is
+  the worst over both corners and ``tools/pnr_check.py`` was not run on it in
+  its present form.
+* ``ew_sched`` was started before the reset port got its delays, so
+  ``tools/pnr_check.py`` will report its ``rst_ni`` without port delays. The
+  reset is a false path, so its timing does not change.
+* The minimum input delay of a unit's layout is measured from the ideal clock
+  edge, while the unit's flops see the clock tree's insertion delay (69 to
+  139 ps in ``ew_sched``). Hold repair therefore buffers input paths that the
+  parent's launching flops, on the same tree, would not need (711 of the 2,130
+  hold buffers of ``ew_sched`` are driven straight from an input port), and
+  the unit layouts overstate the hold buffers.
+* No build synthesizes whole, so the gate-level checks use flat netlists of
+  ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path`` only (section 6.5.4).
+  The top-level test (``bf16_d64``) ran with the ``ew_write_path`` netlist
+  only, because the build with all three netlists did not leave the Verilator
+  front end in 27 minutes of CPU time, and it reads the RTL without its
+  assertions and without the cover bind, since both read names inside the
+  replaced units.
+  The reset check covers those three netlists alone, without the reset
+  synchronizer and the other units, and after reset it does not check the
+  readies between units, because ``wr_ready_o`` of the write path follows its
+  unreset payload.
+* ``make synth`` times the design in levels before placement, without wire
+  parasitics (section 6.5).
 * Formal proofs of the acceptance properties are partly bounded and split over
   units (section 8.4). The scheduler proof is bounded at depth 12 with two
   fixed command shapes, so the resume of a suspended task (reached at step 15)

@@ -283,3 +283,109 @@ own and mapped each one separately, about one minute per merge lane, and the
 query loader did not leave the coarse passes of Yosys in 31 minutes. The query
 store now decodes the write enable of every slot, which removes the indexed
 store that Yosys expanded across the whole array.
+
+6.5.3 Layout
+~~~~~~~~~~~~
+
+``make pnr UNIT=<unit>`` takes one unit of the small build through the stock
+OpenROAD flow for ASAP7 (floorplan, placement, clock tree, global and detailed
+routing) with the flow configuration and SDC that synthesis uses. The design is
+far above the 40,000 cells that one run can hold on the project's machine,
+where about 60,000 cells take 18 GB, so the units are laid out one at a time.
+After the flow, ``syn/corners.tcl`` reads the routed layout with its extracted
+parasitics and reports the worst setup and hold slack of each corner.
+``tools/pnr_check.py`` then fails the run on a missing report or section, an
+incomplete detailed route, a router DRC violation, negative slack at either
+corner or a port bit without both a minimum and a maximum delay.
+
+The SDC places a maximum delay of 30% and a minimum delay of 5% of the period
+on every port except the clock. The clock uncertainty is 50 ps for setup and
+10 ps for hold, because cycle jitter does not enter a check made on one edge
+and the propagated clock carries the skew once the tree is built. The flow
+repairs hold to a margin of 30 ps (``HOLD_SLACK_MARGIN``), since routing
+changes the skew by a few picoseconds after the last repair.
+
+The layout results are listed below, with the worst slack over the WC and BC
+corners in picoseconds, the run time as the sum of the flow's steps in minutes
+and the memory as the largest peak of one step.
+
+==================  =======  ========  =========  =========  =========  =========  ================================
+unit                cells    area um2  setup      hold       minutes    GB         target
+==================  =======  ========  =========  =========  =========  =========  ================================
+``ew_out_mac``      7,657    865.2     +703.2     +25.9      69         2.4        ``make pnr UNIT=ew_out_mac``
+``ew_sched``        19,270   2,563.2   no result  no result  no result  no result  ``make pnr UNIT=ew_sched``
+==================  =======  ========  =========  =========  =========  =========  ================================
+
+``ew_out_mac`` was laid out on one core before the per-corner report existed,
+with a hold uncertainty of 50 ps and no delays on the reset port. It was
+routed with no router DRC violation and was not run again.
+
+``ew_sched`` ran on two cores of the shared machine with the present
+constraints, except that its reset port had no delays yet, and its detailed
+routing had not finished when these figures were taken. At the end of global
+routing, after 43 minutes, its worst slack over both corners was +590.6 ps for
+setup and +34.4 ps for hold. The first pass of detailed routing took 52 minutes
+and 5.4 GB and left 2,617 violations for the later passes. Its cell count and
+area are those after the clock tree.
+
+Hold repair after the clock tree found 1,815 endpoints of ``ew_sched`` below
+the margin (the worst at -54.1 ps) and inserted 2,130 buffers, 6.4% of the
+area. An earlier run, which applied the 50 ps uncertainty to hold as well,
+stopped at the repair's buffer limit (RSZ-0060) after finding 2,908 endpoints
+and inserting 3,327 buffers. An OpenSTA report of the present run's floorplan,
+taken outside the make targets, shows why. Of the 2,941 register endpoints with less than 200 ps
+of hold slack, 2,866 have 40 to 60 ps at 10 ps of uncertainty, which is 0 to 20
+ps at 50 ps and below the margin. The input paths have 140 to 200 ps before the
+clock tree. After it, the unit's flops see 69 to 139 ps of insertion delay
+while the port delays are still taken from the ideal edge, so 711 of the hold
+buffers are driven straight from an input port.
+
+The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
+``ew_write_path``, ``ew_susp_store`` and ``ew_stats``) have not been laid out,
+and neither have the datapath units, whose sizes need their sub-blocks (for
+example a lane group of a score row) to be laid out instead.
+
+6.5.4 Gate level
+~~~~~~~~~~~~~~~~
+
+No build of the engine synthesizes whole on the project's machine, because
+every build keeps the full array of 8 rows by 64 lanes (the output array alone
+holds 512 MAC cells of about 7,000 cells each). This was estimated from the
+unit results above and not tried. The gate-level checks therefore use the
+three units whose ports are the top's AXI valids and readies and its
+interrupt: ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path``. ``make
+gate`` synthesizes each of them flat at the default size with the flow's
+synthesis (60,999, 75,468 and 21,211 cells) and simulates the netlists with
+the ASAP7 standard-cell models of the platform
+(``platforms/asap7/verilog/stdcell``).
+
+The results are listed below.
+
+===========================  ======================================================  ==========  =====================================================
+check                        what runs                                               result      target
+===========================  ======================================================  ==========  =====================================================
+top-level test ``bf16_d64``  ``tb_top`` in Verilator with the ``ew_write_path``      pass        ``make gate-test GATE_UNITS=ew_write_path``
+                             netlist and the RTL of every other unit, seed 1
+top-level test ``bf16_d64``  the same with all three netlists                        no result   ``make gate-test``
+reset from unknown state     Icarus, the three netlists side by side with no         pass        ``make gate-reset``
+                             initial values, 4 cycles before reset, 8 in reset
+                             and 32 after, 173 output checks
+===========================  ======================================================  ==========  =====================================================
+
+The top-level test compares every output and log-sum-exp with the C++ model
+and passes the float64 accuracy check, as in the suite. Its netlist handled
+three completion records and 23 write bursts. The testbench's own port checks
+stay on, but the RTL is read without its assertions and without the cover
+bind, because one assertion of the top and the bind read names inside the
+replaced units. With all three netlists, the Verilator front end had not
+finished after 27 minutes of CPU time on the loaded machine and was stopped.
+
+In the reset check, every valid and strobe input is held low and every payload
+input is unknown, and readies from outside are unknown in reset and high after
+it. In reset every AXI valid and ready, the interrupt and every valid between
+units must be low, and every ready between units and the abort lines must be
+known. After reset the valids and the interrupt must stay low and the AXI
+readies must be known. A ready between units may depend on its payload, which
+is not reset, so after reset it is not checked (the write path's ``wr_ready_o``
+follows the request's first and end flags). A copy of the testbench that never
+asserts reset reports 814 unknown or wrong output bits on the same netlists.
