@@ -44,10 +44,8 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out one unit of the small build, ``ew_out_mac``, to a
-  routed result (section 6.5.3). ``make pnr UNIT=ew_sched`` passed clock tree
-  synthesis and global routing with no negative slack, but its detailed
-  routing had not finished when the figures were taken, so it has no result.
+* ``make pnr`` has laid out two units of the small build, ``ew_out_mac`` and
+  ``ew_sched`` (section 6.5.3).
   ``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``,
   ``ew_susp_store`` and ``ew_stats`` have not been laid out, because one run of
   about 20,000 cells takes more than an hour on the shared machine and only one
@@ -58,8 +56,8 @@ failing the suite.
   the worst over both corners and ``tools/pnr_check.py`` was not run on it in
   its present form.
 * ``ew_sched`` was started before the reset port got its delays, so
-  ``tools/pnr_check.py`` will report its ``rst_ni`` without port delays. The
-  reset is a false path, so its timing does not change.
+  ``tools/pnr_check.py`` fails it on ``rst_ni`` alone. The reset is a false
+  path, so its timing does not change.
 * The minimum input delay of a unit's layout is measured from the ideal clock
   edge, while the unit's flops see the clock tree's insertion delay (69 to
   139 ps in ``ew_sched``). Hold repair therefore buffers input paths that the

@@ -313,7 +313,7 @@ and the memory as the largest peak of one step.
 unit                cells    area um2  setup      hold       minutes    GB         target
 ==================  =======  ========  =========  =========  =========  =========  ================================
 ``ew_out_mac``      7,657    865.2     +703.2     +25.9      69         2.4        ``make pnr UNIT=ew_out_mac``
-``ew_sched``        19,270   2,563.2   no result  no result  no result  no result  ``make pnr UNIT=ew_sched``
+``ew_sched``        19,270   2,563.2   +648.4     +32.8      162        5.8        ``make pnr UNIT=ew_sched``
 ==================  =======  ========  =========  =========  =========  =========  ================================
 
 ``ew_out_mac`` was laid out on one core before the per-corner report existed,
@@ -321,12 +321,11 @@ with a hold uncertainty of 50 ps and no delays on the reset port. It was
 routed with no router DRC violation and was not run again.
 
 ``ew_sched`` ran on two cores of the shared machine with the present
-constraints, except that its reset port had no delays yet, and its detailed
-routing had not finished when these figures were taken. At the end of global
-routing, after 43 minutes, its worst slack over both corners was +590.6 ps for
-setup and +34.4 ps for hold. The first pass of detailed routing took 52 minutes
-and 5.4 GB and left 2,617 violations for the later passes. Its cell count and
-area are those after the clock tree.
+constraints, except that its reset port had no delays yet, so the check reports
+``rst_ni`` as its only port without delays. Every net was routed with no router
+DRC violation. Its worst slack at WC was +648.4 ps for setup and +67.0 ps for
+hold, and at BC +1,057.6 ps and +32.8 ps. Detailed routing took most of the
+time (its first pass 52 minutes).
 
 Hold repair after the clock tree found 1,815 endpoints of ``ew_sched`` below
 the margin (the worst at -54.1 ps) and inserted 2,130 buffers, 6.4% of the

@@ -156,7 +156,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | cells and slack at 333 MHz, ASAP7 slow corner, before placement | no negative slack | section 6.5 of the datasheet, timed hierarchically: every leaf timed passes its register paths, and the output array, softmax, merge and finalize units, the score array (96,729 cells) and the query loader (460,267 cells, from 1,124,653) pass on their cell models; the top has no result yet | `make synth` |
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
 | layout of `ew_out_mac` (small build): routed, router DRC, worst setup and hold slack over WC and BC | clean, no negative slack | all nets, 0, +703.2 ps and +25.9 ps | `make pnr UNIT=ew_out_mac` |
-| layout of `ew_sched` (small build) | clean, no negative slack at WC and BC | no result, detailed routing not finished; +590.6 ps setup and +34.4 ps hold after global routing | `make pnr UNIT=ew_sched` |
+| layout of `ew_sched` (small build): routed, router DRC, worst setup and hold slack at WC and at BC | clean, no negative slack | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
 | gate level: top-level test `bf16_d64` with the `ew_write_path` netlist | pass | pass | `make gate-test GATE_UNITS=ew_write_path` |
 | gate level: netlists of `ew_cmd_proc`, `ew_kv_fetch` and `ew_write_path` from unknown state through reset in Icarus | valids, AXI readies and interrupt known and low in reset | pass, 173 checks | `make gate-reset` |
 
@@ -167,8 +167,7 @@ The preemption, replay and statistics figures have no limit. Synthesis is timed
 in levels (the flat design does not fit one run), and the top is not yet timed.
 Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. `ew_out_mac` has
-been laid out, `ew_sched` was still in detailed routing, and no other unit has
-been laid out. No build synthesizes whole, so the gate-level checks run on
+and `ew_sched` have been laid out, and no other unit has been laid out. No build synthesizes whole, so the gate-level checks run on
 flat netlists of the three units that drive the AXI valids, readies and
 interrupt, and the top-level test so far on the write path's netlist alone
 (section 6.5 of the datasheet).
