@@ -285,5 +285,63 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
+# =============================================================================
+# Gate level (outside CI)
+# =============================================================================
+
+# The units that drive the top's AXI valids and readies and the interrupt are
+# synthesized flat by the flow at the default size. Their netlists replace
+# the RTL in one top-level test and are started from X in Icarus.
+# GATE_UNITS can name fewer of them for a shorter build of the test.
+GATE        := $(BUILD)/gate
+CTRL_UNITS  := ew_cmd_proc ew_kv_fetch ew_write_path
+CTRL_NETS   := $(foreach unit,$(CTRL_UNITS),$(GATE)/net/$(unit).v)
+GATE_UNITS  ?= $(CTRL_UNITS)
+GATE_NETS   := $(foreach unit,$(GATE_UNITS),$(GATE)/net/$(unit).v)
+GATE_TB     := $(GATE)/tb/$(shell echo $(GATE_UNITS) | tr ' ' '-')
+GATE_TEST   := bf16_d64
+CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS := $(filter-out %/dff.v %/empty.v,$(wildcard $(CELL_DIR)/*.v))
+GATE_RTL    := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_UNITS)),$(shell cat $(RTL_F)))
+IVERILOG    ?= iverilog
+VVP         ?= vvp
+
+.PHONY: gate gate-test gate-reset gate-cells
+
+gate: gate-reset gate-test
+
+gate-cells:
+	@test -n "$(CELL_MODELS)" || (echo "no ASAP7 cell models, FLOW_HOME is '$(FLOW_HOME)'"; exit 1)
+
+$(GATE)/net/%.v: $(wildcard rtl/*.sv) syn/config.mk | gate-cells
+	@mkdir -p $(@D)
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(GATE)) EW_BUILD=default DESIGN_NAME=$* SYNTH_HIERARCHICAL=0 \
+	  synth > $(GATE)/$*.log 2>&1 || (tail -20 $(GATE)/$*.log; exit 1)
+	cp $(GATE)/results/asap7/englewood/$*/1_2_yosys.v $@
+
+# The cover bind and one assertion of the top read names inside the replaced
+# units, so the bind is left out and the RTL is read without its assertions
+$(GATE_TB)/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC) | gate-cells
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Mdir $(@D) -o Vtb_top \
+	  --top-module tb_top \
+	  $(GATE_RTL) $(SIM_MODELS) $(CELL_MODELS) $(GATE_NETS) -Idv/tb \
+	  $(filter-out dv/tb/ew_tb_cover.sv,$(filter %.sv,$(shell cat dv/tb/ew_tb.f))) \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) > $(@D)/build.txt 2>&1 \
+	  || (tail -40 $(@D)/build.txt; exit 1)
+
+gate-test: $(GATE_TB)/Vtb_top
+	$(GATE_TB)/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +TEST=$(GATE_TEST) +SEED=1 \
+	  +DUMP=$(GATE_TB)/$(GATE_TEST).dump > $(GATE_TB)/test.log 2>&1 || (tail -20 $(GATE_TB)/test.log; exit 1)
+	@grep -q "^TEST PASSED" $(GATE_TB)/test.log || (tail -20 $(GATE_TB)/test.log; exit 1)
+	@echo "gate test $(GATE_TEST): passed"
+
+gate-reset: $(CTRL_NETS) dv/gate/tb_gate_reset.sv | gate-cells
+	$(IVERILOG) -g2012 -o $(GATE)/reset.vvp -s tb_gate_reset $(CELL_MODELS) $(CTRL_NETS) \
+	  dv/gate/tb_gate_reset.sv > $(GATE)/reset_build.txt 2>&1 || (tail -20 $(GATE)/reset_build.txt; exit 1)
+	$(VVP) -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
+	@grep -q "^gate reset: pass" $(GATE)/reset.log
+
 clean:
 	rm -rf $(BUILD)
