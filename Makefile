@@ -50,15 +50,20 @@ UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_w
 
 all: lint test elab
 
-# The single-threaded checks and the testbench builds share the make job
-# slots. The suite and the mutants each start one process per core, so they
-# run alone to keep every test inside its time-out. The coverage check reads
-# the data that the suite's top-level runs leave.
+# The steps run one after another, each with every make job slot, and each
+# prints its CPU time. The suite and the mutants start one process per job
+# slot, so they run alone to keep every test inside its time-out. The coverage
+# check reads the data that the suite's top-level runs leave.
+STEP        = TIMEFORMAT="ci: $(1), %3U s user, %3S s system, %0R s wall"; time
+
 ci:
-	$(MAKE) lint elab formal $(TEST_BINS)
-	$(MAKE) test
-	$(MAKE) coverage-check
-	$(MAKE) mutants
+	@$(call STEP,lint) $(MAKE) lint
+	@$(call STEP,elaboration) $(MAKE) elab
+	@$(call STEP,formal) $(MAKE) formal
+	@$(call STEP,testbench builds) $(MAKE) $(TEST_BINS)
+	@$(call STEP,test) $(MAKE) test
+	@$(call STEP,coverage check) $(MAKE) coverage-check
+	@$(call STEP,mutants) $(MAKE) mutants
 
 # =============================================================================
 # Lint
@@ -161,10 +166,9 @@ accuracy: $(BUILD)/model/libewmodel.so
 # Elaboration checks
 # =============================================================================
 
-# Elaboration reads the default build, which has every unit at full size. Most
-# of its time is the check pass, so the run overlaps the testbench builds in
-# make ci.
-elab: elab-default
+# Each shipped build is elaborated on its own. The runs are single-threaded,
+# so in make ci they overlap the testbench builds.
+elab: $(addprefix elab-,$(BUILDS))
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
 # the select fails on any latch left after proc.

@@ -20,6 +20,10 @@ logdir=$3
 jobs=${SUITE_JOBS:-$(nproc)}
 mkdir -p "$logdir"
 
+# NumPy's BLAS otherwise starts one spinning thread per core in every
+# accuracy check, which costs CPU time and gains nothing on these sizes.
+export OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1
+
 # Run one test
 run_test() {
   local name=$1 limit=$2 cmd=$3
