@@ -104,12 +104,6 @@ failing the suite.
   violations (182 in the output array run) that placement would repair. The
   missing parasitics make the slack optimistic, and the delays of those slow
   transitions are extrapolated beyond the library tables.
-* Elaboration runs on the default build only, as one flat run. Wide cells are
-  split into one-bit gates before the loop check, which keeps every driver and
-  path (section 8.1). The minimal and small builds are linted but not
-  elaborated, because each elaboration takes about 14 minutes and the two
-  would add about 1,700 CPU seconds to a CI run that is already over its
-  budget.
 * A CI run is over the 7,200 CPU seconds that two cores give in the
   120-minute limit, so it would not finish on such a machine. It was not run
   on two cores. On 8 cores with a warm compiler cache, ``.ci/run`` took 25

@@ -28,8 +28,8 @@ target              what it runs
 ``test``            every line of ``dv/tests/suite.txt`` (model, unit and top-level tests)
 ``coverage-check``  line and branch coverage of ``rtl/`` and the ``cp_`` cover points, from
                     the top-level runs of ``test`` (section 8.6)
-``elab``            Yosys with ``read_slang`` on the default build: no latch, logic loop,
-                    undriven or multiply driven net
+``elab``            Yosys with ``read_slang`` on the default, minimal and small builds: no
+                    latch, logic loop, undriven or multiply driven net
 ``formal``          the SymbiYosys proofs of ``dv/formal`` and their concurrent form in Verilator
 ``mutants``         the rows of ``dv/mutants/table.csv`` whose test passes, each on a copy of
                     the tree
@@ -73,23 +73,32 @@ but it changes the random sequence of the test, and one of the three seeds
 then failed a suspend check (section 10), so the testbench is unchanged.
 
 The top-level testbench is built once, with line and user coverage, and the
-suite runs that build. Coverage adds about 40% to a top-level run, but a
-second, uninstrumented build for the suite would leave the coverage runs to
-repeat every top-level test at that cost. Line points are kept out of the
-testbench's own code (``tools/tb_coverage.vlt``), which leaves the RTL's lines
-and branches and the cover properties.
+suite runs that build. Line points are kept out of the testbench's own code
+(``tools/tb_coverage.vlt``), which leaves the RTL's lines and branches and the
+cover properties. Two runs side by side against an uninstrumented build of the
+same tree (``bf16_d128`` and ``random``, seed 1) took 5% and 9% more CPU time
+with coverage. A second, uninstrumented build for the lines that the coverage
+figures do not need would cost about 1,000 CPU seconds to save about 400, so
+it is not used.
+
+Nearly all of a top-level run is RTL evaluation. A ``perf`` profile of
+``top_bf16_d128`` put 44% of the CPU time in the 512 lanes of the output array
+(``ew_out_mac`` 25% and ``ew_out_bank`` 19%), about 27% in the rest of the
+RTL, 8% in the assertion runtime and sampled values, and 16% in the float64
+accuracy script, of which importing ml-dtypes takes about 2 CPU seconds in
+every run that checks accuracy. The testbench's classes, memory model and DPI
+calls took under 1%. The engine is busy for nearly every simulated cycle of
+the long runs (``top_preempt_random1`` counts 141,958 busy cycles of 142,500),
+so no idle stretch can be skipped. The generated C++ is compiled at ``-O1``.
+A build at ``-O2`` took about 2,500 CPU seconds instead of about 1,100, and the
+same two runs were 11% and 14% slower on it.
 
 Before ``check``, the elaboration rewrites the table reads as ``$pmux`` cells
 and splits bitwise cells and muxes of 1,024 bits or more into one-bit gates,
 because the loop search in ``check`` costs the square of a cell's port width.
 The rewrite keeps every driver and removes no path from an input bit to an
-output bit. ``make elab`` then took 678 CPU seconds and 5.1 GB, against 1,181
-CPU seconds without the rewrite.
-
-Elaboration runs on the default build only. The minimal and small builds
-differ from it in table sizes and build options, and each elaboration takes
-about 14 minutes, so the two would add about 1,700 CPU seconds to a run that
-is already over its budget. They are linted but not elaborated (section 10).
+output bit. Each of the three builds is read and checked flat in one Yosys
+run, which took 149 to 177 CPU seconds and under 4 GB.
 
 The suite starts its longest lines first (by their time in the previous run
 of the same log folder, or else by their time-out), and the mutant rows start
