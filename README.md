@@ -60,9 +60,10 @@ Every open item is listed in `doc/known_issues.rst`.
 
 ## Build and test
 
-The test command is `make ci`, which runs lint, elaboration, the formal proofs
-and the testbench builds side by side, then the test suite (its lines in
-parallel, the longest first), the coverage check and the mutants. CI runs it
+The test command is `make ci`, which runs lint, elaboration of the three
+builds, the formal proofs and the testbench builds, then the test suite (its
+lines in parallel, the longest first), the coverage check and the mutants.
+Each step uses every make job slot and prints its CPU time. CI runs it
 through `.ci/run` as `make -j $(nproc) ci`, after installing the packages it
 needs (ccache from Debian, NumPy and ml-dtypes from PyPI). The tools are
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++, ccache and
@@ -107,7 +108,7 @@ with their CPU total.
 | `make test`     | model, unit and top-level tests of `dv/tests/suite.txt`          | yes   |
 | `make coverage-check` | line and branch coverage of the RTL and the `cp_` cover points, from the data of `make test` | yes |
 | `make coverage` | `make test`, then `make coverage-check`                          | yes, as the two steps |
-| `make elab`     | Yosys elaboration: no latch, loop, undriven or multiply driven net | yes |
+| `make elab`     | Yosys elaboration of the default, minimal and small builds: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
 | `make formal`   | SymbiYosys proofs of the fetch engine, read managers, scheduler, completion queue, write path, FIFO and skid buffer | yes |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
