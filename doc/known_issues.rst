@@ -105,11 +105,13 @@ failing the suite.
   missing parasitics make the slack optimistic, and the delays of those slow
   transitions are extrapolated beyond the library tables.
 * A CI run is over the 7,200 CPU seconds that two cores give in the
-  120-minute limit, so it would not finish on such a machine. It was not run
-  on two cores. On 8 cores with a warm compiler cache, ``.ci/run`` took 25
-  minutes and about 10,900 CPU seconds up to the coverage check, of which the
-  suite's tests took 7,497 CPU seconds with coverage, and the mutant stage
-  followed. A cold build adds about 3,000 CPU seconds (section 8.1).
+  120-minute limit. A cold run of ``.ci/run`` on two cores of the shared
+  machine took 247 CPU seconds for lint, 508 for the elaboration of the three
+  builds, 645 for the formal proofs and 3,046 for the testbench builds, and it
+  was stopped in the suite after 60 minutes and 5,435 CPU seconds.
+  With the suite's 7,497 CPU seconds of an earlier 8-core run, a whole run is
+  about 12,000 CPU seconds before the mutants, which were not timed (section
+  8.1). Nearly half of every top-level run is the output array's 512 lanes.
 * The output array's unit testbench inlines its pass tasks into one function of
   about 100,000 generated lines, whose compile (about 330 s) dominates a cold
   build of that testbench. A version that runs its plan from one loop built in

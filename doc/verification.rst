@@ -36,34 +36,30 @@ target              what it runs
 ==================  ======================================================================
 
 A CI run must end within 120 minutes on a machine of two cores, which allows
-about 7,200 CPU seconds. The times below are user plus system seconds, from
-``/usr/bin/time`` for the steps and from the suite's own record for its lines
-(``build/suite/<test>.rc``). They were measured on the 8-core development
-machine while other jobs shared it. The top-level build had no cached object
-of its generated code. The elaboration and output array build figures are
-from earlier runs, and the formal proofs were not run for this table.
+about 7,200 CPU seconds. The figures below are the user plus system seconds
+that ``make ci`` prints for each step, from one run of
+``time taskset -c 0,1 env CI=true bash .ci/run`` in a clean clone with an
+empty compiler cache, on the shared 8-core development machine while other
+jobs loaded it. That run was stopped in the suite after 60 minutes and
+5,435 CPU seconds, when 11 of the longest suite lines had passed in 936 CPU
+seconds. The suite's figure is therefore the CPU total of its lines in an
+earlier 8-core run with a warm cache, and the mutants were not timed.
 
-=========================================  ===============================================  ==============
-step                                       command                                          CPU time
-=========================================  ===============================================  ==============
-lint                                       ``make lint``                                    217 s
-elaboration, default build                 ``make elab``                                    678 s
-build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      875 s
-build, top-level testbench with coverage   ``make build/tb/Vtb_top``                        1,091 s
-suite, the 44 longest top-level lines      ``make test``                                    2,346 s
-suite, 16 other lines as a sample          ``make test``                                    170 s
-coverage check, three runs' data           ``make coverage-check``                          under 1 s
-mutants, rows 24 and 35                    ``make mutants``                                 44 s
-=========================================  ===============================================  ==============
+=========================================  ==========================  ==================
+step                                       command                     CPU time
+=========================================  ==========================  ==================
+lint                                       ``make lint``               247 s
+elaboration, three builds                  ``make elab``               508 s
+formal proofs                              ``make formal``             645 s
+testbench builds, empty cache              ``make ci``                 3,046 s
+suite, with coverage                       ``make test``               7,497 s, earlier run
+coverage check                             ``make coverage-check``     under 1 s
+mutants                                    ``make mutants``            not timed
+=========================================  ==========================  ==================
 
-The suite lines above ran without coverage. Three top-level runs on seed 77
-(``random``, ``bf16_d128`` and ``fp8_d256``) took 37%, 52% and 41% more CPU
-time in a build with line coverage of the testbench's code as well, run
-alongside the uninstrumented build. The build of the table, without those
-points, was timed later under a heavier load and gave no comparable figure.
-From these parts the suite is estimated at about 5,300 CPU seconds without
-coverage and about 7,000 with it, and a whole CI run at about 14,000, nearly
-twice the budget (section 10).
+A whole run is therefore about 12,000 CPU seconds before the mutants, well
+over the budget (section 10). The suite is more than half of it, and the output array is
+nearly half of every top-level run (below).
 
 The output array testbench's build is dominated by one generated C++ function
 of about 100,000 lines, because Verilator inlines the pass tasks into every

@@ -70,37 +70,31 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++, ccache and
 Python 3.11.
 
 A CI run must finish in 120 minutes on a machine that may have two cores, so
-the whole run must stay under about 7,200 CPU seconds. The CPU times below
-(user plus system) were measured with `/usr/bin/time` on the 8-core
-development machine while other jobs shared it, with no cached object of the
-testbench builds' generated code.
+the whole run must stay under about 7,200 CPU seconds. It does not yet. The
+CPU times below (user plus system, as `make ci` prints them) come from one run
+of `time taskset -c 0,1 env CI=true bash .ci/run` in a clean clone with an
+empty compiler cache, on the shared 8-core development machine. That run was
+stopped in the suite after 60 minutes and 5,435 CPU
+seconds, so the suite's figure is from an earlier 8-core run.
 
-| step                                        | make target                               | CPU time   |
-|---------------------------------------------|-------------------------------------------|------------|
-| lint of the three builds, testbench, wrappers | `make lint`                             | 217 s      |
-| elaboration of the default build            | `make elab`                               | 678 s, earlier run |
-| formal proofs                               | `make formal`                             | not measured, held under 900 s |
-| build, output array testbench               | `make build/unit/out_array/Vtb_out_array` | 875 s, earlier run |
-| build, top-level testbench with coverage    | `make build/tb/Vtb_top`                   | 1,091 s    |
-| suite, the 44 longest top-level lines       | `make test`                               | 2,346 s without coverage |
-| suite, 16 other lines as a sample           | `make test`                               | 170 s      |
-| coverage in a top-level run                 | `make test`                               | 37% to 52% more, three runs |
-| coverage check, three runs' data            | `make coverage-check`                     | under 1 s  |
-| mutants, rows 24 and 35 (softmax)           | `make mutants`                            | 44 s       |
+| step                                  | make target            | CPU time   |
+|---------------------------------------|------------------------|------------|
+| lint                                  | `make lint`            | 247 s      |
+| elaboration of the three builds       | `make elab`            | 508 s      |
+| formal proofs                         | `make formal`          | 645 s      |
+| testbench builds, empty cache         | `make ci`              | 3,046 s |
+| suite, with coverage                  | `make test`            | 7,497 s, earlier run |
+| coverage check                        | `make coverage-check`  | under 1 s  |
+| mutants                               | `make mutants`         | not timed  |
 
-A full `.ci/run` of the present tree on the 8-core machine, with a compiler
-cache already warm from other builds, took 25 minutes and about 10,900 CPU
-seconds up to the coverage check (the suite's tests 7,497 s with coverage),
-before the mutant stage. From these parts a cold run is estimated at about
-14,000 CPU seconds, nearly twice the budget, and it was not run on two cores.
-The top-level runs are most of the suite. The full suite and the full mutant run were not measured for this table.
-The open items are listed in `doc/known_issues.rst`.
+Nearly half of every top-level run is the output array's 512 lanes, and
+coverage adds 5% to 9% (`doc/verification.rst`, section 8.1). The open items
+are listed in `doc/known_issues.rst`.
 
-To time a run on two cores, start it as `time taskset -c 0,1 env CI=true bash
-.ci/run` from a clean clone. `nproc` then reports two cores, so the builds,
-the suite and the mutants run two at a time. Each suite line's wall-clock and
-CPU seconds are kept in `build/suite/<test>.rc`, and the suite report ends
-with their CPU total.
+Each suite line's wall-clock and CPU seconds are kept in
+`build/suite/<test>.rc`, and the suite report ends with their CPU total.
+`nproc` reports two cores under `taskset -c 0,1`, so the builds, the suite and
+the mutants then run two at a time.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
