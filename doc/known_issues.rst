@@ -145,19 +145,16 @@ failing the suite.
   violations (182 in the output array run) that placement would repair. The
   missing parasitics make the slack optimistic, and the delays of those slow
   transitions are extrapolated beyond the library tables.
-* Elaboration runs on the default build only, as one flat run. Wide cells are
-  split into one-bit gates before the loop check, which keeps every driver and
-  path (section 8.1). The minimal and small builds are linted but not
-  elaborated, because each elaboration takes about 14 minutes and the two
-  would add about 1,700 CPU seconds to a CI run that is already over its
-  budget.
 * A CI run is over the 7,200 CPU seconds that two cores give in the
-  120-minute limit, so it would not finish on such a machine. It was not run
-  on two cores. On 8 cores with a warm compiler cache, ``.ci/run`` took 25
-  minutes and about 10,900 CPU seconds up to the coverage check, of which the
-  suite's tests took 7,497 CPU seconds with coverage, and the mutant stage
-  followed. A cold build adds about 3,000 CPU seconds (section 8.1), measured
-  before the output array testbench's build fell from 917 to 543 CPU seconds.
+  120-minute limit. A cold run of ``.ci/run`` on two cores of the shared
+  machine took 247 CPU seconds for lint, 508 for the elaboration of the three
+  builds, 645 for the formal proofs and 3,046 for the testbench builds, and it
+  was stopped in the suite after 60 minutes and 5,435 CPU seconds.
+  With the suite's 7,497 CPU seconds of an earlier 8-core run, a whole run is
+  about 12,000 CPU seconds before the mutants, which were not timed (section
+  8.1). Nearly half of every top-level run is the output array's 512 lanes.
+  The cold testbench builds of that run include the output array testbench's
+  build before it fell from 917 to 543 CPU seconds.
 * The tests top_preempt_random1, top_preempt_random2 and top_preempt_random4
   reached their 900 s time-out in a run of the preemption lines on a heavily
   loaded machine, after 236, 218 and 323 CPU seconds. Run again alone without
