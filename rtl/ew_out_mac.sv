@@ -37,7 +37,7 @@ module ew_out_mac
   localparam int EXP_W = EW_WACC_EXP_W;
   localparam int DIFF_W = EXP_W + 2;
   localparam int SHIFT_W = 6;
-  localparam int EXT_W = 64;
+  localparam int EXT_W = 63;
   localparam int PSIG_W = EW_X40_SIG;
   localparam int VSIG_W = 8;
   localparam int PROD_W = PSIG_W + VSIG_W;
