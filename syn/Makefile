@@ -14,10 +14,14 @@ PNR_CORES  ?= $(shell nproc)
 SYN_LIMIT  ?= 4h
 FLOW       := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
               WORK_HOME=$(BUILD) EW_BUILD=$(EW_BUILD)
+NETLIST    := $(BUILD)/netlist
 DONE       := $(BUILD)/done
 RESULTS    := $(BUILD)/results/asap7/englewood
+LOGS       := $(BUILD)/logs/asap7/englewood
+TIME       := /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.'
 SOURCES    := $(wildcard ../rtl/*.sv) ../rtl/ew_default.f $(wildcard *.sv) \
-              units.mk config.mk constraint.sdc timing.tcl model.tcl model_lef.py
+              units.mk config.mk constraint.sdc
+SCRIPTS    := timing.tcl model.tcl model_lef.py
 
 ALL_UNITS  := $(LEAF_UNITS) $(TIMED_UNITS) $(PARENT_UNITS) $(TOP_UNITS)
 MODEL_UNITS := $(LEAF_UNITS) $(PARENT_UNITS)
@@ -48,21 +52,31 @@ synth: flow-home
 	$(REPORT) --level unit $(UNIT)
 endif
 
-# Synthesis, timing and, for a unit used as a cell above, its timing model,
-# run again on any source change. The flow's own results are cleared first,
-# because the flow does not see a changed model.
-$(DONE)/%: $(SOURCES) | flow-home
-	@mkdir -p $(DONE)
-	@rm -f $@
+# Synthesis, run again on any source change. The flow's own results are
+# cleared first, because the flow does not see a changed model.
+$(NETLIST)/%: $(SOURCES) | flow-home
+	@mkdir -p $(NETLIST)
+	@rm -f $@ $(DONE)/$*
 	$(FLOW) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$* clean_synth > $(BUILD)/$*.log 2>&1
-	( timeout $(SYN_LIMIT) $(FLOW) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$* synth && \
-	  $(FLOW) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$* run RUN_LOG_NAME_STEM=ew_timing \
-	    RUN_SCRIPT=$(CURDIR)/$(if $(filter $*,$(MODEL_UNITS)),model.tcl,timing.tcl) && \
-	  $(if $(filter $*,$(MODEL_UNITS)),$(PYTHON) model_lef.py $(RESULTS)/$*/$*.lib $(RESULTS)/$*/$*.lef,true) ) \
-	  >> $(BUILD)/$*.log 2>&1 || (echo "$*: flow failed, see $(BUILD)/$*.log"; exit 1)
+	timeout $(SYN_LIMIT) $(FLOW) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$* synth \
+	  >> $(BUILD)/$*.log 2>&1 || (echo "$*: synthesis failed, see $(BUILD)/$*.log"; exit 1)
 	@touch $@
 
-# A parent waits for the models of its cells
+# Timing and, for a unit used as a cell above, its timing models, run again
+# when the netlist, a script or a cell model changes
+$(DONE)/%: $(NETLIST)/% $(SCRIPTS) | flow-home
+	@mkdir -p $(DONE)
+	@rm -f $@
+	( $(TIME) -o $(LOGS)/$*/ew_timing_time.log $(FLOW) NUM_CORES=$(SYN_CORES) DESIGN_NAME=$* \
+	    run RUN_LOG_NAME_STEM=ew_timing \
+	    RUN_SCRIPT=$(CURDIR)/$(if $(filter $*,$(MODEL_UNITS)),model.tcl,timing.tcl) && \
+	  $(if $(filter $*,$(MODEL_UNITS)),$(PYTHON) model_lef.py $(RESULTS)/$*/$*.lib $(RESULTS)/$*/$*.lef,true) ) \
+	  >> $(BUILD)/$*.log 2>&1 || (echo "$*: timing failed, see $(BUILD)/$*.log"; exit 1)
+	@touch $@
+
+# A parent is synthesized after the models of its cells exist and timed again
+# when one of them changes. Synthesis reads only the cells' ports.
+$(foreach unit,$(PARENT_UNITS) $(TOP_UNITS),$(eval $(NETLIST)/$(unit): | $(addprefix $(DONE)/,$(MODELS_$(unit)))))
 $(foreach unit,$(PARENT_UNITS) $(TOP_UNITS),$(eval $(DONE)/$(unit): $(addprefix $(DONE)/,$(MODELS_$(unit)))))
 
 pnr: flow-home

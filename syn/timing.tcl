@@ -1,6 +1,6 @@
 # =============================================================================
 # timing.tcl
-# Setup timing of a synthesized netlist
+# Setup and hold timing of a synthesized netlist per corner
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -23,26 +23,35 @@ group_path -name in2reg  -from $inputs    -to $registers
 group_path -name reg2out -from $registers -to $outputs
 group_path -name in2out  -from $inputs    -to $outputs
 
+proc report_section {report title} {
+  set handle [open $report a]
+  puts $handle "== $title"
+  close $handle
+}
+
 set report $::env(REPORTS_DIR)/ew_timing.rpt
 set handle [open $report w]
 puts $handle "== size"
 puts $handle "cells [llength [get_cells -hierarchical *]]"
 close $handle
 
-# Ten worst endpoints per group, then the worst path of each group
-foreach group {reg2reg in2reg reg2out in2out core_clock} {
-  set handle [open $report a]
-  puts $handle "== group $group"
-  close $handle
-  report_checks -path_delay max -path_group $group -group_path_count 10 \
-    -endpoint_path_count 1 -format summary -no_line_splits >> $report
+# Ten worst endpoints per group, check and corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    foreach group {reg2reg in2reg reg2out in2out core_clock} {
+      report_section $report "$check $corner $group"
+      report_checks -path_delay $delay -scenes $corner -path_group $group \
+        -group_path_count 10 -endpoint_path_count 1 -format summary \
+        -no_line_splits >> $report
+    }
+  }
 }
 
-set handle [open $report a]
-puts $handle "== worst path per group"
-close $handle
-report_checks -path_delay max -format full -fields {fanout} -digits 1 >> $report
+# Worst setup path of each group at the slow corner, worst hold path overall
+report_section $report "worst setup path per group"
+report_checks -path_delay max -scenes $::env(CORNER) -format full -fields {fanout} \
+  -digits 1 >> $report
+report_section $report "worst hold path"
+report_checks -path_delay min -format full -fields {fanout} -digits 1 >> $report
 
-set handle [open $report a]
-puts $handle "== end"
-close $handle
+report_section $report "end"
