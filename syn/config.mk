@@ -63,7 +63,9 @@ export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib $(addsu
 export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# The fast corner reads the fast timing models of the cells
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(filter-out $(addsuffix .lib,$(MODEL_FILES)),$(ADDITIONAL_LIBS)) \
+                            $(addsuffix _bc.lib,$(MODEL_FILES))
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
