@@ -12,7 +12,9 @@ PYTHON     ?= python3
 SYN_CORES  ?= 1
 PNR_CORES  ?= $(shell nproc)
 SYN_LIMIT  ?= 4h
-FLOW       := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
+# The flow makes 1_2_yosys.v and 1_2_yosys.sdc in one rule that is not
+# grouped, so it runs without the job server to avoid synthesizing twice
+FLOW       := $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
               WORK_HOME=$(BUILD) EW_BUILD=$(EW_BUILD)
 NETLIST    := $(BUILD)/netlist
 DONE       := $(BUILD)/done
@@ -24,6 +26,9 @@ SOURCES    := $(wildcard ../rtl/*.sv) ../rtl/ew_default.f $(wildcard *.sv) \
 SCRIPTS    := timing.tcl model.tcl model_lef.py
 
 ALL_UNITS  := $(LEAF_UNITS) $(TIMED_UNITS) $(PARENT_UNITS) $(TOP_UNITS)
+# Longest runs start first
+FIRST      := ew_query_load ew_kv_stage ew_append
+ORDER      := $(FIRST) $(filter-out $(FIRST),$(ALL_UNITS))
 MODEL_UNITS := $(LEAF_UNITS) $(PARENT_UNITS)
 REPORT     := $(PYTHON) $(CURDIR)/../tools/syn_report.py $(BUILD)
 
@@ -43,7 +48,7 @@ flow-home:
 # missing, which fails the summary.
 ifeq ($(strip $(UNIT)),)
 synth: flow-home
-	-$(MAKE) -k $(addprefix $(DONE)/,$(ALL_UNITS))
+	-$(MAKE) -k $(addprefix $(DONE)/,$(ORDER))
 	$(REPORT) --level leaf $(LEAF_UNITS) $(TIMED_UNITS) \
 	  --level parent $(PARENT_UNITS) --level top $(TOP_UNITS)
 else
