@@ -33,6 +33,7 @@ MODEL_UNITS := $(LEAF_UNITS) $(PARENT_UNITS)
 REPORT     := $(PYTHON) $(CURDIR)/../tools/syn_report.py $(BUILD)
 
 .PHONY: synth pnr flow-home
+.SECONDARY: $(addprefix $(NETLIST)/,$(ALL_UNITS))
 
 # Yosys's abc hangs under a long TMPDIR or a dumb terminal
 export TMPDIR := /tmp
