@@ -202,12 +202,14 @@ def main():
         for slack_ps, _, _, group, start, end in paths:
             print(f"  {slack_ps:9.1f}  {group:10s} {start}  ->  {end}")
 
-    # Model instances expanded, where every model below was reported
+    # Model instances expanded, where every model below was reported. Yosys
+    # names a submodule instance with a '$', a model cell without.
     for level, *units in args.level:
         for unit in units:
             if unit in stats:
                 _, area, types = stats[unit]
-                missing = [cell for cell in types if cell.startswith("ew_") and cell not in stats]
+                missing = [cell for cell in types
+                           if cell.startswith("ew_") and "$" not in cell and cell not in stats]
                 if missing:
                     print(f"\n{unit}: models not in this report ({', '.join(missing)}), "
                           f"so its cells are not expanded")
