@@ -80,10 +80,11 @@ failing the suite.
   induction at k = 8 failed after 11 minutes, while the base case to depth 8
   passed. Their environment holds the skip range empty, so the skip itself is
   not proved.
-* The score array (``ew_score_array``, 96,729 cells) was synthesized and timed
-  with the 24-bit combined scale. Its scale multiply (``ew_score_scale``) was
-  run again with the 32-bit combined scale (10,804 cells, +1,615.9 ps register
-  to register), but the score array was not run again on its new model.
+* The score array (``ew_score_array``, 96,729 cells) was last synthesized and
+  timed with the 24-bit combined scale. The ``make synth`` pass on the present
+  RTL had not reached it, the output array, the softmax unit or the merge and
+  finalize unit when the figures of section 6.5 were taken, so their rows come
+  from the previous pass, timed for setup at WC only.
 * The requirements' unit list applies the softmax scale in the query loader.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row
@@ -91,19 +92,26 @@ failing the suite.
 * The top (``ew_top``) has not been timed, so no result covers the paths
   between units, among them the combinational read of the query store into
   the score rows' stage 1 registers. Its run waits for the model of every
-  unit.
+  unit, and the ``make synth`` pass on the present RTL had not reached it
+  when the figures of section 6.5 were taken.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
-  The row-sum wrapper, ``ew_fp8_scale`` and ``ew_csr`` were not run again on
-  the present RTL. The rows of ``ew_append`` and
-  ``ew_write_path`` come from their RTL before the last change to each, and
-  the row of ``ew_softmax_exp2`` from its RTL before its flush floor moved to
-  -126.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The
   missing parasitics make the slack optimistic, and the delays of those slow
   transitions are extrapolated beyond the library tables.
+* Hold is timed before clock tree synthesis, with an ideal clock and the 50 ps
+  clock uncertainty, and register paths with little logic have down to
+  -19.2 ps of hold slack at BC. Hold buffers are inserted only by
+  ``make pnr``, so ``make synth`` lists hold slack without a limit.
+* The staging buffer (``ew_kv_stage``) has 289,086 cells, although its slots
+  and append store are macros. Its page records keep the whole page job in
+  flops and are read at six pointers (116,137 cells), and its per-beat key
+  exponent table takes 67,748 cells (section 6.5.1).
+* The run time and peak memory of ``ew_softmax_exp2``, ``ew_softmax_sum``,
+  ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
+  netlists come from a pass that ran Yosys twice per unit (section 6.5.1).
 * Elaboration runs on the default build only, as one flat run. Wide cells are
   split into one-bit gates before the loop check, which keeps every driver and
   path (section 8.1). The minimal and small builds are linted but not

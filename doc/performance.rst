@@ -135,14 +135,13 @@ either measurement misses the target.
 ------------------------
 
 ``make synth`` synthesizes and times the default build in three levels with the
-OpenROAD flow for ASAP7, at the slow corner (WC) with the 3.0 ns clock and the
-project's SDC, because the flat design does not fit one synthesis run. Every
-level uses the same flow configuration and SDC. The levels are listed in
-``syn/units.mk``.
+OpenROAD flow for ASAP7 and the project's SDC (3.0 ns clock), because the flat
+design does not fit one synthesis run. Every level uses the same flow
+configuration and SDC. The levels are listed in ``syn/units.mk``.
 
 * Leaves are synthesized and timed alone. OpenSTA then writes each leaf's
-  netlist as a Liberty timing model (``write_timing_model``), and an abstract
-  LEF is written from the model so that OpenROAD can link it.
+  netlist as a Liberty timing model per corner (``write_timing_model``), and
+  an abstract LEF is written from the model so that OpenROAD can link it.
 * Parents (the score array, the output array, the softmax unit, the merge and
   finalize unit and the query loader) are synthesized with their replicated
   cells taken from the leaf models. The cell's source is left out of the run,
@@ -152,134 +151,141 @@ level uses the same flow configuration and SDC. The levels are listed in
 * The top (``ew_top``) holds every unit as its model. Its register-to-register
   paths are the paths between units, timed with the delay inside each unit.
 
-The SDC places an external delay of 30% of the period on every port of the
-design being run. Below the top that budget stands for the parent, and a port
-path of a leaf or a parent is timed again through the unit's model one level
-up, so it is reported for information. Register-to-register paths at every
-level and every path group at the top must have no negative slack.
+Setup and hold are timed at the slow corner (WC) and the fast corner (BC), and
+each corner reads the models written for it. The SDC places an external delay
+of 30% of the period on every port of the design being run. Below the top that
+budget stands for the parent, and a port path of a leaf or a parent is timed
+again through the unit's model one level up, so it is reported for
+information. Register-to-register setup paths at every level and every setup
+path group at the top must have no negative slack.
 
-Timing is taken before placement, without wire parasitics and with reset
-recovery checks off, so the slack is optimistic. ABC buffers the fanout inside
-a netlist but sees a model cell as one load, so in a run that holds models the
-timing step first buffers the design with ``repair_design -pre_placement``. In
-the output array this inserts 28,104 buffers on 13,291 nets.
+Timing is taken before placement, with an ideal clock, without wire parasitics
+and with reset recovery checks off, so the setup slack is optimistic. The 50 ps
+clock uncertainty also applies to hold, so a register path with little logic
+has negative hold slack at BC before any hold buffer is inserted. Hold is
+repaired after clock tree synthesis in ``make pnr``, and the hold figures below
+are given for information. ABC buffers the fanout inside a netlist but sees a
+model cell as one load, so in a run that holds models the timing step first
+buffers the design with ``repair_design -pre_placement``.
+
+Run time is the elapsed time of a unit's synthesis and timing steps, and peak
+memory the largest resident size of any of those steps. They were measured
+with three units run at once (``make synth SYN_JOBS=3``) on a shared machine
+with eight cores, where a run got about 40% of one core, so they are upper
+bounds.
 
 6.5.1 Leaves
 ~~~~~~~~~~~~
 
-The leaf results are listed below, as the worst setup slack of each path group
-in picoseconds ("none" marks a group without paths). They were measured by
-``make synth`` on the present RTL, except the rows of ``ew_append`` and
-``ew_write_path``, which were measured before the append writer's source read
-moved ahead of the translation and before the write path's error order change,
-and the row of ``ew_softmax_exp2``, which was measured with the flush floor of
-p at an integer part of -64 instead of -126.
-Rows marked "no result" were not run in the last pass of ``make synth``.
+The leaf results are listed below. The four setup columns give the worst slack
+of each path group at WC, followed by the worst setup slack at BC and the
+worst hold slack at each corner, all in picoseconds ("none" marks a group
+without paths). They were measured by ``make synth`` on the present RTL.
 
-========================  =========  ========  ==========  =========  ==========  =========
-unit                      cells      area um2  reg to reg  in to reg  reg to out  in to out
-========================  =========  ========  ==========  =========  ==========  =========
-``ew_out_mac``            6,907      814.2     1,956.6     1,141.7    1,836.6     914.5
-``ew_out_bank``           5,127      582.9     847.3       33.6       1,838.0     937.0
-``ew_score_row``          70,043     8,391.4   1,586.4     805.5      1,949.7     none
-``ew_score_scale``        10,804     1,308.6   1,615.9     747.4      1,949.6     none
-``ew_softmax_exp2``       28,197     3,141.9   1,631.0     1,106.9    1,950.7     none
-``ew_softmax_sum``        18,797     2,116.5   454.6       -312.4     -448.8      857.9
-``ew_fp8_vscale``         6,181      743.3     1,739.8     908.9      1,950.6     none
-``ew_merge_lane``         15,555     1,846.0   1,301.1     301.9      740.1       none
-``ew_merge_prep``         23,662     2,594.4   1,373.4     1,241.4    1,926.0     none
-``ew_cmd_proc``           62,409     8,833.0   1,790.6     1,063.2    1,341.9     1,126.6
-``ew_sched``              14,833     2,221.2   1,595.9     818.5      1,645.0     895.3
-``ew_bt_walker``          35,709     4,984.0   1,999.6     1,281.0    1,479.5     747.2
-``ew_kv_fetch``           81,687     10,879.2  1,614.8     919.4      1,319.0     681.5
-``ew_kv_stage``           284,437    93,937.8  1,111.1     468.0      1,335.8     none
-``ew_susp_store``         53,918     44,684.0  1,463.1     1,687.0    1,722.7     none
-``ew_write_path``         18,866     2,628.3   2,041.1     1,293.5    1,681.4     999.2
-``ew_append``             171,377    21,713.2  1,455.1     1,216.5    1,576.6     none
-``ew_stats``              14,718     2,108.6   1,707.0     1,425.5    1,699.2     709.3
-``ew_fp8_scale``          no result
-``ew_csr``                no result
-``ew_softmax_sum_syn``    no result
-``ew_score_convert_syn``  2,724      304.9     2,103.8     2,020.0    1,950.8     none
-========================  =========  ========  ==========  =========  ==========  =========
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+``ew_out_mac``            6,907    814.2     1,956.6     1,141.7    1,836.6     914.5      1,038.1   23.8     -13.3    3.2      322
+``ew_out_bank``           5,143    585.6     870.8       53.1       1,838.0     937.0      1,048.7   82.2     14.0     6.9      318
+``ew_score_row``          70,043   8,391.4   1,586.4     805.5      1,949.7     none       1,457.7   49.0     -1.5     48.8     747
+``ew_score_scale``        10,804   1,308.6   1,615.9     747.4      1,949.6     none       1,426.3   49.0     -1.5     7.5      337
+``ew_softmax_exp2``       27,914   3,112.2   1,582.4     1,093.8    1,950.7     none       1,601.3   49.9     -3.9     n/a      n/a
+``ew_softmax_sum``        18,797   2,116.5   454.6       -312.4     -448.8      857.9      847.8     52.8     0.2      n/a      n/a
+``ew_fp8_vscale``         6,181    743.3     1,739.8     908.9      1,950.6     none       1,503.0   49.9     -1.1     n/a      n/a
+``ew_merge_lane``         15,803   1,872.6   1,295.9     280.9      740.1       none       1,204.8   23.8     -13.3    n/a      n/a
+``ew_merge_prep``         23,662   2,594.4   1,373.4     1,241.4    1,926.0     none       1,661.7   17.2     -19.2    22.9     449
+``ew_cmd_proc``           62,409   8,833.0   1,790.6     1,063.2    1,341.9     1,126.6    1,138.8   34.1     -10.9    9.6      642
+``ew_sched``              15,264   2,235.7   1,713.2     957.0      1,772.5     1,033.7    1,097.0   29.1     -13.1    6.9      394
+``ew_bt_walker``          39,014   5,119.0   2,048.3     1,285.3    1,489.1     708.5      941.6     27.8     -14.0    22.5     545
+``ew_kv_fetch``           83,000   11,080.7  1,528.6     820.8      1,359.0     637.2      908.6     32.3     -11.8    22.7     806
+``ew_kv_stage``           289,086  94,407.0  1,160.5     453.6      1,421.8     none       1,303.2   29.2     -13.1    70.3     1,889
+``ew_susp_store``         54,046   44,656.1  1,463.1     1,667.6    1,705.4     none       1,849.3   30.2     -12.9    12.9     694
+``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   27.1     -14.4    3.6      428
+``ew_append``             171,607  21,719.3  1,329.4     1,244.1    1,545.0     none       1,659.2   27.6     -13.8    41.8     1,261
+``ew_stats``              14,718   2,108.6   1,707.0     1,425.5    1,699.2     709.3      940.8     33.5     -11.2    2.6      374
+``ew_fp8_scale``          20,236   2,512.8   2,246.2     1,226.6    1,589.5     666.5      923.1     49.4     -3.1     3.8      404
+``ew_csr``                4,354    578.0     2,175.9     1,361.2    1,330.5     none       1,714.0   34.1     -10.9    1.8      310
+``ew_softmax_sum_syn``    18,985   2,163.5   386.4       2,020.0    1,950.7     none       1,711.9   47.1     -3.5     5.7      381
+``ew_score_convert_syn``  3,010    330.9     2,091.7     2,020.0    1,950.8     none       2,004.7   75.9     10.9     1.2      299
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+
+The run time of ``ew_softmax_exp2``, ``ew_softmax_sum``,
+``ew_fp8_vscale`` and ``ew_merge_lane`` is not given, because their netlists
+come from a first pass in which the flow ran Yosys twice per unit (its rule for
+``1_2_yosys.v`` and ``1_2_yosys.sdc`` is not grouped, so it ran once per file
+under the job server). The flow now runs without the job server. Their slack
+was taken with the present timing script.
 
 ``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
 ``ew_cmd_proc``. The two timing wrappers are timed only. ``ew_softmax_sum_syn``
 drives the row sum's inputs from registers and writes ``l_o`` into a register
 as the row-state FIFO does, and ``ew_score_convert_syn`` places the
 register-free score conversion between the product and plan registers of the
-score array's stage 6 and a register that stands for the FIFO write. The page-record array of
-``ew_kv_stage`` (32 entries of 460 bits) is read at four pointers in one cycle,
-which no platform macro serves, so the flow configuration lets that unit keep
-it in flops. The area of ``ew_susp_store`` includes its 24 RAM macros
-(1,517.4 um2 each).
+score array's stage 6 and a register that stands for the FIFO write. The area
+of ``ew_kv_stage`` includes its 40 RAM macros and that of ``ew_susp_store`` its
+24 (1,517.4 um2 each).
 
 Synthesized alone, ``ew_softmax_sum`` misses its port budget from ``p_i``
-through the first tree adder (-312.4 ps) and from the running-sum and partition
-merge adders to ``l_o`` (-448.8 ps). Those ports are one FP32 add from a
-register of the softmax unit, and they are timed there through the model.
+through the first tree adder (-312.4 ps) and from the running-sum and
+partition merge adders to ``l_o`` (-448.8 ps). Those ports are one FP32 add
+from a register of the softmax unit. Between registers in
+``ew_softmax_sum_syn`` both paths pass, and the worst register path of the
+wrapper runs from the scaled bank sum (``bank_scaled_q``) through the merge
+adders into the ``l_o`` register (+386.4 ps).
+
+The staging buffer is much larger than its job needs. Its 64 KB of key and
+value slots and its append store are 40 macros (60,696 um2 of its 94,407.0
+um2), and of its 289,086 cells the two FP8 converters take 3,909. Most of the
+rest holds and reads page records and key exponents:
+
+* The page-record array (32 records of 460 bits in flops) and its reads take
+  116,137 cells in ``ew_kv_stage`` itself, of which 14,976 are flops. Each
+  record holds the whole page job with its six 48-bit addresses, and the job
+  is read in full at the retire pointer of each side to go out with the key
+  and value chunks.
+* The per-beat key exponent table (512 beats of an 8-bit BF16 and a 5-bit FP8
+  exponent, written from both landing ports and the append store) takes 67,748
+  cells, of which 6,717 are flops.
+* The bank steering and output stage of each side take about 40,500 cells, and
+  the scale store (``ew_fp8_scale``) 20,132.
 
 6.5.2 Parents and top
 ~~~~~~~~~~~~~~~~~~~~~
 
 The parent and top results are listed below in the same form. A parent's cell
 count holds each model instance as one cell, and its area includes the area of
-its models. They were measured by ``make synth``.
+its models.
 
-==================  =========  =========  ==========  =========  ==========  =========
-unit                cells      area um2   reg to reg  in to reg  reg to out  in to out
-==================  =========  =========  ==========  =========  ==========  =========
+==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+unit                cells      area um2   reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
+==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 ``ew_score_array``  96,729     88,443.1   1,280.5     1,233.2    1,407.2     637.8
 ``ew_out_array``    132,730    727,953.1  362.4       1,165.2    1,178.8     573.6
 ``ew_softmax``      143,205    68,394.6   171.6       1,193.6    1,633.6     698.0
 ``ew_merge_fin``    57,328     128,858.5  998.8       1,428.2    1,592.5     758.8
-``ew_query_load``   460,267    59,671.3   1,540.2     916.1      1,123.3     672.0
+``ew_query_load``   460,267    59,671.3   1,540.2     916.1      1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
 ``ew_top``          no result
-==================  =========  =========  ==========  =========  ==========  =========
+==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 
-In the output array the worst register path runs from the merge flag
-(``merging_q``) to the accumulator input (``acc_i``) of the banks (+362.4 ps
-after buffering). Without the buffering step the worst register path of the
-same netlist (from ``merge_acc_q`` into the banks) had -14,784.2 ps, because
-single registers drove the select pins of 512 models directly. In the softmax unit the worst register path runs from the token fill
-counter (``fill_tok_q``) into the row sum's ``p_i`` and through its first tree
-adder (+171.6 ps), so the port paths the row sum misses alone pass inside its
-parent. In the merge and finalize unit it runs from the stage metadata
-(``stage_meta_q``) into the merge lanes (+998.8 ps).
+The query loader holds no models, so its run has no buffering step. Its worst
+register path runs from a landed beat (``land0_data_q``) through the beat's
+exponent maximum into ``land1_exp_q`` (+1,540.2 ps), and its worst
+register-to-port path from the buffer pointer (``cur_ptr_q``) through the mask
+logic to ``mask_o`` (+1,123.3 ps), so the query store's read into
+``q_chunk_o`` leaves at least as much of the port budget.
 
-In the score array the worst register path runs from the key register of
-stage 1 (``s1_key_q``) into the rows' significand inputs (``key_sig_i``), with
-1,280.5 ps after buffering. In the query loader it runs from a landed beat
-(``land0_data_q``) through the beat's exponent maximum into ``land1_exp_q``
-(+1,540.2 ps). Its worst register-to-port path runs from the buffer pointer
-(``cur_ptr_q``) through the mask logic to ``mask_o`` (1,123.3 ps), so the
-query store's read into ``q_chunk_o`` leaves at least as much of the port
-budget. The query loader holds no models, so its run has no
-buffering step. Rows marked "no result" have none from the last pass. The top
-was not run, because it waits for the models of every unit.
+The rows of ``ew_score_array``, ``ew_out_array``, ``ew_softmax`` and
+``ew_merge_fin`` come from the previous pass and were timed for setup at WC
+only, because the pass on the present RTL had not reached them when these
+figures were taken. In that pass the worst register path of the output array
+ran from the merge flag (``merging_q``) into the banks' accumulator input
+(+362.4 ps after buffering), that of the softmax unit from the token fill
+counter (``fill_tok_q``) through the row sum's first tree adder (+171.6 ps),
+and that of the score array from the stage 1 key register (``s1_key_q``) into
+the rows' significand inputs (+1,280.5 ps). The top has no result, because its
+run waits for the model of every unit.
 
-The query loader and the score array were rebuilt when the query store changed
-from the scaled X40 query to BF16 with the combined scale applied after the
-exact sum (sections 4.2 and 4.3). Their figures from the last ``make synth``
-pass on the X40 design and on the present RTL are listed below, per instance
-for the replicated cells. The X40 score array and query loader gave no timing.
-The BF16 query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
-query store.
-
-==============================  ===========  ==========  =========  ==========
-unit                            X40 cells    X40 um2     cells      um2
-==============================  ===========  ==========  =========  ==========
-``ew_query_load``               1,124,653    158,822.6   460,267    59,671.3
-``ew_query_scale`` (2)          54,867       6,534.3     removed    removed
-``ew_score_array``              no result    no result   96,729     88,443.1
-``ew_score_row`` (8)            159,673      19,595.6    70,043     8,391.4
-``ew_fp8_kscale`` (8)           11,963       1,400.2     removed    removed
-``ew_score_scale`` (8)          new          new         10,804     1,308.6
-==============================  ===========  ==========  =========  ==========
-
-Before the leaf cells had models, the flow's slang front end (run with
-``--keep-hierarchy``) made every instance of a replicated cell a module of its
-own and mapped each one separately, about one minute per merge lane, and the
-query loader did not leave the coarse passes of Yosys in 31 minutes. The query
-store now decodes the write enable of every slot, which removes the indexed
-store that Yosys expanded across the whole array.
+The query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
+query store. Before the leaf cells had models, the flow's slang front end (run
+with ``--keep-hierarchy``) made every instance of a replicated cell a module
+of its own and mapped each one separately, about one minute per merge lane.
