@@ -82,9 +82,9 @@ failing the suite.
   not proved.
 * The score array (``ew_score_array``, 96,729 cells) was last synthesized and
   timed with the 24-bit combined scale. The ``make synth`` pass on the present
-  RTL had not reached it, the output array, the softmax unit or the merge and
-  finalize unit when the figures of section 6.5 were taken, so their rows come
-  from the previous pass, timed for setup at WC only.
+  RTL had not reached it, the output array or the merge and finalize unit when
+  the figures of section 6.5 were taken, so their rows come from the previous
+  pass, timed for setup at WC only. The softmax unit's row has no run time.
 * The requirements' unit list applies the softmax scale in the query loader.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row

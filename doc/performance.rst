@@ -261,7 +261,7 @@ unit                cells      area um2   reg to reg  in to reg  reg to out  in 
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 ``ew_score_array``  96,729     88,443.1   1,280.5     1,233.2    1,407.2     637.8
 ``ew_out_array``    132,730    727,953.1  362.4       1,165.2    1,178.8     573.6
-``ew_softmax``      143,205    68,394.6   171.6       1,193.6    1,633.6     698.0
+``ew_softmax``      143,205    68,156.8   171.6       1,193.6    1,633.6     698.0      385.9     21.9     -16.9    n/a      n/a
 ``ew_merge_fin``    57,328     128,858.5  998.8       1,428.2    1,592.5     758.8
 ``ew_query_load``   460,267    59,671.3   1,540.2     916.1      1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
 ``ew_top``          no result
@@ -274,13 +274,15 @@ register-to-port path from the buffer pointer (``cur_ptr_q``) through the mask
 logic to ``mask_o`` (+1,123.3 ps), so the query store's read into
 ``q_chunk_o`` leaves at least as much of the port budget.
 
-The rows of ``ew_score_array``, ``ew_out_array``, ``ew_softmax`` and
-``ew_merge_fin`` come from the previous pass and were timed for setup at WC
+The rows of ``ew_score_array``, ``ew_out_array`` and ``ew_merge_fin`` come
+from the previous pass and were timed for setup at WC
 only, because the pass on the present RTL had not reached them when these
 figures were taken. In that pass the worst register path of the output array
 ran from the merge flag (``merging_q``) into the banks' accumulator input
 (+362.4 ps after buffering), that of the softmax unit from the token fill
-counter (``fill_tok_q``) through the row sum's first tree adder (+171.6 ps),
+counter (``fill_tok_q``) through the row sum's first tree adder (+171.6 ps,
+the same in this pass on the present models, whose run time was not yet
+recorded),
 and that of the score array from the stage 1 key register (``s1_key_q``) into
 the rows' significand inputs (+1,280.5 ps). The top has no result, because its
 run waits for the model of every unit.

@@ -152,7 +152,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | first key read of a second high command accepted after the first one's replay, 15 normal commands queued | 96 | 7 | `make test` (`top_preempt_after_replay`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
-| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on the present RTL: every leaf passes its register paths at both corners (worst +386.4 ps, the row-sum wrapper) and the query loader (460,267 cells) passes on its own; the score array, output array, softmax and merge units have older results, and the top (the whole design's cells and area) has no result yet | `make synth` |
+| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on the present RTL: every leaf passes its register paths at both corners (worst +386.4 ps, the row-sum wrapper) and the query loader (460,267 cells) passes on its own; the softmax unit passes on the present models, the score array, output array and merge units have older results, and the top (the whole design's cells and area) has no result yet | `make synth` |
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
 | layout of `ew_out_mac` (small build): routed, router DRC, worst setup and hold slack over WC and BC | clean, no negative slack | all nets, 0, +703.2 ps and +25.9 ps | `make pnr UNIT=ew_out_mac` |
 
