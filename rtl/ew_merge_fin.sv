@@ -199,6 +199,7 @@ module ew_merge_fin
   logic       [WQ_CNT_W-1:0] reserved_q;
   logic       [  WQ_CNT_W:0] need;
   logic                      pass_err;
+  ew_status_e                slot_status_q    [SLOTS];
   ew_status_e                pass_status;
   logic       [        31:0] pass_detail;
   logic                      produce;
@@ -219,7 +220,8 @@ module ew_merge_fin
     end
   end
 
-  assign pass_err = (pass_status != EW_ST_OK);
+  // A pass after a failed pass of its command writes nothing either
+  assign pass_err = (pass_status != EW_ST_OK) || (slot_status_q[drain_i.job.cmd] != EW_ST_OK);
 
   // A chunk of outputs is complete at acc 3 (D = 64), acc 2 and 3 (D = 128)
   // or every acc (D = 256)
@@ -332,7 +334,6 @@ module ew_merge_fin
 
   logic                   pass_nonfinite_q;
   logic       [SLOTS-1:0] slot_nonfinite_q;
-  ew_status_e             slot_status_q    [SLOTS];
   logic       [     31:0] slot_detail_q    [SLOTS];
   ew_status_e             tail_status_q;
   logic       [     31:0] tail_detail_q;

@@ -36,7 +36,11 @@ module ew_query_load
   output logic [EW_ROWS-1:0]                           q_nonfinite_o,
   input  logic [EW_LPAGE_W-1:0]                        mask_lpage_i,
   output logic [EW_ROWS-1:0][EW_TOKENS-1:0]            mask_o,
-  input  logic                                         q_release_i
+  input  logic                                         q_release_i,
+
+  // Suspend cut, and the command stopped by a failed query beat
+  input  ew_cut_t                                      cut_i,
+  output logic [(1<<EW_CMD_W)-1:0]                     abort_o
 );
 
   localparam int BUFS       = 2;
@@ -448,6 +452,45 @@ module ew_query_load
       end
     end
   end
+
+  // ===========================================================================
+  // Abort
+  // ===========================================================================
+
+  // A failed query beat stops its command as a failed page burst does, so no
+  // later pass of it is read or written. A pass after the cut of a suspended
+  // task is read again after the resume and reports its error then, so a
+  // buffer that a cut has reached aborts nothing.
+  logic [(1<<EW_CMD_W)-1:0] abort_q;
+  logic [BUFS-1:0]          cut_off_q;
+  logic [BUFS-1:0]          cut_off;
+
+  always_comb begin
+    for (int b = 0; b < BUFS; b++) begin
+      cut_off[b] = cut_off_q[b] || (cut_i.valid && (cut_i.cmd == cmd_q[b])
+                                    && (cut_i.none || (pass_q[b] > cut_i.pass)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q   <= '0;
+      cut_off_q <= '0;
+    end else begin
+      abort_q <= '0;
+      for (int port = 0; port < PORTS; port++) begin
+        if (land0_valid_q[port] && (land0_resp_q[port] != EW_RESP_OKAY)
+            && !cut_off[land0_buf_q[port]]) begin
+          abort_q[cmd_q[land0_buf_q[port]]] <= 1'b1;
+        end
+      end
+      for (int b = 0; b < BUFS; b++) begin
+        cut_off_q[b] <= cut_off[b] && !(accept && (alloc_ptr_q == 1'(b)));
+      end
+    end
+  end
+
+  assign abort_o = abort_q;
 
   // ===========================================================================
   // Current buffer reads

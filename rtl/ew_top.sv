@@ -119,6 +119,7 @@ module ew_top
   logic           [     SLOTS-1:0]                                abort_fetch;
   logic           [     SLOTS-1:0]                                abort_scale;
   logic           [     SLOTS-1:0]                                abort_app;
+  logic           [     SLOTS-1:0]                                abort_query;
   logic           [          31:0]                                starve_limit;
   logic           [          15:0]                                starve_pages;
 
@@ -370,7 +371,7 @@ module ew_top
       .job_valid_o     (sched_job_valid),
       .job_ready_i     (sched_job_ready),
       .job_o           (sched_job),
-      .abort_i         (abort_walk | abort_fetch | abort_scale),
+      .abort_i         (abort_walk | abort_fetch | abort_scale | abort_query),
       .app_abort_i     (abort_app),
       .starve_limit_i  (starve_limit),
       .starve_pages_i  (starve_pages),
@@ -557,7 +558,9 @@ module ew_top
       .q_nonfinite_o (q_nonfinite),
       .mask_lpage_i  (mask_lpage),
       .mask_o        (mask),
-      .q_release_i   (q_release)
+      .q_release_i   (q_release),
+      .cut_i         (cut),
+      .abort_o       (abort_query)
   );
 
   // ===========================================================================

@@ -49,6 +49,8 @@ module tb_query_load;
   logic [EW_LPAGE_W-1:0]                        mask_lpage;
   logic [EW_ROWS-1:0][EW_TOKENS-1:0]            mask;
   logic                                         q_release;
+  logic [(1<<EW_CMD_W)-1:0]                     abort;
+  ew_cut_t                                      cut;
 
   ew_query_load #(
     .CFG      (EW_CFG_DEFAULT),
@@ -75,8 +77,22 @@ module tb_query_load;
     .q_nonfinite_o  (q_nonfinite),
     .mask_lpage_i   (mask_lpage),
     .mask_o         (mask),
-    .q_release_i    (q_release)
+    .q_release_i    (q_release),
+    .cut_i          (cut),
+    .abort_o        (abort)
   );
+
+  // Abort pulses per command slot since the slot's last pass was checked
+  int abort_count [1<<EW_CMD_W];
+  int aborts_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (abort_count[s]) abort_count[s] = 0;
+    end else begin
+      foreach (abort_count[s]) if (abort[s]) abort_count[s]++;
+    end
+  end
 
   // ===========================================================================
   // Random numbers
@@ -241,6 +257,7 @@ module tb_query_load;
       burst          = rnd_below((bytes + 255) / 256);
       expect_resp[n] = chance(50) ? EW_RESP_SLVERR : EW_RESP_DECERR;
       mem_resp[(base >> 8) + burst] = expect_resp[n];
+      cut_wanted[n]  = chance(40);
     end
   endfunction
 
@@ -275,16 +292,41 @@ module tb_query_load;
   int  restart_at;
   int  cycle;
 
+  // A failed pass may be placed after the cut of its command while its reads
+  // are out, as a pass of a suspended task is, and must then abort nothing
+  bit  cut_wanted [PASSES];
+  bit  cut_applied[PASSES];
+  int  cut_owner;
+  int  cuts_checked;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "watchdog");
     if (!rst_n) begin
       pass_valid  <= 1'b0;
       passes_sent <= restart_at;
+      cut         <= '0;
+      cut_owner   = -1;
     end else begin
       int next;
       next = passes_sent;
-      if (pass_valid && pass_ready) next = passes_sent + 1;
+      if (pass_valid && pass_ready) begin
+        int index;
+        index = passes_sent;
+        next  = passes_sent + 1;
+        cut_applied[index] = 1'b0;
+        if (cut_wanted[index] && cut_owner < 0) begin
+          ew_cut_t c;
+          c       = '0;
+          c.valid = 1'b1;
+          c.cmd   = pass_tab[index].cmd;
+          c.none  = (pass_tab[index].pass == '0) || chance(30);
+          c.pass  = c.none ? '0 : pass_tab[index].pass - 1'b1;
+          cut     <= c;
+          cut_owner = index;
+          cut_applied[index] = 1'b1;
+        end
+      end
       passes_sent <= next;
       if (!pass_valid || pass_ready) begin
         pass_valid <= (next < passes_made) && !chance(20);
@@ -398,6 +440,18 @@ module tb_query_load;
              q_info.err_detail, expect_resp[n]);
     end
 
+    // A failed pass aborts its command, and only then, unless a cut has
+    // placed it after the suspend point
+    if (((expect_resp[n] != EW_RESP_OKAY) && !cut_applied[n]) != (abort_count[p.cmd] != 0))
+      $fatal(1, "pass %0d: %0d abort pulses for command slot %0d, read %0s, cut %0d", n,
+             abort_count[p.cmd], p.cmd, (expect_resp[n] == EW_RESP_OKAY) ? "good" : "failed",
+             cut_applied[n]);
+    if (expect_resp[n] != EW_RESP_OKAY) begin
+      if (cut_applied[n]) cuts_checked++;
+      else aborts_checked++;
+    end
+    abort_count[p.cmd] = 0;
+
     // Query rows, bounds and nonfinite flags. Data of a failed burst is not
     // defined.
     for (int chunk = 0; chunk < (1 << p.dcode); chunk++) begin
@@ -454,6 +508,10 @@ module tb_query_load;
     @(negedge clk);
     repeat (rnd_below(40)) @(negedge clk);
     q_release = 1'b1;
+    if (cut_owner == n) begin
+      cut       = '0;
+      cut_owner = -1;
+    end
     @(negedge clk);
     q_release = 1'b0;
   endtask
@@ -477,6 +535,10 @@ module tb_query_load;
     restart_at   = 0;
     cycle        = 0;
     checked_elems = 0;
+    aborts_checked = 0;
+    cuts_checked   = 0;
+    cut_owner      = -1;
+    cut            = '0;
     ready_latency_min = 1000000;
     ready_latency_max = 0;
     checked_masks = 0;
@@ -514,6 +576,10 @@ module tb_query_load;
     for (int n = PASSES - 4; n < PASSES; n++) check_pass(n);
 
     if (seen_visible == 0 || seen_masked == 0) $fatal(1, "masks never varied");
+    if (aborts_checked == 0 || cuts_checked == 0)
+      $fatal(1, "no failed query pass was generated with and without a cut");
+    $display("%0d failed query passes aborted their command, %0d behind a cut did not",
+             aborts_checked, cuts_checked);
     $display("query classes: %0d at exponent 254, %0d at exponent 1, %0d nonfinite, %0d flushed",
              seen_top_exp, seen_bottom_exp, seen_nonfinite, seen_flush);
     if (seen_top_exp == 0 || seen_bottom_exp == 0 || seen_nonfinite == 0 || seen_flush == 0)
