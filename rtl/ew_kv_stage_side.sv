@@ -267,14 +267,14 @@ module ew_kv_stage_side
   // read would otherwise lose every other cycle while both ports land on
   // this side, and the value stream would fall behind the ports at the end
   // of a pass.
-  function automatic logic read_meets(input logic [BEAT_W-1:0] beat,
-                                      input logic [BEAT_W-1:0] read, input logic fp8_read);
+  function automatic logic read_meets(input logic [2:0] beat, input logic [2:0] read,
+                                      input logic fp8_read);
     return (beat[2:1] == read[2:1]) && (!fp8_read || (beat[0] == read[0]));
   endfunction
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      conflict[p] = hold_valid_q[p] && read_meets(hold_beat_q[p], read_beat, fp8);
+      conflict[p] = hold_valid_q[p] && read_meets(hold_beat_q[p][2:0], read_beat[2:0], fp8);
     end
   end
 
@@ -329,7 +329,7 @@ module ew_kv_stage_side
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      defer[p] = land[p] && ((bank_read_go && read_meets(land_beat[p], read_beat, fp8)) ||
+      defer[p] = land[p] && ((bank_read_go && read_meets(land_beat[p][2:0], read_beat[2:0], fp8)) ||
                              (hold_valid_q[p] && (land_beat[p][2:0] == hold_beat_q[p][2:0])));
       land_write[p] = land[p] && !defer[p];
     end

@@ -465,6 +465,10 @@ module ew_query_load
   logic [BUFS-1:0]          cut_off_q;
   logic [BUFS-1:0]          cut_off;
 
+  logic unused_cut;
+  assign unused_cut = ^{cut_i.kept, cut_i.part, cut_i.lpage, cut_i.part_last, cut_i.pass_last,
+                        cut_i.cmd_last};
+
   always_comb begin
     for (int b = 0; b < BUFS; b++) begin
       cut_off[b] = cut_off_q[b] || (cut_i.valid && (cut_i.cmd == cmd_q[b])
