@@ -22,7 +22,9 @@ given only the requirements and the revised section 4, added rows 49 to 55.
 Rows 61 to 66 are the failing cases worked through the bounded first-key
 replay, the skipped append bursts and the append store release before their
 RTL, and rows 67 to 70 those of the error records under preemption and the
-scale-read and append aborts. Each finding is listed below with its failing
+scale-read and append aborts. Rows 71 and 72 are failing cases found by
+reading the RTL of the query loader and by tracing the 256-token path with an
+eight-token append. Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
 
@@ -377,10 +379,10 @@ here that is listed in section 10 does not yet pass.
      - Page bursts that lie wholly within appended rows are not read, and
        their tokens come from the append store (row 62). With G = 1 and T = 8
        at D = 128 that removes 64 page beats, as many as the source adds. The
-       BF16 case still misses by 3 cycles (1,453), because the appended
-       tokens' value chunks now follow the last read burst (section 10).
-     - ``top_append_meas_256`` (1,445 against 1,450),
-       ``top_append_meas_256_t8_bf16``, ``top_append_meas_256_t8_fp8``
+       BF16 case then still missed by 3 cycles (1,453), which row 72 closes.
+     - ``top_append_meas_256`` (1,418 against 1,450),
+       ``top_append_meas_256_t8_bf16`` (1,433), ``top_append_meas_256_t8_fp8``
+       (1,335)
    * - 41
      - The source is read after the translation, with four bursts in flight,
        so a large append (FP8, D = 256, T = 8) makes its store valid about
@@ -612,3 +614,27 @@ here that is listed in section 10 does not yet pass.
      - The append writer's fail report reaches the scheduler on its own input,
        which no suspend filters.
      - none
+   * - 71
+     - A read error on a query row failed its pass but raised no abort, so the
+       command's later passes were still read and written, where section 3.5
+       stops the command at the error.
+     - medium
+     - The query loader pulses an abort for the command at each error
+       response, and the scheduler stops the command as for a page abort.
+       Merge and finalize writes nothing for a pass after a failed pass of the
+       same command, whichever order the reads return in. Page reads of jobs
+       already emitted still issue (section 10).
+     - ``unit_query_load``, ``unit_query_load2``, ``unit_query_load3``
+   * - 72
+     - 256 tokens, D = 128, BF16, G = 1 and an eight-token append: 1,453
+       cycles against 1,450. While both ports landed on one staging side, a
+       chunk read met a landing write in half of the cycles and lost, so the
+       value stream ran at half the port rate through the last two value
+       blocks and ended 38 cycles after the last read beat without append and
+       45 with it.
+     - medium
+     - A landing beat that meets the chunk read is held for one cycle in a
+       register of its port with its done record (section 5.5), so the chunk
+       read keeps the port rate. The figure is 1,433 cycles with the append
+       and 1,414 without.
+     - ``top_append_meas_256_t8_bf16``, ``top_meas_256``, ``unit_kv_stage``

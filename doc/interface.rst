@@ -346,7 +346,10 @@ finished with its source. That is when the source beats still in flight have
 landed after a failed source beat, and when the whole source has been read
 after a failed translation. After a scale read error or a failed append, the
 page reads of jobs that the block-table walker had already translated still
-issue, and their data is not used.
+issue, and their data is not used. A read error on a query row stops the
+command at that pass. No later pass of the command is read, and the page
+reads of the failed pass that the engine had already scheduled still issue,
+and their data is not used.
 
 When a pass stops, its in-flight reads land and are dropped, nothing more of the
 command is written, and rows of passes already finished stay in memory. A
@@ -411,6 +414,7 @@ error on a page after the suspend point      not reported, even when it returns 
 error on a page up to the suspend point      the resumed task reads no page and writes nothing; its record carries the first error of section 3.5
 append fails while its command is suspended  the resumed task reads no page and writes nothing; its record carries the append's error
 scale read error or failed append            page reads of the command's jobs not yet translated do not issue (section 3.5)
+query read error                             no later pass of the command is read or written (section 3.5)
 two high commands queued                     served in acceptance order; the second has the 96-cycle first-read bound when accepted after the first one's replay window (below)
 first-key replay and R beats of port 0       ``m_axi_rd0`` holds ``RREADY`` low for four cycles (below); ``m_axi_rd1`` is not affected
 high command while a command has failed      the failed command is not suspended and runs its remaining jobs without reads

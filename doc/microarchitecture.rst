@@ -91,8 +91,8 @@ next pass request is still sent and is followed by the end job, so every pass
 request is matched by a pass end downstream. An abort naming another slot is
 ignored, except that an abort of a suspended task is kept and makes its first
 resumed job the end job. ``abort_i`` carries the page aborts of the walker, the
-fetch engine and the staging buffer's scale reads, and ``app_abort_i`` the
-append writer's fail report.
+fetch engine and the staging buffer's scale reads and the query loader's query
+aborts, and ``app_abort_i`` the append writer's fail report.
 
 5.2.1 Suspend and resume
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -342,7 +342,14 @@ Each side holds 32 KB in 16 banks of 2 KB (``ew_sram_1p``, one
 ``{o[8], o[7:5]}`` at word ``o[14:9]``, so bit 8 of the offset (which equals bit
 8 of the memory address) selects the half of the banks written by one port, and
 two beats landing in one cycle never meet in a bank. A landed beat is written at
-once. A read that meets a write in its bank retries the next cycle.
+once unless it meets the chunk read issued in the same cycle. Such a beat is
+held in a one-beat register of its port and written in the next cycle, when it
+wins its banks, and the done record that came with it is held with it. A chunk
+read that meets a held beat retries the next cycle. A held beat and a new beat
+of one port are written together when they use different banks, otherwise the
+new beat is held in turn. Without the register the chunk read lost every other
+cycle while both ports landed on its side, so the value stream fell behind the
+ports in the last pages of a pass.
 
 Tokens are delivered in page order and token order. A token's key chunks go to
 the score array once every burst covering the token has finished and every
@@ -406,7 +413,12 @@ is written into its buffer one cycle after it arrives, its largest exponent
 field and nonfinite flag are folded into the row's bound a cycle later, and the
 buffer becomes current four cycles after its last beat lands. The first error
 response sets the buffer's error, and the buffer still becomes current so that
-the pass reaches its end.
+the pass reaches its end. Every error response also pulses ``abort_o`` for the
+pass's command one cycle after the beat arrives. The scheduler takes it as a
+page abort, so no later pass of the command is requested, while jobs that it
+had already emitted are still translated and read. A buffer whose pass a
+suspend cut has placed after the suspend point (``cut_i``) aborts nothing,
+because that pass is read again after the resume and fails then.
 
 The score array takes one key chunk per cycle and emits one ``ew_score_t`` per
 token after its last chunk, following section 4.3. Its stages are listed
@@ -475,9 +487,9 @@ to 3 in the order the drain reads them.
 Merge and finalize pairs each drain with the pass's row state, forms the outputs
 (section 4.7), and sends write requests: each row's outputs as bursts of at most
 four beats aligned to 256 bytes, then the pass's LSE as one beat with a byte
-strobe for each valid row. When the pass's job has an error it writes nothing.
-After the last pass of a command it sends one ``EW_WR_END`` request with the
-command's first error.
+strobe for each valid row. When the pass's job has an error, or an earlier
+pass of its command failed, it writes nothing. After the last pass of a command
+it sends one ``EW_WR_END`` request with the command's first error.
 
 Each probability carries the pass's first error as of the end of its page, and
 the row state and every drain beat carry the pass's first error from either
