@@ -435,8 +435,8 @@ point                                     condition
 ``cp_resume_starved``                     a resume while a high command waits (starvation limit)
 ``cp_hoist_wait``                         a high command's first key request waits for the
                                           first-key buffer
-``cp_hoist_held``                         the first-key buffer holds a landed burst that staging
-                                          does not take
+``cp_hoist_held``                         the first-key buffer holds a landed burst while its
+                                          page waits for staging units
 ``cp_status_ok``                          a record with status 0
 ``cp_status_invalid_rule<N>``             a record with status 1 and detail bit N (11 points)
 ``cp_status_pagefault_first_line``,       a page fault on a logical page below 16, and on one of
@@ -584,6 +584,11 @@ test                           what it checks
                                errors on the cut page, or on the page after the cut, that land after the
                                suspend, with a DECERR two pages later. Every record must equal the
                                model's record of the command run alone
+``top_preempt_hoist_held``     two high commands in one doorbell, the first of 640 tokens, so the second
+                               one's first key burst lands while its first job still waits behind the
+                               first command's pages. Its replay window must open more than two cycles
+                               after the landing and within section 3.7's bound
+                               (``MEASURE hoist_held_window_after_landing``)
 =============================  ==========================================================================
 
 Every top-level test checks at the ports that ``RREADY`` of read port 1 is

@@ -34,6 +34,11 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
   localparam int unsigned STOP_MARGIN = 200;
   localparam int unsigned STOP_LEN = 640;
 
+  // First-key buffer held for its page: the first of two high commands in one
+  // doorbell streams this many tokens ahead of the second
+  localparam int unsigned HELD_FIRST_LEN = 640;
+  localparam int unsigned HELD_SECOND_LEN = 32;
+
   // Probability floor: the dominant token scores this many log2 units above
   // the next one, so every other p lies between 2^-126 and 2^-64
   localparam int unsigned ZERO_COL = 7;
@@ -79,6 +84,10 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
       "append_fail_stop": begin
         open_test(test_name);
         t_append_stop();
+      end
+      "preempt_hoist_held": begin
+        open_test(test_name);
+        t_hoist_held();
       end
       "num_zero_dom_bf16": begin
         open_test(test_name);
@@ -286,6 +295,54 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
     check_latency("", 1'b1);
     bound_checked = 1'b1;
     finish_app();
+  endtask
+
+  // ===========================================================================
+  // First-key buffer held for staging units
+  // ===========================================================================
+
+  // Two high commands in one doorbell. The second one's first key burst is
+  // read once the first one's replay has freed the buffer, and it lands while
+  // the first command still streams, so the buffer holds it until the second
+  // command's first job has followed the first command's jobs and is given
+  // staging units. Its replay window must then open later than the usual two
+  // cycles after the landing and still before the block's next key read.
+  task t_hoist_held();
+    ew_tb_cmd        first;
+    ew_tb_cmd        second;
+    ew_tb_cmd        list   [$];
+    longint unsigned landed_at;
+    longint          gap = -1;
+
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    watch_rready();
+    first  = make(1'b0, 8, 1, 1, HELD_FIRST_LEN);
+    second = make(1'b0, 8, 1, 1, HELD_SECOND_LEN);
+    env.submit(first, 1'b0, 1'b1);
+    env.submit(second, 1'b0, 1'b1);
+    highs.push_back(first);
+    highs.push_back(second);
+    env.ring_doorbell(1'b1);
+    env.wait_all();
+
+    list.push_back(first);
+    list.push_back(second);
+    check_windows(list, "");
+    landed_at = first_key_landing(second);
+    foreach (windows[w]) begin
+      if (gap < 0 && windows[w].start >= landed_at + 64'(REPLAY_OPEN)) begin
+        gap = longint'(windows[w].start - landed_at);
+      end
+    end
+    $display("MEASURE hoist_held_window_after_landing %0d none", gap);
+    if (gap <= longint'(REPLAY_OPEN)) begin
+      error($sformatf("high tag %0d: replay window %0d cycles after the landing, buffer not held",
+                      second.tag, gap));
+    end
+    check_latency("", 1'b1);
+    bound_checked = 1'b1;
+    end_test();
   endtask
 
   // ===========================================================================

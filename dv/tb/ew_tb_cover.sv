@@ -87,8 +87,8 @@ module ew_tb_cover
     input logic [1:0]                                trk_normal_ok,
     input logic [1:0]                                trk_free_ok,
     input logic [1:0][$clog2(CFG.stage_bytes/256+1)-1:0] stage_free,
-    input logic                                      replay_valid,
-    input logic                                      replay_ready,
+    input logic                                      hoist_landed,
+    input logic                                      hoist_waits,
     input logic                                      scale_queue_ready,
     input logic                                      key_slice_ready,
     input logic                                      score_queue_ready,
@@ -470,11 +470,11 @@ module ew_tb_cover
     stat_resume && high_wait_q);
 
   // First-key buffer busy when the next high command asks for it, and loaded
-  // but kept from staging
+  // while its page still waits for staging units
   cp_hoist_wait : cover property (@(posedge clk_i) disable iff (!rst_n)
     hoist_valid && !hoist_ready && up_q[1]);
   cp_hoist_held : cover property (@(posedge clk_i) disable iff (!rst_n)
-    replay_valid && !replay_ready);
+    hoist_landed && hoist_waits);
 
   // ===========================================================================
   // Completion status and detail
@@ -676,8 +676,9 @@ bind ew_top ew_tb_cover #(
     .trk_free_ok        ({u_kv_fetch.g_port[1].u_mgr.u_tracker.free_ok_o,
                           u_kv_fetch.g_port[0].u_mgr.u_tracker.free_ok_o}),
     .stage_free         (u_kv_fetch.stage_free_q),
-    .replay_valid       (u_kv_fetch.replay_valid),
-    .replay_ready       (u_kv_fetch.replay_ready),
+    .hoist_landed       (u_kv_fetch.hoist_landed_q),
+    .hoist_waits        (u_kv_fetch.hoist_busy_q && !u_kv_fetch.hoist_bound_q &&
+                         !u_kv_fetch.hoist_drop_q),
     .scale_queue_ready  (u_kv_stage.g_scale.u_scale.u_queue.in_ready_o),
     .key_slice_ready    (u_score_array.u_key_slice.in_ready_o),
     .score_queue_ready  (u_score_array.u_score_fifo.in_ready_o),
