@@ -26,18 +26,17 @@ failing the suite.
 * ``make coverage-check`` runs in CI over the whole suite. The suite covered
   2,725 of 2,766 line and branch points of the RTL (98.5%, no exclusion), and
   158 of the 174 cover points of section 8.6.1. Six of the others are
-  excluded as unreachable. The ten below are reachable and no test reaches
-  them, so the check reports them as known:
+  excluded as unreachable. Of the ten that no test reached, the first-key
+  buffer point has since been redefined on a landed burst that waits for its
+  page (section 8.6.1) and is reached by top_preempt_hoist_held, and the
+  coverage check was not run again. The nine below are reachable and no test
+  reaches them, so the check reports them as known:
 
   - ``cp_cut_pass_end``, ``cp_preempt_seek``, ``cp_err_desc_high``,
     ``cp_err_record_write``, ``cp_full_cpl_queue``,
     ``cp_full_fetch_records``, ``cp_full_tracker_port1``,
     ``cp_full_rowstate_queue`` and ``cp_full_b_queue``, each with the test
     change that would reach it in section 8.6.1.
-  - ``cp_hoist_held``, a first-key buffer held with its replay waiting. The
-    replay now takes port 0's R cycles and is never refused, so the point's
-    condition cannot occur and it must be redefined on the wait for the
-    page's staging units.
 * The cover points of FIFOs and counters and of the first-key buffer read
   internal names of ``ew_cmd_proc``, ``ew_append``, ``ew_bt_walker``,
   ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_score_array``, ``ew_softmax``,
@@ -99,6 +98,12 @@ failing the suite.
   ``ew_write_path`` come from their RTL before the last change to each, and
   the row of ``ew_softmax_exp2`` from its RTL before its flush floor moved to
   -126.
+* The staging buffer holds a landing beat that meets a chunk read in a
+  register of its port (two 512-bit beats per side), the query loader keeps a
+  cut flag per buffer, and merge and finalize checks for an earlier failed
+  pass. The synthesis rows of ``ew_kv_stage``, ``ew_query_load`` and
+  ``ew_merge_fin`` (section 6.5) come from their RTL before these changes and
+  were not run again.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The
@@ -142,20 +147,7 @@ failing the suite.
 10.3 Failing tests
 ------------------
 
-* ``top_append_meas_256_t8_bf16``: a 256-token context at D = 128 with an
-  append of eight tokens at G = 1 takes 1,453 cycles in BF16 against the
-  256-token limit of 1,450, and 1,445 without append. The 64 page beats of the
-  appended rows are no longer read (design review row 62), which offsets the
-  64 source beats, so both read ports carry their last beat 1,248 and 1,249
-  cycles after the acceptance, as without append. The appended tokens are the
-  last eight of the page, so their 16 value chunks leave the append store
-  after the last read burst, where without append they left as their beats
-  landed.
-* ``top_preempt_spaced`` fails on the online softmax unit's assertion
-  ``a_meta_free`` at cycle 4,087. It passed before the first-key replay was bounded,
-  which moves each high command's first page earlier. No fetch or staging
-  assertion fires, and the cause was not analysed, so a fault of the softmax
-  unit's page bookkeeping under closely spaced preemptions is possible.
+* No test is known to fail.
 
 10.4 Targets
 ------------
@@ -168,10 +160,11 @@ failing the suite.
   accepted before that window waits for the first-key buffer, and one accepted
   while the scheduler still holds another high command waits for the
   scheduler (design review row 30).
-* The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
-  without a one-token append (1,445 in top_append_meas_256), and with an
-  eight-token append at G = 1 and D = 128 in FP8 (1,339 cycles), and missed
-  with that append in BF16 (1,453 cycles, section 10.3).
+* The 256-token target of 1,450 cycles: met with G = 8 and T = 1 (1,414
+  cycles in top_meas_256, 1,418 with a one-token append in
+  top_append_meas_256), and with an eight-token append at G = 1 and D = 128
+  (1,433 cycles in BF16 and 1,335 in FP8, top_append_meas_256_t8_bf16 and
+  top_append_meas_256_t8_fp8).
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -243,6 +236,11 @@ failing the suite.
   from the ports whether the output array has started that page, so they
   accept a cut at that page or the one before and check the rest against the
   cut the resumed reads show.
+* top_preempt_spaced failed on the online softmax unit's assertion
+  ``a_meta_free`` from the bounding of the first-key replay until the staging
+  buffer's landing register was added, and passes since. The cause was not
+  analysed, so a fault of the softmax unit's page bookkeeping under closely
+  spaced preemptions remains possible, hidden by the changed timing.
 * The softmax bank sum restored before a second cut in the same partition is
   reached only by top_preempt_random2, and no directed test covers it.
 * An older normal command whose pages are still in the pipeline is never
@@ -257,8 +255,8 @@ failing the suite.
   that also holds a token outside them is, so at D = 64 in BF16 and in FP8 an
   append that does not start on a burst boundary still reads its first
   appended rows. The 256-token target with a one-token append is met with
-  1,445 cycles in top_append_meas_256, and with G = 1 and T = 8 it is missed
-  with 1,453 cycles in BF16 and met with 1,339 in FP8 (section 10.3).
+  1,418 cycles in top_append_meas_256, and with G = 1 and T = 8 with 1,433
+  cycles in BF16 and 1,335 in FP8 (section 10.4).
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's
@@ -266,7 +264,7 @@ failing the suite.
   short context therefore waits for its store (design review row 41), and the
   next append command of the same class starts its source read only after that
   record. Six such commands of one class (contexts of 20 to 165 tokens, one
-  doorbell) take 9,227 cycles in the normal class and 9,276 in the high class
+  doorbell) take 9,150 cycles in the normal class and 9,116 in the high class
   from the first acceptance to the last record AW in top_append_back2back,
   which has no limit to compare with.
 * A scale read error and a failed append abort their command through the
@@ -279,9 +277,12 @@ failing the suite.
   that it restores from the suspend store, and no test yet makes a value-block
   error on a page up to the cut that a later error of the same pass follows
   (design review row 68).
-* By reading the RTL, a read error on a query pass fails that pass but raises
-  no abort, so the command's later passes are still read and can be written,
-  where section 3.5 stops the command. No test was run on it.
+* A read error on a query row aborts its command through the scheduler only,
+  so the page reads of jobs that the scheduler had already emitted are still
+  read, and a pass after the failed one whose jobs went out first is computed
+  but writes nothing. The abort and its suppression behind a suspend cut are
+  checked by unit_query_load, and no top-level test of the rule was run in
+  this form (design review row 71).
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a
