@@ -624,7 +624,8 @@ here that is listed in section 10 does not yet pass.
        Merge and finalize writes nothing for a pass after a failed pass of the
        same command, whichever order the reads return in. Page reads of jobs
        already emitted still issue (section 10).
-     - ``unit_query_load``, ``unit_query_load2``, ``unit_query_load3``
+     - ``unit_query_load``, ``unit_query_load2``, ``unit_query_load3``,
+       top_verif_query_err (section 10)
    * - 72
      - 256 tokens, D = 128, BF16, G = 1 and an eight-token append: 1,453
        cycles against 1,450. While both ports landed on one staging side, a

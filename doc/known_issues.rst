@@ -147,7 +147,14 @@ failing the suite.
 10.3 Failing tests
 ------------------
 
-* No test is known to fail.
+* ``top_verif_query_err``: every command whose query read fails completes
+  with the model's record, writes nothing of the failing pass or a later one
+  and reads no later pass, but the page jobs that the scheduler had already
+  emitted are still translated and read. The test counts 96 page bursts more
+  than 400 cycles after the error in pass 0 of a normal command (the jobs past
+  the inline pages, held on their block-table line), 126 in pass 1 of a normal
+  command and none in pass 1 of a high command, against 112, 756 and 148
+  before the query abort. The abort reaches the scheduler only (section 10.5).
 
 10.4 Targets
 ------------
@@ -280,9 +287,12 @@ failing the suite.
 * A read error on a query row aborts its command through the scheduler only,
   so the page reads of jobs that the scheduler had already emitted are still
   read, and a pass after the failed one whose jobs went out first is computed
-  but writes nothing. The abort and its suppression behind a suspend cut are
-  checked by unit_query_load, and no top-level test of the rule was run in
-  this form (design review row 71).
+  but writes nothing. The walker marks the jobs that an abort stops with read
+  error detail 0, which would name the wrong detail when the failing pass's
+  first job is still in the walker, and it would also fail an earlier pass's
+  jobs still in it, so the query abort is not sent there. The abort and its
+  suppression behind a suspend cut are checked by unit_query_load (design
+  review row 71).
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a
