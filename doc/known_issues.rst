@@ -156,6 +156,13 @@ failing the suite.
   command and none in pass 1 of a high command, against 112, 756 and 148
   before the query abort. The abort reaches the scheduler only (section 10.5).
 
+* ``top_preempt_random4``: tag 263 (G = 3, T = 6, D = 256, L = 290, causal)
+  writes 2,021 output and 14 LSE values that differ from the model by a few
+  LSB, after the staging buffer's landing register and the write guard after
+  a failed pass were added. The test passed before them. The cause was not
+  analysed, so a fault of the landing register that corrupts page data under
+  preemption is possible.
+
 10.4 Targets
 ------------
 
