@@ -158,10 +158,9 @@ failing the suite.
 
 * ``top_preempt_random4``: tag 263 (G = 3, T = 6, D = 256, L = 290, causal)
   writes 2,021 output and 14 LSE values that differ from the model by a few
-  LSB, after the staging buffer's landing register and the write guard after
-  a failed pass were added. The test passed before them. The cause was not
-  analysed, so a fault of the landing register that corrupts page data under
-  preemption is possible.
+  LSB. The test passes without the staging buffer's landing register and
+  fails with it alone, so the register corrupts page data in this preemption
+  case. The cause was not analysed.
 
 10.4 Targets
 ------------
