@@ -26,11 +26,15 @@ failing the suite.
 * ``make coverage-check`` runs in CI over the whole suite. The suite covered
   2,725 of 2,766 line and branch points of the RTL (98.5%, no exclusion), and
   158 of the 174 cover points of section 8.6.1. Six of the others are
-  excluded as unreachable. The tests of section 8.9, each run alone with
-  coverage, reach six more (``cp_cut_pass_end``, ``cp_preempt_seek``,
+  excluded as unreachable, and ``cp_full_tracker_port1`` is now excluded as
+  well, because the first-key burst, the only read that may take a port's
+  last entry, always goes to port 0. ``cp_hoist_held`` was redefined on a
+  landed first-key burst that waits for its page (section 8.6.1) and is
+  reached by top_preempt_hoist_held. The tests of section 8.9, each run alone
+  with coverage, reach six more (``cp_cut_pass_end``, ``cp_preempt_seek``,
   ``cp_err_desc_high``, ``cp_err_record_write``, ``cp_full_cpl_queue`` and
   ``cp_full_b_queue``), but the whole suite has not been run with them. The
-  four below are not reached, so the check reports them as known:
+  two below are not reached, so the check reports them as known:
 
   - ``cp_full_fetch_records`` and ``cp_full_rowstate_queue``. Holding the
     scale table of 80-page FP8 commands for 1,500 cycles
@@ -39,18 +43,6 @@ failing the suite.
     a 64-row command of one-page passes (top_verif_write_queues, and in
     runs outside the suite at D = 256 and behind a one-pass command of 1 to 5
     rows) fills finalize's write queue but not the row state FIFO.
-  - ``cp_full_tracker_port1``. In top_verif_tracker_port1 port 1 held at
-    most 63 reads and its point was not reached, while port 0 held 64 and
-    reached its own. The point therefore appears to need all 64 entries in
-    use. Page data and client reads leave one entry free, only a first key
-    burst may take it, and that burst is always on port 0 because ``k_base``
-    is 512-byte aligned (section 5.4), so port 1 never has all 64 in use. The
-    tracker output that the point reads (``free_ok_o``) was not checked in the
-    RTL. The point must be excluded or moved to 63 entries.
-  - ``cp_hoist_held``, a first-key buffer held with its replay waiting. The
-    replay now takes port 0's R cycles and is never refused, so the point's
-    condition cannot occur and it must be redefined on the wait for the
-    page's staging units.
 * The cover points of FIFOs and counters and of the first-key buffer read
   internal names of ``ew_cmd_proc``, ``ew_append``, ``ew_bt_walker``,
   ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_score_array``, ``ew_softmax``,
@@ -137,6 +129,10 @@ failing the suite.
   when the figures of section 6.5 were taken.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
+* The query loader keeps a cut flag per buffer and merge and finalize checks
+  for an earlier failed pass of the command. The synthesis rows of
+  ``ew_query_load`` and ``ew_merge_fin`` (section 6.5) come from their RTL
+  before these changes and were not run again.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The
@@ -196,12 +192,14 @@ failing the suite.
   last eight of the page, so their 16 value chunks leave the append store
   after the last read burst, where without append they left as their beats
   landed.
-* ``top_verif_query_err``: a command whose query read fails (SLVERR in pass 0
-  of a normal command, DECERR in pass 1 of a normal command, SLVERR in pass 1
-  of a high command) completes with the model's record and writes nothing of
-  the failing pass or a later one, but it goes on issuing page bursts more
-  than 400 cycles after the error response (112, 756 and 148 bursts), where
-  sections 2.3 and 3.5 stop the page reads of a failed command.
+* ``top_verif_query_err``: every command whose query read fails completes
+  with the model's record, writes nothing of the failing pass or a later one
+  and reads no later pass, but the page jobs that the scheduler had already
+  emitted are still translated and read. The test counts 96 page bursts more
+  than 400 cycles after the error in pass 0 of a normal command (the jobs past
+  the inline pages, held on their block-table line), 126 in pass 1 of a normal
+  command and none in pass 1 of a high command, against 112, 756 and 148
+  before the query abort. The abort reaches the scheduler only (section 10.5).
 
 10.4 Targets
 ------------
@@ -303,8 +301,8 @@ failing the suite.
   that also holds a token outside them is, so at D = 64 in BF16 and in FP8 an
   append that does not start on a burst boundary still reads its first
   appended rows. The 256-token target with a one-token append is met with
-  1,445 cycles in top_append_meas_256, and with G = 1 and T = 8 it is missed
-  with 1,453 cycles in BF16 and met with 1,339 in FP8 (section 10.3).
+  1,418 cycles in top_append_meas_256, and with G = 1 and T = 8 with 1,433
+  cycles in BF16 and 1,335 in FP8 (section 10.4).
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's
@@ -312,7 +310,7 @@ failing the suite.
   short context therefore waits for its store (design review row 41), and the
   next append command of the same class starts its source read only after that
   record. Six such commands of one class (contexts of 20 to 165 tokens, one
-  doorbell) take 9,227 cycles in the normal class and 9,276 in the high class
+  doorbell) take 9,150 cycles in the normal class and 9,116 in the high class
   from the first acceptance to the last record AW in top_append_back2back,
   which has no limit to compare with.
 * A scale read error and a failed append abort their command through the
@@ -336,6 +334,15 @@ failing the suite.
   one as well, with the key stream, the row state and the failed task's end
   job driven by its testbench, and checks ``marker_fail`` and the restored
   pass error.
+* A read error on a query row aborts its command through the scheduler only,
+  so the page reads of jobs that the scheduler had already emitted are still
+  read, and a pass after the failed one whose jobs went out first is computed
+  but writes nothing. The walker marks the jobs that an abort stops with read
+  error detail 0, which would name the wrong detail when the failing pass's
+  first job is still in the walker, and it would also fail an earlier pass's
+  jobs still in it, so the query abort is not sent there. The abort and its
+  suppression behind a suspend cut are checked by unit_query_load (design
+  review row 71).
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a
