@@ -379,10 +379,9 @@ here that is listed in section 10 does not yet pass.
      - Page bursts that lie wholly within appended rows are not read, and
        their tokens come from the append store (row 62). With G = 1 and T = 8
        at D = 128 that removes 64 page beats, as many as the source adds. The
-       BF16 case then still missed by 3 cycles (1,453), which row 72 closes.
-     - ``top_append_meas_256`` (1,418 against 1,450),
-       ``top_append_meas_256_t8_bf16`` (1,433), ``top_append_meas_256_t8_fp8``
-       (1,335)
+       BF16 case still misses by 3 cycles (1,453, row 72).
+     - ``top_append_meas_256`` (1,445 against 1,450),
+       ``top_append_meas_256_t8_bf16``, ``top_append_meas_256_t8_fp8``
    * - 41
      - The source is read after the translation, with four bursts in flight,
        so a large append (FP8, D = 256, T = 8) makes its store valid about
@@ -636,8 +635,9 @@ here that is listed in section 10 does not yet pass.
        blocks and ended 38 cycles after the last read beat without append and
        45 with it.
      - medium
-     - A landing beat that meets the chunk read is held for one cycle in a
-       register of its port with its done record (section 5.5), so the chunk
-       read keeps the port rate. The figure is 1,433 cycles with the append
-       and 1,414 without.
+     - Open (section 10). Holding a landing beat that meets the chunk read
+       for one cycle in a register of its port kept the chunk read at the port
+       rate and gave 1,433 cycles with the append and 1,414 without, but it
+       corrupted page data in a preemption case (tag 263 of
+       top_preempt_random4), so it was taken out.
      - ``top_append_meas_256_t8_bf16``, ``top_meas_256``, ``unit_kv_stage``

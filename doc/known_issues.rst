@@ -185,13 +185,13 @@ failing the suite.
 
 * ``top_append_meas_256_t8_bf16``: a 256-token context at D = 128 with an
   append of eight tokens at G = 1 takes 1,453 cycles in BF16 against the
-  256-token limit of 1,450, and 1,445 without append. The 64 page beats of the
-  appended rows are no longer read (design review row 62), which offsets the
-  64 source beats, so both read ports carry their last beat 1,248 and 1,249
-  cycles after the acceptance, as without append. The appended tokens are the
-  last eight of the page, so their 16 value chunks leave the append store
-  after the last read burst, where without append they left as their beats
-  landed.
+  256-token limit of 1,450, and 1,445 without append. While both ports land
+  on one staging side, a chunk read that meets a landing write in its bank
+  loses and retries, so the value stream runs behind the ports through the
+  last two value blocks, and the appended tokens' 16 value chunks follow the
+  page's read tokens (design review row 72). A one-cycle landing register
+  that let the chunk read win gave 1,433 cycles but corrupted page data in
+  top_preempt_random4, so it is not in the design.
 * ``top_verif_query_err``: every command whose query read fails completes
   with the model's record, writes nothing of the failing pass or a later one
   and reads no later pass, but the page jobs that the scheduler had already
@@ -301,8 +301,8 @@ failing the suite.
   that also holds a token outside them is, so at D = 64 in BF16 and in FP8 an
   append that does not start on a burst boundary still reads its first
   appended rows. The 256-token target with a one-token append is met with
-  1,418 cycles in top_append_meas_256, and with G = 1 and T = 8 with 1,433
-  cycles in BF16 and 1,335 in FP8 (section 10.4).
+  1,445 cycles in top_append_meas_256, and with G = 1 and T = 8 it is missed
+  with 1,453 cycles in BF16 and met with 1,339 in FP8 (section 10.3).
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's
@@ -310,7 +310,7 @@ failing the suite.
   short context therefore waits for its store (design review row 41), and the
   next append command of the same class starts its source read only after that
   record. Six such commands of one class (contexts of 20 to 165 tokens, one
-  doorbell) take 9,150 cycles in the normal class and 9,116 in the high class
+  doorbell) take 9,227 cycles in the normal class and 9,276 in the high class
   from the first acceptance to the last record AW in top_append_back2back,
   which has no limit to compare with.
 * A scale read error and a failed append abort their command through the

@@ -342,14 +342,7 @@ Each side holds 32 KB in 16 banks of 2 KB (``ew_sram_1p``, one
 ``{o[8], o[7:5]}`` at word ``o[14:9]``, so bit 8 of the offset (which equals bit
 8 of the memory address) selects the half of the banks written by one port, and
 two beats landing in one cycle never meet in a bank. A landed beat is written at
-once unless it meets the chunk read issued in the same cycle. Such a beat is
-held in a one-beat register of its port and written in the next cycle, when it
-wins its banks, and the done record that came with it is held with it. A chunk
-read that meets a held beat retries the next cycle. A held beat and a new beat
-of one port are written together when they use different banks, otherwise the
-new beat is held in turn. Without the register the chunk read lost every other
-cycle while both ports landed on its side, so the value stream fell behind the
-ports in the last pages of a pass.
+once. A read that meets a write in its bank retries the next cycle.
 
 Tokens are delivered in page order and token order. A token's key chunks go to
 the score array once every burst covering the token has finished and every
