@@ -35,8 +35,9 @@ module ew_tb_props
     input logic [(1<<EW_CMD_W)-1:0] wr_app_pend_i,
 
     // Page consumption
-    input logic    page_done_i,
-    input ew_job_t page_done_job_i,
+    input logic                     page_done_i,
+    input ew_job_t                  page_done_job_i,
+    input logic [(1<<EW_CMD_W)-1:0] abort_i,
 
     // Read ports
     input logic [1:0]               arvalid_i,
@@ -153,6 +154,7 @@ module ew_tb_props
   logic [SLOTS-1:0]                 seen_last_q;
   logic                             page_take;
   logic                             page_next;
+  logic [SLOTS-1:0]                 aborted_q;
   // verilator lint_off UNUSEDSIGNAL
   ew_job_t                          page_job;
   // verilator lint_on UNUSEDSIGNAL
@@ -185,6 +187,22 @@ module ew_tb_props
       end
       if (slot_take) begin
         seen_q[acc_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  // A query read abort reaches the scheduler alone, so the job that ends the
+  // command early carries no error of its own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (abort_i[s]) begin
+          aborted_q[s] <= 1'b1;
+        end else if (slot_take && (acc_slot_i == EW_CMD_W'(s))) begin
+          aborted_q[s] <= 1'b0;
+        end
       end
     end
   end
@@ -377,7 +395,7 @@ module ew_tb_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     page_take |-> (page_job.lpage <= page_job.lpage_end)
                   && (page_job.pass_last == (page_job.lpage == page_job.lpage_end)
-                      || (page_job.err != EW_ST_OK)));
+                      || (page_job.err != EW_ST_OK) || aborted_q[page_job.cmd]));
 
   // Read tracking, port 0
   a_trk0_arid_fresh :
@@ -497,6 +515,7 @@ bind ew_top ew_tb_props #(
     .wr_app_pend_i     (u_write_path.app_pend_q),
     .page_done_i       (page_done),
     .page_done_job_i   (page_done_job),
+    .abort_i           (u_sched.abort_i | u_sched.app_abort_i),
     .arvalid_i         ({m_axi_rd1_arvalid_o, m_axi_rd0_arvalid_o}),
     .arready_i         ({m_axi_rd1_arready_i, m_axi_rd0_arready_i}),
     .arid_i            ({m_axi_rd1_arid_o, m_axi_rd0_arid_o}),
