@@ -303,7 +303,8 @@ void oa_pass_end(int err, int detail) {
       g_drains.push_back(beat);
     }
   }
-  if (err == 0) {
+  // A pass after a failed pass of its command writes nothing either
+  if (err == 0 && slot.status == 0) {
     uint32_t lse[kRows];
     bool nan = false;
     for (int r = 0; r < g_rows; r++) {
