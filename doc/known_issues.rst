@@ -24,17 +24,12 @@ failing the suite.
 -----------------------------------
 
 * ``make coverage-check`` runs in CI over the whole suite. The suite covered
-  2,725 of 2,766 line and branch points of the RTL (98.5%, no exclusion), and
-  158 of the 174 cover points of section 8.6.1. Six of the others are
-  excluded as unreachable, and ``cp_full_tracker_port1`` is now excluded as
-  well, because the first-key burst, the only read that may take a port's
-  last entry, always goes to port 0. ``cp_hoist_held`` was redefined on a
-  landed first-key burst that waits for its page (section 8.6.1) and is
-  reached by top_preempt_hoist_held. The tests of section 8.9, each run alone
-  with coverage, reach six more (``cp_cut_pass_end``, ``cp_preempt_seek``,
-  ``cp_err_desc_high``, ``cp_err_record_write``, ``cp_full_cpl_queue`` and
-  ``cp_full_b_queue``), but the whole suite has not been run with them. The
-  two below are not reached, so the check reports them as known:
+  2,733 of 2,775 line and branch points of the RTL (98.5%, no exclusion), and
+  165 of the 174 cover points of section 8.6.1. Seven of the others are
+  excluded as unreachable, among them cp_full_tracker_port1, because the
+  first-key burst, the only read that may take a port's last entry, always
+  goes to port 0. The two below are reachable and no test reaches them, so
+  the check reports them as known:
 
   - ``cp_full_fetch_records`` and ``cp_full_rowstate_queue``. Holding the
     scale table of 80-page FP8 commands for 1,500 cycles
@@ -113,20 +108,19 @@ failing the suite.
   induction at k = 8 failed after 11 minutes, while the base case to depth 8
   passed. Their environment holds the skip range empty, so the skip itself is
   not proved.
-* The score array (``ew_score_array``, 96,729 cells) was last synthesized and
-  timed with the 24-bit combined scale. The ``make synth`` pass on the present
-  RTL had not reached it, the output array or the merge and finalize unit when
-  the figures of section 6.5 were taken, so their rows come from the previous
-  pass, timed for setup at WC only. The softmax unit's row has no run time.
 * The requirements' unit list applies the softmax scale in the query loader.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row
   55), which moves the multiply but not the result's definition.
-* The top (``ew_top``) has not been timed, so no result covers the paths
-  between units, among them the combinational read of the query store into
-  the score rows' stage 1 registers. Its run waits for the model of every
-  unit, and the ``make synth`` pass on the present RTL had not reached it
-  when the figures of section 6.5 were taken.
+* ``make synth`` of the top fails setup at WC on two paths between units,
+  from the suspend store's restore data into the output array (-1,957.3 ps
+  and -1,708.6 ps, section 6.5.2). The delay is the suspend store model's
+  output arc into the output array model's input, with no cell between them.
+  Whether the output array's unbuffered fanout of the restore bus or the
+  suspend store's output drive causes it was not analysed, and no RTL change
+  was made. The whole pass ran on the RTL before the softmax cut fix, the
+  query read abort, the descriptor credit fix and the output lane's 64-bit
+  rounding shift, which were not synthesized.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
 * The query loader keeps a cut flag per buffer and merge and finalize checks

@@ -259,12 +259,12 @@ its models.
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 unit                cells      area um2   reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-``ew_score_array``  96,729     88,443.1   1,280.5     1,233.2    1,407.2     637.8
-``ew_out_array``    132,730    727,953.1  362.4       1,165.2    1,178.8     573.6
-``ew_softmax``      143,205    68,156.8   171.6       1,193.6    1,633.6     698.0      385.9     21.9     -16.9    n/a      n/a
-``ew_merge_fin``    57,328     128,858.5  998.8       1,428.2    1,592.5     758.8
-``ew_query_load``   460,267    59,671.3   1,540.2     916.1      1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
-``ew_top``          no result
+``ew_score_array``  98,962     90,935.3   1,280.2     1,202.3     1,376.1     614.2      890.5     34.9     -10.4    17.8     984
+``ew_out_array``    133,238    729,443.9  381.4       1,166.7     1,186.2     380.2      778.5     23.8     -15.4    23.0     1,351
+``ew_softmax``      143,205    68,156.8   171.6       1,193.6     1,633.6     698.0      385.9     21.9     -16.9    32.5     1,221
+``ew_merge_fin``    57,328     130,564.2  977.9       1,428.2     1,592.5     758.8      963.2     23.8     -14.2    9.4      1,210
+``ew_query_load``   460,267    59,671.3   1,540.2     916.1       1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
+``ew_top``          48         1,279,374  -1,957.3    648.3       1,686.5     none       481.5     17.0     -16.9    1.7      1,050
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 
 The query loader holds no models, so its run has no buffering step. Its worst
@@ -274,18 +274,24 @@ register-to-port path from the buffer pointer (``cur_ptr_q``) through the mask
 logic to ``mask_o`` (+1,123.3 ps), so the query store's read into
 ``q_chunk_o`` leaves at least as much of the port budget.
 
-The rows of ``ew_score_array``, ``ew_out_array`` and ``ew_merge_fin`` come
-from the previous pass and were timed for setup at WC
-only, because the pass on the present RTL had not reached them when these
-figures were taken. In that pass the worst register path of the output array
-ran from the merge flag (``merging_q``) into the banks' accumulator input
-(+362.4 ps after buffering), that of the softmax unit from the token fill
-counter (``fill_tok_q``) through the row sum's first tree adder (+171.6 ps,
-the same in this pass on the present models, whose run time was not yet
-recorded),
-and that of the score array from the stage 1 key register (``s1_key_q``) into
-the rows' significand inputs (+1,280.5 ps). The top has no result, because its
-run waits for the model of every unit.
+The worst register path of the output array runs from the merge flag
+(``merging_q``) into the banks' accumulator input (+381.4 ps after buffering),
+that of the softmax unit from the token fill counter (``fill_tok_q``) through
+the row sum's first tree adder (+171.6 ps), and that of the score array from
+the stage 1 key register (``s1_key_q``) into the rows' significand inputs
+(+1,280.2 ps).
+
+The top holds 48 cells, its 14 unit models and the wires between them, so its
+paths are the paths between units. With every model expanded the design has
+8,481,780 cells and 1,279,374 um2. Two register paths fail at WC, from the
+suspend store's restore data into the output array (``restore_acc_o[0]`` to
+``restore_acc_i[0]`` at -1,957.3 ps and ``restore_acc_o[1]`` at -1,708.6 ps).
+The whole delay is the suspend store model's arc from its clock to the output
+pin (4,661.3 ps into a fanout of one), with no cell between the two models, so
+the arc is driving the load that the output array model's input presents.
+Every other path between units passes, the next worst at +648.3 ps (from
+``m_axi_rd1_arready_i`` into the query loader) and +919.1 ps (the append
+writer's staging writes).
 
 The query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
 query store. Before the leaf cells had models, the flow's slang front end (run

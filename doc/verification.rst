@@ -491,152 +491,28 @@ that matches no point is reported. A cover point that no test reaches and
 that section 10 names is reported as known instead of failing the check, as a
 listed test is.
 
-The whole suite covered 2,725 of 2,766 line and branch points of the RTL
-(98.5%, no exclusion) in a ``.ci/run`` of the present tree, and 158 of the 174
-cover points. Six points are excluded as unreachable and ten are listed in
+The whole suite covered 2,733 of 2,775 line and branch points of the RTL
+(98.5%, no exclusion) in a ``.ci/run`` of the present tree, and 165 of the 174
+cover points. Seven points are excluded as unreachable and two are listed in
 section 10.
 
 8.6.1 Cover points
 ~~~~~~~~~~~~~~~~~~
 
-The test plan's cover points are concurrent cover properties in
-``dv/tb/ew_tb_cover.sv``, a module that the top-level testbench binds into
-``ew_top``. Each point is named ``cp_`` and counts the cycles in which its
-condition holds. The conditions are taken at the top's ports, on the streams
-between units and, for the FIFOs and counters, at the ready outputs and
-counters of the units. Verilator's ``--coverage-user`` writes the counts into
-each run's coverage data file, and ``verilator_coverage`` sums them. A point
-with a count of 0 fails the coverage check unless
-``dv/tests/coverage_exclusions.txt`` lists it as ``cover <name> <reason>``, and
-only points that the specification or the configuration makes unreachable are
-listed there.
-
-The points are listed below. A command is counted when the scheduler takes it,
-so invalid descriptors are seen only through their records.
-
-========================================  ========================================================
-point                                     condition
-========================================  ========================================================
-``cp_mask_none``, ``_causal``, ``_tree``  a command of that mask mode without a window
-``cp_mask_window``, ``_window_causal``,   a command with a window and mask mode none, causal or
-``_window_tree``                          tree
-``cp_mask_window_mid``                    the window starts inside a page (L - T - W + 1 > 0 and
-                                          not a multiple of 16)
-``cp_mask_window_wide``                   the window reaches back to position 0
-``cp_mask_row_unseen``                    a row of a pass sees no token (row state without m)
-``cp_ctx_one``, ``cp_ctx_tail_one``       L = 1, and L > 16 with one token in the tail page
-``cp_dim_<D>_bf16``, ``cp_dim_<D>_fp8``   each head dimension in each cache format (6 points)
-``cp_shape_g<G>_t<T>``                    each pair of G and T from 1 to 8 (64 points)
-``cp_fp8_nan_key``, ``cp_fp8_nan_value``  a key or value chunk of an FP8 page with a NaN code
-``cp_fp8_nonfinite_flag``                 an FP8 command completes with the nonfinite flag
-``cp_append_saturated``                   a record with the saturation flag and a count above 0
-``cp_append_bf16``, ``cp_append_fp8``     an append command in each cache format
-``cp_append_two_pages``                   positions L - T and L - 1 lie in different pages
-``cp_append_two_lines``                   they lie in different block-table lines
-``cp_part_boundary``                      a partition ends before the end of its pass
-``cp_part_one_page``                      a partition of one page that is not the pass's last
-``cp_part_masked_row``                    a row sees no token of a partition of a split pass
-``cp_part_masked_all``                    no row sees a token of a partition of a split pass
-``cp_pass_second``                        a page job of a second or later pass
-``cp_preempt_streaming``                  a suspend while the scheduler still emits the task's
-                                          jobs
-``cp_preempt_drained``                    a suspend after the task's last job has left the
-                                          scheduler
-``cp_preempt_seek``                       a suspend while a resumed task seeks its resume page
-``cp_preempt_restore``                    a suspend while the suspend store restores an image
-``cp_preempt_reads_out``                  a suspend with reads outstanding on the ports
-``cp_preempt_fp8``                        a suspend of an FP8 task
-``cp_cut_none``                           a cut before any page of the task was accumulated
-``cp_cut_kept``                           a cut whose images the store already holds
-``cp_cut_mid_part``, ``_part_end``,       a cut inside a partition, at a partition's last page,
-``_pass_end``, ``_cmd_end``               at a pass's last page and at the command's last page
-``cp_cut_later_part``, ``_later_pass``    a cut in a second or later partition or pass
-``cp_resume``, ``cp_resume_bank``         a resumed task's first job, and one with a merge bank
-                                          image
-``cp_resume_starved``                     a resume while a high command waits (starvation limit)
-``cp_hoist_wait``                         a high command's first key request waits for the
-                                          first-key buffer
-``cp_hoist_held``                         the first-key buffer holds a landed burst while its
-                                          page waits for staging units
-``cp_status_ok``                          a record with status 0
-``cp_status_invalid_rule<N>``             a record with status 1 and detail bit N (11 points)
-``cp_status_pagefault_first_line``,       a page fault on a logical page below 16, and on one of
-``_later_line``                           16 or more
-``cp_status_read_slverr``, ``_decerr``    status 3 with each response code
-``cp_status_write_slverr``, ``_decerr``   status 4 with each response code
-``cp_err_desc_normal``, ``_high``         a descriptor read error halts that ring
-``cp_err_record_write``                   a completion record write ends with an error response
-``cp_full_<queue>``                       each FIFO, skid buffer and counter at its limit: both
-                                          descriptor queues, the command credits (all and the
-                                          normal share), the record queue, the completion ring,
-                                          both append queues and the append landing credits, the
-                                          walker's output skid, the fetch planner's input skid and
-                                          record FIFO, both block queues and both trackers (the
-                                          normal share and all 64 entries) of each read port, the
-                                          key and value staging units, the staging page records,
-                                          the FP8 scale queue, the score array's key skid and
-                                          score FIFO, both halves of the softmax page buffer, the
-                                          row state FIFO, the finalize write queue, the write
-                                          path's append skid and its AW, W and B FIFOs, and two
-                                          and three suspend store slots in use (33 points)
-``cp_reset_busy``, ``_reads_out``,        ``rst_ni`` asserted while ``STATUS.busy`` is set, with
-``_writes_out``, ``_suspended``           reads or writes outstanding, and with a task suspended
-``cp_csr_read_first_cycle``,              a CSR read or write presented in the first cycle after
-``cp_csr_write_first_cycle``              ``rst_ni`` rises
-``cp_csr_read_first_live``                a CSR read presented in the first cycle after the
-                                          synchronized reset ends
-========================================  ========================================================
-
-The points were counted on 53 of the 140 top-level tests of the suite, run
-one or two at a time on ``make build/cov/Vtb_top`` with assertions on, and all
-53 passed. The tests were ``top_append_back2back``, ``_cross``,
-``_page_fault``, ``_preempt``, ``_random1``, ``_saturate``, ``_src_error`` and
-``_write_error``, ``top_back2back``, ``top_causal``, ``top_cring_full``,
-``top_csr_first_cycle``, ``_halt`` and ``_stats``, ``top_ctx_one``,
-``top_fp8_back2back``, ``_errors``, ``_masks``, ``_nan``, ``_random1``,
-``_reset_mid`` and ``_window_mid``, ``top_invalid_desc``, ``top_masked_row``,
-``top_page_fault``, ``top_preempt_back_to_back``, ``_errors``, ``_free_order``,
-``_key_slot``, ``_lat_fp8_d64``, ``_phases``, ``_replay_idle``, ``_reset``,
-``_restore``, ``_spaced``, ``_splitk``, ``_stale_late`` and ``_starve_window``,
-``top_random``, ``top_read_error``, ``top_replay_busy``, ``top_reset_mid``,
-``top_rule_wrerr_mix``, ``top_shapes``, ``top_splitk_fp8``, ``_hidden``,
-``_p1``, ``_random3``, ``_random4`` and ``_random5``, ``top_tail_one``,
-``top_window_mid`` and ``top_write_error``. The other 87 were not run. Of the
-174 points, 152 were reached, and six are excluded as unreachable in
-``dv/tests/coverage_exclusions.txt``, each with its reason. The last change to
-``cp_preempt_restore`` (a wider restore window) was built after the first 51
-runs. ``top_splitk_random4`` and ``_random5`` ran on it, and
-``top_append_random1`` and ``top_preempt_restore`` were run again on it.
-
-The 16 reachable points that no run reached are listed below, each with the
-test change that would reach it. Until then they fail the coverage check.
+The two reachable points that no run reached are listed below, each with the
+test change that would reach it. Until then section 10 lists them.
 
 =====================================  =================================================================
 point                                  test change
 =====================================  =================================================================
-``cp_shape_g4_t7``, ``_g5_t5``,        ``top_shapes`` extended to every pair of G and T once, with short
-``_g5_t8``, ``_g6_t4``, ``_g6_t5``,    contexts at D = 64
-``_g8_t5``
-``cp_append_two_lines``                a case of ``top_append_cross`` with L - T below 256 and L - 1 at
-                                       or above it (L = 260, T = 8)
-``cp_preempt_seek``                    a high command accepted in the cycles in which a resumed task of
-                                       several passes seeks its pass, which the ports do not show, so the
-                                       acceptance time must be swept
-``cp_cut_pass_end``                    the value bursts of the last page of the first pass of a 16-row
-                                       command held, as ``top_preempt_splitk`` does for other pages
-``cp_err_desc_high``                   ``top_csr_halt`` repeated on the high ring
-``cp_err_record_write``                a write error on one completion ring slot, with
-                                       ``IRQ_STATUS[2]``, ``ERR_CODE`` 3 and the ring's advance checked
-``cp_full_cpl_queue``                  ``top_cring_full`` with four commands (three normal, one high)
-                                       finishing while the ring is full
 ``cp_full_fetch_records``              a long FP8 context at D = 64 with its scale-table reads held
-                                       until the planner has two page records waiting
-``cp_full_tracker_port1``              a high command whose page data fills the reserved entries of
-                                       port 1 while a normal command holds its whole share there
+                                       until the planner has two page records waiting; holding the
+                                       scale table of 80-page FP8 commands (top_verif_fetch_records)
+                                       fills the staging units and page records but not this FIFO
 ``cp_full_rowstate_queue``             passes of one-token contexts at 64 rows with AW and W held, so
-                                       two row states wait for finalize
-``cp_full_b_queue``                    64-row commands at D = 256 with short contexts and a write
-                                       latency of several hundred cycles
+                                       two row states wait for finalize; holding AW and W under
+                                       64-row commands (top_verif_write_queues) fills finalize's
+                                       write queue but not the row state FIFO
 =====================================  =================================================================
 
 8.7 Preemption tests

@@ -148,7 +148,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | first key read of a second high command accepted after the first one's replay, 15 normal commands queued | 96 | 7 | `make test` (`top_preempt_after_replay`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
-| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on the present RTL: every leaf passes its register paths at both corners (worst +386.4 ps, the row-sum wrapper) and the query loader (460,267 cells) passes on its own; the softmax unit passes on the present models, the score array, output array and merge units have older results, and the top (the whole design's cells and area) has no result yet | `make synth` |
+| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels: every leaf and parent passes its register paths at both corners (worst +171.6 ps, the softmax unit); the top fails on two paths from the suspend store's restore data into the output array (-1,957.3 ps); the whole design has 8,481,780 cells and 1,279,374 um2 | `make synth` |
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
 | layout of `ew_out_mac` (small build): routed, router DRC, worst setup and hold slack over WC and BC | clean, no negative slack | all nets, 0, +703.2 ps and +25.9 ps | `make pnr UNIT=ew_out_mac` |
 | layout of `ew_sched` (small build): routed, router DRC, worst setup and hold slack at WC and at BC | clean, no negative slack | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
@@ -159,8 +159,8 @@ The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information. The 256-token target is missed with an
 eight-token append at G = 1 in BF16, which is listed in `doc/known_issues.rst`.
 The preemption, replay and statistics figures have no limit. Synthesis is timed
-in levels (the flat design does not fit one run), and the top, which gives the
-cells and area of the whole design, is not yet timed.
+in levels (the flat design does not fit one run), and the top misses its clock
+on the restore path between the suspend store and the output array.
 Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. `ew_out_mac` and
 `ew_sched` have been laid out, and no other unit. No build synthesizes whole,
