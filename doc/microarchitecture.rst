@@ -608,8 +608,11 @@ the beat marked ``last`` is written and the row state has arrived, and
 ``save_slot``, ``save_bank`` and ``save_bank_slot`` then name the slots used.
 The error and detail of the first beat of each image are held for the restore.
 The images and the row state are released when a page of the owning command
-completes while no cut is held, which is the resumed task's first page after its
-resume or the end of the command. A page whose last token was taken in the cycle
+completes while no cut of that command is held, which is the resumed task's first
+page after its resume or the end of the command. A cut of another command does not
+hold them, because a resumed command's last pages can still complete behind the cut
+of the normal command accepted after it, and the output array forgets the images on
+the same rule. A page whose last token was taken in the cycle
 of ``susp_req`` is reported in the first cycle of the cut and also releases
 them, because that cut saves new images. One suspended task holds at most two images,
 so a third is never needed. The assertions ``a_slot_free`` and ``a_two_images``

@@ -254,7 +254,9 @@ module ew_out_array
         if (val_i.job.cmd_last) begin
           last_q[val_i.job.cmd].valid <= 1'b0;
         end
-        if (!cut_q.valid) begin
+        // The pages of a resumed command can still complete behind the next
+        // normal command's cut, and they free its images as they would without it
+        if (!cut_q.valid || (cut_q.cmd != val_i.job.cmd)) begin
           kept_q[val_i.job.cmd] <= 1'b0;
         end
 

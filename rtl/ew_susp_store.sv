@@ -13,7 +13,7 @@ module ew_susp_store
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the valid bit of the cut is read
+    // Only the valid bit and the command of the cut are read
     /* verilator lint_off UNUSEDSIGNAL */
     input ew_cut_t cut_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -159,9 +159,12 @@ module ew_susp_store
   // Images are kept until the resumed task finishes a page, so a new
   // preemption before that saves nothing and loses nothing. A page that ends
   // in the cycle of the suspend request is reported in the cut's first cycle
-  // and still releases them, because that cut saves new images.
-  assign release_images = page_done_i && (!cut_i.valid || !cut_seen_q) && (used_q != '0)
-                          && (page_done_job_i.cmd == owner_q) && !page_done_job_i.high;
+  // and still releases them, because that cut saves new images. A cut of
+  // another command does not hold them, because the owner's pages can still
+  // complete behind the next normal command's cut.
+  assign release_images = page_done_i && (!cut_i.valid || !cut_seen_q || (cut_i.cmd != owner_q))
+                          && (used_q != '0) && (page_done_job_i.cmd == owner_q)
+                          && !page_done_job_i.high;
 
   // ===========================================================================
   // Save
