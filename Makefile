@@ -43,7 +43,8 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros
 export CCACHE_MAXSIZE    ?= 20G
 endif
 
-UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append
+UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append \
+              susp_store
 
 .PHONY: all ci lint test elab formal formal-lint formal-covers coverage coverage-check model accuracy mutants \
         synth pnr clean
