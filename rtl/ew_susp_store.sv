@@ -13,7 +13,7 @@ module ew_susp_store
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the valid bit and the command of the cut are read
+    // The cut's flags other than valid and cmd are read by assertions only
     /* verilator lint_off UNUSEDSIGNAL */
     input ew_cut_t cut_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -331,10 +331,14 @@ module ew_susp_store
   logic                 move;
   logic                 abort;
   logic                 req_fire;
+  logic  [EW_CMD_W-1:0] restore_cmd_q;
 
   assign req_fire = restore_req_valid_i && restore_req_ready_o;
   assign restore_req_ready_o = live_q && !restoring_q && !save_busy_q;
-  assign abort = cut_i.valid && !cut_seen_q;
+  // Only a new cut of the restoring command abandons the restore, as in the
+  // output array. The next normal command can be cut while the command
+  // before it still restores.
+  assign abort = cut_i.valid && !cut_seen_q && (cut_i.cmd == restore_cmd_q);
   assign out_free = !out_valid_q || restore_ready_i;
   assign move = land_q && (land_quarter_q == 2'd3);
   assign ptr_last = ({ptr_row_q, ptr_acc_q, ptr_quarter_q} == '1) && (ptr_bank_q || !do_bank_q);
@@ -346,15 +350,17 @@ module ew_susp_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restoring_q <= 1'b0;
-      read_done_q <= 1'b0;
-      land_q      <= 1'b0;
-      out_valid_q <= 1'b0;
+      restoring_q   <= 1'b0;
+      read_done_q   <= 1'b0;
+      land_q        <= 1'b0;
+      out_valid_q   <= 1'b0;
+      restore_cmd_q <= '0;
     end else begin
       land_q <= read_issue;
       if (req_fire) begin
-        restoring_q <= !restore_req_i.part_first || restore_req_i.susp_bank;
-        read_done_q <= 1'b0;
+        restoring_q   <= !restore_req_i.part_first || restore_req_i.susp_bank;
+        read_done_q   <= 1'b0;
+        restore_cmd_q <= restore_req_i.cmd;
       end
       if (read_issue && ptr_last) begin
         read_done_q <= 1'b1;
@@ -462,6 +468,16 @@ module ew_susp_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_fire |-> (restore_req_i.part_first || used_q[restore_req_i.susp_slot])
                  && (!restore_req_i.susp_bank || used_q[restore_req_i.susp_bank_slot]));
+  // Neighbour rules that the slot proof assumes: a cut is kept exactly when
+  // the store holds its command's images, and only a cut that is none of
+  // none, kept, pass_last and cmd_last sends images
+  a_kept_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cut_i.valid && !cut_seen_q) |->
+    (cut_i.kept == ((used_q != '0) && (owner_q == cut_i.cmd) && !release_images)));
+  a_save_needed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    save_valid_i |-> !(cut_i.none || cut_i.kept || cut_i.pass_last || cut_i.cmd_last));
   a_beat_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (save_fire && save_busy_q) |-> (save_quarter_q == 2'd3));

@@ -42,25 +42,25 @@ module ew_susp_store_fv
   // Store under test
   // ===========================================================================
 
-  ew_drain_t                                 save;
-  ew_rowstate_t                              rowst;
-  logic                                      save_ready;
-  logic                                      rowst_ready;
-  logic                                      save_done;
-  logic         [                       1:0] save_slot;
-  logic                                      save_bank;
-  logic         [                       1:0] save_bank_slot;
-  logic                                      restore_req_ready;
-  logic                                      restore_valid;
-  logic                                      restore_bank;
-  logic                                      restore_last;
-  logic         [                       2:0] restore_row;
-  logic         [                       1:0] restore_acc;
-  ew_wacc_t     [              EW_LANES-1:0] restore_data;
-  ew_status_e                                restore_err;
-  logic         [                      31:0] restore_detail;
-  logic                                      rowst_valid;
-  ew_rowstate_t                              rowst_held;
+  ew_drain_t                               save;
+  ew_rowstate_t                            rowst;
+  logic                                    save_ready;
+  logic                                    rowst_ready;
+  logic                                    save_done;
+  logic         [         1:0]             save_slot;
+  logic                                    save_bank;
+  logic         [         1:0]             save_bank_slot;
+  logic                                    restore_req_ready;
+  logic                                    restore_valid;
+  logic                                    restore_bank;
+  logic                                    restore_last;
+  logic         [         2:0]             restore_row;
+  logic         [         1:0]             restore_acc;
+  ew_wacc_t     [EW_LANES-1:0]             restore_data;
+  ew_status_e                              restore_err;
+  logic         [        31:0]             restore_detail;
+  logic                                    rowst_valid;
+  ew_rowstate_t                            rowst_held;
   logic         [ EW_ROWS-1:0][EW_M_W-1:0] bank_m;
   logic         [ EW_ROWS-1:0][      31:0] bank_l;
   logic         [ EW_ROWS-1:0]             bank_seen;
@@ -149,47 +149,47 @@ module ew_susp_store_fv
     PH_SUSP
   } phase_e;
 
-  task_t               task_q;
-  task_t               old_q;
-  task_t               task_d;
-  task_t               old_d;
-  phase_e              phase_q;
-  logic  [  SLOTS-1:0] kept_q;
-  ew_cut_t             cut_prev_q;
-  logic                cut_page_q;
-  logic                marker_q;
-  logic                save_need_q;
-  logic                save_seen_q;
-  logic                rowst_sent_q;
-  logic  [        1:0] image_q;
-  logic                want_acc_q;
-  logic                want_bank_q;
-  logic                rest_busy_q;
-  logic  [EW_CMD_W-1:0] rest_cmd_q;
+  task_t                  task_q;
+  task_t                  old_q;
+  task_t                  task_d;
+  task_t                  old_d;
+  phase_e                 phase_q;
+  logic    [   SLOTS-1:0] kept_q;
+  ew_cut_t                cut_prev_q;
+  logic                   cut_page_q;
+  logic                   marker_q;
+  logic                   save_need_q;
+  logic                   save_seen_q;
+  logic                   rowst_sent_q;
+  logic    [         1:0] image_q;
+  logic                   want_acc_q;
+  logic                   want_bank_q;
+  logic                   rest_busy_q;
+  logic    [EW_CMD_W-1:0] rest_cmd_q;
 
-  logic cut_rise;
-  logic cut_fall;
-  logic cut_save;
-  logic page_task;
-  logic page_old;
-  logic save_fire;
-  logic save_first;
-  logic rowst_fire;
-  logic restore_fire;
-  logic restore_end;
+  logic                   cut_rise;
+  logic                   cut_fall;
+  logic                   cut_save;
+  logic                   page_task;
+  logic                   page_old;
+  logic                   save_fire;
+  logic                   save_first;
+  logic                   rowst_fire;
+  logic                   restore_fire;
+  logic                   restore_end;
 
-  assign cut_rise     = cut_i.valid && !cut_prev_q.valid;
-  assign cut_fall     = !cut_i.valid && cut_prev_q.valid;
-  assign cut_save     = !(cut_i.none || cut_i.kept || cut_i.pass_last || cut_i.cmd_last);
+  assign cut_rise = cut_i.valid && !cut_prev_q.valid;
+  assign cut_fall = !cut_i.valid && cut_prev_q.valid;
+  assign cut_save = !(cut_i.none || cut_i.kept || cut_i.pass_last || cut_i.cmd_last);
   assign page_task    = page_done_i && !page_done_job_i.high && task_q.live &&
                         (page_done_job_i.cmd == task_q.cmd);
   assign page_old     = page_done_i && !page_done_job_i.high && old_q.live &&
                         (page_done_job_i.cmd == old_q.cmd);
-  assign save_fire    = save_valid_i && save_ready;
-  assign save_first   = (save_row_i == '0) && (save_acc_i == '0);
-  assign rowst_fire   = rowst_valid_i && rowst_ready;
+  assign save_fire = save_valid_i && save_ready;
+  assign save_first = (save_row_i == '0) && (save_acc_i == '0);
+  assign rowst_fire = rowst_valid_i && rowst_ready;
   assign restore_fire = restore_req_valid_i && restore_req_ready;
-  assign restore_end  = restore_valid && restore_ready_i && restore_last;
+  assign restore_end = restore_valid && restore_ready_i && restore_last;
 
   // Record of the next restore in page order: the older command's, then the task's
   task_t rest_task;
@@ -325,8 +325,10 @@ module ew_susp_store_fv
         image_q           <= '0;
         want_acc_q        <= !cut_i.part_last;
         want_bank_q       <= cut_i.part_last || bank_i;
-        // The store abandons a restore at every new cut
-        rest_busy_q       <= 1'b0;
+        // The output array abandons a restore for a new cut of its command
+        if (cut_i.cmd == rest_cmd_q) begin
+          rest_busy_q <= 1'b0;
+        end
       end
       if (cut_fall) begin
         phase_q <= cut_prev_q.cmd_last ? PH_RUN : PH_SUSP;
@@ -415,13 +417,11 @@ module ew_susp_store_fv
                    save_job_i.susp && (save_job_i.cmd == task_q.cmd);
       case (image_q)
         2'd0: begin
-          save_legal = save_legal && save_first && !save_last_i &&
-                       (save_bank_beat == !want_acc_q);
+          save_legal = save_legal && save_first && !save_last_i && (save_bank_beat == !want_acc_q);
         end
         2'd1: begin
           if (save_first) begin
-            save_legal = save_legal && want_acc_q && want_bank_q && save_bank_beat &&
-                         !save_last_i;
+            save_legal = save_legal && want_acc_q && want_bank_q && save_bank_beat && !save_last_i;
           end else begin
             save_legal = save_legal && (save_bank_beat == !want_acc_q) &&
                          (!save_last_i || !(want_acc_q && want_bank_q));
@@ -441,7 +441,8 @@ module ew_susp_store_fv
                        (cut_i.valid && (phase_q == PH_CUT) && save_need_q && !rowst_sent_q &&
                         rowst_job_i.susp && (rowst_job_i.cmd == task_q.cmd));
 
-  // The resume job asks for the slots reported with its save
+  // The resume job asks for the slots reported with its save, and asks again
+  // after a new cut of its command has abandoned the restore
   assign restore_legal = !restore_req_valid_i ||
                          (!rest_busy_q && rest_due && (restore_req_i.cmd == rest_task.cmd) &&
                           (restore_req_i.part_first == !rest_task.acc) &&
@@ -454,22 +455,29 @@ module ew_susp_store_fv
 
 `ifdef FORMAL
   always_comb begin
-    m_start_legal   : assume (start_legal);
-    m_page_legal    : assume (page_legal);
-    m_cut_legal     : assume (cut_legal);
-    m_save_legal    : assume (save_legal);
-    m_rowst_legal   : assume (rowst_legal);
+    m_start_legal : assume (start_legal);
+    m_page_legal : assume (page_legal);
+    m_cut_legal : assume (cut_legal);
+    m_save_legal : assume (save_legal);
+    m_rowst_legal : assume (rowst_legal);
     m_restore_legal : assume (restore_legal);
-    m_reset_legal   : assume (reset_legal);
+    m_reset_legal : assume (reset_legal);
   end
 `else
-  m_start_legal : assume property (@(posedge clk_i) start_legal);
-  m_page_legal : assume property (@(posedge clk_i) page_legal);
-  m_cut_legal : assume property (@(posedge clk_i) cut_legal);
-  m_save_legal : assume property (@(posedge clk_i) save_legal);
-  m_rowst_legal : assume property (@(posedge clk_i) rowst_legal);
-  m_restore_legal : assume property (@(posedge clk_i) restore_legal);
-  m_reset_legal : assume property (@(posedge clk_i) reset_legal);
+  m_start_legal :
+  assume property (@(posedge clk_i) start_legal);
+  m_page_legal :
+  assume property (@(posedge clk_i) page_legal);
+  m_cut_legal :
+  assume property (@(posedge clk_i) cut_legal);
+  m_save_legal :
+  assume property (@(posedge clk_i) save_legal);
+  m_rowst_legal :
+  assume property (@(posedge clk_i) rowst_legal);
+  m_restore_legal :
+  assume property (@(posedge clk_i) restore_legal);
+  m_reset_legal :
+  assume property (@(posedge clk_i) reset_legal);
 `endif
 
   // ===========================================================================
@@ -479,10 +487,10 @@ module ew_susp_store_fv
   // A slot is held from the first beat of its image until a page of the
   // owning command completes with no cut of that command held, or in the
   // first cycle of such a cut
-  logic [IMAGES-1:0] ref_used_q;
+  logic [  IMAGES-1:0] ref_used_q;
   logic [EW_CMD_W-1:0] ref_owner_q;
-  logic              ref_release;
-  logic [       1:0] ref_count;
+  logic                ref_release;
+  logic [         1:0] ref_count;
 
   assign ref_release = page_done_i && !page_done_job_i.high && (ref_used_q != '0) &&
                        (page_done_job_i.cmd == ref_owner_q) &&
@@ -521,9 +529,9 @@ module ew_susp_store_fv
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      c_two_images  : cover (ref_count == 2'd2);
-      c_kept_cut    : cover (kept_cut && (ref_count == 2'd2));
-      c_bank_request: cover (bank_request);
+      c_two_images : cover (ref_count == 2'd2);
+      c_kept_cut : cover (kept_cut && (ref_count == 2'd2));
+      c_bank_request : cover (bank_request);
       c_old_request : cover (old_request && (ref_count == 2'd2));
     end
   end
@@ -549,32 +557,35 @@ module ew_susp_store_fv
   logic release_held;
   logic restore_held;
   logic read_held;
+  logic restore_kept;
 
   assign reset_quiet  = !save_ready && !rowst_ready && !restore_req_ready && !restore_valid &&
                         !save_done && !rowst_valid;
-  assign alloc_free   = !u_dut.alloc || !ref_used_q[u_dut.alloc_slot];
-  assign one_owner    = !(u_dut.alloc && (ref_used_q != '0)) || (save_job_i.cmd == ref_owner_q);
-  assign write_held   = !u_dut.save_write || ref_used_q[u_dut.image_slot_q];
+  assign alloc_free = !u_dut.alloc || !ref_used_q[u_dut.alloc_slot];
+  assign one_owner = !(u_dut.alloc && (ref_used_q != '0)) || (save_job_i.cmd == ref_owner_q);
+  assign write_held = !u_dut.save_write || ref_used_q[u_dut.image_slot_q];
   assign release_held = u_dut.release_images == ref_release;
   assign restore_held = !restore_fire ||
                         ((ref_used_q != '0) && (restore_req_i.cmd == ref_owner_q) &&
                          (restore_req_i.part_first || ref_used_q[restore_req_i.susp_slot]) &&
                          (!restore_req_i.susp_bank || ref_used_q[restore_req_i.susp_bank_slot]));
-  assign read_held    = !u_dut.read_issue || ref_used_q[u_dut.read_slot];
+  assign read_held = !u_dut.read_issue || ref_used_q[u_dut.read_slot];
+  assign restore_kept = !rest_busy_q || u_dut.restoring_q;
 
 `ifdef FORMAL
   always_comb begin
     if (!rst_ni) begin
       f_reset_quiet : assert (reset_quiet);
     end else begin
-      f_used_match   : assert (u_dut.used_q == ref_used_q);
-      f_two_images   : assert (ref_count <= 2'd2);
-      f_alloc_free   : assert (alloc_free);
-      f_one_owner    : assert (one_owner);
-      f_write_held   : assert (write_held);
+      f_used_match : assert (u_dut.used_q == ref_used_q);
+      f_two_images : assert (ref_count <= 2'd2);
+      f_alloc_free : assert (alloc_free);
+      f_one_owner : assert (one_owner);
+      f_write_held : assert (write_held);
       f_release_held : assert (release_held);
       f_restore_held : assert (restore_held);
-      f_read_held    : assert (read_held);
+      f_read_held : assert (read_held);
+      f_restore_kept : assert (restore_kept);
     end
   end
 `else
@@ -596,6 +607,8 @@ module ew_susp_store_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) restore_held);
   a_read_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_held);
+  a_restore_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restore_kept);
 `endif
 
 endmodule

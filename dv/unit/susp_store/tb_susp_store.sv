@@ -10,40 +10,40 @@ module tb_susp_store;
   localparam logic [EW_CMD_W-1:0] CMD_OLD = 2'd0;
   localparam logic [EW_CMD_W-1:0] CMD_NEW = 2'd1;
 
-  logic                                      clk;
-  logic                                      rst_n;
-  ew_cut_t                                   cut;
-  logic                                      save_valid;
-  logic                                      save_ready;
-  ew_drain_t                                 save;
-  logic                                      rowst_valid;
-  logic                                      rowst_ready;
-  ew_rowstate_t                              rowst;
-  logic                                      save_done;
-  logic         [                       1:0] save_slot;
-  logic                                      save_bank;
-  logic         [                       1:0] save_bank_slot;
-  logic                                      page_done;
-  ew_job_t                                   page_done_job;
-  logic                                      restore_req_valid;
-  logic                                      restore_req_ready;
-  ew_job_t                                   restore_req;
-  logic                                      restore_valid;
-  logic                                      restore_ready;
-  logic                                      restore_bank;
-  logic                                      restore_last;
-  logic         [                       2:0] restore_row;
-  logic         [                       1:0] restore_acc;
-  ew_wacc_t     [              EW_LANES-1:0] restore_data;
-  ew_status_e                                restore_err;
-  logic         [                      31:0] restore_detail;
-  logic                                      rowst_held_valid;
-  ew_rowstate_t                              rowst_held;
+  logic                                    clk;
+  logic                                    rst_n;
+  ew_cut_t                                 cut;
+  logic                                    save_valid;
+  logic                                    save_ready;
+  ew_drain_t                               save;
+  logic                                    rowst_valid;
+  logic                                    rowst_ready;
+  ew_rowstate_t                            rowst;
+  logic                                    save_done;
+  logic         [         1:0]             save_slot;
+  logic                                    save_bank;
+  logic         [         1:0]             save_bank_slot;
+  logic                                    page_done;
+  ew_job_t                                 page_done_job;
+  logic                                    restore_req_valid;
+  logic                                    restore_req_ready;
+  ew_job_t                                 restore_req;
+  logic                                    restore_valid;
+  logic                                    restore_ready;
+  logic                                    restore_bank;
+  logic                                    restore_last;
+  logic         [         2:0]             restore_row;
+  logic         [         1:0]             restore_acc;
+  ew_wacc_t     [EW_LANES-1:0]             restore_data;
+  ew_status_e                              restore_err;
+  logic         [        31:0]             restore_detail;
+  logic                                    rowst_held_valid;
+  ew_rowstate_t                            rowst_held;
   logic         [ EW_ROWS-1:0][EW_M_W-1:0] bank_m;
   logic         [ EW_ROWS-1:0][      31:0] bank_l;
   logic         [ EW_ROWS-1:0]             bank_seen;
 
-  int                                        errors;
+  int                                      errors;
 
   ew_susp_store #(
       .CFG(EW_CFG_DEFAULT)
@@ -203,9 +203,10 @@ module tb_susp_store;
   // Test
   // ===========================================================================
 
-  // A resumed command finishes its last page behind the cut of the next
-  // normal command, whose cut has no page and saves nothing. Its images must
-  // be released then, or the next command's save finds one slot for two.
+  // A resumed command restores and finishes its last page behind the cut of
+  // the next normal command, whose cut has no page and saves nothing. The
+  // restore must run to its end, and the images must be released with the
+  // page, or the next command's save finds one slot for two.
   initial begin
     errors            = 0;
     rst_n             = 1'b0;
@@ -230,10 +231,15 @@ module tb_susp_store;
     clear_cut();
     wait_cycles(4);
 
-    // The next command is cut before its first page while the older one restores and ends
-    hold_cut(CMD_NEW, 1'b1);
-    wait_cycles(2);
-    restore_images(CMD_OLD);
+    // The next command is cut before its first page while the older one
+    // restores, and the older one then finishes its last page
+    fork
+      restore_images(CMD_OLD);
+      begin
+        wait_cycles(20);
+        hold_cut(CMD_NEW, 1'b1);
+      end
+    join
     finish_page(CMD_OLD);
     if (u_dut.used_q != '0) begin
       $display("slots %b still held after the owner's last page", u_dut.used_q);
