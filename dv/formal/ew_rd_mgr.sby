@@ -1,17 +1,18 @@
 [tasks]
-port0 bmc
-port1 bmc
+port0 prove
+port1 prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 8
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 16
 timeout 1800
 
 [engines]
-smtbmc boolector
+prove: smtbmc bitwuzla
+cover: smtbmc boolector
 
 [script]
 port0: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_kv_fetch_pkg.sv ew_rd_tracker.sv ew_rd_mgr.sv ew_rd_mgr_fv.sv --top ew_rd_mgr_fv -G PORT=0

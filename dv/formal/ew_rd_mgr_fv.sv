@@ -18,12 +18,13 @@ module ew_rd_mgr_fv
     input logic          blk_valid_i,
     input ew_fetch_blk_t blk_i,
 
-    input logic                   cl_valid_i,
-    input ew_rd_req_t             cl_req_i,
+    input logic                     cl_valid_i,
+    input ew_rd_req_t               cl_req_i,
     input logic       [EW_CL_W-1:0] cl_client_i,
 
-    input logic [EW_SLOTS-1:0]      abort_i,
-    input logic [EW_SLOTS-1:0][1:0] abort_code_i,
+    input logic    [EW_SLOTS-1:0]      abort_i,
+    input logic    [EW_SLOTS-1:0][1:0] abort_code_i,
+    input ew_cut_t                     cut_i,
 
     input logic                 arready_i,
     input logic [  EW_ID_W-1:0] rid_i,
@@ -65,34 +66,34 @@ module ew_rd_mgr_fv
   // Manager under test
   // ===========================================================================
 
-  logic                                blk_ready;
-  logic                                blk_empty;
-  logic                                cl_ready;
-  logic           [     EW_ID_W-1:0] arid;
-  logic           [   EW_ADDR_W-1:0] araddr;
-  logic           [             7:0] arlen;
-  logic           [             2:0] arsize;
-  logic           [             1:0] arburst;
-  logic                              arvalid;
-  logic                              rready;
-  logic                              stage_wr_valid;
-  ew_stage_wr_t                      stage_wr;
-  logic                              stage_done_valid;
-  ew_stage_done_t                    stage_done;
-  logic           [  EW_CLIENTS-1:0] cl_rsp_valid;
-  ew_rd_rsp_t                        cl_rsp;
-  logic           [    EW_SLOTS-1:0] kill;
-  logic           [             1:0] kill_resp;
-  logic                              stat_ar_page;
-  logic                              stat_ar_key;
-  logic           [    EW_CMD_W-1:0] stat_ar_cmd;
-  logic                              stat_trk_stall;
-  logic                              hoist_ar_ready;
-  logic                              hoist_beat;
-  logic                              hoist_last;
-  logic           [             1:0] hoist_resp;
-  logic           [   EW_DATA_W-1:0] hoist_data;
-  logic                              replay_ready;
+  logic                            blk_ready;
+  logic                            blk_empty;
+  logic                            cl_ready;
+  logic           [   EW_ID_W-1:0] arid;
+  logic           [ EW_ADDR_W-1:0] araddr;
+  logic           [           7:0] arlen;
+  logic           [           2:0] arsize;
+  logic           [           1:0] arburst;
+  logic                            arvalid;
+  logic                            rready;
+  logic                            stage_wr_valid;
+  ew_stage_wr_t                    stage_wr;
+  logic                            stage_done_valid;
+  ew_stage_done_t                  stage_done;
+  logic           [EW_CLIENTS-1:0] cl_rsp_valid;
+  ew_rd_rsp_t                      cl_rsp;
+  logic           [  EW_SLOTS-1:0] kill;
+  logic           [           1:0] kill_resp;
+  logic                            stat_ar_page;
+  logic                            stat_ar_key;
+  logic           [  EW_CMD_W-1:0] stat_ar_cmd;
+  logic                            stat_trk_stall;
+  logic                            hoist_ar_ready;
+  logic                            hoist_beat;
+  logic                            hoist_last;
+  logic           [           1:0] hoist_resp;
+  logic           [ EW_DATA_W-1:0] hoist_data;
+  logic                            replay_ready;
 
   ew_rd_mgr #(
       .CFG (CFG),
@@ -110,7 +111,7 @@ module ew_rd_mgr_fv
       .cl_ready_o        (cl_ready),
       .abort_i           (abort_i),
       .abort_code_i      (abort_code_i),
-      .cut_i             ('0),
+      .cut_i             (cut_i),
       .hoist_ar_valid_i  (1'b0),
       .hoist_ar_ready_o  (hoist_ar_ready),
       .hoist_ar_addr_i   ('0),
@@ -154,6 +155,7 @@ module ew_rd_mgr_fv
       .stat_trk_stall_o  (stat_trk_stall)
   );
 
+
   // ===========================================================================
   // Reset and history
   // ===========================================================================
@@ -164,25 +166,24 @@ module ew_rd_mgr_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb if (init_q) assume (!rst_ni);
-
-  // The cut and the read-ahead burst are tied inactive in this proof, and no
-  // block skips its first burst
-  always_comb assume (!blk_valid_i || (!blk_i.skip && !blk_i.drop));
 `endif
 
-  logic                 live_q;
-  logic                 ar_wait_q;
-  logic [  EW_ID_W-1:0] arid_q;
-  logic [EW_ADDR_W-1:0] araddr_q;
-  logic [          7:0] arlen_q;
-  logic                 cl_take_q;
-  ew_rd_req_t           cl_req_q;
-  logic [  EW_CL_W-1:0] cl_client_q;
-  logic                 cl_take;
-  logic                 blk_take;
-  logic                 ar_take;
-  logic                 ar_new;
-  logic                 beat;
+  logic                       live_q;
+  logic                       ar_wait_q;
+  logic       [  EW_ID_W-1:0] arid_q;
+  logic       [EW_ADDR_W-1:0] araddr_q;
+  logic       [          7:0] arlen_q;
+  logic                       cl_take_q;
+  ew_rd_req_t                 cl_req_q;
+  logic       [  EW_CL_W-1:0] cl_client_q;
+  logic                       cut_run_q;
+  logic                       cut_long_q;
+  ew_cut_t                    cut_prev_q;
+  logic                       cl_take;
+  logic                       blk_take;
+  logic                       ar_take;
+  logic                       ar_new;
+  logic                       beat;
 
   assign cl_take  = cl_valid_i && cl_ready;
   assign blk_take = blk_valid_i && blk_ready;
@@ -192,13 +193,17 @@ module ew_rd_mgr_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q    <= 1'b0;
-      ar_wait_q <= 1'b0;
-      cl_take_q <= 1'b0;
+      live_q     <= 1'b0;
+      ar_wait_q  <= 1'b0;
+      cl_take_q  <= 1'b0;
+      cut_run_q  <= 1'b0;
+      cut_long_q <= 1'b0;
     end else begin
-      live_q    <= 1'b1;
-      ar_wait_q <= arvalid && !arready_i;
-      cl_take_q <= cl_take;
+      live_q     <= 1'b1;
+      ar_wait_q  <= arvalid && !arready_i;
+      cl_take_q  <= cl_take;
+      cut_run_q  <= cut_i.valid;
+      cut_long_q <= cut_i.valid && cut_run_q;
     end
   end
 
@@ -208,87 +213,156 @@ module ew_rd_mgr_fv
     arlen_q     <= arlen;
     cl_req_q    <= cl_req_i;
     cl_client_q <= cl_client_i;
+    cut_prev_q  <= cut_i;
   end
 
   // ===========================================================================
   // Reference block list
   // ===========================================================================
 
-  // Blocks in acceptance order with the bursts this port still owes. A new
-  // AR that no client took the cycle before is the next burst of the head.
-  // Address and unit step by burst, as an offset sum of 48 bits makes the
-  // solver prove adder equivalence at every depth.
+  // Blocks in acceptance order that still owe this port a burst, each with
+  // the unit of its next burst. A block named by the cut leaves the list in
+  // that cycle, and a block that owes this port nothing never enters it. A
+  // new AR that no client took the cycle before is the head's next burst.
   typedef struct packed {
-    logic [EW_CMD_W-1:0]  cmd;
-    logic                 high;
-    logic                 side;
-    logic                 stale;
-    logic [EW_ADDR_W-1:0] addr;
-    logic [EW_UNIT_W-1:0] unit;
-    logic [4:0]           left;
+    logic [EW_CMD_W-1:0]   cmd;
+    logic                  high;
+    logic                  side;
+    logic                  stale;
+    logic [EW_PASS_W-1:0]  pass;
+    logic [EW_LPAGE_W-1:0] lpage;
+    logic [EW_ADDR_W-1:0]  base;
+    logic [EW_UNIT_W-1:0]  unit0;
+    logic [5:0]            count;
+    logic [5:0]            lo;
+    logic [5:0]            hi;
+    logic [6:0]            rel;
   } ref_blk_t;
 
   typedef struct packed {
-    logic                 page;
-    logic [EW_CL_W-1:0]   client;
-    logic [EW_TAG_W-1:0]  tag;
-    logic [1:0]           len;
-    logic [EW_ADDR_W-1:0] addr;
-    logic [EW_CMD_W-1:0]  cmd;
-    logic                 high;
-    logic                 side;
-    logic                 stale;
-    logic [EW_UNIT_W-1:0] unit;
+    logic                  page;
+    logic [EW_CL_W-1:0]    client;
+    logic [EW_TAG_W-1:0]   tag;
+    logic [1:0]            len;
+    logic [EW_ADDR_W-1:0]  addr;
+    logic [EW_CMD_W-1:0]   cmd;
+    logic                  high;
+    logic                  side;
+    logic                  stale;
+    logic                  drop;
+    logic [EW_PASS_W-1:0]  pass;
+    logic [EW_LPAGE_W-1:0] lpage;
+    logic [EW_UNIT_W-1:0]  unit;
   } ref_burst_t;
 
-  ref_blk_t   blocks_q    [BLOCKS];
-  ref_blk_t   blocks_d    [BLOCKS];
-  logic [2:0] blocks_count_q;
-  logic [2:0] blocks_count_d;
-  logic       page_new;
-  logic       blocks_over;
-  ref_burst_t head_burst;
+  // Lowest unit at or above unit, on this port's side of the block, that is
+  // not appended rows
+  function automatic logic [6:0] outside_rows(input logic [6:0] unit, input logic [5:0] lo,
+                                              input logic [5:0] hi);
+    if ((unit >= 7'(lo)) && (unit < 7'(hi))) begin
+      return (hi[0] == PORT[0]) ? 7'(hi) : 7'(hi) + 7'd1;
+    end
+    return unit;
+  endfunction
+
+  // A block skips its first key burst on port 0 when that burst was read ahead
+  function automatic logic [6:0] first_unit(input ew_fetch_blk_t blk);
+    logic [6:0] start;
+    start = 7'(PORT) + (((PORT == 0) && blk.skip) ? 7'd2 : 7'd0);
+    return outside_rows(start, blk.skip_lo, blk.skip_hi);
+  endfunction
+
+  function automatic logic blk_owes(input ew_fetch_blk_t blk);
+    return first_unit(blk) < 7'(blk.unit_count);
+  endfunction
+
+  function automatic logic blk_legal_fn(input ew_fetch_blk_t blk);
+    return (blk.unit_count[0] == 1'b0) && (blk.unit_count != '0) && (blk.unit[0] == 1'b0) &&
+           (blk.addr[8:0] == '0) && ((blk.unit & ~RING_MASK) == '0) &&
+           (blk.skip_lo <= blk.unit_count) && (blk.skip_hi <= blk.unit_count) &&
+           (!blk.skip || (blk.skip_lo != '0) || (blk.skip_hi == '0));
+  endfunction
+
+  function automatic logic ref_named(input ew_cut_t cut, input ref_blk_t blk);
+    return cut_drop(cut, blk.high, blk.cmd, blk.pass, blk.lpage);
+  endfunction
+
+  function automatic logic burst_named(input ew_cut_t cut, input ref_burst_t burst);
+    return burst.page && cut_drop(cut, burst.high, burst.cmd, burst.pass, burst.lpage);
+  endfunction
+
+  ref_blk_t         blocks_q       [BLOCKS];
+  ref_blk_t         blocks_d       [BLOCKS];
+  logic       [2:0] blocks_count_q;
+  logic       [2:0] blocks_count_d;
+  logic             page_new;
+  logic             blocks_over;
+  ref_burst_t       head_burst;
+  ref_blk_t         blk_new;
 
   assign page_new = ar_new && !cl_take_q;
 
   always_comb begin
-    head_burst        = '0;
-    head_burst.page   = 1'b1;
-    head_burst.len    = 2'd3;
-    head_burst.addr   = blocks_q[0].addr;
-    head_burst.cmd    = blocks_q[0].cmd;
-    head_burst.high   = blocks_q[0].high;
-    head_burst.side   = blocks_q[0].side;
-    head_burst.stale  = blocks_q[0].stale;
-    head_burst.unit   = blocks_q[0].unit;
+    head_burst       = '0;
+    head_burst.page  = 1'b1;
+    head_burst.len   = 2'd3;
+    head_burst.addr  = blocks_q[0].base + (EW_ADDR_W'(blocks_q[0].rel) << 8);
+    head_burst.cmd   = blocks_q[0].cmd;
+    head_burst.high  = blocks_q[0].high;
+    head_burst.side  = blocks_q[0].side;
+    head_burst.stale = blocks_q[0].stale;
+    head_burst.pass  = blocks_q[0].pass;
+    head_burst.lpage = blocks_q[0].lpage;
+    head_burst.unit  = (blocks_q[0].unit0 + EW_UNIT_W'(blocks_q[0].rel)) & RING_MASK;
   end
 
-  // Blocks after this cycle's burst, before this cycle's acceptance, with
-  // and without this cycle's aborts
-  ref_blk_t   blocks_shift    [BLOCKS];
-  ref_blk_t   blocks_pop      [BLOCKS];
-  logic [2:0] blocks_pop_count;
+  always_comb begin
+    blk_new       = '0;
+    blk_new.cmd   = blk_i.cmd;
+    blk_new.high  = blk_i.high;
+    blk_new.side  = blk_i.side;
+    blk_new.stale = blk_i.stale || abort_i[blk_i.cmd];
+    blk_new.pass  = blk_i.pass;
+    blk_new.lpage = blk_i.lpage;
+    blk_new.base  = blk_i.addr;
+    blk_new.unit0 = blk_i.unit;
+    blk_new.count = blk_i.unit_count;
+    blk_new.lo    = blk_i.skip_lo;
+    blk_new.hi    = blk_i.skip_hi;
+    blk_new.rel   = first_unit(blk_i);
+  end
+
+  // Blocks after this cycle's burst, then after this cycle's cut and aborts
+  ref_blk_t       blocks_shift       [BLOCKS];
+  logic     [2:0] blocks_shift_count;
+  ref_blk_t       blocks_pop         [BLOCKS];
+  logic     [2:0] blocks_pop_count;
+  logic     [6:0] head_next;
 
   always_comb begin
-    blocks_shift     = blocks_q;
-    blocks_pop_count = blocks_count_q;
+    blocks_shift       = blocks_q;
+    blocks_shift_count = blocks_count_q;
+    head_next          = outside_rows(blocks_q[0].rel + 7'd2, blocks_q[0].lo, blocks_q[0].hi);
 
     if (page_new && (blocks_count_q != '0)) begin
-      blocks_shift[0].left = blocks_q[0].left - 5'd1;
-      blocks_shift[0].addr = blocks_q[0].addr + EW_ADDR_W'(2 * EW_BURST_B);
-      blocks_shift[0].unit = (blocks_q[0].unit + EW_UNIT_W'(2)) & RING_MASK;
-      if (blocks_q[0].left == 5'd1) begin
+      blocks_shift[0].rel = head_next;
+      if (head_next >= 7'(blocks_q[0].count)) begin
         for (int b = 0; b < BLOCKS - 1; b++) begin
           blocks_shift[b] = blocks_shift[b+1];
         end
-        blocks_pop_count = blocks_count_q - 3'd1;
+        blocks_shift_count = blocks_count_q - 3'd1;
       end
     end
 
-    blocks_pop = blocks_shift;
+    blocks_pop       = blocks_shift;
+    blocks_pop_count = '0;
     for (int b = 0; b < BLOCKS; b++) begin
-      if (abort_i[blocks_shift[b].cmd]) begin
-        blocks_pop[b].stale = 1'b1;
+      if ((3'(b) < blocks_shift_count) && !ref_named(cut_i, blocks_shift[b])) begin
+        blocks_pop[blocks_pop_count[1:0]] = blocks_shift[b];
+        if (abort_i[blocks_shift[b].cmd]) begin
+          blocks_pop[blocks_pop_count[1:0]].stale = 1'b1;
+        end
+        blocks_pop_count = blocks_pop_count + 3'd1;
       end
     end
   end
@@ -298,18 +372,16 @@ module ew_rd_mgr_fv
     blocks_count_d = blocks_pop_count;
     blocks_over    = 1'b0;
 
-    if (blk_take) begin
+    if (blk_take && !blk_i.drop && blk_owes(
+            blk_i
+        ) && !cut_drop(
+            cut_i, blk_i.high, blk_i.cmd, blk_i.pass, blk_i.lpage
+        )) begin
       if (blocks_count_d == 3'(BLOCKS)) begin
         blocks_over = 1'b1;
       end else begin
-        blocks_d[blocks_count_d[1:0]].cmd   = blk_i.cmd;
-        blocks_d[blocks_count_d[1:0]].high  = blk_i.high;
-        blocks_d[blocks_count_d[1:0]].side  = blk_i.side;
-        blocks_d[blocks_count_d[1:0]].stale = blk_i.stale || abort_i[blk_i.cmd];
-        blocks_d[blocks_count_d[1:0]].addr  = blk_i.addr + EW_ADDR_W'(PORT * EW_BURST_B);
-        blocks_d[blocks_count_d[1:0]].unit  = (blk_i.unit + EW_UNIT_W'(PORT)) & RING_MASK;
-        blocks_d[blocks_count_d[1:0]].left  = blk_i.unit_count[5:1];
-        blocks_count_d                      = blocks_count_d + 3'd1;
+        blocks_d[blocks_count_d[1:0]] = blk_new;
+        blocks_count_d                = blocks_count_d + 3'd1;
       end
     end
   end
@@ -330,24 +402,22 @@ module ew_rd_mgr_fv
   // Presented AR and outstanding bursts
   // ===========================================================================
 
-  ref_burst_t                   ar_burst_q;
-  ref_burst_t                   ar_burst;
-  ref_burst_t                   bursts_q       [ENTRIES];
-  logic       [  ENTRIES-1:0]   out_q;
-  logic       [          1:0]   beats_q        [ENTRIES];
-  logic       [    IDX_W-1:0]   rid_slot;
-  logic       [    IDX_W-1:0]   arid_slot;
-  ref_burst_t                   rid_burst;
+  ref_burst_t               ar_burst_q;
+  ref_burst_t               ar_burst;
+  ref_burst_t               ar_fresh;
+  ref_burst_t               bursts_q   [ENTRIES];
+  logic       [ENTRIES-1:0] out_q;
+  logic       [        1:0] beats_q    [ENTRIES];
+  logic       [  IDX_W-1:0] rid_slot;
+  logic       [  IDX_W-1:0] arid_slot;
+  ref_burst_t               rid_burst;
 
   assign rid_slot  = rid_i[IDX_W-1:0];
   assign arid_slot = arid[IDX_W-1:0];
   assign rid_burst = bursts_q[rid_slot];
 
-  ref_burst_t ar_fresh;
-
   always_comb begin
     ar_fresh = head_burst;
-    ar_fresh.stale = blocks_q[0].stale;
     if (cl_take_q) begin
       ar_fresh        = '0;
       ar_fresh.client = cl_client_q;
@@ -358,6 +428,9 @@ module ew_rd_mgr_fv
     ar_burst = ar_new ? ar_fresh : ar_burst_q;
     if (ar_burst.page && abort_i[ar_burst.cmd]) begin
       ar_burst.stale = 1'b1;
+    end
+    if (burst_named(cut_i, ar_burst)) begin
+      ar_burst.drop = 1'b1;
     end
   end
 
@@ -388,6 +461,9 @@ module ew_rd_mgr_fv
         if (bursts_q[e].page && abort_i[bursts_q[e].cmd]) begin
           bursts_q[e].stale <= 1'b1;
         end
+        if (burst_named(cut_i, bursts_q[e])) begin
+          bursts_q[e].drop <= 1'b1;
+        end
         if (beat && (rid_slot == IDX_W'(e))) begin
           beats_q[e] <= beats_q[e] + 2'd1;
         end
@@ -399,13 +475,13 @@ module ew_rd_mgr_fv
   // Landing expected from the last beat
   // ===========================================================================
 
-  logic                  land_q;
-  ref_burst_t            land_burst_q;
-  logic [           1:0] land_beat_q;
-  logic                  land_last_q;
-  logic [           1:0] land_resp_q;
-  logic [DATA_CHK-1:0]   land_data_q;
-  logic [EW_CLIENTS-1:0] land_rsp;
+  logic                        land_q;
+  ref_burst_t                  land_burst_q;
+  logic       [           1:0] land_beat_q;
+  logic                        land_last_q;
+  logic       [           1:0] land_resp_q;
+  logic       [  DATA_CHK-1:0] land_data_q;
+  logic       [EW_CLIENTS-1:0] land_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -418,6 +494,7 @@ module ew_rd_mgr_fv
   always_ff @(posedge clk_i) begin
     land_burst_q       <= rid_burst;
     land_burst_q.stale <= rid_burst.stale || (rid_burst.page && abort_i[rid_burst.cmd]);
+    land_burst_q.drop  <= rid_burst.drop || burst_named(cut_i, rid_burst);
     land_beat_q        <= beats_q[rid_slot];
     land_last_q        <= rlast_i;
     land_resp_q        <= rresp_i;
@@ -487,34 +564,46 @@ module ew_rd_mgr_fv
   // ===========================================================================
 
   // These tie the generator, block queue and tracker entries to the reference
-  // so that the proof closes by induction. Stale bits are compared before this
-  // cycle's abort, as the manager registers them.
+  // so that the proof closes by induction. Stale and drop marks are compared
+  // before this cycle's abort and cut, as the manager registers them.
   function automatic logic blk_match(ref_blk_t ref_blk, ew_fetch_blk_t queued);
     return (ref_blk.cmd == queued.cmd) && (ref_blk.high == queued.high) &&
            (ref_blk.side == queued.side) && (ref_blk.stale == queued.stale) &&
-           (ref_blk.addr == (queued.addr + EW_ADDR_W'(PORT * EW_BURST_B))) &&
-           (ref_blk.unit == ((queued.unit + EW_UNIT_W'(PORT)) & RING_MASK)) &&
-           (ref_blk.left == queued.unit_count[5:1]);
+           (ref_blk.pass == queued.pass) && (ref_blk.lpage == queued.lpage) &&
+           (ref_blk.base == queued.addr) && (ref_blk.unit0 == queued.unit) &&
+           (ref_blk.count == queued.unit_count) && (ref_blk.lo == queued.skip_lo) &&
+           (ref_blk.hi == queued.skip_hi) && (ref_blk.rel == first_unit(queued));
   endfunction
 
   function automatic logic entry_match(ref_burst_t ref_burst, ew_trk_entry_t entry);
     return (ref_burst.page == entry.page) && (ref_burst.len == entry.len) &&
-           (ref_burst.high == entry.high) &&
+           (ref_burst.high == entry.high) && !entry.hoist &&
            (ref_burst.page ? ((ref_burst.cmd == entry.cmd) && (ref_burst.side == entry.side) &&
-                          (ref_burst.unit == entry.unit) && (ref_burst.stale == entry.stale))
-                       : ((ref_burst.client == entry.client) && (ref_burst.tag == entry.tag)));
+                              (ref_burst.unit == entry.unit) && (ref_burst.stale == entry.stale) &&
+                              (ref_burst.drop == entry.drop) && (ref_burst.pass == entry.pass) &&
+                              (ref_burst.lpage == entry.lpage))
+                           : ((ref_burst.client == entry.client) && (ref_burst.tag == entry.tag)));
   endfunction
 
-  ref_blk_t      blocks_old   [BLOCKS];
-  ref_blk_t      gen_blk;
-  ref_burst_t    ar_burst_old;
-  ew_fetch_blk_t queue_first;
-  ew_fetch_blk_t queue_second;
-  logic          gen_valid;
-  logic [1:0]    queue_count;
-  logic          gen_ok;
-  logic          queue_ok;
-  logic          entries_ok;
+  function automatic logic ref_legal(ref_blk_t blk);
+    return (blk.count[0] == 1'b0) && (blk.count != '0) && (blk.lo <= blk.count) &&
+           (blk.hi <= blk.count) && (blk.rel < 7'(blk.count)) && (blk.rel[0] == PORT[0]) &&
+           !((blk.rel >= 7'(blk.lo)) && (blk.rel < 7'(blk.hi))) && (blk.base[8:0] == '0) &&
+           (blk.unit0[0] == 1'b0) && ((blk.unit0 & ~RING_MASK) == '0);
+  endfunction
+
+  ref_blk_t            gen_blk;
+  ref_burst_t          ar_burst_old;
+  ew_fetch_blk_t       queue_first;
+  ew_fetch_blk_t       queue_second;
+  logic                gen_valid;
+  logic                gen_live;
+  logic                gen_named;
+  logic          [1:0] queue_count;
+  logic                gen_ok;
+  logic                queue_ok;
+  logic                entries_ok;
+  logic                named_ok;
 
   assign gen_valid    = u_dut.gen_valid_q;
   assign queue_count  = u_dut.queue_count_q;
@@ -522,60 +611,96 @@ module ew_rd_mgr_fv
   assign queue_second = u_dut.queue_q[!u_dut.queue_rd_q];
 
   always_comb begin
-    blocks_old = blocks_shift;
-
     gen_blk       = '0;
     gen_blk.cmd   = u_dut.gen_cmd_q;
     gen_blk.high  = u_dut.gen_high_q;
     gen_blk.side  = u_dut.gen_side_q;
     gen_blk.stale = u_dut.gen_stale_q;
-    gen_blk.addr  = u_dut.gen_addr_q;
-    gen_blk.unit  = u_dut.gen_unit_q;
-    // Bursts left on this port, with the skip range held empty by the assumptions
-    gen_blk.left  = 5'((u_dut.gen_count_q - u_dut.gen_rel_q + 7'd1) >> 1);
+    gen_blk.pass  = u_dut.gen_pass_q;
+    gen_blk.lpage = u_dut.gen_lpage_q;
+    gen_blk.base  = u_dut.gen_base_q;
+    gen_blk.unit0 = u_dut.gen_unit0_q;
+    gen_blk.count = 6'(u_dut.gen_count_q);
+    gen_blk.lo    = 6'(u_dut.gen_lo_q);
+    gen_blk.hi    = 6'(u_dut.gen_hi_q);
+    gen_blk.rel   = u_dut.gen_rel_q;
 
-    ar_burst_old = ar_new ? ar_fresh : ar_burst_q;
+    ar_burst_old  = ar_new ? ar_fresh : ar_burst_q;
   end
 
+  // A block loaded into the generator in the first cycle of a cut is still
+  // unmarked, and the generator drops it in the next cycle by the held cut
+  assign gen_named = cut_run_q && ref_named(cut_prev_q, gen_blk);
+  assign gen_live  = gen_valid && !u_dut.gen_drop_q && !gen_named;
+
   always_comb begin
-    gen_ok   = (u_dut.run_q == live_q) && (queue_count <= 2'd2) &&
-               (u_dut.queue_wr_q == (u_dut.queue_rd_q ^ queue_count[0]));
+    int k;
+
+    gen_ok = (u_dut.run_q == live_q) && (queue_count <= 2'd2) &&
+             (u_dut.queue_wr_q == (u_dut.queue_rd_q ^ queue_count[0])) &&
+             (u_dut.u_tracker.held_hoist_q == '0) && !u_dut.hoist_q;
     for (int b = 0; b < BLOCKS; b++) begin
-      if ((3'(b) < blocks_count_q) &&
-          ((blocks_q[b].left == '0) || (blocks_q[b].addr[8:0] != 9'(PORT * EW_BURST_B)) ||
-           (blocks_q[b].unit[0] != PORT[0]) || ((blocks_q[b].unit & ~RING_MASK) != '0))) begin
+      if ((3'(b) < blocks_count_q) && !ref_legal(blocks_q[b])) begin
         gen_ok = 1'b0;
       end
     end
-    // With the cut and the read-ahead burst tied off, no drop, skip or
-    // read-ahead state is ever set
-    gen_ok = gen_ok && !(gen_valid && u_dut.gen_drop_q) && (u_dut.u_tracker.held_hoist_q == '0) &&
-             !u_dut.hoist_q;
-    if ((queue_count != '0) && (queue_first.drop || queue_first.skip)) gen_ok = 1'b0;
-    if ((queue_count == 2'd2) && (queue_second.drop || queue_second.skip)) gen_ok = 1'b0;
-    queue_ok = 1'b1;
+    if ((queue_count != '0) && !blk_legal_fn(queue_first)) gen_ok = 1'b0;
+    if ((queue_count == 2'd2) && !blk_legal_fn(queue_second)) gen_ok = 1'b0;
+
+    // Generator position within its block
     if (gen_valid) begin
-      gen_ok = gen_ok && (blocks_pop_count == 3'(queue_count) + 3'd1) &&
-               (gen_blk == blocks_old[0]);
-      // Generator position within its block, with no skip range
-      gen_ok = gen_ok && (u_dut.gen_lo_q == '0) && (u_dut.gen_hi_q == '0) &&
-               (u_dut.gen_rel_q[0] == PORT[0]) && (u_dut.gen_rel_q < u_dut.gen_count_q) &&
-               (u_dut.gen_count_q[0] == 1'b0) && (u_dut.gen_base_q[8:0] == '0) &&
+      gen_ok = gen_ok && (u_dut.gen_rel_q[0] == PORT[0]) &&
+               (u_dut.gen_rel_q < u_dut.gen_count_q) &&
+               !((u_dut.gen_rel_q >= u_dut.gen_lo_q) && (u_dut.gen_rel_q < u_dut.gen_hi_q)) &&
+               (u_dut.gen_count_q[0] == 1'b0) && (u_dut.gen_count_q[6] == 1'b0) &&
+               (u_dut.gen_lo_q <= u_dut.gen_count_q) && (u_dut.gen_hi_q <= u_dut.gen_count_q) &&
+               (u_dut.gen_base_q[8:0] == '0) && (u_dut.gen_unit0_q[0] == 1'b0) &&
+               ((u_dut.gen_unit0_q & ~RING_MASK) == '0) &&
                (u_dut.gen_addr_q == u_dut.gen_base_q + (EW_ADDR_W'(u_dut.gen_rel_q) << 8)) &&
                (u_dut.gen_unit_q == ((u_dut.gen_unit0_q + EW_UNIT_W'(u_dut.gen_rel_q)) & RING_MASK));
-      if (queue_count != '0) begin
-        queue_ok = blk_match(blocks_old[1], queue_first);
+    end
+
+    // Live generator and queue entries, in order, are the reference list
+    k        = 0;
+    queue_ok = 1'b1;
+    if (gen_live) begin
+      queue_ok = queue_ok && (3'(k) < blocks_shift_count) && (gen_blk == blocks_shift[k]);
+      k++;
+    end
+    if ((queue_count != '0) && !queue_first.drop && blk_owes(queue_first)) begin
+      queue_ok = queue_ok && (3'(k) < blocks_shift_count) &&
+          blk_match(blocks_shift[k], queue_first);
+      k++;
+    end
+    if ((queue_count == 2'd2) && !queue_second.drop && blk_owes(queue_second)) begin
+      queue_ok = queue_ok && (3'(k) < blocks_shift_count) &&
+          blk_match(blocks_shift[k], queue_second);
+      k++;
+    end
+    queue_ok = queue_ok && (blocks_shift_count == 3'(k));
+  end
+
+  // The cut of the last cycle has marked everything it names
+  always_comb begin
+    named_ok = !(gen_valid && !u_dut.gen_drop_q && gen_named) || !cut_long_q;
+    for (int b = 0; b < BLOCKS; b++) begin
+      if ((3'(b) < blocks_count_q) && cut_run_q && ref_named(cut_prev_q, blocks_q[b])) begin
+        named_ok = 1'b0;
       end
-      if (queue_count == 2'd2) begin
-        queue_ok = queue_ok && blk_match(blocks_old[2], queue_second);
-      end
-    end else begin
-      gen_ok = gen_ok && (blocks_pop_count == 3'(queue_count));
-      if (queue_count != '0) begin
-        queue_ok = blk_match(blocks_old[0], queue_first);
-      end
-      if (queue_count == 2'd2) begin
-        queue_ok = queue_ok && blk_match(blocks_old[1], queue_second);
+    end
+    if ((queue_count != '0) && cut_run_q && !queue_first.drop && cut_drop(
+            cut_prev_q, queue_first.high, queue_first.cmd, queue_first.pass, queue_first.lpage
+        )) begin
+      named_ok = 1'b0;
+    end
+    if ((queue_count == 2'd2) && cut_run_q && !queue_second.drop && cut_drop(
+            cut_prev_q, queue_second.high, queue_second.cmd, queue_second.pass, queue_second.lpage
+        )) begin
+      named_ok = 1'b0;
+    end
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      if (out_q[e] && cut_run_q && burst_named(cut_prev_q, bursts_q[e]) && !bursts_q[e].drop) begin
+        named_ok = 1'b0;
       end
     end
   end
@@ -583,18 +708,14 @@ module ew_rd_mgr_fv
   always_comb begin
     entries_ok = 1'b1;
     for (int e = 0; e < int'(ENTRIES); e++) begin
-      if (out_q[e] && (u_dut.u_tracker.entry_q[e].drop || u_dut.u_tracker.entry_q[e].hoist)) begin
-        entries_ok = 1'b0;
-      end
       if (out_q[e]) begin
         entries_ok = entries_ok && entry_match(bursts_q[e], u_dut.u_tracker.entry_q[e]) &&
-                     (beats_q[e] == u_dut.u_tracker.entry_q[e].beat);
+            (beats_q[e] == u_dut.u_tracker.entry_q[e].beat);
       end
     end
     if (arvalid) begin
-      entries_ok = entries_ok &&
-                   entry_match(ar_burst_old, u_dut.u_tracker.entry_q[arid_slot]) &&
-                   (u_dut.u_tracker.entry_q[arid_slot].beat == '0);
+      entries_ok = entries_ok && entry_match(ar_burst_old, u_dut.u_tracker.entry_q[arid_slot]) &&
+          (u_dut.u_tracker.entry_q[arid_slot].beat == '0);
     end
   end
 
@@ -602,45 +723,60 @@ module ew_rd_mgr_fv
   // Environment
   // ===========================================================================
 
+  // A cut is held unchanged until it is cleared, and for two cycles at least
   logic blk_legal;
   logic cl_legal;
   logic r_legal;
+  logic cut_legal;
 
-  assign blk_legal = !blk_valid_i ||
-                     ((blk_i.unit_count[0] == 1'b0) && (blk_i.unit_count != '0) &&
-                      (blk_i.unit[0] == 1'b0) && (blk_i.addr[8:0] == '0) &&
-                      ((blk_i.unit & ~RING_MASK) == '0) &&
-                      (blk_i.skip_lo == '0) && (blk_i.skip_hi == '0));
+  assign blk_legal = !blk_valid_i || blk_legal_fn(blk_i);
   assign cl_legal  = !cl_valid_i ||
                      ((32'(cl_client_i) < EW_CLIENTS) && (cl_req_i.addr[8] == PORT[0]));
   assign r_legal   = !rvalid_i ||
                      ((32'(rid_i) < ENTRIES) && out_q[rid_slot] &&
                       (rlast_i == (beats_q[rid_slot] == rid_burst.len)));
+  assign cut_legal = !cut_run_q || (cut_i == cut_prev_q) || (!cut_i.valid && cut_long_q);
 
 `ifdef FORMAL
   always_comb begin
     m_blk_legal : assume (blk_legal);
-    m_cl_legal  : assume (cl_legal);
-    m_r_legal   : assume (r_legal);
+    m_cl_legal : assume (cl_legal);
+    m_r_legal : assume (r_legal);
+    m_cut_legal : assume (cut_legal);
   end
 `else
-  m_blk_legal : assume property (@(posedge clk_i) blk_legal);
-  m_cl_legal  : assume property (@(posedge clk_i) cl_legal);
-  m_r_legal   : assume property (@(posedge clk_i) r_legal);
+  m_blk_legal :
+  assume property (@(posedge clk_i) blk_legal);
+  m_cl_legal :
+  assume property (@(posedge clk_i) cl_legal);
+  m_r_legal :
+  assume property (@(posedge clk_i) r_legal);
+  m_cut_legal :
+  assume property (@(posedge clk_i) cut_legal);
 `endif
 
   // ===========================================================================
   // Reachability
   // ===========================================================================
 
+  logic skip_issue;
+  logic drop_beat;
+
+  assign skip_issue = u_dut.page_go && (u_dut.gen_lo_q < u_dut.gen_hi_q) &&
+                      (u_dut.gen_rel_q > u_dut.gen_hi_q);
+  assign drop_beat = land_q && land_burst_q.page && land_burst_q.drop && !land_burst_q.stale;
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      c_page_last   : cover (stage_wr_valid && (stage_wr.offset[7:6] == 2'd3));
+      c_page_last : cover (stage_wr_valid && (stage_wr.offset[7:6] == 2'd3));
       c_client_last : cover ((cl_rsp_valid != '0) && cl_rsp.last);
-      c_stale_done  : cover (stage_done_valid && stage_done.stale);
-      c_entries_full: cover ((held_normal + held_high) == CNT_W'(ENTRIES - 1));
+      c_stale_done : cover (stage_done_valid && stage_done.stale);
+      c_entries_full : cover ((held_normal + held_high) == CNT_W'(ENTRIES - 1));
       c_normal_full : cover ((held_normal == CNT_W'(NORMAL)) && (held_high != '0));
+      c_skip_issue : cover (skip_issue);
+      c_drop_beat : cover (drop_beat && land_last_q);
+      c_drop_queued : cover (u_dut.gen_drop && u_dut.gen_drop_q);
     end
   end
 `else
@@ -657,6 +793,12 @@ module ew_rd_mgr_fv
   c_normal_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (held_normal == CNT_W'(NORMAL)) && (held_high != '0));
+  c_skip_issue :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skip_issue);
+  c_drop_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drop_beat && land_last_q);
+  c_drop_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.gen_drop && u_dut.gen_drop_q);
 `endif
 
   // ===========================================================================
@@ -692,7 +834,7 @@ module ew_rd_mgr_fv
 
   // The last burst of a block may be on its way from the generator to AR
   assign blocks_drained = (blocks_count_q == '0) ||
-                          ((blocks_count_q == 3'd1) && page_new && (blocks_q[0].left == 5'd1));
+                          ((blocks_count_q == 3'd1) && page_new && (blocks_shift_count == '0));
 
 `ifdef FORMAL
   always_comb begin
@@ -700,42 +842,49 @@ module ew_rd_mgr_fv
       f_reset_quiet : assert (reset_quiet);
     end else begin
       // AR channel
-      f_ar_fields  : assert (!arvalid || ar_fields);
-      f_ar_owed    : assert (!page_new || (blocks_count_q != '0));
-      f_rready     : assert (rready || (!live_q && (out_q == '0)));
+      f_ar_fields : assert (!arvalid || ar_fields);
+      f_ar_owed : assert (!page_new || (blocks_count_q != '0));
+      f_rready : assert (rready || (!live_q && (out_q == '0)));
       if (live_q && ar_wait_q) begin
-        f_ar_hold : assert (arvalid && (arid == arid_q) && (araddr == araddr_q) &&
-                            (arlen == arlen_q));
+        f_ar_hold :
+        assert (arvalid && (arid == arid_q) && (araddr == araddr_q) && (arlen == arlen_q));
       end
 
       // Tracker entries
-      f_one_alloc   : assert (!(u_dut.client_go && u_dut.page_go));
-      f_alloc_fresh : assert (!alloc || ((32'(alloc_idx) < ENTRIES) && !held_q[alloc_idx[IDX_W-1:0]]));
-      f_held_match  : assert (held_q == held);
-      f_free_match  : assert (held_q == ~u_dut.u_tracker.free_q);
-      f_normal_cnt  : assert (held_normal == ref_normal);
-      f_high_cnt    : assert (held_high == ref_high);
-      f_normal_bound: assert (held_normal <= CNT_W'(NORMAL));
-      f_high_bound  : assert (held_high <= CNT_W'(ENTRIES));
+      f_one_alloc : assert (!(u_dut.client_go && u_dut.page_go));
+      f_alloc_fresh :
+      assert (!alloc || ((32'(alloc_idx) < ENTRIES) && !held_q[alloc_idx[IDX_W-1:0]]));
+      f_held_match : assert (held_q == held);
+      f_free_match : assert (held_q == ~u_dut.u_tracker.free_q);
+      f_normal_cnt : assert (held_normal == ref_normal);
+      f_high_cnt : assert (held_high == ref_high);
+      f_normal_bound : assert (held_normal <= CNT_W'(NORMAL));
+      f_high_bound : assert (held_high <= CNT_W'(ENTRIES));
       f_total_bound : assert ((held_normal + held_high) == ref_held);
       f_spare_entry : assert ((held_normal + held_high) <= CNT_W'(ENTRIES - 1));
 
       // Landing
-      f_rsp_route  : assert (cl_rsp_valid == land_rsp);
+      f_rsp_route : assert (cl_rsp_valid == land_rsp);
       f_rsp_fields : assert (!(land_q && !land_burst_q.page) || rsp_fields);
-      f_wr_route   : assert (stage_wr_valid == (land_q && land_burst_q.page && !land_burst_q.stale));
-      f_wr_fields  : assert (!stage_wr_valid || wr_fields);
-      f_done_route : assert (stage_done_valid == (land_q && land_burst_q.page && land_last_q));
-      f_done_fields: assert (!stage_done_valid || done_fields);
+      f_wr_route :
+      assert (stage_wr_valid ==
+                             (land_q && land_burst_q.page && !land_burst_q.stale &&
+                              !land_burst_q.drop));
+      f_wr_fields : assert (!stage_wr_valid || wr_fields);
+      f_done_route :
+      assert (stage_done_valid ==
+                             (land_q && land_burst_q.page && land_last_q && !land_burst_q.drop));
+      f_done_fields : assert (!stage_done_valid || done_fields);
 
       // Blocks
       f_blocks_bound : assert (!blocks_over && (blocks_count_q <= 3'd3));
-      f_blocks_issued: assert (!(blk_empty && !u_dut.gen_valid_q) || blocks_drained);
+      f_blocks_issued : assert (!(blk_empty && !u_dut.gen_valid_q) || blocks_drained);
 
       // Induction strengthening
-      f_gen_match     : assert (gen_ok);
-      f_queue_match   : assert (queue_ok);
+      f_gen_match : assert (gen_ok);
+      f_queue_match : assert (queue_ok);
       f_entries_match : assert (entries_ok);
+      f_named_match : assert (named_ok);
     end
   end
 `else
@@ -749,7 +898,13 @@ module ew_rd_mgr_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) live_q || (out_q != '0) |-> rready);
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    arvalid && !arready_i |=> arvalid && $stable(arid) && $stable(araddr) && $stable(arlen));
+    arvalid && !arready_i |=> arvalid && $stable(
+      arid
+  ) && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ));
   a_one_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(u_dut.client_go && u_dut.page_go));
   a_alloc_fresh :
@@ -779,17 +934,16 @@ module ew_rd_mgr_fv
     land_q && !land_burst_q.page |-> rsp_fields);
   a_wr_route :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_wr_valid == (land_q && land_burst_q.page && !land_burst_q.stale));
+    stage_wr_valid == (land_q && land_burst_q.page && !land_burst_q.stale && !land_burst_q.drop));
   a_wr_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wr_valid |-> wr_fields);
   a_done_route :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_done_valid == (land_q && land_burst_q.page && land_last_q));
+    stage_done_valid == (land_q && land_burst_q.page && land_last_q && !land_burst_q.drop));
   a_done_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_done_valid |-> done_fields);
   a_blocks_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !blocks_over && (blocks_count_q <= 3'd3));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !blocks_over && (blocks_count_q <= 3'd3));
   a_blocks_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     blk_empty && !u_dut.gen_valid_q |-> blocks_drained);
@@ -799,6 +953,8 @@ module ew_rd_mgr_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ok);
   a_entries_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entries_ok);
+  a_named_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) named_ok);
 `endif
 
 endmodule
