@@ -85,15 +85,19 @@ failing the suite.
   completes exactly once is proved on the completion queue (unbounded), the
   scheduler (depth 12) and the write path (depth 8), each with abstract
   neighbours, and not across the units. Page order is proved on the
-  scheduler only. Read tracking with the suspend cut, the reserved entries
-  and the first-key buffer is bounded at depth 10 on the fetch engine. The
+  scheduler only. Read tracking with the suspend cut is proved unbounded on
+  one read manager, with the read-ahead burst and its replay tied off and the
+  cut assumed valid for two cycles at least. With the reserved entries and the
+  first-key buffer it is bounded at depth 10 on the fetch engine. The
   high-priority bound is proved in two pieces (scheduler, then fetch engine),
   not from descriptor acceptance. The write path's done order counter is
-  bounded at depth 8. The suspend store's slot count is in no proof, because
-  its bound rests on the output array and merge unit saving nothing for a
-  cut whose images are kept, and it is checked only by assertions in
-  simulation. Across the units the five properties are checked only in
-  simulation, by ``dv/tb/ew_tb_props.sv`` in every top-level test.
+  bounded at depth 8. The suspend store's slot count is proved with abstract
+  neighbours. The rules it assumes of them (a cut is kept exactly when the
+  store holds its command's images, and only a saving cut sends images) are
+  checked only by assertions in simulation, and one older normal command at
+  most is modelled behind the running task. Across the units the five
+  properties are checked only in simulation, by ``dv/tb/ew_tb_props.sv`` in
+  every top-level test.
 * The top-level property module ``dv/tb/ew_tb_props.sv`` reads internal names
   of ``ew_cmd_proc``, ``ew_kv_fetch`` (its read managers and trackers),
   ``ew_write_path``, ``ew_append``, ``ew_susp_store`` and ``ew_score_array``
@@ -102,12 +106,6 @@ failing the suite.
   high command accepted while no other high command is live, which is
   narrower than the condition of section 3.7, and it does not count the
   cycles in which port 0 presents an AR that the memory refuses.
-* The read manager proofs (``ew_rd_mgr``, both ports) are bounded at depth 8.
-  They were unbounded by k-induction at k = 8 before the generator learned to
-  skip bursts within appended rows, and with its new position registers the
-  induction at k = 8 failed after 11 minutes, while the base case to depth 8
-  passed. Their environment holds the skip range empty, so the skip itself is
-  not proved.
 * The requirements' unit list applies the softmax scale in the query loader.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row

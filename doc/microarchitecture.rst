@@ -616,7 +616,9 @@ the same rule. A page whose last token was taken in the cycle
 of ``susp_req`` is reported in the first cycle of the cut and also releases
 them, because that cut saves new images. One suspended task holds at most two images,
 so a third is never needed. The assertions ``a_slot_free`` and ``a_two_images``
-fail if one is. A new cut abandons a restore in progress.
+fail if one is. A new cut of the restoring command abandons a restore in
+progress, and a cut of another command leaves it running, as the output array
+does.
 
 The unit's ports beyond clock and reset are listed below.
 

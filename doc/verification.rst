@@ -255,11 +255,13 @@ unit and tasks                 properties                        engine         
 ``ew_kv_fetch_plan``           staging free counters exact,      abc pdr             proved unbounded          47 s
                                ring order, record FIFO bound,
                                with and without the cut
-``ew_rd_mgr`` (port 0, 1)      every beat lands once, no entry   smtbmc boolector    bounded, depth 8          149 s
-                               or ARID reused while
-                               outstanding, stale beats write
-                               nothing, class counts bounded,
-                               AR rules, with the cut inactive
+``ew_rd_mgr`` (port 0, 1)      every beat lands once, no entry   smtbmc bitwuzla     proved unbounded,         89 s
+                               or ARID reused while              (cover boolector)   k-induction, k = 1
+                               outstanding, stale and dropped
+                               beats write nothing, class
+                               counts bounded, AR rules, with
+                               the cut active and the skip
+                               range free
 ``ew_kv_fetch`` (bmc, hoist)   the same across both ports,       smtbmc boolector    bounded, depth 16         333 s
                                first-key AR within two cycles
                                of its request
@@ -290,6 +292,11 @@ slots)                         class, within the slots, one
 ``ew_write_path``              done only after every B and the   abc bmc3            bounded, depth 8          38 s
                                append end, one done per END,
                                done order queue bounded
+``ew_susp_store``              at most two of three slots held,  abc pdr             proved unbounded          30 s
+                               a slot taken only when free and   (cover boolector)
+                               released once, by the owner's
+                               page, restores read held slots
+                               and run to their end
 =============================  ================================  ==================  ========================  ======
 
 The CPU column includes each task's cover run, except the append writer's
@@ -305,8 +312,23 @@ engine issues the AR within two cycles of the request with ARREADY high, so the
 first key read follows the scheduler's handshake by at most 3 cycles against
 the 96 of the specification. The composition assumes that the first-key buffer
 is free while no high command is live. The command processor's queue step and
-the scheduler's suspend and resume path are outside the bounded proofs, and the
-suspend store's slot count is in no proof (section 10).
+the scheduler's suspend and resume path are outside the bounded proofs.
+
+The suspend store proof drives the store from abstract neighbours that follow
+the preemption protocol, including a normal command taken while the resumed
+command before it still restores and completes its pages. It found two faults
+there, both fixed in ``ew_susp_store``. Images were released only by a page of
+their owner completing with no cut held, so the older command's last page under
+the next command's cut left them held, and the next saving cut then needed a
+fourth slot (``one_owner`` failed at step 154 of the counterexample). The output
+array forgot the images by the same rule and now follows the store. A new cut
+of any command also abandoned a restore in progress, while the output array
+abandons one only for a kept cut of the restoring command, so it would have
+waited for the rest of the restore (``restore_kept`` failed at step 18). The
+unit test ``unit_susp_store`` reaches both and fails on the earlier RTL. The
+proof assumes that a cut is kept exactly when the store holds its command's
+images and that only a saving cut sends images. ``ew_susp_store`` asserts both
+(``a_kept_cut`` and ``a_save_needed``) in every simulation.
 
 8.4.1 Top-level properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
