@@ -255,7 +255,7 @@ unit and tasks                 properties                        engine         
 ``ew_kv_fetch_plan``           staging free counters exact,      abc pdr             proved unbounded          47 s
                                ring order, record FIFO bound,
                                with and without the cut
-``ew_rd_mgr`` (port 0, 1)      every beat lands once, no entry   smtbmc bitwuzla     proved unbounded,         89 s
+``ew_rd_mgr`` (port 0, 1)      every beat lands once, no entry   smtbmc bitwuzla     proved unbounded,         116 s
                                or ARID reused while              (cover boolector)   k-induction, k = 1
                                outstanding, stale and dropped
                                beats write nothing, class
@@ -292,7 +292,7 @@ slots)                         class, within the slots, one
 ``ew_write_path``              done only after every B and the   abc bmc3            bounded, depth 8          38 s
                                append end, one done per END,
                                done order queue bounded
-``ew_susp_store``              at most two of three slots held,  abc pdr             proved unbounded          30 s
+``ew_susp_store``              at most two of three slots held,  abc pdr             proved unbounded          39 s
                                a slot taken only when free and   (cover boolector)
                                released once, by the owner's
                                page, restores read held slots
@@ -302,7 +302,13 @@ slots)                         class, within the slots, one
 The CPU column includes each task's cover run, except the append writer's
 cover, which is kept out of ``make formal`` for its CPU time. It holds every
 landing FIFO credit at step 9 and takes an APP_END at step 11 (``make
-formal-covers``, 63 CPU seconds). The other cover traces that set
+formal-covers``, 63 CPU seconds). The rows of ``ew_rd_mgr`` and
+``ew_susp_store`` come from a later run of ``make formal`` (one job) at a load
+average of about 23, which took 972 CPU seconds in all and in which the other
+rows' tasks took from 18% less to 54% more than listed. Run alone at a lower
+load, their tasks took 43, 24 and 22 s (``ew_rd_mgr`` port 0, port 1 and
+cover, against 149 s for the bounded runs they replace) and 14 s
+(``ew_susp_store`` prove). The other cover traces that set
 the depths are listed in the README. The descriptor credit proof found that a
 descriptor read error and a record retirement of the same class in one cycle
 gave back one credit instead of two. The counter now takes both, and the
