@@ -106,6 +106,11 @@ failing the suite.
   high command accepted while no other high command is live, which is
   narrower than the condition of section 3.7, and it does not count the
   cycles in which port 0 presents an AR that the memory refuses.
+* The two suspend store faults that its proof found (section 8.4) are
+  reached only by unit_susp_store. No top-level test takes a normal
+  command behind a resumed one and cuts it while the resumed one still
+  restores or completes its pages, so no test runs the changed rule of
+  ``ew_out_array`` (its record of held images) in that case.
 * The requirements' unit list applies the softmax scale in the query loader.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row
