@@ -622,7 +622,9 @@ module ew_sched
       end
       if (clear_go) begin
         susp_busy_q <= 1'b0;
-        if (cut_q.cmd_last) begin
+        // The output array forgets a command's last page once it finishes, so a
+        // task that ended just before its cut was fixed is cut as none and ends here
+        if (cut_q.cmd_last || !task_live_q) begin
           susp_q <= 1'b0;
         end
         if (cut_q.none || cut_q.pass_last) begin

@@ -275,6 +275,7 @@ module tb_sched_walker;
     int                suspends;
     int                resumes;
     bit                last_out;  // its last job has left the walker
+    longint            done_cycle;  // cycle its last page was accumulated
   endclass
 
   function automatic void build_expect(exp_cmd c);
@@ -419,7 +420,12 @@ module tb_sched_walker;
   function automatic int free_slot();
     for (int s = 0; s < SLOTS; s++) begin
       if (by_slot[s] == null) return s;
-      if (by_slot[s].done && by_slot[s].pass_count == by_slot[s].final_pass + 1) return s;
+      // A finished task still under its suspend keeps its slot, as the
+      // completion record would hold it
+      if (by_slot[s].done && by_slot[s].pass_count == by_slot[s].final_pass + 1
+          && (cycle - by_slot[s].done_cycle > 8) && !(susp_open && susp_task == by_slot[s])) begin
+        return s;
+      end
     end
     return -1;
   endfunction
@@ -448,6 +454,7 @@ module tb_sched_walker;
         c.pass_count    = 0;
         c.final_pass    = -1;
         c.done          = 1'b0;
+        c.done_cycle    = -1;
         c.err_seen      = 1'b0;
         c.pres_pass     = -1;
         c.done_idx      = -1;
@@ -672,6 +679,11 @@ module tb_sched_walker;
   bit      abort_is_app;
   int      n_app_abort;
   int      n_app_abort_susp;
+  bit      last_hold;
+  bit      last_held;
+  int      hold_left;
+  int      hold_wait;
+  int      n_last_cut;
 
   assign marker_fail = marker_done && fail_bit;
 
@@ -885,7 +897,10 @@ module tb_sched_walker;
       susp_task    = null;
       marker_at_oa = 1'b0;
       save_pending = 1'b0;
+      hold_left    = -1;
+      hold_wait    = 0;
     end else begin
+      bit held;
       marker_done <= 1'b0;
       page_done   <= 1'b0;
       save_done   <= 1'b0;
@@ -894,7 +909,21 @@ module tb_sched_walker;
       if (stat_resume) n_resume_stat++;
 
       // Accumulate one page
-      if (oa_q.size() > 0 && $urandom_range(99) < oa_pct) begin
+      // With last_hold set, the last page of a normal task waits for a high
+      // command and is then accumulated zero to two cycles after its handshake,
+      // around the suspend request that the command causes
+      if (last_hold && cmd_valid && cmd_ready && cmd.high && hold_left < 0) begin
+        hold_left = $urandom_range(2);
+      end
+      held = 1'b0;
+      if (last_hold && oa_q.size() > 0 && hold_left != 0 && hold_wait < 400) begin
+        held = oa_q[0].job.cmd_last && !oa_q[0].job.high && !oa_q[0].job.susp
+               && !job_stale(cut, oa_q[0].job);
+      end
+      last_held = held;
+      if (held) hold_wait++;
+      if (hold_left > 0) hold_left--;
+      if (oa_q.size() > 0 && !held && (hold_left == 0 || $urandom_range(99) < oa_pct)) begin
         oa_ent_t ent;
         exp_cmd  c;
         ent = oa_q.pop_front();
@@ -911,6 +940,11 @@ module tb_sched_walker;
           c.pages_since_resume++;
           if (ent.job.cmd_last) begin
             c.done = 1'b1;
+            c.done_cycle = cycle;
+            if (!ent.job.high) begin
+              hold_left = -1;
+              hold_wait = 0;
+            end
             finished++;
           end
         end
@@ -936,7 +970,10 @@ module tb_sched_walker;
           k       = '0;
           k.valid = 1'b1;
           k.cmd   = susp_cmd;
-          if (c.done_idx < 0) begin
+          // The output array forgets a command's last page in the cycle after
+          // it finishes, so a later request finds no page
+          if (c.done && c.done_cycle != cycle) n_last_cut++;
+          if (c.done_idx < 0 || (c.done && c.done_cycle != cycle)) begin
             k.none = 1'b1;
             n_none++;
           end else begin
@@ -1037,7 +1074,7 @@ module tb_sched_walker;
         if (susp_task != null) begin
           exp_cmd c;
           c = susp_task;
-          if (c.cut_idx >= 0 && c.jobs[c.cut_idx].cmd_last) begin
+          if (c.done || (c.cut_idx >= 0 && c.jobs[c.cut_idx].cmd_last)) begin
             c.suspended = 1'b0;
           end else begin
             c.cleared         = 1'b1;
@@ -1429,6 +1466,9 @@ module tb_sched_walker;
     n_fail_resume     = 0;
     app_abort_pct     = 0;
     n_app_abort       = 0;
+    last_hold         = 1'b0;
+    last_held         = 1'b0;
+    n_last_cut        = 0;
     n_app_abort_susp  = 0;
     n_susp_req    = 0;
     n_preempt     = 0;
@@ -1619,6 +1659,22 @@ module tb_sched_walker;
     app_abort_pct  = 0;
     flush_board();
 
+    // Suspend requests around the last page of the task: each high command
+    // is pushed once the task's last page waits at the output array
+    set_knobs(80, 80, 80, 2, 20, 80, 0, 80, 80);
+    last_hold = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      longint t_hold;
+      short_normal();
+      t_hold = cycle;
+      while (!last_held && cycle - t_hold < 2000) @(posedge clk);
+      short_high();
+      wait_idle("suspend at the last page");
+    end
+    check_passes("suspend at the last page");
+    last_hold = 1'b0;
+    flush_board();
+
     // The same with a STARVE_PAGES of 0
     n_guard_zero = n_guard;
     set_knobs(80, 80, 80, 2, 20, 80, 0, 50, 80);
@@ -1721,6 +1777,11 @@ module tb_sched_walker;
         "covered: %0d aborts before the cut, %0d failing the task, %0d forgotten, %0d faults forgotten, %0d failed resumes",
         n_window_early, n_abort_failed, n_abort_forgot, n_fault_forgot, n_fail_resume);
     $display("covered: %0d append aborts, %0d of them in a suspend", n_app_abort, n_app_abort_susp);
+    $display("covered: %0d suspend requests after the task's last page", n_last_cut);
+    if (n_last_cut < 3) begin
+      $display("ERROR: too few suspend requests after the last page reached");
+      errors++;
+    end
     if (n_abort_failed < 3 || n_abort_forgot < 3 || n_fail_resume < 3 || n_app_abort_susp < 3) begin
       $display("ERROR: too few aborts in a suspend reached");
       errors++;
