@@ -794,8 +794,10 @@ module ew_sched
       job_d.app_row  = (lpage_q == app_page_q) ? 3'd0 : app_row_q;
     end
 
-    // The marker keeps the task's identity and carries no page
+    // The marker keeps the task's identity and carries no page. A high command
+    // loaded while the task was guarded can still be in the sequencer.
     if (marker_pend_q) begin
+      job_d.cmd            = task_cmd_q.slot;
       job_d.pass           = marker_pass_q;
       job_d.ppage          = '0;
       job_d.ppage_ok       = 1'b0;
