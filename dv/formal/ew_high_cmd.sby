@@ -5,17 +5,17 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 2
 slots4: mode prove
-slots4: depth 4
+slots4: depth 2
 cover: mode cover
-cover: depth 20
+cover: depth 15
 timeout 600
 
 [engines]
-prove: smtbmc yices
-slots4: smtbmc yices
-cover: smtbmc boolector
+prove: smtbmc bitwuzla
+slots4: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_fifo.sv ew_csr.sv ew_cmd_fetch.sv ew_cmd_check.sv ew_cmd_cpl.sv ew_cmd_proc.sv ew_high_cmd_fv.sv --top ew_high_cmd_fv

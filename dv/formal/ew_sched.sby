@@ -4,14 +4,14 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 6
+prove: depth 4
 cover: mode cover
-cover: depth 20
+cover: depth 17
 timeout 900
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc boolector
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_sched.sv ew_sched_fv.sv --top ew_sched_fv

@@ -10,7 +10,7 @@ cover: depth 24
 timeout 900
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 cover: smtbmc boolector
 
 [script]
