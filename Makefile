@@ -200,8 +200,10 @@ FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv
               rtl/ew_rd_mgr.sv rtl/ew_kv_fetch.sv rtl/ew_cmd_cpl.sv rtl/ew_cmd_fetch.sv \
               rtl/ew_sched.sv rtl/ew_write_path.sv rtl/ew_append_quant.sv rtl/ew_append_beat.sv \
               rtl/ew_append.sv
+FV_RTL     += rtl/ew_csr.sv rtl/ew_cmd_check.sv rtl/ew_cmd_proc.sv
 FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv \
               ew_cmd_cpl_fv ew_cmd_fetch_fv ew_sched_fv ew_write_path_fv ew_append_fv
+FV_TOPS    += ew_high_cmd_fv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -209,12 +211,13 @@ FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv
               ew_rd_mgr.port0 ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover \
               ew_kv_fetch.hoist ew_kv_fetch.hoist_cover ew_kv_fetch.cut ew_kv_fetch.cut_cover \
               ew_cmd_cpl.prove ew_cmd_cpl.cover ew_cmd_fetch.prove ew_cmd_fetch.slots4 \
-              ew_cmd_fetch.cover ew_sched.resume ew_sched.passes \
-              ew_sched.resume_cover ew_sched.passes_cover \
+              ew_cmd_fetch.cover \
               ew_write_path.bmc ew_write_path.cover ew_append.prove
+FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove ew_high_cmd.cover
 
-# Cover runs kept out of make formal for its CPU time (make formal-covers)
+# Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
+FV_COVERS  += ew_high_cmd.slots4
 
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
 FV_KNOWN   :=
