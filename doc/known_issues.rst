@@ -78,17 +78,22 @@ failing the suite.
 * ``make synth`` times the design in levels before placement, without wire
   parasitics (section 6.5).
 * Formal proofs of the acceptance properties are partly bounded and split over
-  units (section 8.4). The scheduler proof is bounded at depth 12 with two
-  fixed command shapes, so the resume of a suspended task (reached at step 15)
-  and a second pass (step 14) lie beyond it, and it ties the append abort and
-  the output array's marker failure to zero. That every accepted command
-  completes exactly once is proved on the completion queue (unbounded), the
-  scheduler (depth 12) and the write path (depth 8), each with abstract
-  neighbours, and not across the units. Page order is proved on the
-  scheduler only. Read tracking with the suspend cut, the reserved entries
+  units (section 8.4). The scheduler proof is unbounded but uses two slots,
+  shapes of at most three pages and two passes, and an abstract output array
+  that clears a slot's kept-cut record when the slot's last page finishes,
+  which ``ew_out_array`` does not do (section 10.5). That every accepted
+  command completes exactly once is proved on the completion queue and the
+  scheduler (unbounded) and the write path (depth 8), each with abstract
+  neighbours, and not across the units, because the output array, merge and
+  finalize that lie between the scheduler and the write path are in no proof.
+  No proof shows that a command completes at all, only that it completes at
+  most once and at its last page. Page order is proved on the scheduler
+  only. Read tracking with the suspend cut, the reserved entries
   and the first-key buffer is bounded at depth 10 on the fetch engine. The
-  high-priority bound is proved in two pieces (scheduler, then fetch engine),
-  not from descriptor acceptance. The write path's done order counter is
+  high-priority bound is proved as a chain from the landing of the
+  descriptor's last beat (command processor, scheduler, fetch engine), but the
+  fetch engine's link is bounded at depth 16 and its step from taking the
+  first-key request to keeping it is argued, not proved. The write path's done order counter is
   bounded at depth 8. The suspend store's slot count is in no proof, because
   its bound rests on the output array and merge unit saving nothing for a
   cut whose images are kept, and it is checked only by assertions in
@@ -215,6 +220,20 @@ failing the suite.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
+
+* ``ew_out_array`` clears a slot's kept-cut flag only when a page of the slot
+  finishes while no cut is held. If a command's last pages all finish while
+  another command's cut is held, the flag stays set after the slot is freed.
+  A later normal command in that slot, suspended before it finishes a page,
+  then gets its cut from the cleared last-page record, which is not valid,
+  and the scheduler waits for the cut forever. This was found by reasoning
+  while writing the scheduler proof. No test reaches it, and the RTL is
+  unchanged.
+* The suspend marker took the sequencer's slot, which is not the task's when a
+  high command was loaded while the task's starvation guard held off its
+  suspend and the guard then ended before a second high command suspended the
+  task. The marker now carries the task's slot. This was found by reasoning
+  while writing the scheduler proof, and no test reaches that sequence.
 
 * A probe fault that dropped the exponent raise of the first operand in
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a

@@ -282,12 +282,25 @@ slots)                         class, within the slots, one
                                of one class in the same cycle
 ``ew_append``                  landing credits exact, FIFO       smtbmc boolector    proved unbounded,         50 s
                                within its 16 beats                                   k-induction, k = 6
-``ew_sched`` (two shapes)      finished pages in order per       abc bmc3            bounded, depth 12         64 s
-                               pass, nothing after the last
-                               page, high command taken at
-                               once and its first-key request
-                               in the next cycle
-``ew_write_path``              done only after every B and the   abc bmc3            bounded, depth 8          38 s
+``ew_sched`` (free shapes)     finished pages in order per       smtbmc bitwuzla     proved unbounded,         70 s
+                               pass from the first page to the                       k-induction, k = 4
+                               last, pass and command ends
+                               exactly at the last page unless
+                               aborted, nothing after the
+                               command's last page, across
+                               cuts and resumes, with append
+                               aborts and marker failures; high
+                               command taken at once, its
+                               first-key request in the next
+                               cycle, held and before its first
+                               job
+``ew_high_cmd``                high descriptor checked two       smtbmc bitwuzla     proved unbounded,         35 s
+                               cycles after its last beat,                           k-induction, k = 2
+                               offered in the next cycle ahead
+                               of normal commands, offers held
+                               until taken, with aligned key
+                               base and page shift
+``ew_write_path``              done only after every B and the   smtbmc bitwuzla     bounded, depth 8          15 s
                                append end, one done per END,
                                done order queue bounded
 =============================  ================================  ==================  ========================  ======
@@ -299,14 +312,29 @@ formal-covers``, 63 CPU seconds). The other cover traces that set
 the depths are listed in the README. The descriptor credit proof found that a
 descriptor read error and a record retirement of the same class in one cycle
 gave back one credit instead of two. The counter now takes both, and the
-cover run reaches that meeting at step 9. The high-priority bound is proved in two pieces: the scheduler takes the
-command and presents its first-key request within one cycle, and the fetch
-engine issues the AR within two cycles of the request with ARREADY high, so the
-first key read follows the scheduler's handshake by at most 3 cycles against
-the 96 of the specification. The composition assumes that the first-key buffer
-is free while no high command is live. The command processor's queue step and
-the scheduler's suspend and resume path are outside the bounded proofs, and the
-suspend store's slot count is in no proof (section 10).
+cover run reaches that meeting at step 9.
+
+The high-priority bound is proved as a chain (``dv/formal/README.rst`` section
+3.1). The command processor checks a high descriptor two cycles after its last
+beat lands and offers the command in the next cycle when no other high command
+waits in its queue, the scheduler takes it at once while no other high command
+is live and presents its first-key request in the next cycle, and the fetch
+engine issues the AR within two cycles of keeping the request with ARREADY
+high. The first key read therefore follows the descriptor's last R beat on the
+port by at most 7 cycles, against the 96 of the specification, whatever the
+number of normal commands queued. Each link's assumption on its neighbour is an
+assertion of the neighbour's proof, except that the fetch engine keeps a
+request it takes, which is argued from the job path's registers. The bound
+needs the first-key buffer free and port 0 accepting the AR, as the
+specification's bound does. The 4-slot run of the command processor proof
+(13 CPU seconds) is kept out of ``make formal`` and runs with ``make
+formal-covers``.
+
+The scheduler proof found that a task whose last page finished just before its
+suspend request was cut as none and resumed, so the command ran and completed
+twice. The scheduler now ends such a suspend without a resume, and the
+scheduler testbench reaches the case (``unit_sched_walker``, 5 and 6 times with
+seeds 1 and 2). The suspend store's slot count is in no proof (section 10).
 
 8.4.1 Top-level properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
