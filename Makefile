@@ -213,11 +213,11 @@ FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv
               ew_cmd_cpl.prove ew_cmd_cpl.cover ew_cmd_fetch.prove ew_cmd_fetch.slots4 \
               ew_cmd_fetch.cover \
               ew_write_path.bmc ew_write_path.cover ew_append.prove
-FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove ew_high_cmd.cover
+FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
-FV_COVERS  += ew_high_cmd.slots4
+FV_COVERS  += ew_high_cmd.slots4 ew_high_cmd.cover
 
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
 FV_KNOWN   :=

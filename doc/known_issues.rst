@@ -229,11 +229,6 @@ failing the suite.
   and the scheduler waits for the cut forever. This was found by reasoning
   while writing the scheduler proof. No test reaches it, and the RTL is
   unchanged.
-* The suspend marker took the sequencer's slot, which is not the task's when a
-  high command was loaded while the task's starvation guard held off its
-  suspend and the guard then ended before a second high command suspended the
-  task. The marker now carries the task's slot. This was found by reasoning
-  while writing the scheduler proof, and no test reaches that sequence.
 
 * A probe fault that dropped the exponent raise of the first operand in
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a

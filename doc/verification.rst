@@ -160,7 +160,9 @@ test                     what it checks
 ``unit_kv_stage``        staged data and key exponents, token order, bank conflicts, empty and failed
                          pages, frees in order, FP8 conversion, backpressure, reset in mid-traffic
 ``unit_sched_walker``    job stream, passes, inline pages, translations, faults, line errors, aborts,
-                         the cache cleared between commands that share a table
+                         the cache cleared between commands that share a table, suspends around the
+                         task's last page, a suspend after a high command loaded under the
+                         starvation guard
 ``unit_cmd_write``       CSRs, descriptor rules, rings, completion ring full, write errors, descriptor
                          read errors, reset in mid-traffic with a CSR access right after, statistics
                          snapshot and clear under traffic, the busy lock, the ``BUILD`` options
@@ -282,7 +284,7 @@ slots)                         class, within the slots, one
                                of one class in the same cycle
 ``ew_append``                  landing credits exact, FIFO       smtbmc boolector    proved unbounded,         50 s
                                within its 16 beats                                   k-induction, k = 6
-``ew_sched`` (free shapes)     finished pages in order per       smtbmc bitwuzla     proved unbounded,         70 s
+``ew_sched`` (free shapes)     finished pages in order per       smtbmc bitwuzla     proved unbounded,         69 s
                                pass from the first page to the                       k-induction, k = 4
                                last, pass and command ends
                                exactly at the last page unless
@@ -294,13 +296,13 @@ slots)                         class, within the slots, one
                                first-key request in the next
                                cycle, held and before its first
                                job
-``ew_high_cmd``                high descriptor checked two       smtbmc bitwuzla     proved unbounded,         35 s
+``ew_high_cmd``                high descriptor checked two       smtbmc bitwuzla     proved unbounded,         13 s
                                cycles after its last beat,                           k-induction, k = 2
                                offered in the next cycle ahead
                                of normal commands, offers held
                                until taken, with aligned key
                                base and page shift
-``ew_write_path``              done only after every B and the   smtbmc bitwuzla     bounded, depth 8          15 s
+``ew_write_path``              done only after every B and the   smtbmc bitwuzla     bounded, depth 8          19 s
                                append end, one done per END,
                                done order queue bounded
 =============================  ================================  ==================  ========================  ======
@@ -327,14 +329,20 @@ assertion of the neighbour's proof, except that the fetch engine keeps a
 request it takes, which is argued from the job path's registers. The bound
 needs the first-key buffer free and port 0 accepting the AR, as the
 specification's bound does. The 4-slot run of the command processor proof
-(13 CPU seconds) is kept out of ``make formal`` and runs with ``make
-formal-covers``.
+(13 CPU seconds) and its cover run (4 of 4 covers reached, 22 CPU seconds) are
+kept out of ``make formal`` and run with ``make formal-covers``.
 
 The scheduler proof found that a task whose last page finished just before its
 suspend request was cut as none and resumed, so the command ran and completed
 twice. The scheduler now ends such a suspend without a resume, and the
 scheduler testbench reaches the case (``unit_sched_walker``, 5 and 6 times with
-seeds 1 and 2). The suspend store's slot count is in no proof (section 10).
+seeds 1 and 2). Writing the proof's invariants also showed that the suspend
+marker took the sequencer's slot, which is not the task's when a high command
+was loaded while the task's starvation guard held off its suspend and the guard
+ended before a second high command arrived. The marker now carries the task's
+slot. The testbench reaches that sequence 8 times with each seed, and without
+the change the walker's ``a_marker_untouched`` fails there. The suspend store's
+slot count is in no proof (section 10).
 
 8.4.1 Top-level properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

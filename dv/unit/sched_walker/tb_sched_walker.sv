@@ -680,6 +680,7 @@ module tb_sched_walker;
   int      n_app_abort;
   int      n_app_abort_susp;
   bit      last_hold;
+  int      n_guard_marker;
   bit      last_held;
   int      hold_left;
   int      hold_wait;
@@ -921,6 +922,9 @@ module tb_sched_walker;
                && !job_stale(cut, oa_q[0].job);
       end
       last_held = held;
+      if (u_sched.marker_emit && (u_sched.slot_q != u_sched.task_cmd_q.slot)) begin
+        n_guard_marker++;
+      end
       if (held) hold_wait++;
       if (hold_left > 0) hold_left--;
       if (oa_q.size() > 0 && !held && (hold_left == 0 || $urandom_range(99) < oa_pct)) begin
@@ -1468,6 +1472,7 @@ module tb_sched_walker;
     n_app_abort       = 0;
     last_hold         = 1'b0;
     last_held         = 1'b0;
+    n_guard_marker    = 0;
     n_last_cut        = 0;
     n_app_abort_susp  = 0;
     n_susp_req    = 0;
@@ -1675,6 +1680,39 @@ module tb_sched_walker;
     last_hold = 1'b0;
     flush_board();
 
+    // A high command loaded while the task's starvation guard holds off its
+    // suspend, then a second one that suspends the task once the guard ends,
+    // with the first one's slot still in the sequencer
+    set_knobs(90, 90, 90, 2, 10, 90, 0, 6, 100);
+    starve_limit = 32'd5;
+    starve_pages = 16'd2;
+    for (int i = 0; i < 8; i++) begin
+      longint  t_wait;
+      ew_cmd_t a;
+      base = new_table();
+      a    = base_cmd(0, 1, 1, 16 * 10, base);
+      a.high = 1'b0;
+      fill_table(a);
+      push_cmd(a, 0);
+      repeat (20 + 4 * i) @(posedge clk);
+      short_high();
+      t_wait = cycle;
+      while (!stat_resume && cycle - t_wait < 3000) @(posedge clk);
+      t_wait = cycle;
+      while ((u_sched.state_q != 1'b0 || !u_sched.guard_q) && cycle - t_wait < 3000) begin
+        @(posedge clk);
+      end
+      short_high();
+      t_wait = cycle;
+      while (u_sched.guard_q && cycle - t_wait < 3000) @(posedge clk);
+      short_high();
+      wait_idle("high command under the guard");
+    end
+    check_passes("high command under the guard");
+    starve_limit = 32'd10000;
+    starve_pages = 16'd16;
+    flush_board();
+
     // The same with a STARVE_PAGES of 0
     n_guard_zero = n_guard;
     set_knobs(80, 80, 80, 2, 20, 80, 0, 50, 80);
@@ -1778,6 +1816,11 @@ module tb_sched_walker;
         n_window_early, n_abort_failed, n_abort_forgot, n_fault_forgot, n_fail_resume);
     $display("covered: %0d append aborts, %0d of them in a suspend", n_app_abort, n_app_abort_susp);
     $display("covered: %0d suspend requests after the task's last page", n_last_cut);
+    $display("covered: %0d markers with another command in the sequencer", n_guard_marker);
+    if (n_guard_marker < 1) begin
+      $display("ERROR: no marker with another command in the sequencer reached");
+      errors++;
+    end
     if (n_last_cut < 3) begin
       $display("ERROR: too few suspend requests after the last page reached");
       errors++;
