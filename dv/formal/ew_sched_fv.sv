@@ -255,6 +255,8 @@ module ew_sched_fv
         if (head.cmd_last) begin
           last_q[head.cmd].valid <= 1'b0;
         end
+        // Unlike ew_out_array, the model also drops a slot's kept record at its
+        // last page, so a later command in the slot never takes a cut from it
         if (!cut_q.valid || head.cmd_last) begin
           kept_q[head.cmd] <= 1'b0;
         end
@@ -699,6 +701,7 @@ module ew_sched_fv
 
   // Suspend protocol: the marker, the cut of the output array and the
   // scheduler's copy of it, and the resume point
+  // One bit per group of checks, so that a failing trace names its group
   logic                proto_ok;
   logic [19:0]         proto_bit;
   logic [1:0]          markers;
