@@ -93,8 +93,8 @@ failing the suite.
   high-priority bound is proved as a chain from the landing of the
   descriptor's last beat (command processor, scheduler, fetch engine), but the
   fetch engine's link is bounded at depth 16 and its step from taking the
-  first-key request to keeping it is argued, not proved. The write path's done order counter is
-  bounded at depth 8. The suspend store's slot count is in no proof, because
+  first-key request to keeping it is argued, not proved. The write path's
+  done order counter is bounded at depth 8. The suspend store's slot count is in no proof, because
   its bound rests on the output array and merge unit saving nothing for a
   cut whose images are kept, and it is checked only by assertions in
   simulation. Across the units the five properties are checked only in
@@ -229,7 +229,6 @@ failing the suite.
   and the scheduler waits for the cut forever. This was found by reasoning
   while writing the scheduler proof. No test reaches it, and the RTL is
   unchanged.
-
 * A probe fault that dropped the exponent raise of the first operand in
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a
   48-bit mantissa, which a BF16 output almost never shows, and no test looks at
