@@ -284,7 +284,7 @@ slots)                         class, within the slots, one
                                of one class in the same cycle
 ``ew_append``                  landing credits exact, FIFO       smtbmc boolector    proved unbounded,         50 s
                                within its 16 beats                                   k-induction, k = 6
-``ew_sched`` (free shapes)     finished pages in order per       smtbmc bitwuzla     proved unbounded,         69 s
+``ew_sched`` (free shapes)     finished pages in order per       smtbmc bitwuzla     proved unbounded,         67 s
                                pass from the first page to the                       k-induction, k = 4
                                last, pass and command ends
                                exactly at the last page unless
@@ -296,16 +296,20 @@ slots)                         class, within the slots, one
                                first-key request in the next
                                cycle, held and before its first
                                job
-``ew_high_cmd``                high descriptor checked two       smtbmc bitwuzla     proved unbounded,         13 s
+``ew_high_cmd``                high descriptor checked two       smtbmc bitwuzla     proved unbounded,         12 s
                                cycles after its last beat,                           k-induction, k = 2
                                offered in the next cycle ahead
                                of normal commands, offers held
                                until taken, with aligned key
                                base and page shift
-``ew_write_path``              done only after every B and the   smtbmc bitwuzla     bounded, depth 8          19 s
+``ew_write_path``              done only after every B and the   smtbmc bitwuzla     bounded, depth 8          22 s
                                append end, one done per END,
                                done order queue bounded
 =============================  ================================  ==================  ========================  ======
+
+The rows of ``ew_sched``, ``ew_high_cmd`` and ``ew_write_path`` come from a
+later run of the whole target, which took 991 CPU seconds on a busier machine,
+where the unchanged rows took up to 35% longer than listed.
 
 The CPU column includes each task's cover run, except the append writer's
 cover, which is kept out of ``make formal`` for its CPU time. It holds every
