@@ -78,26 +78,31 @@ failing the suite.
 * ``make synth`` times the design in levels before placement, without wire
   parasitics (section 6.5).
 * Formal proofs of the acceptance properties are partly bounded and split over
-  units (section 8.4). The scheduler proof is bounded at depth 12 with two
-  fixed command shapes, so the resume of a suspended task (reached at step 15)
-  and a second pass (step 14) lie beyond it, and it ties the append abort and
-  the output array's marker failure to zero. That every accepted command
-  completes exactly once is proved on the completion queue (unbounded), the
-  scheduler (depth 12) and the write path (depth 8), each with abstract
-  neighbours, and not across the units. Page order is proved on the
-  scheduler only. Read tracking with the suspend cut is proved unbounded on
+  units (section 8.4). The scheduler proof is unbounded but uses two slots,
+  shapes of at most three pages and two passes, and an abstract output array
+  that clears a slot's kept-cut record when a page of the slot finishes under
+  no cut of that slot, as ``ew_out_array`` does. That every accepted
+  command completes exactly once is proved on the completion queue and the
+  scheduler (unbounded) and the write path (depth 8), each with abstract
+  neighbours, and not across the units, because the output array, merge and
+  finalize that lie between the scheduler and the write path are in no proof.
+  No proof shows that a command completes at all, only that it completes at
+  most once and at its last page. Page order is proved on the scheduler
+  only. Read tracking with the suspend cut is proved unbounded on
   one read manager, with the read-ahead burst and its replay tied off and the
   cut assumed valid for two cycles at least. With the reserved entries and the
   first-key buffer it is bounded at depth 10 on the fetch engine. The
-  high-priority bound is proved in two pieces (scheduler, then fetch engine),
-  not from descriptor acceptance. The write path's done order counter is
-  bounded at depth 8. The suspend store's slot count is proved with abstract
-  neighbours. The rules it assumes of them (a cut is kept exactly when the
-  store holds its command's images, and only a saving cut sends images) are
-  checked only by assertions in simulation, and one older normal command at
-  most is modelled behind the running task. Across the units the five
-  properties are checked only in simulation, by ``dv/tb/ew_tb_props.sv`` in
-  every top-level test.
+  high-priority bound is proved as a chain from the landing of the
+  descriptor's last beat (command processor, scheduler, fetch engine), but the
+  fetch engine's link is bounded at depth 16 and its step from taking the
+  first-key request to keeping it is argued, not proved. The write path's
+  done order counter is bounded at depth 8. The suspend store's slot count is
+  proved with abstract neighbours. The rules it assumes of them (a cut is kept
+  exactly when the store holds its command's images, and only a saving cut
+  sends images) are checked only by assertions in simulation, and one older
+  normal command at most is modelled behind the running task. Across the units
+  the five properties are checked only in simulation, by
+  ``dv/tb/ew_tb_props.sv`` in every top-level test.
 * The top-level property module ``dv/tb/ew_tb_props.sv`` reads internal names
   of ``ew_cmd_proc``, ``ew_kv_fetch`` (its read managers and trackers),
   ``ew_write_path``, ``ew_append``, ``ew_susp_store`` and ``ew_score_array``
