@@ -25,19 +25,19 @@ failing the suite.
 
 * ``make coverage-check`` runs in CI over the whole suite. The suite covered
   2,733 of 2,775 line and branch points of the RTL (98.5%, no exclusion), and
-  165 of the 174 cover points of section 8.6.1. Seven of the others are
+  165 of the 174 cover points of section 8.6.1. Seven of the others were
   excluded as unreachable, among them cp_full_tracker_port1, because the
   first-key burst, the only read that may take a port's last entry, always
-  goes to port 0. The two below are reachable and no test reaches them, so
-  the check reports them as known:
-
-  - ``cp_full_fetch_records`` and ``cp_full_rowstate_queue``. Holding the
-    scale table of 80-page FP8 commands for 1,500 cycles
-    (top_verif_fetch_records) fills the staging units and page records
-    but not the planner's record FIFO. Holding AW and W for 1,500 cycles under
-    a 64-row command of one-page passes (top_verif_write_queues, and in
-    runs outside the suite at D = 256 and behind a one-pass command of 1 to 5
-    rows) fills finalize's write queue but not the row state FIFO.
+  goes to port 0. The two that no test reached then have since been settled
+  (section 8.6.1). top_ver_fetch_records reaches the planner's record FIFO
+  full when run alone with coverage, and the row state FIFO full is excluded
+  as unreachable. The suite has not been run with coverage since.
+* The exclusion of the row state FIFO full rests on its depth of two, which
+  no document gives. The depth and the largest fill (one row state) were read
+  through a hierarchical probe of the FIFO in a testbench build outside the
+  tree, during top_random and a run of one-row commands behind commands of
+  one to eight rows with AW and W held, and the argument of section 8.6.1 was
+  written from sections 5.7 and 6.5 of the datasheet.
 * The cover points of FIFOs and counters and of the first-key buffer read
   internal names of ``ew_cmd_proc``, ``ew_append``, ``ew_bt_walker``,
   ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_score_array``, ``ew_softmax``,

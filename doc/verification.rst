@@ -492,27 +492,35 @@ that section 10 names is reported as known instead of failing the check, as a
 listed test is.
 
 The whole suite covered 2,733 of 2,775 line and branch points of the RTL
-(98.5%, no exclusion) in a ``.ci/run`` of the present tree, and 165 of the 174
-cover points. Seven points are excluded as unreachable and two are listed in
-section 10.
+(98.5%, no exclusion) in a ``.ci/run`` of an earlier tree, and 165 of the 174
+cover points. Seven points were excluded as unreachable and two were listed in
+section 10. Those two are settled as section 8.6.1 describes, and the suite has
+not been run with coverage since.
 
 8.6.1 Cover points
 ~~~~~~~~~~~~~~~~~~
 
-The two reachable points that no run reached are listed below, each with the
-test change that would reach it. Until then section 10 lists them.
+The two points that no test reached in that run and that were not excluded are
+listed below with their outcome.
 
 =====================================  =================================================================
-point                                  test change
+point                                  outcome
 =====================================  =================================================================
-``cp_full_fetch_records``              a long FP8 context at D = 64 with its scale-table reads held
-                                       until the planner has two page records waiting; holding the
-                                       scale table of 80-page FP8 commands (top_verif_fetch_records)
-                                       fills the staging units and page records but not this FIFO
-``cp_full_rowstate_queue``             passes of one-token contexts at 64 rows with AW and W held, so
-                                       two row states wait for finalize; holding AW and W under
-                                       64-row commands (top_verif_write_queues) fills finalize's
-                                       write queue but not the row state FIFO
+``cp_full_fetch_records``              reached by ``top_ver_fetch_records`` (section 8.10), run alone
+                                       with coverage (1,192 cycles full). Holding the scale table alone
+                                       (``top_verif_fetch_records``) runs out of staging units and page
+                                       records together, so the planner stops before its FIFO fills.
+                                       A cut before any page is accumulated frees the units of the
+                                       stale pages while their records wait for the held scale reads
+``cp_full_rowstate_queue``             excluded as unreachable. Finalize takes a pass's drain only with
+                                       its row state and takes the next row state only after the
+                                       previous pass's LSE and end requests are queued, and the output
+                                       array takes no probability after a pass's last token until its
+                                       drain is taken (section 5.7). The softmax unit forms a row state
+                                       from the probabilities it has issued (section 6.5), and a page's
+                                       16 tokens are more than the skid between the units holds, so a
+                                       second row state is formed only after the first is taken. At
+                                       most one of the FIFO's two entries is used
 =====================================  =================================================================
 
 8.7 Preemption tests
@@ -877,3 +885,94 @@ test                            points reached
 ``top_verif_fetch_records``     none (``cp_full_fetch_records`` not reached)
 ``top_verif_tracker_port1``     none (``cp_full_tracker_port1`` not reached)
 ==============================  ===============================================
+
+8.10 Ordering rule and reset tests
+----------------------------------
+
+Every row of the ordering table of section 3.7 whose outcome is fixed is
+checked at the ports by the tests listed below. Rows whose order is free have
+no test. Each test compares every record, output and LSE with the model.
+
+===========================================  ===========================================================
+case of section 3.7                          test
+===========================================  ===========================================================
+both command rings hold descriptors          ``top_ver_ring_order``
+completion ring full                         ``top_cring_full``, ``top_verif_cpl_queue_full``
+records waiting and slots exhausted          ``top_verif_cpl_queue_full``
+tracker entries or staging units exhausted   ``top_verif_tracker_port1``, ``top_verif_fetch_records``,
+                                             ``top_ver_fetch_records``
+two commands write the same bytes            ``top_ver_same_bytes``
+table reused by the next command             ``top_ver_table_reuse`` (``unit_sched_walker`` at the unit)
+append rows and the command's page reads     every ``top_append_*`` test (section 8.8)
+append store and a later command of a slot   ``top_append_slot_reuse``
+two append commands of one class             ``top_ver_append_order``
+preemption in mid-page                       ``top_preempt_phases`` and the tests of section 8.7
+stale read of a suspended task               ``top_preempt_stale_late``
+error on a page after the suspend point      ``top_preempt_errors``, ``top_preempt_err_window``
+error on a page up to the suspend point      ``top_verif_cut_value_err``, ``top_preempt_err_window``
+append fails while its command is suspended  ``top_ver_append_suspended``
+scale read error or failed append            ``top_scale_err_stop``, ``top_append_fail_stop``
+query read error                             ``top_verif_query_err``
+two high commands queued                     ``top_preempt_back_to_back``, ``top_preempt_after_replay``
+first-key replay and R beats of port 0       ``top_replay_bound`` and the port check of every test
+high command while a command has failed      ``top_ver_failed_high``, ``top_preempt_errors``
+error in mid-command                         ``top_page_fault``, ``top_read_error``, ``top_write_error``
+``CTRL.enable`` cleared while busy           ``top_csr_busy``
+base or size written while enabled or busy   ``top_csr_busy``
+``PART_DEFAULT`` written while busy          ``top_splitk_csr_default``, ``top_csr_busy``
+===========================================  ===========================================================
+
+The tests of ``top_verif_cut_value_err`` and ``top_preempt_err_window`` compare
+the record of a task that fails on a page up to its cut, but do not check at
+the ports that the resumed task reads no page, because the cut may lag one
+page there (section 8.7). ``top_ver_append_suspended`` checks that outcome for
+a failed append. The reset rules of section 3.8 are checked by
+``top_reset_mid``, ``top_fp8_reset_mid``, ``top_preempt_reset`` (a suspended
+task lost at the reset), ``top_csr_first_cycle`` (a read and a write in the
+first cycle after reset) and ``top_ver_reset_held``, and the testbench checks
+in every test that no VALID or READY output is high while ``rst_ni`` is low.
+
+The tests added for these rules and for the record FIFO of section 8.6.1 are
+listed below.
+
+=============================  ==============================================================================
+test                           what it checks
+=============================  ==============================================================================
+``top_ver_ring_order``         three normal and two high descriptors written while ``CTRL.enable`` is clear.
+                               Once it is set, the first descriptor read is of the high ring, each ring is
+                               read in ring order with no read issued before the previous one of its ring has
+                               landed, and the second high descriptor is read before the third normal one
+                               (D = 128 and 64)
+``top_ver_same_bytes``         a second command whose output and LSE addresses are the first one's, in one
+                               doorbell. Every shared byte is written exactly twice, first with the first
+                               command's model value and then with the second's, and memory ends with the
+                               second command's results (three shapes, 10% backpressure)
+``top_ver_table_reuse``        the table of a completed 19-page command rewritten with other physical pages
+                               and read by the next command, normal at D = 64 and 128 and high at D = 256
+``top_ver_append_suspended``   a normal command with append whose source is held with SLVERR on its first
+                               beat (BF16, D = 128) or DECERR on its last beat (FP8, D = 64), cut by a high
+                               command and released 200 cycles after the acceptance. The record is the
+                               model's read error, no output or LSE is written, no page burst of the command
+                               issues from 64 cycles after the acceptance on, and ``STAT_PREEMPT`` and
+                               ``STAT_RESUME`` each rise by one
+``top_ver_append_order``       three append commands of one class in one doorbell, in each class. Each one's
+                               first source read follows the last B of the previous command's writes
+``top_ver_failed_high``        a normal command whose key burst of page 5 answers SLVERR, or whose page 6
+                               entry is all ones, while the values of page 2 are held, and a high command
+                               accepted 300 cycles after the error response or the table line has landed.
+                               The failed command issues no page burst after the acceptance and is not
+                               suspended
+``top_ver_reset_held``         reset while a normal command with append streams with its source landed, a
+                               second append command of its class waits for the store, and a high command's
+                               first key burst has landed in the first-key buffer while its first job waits
+                               behind another high command. The ID register is read in the first cycle after
+                               reset, and the same four descriptors are sent again with a new append source
+                               and new first keys, so they take the same command slots and would differ from
+                               the model with rows or keys kept from before the reset
+``top_ver_fetch_records``      an 80-page FP8 command at D = 64 with its scale table held, cut by a high
+                               command (D = 64, then D = 128) before any page is accumulated. The task's
+                               pages go stale and free their staging units, while their page records wait
+                               for the held scale reads, so the high command's page records fill the
+                               planner's record FIFO. The task resumes at its first page, and
+                               ``STAT_PREEMPT`` and ``STAT_RESUME`` each rise by one
+=============================  ==============================================================================
