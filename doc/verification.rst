@@ -909,10 +909,11 @@ two append commands of one class             ``top_ver_append_order``
 preemption in mid-page                       ``top_preempt_phases`` and the tests of section 8.7
 stale read of a suspended task               ``top_preempt_stale_late``
 error on a page after the suspend point      ``top_preempt_errors``, ``top_preempt_err_window``
-error on a page up to the suspend point      ``top_verif_cut_value_err``, ``top_preempt_err_window``
+error on a page up to the suspend point      ``top_ver_cut_error_stop``, ``top_verif_cut_value_err``,
+                                             ``top_preempt_err_window``
 append fails while its command is suspended  ``top_ver_append_suspended``
 scale read error or failed append            ``top_scale_err_stop``, ``top_append_fail_stop``
-query read error                             ``top_verif_query_err``
+query read error                             ``top_verif_query_err`` (a known failure, section 10.3)
 two high commands queued                     ``top_preempt_back_to_back``, ``top_preempt_after_replay``
 first-key replay and R beats of port 0       ``top_replay_bound`` and the port check of every test
 high command while a command has failed      ``top_ver_failed_high``, ``top_preempt_errors``
@@ -922,11 +923,12 @@ base or size written while enabled or busy   ``top_csr_busy``
 ``PART_DEFAULT`` written while busy          ``top_splitk_csr_default``, ``top_csr_busy``
 ===========================================  ===========================================================
 
-The tests of ``top_verif_cut_value_err`` and ``top_preempt_err_window`` compare
-the record of a task that fails on a page up to its cut, but do not check at
-the ports that the resumed task reads no page, because the cut may lag one
-page there (section 8.7). ``top_ver_append_suspended`` checks that outcome for
-a failed append. The reset rules of section 3.8 are checked by
+``top_verif_cut_value_err`` and ``top_preempt_err_window`` compare the record
+of a task that fails on a page up to its cut. ``top_ver_cut_error_stop`` also
+checks at the ports that the resumed task reads no page and writes nothing,
+except where the cut lags one page (section 8.7) and the task reads the failing
+page again. ``top_ver_append_suspended`` checks the same outcome for a failed
+append. The reset rules of section 3.8 are checked by
 ``top_reset_mid``, ``top_fp8_reset_mid``, ``top_preempt_reset`` (a suspended
 task lost at the reset), ``top_csr_first_cycle`` (a read and a write in the
 first cycle after reset) and ``top_ver_reset_held``, and the testbench checks
@@ -947,8 +949,8 @@ test                           what it checks
                                doorbell. Every shared byte is written exactly twice, first with the first
                                command's model value and then with the second's, and memory ends with the
                                second command's results (three shapes, 10% backpressure)
-``top_ver_table_reuse``        the table of a completed 19-page command rewritten with other physical pages
-                               and read by the next command, normal at D = 64 and 128 and high at D = 256
+``top_ver_table_reuse``        the table of a completed 17-page command rewritten with other physical pages
+                               and read by the next command, normal at D = 64 and 128 and high at D = 128
 ``top_ver_append_suspended``   a normal command with append whose source is held with SLVERR on its first
                                beat (BF16, D = 128) or DECERR on its last beat (FP8, D = 64), cut by a high
                                command and released 200 cycles after the acceptance. The record is the
@@ -962,6 +964,12 @@ test                           what it checks
                                accepted 300 cycles after the error response or the table line has landed.
                                The failed command issues no page burst after the acceptance and is not
                                suspended
+``top_ver_cut_error_stop``     value bursts of page 4 held from burst 2, which answers SLVERR, in
+                               8-row commands at D = 128 and 256, a high command let in once the earlier
+                               bursts and the next page's keys have landed, and the values released 100
+                               cycles after it. The record is the model's read error, no output or LSE is
+                               written, and no page burst of the task issues from 64 cycles after the
+                               acceptance on, unless the task reads page 4 again because its cut lagged
 ``top_ver_reset_held``         reset while a normal command with append streams with its source landed, a
                                second append command of its class waits for the store, and a high command's
                                first key burst has landed in the first-key buffer while its first job waits

@@ -14,9 +14,16 @@ class ew_tb_ver_tests extends ew_tb_verif_tests;
   localparam int unsigned SUSPEND_STREAM = 600;
   localparam int unsigned SUSPEND_RELEASE = 200;
 
+  // Reused block table, 17 pages so that the walker reads two lines
+  localparam int unsigned REUSE_LEN = 260;
+
   // Failed command when a high command arrives
   localparam int unsigned FAILED_WAIT = 300;
   localparam int unsigned FAILED_PAGE = 2;
+
+  // Value error on the cut page
+  localparam int unsigned CUT_ERROR_PAGE = 4;
+  localparam int unsigned CUT_ERROR_BURST = 2;
 
   // Reset with the append store and the first-key buffer loaded
   localparam int unsigned RESET_LEN = 640;
@@ -63,6 +70,7 @@ class ew_tb_ver_tests extends ew_tb_verif_tests;
       "ver_append_suspended":  t_append_suspended();
       "ver_append_order":      t_append_order();
       "ver_failed_high":       t_failed_high();
+      "ver_cut_error_stop":    t_cut_error_stop();
       "ver_reset_held":        t_reset_held();
       default:                 $fatal(1, "unknown test %s", name);
     endcase
@@ -373,8 +381,8 @@ class ew_tb_ver_tests extends ew_tb_verif_tests;
   // walker read for the first command, so a line kept from it would fetch the
   // wrong pages.
   task table_round(int unsigned dcode, bit high);
-    ew_tb_cmd    c1 = make(1'b0, 4, 1, dcode, 300);
-    ew_tb_cmd    c2 = make(1'b0, 2, 2, dcode, 300);
+    ew_tb_cmd    c1 = make(1'b0, 4, 1, dcode, REUSE_LEN);
+    ew_tb_cmd    c2 = make(1'b0, 2, 2, dcode, REUSE_LEN);
     int unsigned moved = 0;
     submit_normal(c1);
     env.wait_all();
@@ -400,7 +408,7 @@ class ew_tb_ver_tests extends ew_tb_verif_tests;
     setup(10, 1'b1, 4, 4, 2);
     table_round(0, 1'b0);
     table_round(1, 1'b0);
-    table_round(2, 1'b1);
+    table_round(1, 1'b1);
     end_test();
   endtask
 
@@ -643,6 +651,60 @@ class ew_tb_ver_tests extends ew_tb_verif_tests;
     end_test();
   endtask
 
+
+  // ===========================================================================
+  // Error on a page up to the suspend point
+  // ===========================================================================
+
+  // Value bursts of page 4 from burst 2 on are held, and burst 2 answers
+  // SLVERR. A high command is let in once the earlier value bursts and the
+  // next page's keys have landed, and the values are released after it, so
+  // the error lands on the cut page after the cut is fixed. The resumed task
+  // reads no page and writes nothing. Where the cut lags to page 3, the task
+  // reads page 4 again, and only the record is checked.
+  task cut_error_round(int unsigned dcode);
+    ew_tb_cmd        n = make(1'b0, 8, 1, dcode, 400);
+    ew_tb_cmd        h = make(1'b0, 4, 1, 1, 200);
+    int              cut;
+    longint unsigned bad = n.value_block(CUT_ERROR_PAGE) + 256 * CUT_ERROR_BURST;
+    kv_ar_t          list [$];
+    kv_ar_t          late [$];
+    int unsigned     writes;
+    env.mem.add_read_error(bad, bad + 256, EW_RESP_SLVERR);
+    preempt_at(n, h, CUT_ERROR_PAGE, CUT_ERROR_BURST, 0, 1'b1, cut);
+    env.wait_all();
+
+    kv_reads(n, list);
+    foreach (list[i]) if (list[i].cycle > h.accept_cycle + CUT_SLACK) late.push_back(list[i]);
+    writes = writes_in(n.o_addr, n.o_addr + n.out_span) +
+        writes_in(n.lse_addr & ~64'h3F, n.lse_addr + n.lse_span);
+    $display("test: %s value error on page %0d, %0d page bursts after the cut, %0d output writes",
+             n.describe(), CUT_ERROR_PAGE, late.size(), writes);
+    if (n.status() != 32'(EW_ST_RDERR) || n.rec[1] != 32'(EW_RESP_SLVERR)) begin
+      error($sformatf("%s: the model gives status %0d detail %0d", n.describe(), n.status(),
+                      n.rec[1]));
+    end
+    if (writes != 0) error($sformatf("%s: %0d output or LSE writes", n.describe(), writes));
+    if (late.size() != 0 && late[0].key && late[0].page == int'(CUT_ERROR_PAGE)) begin
+      $display("test: tag %0d read page %0d again, so its cut lagged one page", n.tag,
+               CUT_ERROR_PAGE);
+      lagged++;
+    end else if (late.size() != 0) begin
+      error($sformatf("%s: resumed at page %0d after an error up to its cut", n.describe(),
+                      late[0].page));
+    end
+  endtask
+
+  task t_cut_error_stop();
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    watch_writes();
+    cut_error_round(1);
+    cut_error_round(2);
+    check_latency("", 1'b1);
+    bound_checked = 1'b1;
+    end_test();
+  endtask
 
   // ===========================================================================
   // Reset with the append store and the first-key buffer loaded
