@@ -343,3 +343,7 @@ failing the suite.
   normal command's, including for up to two block-table reads (design review
   row 48).
 
+* In top_ver_cut_error_stop the D = 128 round read the failing page again
+  after the resume, which a cut one page before the held page allows (section
+  8.7), so the check that the resumed task reads no page applied only to the
+  D = 256 round on the suite's seed.
