@@ -50,6 +50,9 @@ module ew_append
     output logic       app_ready_valid_o,
     output app_ready_t app_ready_o,
 
+    // Command stopped at its append's first failure
+    output logic [(1<<EW_CMD_W)-1:0] abort_o,
+
     // Write path: append stream
     output logic    wr_valid_o,
     input  logic    wr_ready_i,
@@ -638,6 +641,47 @@ module ew_append
   assign app_ready_valid_o = ready_valid_q;
 
   // ===========================================================================
+  // Command abort
+  // ===========================================================================
+
+  // The first failure aborts the command at once, so its passes stop reading
+  // while the writer finishes with its source. The source is still read to the
+  // end after a failed translation, because the record names a failing source
+  // beat ahead of the translation.
+  logic [      CLASSES-1:0] failed_q;
+  logic [      CLASSES-1:0] fail_now;
+  logic [(1<<EW_CMD_W)-1:0] abort_q;
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_fail
+    logic live;
+    logic xlate_fail;
+
+    assign live = (state_q[c] != ST_IDLE) && (state_q[c] != ST_SETUP);
+    assign xlate_fail = (state_q[c] == ST_XWAIT) && bt_hit[c]
+                        && ((bt_resp[c] != EW_RESP_OKAY) || (&bt_word[c]));
+    assign fail_now[c] = live && !failed_q[c] && (xlate_fail || src_err[c]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= '0;
+      abort_q  <= '0;
+    end else begin
+      abort_q <= '0;
+      for (int c = 0; c < CLASSES; c++) begin
+        if (state_q[c] == ST_SETUP) begin
+          failed_q[c] <= 1'b0;
+        end else if (fail_now[c]) begin
+          failed_q[c]            <= 1'b1;
+          abort_q[cur_q[c].slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign abort_o = abort_q;
+
+  // ===========================================================================
   // Sequencers, one per class
   // ===========================================================================
 
@@ -798,6 +842,10 @@ module ew_append
 
     a_claim_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pick[c] |-> !store_busy_q[c]);
+
+    a_abort_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_now[c] |-> (store_busy_q[c] && (store_owner_q[c] == cur_q[c].slot)));
 
     a_claim_setup :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pick[c] |=> (state_q[c] == ST_SETUP));

@@ -31,8 +31,12 @@ module ew_bt_walker
     input  rd_rsp_t [1:0] rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic [(1<<EW_CMD_W)-1:0] abort_i,
-    output logic [(1<<EW_CMD_W)-1:0] abort_o,
+    // A command abort applies to the jobs of its pass and later passes, which
+    // carry a read error with its response code
+    input  logic [(1<<EW_CMD_W)-1:0]                abort_i,
+    input  logic [(1<<EW_CMD_W)-1:0][EW_PASS_W-1:0] abort_pass_i,
+    input  logic [(1<<EW_CMD_W)-1:0][          1:0] abort_resp_i,
+    output logic [(1<<EW_CMD_W)-1:0]                abort_o,
 
     input ew_cut_t cut_i
 );
@@ -92,11 +96,12 @@ module ew_bt_walker
   logic                                   req_valid_q;
   rd_req_t                                req_q;
 
-  // Command slots
-  logic       [    SLOTS-1:0]             open_q;
-  ew_status_e [    SLOTS-1:0]             err_q;
-  logic       [    SLOTS-1:0][      31:0] detail_q;
-  logic       [    SLOTS-1:0]             abort_q;
+  // Command slots, with the first pass that a slot's error applies to
+  logic       [    SLOTS-1:0]                open_q;
+  ew_status_e [    SLOTS-1:0]                err_q;
+  logic       [    SLOTS-1:0][         31:0] detail_q;
+  logic       [    SLOTS-1:0][EW_PASS_W-1:0] err_pass_q;
+  logic       [    SLOTS-1:0]                abort_q;
 
   // ===========================================================================
   // Lookup
@@ -110,6 +115,7 @@ module ew_bt_walker
   logic                                   head_hit;
   ew_status_e                             slot_err;
   logic       [         31:0]             slot_detail;
+  logic                                   slot_hit;
   logic                                   head_stale;
   logic                                   head_bypass;
   logic                                   head_go;
@@ -139,20 +145,25 @@ module ew_bt_walker
   assign abort_live = abort_i & ~cut_hold;
 
   // An abort in this cycle marks the job in the lookup stage but does not let
-  // it pass early, which keeps abort_i off the path to job_ready_o.
+  // it pass early, which keeps abort_i off the path to job_ready_o. A job of
+  // a pass before the abort's pass goes on as if there were none.
+  assign slot_hit = (err_q[head_slot] != EW_ST_OK) && (head_q.pass >= err_pass_q[head_slot]);
+
   always_comb begin
-    slot_err    = err_q[head_slot];
-    slot_detail = detail_q[head_slot];
-    if ((err_q[head_slot] == EW_ST_OK) && abort_live[head_slot]) begin
+    slot_err    = EW_ST_OK;
+    slot_detail = '0;
+    if (slot_hit) begin
+      slot_err    = err_q[head_slot];
+      slot_detail = detail_q[head_slot];
+    end else if (abort_live[head_slot] && (head_q.pass >= abort_pass_i[head_slot])) begin
       slot_err    = EW_ST_RDERR;
-      slot_detail = '0;
+      slot_detail = 32'(abort_resp_i[head_slot]);
     end
   end
 
   // A stale job or the marker goes on untranslated, with no line read and no fault
   assign head_stale = job_stale(cut_i, head_q);
-  assign head_bypass = head_q.ppage_ok || (head_q.err != EW_ST_OK)
-                    || (err_q[head_slot] != EW_ST_OK) || head_stale;
+  assign head_bypass = head_q.ppage_ok || (head_q.err != EW_ST_OK) || slot_hit || head_stale;
   assign out_free = !skid_valid_q;
   assign head_go = head_valid_q && out_free && (head_bypass || head_hit);
 
@@ -224,12 +235,14 @@ module ew_bt_walker
   end
 
   // A job held in the skid entry takes an abort, the presented job cannot
-  function automatic job_t mark_abort(input job_t job, input logic [SLOTS-1:0] abort);
+  function automatic job_t mark_abort(input job_t job, input logic [SLOTS-1:0] abort,
+                                      input logic [SLOTS-1:0][EW_PASS_W-1:0] pass,
+                                      input logic [SLOTS-1:0][1:0] resp);
     job_t marked;
     marked = job;
-    if (abort[job.cmd] && (job.err == EW_ST_OK)) begin
+    if (abort[job.cmd] && (job.pass >= pass[job.cmd]) && (job.err == EW_ST_OK)) begin
       marked.err        = EW_ST_RDERR;
-      marked.err_detail = '0;
+      marked.err_detail = 32'(resp[job.cmd]);
       marked.ppage_ok   = 1'b0;
     end
     return marked;
@@ -240,9 +253,10 @@ module ew_bt_walker
       head_q <= job_i;
     end
     if (!out_valid_q || job_ready_i) begin
-      out_q <= skid_valid_q ? mark_abort(skid_q, abort_live) : head_out;
+      out_q <= skid_valid_q ? mark_abort(skid_q, abort_live, abort_pass_i, abort_resp_i)
+                            : head_out;
     end else if (skid_valid_q) begin
-      skid_q <= mark_abort(skid_q, abort_live);
+      skid_q <= mark_abort(skid_q, abort_live, abort_pass_i, abort_resp_i);
     end else if (head_go) begin
       skid_q <= head_out;
     end
@@ -261,46 +275,55 @@ module ew_bt_walker
       for (int s = 0; s < SLOTS; s++) begin
         err_q[s] <= EW_ST_OK;
       end
-      detail_q <= '0;
-      abort_q  <= '0;
+      detail_q   <= '0;
+      err_pass_q <= '0;
+      abort_q    <= '0;
     end else begin
       abort_q <= '0;
 
+      // An abort from an earlier pass replaces the one held
       for (int s = 0; s < SLOTS; s++) begin
-        if (open_q[s] && abort_live[s] && (err_q[s] == EW_ST_OK)) begin
-          err_q[s]    <= EW_ST_RDERR;
-          detail_q[s] <= '0;
+        if (open_q[s] && abort_live[s]
+            && ((err_q[s] == EW_ST_OK) || (abort_pass_i[s] < err_pass_q[s]))) begin
+          err_q[s]      <= EW_ST_RDERR;
+          detail_q[s]   <= 32'(abort_resp_i[s]);
+          err_pass_q[s] <= abort_pass_i[s];
         end
       end
 
+      // Every job after a fault is later in page order, whatever its pass
       if (head_go && head_fault) begin
-        err_q[head_slot]    <= head_out.err;
-        detail_q[head_slot] <= head_out.err_detail;
-        abort_q[head_slot]  <= 1'b1;
+        err_q[head_slot]      <= head_out.err;
+        detail_q[head_slot]   <= head_out.err_detail;
+        err_pass_q[head_slot] <= '0;
+        abort_q[head_slot]    <= 1'b1;
       end
 
       // A held cut clears the task's error, including one taken from a page
       // after the cut just before the cut was registered
       for (int s = 0; s < SLOTS; s++) begin
         if (cut_hold[s]) begin
-          err_q[s]    <= EW_ST_OK;
-          detail_q[s] <= '0;
+          err_q[s]      <= EW_ST_OK;
+          detail_q[s]   <= '0;
+          err_pass_q[s] <= '0;
         end
       end
 
       // A stale last job leaves the slot open for the resumed jobs
       if (head_go && head_q.cmd_last && !head_stale) begin
-        open_q[head_slot]   <= 1'b0;
-        err_q[head_slot]    <= EW_ST_OK;
-        detail_q[head_slot] <= '0;
+        open_q[head_slot]     <= 1'b0;
+        err_q[head_slot]      <= EW_ST_OK;
+        detail_q[head_slot]   <= '0;
+        err_pass_q[head_slot] <= '0;
       end
 
       // A resumed task keeps an error taken after its cut was cleared
       if (cmd_start) begin
         open_q[job_i.cmd] <= 1'b1;
         if (job_i.cmd_first) begin
-          err_q[job_i.cmd]    <= EW_ST_OK;
-          detail_q[job_i.cmd] <= '0;
+          err_q[job_i.cmd]      <= EW_ST_OK;
+          detail_q[job_i.cmd]   <= '0;
+          err_pass_q[job_i.cmd] <= '0;
         end
       end
     end

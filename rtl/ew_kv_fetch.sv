@@ -62,7 +62,12 @@ module ew_kv_fetch
     input  logic        [1:0]      stage_free_valid_i,
     input  logic        [1:0][5:0] stage_free_units_i,
 
-    output logic [EW_SLOTS-1:0] abort_o,
+    // Page burst errors out, and aborts of the other units in, which stop
+    // the jobs of a pass and later passes that are not yet given staging units
+    output logic [EW_SLOTS-1:0]                abort_o,
+    input  logic [EW_SLOTS-1:0]                drop_i,
+    input  logic [EW_SLOTS-1:0][EW_PASS_W-1:0] drop_pass_i,
+    input  logic [EW_SLOTS-1:0][          1:0] drop_resp_i,
 
     // Statistics, AR fields qualified by the AR handshake of each port
     output logic [1:0]               stat_ar_page_o,
@@ -136,6 +141,9 @@ module ew_kv_fetch
       .blk_idle_i   (&blk_empty),
       .abort_i      (abort_o),
       .abort_resp_i (abort_resp),
+      .drop_i       (drop_i),
+      .drop_pass_i  (drop_pass_i),
+      .drop_resp_i  (drop_resp_i),
       .cut_i        (cut_i),
       .first_valid_o(first_valid),
       .first_cmd_o  (first_cmd),

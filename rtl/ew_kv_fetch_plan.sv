@@ -36,6 +36,11 @@ module ew_kv_fetch_plan
     input logic [EW_SLOTS-1:0] abort_i,
     input logic [         1:0] abort_resp_i,
 
+    // Aborts from other units, for the jobs of a pass and later passes
+    input logic [EW_SLOTS-1:0]                drop_i,
+    input logic [EW_SLOTS-1:0][EW_PASS_W-1:0] drop_pass_i,
+    input logic [EW_SLOTS-1:0][          1:0] drop_resp_i,
+
     // Suspend cut
     input ew_cut_t cut_i,
 
@@ -143,16 +148,38 @@ module ew_kv_fetch_plan
   // Command abort state
   // ===========================================================================
 
-  logic [EW_SLOTS-1:0]      open_q;
-  logic [EW_SLOTS-1:0]      aborted_q;
-  logic [EW_SLOTS-1:0][1:0] aborted_resp_q;
-  logic [EW_CMD_W-1:0]      alloc_cmd;
-  logic                     alloc_aborted;
-  logic [         1:0]      alloc_resp;
+  logic [EW_SLOTS-1:0]                open_q;
+  logic [EW_SLOTS-1:0]                aborted_q;
+  logic [EW_SLOTS-1:0][EW_PASS_W-1:0] aborted_pass_q;
+  logic [EW_SLOTS-1:0][          1:0] aborted_resp_q;
+  logic [EW_SLOTS-1:0]                event_valid;
+  logic [EW_SLOTS-1:0][EW_PASS_W-1:0] event_pass;
+  logic [EW_SLOTS-1:0][          1:0] event_resp;
+  logic [EW_SLOTS-1:0]                event_take;
+  logic [EW_SLOTS-1:0]                merged;
+  logic [EW_SLOTS-1:0][EW_PASS_W-1:0] merged_pass;
+  logic [EW_SLOTS-1:0][          1:0] merged_resp;
+  logic [EW_CMD_W-1:0]                alloc_cmd;
+  logic                               alloc_aborted;
+  logic [         1:0]                alloc_resp;
+
+  // A page burst error stops every later job, which lies in its pass or a
+  // later one. Of two aborts the one from the earlier pass is kept.
+  always_comb begin
+    for (int s = 0; s < EW_SLOTS; s++) begin
+      event_valid[s] = abort_i[s] || drop_i[s];
+      event_pass[s]  = abort_i[s] ? '0 : drop_pass_i[s];
+      event_resp[s]  = abort_i[s] ? abort_resp_i : drop_resp_i[s];
+      event_take[s]  = event_valid[s] && (!aborted_q[s] || (event_pass[s] < aborted_pass_q[s]));
+      merged[s]      = aborted_q[s] || event_valid[s];
+      merged_pass[s] = event_take[s] ? event_pass[s] : aborted_pass_q[s];
+      merged_resp[s] = event_take[s] ? event_resp[s] : aborted_resp_q[s];
+    end
+  end
 
   assign alloc_cmd     = alloc_job_q.cmd;
-  assign alloc_aborted = aborted_q[alloc_cmd] || abort_i[alloc_cmd];
-  assign alloc_resp    = abort_i[alloc_cmd] ? abort_resp_i : aborted_resp_q[alloc_cmd];
+  assign alloc_aborted = merged[alloc_cmd] && (alloc_job_q.pass >= merged_pass[alloc_cmd]);
+  assign alloc_resp    = merged_resp[alloc_cmd];
 
   // An abort that arrives after the command's last job was taken leaves the
   // slot clean, because the next command in that slot must issue normally.
@@ -171,26 +198,24 @@ module ew_kv_fetch_plan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q    <= '0;
-      aborted_q <= '0;
+      open_q         <= '0;
+      aborted_q      <= '0;
+      aborted_pass_q <= '0;
+      aborted_resp_q <= '0;
     end else begin
       for (int s = 0; s < EW_SLOTS; s++) begin
         if (alloc_take && !alloc_cut && (alloc_cmd == EW_CMD_W'(s))) begin
-          open_q[s]    <= !alloc_job_q.cmd_last;
-          aborted_q[s] <= alloc_aborted && !alloc_job_q.cmd_last;
+          open_q[s]         <= !alloc_job_q.cmd_last;
+          aborted_q[s]      <= merged[s] && !alloc_job_q.cmd_last;
+          aborted_pass_q[s] <= merged_pass[s];
+          aborted_resp_q[s] <= merged_resp[s];
         end else if (cut_hold[s]) begin
           aborted_q[s] <= 1'b0;
-        end else if (abort_i[s] && open_q[s]) begin
-          aborted_q[s] <= 1'b1;
+        end else if (event_take[s] && open_q[s]) begin
+          aborted_q[s]      <= 1'b1;
+          aborted_pass_q[s] <= event_pass[s];
+          aborted_resp_q[s] <= event_resp[s];
         end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < EW_SLOTS; s++) begin
-      if (abort_i[s] && !aborted_q[s]) begin
-        aborted_resp_q[s] <= abort_resp_i;
       end
     end
   end

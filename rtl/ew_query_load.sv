@@ -38,9 +38,12 @@ module ew_query_load
   output logic [EW_ROWS-1:0][EW_TOKENS-1:0]            mask_o,
   input  logic                                         q_release_i,
 
-  // Suspend cut, and the command stopped by a failed query beat
+  // Suspend cut, and the command stopped by a failed query beat, with the
+  // failing pass and the beat's response code
   input  ew_cut_t                                      cut_i,
-  output logic [(1<<EW_CMD_W)-1:0]                     abort_o
+  output logic [(1<<EW_CMD_W)-1:0]                     abort_o,
+  output logic [(1<<EW_CMD_W)-1:0][EW_PASS_W-1:0]      abort_pass_o,
+  output logic [(1<<EW_CMD_W)-1:0][1:0]                abort_resp_o
 );
 
   localparam int BUFS       = 2;
@@ -461,9 +464,12 @@ module ew_query_load
   // later pass of it is read or written. A pass after the cut of a suspended
   // task is read again after the resume and reports its error then, so a
   // buffer that a cut has reached aborts nothing.
-  logic [(1<<EW_CMD_W)-1:0] abort_q;
-  logic [BUFS-1:0]          cut_off_q;
-  logic [BUFS-1:0]          cut_off;
+  logic [(1<<EW_CMD_W)-1:0]                abort_q;
+  logic [(1<<EW_CMD_W)-1:0][EW_PASS_W-1:0] abort_pass_q;
+  logic [(1<<EW_CMD_W)-1:0][1:0]           abort_resp_q;
+  logic [BUFS-1:0]                         cut_off_q;
+  logic [BUFS-1:0]                         cut_off;
+  logic                                    fail0;
 
   logic unused_cut;
   assign unused_cut = ^{cut_i.kept, cut_i.part, cut_i.lpage, cut_i.part_last, cut_i.pass_last,
@@ -476,16 +482,28 @@ module ew_query_load
     end
   end
 
+  assign fail0 = land0_valid_q[0] && (land0_resp_q[0] != EW_RESP_OKAY) && !cut_off[land0_buf_q[0]];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_q   <= '0;
-      cut_off_q <= '0;
+      abort_q      <= '0;
+      abort_pass_q <= '0;
+      abort_resp_q <= '0;
+      cut_off_q    <= '0;
     end else begin
       abort_q <= '0;
+
+      // Both ports can fail one command in a cycle. The earlier pass is named,
+      // and within a pass port 1's code, as the pass's own detail takes it.
       for (int port = 0; port < PORTS; port++) begin
         if (land0_valid_q[port] && (land0_resp_q[port] != EW_RESP_OKAY)
             && !cut_off[land0_buf_q[port]]) begin
           abort_q[cmd_q[land0_buf_q[port]]] <= 1'b1;
+          if ((port == 0) || !fail0 || (cmd_q[land0_buf_q[1]] != cmd_q[land0_buf_q[0]])
+              || (pass_q[land0_buf_q[1]] <= pass_q[land0_buf_q[0]])) begin
+            abort_pass_q[cmd_q[land0_buf_q[port]]] <= pass_q[land0_buf_q[port]];
+            abort_resp_q[cmd_q[land0_buf_q[port]]] <= land0_resp_q[port];
+          end
         end
       end
       for (int b = 0; b < BUFS; b++) begin
@@ -494,7 +512,9 @@ module ew_query_load
     end
   end
 
-  assign abort_o = abort_q;
+  assign abort_o      = abort_q;
+  assign abort_pass_o = abort_pass_q;
+  assign abort_resp_o = abort_resp_q;
 
   // ===========================================================================
   // Current buffer reads

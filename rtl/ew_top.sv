@@ -120,6 +120,15 @@ module ew_top
   logic           [     SLOTS-1:0]                                abort_scale;
   logic           [     SLOTS-1:0]                                abort_app;
   logic           [     SLOTS-1:0]                                abort_query;
+  logic           [     SLOTS-1:0][  EW_PASS_W-1:0]               abort_query_pass;
+  logic           [     SLOTS-1:0][            1:0]               abort_query_resp;
+  logic           [     SLOTS-1:0]                                abort_write;
+  logic           [     SLOTS-1:0]                                drop;
+  logic           [     SLOTS-1:0][  EW_PASS_W-1:0]               drop_pass;
+  logic           [     SLOTS-1:0][            1:0]               drop_resp;
+  logic           [     SLOTS-1:0]                                walk_abort;
+  logic           [     SLOTS-1:0][  EW_PASS_W-1:0]               walk_abort_pass;
+  logic           [     SLOTS-1:0][            1:0]               walk_abort_resp;
   logic           [          31:0]                                starve_limit;
   logic           [          15:0]                                starve_pages;
 
@@ -417,7 +426,9 @@ module ew_top
       .rd_req_o      (cl_req[EW_CL_BT]),
       .rd_rsp_valid_i(cl_rsp_valid[EW_CL_BT]),
       .rd_rsp_i      (cl_rsp),
-      .abort_i       (abort_fetch | abort_scale | abort_app),
+      .abort_i       (walk_abort),
+      .abort_pass_i  (walk_abort_pass),
+      .abort_resp_i  (walk_abort_resp),
       .abort_o       (abort_walk),
       .cut_i         (cut)
   );
@@ -472,6 +483,9 @@ module ew_top
       .stage_free_valid_i(stage_free_valid),
       .stage_free_units_i(stage_free_units),
       .abort_o           (abort_fetch),
+      .drop_i            (drop),
+      .drop_pass_i       (drop_pass),
+      .drop_resp_i       (drop_resp),
       .stat_ar_page_o    (stat_ar_page),
       .stat_ar_key_o     (stat_ar_key),
       .stat_ar_cmd_o     (stat_ar_cmd),
@@ -560,7 +574,9 @@ module ew_top
       .mask_o        (mask),
       .q_release_i   (q_release),
       .cut_i         (cut),
-      .abort_o       (abort_query)
+      .abort_o       (abort_query),
+      .abort_pass_o  (abort_query_pass),
+      .abort_resp_o  (abort_query_resp)
   );
 
   // ===========================================================================
@@ -842,16 +858,37 @@ module ew_top
       .app_wr_o         (app_wr),
       .app_ready_valid_o(app_ready_valid),
       .app_ready_o      (app_ready),
+      .abort_o          (abort_write),
       .wr_valid_o       (app_req_valid),
       .wr_ready_i       (app_req_ready),
       .wr_o             (app_req)
   );
 
-  // A failed append stops its command's passes once the writer is done
+  // A failed append stops its command at the failure, and again at the store's
+  // ready in case the command was still queued in the scheduler then
   always_comb begin
-    abort_app = '0;
+    abort_app = abort_write;
     if (app_ready_valid && app_ready.fail) begin
       abort_app[app_ready.cmd] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Command aborts to the walker and the fetch engine
+  // ===========================================================================
+
+  // A scale read error and a failed append stop every job of the command not
+  // yet read. A failed query stops the jobs of its pass and later passes with
+  // the query's response code, because jobs of the pass before may still be
+  // in the walker. The walker also takes the fetch engine's own aborts.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      drop[s]            = abort_scale[s] || abort_app[s] || abort_query[s];
+      drop_pass[s]       = (abort_scale[s] || abort_app[s]) ? '0 : abort_query_pass[s];
+      drop_resp[s]       = (abort_scale[s] || abort_app[s]) ? EW_RESP_OKAY : abort_query_resp[s];
+      walk_abort[s]      = drop[s] || abort_fetch[s];
+      walk_abort_pass[s] = abort_fetch[s] ? '0 : drop_pass[s];
+      walk_abort_resp[s] = abort_fetch[s] ? EW_RESP_OKAY : drop_resp[s];
     end
   end
 

@@ -72,6 +72,7 @@ module ew_append_fv
       .app_wr_o         (app_wr),
       .app_ready_valid_o(app_ready_valid),
       .app_ready_o      (app_ready),
+      .abort_o          (),
       .wr_valid_o       (wr_valid),
       .wr_ready_i       (wr_ready_i),
       .wr_o             (wr)

@@ -41,6 +41,7 @@ module tb_kv_fetch;
   bit          preempt;
   int unsigned episodes;
   int unsigned app_pct;
+  int unsigned drop_permille;
   longint      reset_at;
   longint      reset_release;
 
@@ -72,13 +73,14 @@ module tb_kv_fetch;
     preempt        = 1'b0;
     episodes       = 0;
     app_pct        = 0;
+    drop_permille  = 0;
     max_cycles     = 1000000;
     case (test_name)
       "main": begin
         lat_min = 200;
         lat_max = 200;
       end
-      "random", "error", "reset", "skip": begin
+      "random", "error", "reset", "skip", "drop": begin
         lat_min        = 1;
         lat_max        = 60;
         ar_ready_pct   = 70;
@@ -101,6 +103,15 @@ module tb_kv_fetch;
           err_salt     = seed;
           reset_mid    = 1'b1;
           n_jobs       = 300;
+        end
+        // Aborts from the other units, of a whole command or from a pass on,
+        // among failing page bursts. Commands run several passes.
+        if (test_name == "drop") begin
+          err_permille  = 4;
+          err_salt      = seed;
+          err_job_pct   = 0;
+          drop_permille = 15;
+          cmd_jobs_max  = 16;
         end
         // Pages with appended rows, whose bursts within them are not read
         if (test_name == "skip") begin
@@ -174,6 +185,9 @@ module tb_kv_fetch;
   logic           [           1:0]                stage_free_valid;
   logic           [           1:0][          5:0] stage_free_units;
   logic           [     SLOTS-1:0]                abort;
+  logic           [     SLOTS-1:0]                drop;
+  logic           [     SLOTS-1:0][EW_PASS_W-1:0] drop_pass;
+  logic           [     SLOTS-1:0][          1:0] drop_resp;
   ew_cut_t                                        cut;
   logic                                           hoist_valid;
   logic                                           hoist_ready;
@@ -220,7 +234,10 @@ module tb_kv_fetch;
       .stage_page_o      (stage_page),
       .stage_free_valid_i(stage_free_valid),
       .stage_free_units_i(stage_free_units),
-      .abort_o           (abort)
+      .abort_o           (abort),
+      .drop_i            (drop),
+      .drop_pass_i       (drop_pass),
+      .drop_resp_i       (drop_resp)
   );
 
   for (genvar p = 0; p < 2; p++) begin : g_mem
@@ -281,6 +298,10 @@ module tb_kv_fetch;
     int     n_jobs;
     longint abort_cycle;
     bit     seen_aborted;
+    longint      drop_cycle;  // abort from another unit, for passes from drop_pass on
+    int          drop_pass;
+    logic [1:0]  drop_resp;
+    int          passes;
     int          dcode;
     bit          fp8;
     int          shift;
@@ -332,6 +353,9 @@ module tb_kv_fetch;
   bit              reset_done;
   int              n_stale;
   int              n_rec_aborted;
+  int              n_rec_dropped;
+  int              n_drop_before;
+  int              n_drops;
   int              n_err_done;
   int              n_skipped;
   longint          first_cl_after_reset;
@@ -441,7 +465,12 @@ module tb_kv_fetch;
       nc.n_jobs       = (cmd_jobs_max == 0) ? int'(n_jobs) : 1 + $urandom_range(cmd_jobs_max - 1);
       nc.abort_cycle  = -1;
       nc.seen_aborted = 1'b0;
+      nc.drop_cycle   = -1;
+      nc.drop_pass    = 0;
+      nc.drop_resp    = EW_RESP_OKAY;
       if (nc.n_jobs > int'(n_jobs) - int'(jobs.size())) nc.n_jobs = int'(n_jobs) - jobs.size();
+      nc.passes = (drop_permille != 0) ? 1 + $urandom_range(3) : 1;
+      if (nc.passes > nc.n_jobs) nc.passes = nc.n_jobs;
       cmds.push_back(nc);
       slot_cmd[nc.slot] = cmds.size() - 1;
       drv_cmd_left = nc.n_jobs;
@@ -466,6 +495,8 @@ module tb_kv_fetch;
     j.cmd_last    = (drv_cmd_left == 1);
     j.part_last   = j.cmd_last;
     j.pass_last   = j.cmd_last;
+    // Passes of equal length, in job order
+    j.pass        = EW_PASS_W'(((cmds[c].n_jobs - drv_cmd_left) * cmds[c].passes) / cmds[c].n_jobs);
     j.dcode       = 2'(drv_dcode);
     j.fp8         = drv_fp8;
     j.rows        = 4'(1 + $urandom_range(7));
@@ -586,6 +617,10 @@ module tb_kv_fetch;
     nc.n_jobs       = pages;
     nc.abort_cycle  = -1;
     nc.seen_aborted = 1'b0;
+    nc.drop_cycle   = -1;
+    nc.drop_pass    = 0;
+    nc.drop_resp    = EW_RESP_OKAY;
+    nc.passes       = 1;
     nc.dcode        = $urandom_range(2);
     nc.fp8          = ($urandom_range(99) < 40);
     nc.shift        = 13 + $urandom_range(1);
@@ -866,6 +901,44 @@ module tb_kv_fetch;
       if ((!job_valid || job_ready) && drv_idx < jobs.size()) begin
         job       <= jobs[drv_idx].job;
         job_valid <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Drops from the other units
+  // ===========================================================================
+
+  // A drop goes to the command being driven once its first record is out,
+  // so that the planner holds it open, and while its last job is still to
+  // come. Its pass is any of the command's passes.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop      <= '0;
+      drop_pass <= '0;
+      drop_resp <= '0;
+    end else begin
+      drop <= '0;
+      if (drop_permille != 0 && cmds.size() > 0 && $urandom_range(999) < drop_permille) begin
+        int c;
+        int first;
+        int last;
+        c     = cmds.size() - 1;
+        first = cmds[c].first_job;
+        last  = first + cmds[c].n_jobs - 1;
+        if (cmds[c].drop_cycle < 0 && cmds[c].n_jobs > 1 && jobs.size() > first
+            && jobs[first].recorded && (last >= jobs.size() || jobs[last].taken < 0)) begin
+          int unsigned pick;
+          cmds[c].drop_cycle = cycle;
+          cmds[c].drop_pass  = $urandom_range(cmds[c].passes - 1);
+          pick               = $urandom_range(2);
+          cmds[c].drop_resp  = (pick == 0) ? EW_RESP_OKAY :
+                               (pick == 1) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+          drop[cmds[c].slot]      <= 1'b1;
+          drop_pass[cmds[c].slot] <= EW_PASS_W'(cmds[c].drop_pass);
+          drop_resp[cmds[c].slot] <= cmds[c].drop_resp;
+          n_drops++;
+        end
       end
     end
   end
@@ -1170,6 +1243,8 @@ module tb_kv_fetch;
     ew_job_t e;
     bit      aborted_ok;
     bit      aborted_must;
+    bit      drop_ok;
+    bit      drop_must;
     tcmd_t   c;
     if (rec_idx >= jobs.size()) fail("record with no job");
     t = jobs[rec_idx];
@@ -1198,25 +1273,37 @@ module tb_kv_fetch;
       rec_idx++;
       return;
     end
+    // A drop from another unit applies from its pass on, to jobs not yet
+    // given units when it arrives
+    drop_ok   = (t.job.err == EW_ST_OK) && (c.drop_cycle >= 0) && (int'(t.job.pass) >= c.drop_pass);
+    drop_must = drop_ok && (c.drop_cycle < t.taken);
     aborted_must = (t.job.err == EW_ST_OK) &&
-                   ((c.abort_cycle >= 0 && c.abort_cycle < t.taken) || c.seen_aborted);
+                   ((c.abort_cycle >= 0 && c.abort_cycle < t.taken) || c.seen_aborted || drop_must);
     aborted_ok = (t.job.err == EW_ST_OK) && (c.abort_cycle >= 0);
-    if (r.job.err == EW_ST_RDERR && t.job.err == EW_ST_OK && aborted_ok) begin
+    if (r.job.err == EW_ST_RDERR && t.job.err == EW_ST_OK && (aborted_ok || drop_ok)) begin
+      bit by_drop;
       e.err        = EW_ST_RDERR;
       e.err_detail = r.job.err_detail;
-      if (r.job.err_detail != 32'd2 && r.job.err_detail != 32'd3)
-        fail("abort detail not SLVERR or DECERR");
-      foreach (aborts[i]) begin
-        if (aborts[i].cycle == c.abort_cycle && aborts[i].slot == c.slot &&
-            !aborts[i].resps[r.job.err_detail[1:0]]) begin
-          fail("abort detail differs from the burst response");
+      by_drop = drop_ok && (r.job.err_detail == 32'(c.drop_resp));
+      if (!by_drop) begin
+        if (!aborted_ok) fail("dropped job with the wrong detail");
+        if (r.job.err_detail != 32'd2 && r.job.err_detail != 32'd3)
+          fail("abort detail not SLVERR or DECERR");
+        foreach (aborts[i]) begin
+          if (aborts[i].cycle == c.abort_cycle && aborts[i].slot == c.slot &&
+              !aborts[i].resps[r.job.err_detail[1:0]]) begin
+            fail("abort detail differs from the burst response");
+          end
         end
       end
       if (r.unit_count != 0) fail("aborted job with units");
       cmds[t.cmd_seq].seen_aborted = 1'b1;
-      n_rec_aborted++;
+      if (by_drop) n_rec_dropped++;
+      else n_rec_aborted++;
     end else begin
       if (aborted_must) fail($sformatf("job %0d after abort was not discarded", rec_idx));
+      if (c.drop_cycle >= 0 && c.drop_cycle < t.taken && t.job.err == EW_ST_OK && t.job.ppage_ok)
+        n_drop_before++;
       if (t.job.err != EW_ST_OK || !t.job.ppage_ok) begin
         if (r.unit_count != 0) fail("error job with units");
       end else begin
@@ -1354,6 +1441,9 @@ module tb_kv_fetch;
       total_jobs_done  = 0;
       n_stale          = 0;
       n_rec_aborted    = 0;
+      n_rec_dropped    = 0;
+      n_drop_before    = 0;
+      n_drops          = 0;
       n_err_done       = 0;
     end else begin
       // Aborts, with the error dones of the same cycle
@@ -1539,6 +1629,11 @@ module tb_kv_fetch;
         $display("error bursts %0d, stale bursts %0d, jobs discarded after abort %0d", n_err_done,
                  n_stale, n_rec_aborted);
         $display("FP8 pages issued %0d, bursts skipped as appended rows %0d", fp8_records, n_skipped);
+        if (drop_permille != 0) begin
+          $display("drops %0d, jobs dropped %0d, jobs of an earlier pass read after a drop %0d",
+                   n_drops, n_rec_dropped, n_drop_before);
+          if (n_drops < 10 || n_rec_dropped == 0 || n_drop_before == 0) fail("too few drops");
+        end
         if (app_pct != 0 && n_skipped == 0) fail("no burst was skipped");
         if (test_name == "replay" && replay_busy == 0) fail("no replay met an R beat");
         if (preempt) begin

@@ -65,6 +65,12 @@ module tb_sched_walker;
   ew_rd_rsp_t [         1:0] rs;
   logic       [   SLOTS-1:0] abort_walk;
   logic       [   SLOTS-1:0] abort_fetch;
+  logic       [   SLOTS-1:0]                abort_query;
+  logic       [   SLOTS-1:0][EW_PASS_W-1:0] query_pass;
+  logic       [   SLOTS-1:0][          1:0] query_resp;
+  logic       [   SLOTS-1:0]                walk_abort;
+  logic       [   SLOTS-1:0][EW_PASS_W-1:0] walk_pass;
+  logic       [   SLOTS-1:0][          1:0] walk_resp;
 
   // Preemption side, driven by the output array model below
   logic       [        31:0] starve_limit;
@@ -107,7 +113,7 @@ module tb_sched_walker;
       .job_valid_o     (sj_valid),
       .job_ready_i     (sj_ready),
       .job_o           (sj),
-      .abort_i         (abort_walk | abort_fetch),
+      .abort_i         (abort_walk | abort_fetch | abort_query),
       .app_abort_i     (app_abort),
       .starve_limit_i  (starve_limit),
       .starve_pages_i  (starve_pages),
@@ -149,10 +155,22 @@ module tb_sched_walker;
       .rd_req_o      (rq),
       .rd_rsp_valid_i(rs_valid),
       .rd_rsp_i      (rs),
-      .abort_i       (abort_fetch | app_abort),
+      .abort_i       (walk_abort),
+      .abort_pass_i  (walk_pass),
+      .abort_resp_i  (walk_resp),
       .abort_o       (abort_walk),
       .cut_i         (cut)
   );
+
+  // The walker's aborts as the top combines them. An append or fetch abort
+  // stops the whole command, a query abort its pass and later passes.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      walk_abort[s] = abort_fetch[s] || app_abort[s] || abort_query[s];
+      walk_pass[s]  = (abort_fetch[s] || app_abort[s]) ? '0 : query_pass[s];
+      walk_resp[s]  = (abort_fetch[s] || app_abort[s]) ? EW_RESP_OKAY : query_resp[s];
+    end
+  end
 
   // ===========================================================================
   // Block-table memory
@@ -244,6 +262,9 @@ module tb_sched_walker;
     longint            abort_edge;
     int                abort_idx;  // job whose page the abort stands for
     bit                abort_app;  // the abort came from the append writer
+    bit                abort_query;  // the abort came from a failed query
+    int                abort_pass;  // first pass a query abort stops
+    logic       [ 1:0] abort_resp;
     int                pend_idx;
     int                err_idx;  // job that first carried err_seen
     bit                failed;  // a page up to now carried an error at the output array
@@ -441,6 +462,9 @@ module tb_sched_walker;
         c.abort_after   = offered.abort_after;
         c.abort_edge    = -1;
         c.abort_idx     = -1;
+        c.abort_query   = 1'b0;
+        c.abort_pass    = 0;
+        c.abort_resp    = EW_RESP_OKAY;
         c.pend_idx      = -1;
         c.err_idx       = -1;
         c.failed        = 1'b0;
@@ -589,6 +613,7 @@ module tb_sched_walker;
 
   logic   wj_hold;
   longint wj_seen;
+  event   jobs_checked;
   exp_cmd abort_cmd;
   int     abort_delay;
   longint last_progress;
@@ -672,6 +697,12 @@ module tb_sched_walker;
   bit      abort_is_app;
   int      n_app_abort;
   int      n_app_abort_susp;
+  int      query_abort_pct;
+  bit      query_at_pass;
+  bit      abort_is_query;
+  int      n_query_abort;
+  int      n_query_before;
+  int      sched_pass   [SLOTS];
 
   assign marker_fail = marker_done && fail_bit;
 
@@ -769,16 +800,18 @@ module tb_sched_walker;
       if (a.err != c.err_code || a.err_detail != c.err_detail || a.ppage_ok) begin
         job_error("error not carried to a later job", a, e);
       end
-    end else if (c.abort_edge >= 0 && seen >= c.abort_edge + 2) begin
-      if (a.err != EW_ST_RDERR || a.err_detail != 0 || a.ppage_ok) begin
-        job_error("fetch abort not applied", a, e);
+    end else if (c.abort_edge >= 0 && seen >= c.abort_edge + 2
+                 && (!c.abort_query || int'(a.pass) >= c.abort_pass)) begin
+      if (a.err != EW_ST_RDERR || a.err_detail != 32'(c.abort_resp) || a.ppage_ok) begin
+        job_error(c.abort_query ? "query abort not applied" : "fetch abort not applied", a, e);
       end
       c.err_seen   = 1'b1;
       c.err_code   = EW_ST_RDERR;
-      c.err_detail = '0;
+      c.err_detail = 32'(c.abort_resp);
       c.err_idx    = j;
       n_abort++;
     end else if (j == c.fault_idx) begin
+      if (c.abort_query && c.abort_edge >= 0 && seen >= c.abort_edge + 2) n_query_before++;
       if (a.err != e.err || a.err_detail != e.err_detail || a.ppage_ok) begin
         job_error("fault", a, e);
       end
@@ -790,6 +823,8 @@ module tb_sched_walker;
       else n_lineerr++;
     end else if (a.err != EW_ST_OK || !a.ppage_ok || a.ppage != e.ppage) begin
       job_error("translation", a, e);
+    end else if (c.abort_query && c.abort_edge >= 0 && seen >= c.abort_edge + 2) begin
+      n_query_before++;
     end
 
     c.out_count++;
@@ -805,9 +840,26 @@ module tb_sched_walker;
       wj_hold     <= 1'b0;
       abort_fetch <= '0;
       app_abort   <= '0;
+      abort_query <= '0;
+      query_pass  <= '0;
+      query_resp  <= '0;
     end else begin
       abort_fetch <= '0;
       app_abort   <= '0;
+      abort_query <= '0;
+      // A query abort as a later pass starts, while the pass before may
+      // still be in the walker
+      if (query_at_pass && sj_valid && sj_ready && !sj.susp && !sj.high && (sj.pass != 0)
+          && (int'(sj.pass) != sched_pass[sj.cmd]) && abort_cmd == null && !susp_open
+          && by_slot[sj.cmd] != null && !by_slot[sj.cmd].done && by_slot[sj.cmd].abort_edge < 0
+          && $urandom_range(1) == 1) begin
+        abort_cmd          = by_slot[sj.cmd];
+        abort_delay        = $urandom_range(2);
+        abort_is_app       = 1'b0;
+        abort_is_query     = 1'b1;
+        abort_cmd.pend_idx = abort_cmd.out_count;
+      end
+      if (sj_valid && sj_ready && !sj.susp) sched_pass[sj.cmd] = int'(sj.pass);
       if (wj_valid && !wj_hold) wj_seen = cycle;
       if (wj_valid && wj_ready) begin
         exp_cmd  c;
@@ -829,6 +881,8 @@ module tb_sched_walker;
           abort_cmd    = c;
           abort_delay  = $urandom_range(6);
           abort_is_app = ($urandom_range(99) < app_abort_pct);
+          abort_is_query = (query_abort_pct != 0) && !abort_is_app
+                           && ($urandom_range(99) < query_abort_pct);
           c.pend_idx   = idx;
         end
       end
@@ -839,10 +893,22 @@ module tb_sched_walker;
           abort_cmd.abort_edge = cycle;
           abort_cmd.abort_idx  = abort_cmd.pend_idx;
           abort_cmd.abort_app  = abort_is_app;
+          // A query abort names the pass the scheduler is in, as the query
+          // loader reads a pass's rows once the pass has started. Around a
+          // suspend it is left to the fetch abort's cases.
+          if (query_abort_pct == 0 || susp_open) abort_is_query = 1'b0;
           // The scheduler drops a page abort of the task up to the marker's
           // report, and only a page up to the cut makes the task fail. An
           // append abort is never dropped.
-          if (abort_is_app) begin
+          if (abort_is_query) begin
+            abort_cmd.abort_query = 1'b1;
+            abort_cmd.abort_pass  = sched_pass[abort_cmd.cmd.slot];
+            abort_cmd.abort_resp  = $urandom_range(1) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+            abort_query[abort_cmd.cmd.slot] <= 1'b1;
+            query_pass[abort_cmd.cmd.slot]  <= EW_PASS_W'(abort_cmd.abort_pass);
+            query_resp[abort_cmd.cmd.slot]  <= abort_cmd.abort_resp;
+            n_query_abort++;
+          end else if (abort_is_app) begin
             app_abort[abort_cmd.cmd.slot] <= 1'b1;
             n_app_abort++;
             if (susp_open && susp_task == abort_cmd) n_app_abort_susp++;
@@ -860,6 +926,7 @@ module tb_sched_walker;
       wj_hold  <= wj_valid && !wj_ready;
       wj_ready <= ($urandom_range(99) < job_ready_pct);
     end
+    -> jobs_checked;
   end
 
   // ===========================================================================
@@ -868,7 +935,9 @@ module tb_sched_walker;
 
   // Pages are accumulated in job order after a random delay. The cut is the
   // last page of the task accumulated when the request arrives.
-  always @(posedge clk) begin
+  // The model runs after the job monitor in every cycle, so that a job taken
+  // in the cycle of a suspend request or a resume is seen before the request
+  always @(jobs_checked) begin
     if (!rst_n) begin
       cut            <= '0;
       marker_done    <= 1'b0;
@@ -1430,6 +1499,11 @@ module tb_sched_walker;
     app_abort_pct     = 0;
     n_app_abort       = 0;
     n_app_abort_susp  = 0;
+    query_abort_pct   = 0;
+    query_at_pass     = 1'b0;
+    n_query_abort     = 0;
+    n_query_before    = 0;
+    foreach (sched_pass[s]) sched_pass[s] = 0;
     n_susp_req    = 0;
     n_preempt     = 0;
     n_resume_stat = 0;
@@ -1549,6 +1623,7 @@ module tb_sched_walker;
     wait_idle("abort");
     check_passes("abort");
     flush_board();
+
 
     // Longest context, every line of the table
     set_knobs(90, 90, 80, 2, 30, 90, 0);
@@ -1703,6 +1778,28 @@ module tb_sched_walker;
     end
     flush_board();
 
+    // Query aborts of the pass being emitted, with the walker output mostly
+    // stalled, so that jobs of the pass before may still wait in the walker
+    set_knobs(30, 50, 70, 2, 40, 70, 20);
+    query_abort_pct = 100;
+    for (int i = 0; i < 40; i++) begin
+      random_cmd(slot, 3);
+      slot = (slot + 1) % SLOTS;
+    end
+    wait_idle("query abort");
+    check_passes("query abort");
+    flush_board();
+    query_at_pass = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      random_cmd(slot, 0, 0);
+      slot = (slot + 1) % SLOTS;
+    end
+    wait_idle("query abort at a pass start");
+    check_passes("query abort at a pass start");
+    query_abort_pct = 0;
+    query_at_pass   = 1'b0;
+    flush_board();
+
     $display("covered: %0d page faults, %0d line errors, %0d fetch aborts, %0d early ends",
              n_pagefault, n_lineerr, n_abort, n_early);
     $display(
@@ -1721,6 +1818,12 @@ module tb_sched_walker;
         "covered: %0d aborts before the cut, %0d failing the task, %0d forgotten, %0d faults forgotten, %0d failed resumes",
         n_window_early, n_abort_failed, n_abort_forgot, n_fault_forgot, n_fail_resume);
     $display("covered: %0d append aborts, %0d of them in a suspend", n_app_abort, n_app_abort_susp);
+    $display("covered: %0d query aborts, %0d jobs of an earlier pass translated after one",
+             n_query_abort, n_query_before);
+    if (n_query_abort < 20 || n_query_before < 3) begin
+      $display("ERROR: too few query aborts reached");
+      errors++;
+    end
     if (n_abort_failed < 3 || n_abort_forgot < 3 || n_fail_resume < 3 || n_app_abort_susp < 3) begin
       $display("ERROR: too few aborts in a suspend reached");
       errors++;
