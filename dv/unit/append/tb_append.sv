@@ -51,6 +51,7 @@ module tb_append;
   ew_app_wr_t                   app_wr;
   logic                         app_ready_valid;
   ew_app_ready_t                app_ready;
+  logic          [   SLOTS-1:0] abort;
   logic                         wr_valid;
   logic                         wr_ready;
   ew_wr_req_t                   wr;
@@ -86,6 +87,7 @@ module tb_append;
       .app_wr_o         (app_wr),
       .app_ready_valid_o(app_ready_valid),
       .app_ready_o      (app_ready),
+      .abort_o          (abort),
       .wr_valid_o       (wr_valid),
       .wr_ready_i       (wr_ready),
       .wr_o             (wr)
@@ -173,6 +175,15 @@ module tb_append;
   int                          seen_early;
   int                          seen_release;
   int                          seen_release_wait;
+  int                          seen_abort_xlate;
+  int                          seen_abort_src;
+  int                          abort_lag_max;
+
+  // First failing response of the class's current append, and its abort
+  localparam int ABORT_LAG = 3;
+  longint                      fail_at           [   2];
+  bit                          abort_seen        [   2];
+  int                          bt_count          [   2];
 
   function automatic logic [15:0] gen_x(int mode);
     logic [15:0] x;
@@ -514,6 +525,7 @@ module tb_append;
           c = int'(rd_rsp[port].tag[EW_TAG_W-2]);
           if (rd_rsp[port].tag[EW_TAG_W-1]) bt_open[c]--;
           else if (bt_open[c] != 0) seen_early++;
+          if (owner[c] >= 0) note_failure(c, rd_rsp[port]);
         end
       end
 
@@ -684,6 +696,38 @@ module tb_append;
   endfunction
 
   // ===========================================================================
+  // Failure times
+  // ===========================================================================
+
+  // A class translates its new pages in order and reads one block-table line
+  // for each page past the inline ones, so the k-th line answer is for the
+  // k-th such page. A failing source beat, a failing line or an all-ones entry
+  // is the append's failure.
+  function automatic void note_failure(int c, ew_rd_rsp_t r);
+    ew_desc_t d;
+    int       pos0;
+    int       k;
+    bit       failed;
+    d      = desc_tab[owner[c]];
+    pos0   = int'(d.len) - int'(d.tokens);
+    failed = (r.resp != EW_RESP_OKAY);
+    if (r.tag[EW_TAG_W-1]) begin
+      k = 0;
+      for (int page = pos0 / 16; page <= (int'(d.len) - 1) / 16; page++) begin
+        if (32'(page) - 32'(d.first_page) < 4) continue;
+        if (k == bt_count[c]) begin
+          longint entry;
+          entry = longint'(d.bt_base) + 4 * longint'(page);
+          if (mem[entry>>6][8*(entry%64)+:32] == 32'hFFFF_FFFF) failed = 1'b1;
+        end
+        k++;
+      end
+      bt_count[c]++;
+    end
+    if (failed && fail_at[c] < 0) fail_at[c] = cycle;
+  endfunction
+
+  // ===========================================================================
   // Output checks
   // ===========================================================================
 
@@ -710,6 +754,9 @@ module tb_append;
         n              = class_queue[c].pop_front();
         owner[c]       = n;
         owner_ready[c] = 1'b0;
+        fail_at[c]     = -1;
+        abort_seen[c]  = 1'b0;
+        bt_count[c]    = 0;
         for (int side = 0; side < 2; side++) for (int j = 0; j < 8; j++) store[c][side][j] = 'x;
       end
 
@@ -722,6 +769,28 @@ module tb_append;
         for (int h = 0; h < 2; h++) begin
           if (app_wr.half[h])
             store[c][app_wr.side][app_wr.row][512*app_wr.beat+256*h+:256] = app_wr.data[256*h+:256];
+        end
+      end
+
+      // Command abort within a few cycles of the append's first failure, once
+      for (int s = 0; s < SLOTS; s++) begin
+        if (abort[s]) begin
+          int c;
+          int n;
+          c = -1;
+          for (int k = 0; k < 2; k++) if (owner[k] >= 0 && slot_cmd[s] == owner[k]) c = k;
+          if (c < 0) $fatal(1, "abort for slot %0d with no append", s);
+          n = owner[c];
+          if (exp_status[n] == EW_ST_OK) $fatal(1, "command %0d: abort of a good append", n);
+          if (abort_seen[c]) $fatal(1, "command %0d: second abort", n);
+          if (owner_ready[c]) $fatal(1, "command %0d: abort after the store's ready", n);
+          if (fail_at[c] < 0) $fatal(1, "command %0d: abort before any failure", n);
+          if (cycle - fail_at[c] > ABORT_LAG)
+            $fatal(1, "command %0d: abort %0d cycles after the failure", n, cycle - fail_at[c]);
+          if (cycle - fail_at[c] > abort_lag_max) abort_lag_max = int'(cycle - fail_at[c]);
+          abort_seen[c] = 1'b1;
+          if (exp_trans_ok[n]) seen_abort_src++;
+          else seen_abort_xlate++;
         end
       end
 
@@ -738,6 +807,7 @@ module tb_append;
           $fatal(
               1, "command %0d: ready fail %b, want status %0d", n, app_ready.fail, exp_status[n]
           );
+        if (app_ready.fail && !abort_seen[c]) $fatal(1, "command %0d: failed with no abort", n);
         if (!app_ready.fail) begin
           int row_bytes;
           row_bytes = (64 << desc_tab[n].dcode) * (desc_tab[n].fp8 ? 1 : 2);
@@ -861,6 +931,9 @@ module tb_append;
       owner[c]       = -1;
       owner_ready[c] = 1'b0;
       release_at[c]  = -10;
+      fail_at[c]     = -1;
+      abort_seen[c]  = 1'b0;
+      bt_count[c]    = 0;
     end
   endtask
 
@@ -900,6 +973,9 @@ module tb_append;
     stall_run     = 0;
     seen_release      = 0;
     seen_release_wait = 0;
+    seen_abort_xlate  = 0;
+    seen_abort_src    = 0;
+    abort_lag_max     = 0;
     start_due     = -1;
     clear_state();
     cmds_lost = 0;
@@ -910,7 +986,7 @@ module tb_append;
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     if (rd_req_valid || wr_valid || app_start_valid || app_claim_valid || app_wr_valid
-        || app_ready_valid)
+        || app_ready_valid || abort != '0)
       $fatal(1, "outputs active in reset");
     rst_n = 1'b1;
 
@@ -958,12 +1034,15 @@ module tb_append;
     $display("%0d source beats landed during their translation", seen_early);
     $display("%0d stores released at their owner's done, %0d with the other class waiting to claim",
              seen_release, seen_release_wait);
+    $display("aborts: %0d at a failed translation, %0d at a source error, at most %0d cycles late",
+             seen_abort_xlate, seen_abort_src, abort_lag_max);
     for (int t = 1; t <= 8; t++) if (seen_tokens[t] == 0) $fatal(1, "T = %0d never ran", t);
     for (int c = 0; c < 3; c++) if (seen_dcode[c] == 0) $fatal(1, "D = %0d never ran", 64 << c);
     if (seen_fp8 == 0 || seen_bf16 == 0 || seen_high == 0 || seen_sat == 0
         || seen_two_page_fp8 == 0 || seen_src_err == 0 || seen_bt_err == 0 || seen_fault == 0
         || seen_inline == 0 || seen_bt == 0 || seen_stall == 0 || seen_tie == 0
-        || seen_two_err == 0 || seen_both == 0 || seen_early == 0 || seen_release == 0)
+        || seen_two_err == 0 || seen_both == 0 || seen_early == 0 || seen_release == 0
+        || seen_abort_xlate == 0 || seen_abort_src == 0)
       $fatal(1, "a case was never generated");
     $display("TEST PASSED");
     $finish;
