@@ -10,6 +10,14 @@ class ew_tb_rule_tests extends ew_tb_meas_tests;
   localparam int unsigned SOURCE_DELAY = 1500;
   localparam int unsigned RING_COMMANDS = 20;
 
+  // Read stops. No page burst of an aborted command may issue later than
+  // ABORT_LAG cycles after the error response. The query rows are held until
+  // QUERY_HOLD cycles after it, so the staging buffer stays full and the
+  // translated jobs behind it wait in the fetch engine until then.
+  localparam longint unsigned ABORT_LAG = 200;
+  localparam longint unsigned QUERY_HOLD = 800;
+  localparam int unsigned ABORT_LEN = 640;
+
   bit watching;
   longint unsigned aw_cycle[longint unsigned];  // first AW handshake by address
 
@@ -35,6 +43,8 @@ class ew_tb_rule_tests extends ew_tb_meas_tests;
       "rule_part_zero":     t_part_zero();
       "rule_scale_line":    t_scale_line();
       "rule_query_tail":    t_query_tail();
+      "rule_abort_scale":   t_abort_scale();
+      "rule_abort_append":  t_abort_append();
       default:              $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -410,6 +420,138 @@ class ew_tb_rule_tests extends ew_tb_meas_tests;
       end
     end
     env.finish();
+  endtask
+
+  // ===========================================================================
+  // Read stops after a scale read error or a failed append
+  // ===========================================================================
+
+  // First R beat in an address range after a cycle, of any response when
+  // any_resp is set and of an error response otherwise, 0 when none
+  function longint unsigned first_landing(longint unsigned lo, longint unsigned hi,
+                                          longint unsigned after, bit any_resp);
+    longint unsigned best = 0;
+    foreach (env.rd[p]) begin
+      foreach (env.rd[p].done_log[i]) begin
+        ew_tb_axi_rd::xfer_t x = env.rd[p].done_log[i];
+        if ((any_resp || x.resp != EW_RESP_OKAY) && x.addr < hi
+            && x.addr + 64 * (64'(x.len) + 1) > lo && x.cycle > after
+            && (best == 0 || x.cycle < best)) begin
+          best = x.cycle;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // Queues a command with its query rows held, waits for the response in
+  // [lo, hi) that aborts it, releases the rows QUERY_HOLD cycles later and
+  // checks the command's page bursts against the error response
+  task abort_case(ew_tb_cmd c, string what, bit [2:0] want, longint unsigned lo,
+                  longint unsigned hi, bit any_resp);
+    ew_tb_fp8_cmd    f;
+    kv_ar_t          list  [$];
+    int              hold;
+    longint unsigned begun;
+    longint unsigned failed;
+    longint unsigned last = 0;
+    int unsigned     after = 0;
+    int unsigned     late = 0;
+    hold = env.mem.add_hold(c.q_addr, c.q_addr + 64'(c.rows * 2 * c.dim));
+    if ($cast(f, c)) queue_fp8(f, 1'b1, want);
+    else queue_app(c, 1'b1, 1'b0, want);
+    begun  = env.now();
+    failed = 0;
+    while (failed == 0) begin
+      env.wait_cycles(4);
+      failed = first_landing(lo, hi, c.accept_cycle, any_resp);
+      if (env.now() - begun > WAIT_LIMIT) $fatal(1, "test: %s never failed", what);
+    end
+    env.wait_cycles(int'(QUERY_HOLD));
+    env.mem.release_hold(hold);
+    env.wait_all();
+    kv_reads(c, list);
+    foreach (list[i]) begin
+      if (list[i].cycle > failed) after++;
+      if (list[i].cycle > failed + ABORT_LAG) late++;
+      if (list[i].cycle > last) last = list[i].cycle;
+    end
+    $display(
+        "test: %s: %s answered at cycle %0d, %0d page bursts after it, the last %0d cycles after it, %0d later than %0d cycles, record status %0d detail %0d",
+        c.describe(), what, failed, after, (last > failed) ? last - failed : 0, late, ABORT_LAG,
+        c.status(), c.rec[1]);
+    if (late != 0) begin
+      error($sformatf("%s: %0d page bursts more than %0d cycles after the %s", c.describe(), late,
+                      ABORT_LAG, what));
+    end
+  endtask
+
+  // FP8 commands whose scale entry of a page past the inline ones fails while
+  // the pages after it are translated and wait for staging space
+  task t_abort_scale();
+    ew_tb_fp8_cmd          c;
+    longint unsigned       a;
+    int unsigned           pages[3] = '{6, 5, 4};
+    bit              [1:0] resp [3] = '{EW_RESP_SLVERR, EW_RESP_DECERR, EW_RESP_SLVERR};
+    env.set_latency(200, 100);
+    setup(0, 1'b0);
+    env.waive_accuracy("because every command ends in a read error");
+    foreach (pages[i]) begin
+      c = fcmd(8, 1, i, ABORT_LEN);
+      c.scale_shift = 6;
+      c.build(env.mem, env.alloc);
+      a = scale_entry(c, c.ppage[pages[i]]);
+      env.mem.add_read_error(a, a + 8, resp[i]);
+      abort_case(c, $sformatf("scale entry of page %0d", pages[i]), EW_ST_RDERR, a, a + 64, 1'b0);
+      expect_model(c, EW_ST_RDERR, 32'(resp[i]));
+    end
+    end_test();
+  endtask
+
+  // Appends whose tail page faults, whose tail page's block-table line fails
+  // or whose source beat fails, while the context's pages are translated and
+  // wait for staging space
+  task t_abort_append();
+    ew_tb_cmd        c;
+    longint unsigned line;
+    longint unsigned beat;
+    int unsigned     tail = (ABORT_LEN - 1) / EW_TOKENS;
+    env.set_latency(200, 100);
+    setup(0, 1'b0);
+    env.waive_accuracy("because every command ends in an error");
+    stop_unless_built();
+    for (int fp8 = 0; fp8 < 2; fp8++) begin
+      // All-ones entry of the tail page, found when its line is read
+      c = acmd(1'(fp8), 8, 1, 1 - fp8, ABORT_LEN);
+      c.fault_lpage = int'(tail);
+      c.app_no_write = 1'b1;
+      if (fp8 != 0) pow2_inverse(c, -2, 3);
+      build_app(c);
+      line = (c.bt_base + 64'(4 * tail)) & ~64'h3F;
+      abort_case(c, "tail page translation", EW_ST_PAGEFAULT, line, line + 64, 1'b1);
+      expect_model(c, EW_ST_PAGEFAULT, tail);
+
+      // Error response on the tail page's line
+      c = acmd(1'(fp8), 4, 2, fp8, ABORT_LEN);
+      c.app_no_write = 1'b1;
+      if (fp8 != 0) pow2_inverse(c, -2, 3);
+      build_app(c);
+      line = (c.bt_base + 64'(4 * tail)) & ~64'h3F;
+      env.mem.add_read_error(line, line + 64, EW_RESP_DECERR);
+      abort_case(c, "tail page's line", EW_ST_RDERR, line, line + 64, 1'b0);
+      expect_model(c, EW_ST_RDERR, 32'(EW_RESP_DECERR));
+
+      // Error response on a source beat of the first value row
+      c = acmd(1'(fp8), 8, 1, 1, ABORT_LEN);
+      c.app_skip_rows = 1'b1;
+      if (fp8 != 0) pow2_inverse(c, -2, 3);
+      build_app(c);
+      beat = c.app_addr + 64'(2 * c.dim);
+      env.mem.add_read_error(beat, beat + 64, EW_RESP_SLVERR);
+      abort_case(c, "source read", EW_ST_RDERR, c.app_addr, c.app_addr + c.source_bytes(), 1'b0);
+      expect_model(c, EW_ST_RDERR, 32'(EW_RESP_SLVERR));
+    end
+    finish_app();
   endtask
 
 endclass
