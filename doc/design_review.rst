@@ -411,11 +411,14 @@ here that is listed in section 10 does not yet pass.
        stop the command, so a long command streams every pass before it fails
        at its tail page.
      - medium
-     - The append writer's fail report aborts the command once the writer has
-       finished with its source, so its passes stop there instead of at their
-       first appended token. Page reads of jobs that the walker had already
-       translated still issue (section 3.5).
-     - ``top_append_page_fault``, ``top_append_src_error``
+     - The append writer aborts the command when the failing response returns,
+       so its passes stop there instead of at their first appended token. The
+       walker and the fetch engine drop the command's jobs that have no staging
+       units yet. The writer still reads the rest of its source after a failed
+       translation, because a failing source beat is reported first (section
+       3.5).
+     - ``top_append_page_fault``, ``top_append_src_error``,
+       ``top_append_fail_stop``, ``top_rule_abort_append``, ``unit_append``
    * - 44
      - Two logical pages of one command mapped to the same physical page see
        the appended row only at its new position, while the model patches
@@ -603,10 +606,11 @@ here that is listed in section 10 does not yet pass.
        reads, as a key or value read error does.
      - low
      - The staging buffer aborts the command when an error response to a scale
-       read of a page that is not stale returns. The abort reaches the scheduler
-       and the walker, so jobs already translated are still read (section
-       3.5), which section 10 lists.
-     - ``top_fp8_errors``, ``top_rule_scale_line``
+       read of a page that is not stale returns. The abort reaches the
+       scheduler, the walker and the fetch engine, which drops the command's
+       jobs that have no staging units yet, as for a failing page burst.
+     - ``top_fp8_errors``, ``top_rule_scale_line``, ``top_scale_err_stop``,
+       ``top_rule_abort_scale``, ``unit_kv_fetch_drop1``
    * - 70
      - An append failure reported while its command was suspended would have
        been dropped with the page aborts of the suspend window, so the resumed
@@ -621,12 +625,15 @@ here that is listed in section 10 does not yet pass.
        stops the command at the error.
      - medium
      - The query loader pulses an abort for the command at each error
-       response, and the scheduler stops the command as for a page abort.
-       Merge and finalize writes nothing for a pass after a failed pass of the
-       same command, whichever order the reads return in. Page reads of jobs
-       already emitted still issue (section 10).
+       response, with the failing pass and the response code, and the scheduler
+       stops the command as for a page abort. The walker and the fetch engine
+       drop the jobs of that pass and later passes that have no staging units
+       yet and mark them with a read error of the query's code, so the record
+       is unchanged and the pass before still completes. Merge and finalize
+       writes nothing for a pass after a failed pass of the same command,
+       whichever order the reads return in.
      - ``unit_query_load``, ``unit_query_load2``, ``unit_query_load3``,
-       top_verif_query_err (section 10)
+       ``unit_sched_walker``, ``unit_kv_fetch_drop1``, ``top_verif_query_err``
    * - 72
      - 256 tokens, D = 128, BF16, G = 1 and an eight-token append: 1,453
        cycles against 1,450. While both ports landed on one staging side, a

@@ -341,15 +341,16 @@ faulty bytes do not touch.
 A read error on a scale entry stops the pass at its page as a key read error
 does, and the detail is its response code. A failed append (a read error on a
 source beat, or a read error or an all-ones entry in the block-table line of a
-new position's page) stops every pass of its command once the append writer has
-finished with its source. That is when the source beats still in flight have
-landed after a failed source beat, and when the whole source has been read
-after a failed translation. After a scale read error or a failed append, the
-page reads of jobs that the block-table walker had already translated still
-issue, and their data is not used. A read error on a query row stops the
-command at that pass. No later pass of the command is read, and the page
-reads of the failed pass that the engine had already scheduled still issue,
-and their data is not used.
+new position's page) stops every pass of its command when the response that
+fails it returns. The append writer still reads the rest of its source after a
+failed translation, because a failing source beat is reported ahead of the
+translation. A read error on a query row stops the command at that pass, and
+no later pass of it is read. After any of these errors, the page bursts of
+pages that were given staging units before the error response still issue,
+and their data is not used. No other page burst of the command issues. With a
+read latency of 200 cycles the testbench requires the last page burst of the
+command to issue within 200 cycles of the error response
+(``top_rule_abort_scale``, ``top_rule_abort_append``).
 
 When a pass stops, its in-flight reads land and are dropped, nothing more of the
 command is written, and rows of passes already finished stay in memory. A
@@ -413,8 +414,8 @@ stale read of a suspended task               its beats land and are dropped, and
 error on a page after the suspend point      not reported, even when it returns before the cut is fixed; the page is read again on resume and fails then
 error on a page up to the suspend point      the resumed task reads no page and writes nothing; its record carries the first error of section 3.5
 append fails while its command is suspended  the resumed task reads no page and writes nothing; its record carries the append's error
-scale read error or failed append            page reads of the command's jobs not yet translated do not issue (section 3.5)
-query read error                             no later pass of the command is read or written (section 3.5)
+scale read error or failed append            page reads of the command's pages without staging units do not issue (section 3.5)
+query read error                             no later pass of the command is read or written, nor pages of the pass without staging units (section 3.5)
 two high commands queued                     served in acceptance order; the second has the 96-cycle first-read bound when accepted after the first one's replay window (below)
 first-key replay and R beats of port 0       ``m_axi_rd0`` holds ``RREADY`` low for four cycles (below); ``m_axi_rd1`` is not affected
 high command while a command has failed      the failed command is not suspended and runs its remaining jobs without reads

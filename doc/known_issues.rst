@@ -186,14 +186,6 @@ failing the suite.
   page's read tokens (design review row 72). A one-cycle landing register
   that let the chunk read win gave 1,433 cycles but corrupted page data in
   top_preempt_random4, so it is not in the design.
-* ``top_verif_query_err``: every command whose query read fails completes
-  with the model's record, writes nothing of the failing pass or a later one
-  and reads no later pass, but the page jobs that the scheduler had already
-  emitted are still translated and read. The test counts 96 page bursts more
-  than 400 cycles after the error in pass 0 of a normal command (the jobs past
-  the inline pages, held on their block-table line), 126 in pass 1 of a normal
-  command and none in pass 1 of a high command, against 112, 756 and 148
-  before the query abort. The abort reaches the scheduler only (section 10.5).
 
 10.4 Targets
 ------------
@@ -307,12 +299,6 @@ failing the suite.
   doorbell) take 9,227 cycles in the normal class and 9,276 in the high class
   from the first acceptance to the last record AW in top_append_back2back,
   which has no limit to compare with.
-* A scale read error and a failed append abort their command through the
-  scheduler and the walker only. The page bursts of jobs already translated,
-  which a key or value read error drops in the fetch engine, are still read. A
-  failed append translation aborts the command only after the whole source has
-  been read, because the writer reads its source to the end (design review
-  rows 43 and 69).
 * The output array testbench's cases with two cuts can draw a first resumed
   page that is the last page of the pass. When that page ends in the cycle of
   the second request (D = 64, the trigger on token 14, no gap), the cut ends the
@@ -328,15 +314,27 @@ failing the suite.
   one as well, with the key stream, the row state and the failed task's end
   job driven by its testbench, and checks ``marker_fail`` and the restored
   pass error.
-* A read error on a query row aborts its command through the scheduler only,
-  so the page reads of jobs that the scheduler had already emitted are still
-  read, and a pass after the failed one whose jobs went out first is computed
-  but writes nothing. The walker marks the jobs that an abort stops with read
-  error detail 0, which would name the wrong detail when the failing pass's
-  first job is still in the walker, and it would also fail an earlier pass's
-  jobs still in it, so the query abort is not sent there. The abort and its
-  suppression behind a suspend cut are checked by unit_query_load (design
-  review row 71).
+* A failed append translation stops the command's page reads at once, but the
+  append writer still reads the rest of its source, because a failing source
+  beat later in the source is reported ahead of the translation (section 3.5)
+  and the model does the same. Stopping those reads as well needs the
+  translation reported first in the specification and the model.
+* The append writer starts when the scheduler accepts the command into its
+  queue. The append's abort is sent at its failure and again with its failed
+  ``app_ready``, and the scheduler, the walker and the fetch engine keep no
+  abort of a command they have not started. An append that fails while its
+  command still waits in the scheduler's queue at both times therefore stops
+  nothing, and the command streams every pass up to its appended tokens and
+  completes with the append's record. This was found by reading the RTL, and
+  no test makes it.
+* A failing key or value burst marks every outstanding page burst of its
+  command stale at the read managers, whatever its pass. An error on the key
+  block of a pass's first page, which issues before the value block of the
+  previous pass's last page, can therefore empty that value block, so the
+  previous pass fails with the same code and writes no rows, where the model
+  writes them. The record's status and detail still match. This was found by
+  reading the RTL, and no test makes it. The aborts of the scale reads, the
+  append writer and the query loader do not mark bursts stale.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a

@@ -92,7 +92,9 @@ request is matched by a pass end downstream. An abort naming another slot is
 ignored, except that an abort of a suspended task is kept and makes its first
 resumed job the end job. ``abort_i`` carries the page aborts of the walker, the
 fetch engine and the staging buffer's scale reads and the query loader's query
-aborts, and ``app_abort_i`` the append writer's fail report.
+aborts, and ``app_abort_i`` the append writer's abort at its first failure and
+its failed ``app_ready``. An abort that names a command still queued in the
+scheduler is not kept.
 
 5.2.1 Suspend and resume
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -194,10 +196,14 @@ fault: ``err`` is set to page fault (detail: the logical page) or read error
 (detail: the response code), ``ppage_ok`` stays clear, and the walker pulses
 ``abort_o`` for the slot. Every later job of the same command up to its
 ``cmd_last`` is forwarded with the same error and no translation. The walker
-does the same for a slot named by ``abort_i``, with detail 0. ``abort_i``
-carries the aborts of the fetch engine, the staging buffer's scale reads and
-the append writer's fail report. One job already presented on ``job_o`` may
-leave unmarked, and the fetch engine's own per-command state covers it. Every job with an error leaves the
+does the same for a slot named by ``abort_i``, from pass ``abort_pass_i`` on,
+with read error and detail ``abort_resp_i``. ``abort_i`` carries the aborts of
+the fetch engine, the staging buffer's scale reads and the append writer with
+pass 0 and detail 0, and the query loader's aborts with the failing pass and
+its response code. A job of an earlier pass is translated as if there were no
+abort, and an abort from an earlier pass replaces the one held. One job already
+presented on ``job_o`` may leave unmarked, and the fetch engine's own
+per-command state covers it. Every job with an error leaves the
 walker with ``ppage_ok`` clear.
 
 5.4 KV fetch engine
@@ -242,7 +248,13 @@ units and ``k_base`` and ``v_base`` are 512-byte aligned, a unit's parity equals
 bit 8 of its address, so each manager writes only its own half of the banks. A job with an
 error produces a staging page record with ``unit_count = 0`` and issues nothing. An
 error response on a page burst is reported with its ``stage_done`` record, and
-the fetch engine pulses ``abort_o`` for the command.
+the fetch engine pulses ``abort_o`` for the command. The planner then gives no
+staging units to a later job of the command and records it with read error and
+the burst's response code. ``drop_i`` does the same for the aborts of the
+staging buffer's scale reads, the append writer and the query loader, for jobs
+of pass ``drop_pass_i`` and later passes, with detail ``drop_resp_i``. Blocks
+already given units are still read, and only a page burst error marks them
+stale.
 
 A job with ``app_here`` set names its appended tokens ``app_tok`` to ``tok_hi``.
 Its blocks skip the bursts ``skip_lo`` to ``skip_hi - 1`` (units of the block),
@@ -372,7 +384,7 @@ same cycle is ignored. FP8 scale reads of stale pages are not waited for. Their
 responses are still accepted, and a page record slot is not reused until its
 scale read has returned. An error response to a scale read of a page that is
 not stale pulses ``scale_abort_o`` for the page's command one cycle later, which
-the scheduler and the walker take as a page abort.
+the scheduler, the walker and the fetch engine take as a page abort.
 
 5.6 Query loader and score array
 --------------------------------
@@ -407,9 +419,11 @@ field and nonfinite flag are folded into the row's bound a cycle later, and the
 buffer becomes current four cycles after its last beat lands. The first error
 response sets the buffer's error, and the buffer still becomes current so that
 the pass reaches its end. Every error response also pulses ``abort_o`` for the
-pass's command one cycle after the beat arrives. The scheduler takes it as a
-page abort, so no later pass of the command is requested, while jobs that it
-had already emitted are still translated and read. A buffer whose pass a
+pass's command one cycle after the beat arrives, with the pass in
+``abort_pass_o`` and the response code in ``abort_resp_o``. The scheduler takes
+it as a page abort, so no later pass of the command is requested, and the
+walker and the fetch engine drop the jobs of that pass and later passes that
+have no staging units yet. A buffer whose pass a
 suspend cut has placed after the suspend point (``cut_i``) aborts nothing,
 because that pass is read again after the resume and fails then.
 
@@ -671,7 +685,12 @@ staging buffer's append store as an ``ew_app_wr_t`` (side, class, row, beat and
 the 32-byte halves written) and, when the translations succeeded, sent to the
 write path as a single-beat burst. When the last beat has left, the writer
 pulses ``app_ready`` (``ew_app_ready_t``: class, command slot and fail) and sends
-``EW_WR_APP_END``.
+``EW_WR_APP_END``. At the first failure of an append (a failing source beat, a
+failing block-table line or an all-ones entry) the writer pulses ``abort_o`` for
+its command one or two cycles after the response, so the command's page reads
+stop while the writer finishes with its source. A failed source beat stops the
+source reads, and a failed translation does not, because a failing source beat
+later in the source is still reported ahead of it.
 
 Each staging side keeps its append store in four ``fakeram7_64x256`` macros
 behind ``ew_sram_1p``. Byte offset ``o`` of an appended row lies in macro

@@ -191,14 +191,18 @@ tokens of the pass as empty tokens so that every unit reaches the pass end in
 step. Merge and finalize writes nothing for a failed pass. A write error does
 not stop the command's other writes.
 
-A scale read error and a failed append stop the command in the same way. The
-staging buffer aborts the command when an error response to a scale read of a
-page that is not stale returns, and the append writer's fail report aborts its
-command once the writer has finished with its source. These two aborts reach
-the scheduler and the walker but not the fetch engine, so the pages that the
-walker had already translated are still read, and every pass then ends with an
-error. A pass still waiting for its appended tokens also ends with an error
-when it reaches them.
+A scale read error, a failed append and a read error on a query row stop the
+command in the same way. The staging buffer aborts the command when an error
+response to a scale read of a page that is not stale returns, the append writer
+aborts its command when the response that fails the append returns, and the
+query loader aborts the command when a query beat fails. The scheduler ends the
+command at its next job, and the walker and the fetch engine drop the jobs of
+the command that have no staging units yet, so only the bursts of pages that
+already hold staging units are still read. A query abort applies to the failing
+pass and later passes only, because jobs of the pass before may still wait in
+the walker, and the dropped jobs carry a read error with the query's response
+code. A pass still waiting for its appended tokens also ends with an error when
+it reaches them.
 
 2.7 Reset
 ---------

@@ -156,11 +156,16 @@ test                     what it checks
                          kept cuts, ``marker_fail``, the pass error restored from the suspend store
 ``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
                          and stale discard, K one page ahead of V, port by address bit 8, reset in
-                         mid-traffic, in the default and small builds
+                         mid-traffic, in the default and small builds. ``_drop*`` drives the aborts of
+                         the other units for commands of up to four passes, from a drawn pass on: jobs
+                         taken after the abort from that pass on carry the abort's code and no units,
+                         and jobs of earlier passes are read
 ``unit_kv_stage``        staged data and key exponents, token order, bank conflicts, empty and failed
                          pages, frees in order, FP8 conversion, backpressure, reset in mid-traffic
 ``unit_sched_walker``    job stream, passes, inline pages, translations, faults, line errors, aborts,
-                         the cache cleared between commands that share a table
+                         the cache cleared between commands that share a table, and query aborts of the
+                         pass the scheduler is in, some of them as a pass starts with the walker output
+                         mostly stalled, so that jobs of the pass before leave the walker translated
 ``unit_cmd_write``       CSRs, descriptor rules, rings, completion ring full, write errors, descriptor
                          read errors, reset in mid-traffic with a CSR access right after, statistics
                          snapshot and clear under traffic, the busy lock, the ``BUILD`` options
@@ -213,8 +218,15 @@ test                     what it checks
                          with two codes (``_wrerr_outputs``), ring base low bits written as ones and
                          rings used after such writes (``_ring_base``), a ``PART_DEFAULT`` of 0 with
                          ``part_pages`` 0 (``_part_zero``), an error on one unused FP8 scale entry in a
-                         line with and without fetched entries (``_scale_line``), and an error on the
-                         beat after a pass's last query row (``_query_tail``)
+                         line with and without fetched entries (``_scale_line``), an error on the
+                         beat after a pass's last query row (``_query_tail``), and the read stops of
+                         ``_abort_scale`` and ``_abort_append``. These hold the query rows of a 40-page
+                         command, so the staging buffer fills and translated jobs wait in the fetch
+                         engine, then fail a scale entry of page 4, 5 or 6 (FP8 at D = 64, 128 and 256)
+                         or the append (an all-ones tail entry, DECERR on the tail page's table line,
+                         SLVERR on a source beat, in BF16 and FP8). The rows are released 800 cycles
+                         after the error response. The record must match the model, and no page burst
+                         of the command may issue more than 200 cycles after the error response
 ``top_scale_err_stop``   FP8 commands of 40 pages whose scale entry of an inline page (0, 2 or 3) returns
                          SLVERR or DECERR. The block-table line of pages 4 to 15 is held until 200 cycles
                          after the error response, so no later job can be translated before the abort. The
