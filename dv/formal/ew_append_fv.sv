@@ -47,6 +47,7 @@ module ew_append_fv
   ew_app_ready_t       app_ready;
   logic                wr_valid;
   ew_wr_req_t          wr;
+  logic [(1<<EW_CMD_W)-1:0] abort;
 
   ew_append #(
       .CFG(CFG)
@@ -72,7 +73,7 @@ module ew_append_fv
       .app_wr_o         (app_wr),
       .app_ready_valid_o(app_ready_valid),
       .app_ready_o      (app_ready),
-      .abort_o          (),
+      .abort_o          (abort),
       .wr_valid_o       (wr_valid),
       .wr_ready_i       (wr_ready_i),
       .wr_o             (wr)
