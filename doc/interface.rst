@@ -347,7 +347,8 @@ failed translation, because a failing source beat is reported ahead of the
 translation. A read error on a query row stops the command at that pass, and
 no later pass of it is read. After any of these errors, the page bursts of
 pages that were given staging units before the error response still issue,
-and their data is not used. No other page burst of the command issues. With a
+and their data is not used. No other page burst of the command issues, except
+those of the passes before a failed query's pass, which complete. With a
 read latency of 200 cycles the testbench requires the last page burst of the
 command to issue within 200 cycles of the error response
 (``top_rule_abort_scale``, ``top_rule_abort_append``).
