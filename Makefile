@@ -294,44 +294,52 @@ pnr:
 # =============================================================================
 
 # The units that drive the top's AXI valids and readies and the interrupt are
-# synthesized flat by the flow at the default size. Their netlists replace
-# the RTL in one top-level test and are started from X in Icarus.
-# GATE_UNITS can name fewer of them for a shorter build of the test.
+# taken from make synth at the default size and flattened. Icarus runs the
+# reset check on the ASAP7 cell models. The top-level test replaces every cell
+# by its Liberty function, because Verilator did not get through the cell
+# models of all three netlists. GATE_UNITS can name fewer of them.
 GATE        := $(BUILD)/gate
+SYN_WORK    := $(abspath $(BUILD))/synth
 CTRL_UNITS  := ew_cmd_proc ew_kv_fetch ew_write_path
-CTRL_NETS   := $(foreach unit,$(CTRL_UNITS),$(GATE)/net/$(unit).v)
 GATE_UNITS  ?= $(CTRL_UNITS)
-GATE_NETS   := $(foreach unit,$(GATE_UNITS),$(GATE)/net/$(unit).v)
 GATE_TB     := $(GATE)/tb/$(shell echo $(GATE_UNITS) | tr ' ' '-')
 GATE_TEST   := bf16_d64
-CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-CELL_MODELS := $(filter-out %/dff.v %/empty.v,$(wildcard $(CELL_DIR)/*.v))
+CELL_MODELS := $(filter-out %/dff.v %/empty.v,$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*.v))
+CELL_LIBS   := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 GATE_RTL    := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_UNITS)),$(shell cat $(RTL_F)))
+GATE_TB_SRC := $(filter-out dv/tb/ew_tb_cover.sv dv/tb/ew_tb_props.sv,$(filter %.sv,$(shell cat dv/tb/ew_tb.f)))
 IVERILOG    ?= iverilog
 VVP         ?= vvp
 
 .PHONY: gate gate-test gate-reset gate-cells
+.PRECIOUS: $(SYN_WORK)/netlist/% $(GATE)/net/%.v $(GATE)/func/%.v
 
 gate: gate-reset gate-test
 
 gate-cells:
-	@test -n "$(CELL_MODELS)" || (echo "no ASAP7 cell models, FLOW_HOME is '$(FLOW_HOME)'"; exit 1)
+	@test -n "$(CELL_MODELS)" -a "$(words $(CELL_LIBS))" = 5 || \
+	  (echo "no ASAP7 cell models or Liberty files, FLOW_HOME is '$(FLOW_HOME)'"; exit 1)
 
-$(GATE)/net/%.v: $(wildcard rtl/*.sv) syn/config.mk | gate-cells
-	@mkdir -p $(@D)
-	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(abspath $(GATE)) EW_BUILD=default DESIGN_NAME=$* SYNTH_HIERARCHICAL=0 \
-	  synth > $(GATE)/$*.log 2>&1 || (tail -20 $(GATE)/$*.log; exit 1)
-	cp $(GATE)/results/asap7/englewood/$*/1_2_yosys.v $@
+$(SYN_WORK)/netlist/%: $(wildcard rtl/*.sv) rtl/ew_default.f syn/config.mk syn/units.mk
+	$(MAKE) -C syn $@ EW_BUILD=default BUILD=$(SYN_WORK)
 
-# The cover bind and one assertion of the top read names inside the replaced
-# units, so the bind is left out and the RTL is read without its assertions
-$(GATE_TB)/Vtb_top: $(GATE_NETS) $(wildcard dv/tb/*) $(MODEL_SRC) | gate-cells
+# Clock gates have no Liberty function and must not be in a netlist. Mapping
+# adds the unused inverted state of each Liberty flop, which is removed again.
+$(GATE)/net/%.v $(GATE)/func/%.v: $(SYN_WORK)/netlist/% | gate-cells
+	@mkdir -p $(GATE)/net $(GATE)/func
+	TMPDIR=/tmp $(YOSYS) -q -l $(GATE)/$*.log -p "\
+	  read_liberty -lib $(CELL_LIBS); read_verilog $(SYN_WORK)/results/asap7/englewood/$*/1_2_yosys.v; \
+	  hierarchy -check -top $*; flatten -noscopeinfo; select -assert-none t:ICG*; \
+	  write_verilog -noattr $(GATE)/net/$*.v; design -reset; \
+	  read_liberty -ignore_miss_func $(CELL_LIBS); read_verilog $(GATE)/net/$*.v; \
+	  hierarchy -check -top $*; flatten -noscopeinfo; opt_clean; write_verilog -noattr $(GATE)/func/$*.v"
+
+# The cover bind and the property bind read names inside the replaced units,
+# so both are left out and the RTL is read without its assertions
+$(GATE_TB)/Vtb_top: $(patsubst %,$(GATE)/func/%.v,$(GATE_UNITS)) $(wildcard dv/tb/*) $(MODEL_SRC)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS -Wno-PINNOTFOUND -Wno-SPECIFYIGN -Mdir $(@D) -o Vtb_top \
-	  --top-module tb_top \
-	  $(GATE_RTL) $(SIM_MODELS) $(CELL_MODELS) $(GATE_NETS) -Idv/tb \
-	  $(filter-out dv/tb/ew_tb_cover.sv,$(filter %.sv,$(shell cat dv/tb/ew_tb.f))) \
+	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS -Wno-PINNOTFOUND -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	  $(GATE_RTL) $(SIM_MODELS) $(patsubst %,$(GATE)/func/%.v,$(GATE_UNITS)) -Idv/tb $(GATE_TB_SRC) \
 	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) > $(@D)/build.txt 2>&1 \
 	  || (tail -40 $(@D)/build.txt; exit 1)
 
@@ -341,9 +349,10 @@ gate-test: $(GATE_TB)/Vtb_top
 	@grep -q "^TEST PASSED" $(GATE_TB)/test.log || (tail -20 $(GATE_TB)/test.log; exit 1)
 	@echo "gate test $(GATE_TEST): passed"
 
-gate-reset: $(CTRL_NETS) dv/gate/tb_gate_reset.sv | gate-cells
-	$(IVERILOG) -g2012 -o $(GATE)/reset.vvp -s tb_gate_reset $(CELL_MODELS) $(CTRL_NETS) \
-	  dv/gate/tb_gate_reset.sv > $(GATE)/reset_build.txt 2>&1 || (tail -20 $(GATE)/reset_build.txt; exit 1)
+gate-reset: $(patsubst %,$(GATE)/net/%.v,$(CTRL_UNITS)) dv/gate/tb_gate_reset.sv | gate-cells
+	$(IVERILOG) -g2012 -o $(GATE)/reset.vvp -s tb_gate_reset $(CELL_MODELS) \
+	  $(patsubst %,$(GATE)/net/%.v,$(CTRL_UNITS)) dv/gate/tb_gate_reset.sv \
+	  > $(GATE)/reset_build.txt 2>&1 || (tail -20 $(GATE)/reset_build.txt; exit 1)
 	$(VVP) -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
 	@grep -q "^gate reset: pass" $(GATE)/reset.log
 

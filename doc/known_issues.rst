@@ -64,12 +64,16 @@ failing the suite.
   parent's launching flops, on the same tree, would not need (711 of the 2,130
   hold buffers of ``ew_sched`` are driven straight from an input port), and
   the unit layouts overstate the hold buffers.
-* No build synthesizes whole, so the gate-level checks use flat netlists of
+* No build synthesizes whole, so the gate-level checks use the netlists of
   ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path`` only (section 6.5.4).
-  The top-level test (``bf16_d64``) ran with the ``ew_write_path`` netlist
-  only, because the build with all three netlists did not leave the Verilator
-  front end in 27 minutes of CPU time, and it reads the RTL without its
-  assertions and without the cover bind, since both read names inside the
+  ``make gate-test`` and ``make gate-reset`` have not been run on the
+  ``make synth`` netlists that they now read, because the synthesis pass had
+  not reached those units. The top-level test (``bf16_d64``) has passed only
+  with an earlier flat ``ew_write_path`` netlist on the cell models, and the
+  reset check only on earlier flat netlists of the three units.
+  The top-level test simulates the Liberty function of every cell instead of
+  the ASAP7 cell models, and it reads the RTL without its assertions, the
+  cover bind and the property bind, since the binds read names inside the
   replaced units.
   The reset check covers those three netlists alone, without the reset
   synchronizer and the other units, and after reset it does not check the

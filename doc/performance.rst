@@ -366,32 +366,72 @@ every build keeps the full array of 8 rows by 64 lanes (the output array alone
 holds 512 MAC cells of about 7,000 cells each). This was estimated from the
 unit results above and not tried. The gate-level checks therefore use the
 three units whose ports are the top's AXI valids and readies and its
-interrupt: ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path``. ``make
-gate`` synthesizes each of them flat at the default size with the flow's
-synthesis (60,999, 75,468 and 21,211 cells) and simulates the netlists with
-the ASAP7 standard-cell models of the platform
-(``platforms/asap7/verilog/stdcell``).
+interrupt: ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path``.
+
+``make gate`` takes their netlists from ``make synth`` at the default size
+(``1_2_yosys.v`` of each unit, section 6.5.1) and synthesizes any that is
+missing or older than the RTL. Yosys flattens each netlist without changing a
+cell. The two checks then read the netlist in two forms:
+
+* The reset check runs the flat netlists in Icarus with the ASAP7
+  standard-cell models of the platform (``platforms/asap7/verilog/stdcell``),
+  whose primitives propagate unknown values.
+* The top-level test replaces every cell by the function of its Liberty cell,
+  read from the slow-corner Liberty files that synthesis used
+  (``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm``). A logic cell becomes
+  an assignment of AND, OR and NOT terms, and a flop an ``always`` block on the
+  state variable of its Liberty ``ff`` group. The unused inverted state of each
+  Liberty flop is removed, and a netlist holding a clock gate, which has no
+  Liberty function, is refused. Verilator builds ``tb_top`` with these
+  netlists in place of the units' RTL.
+
+The cell models are not used in Verilator because its front end grows faster
+than the cell count with them. Six copies of one 15,264-cell netlist (the
+scheduler of the small build, 91,584 cells and 17,658 flops) took 623 CPU
+seconds in Verilator's front end with the cell models and wrote 132 MB of C++,
+against 166 seconds and 34 MB with the Liberty functions. One copy took 30 and
+24 seconds. The same netlist was also run side by side in both forms in Icarus
+for 20,000 cycles of random inputs after reset, and no output bit with a known
+value in the cell models differed in the Liberty form. Both measurements were
+made outside the make targets.
 
 The results are listed below.
 
 ===========================  ======================================================  ==========  =====================================================
 check                        what runs                                               result      target
 ===========================  ======================================================  ==========  =====================================================
-top-level test ``bf16_d64``  ``tb_top`` in Verilator with the ``ew_write_path``      pass        ``make gate-test GATE_UNITS=ew_write_path``
-                             netlist and the RTL of every other unit, seed 1
-top-level test ``bf16_d64``  the same with all three netlists                        no result   ``make gate-test``
-reset from unknown state     Icarus, the three netlists side by side with no         pass        ``make gate-reset``
-                             initial values, 4 cycles before reset, 8 in reset
-                             and 32 after, 173 output checks
+top-level test ``bf16_d64``  ``tb_top`` in Verilator with the Liberty forms of the   not run     ``make gate-test``
+                             three ``make synth`` netlists and the RTL of every
+                             other unit, seed 1
+reset from unknown state     Icarus, the three flat ``make synth`` netlists side     not run     ``make gate-reset``
+                             by side with the cell models
 ===========================  ======================================================  ==========  =====================================================
 
+Neither check has been run in its present form, because the synthesis pass of
+section 6.5.1 had not reached the three units and no other synthesis could be
+started beside the layout runs on the shared machine. Before, ``make gate``
+synthesized the three units flat with the flow (60,999, 75,468 and 21,211
+cells) on earlier RTL, and those netlists gave the results
+below. The top-level test then ran on the cell models, and with all three
+netlists its Verilator front end had not finished after 27 minutes of CPU
+time and was stopped.
+
+===========================  ======================================================  ==========
+check                        what ran                                                result
+===========================  ======================================================  ==========
+top-level test ``bf16_d64``  ``tb_top`` in Verilator with the flat ``ew_write_path``  pass
+                             netlist on the cell models and the RTL of every other
+                             unit, seed 1
+reset from unknown state     Icarus, the three flat netlists side by side, 4         pass
+                             cycles before reset, 8 in reset and 32 after, 173
+                             output checks
+===========================  ======================================================  ==========
+
 The top-level test compares every output and log-sum-exp with the C++ model
-and passes the float64 accuracy check, as in the suite. Its netlist handled
-three completion records and 23 write bursts. The testbench's own port checks
-stay on, but the RTL is read without its assertions and without the cover
-bind, because one assertion of the top and the bind read names inside the
-replaced units. With all three netlists, the Verilator front end had not
-finished after 27 minutes of CPU time on the loaded machine and was stopped.
+and passes the float64 accuracy check, as in the suite. The testbench's own
+port checks stay on, but the RTL is read without its assertions and without
+the cover bind and the property bind, because both binds read names inside the
+replaced units.
 
 In the reset check, every valid and strobe input is held low and every payload
 input is unknown, and readies from outside are unknown in reset and high after
