@@ -109,7 +109,7 @@ the mutants then run two at a time.
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
 | `make synth`    | OpenROAD flow synthesis and timing in levels, or single units (`UNIT=...`) | no    |
 | `make pnr`      | OpenROAD flow to a routed layout of one unit of the small build (`UNIT=...`), then the report check | no    |
-| `make gate`     | flow synthesis of the three control units that drive the AXI valids, readies and interrupt, one top-level test on their netlists, and their reset from unknown state in Icarus | no    |
+| `make gate`     | the `make synth` netlists of the three control units that drive the AXI valids, readies and interrupt: one top-level test on their cells' Liberty functions in Verilator, and their reset from unknown state on the ASAP7 cell models in Icarus | no    |
 
 ## Measured results
 
@@ -152,8 +152,8 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
 | layout of `ew_out_mac` (small build): routed, router DRC, worst setup and hold slack over WC and BC | clean, no negative slack | all nets, 0, +703.2 ps and +25.9 ps | `make pnr UNIT=ew_out_mac` |
 | layout of `ew_sched` (small build): routed, router DRC, worst setup and hold slack at WC and at BC | clean, no negative slack | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
-| gate level: top-level test `bf16_d64` with the `ew_write_path` netlist | pass | pass | `make gate-test GATE_UNITS=ew_write_path` |
-| gate level: netlists of `ew_cmd_proc`, `ew_kv_fetch` and `ew_write_path` from unknown state through reset in Icarus | valids, AXI readies and interrupt known and low in reset | pass, 173 checks | `make gate-reset` |
+| gate level: top-level test `bf16_d64` with the `make synth` netlists of `ew_cmd_proc`, `ew_kv_fetch` and `ew_write_path` | pass | not run; an earlier flat `ew_write_path` netlist alone passed | `make gate-test` |
+| gate level: the same netlists from unknown state through reset in Icarus | valids, AXI readies and interrupt known and low in reset | not run; earlier flat netlists passed 173 checks | `make gate-reset` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information. The 256-token target is missed with an
@@ -164,6 +164,6 @@ on the restore path between the suspend store and the output array.
 Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. `ew_out_mac` and
 `ew_sched` have been laid out, and no other unit. No build synthesizes whole,
-so the gate-level checks run on flat netlists of the three units that drive the AXI valids, readies and
-interrupt, and the top-level test so far on the write path's netlist alone
-(section 6.5 of the datasheet).
+so the gate-level checks run on the netlists of the three units that drive the
+AXI valids, readies and interrupt. Neither check has run yet on the
+`make synth` netlists it now reads (section 6.5 of the datasheet).
