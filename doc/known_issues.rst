@@ -48,16 +48,14 @@ failing the suite.
   ``ew_sched`` (section 6.5.3).
   ``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``,
   ``ew_susp_store`` and ``ew_stats`` have not been laid out, because one run of
-  about 20,000 cells takes more than an hour on the shared machine and only one
-  run goes at a time. The datapath units and the top have not been laid out
-  through their sub-blocks.
-* ``ew_out_mac`` was laid out with the earlier SDC (50 ps hold uncertainty, no
-  delays on the reset port) and before the per-corner report, so its slack is
-  the worst over both corners and ``tools/pnr_check.py`` was not run on it in
-  its present form.
-* ``ew_sched`` was started before the reset port got its delays, so
-  ``tools/pnr_check.py`` fails it on ``rst_ni`` alone. The reset is a false
-  path, so its timing does not change.
+  about 20,000 cells took 162 minutes on the shared machine and only two layout
+  runs fit beside the other work. A run of ``ew_cmd_proc`` had not finished.
+  The datapath units and the top have not been laid out through their
+  sub-blocks.
+* The layout of ``ew_sched`` on record was made on earlier RTL before the reset
+  port got its delays, so ``tools/pnr_check.py`` fails it on ``rst_ni`` alone.
+  The reset is a false path, so its timing does not change. A run on
+  ``e6d59eb`` with the present SDC had not finished.
 * The minimum input delay of a unit's layout is measured from the ideal clock
   edge, while the unit's flops see the clock tree's insertion delay (69 to
   139 ps in ``ew_sched``). Hold repair therefore buffers input paths that the

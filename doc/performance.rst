@@ -319,27 +319,29 @@ and the propagated clock carries the skew once the tree is built. The flow
 repairs hold to a margin of 30 ps (``HOLD_SLACK_MARGIN``), since routing
 changes the skew by a few picoseconds after the last repair.
 
-The layout results are listed below, with the worst slack over the WC and BC
-corners in picoseconds, the run time as the sum of the flow's steps in minutes
-and the memory as the largest peak of one step.
+The layout results are listed below, with the worst slack of each corner in
+picoseconds, the run time as the sum of the flow's steps in minutes, the memory
+as the largest peak of one step, the result of ``tools/pnr_check.py`` and the
+commit the run was made on. Both runs used two cores of the shared machine.
 
-==================  =======  ========  =========  =========  =========  =========  ================================
-unit                cells    area um2  setup      hold       minutes    GB         target
-==================  =======  ========  =========  =========  =========  =========  ================================
-``ew_out_mac``      7,657    865.2     +703.2     +25.9      69         2.4        ``make pnr UNIT=ew_out_mac``
-``ew_sched``        19,270   2,563.2   +648.4     +32.8      162        5.8        ``make pnr UNIT=ew_sched``
-==================  =======  ========  =========  =========  =========  =========  ================================
+==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
+unit                cells    area um2  WC setup  WC hold  BC setup  BC hold  minutes  GB    check         commit    target
+==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
+``ew_out_mac``      7,153    827.5     +691.6    +65.4    +937.0    +35.8    147      2.6   pass          e6d59eb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
+``ew_sched``        19,270   2,563.2   +648.4    +67.0    +1,057.6  +32.8    162      5.8   fails         earlier   ``make pnr UNIT=ew_sched``
+==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 
-``ew_out_mac`` was laid out on one core before the per-corner report existed,
-with a hold uncertainty of 50 ps and no delays on the reset port. It was
-routed with no router DRC violation and was not run again.
+``ew_out_mac`` routed every net with no router DRC violation, and all 200 of
+its port bits have a minimum and a maximum delay. Hold repair after the clock
+tree found 3 endpoints below the margin and inserted 4 buffers. Detailed
+routing took 121 of the 147 minutes on the loaded machine.
 
-``ew_sched`` ran on two cores of the shared machine with the present
-constraints, except that its reset port had no delays yet, so the check reports
-``rst_ni`` as its only port without delays. Every net was routed with no router
-DRC violation. Its worst slack at WC was +648.4 ps for setup and +67.0 ps for
-hold, and at BC +1,057.6 ps and +32.8 ps. Detailed routing took most of the
-time (its first pass 52 minutes).
+The ``ew_sched`` row comes from a run on earlier RTL, started before the reset
+port got its delays, so the check fails it on ``rst_ni``, its only port
+without delays. Every net was routed with no router DRC violation. Detailed
+routing took most of the time (its first pass 52 minutes). A run of
+``ew_sched`` on ``e6d59eb`` with the present SDC had not finished detailed
+routing when these results were recorded.
 
 Hold repair after the clock tree found 1,815 endpoints of ``ew_sched`` below
 the margin (the worst at -54.1 ps) and inserted 2,130 buffers, 6.4% of the
@@ -356,7 +358,9 @@ buffers are driven straight from an input port.
 The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
 ``ew_write_path``, ``ew_susp_store`` and ``ew_stats``) have not been laid out,
 and neither have the datapath units, whose sizes need their sub-blocks (for
-example a lane group of a score row) to be laid out instead.
+example a lane group of a score row) to be laid out instead. A layout run of
+``ew_cmd_proc`` on ``e6d59eb`` was still in synthesis when these results were
+recorded.
 
 6.5.4 Gate level
 ~~~~~~~~~~~~~~~~

@@ -150,8 +150,8 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
 | cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels: every leaf and parent passes its register paths at both corners (worst +171.6 ps, the softmax unit); the top fails on two paths from the suspend store's restore data into the output array (-1,957.3 ps); the whole design has 8,481,780 cells and 1,279,374 um2 | `make synth` |
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
-| layout of `ew_out_mac` (small build): routed, router DRC, worst setup and hold slack over WC and BC | clean, no negative slack | all nets, 0, +703.2 ps and +25.9 ps | `make pnr UNIT=ew_out_mac` |
-| layout of `ew_sched` (small build): routed, router DRC, worst setup and hold slack at WC and at BC | clean, no negative slack | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
+| layout of `ew_out_mac` (small build, e6d59eb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +691.6 and +65.4 ps at WC, +937.0 and +35.8 ps at BC, 200 of 200 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
+| layout of `ew_sched` (small build, earlier RTL): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; check fails, the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists of `ew_cmd_proc`, `ew_kv_fetch` and `ew_write_path` | pass | not run; an earlier flat `ew_write_path` netlist alone passed | `make gate-test` |
 | gate level: the same netlists from unknown state through reset in Icarus | valids, AXI readies and interrupt known and low in reset | not run; earlier flat netlists passed 173 checks | `make gate-reset` |
 
