@@ -122,13 +122,18 @@ failing the suite.
   suspend store's output drive causes it was not analysed, and no RTL change
   was made. The whole pass ran on the RTL before the softmax cut fix, the
   query read abort, the descriptor credit fix and the output lane's 64-bit
-  rounding shift, which were not synthesized.
+  rounding shift. A pass on ``e6d59eb`` (``make synth SYN_JOBS=2``) had
+  synthesized ``ew_query_load``, ``ew_kv_stage``, ``ew_append``,
+  ``ew_out_mac``, ``ew_out_bank`` and ``ew_score_scale`` and timed none of
+  them when these results were recorded, so the top was not timed again.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
 * The query loader keeps a cut flag per buffer and merge and finalize checks
   for an earlier failed pass of the command. The synthesis rows of
   ``ew_query_load`` and ``ew_merge_fin`` (section 6.5) come from their RTL
-  before these changes and were not run again.
+  before these changes. The pass on ``e6d59eb`` synthesized ``ew_query_load``
+  again (466,667 cells and 60,063.5 um2, against 460,267 and 59,671.3) but had
+  not timed it, and had not reached ``ew_merge_fin``.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The
@@ -144,7 +149,8 @@ failing the suite.
   exponent table takes 67,748 cells (section 6.5.1).
 * The run time and peak memory of ``ew_softmax_exp2``, ``ew_softmax_sum``,
   ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
-  netlists come from a pass that ran Yosys twice per unit (section 6.5.1).
+  netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
+  pass on ``e6d59eb`` had not timed them when these results were recorded.
 * A CI run is over the 7,200 CPU seconds that two cores give in the
   120-minute limit. A cold run of ``.ci/run`` on two cores of the shared
   machine took 247 CPU seconds for lint, 508 for the elaboration of the three

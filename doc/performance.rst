@@ -180,7 +180,8 @@ bounds.
 The leaf results are listed below. The four setup columns give the worst slack
 of each path group at WC, followed by the worst setup slack at BC and the
 worst hold slack at each corner, all in picoseconds ("none" marks a group
-without paths). They were measured by ``make synth`` on the present RTL.
+without paths). They were measured by ``make synth SYN_JOBS=3`` on RTL
+older than ``e6d59eb`` (section 10.2).
 
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB

@@ -148,7 +148,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | first key read of a second high command accepted after the first one's replay, 15 normal commands queued | 96 | 7 | `make test` (`top_preempt_after_replay`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
-| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels: every leaf and parent passes its register paths at both corners (worst +171.6 ps, the softmax unit); the top fails on two paths from the suspend store's restore data into the output array (-1,957.3 ps); the whole design has 8,481,780 cells and 1,279,374 um2 | `make synth` |
+| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on RTL older than e6d59eb: every leaf and parent passes its register paths at both corners (worst +171.6 ps, the softmax unit); the top fails on two paths from the suspend store's restore data into the output array (-1,957.3 ps); the whole design has 8,481,780 cells and 1,279,374 um2 | `make synth` |
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
 | layout of `ew_out_mac` (small build, e6d59eb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +691.6 and +65.4 ps at WC, +937.0 and +35.8 ps at BC, 200 of 200 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
 | layout of `ew_sched` (small build, earlier RTL): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; check fails, the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
