@@ -329,7 +329,8 @@ $(GATE)/net/%.v $(GATE)/func/%.v: $(SYN_WORK)/netlist/% | gate-cells
 	@mkdir -p $(GATE)/net $(GATE)/func
 	TMPDIR=/tmp $(YOSYS) -q -l $(GATE)/$*.log -p "\
 	  read_liberty -lib $(CELL_LIBS); read_verilog $(SYN_WORK)/results/asap7/englewood/$*/1_2_yosys.v; \
-	  hierarchy -check -top $*; flatten -noscopeinfo; select -assert-none t:ICG*; \
+	  hierarchy -check -top $*; setattr -mod -unset keep_hierarchy; flatten -noscopeinfo; hierarchy -top $*; \
+	  select -assert-none t:ICG*; \
 	  write_verilog -noattr $(GATE)/net/$*.v; design -reset; \
 	  read_liberty -ignore_miss_func $(CELL_LIBS); read_verilog $(GATE)/net/$*.v; \
 	  hierarchy -check -top $*; flatten -noscopeinfo; opt_clean; write_verilog -noattr $(GATE)/func/$*.v"
