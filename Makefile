@@ -296,8 +296,8 @@ pnr:
 # The units that drive the top's AXI valids and readies and the interrupt are
 # taken from make synth at the default size and flattened. Icarus runs the
 # reset check on the ASAP7 cell models. The top-level test replaces every cell
-# by its Liberty function, because Verilator did not get through the cell
-# models of all three netlists. GATE_UNITS can name fewer of them.
+# by its Liberty function, because Verilator's front end slows far more than
+# linearly with the cell models. GATE_UNITS can name fewer of them.
 GATE        := $(BUILD)/gate
 SYN_WORK    := $(abspath $(BUILD))/synth
 CTRL_UNITS  := ew_cmd_proc ew_kv_fetch ew_write_path
