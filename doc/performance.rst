@@ -424,9 +424,9 @@ time and was stopped.
 ===========================  ======================================================  ==========
 check                        what ran                                                result
 ===========================  ======================================================  ==========
-top-level test ``bf16_d64``  ``tb_top`` in Verilator with the flat ``ew_write_path``  pass
-                             netlist on the cell models and the RTL of every other
-                             unit, seed 1
+top-level test ``bf16_d64``  ``tb_top`` in Verilator with the flat                   pass
+                             ``ew_write_path`` netlist on the cell models and the
+                             RTL of every other unit, seed 1
 reset from unknown state     Icarus, the three flat netlists side by side, 4         pass
                              cycles before reset, 8 in reset and 32 after, 173
                              output checks
