@@ -48,28 +48,30 @@ failing the suite.
   ``ew_sched`` (section 6.5.3).
   ``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``,
   ``ew_susp_store`` and ``ew_stats`` have not been laid out, because one run of
-  about 20,000 cells takes more than an hour on the shared machine and only one
-  run goes at a time. The datapath units and the top have not been laid out
-  through their sub-blocks.
-* ``ew_out_mac`` was laid out with the earlier SDC (50 ps hold uncertainty, no
-  delays on the reset port) and before the per-corner report, so its slack is
-  the worst over both corners and ``tools/pnr_check.py`` was not run on it in
-  its present form.
-* ``ew_sched`` was started before the reset port got its delays, so
-  ``tools/pnr_check.py`` fails it on ``rst_ni`` alone. The reset is a false
-  path, so its timing does not change.
+  about 20,000 cells took 162 minutes on the shared machine and only two layout
+  runs fit beside the other work. A run of ``ew_cmd_proc`` had not finished.
+  The datapath units and the top have not been laid out through their
+  sub-blocks.
+* The layout of ``ew_sched`` on record was made on earlier RTL before the reset
+  port got its delays, so ``tools/pnr_check.py`` fails it on ``rst_ni`` alone.
+  The reset is a false path, so its timing does not change. A run on
+  ``e6d59eb`` with the present SDC had not finished.
 * The minimum input delay of a unit's layout is measured from the ideal clock
   edge, while the unit's flops see the clock tree's insertion delay (69 to
   139 ps in ``ew_sched``). Hold repair therefore buffers input paths that the
   parent's launching flops, on the same tree, would not need (711 of the 2,130
   hold buffers of ``ew_sched`` are driven straight from an input port), and
   the unit layouts overstate the hold buffers.
-* No build synthesizes whole, so the gate-level checks use flat netlists of
+* No build synthesizes whole, so the gate-level checks use the netlists of
   ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path`` only (section 6.5.4).
-  The top-level test (``bf16_d64``) ran with the ``ew_write_path`` netlist
-  only, because the build with all three netlists did not leave the Verilator
-  front end in 27 minutes of CPU time, and it reads the RTL without its
-  assertions and without the cover bind, since both read names inside the
+  ``make gate-test`` and ``make gate-reset`` have not been run on the
+  ``make synth`` netlists that they now read, because the synthesis pass had
+  not reached those units. The top-level test (``bf16_d64``) has passed only
+  with an earlier flat ``ew_write_path`` netlist on the cell models, and the
+  reset check only on earlier flat netlists of the three units.
+  The top-level test simulates the Liberty function of every cell instead of
+  the ASAP7 cell models, and it reads the RTL without its assertions, the
+  cover bind and the property bind, since the binds read names inside the
   replaced units.
   The reset check covers those three netlists alone, without the reset
   synchronizer and the other units, and after reset it does not check the
@@ -128,13 +130,18 @@ failing the suite.
   suspend store's output drive causes it was not analysed, and no RTL change
   was made. The whole pass ran on the RTL before the softmax cut fix, the
   query read abort, the descriptor credit fix and the output lane's 64-bit
-  rounding shift, which were not synthesized.
+  rounding shift. A pass on ``e6d59eb`` (``make synth SYN_JOBS=2``) had
+  synthesized ``ew_query_load``, ``ew_kv_stage``, ``ew_append``,
+  ``ew_out_mac``, ``ew_out_bank`` and ``ew_score_scale`` and timed none of
+  them when these results were recorded, so the top was not timed again.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
 * The query loader keeps a cut flag per buffer and merge and finalize checks
   for an earlier failed pass of the command. The synthesis rows of
   ``ew_query_load`` and ``ew_merge_fin`` (section 6.5) come from their RTL
-  before these changes and were not run again.
+  before these changes. The pass on ``e6d59eb`` synthesized ``ew_query_load``
+  again (466,667 cells and 60,063.5 um2, against 460,267 and 59,671.3) but had
+  not timed it, and had not reached ``ew_merge_fin``.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The
@@ -150,7 +157,8 @@ failing the suite.
   exponent table takes 67,748 cells (section 6.5.1).
 * The run time and peak memory of ``ew_softmax_exp2``, ``ew_softmax_sum``,
   ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
-  netlists come from a pass that ran Yosys twice per unit (section 6.5.1).
+  netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
+  pass on ``e6d59eb`` had not timed them when these results were recorded.
 * A CI run is over the 7,200 CPU seconds that two cores give in the
   120-minute limit. A cold run of ``.ci/run`` on two cores of the shared
   machine took 247 CPU seconds for lint, 508 for the elaboration of the three

@@ -180,7 +180,8 @@ bounds.
 The leaf results are listed below. The four setup columns give the worst slack
 of each path group at WC, followed by the worst setup slack at BC and the
 worst hold slack at each corner, all in picoseconds ("none" marks a group
-without paths). They were measured by ``make synth`` on the present RTL.
+without paths). They were measured by ``make synth SYN_JOBS=3`` on RTL
+older than ``e6d59eb`` (section 10.2).
 
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
@@ -319,27 +320,29 @@ and the propagated clock carries the skew once the tree is built. The flow
 repairs hold to a margin of 30 ps (``HOLD_SLACK_MARGIN``), since routing
 changes the skew by a few picoseconds after the last repair.
 
-The layout results are listed below, with the worst slack over the WC and BC
-corners in picoseconds, the run time as the sum of the flow's steps in minutes
-and the memory as the largest peak of one step.
+The layout results are listed below, with the worst slack of each corner in
+picoseconds, the run time as the sum of the flow's steps in minutes, the memory
+as the largest peak of one step, the result of ``tools/pnr_check.py`` and the
+commit the run was made on. Both runs used two cores of the shared machine.
 
-==================  =======  ========  =========  =========  =========  =========  ================================
-unit                cells    area um2  setup      hold       minutes    GB         target
-==================  =======  ========  =========  =========  =========  =========  ================================
-``ew_out_mac``      7,657    865.2     +703.2     +25.9      69         2.4        ``make pnr UNIT=ew_out_mac``
-``ew_sched``        19,270   2,563.2   +648.4     +32.8      162        5.8        ``make pnr UNIT=ew_sched``
-==================  =======  ========  =========  =========  =========  =========  ================================
+==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
+unit                cells    area um2  WC setup  WC hold  BC setup  BC hold  minutes  GB    check         commit    target
+==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
+``ew_out_mac``      7,153    827.5     +691.6    +65.4    +937.0    +35.8    147      2.6   pass          e6d59eb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
+``ew_sched``        19,270   2,563.2   +648.4    +67.0    +1,057.6  +32.8    162      5.8   fails         earlier   ``make pnr UNIT=ew_sched``
+==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 
-``ew_out_mac`` was laid out on one core before the per-corner report existed,
-with a hold uncertainty of 50 ps and no delays on the reset port. It was
-routed with no router DRC violation and was not run again.
+``ew_out_mac`` routed every net with no router DRC violation, and all 200 of
+its port bits have a minimum and a maximum delay. Hold repair after the clock
+tree found 3 endpoints below the margin and inserted 4 buffers. Detailed
+routing took 121 of the 147 minutes on the loaded machine.
 
-``ew_sched`` ran on two cores of the shared machine with the present
-constraints, except that its reset port had no delays yet, so the check reports
-``rst_ni`` as its only port without delays. Every net was routed with no router
-DRC violation. Its worst slack at WC was +648.4 ps for setup and +67.0 ps for
-hold, and at BC +1,057.6 ps and +32.8 ps. Detailed routing took most of the
-time (its first pass 52 minutes).
+The ``ew_sched`` row comes from a run on earlier RTL, started before the reset
+port got its delays, so the check fails it on ``rst_ni``, its only port
+without delays. Every net was routed with no router DRC violation. Detailed
+routing took most of the time (its first pass 52 minutes). A run of
+``ew_sched`` on ``e6d59eb`` with the present SDC had not finished detailed
+routing when these results were recorded.
 
 Hold repair after the clock tree found 1,815 endpoints of ``ew_sched`` below
 the margin (the worst at -54.1 ps) and inserted 2,130 buffers, 6.4% of the
@@ -356,7 +359,9 @@ buffers are driven straight from an input port.
 The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
 ``ew_write_path``, ``ew_susp_store`` and ``ew_stats``) have not been laid out,
 and neither have the datapath units, whose sizes need their sub-blocks (for
-example a lane group of a score row) to be laid out instead.
+example a lane group of a score row) to be laid out instead. A layout run of
+``ew_cmd_proc`` on ``e6d59eb`` was still in synthesis when these results were
+recorded.
 
 6.5.4 Gate level
 ~~~~~~~~~~~~~~~~
@@ -366,32 +371,72 @@ every build keeps the full array of 8 rows by 64 lanes (the output array alone
 holds 512 MAC cells of about 7,000 cells each). This was estimated from the
 unit results above and not tried. The gate-level checks therefore use the
 three units whose ports are the top's AXI valids and readies and its
-interrupt: ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path``. ``make
-gate`` synthesizes each of them flat at the default size with the flow's
-synthesis (60,999, 75,468 and 21,211 cells) and simulates the netlists with
-the ASAP7 standard-cell models of the platform
-(``platforms/asap7/verilog/stdcell``).
+interrupt: ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path``.
+
+``make gate`` takes their netlists from ``make synth`` at the default size
+(``1_2_yosys.v`` of each unit, section 6.5.1) and synthesizes any that is
+missing or older than the RTL. Yosys flattens each netlist without changing a
+cell. The two checks then read the netlist in two forms:
+
+* The reset check runs the flat netlists in Icarus with the ASAP7
+  standard-cell models of the platform (``platforms/asap7/verilog/stdcell``),
+  whose primitives propagate unknown values.
+* The top-level test replaces every cell by the function of its Liberty cell,
+  read from the slow-corner Liberty files that synthesis used
+  (``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm``). A logic cell becomes
+  an assignment of AND, OR and NOT terms, and a flop an ``always`` block on the
+  state variable of its Liberty ``ff`` group. The unused inverted state of each
+  Liberty flop is removed, and a netlist holding a clock gate, which has no
+  Liberty function, is refused. Verilator builds ``tb_top`` with these
+  netlists in place of the units' RTL.
+
+The cell models are not used in Verilator because its front end grows faster
+than the cell count with them. Six copies of one 15,264-cell netlist (the
+scheduler of the small build, 91,584 cells and 17,658 flops) took 623 CPU
+seconds in Verilator's front end with the cell models and wrote 132 MB of C++,
+against 166 seconds and 34 MB with the Liberty functions. One copy took 30 and
+24 seconds. The same netlist was also run side by side in both forms in Icarus
+for 20,000 cycles of random inputs after reset, and no output bit with a known
+value in the cell models differed in the Liberty form. Both measurements were
+made outside the make targets.
 
 The results are listed below.
 
 ===========================  ======================================================  ==========  =====================================================
 check                        what runs                                               result      target
 ===========================  ======================================================  ==========  =====================================================
-top-level test ``bf16_d64``  ``tb_top`` in Verilator with the ``ew_write_path``      pass        ``make gate-test GATE_UNITS=ew_write_path``
-                             netlist and the RTL of every other unit, seed 1
-top-level test ``bf16_d64``  the same with all three netlists                        no result   ``make gate-test``
-reset from unknown state     Icarus, the three netlists side by side with no         pass        ``make gate-reset``
-                             initial values, 4 cycles before reset, 8 in reset
-                             and 32 after, 173 output checks
+top-level test ``bf16_d64``  ``tb_top`` in Verilator with the Liberty forms of the   not run     ``make gate-test``
+                             three ``make synth`` netlists and the RTL of every
+                             other unit, seed 1
+reset from unknown state     Icarus, the three flat ``make synth`` netlists side     not run     ``make gate-reset``
+                             by side with the cell models
 ===========================  ======================================================  ==========  =====================================================
 
+Neither check has been run in its present form, because the synthesis pass of
+section 6.5.1 had not reached the three units and no other synthesis could be
+started beside the layout runs on the shared machine. Before, ``make gate``
+synthesized the three units flat with the flow (60,999, 75,468 and 21,211
+cells) on earlier RTL, and those netlists gave the results
+below. The top-level test then ran on the cell models, and with all three
+netlists its Verilator front end had not finished after 27 minutes of CPU
+time and was stopped.
+
+===========================  ======================================================  ==========
+check                        what ran                                                result
+===========================  ======================================================  ==========
+top-level test ``bf16_d64``  ``tb_top`` in Verilator with the flat                   pass
+                             ``ew_write_path`` netlist on the cell models and the
+                             RTL of every other unit, seed 1
+reset from unknown state     Icarus, the three flat netlists side by side, 4         pass
+                             cycles before reset, 8 in reset and 32 after, 173
+                             output checks
+===========================  ======================================================  ==========
+
 The top-level test compares every output and log-sum-exp with the C++ model
-and passes the float64 accuracy check, as in the suite. Its netlist handled
-three completion records and 23 write bursts. The testbench's own port checks
-stay on, but the RTL is read without its assertions and without the cover
-bind, because one assertion of the top and the bind read names inside the
-replaced units. With all three netlists, the Verilator front end had not
-finished after 27 minutes of CPU time on the loaded machine and was stopped.
+and passes the float64 accuracy check, as in the suite. The testbench's own
+port checks stay on, but the RTL is read without its assertions and without
+the cover bind and the property bind, because both binds read names inside the
+replaced units.
 
 In the reset check, every valid and strobe input is held low and every payload
 input is unknown, and readies from outside are unknown in reset and high after
