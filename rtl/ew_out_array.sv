@@ -379,14 +379,16 @@ module ew_out_array
     end
   end
 
+  // The visible rows are cleared between chunks, so that the lanes take their
+  // short path on cycles that add nothing
   always_ff @(posedge clk_i) begin
     stage_acc_q <= {stage_acc_q[STAGES-2:0], acc_index};
+    op_vis_q    <= (fire && !val_i.nodata) ? prob_i.vis : '0;
     if (fire) begin
       op_touch_q <= token_first;
       op_fresh_q <= token_first && val_i.job.part_first;
       op_shift_q <= prob_i.rescale;
       op_p_q     <= prob_i.p;
-      op_vis_q   <= val_i.nodata ? '0 : prob_i.vis;
       op_v_q     <= val_i.data;
     end
   end
@@ -569,6 +571,38 @@ module ew_out_array
   end
 
   // ===========================================================================
+  // Restore write register
+  // ===========================================================================
+
+  // A restore beat is written into the cells in the cycle after it is taken.
+  // The register keeps the restore bus off the cells' inputs, which load it
+  // from every lane of every row. Tokens wait for the last beat to be taken,
+  // so the first one reads its accumulators after the last write.
+  logic     [ ROWS-1:0]      restore_acc_we_q;
+  logic     [ ROWS-1:0]      restore_bank_we_q;
+  logic     [ ROWS-1:0][1:0] restore_index_q;
+  ew_wacc_t [LANES-1:0]      restore_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_acc_we_q  <= '0;
+      restore_bank_we_q <= '0;
+    end else begin
+      for (int r = 0; r < ROWS; r++) begin
+        restore_acc_we_q[r]  <= restore_fire && !restore_bank_i && (restore_row_i == 3'(r));
+        restore_bank_we_q[r] <= restore_fire && restore_bank_i && (restore_row_i == 3'(r));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS; r++) begin
+      restore_index_q[r] <= restore_acc_i;
+    end
+    restore_data_q <= restore_data_i;
+  end
+
+  // ===========================================================================
   // Multiply-add cells
   // ===========================================================================
 
@@ -590,9 +624,9 @@ module ew_out_array
           .bank_shift_i  (merge_bank_shift_q[r]),
           .part_shift_i  (merge_part_shift_q[r]),
           .acc_i         (acc[r][n]),
-          .restore_i     (restore_fire && restore_bank_i && (restore_row_i == 3'(r))),
-          .restore_acc_i (restore_acc_i),
-          .restore_data_i(restore_data_i[n]),
+          .restore_i     (restore_bank_we_q[r]),
+          .restore_acc_i (restore_index_q[r]),
+          .restore_data_i(restore_data_q[n]),
           .read_acc_i    (drain_acc_q),
           .bank_o        (bank[r][n])
       );
@@ -609,9 +643,9 @@ module ew_out_array
           .v_i           (op_v_q[n]),
           .write_i       (stage_valid_q[STAGES-1]),
           .write_acc_i   (stage_acc_q[STAGES-1]),
-          .restore_i     (restore_fire && !restore_bank_i && (restore_row_i == 3'(r))),
-          .restore_acc_i (restore_acc_i),
-          .restore_data_i(restore_data_i[n]),
+          .restore_i     (restore_acc_we_q[r]),
+          .restore_acc_i (restore_index_q[r]),
+          .restore_data_i(restore_data_q[n]),
           .drain_acc_i   (acc_read),
           .acc_o         (acc[r][n])
       );
@@ -723,6 +757,10 @@ module ew_out_array
   a_restore_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     restore_fire |-> (stage_valid_q == '0) && !draining_q && !merging_q && !saving_q);
+  a_restore_write_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((restore_acc_we_q | restore_bank_we_q) != '0)
+    |-> !stage_valid_q[STAGES-1] && !merging_q && !draining_q && !saving_q);
   a_clear_after_marker :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cut_clear_i |-> cut_q.valid && !save_due_q && !saving_q);

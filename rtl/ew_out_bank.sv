@@ -57,9 +57,6 @@ module ew_out_bank
   // Scale and wide add
   // ===========================================================================
 
-  ew_wacc_t       bank_scaled;
-  ew_wacc_t       part_scaled;
-  ew_wacc_t       sum;
   ew_wacc_t       bank_next_q;
   logic     [1:0] next_acc;
 
@@ -72,21 +69,19 @@ module ew_out_bank
     bank_next_q <= bank_q[next_acc];
   end
 
-  assign bank_scaled = scale(bank_next_q, bank_shift_i);
-  assign part_scaled = scale(acc_i, part_shift_i);
-
-  ew_wacc_add u_add (
-      .x_i  (bank_scaled),
-      .y_i  (part_scaled),
-      .sum_o(sum)
-  );
-
+  // The sum is formed inside the merge branch so that simulation evaluates
+  // the add only on a merge cycle. A merge overrides a restore of the same
+  // entry.
   always_ff @(posedge clk_i) begin
-    for (int a = 0; a < ACCS; a++) begin
-      if (merge_i && part_seen_i && (merge_acc_i == 2'(a))) begin
-        bank_q[a] <= bank_seen_i ? sum : acc_i;
-      end else if (restore_i && (restore_acc_i == 2'(a))) begin
-        bank_q[a] <= restore_data_i;
+    if (restore_i) begin
+      bank_q[restore_acc_i] <= restore_data_i;
+    end
+    if (merge_i && part_seen_i) begin
+      if (bank_seen_i) begin
+        bank_q[merge_acc_i] <=
+            wacc_add(scale(bank_next_q, bank_shift_i), scale(acc_i, part_shift_i));
+      end else begin
+        bank_q[merge_acc_i] <= acc_i;
       end
     end
   end
@@ -98,8 +93,6 @@ module ew_out_bank
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_merge_or_restore :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_i && restore_i));
   a_next_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (merge_i && part_seen_i && bank_seen_i) |-> (bank_next_q == bank_q[merge_acc_i]));

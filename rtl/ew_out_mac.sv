@@ -145,33 +145,47 @@ module ew_out_mac
   // Stage 2: common exponent and shifts rounded to nearest even
   // ===========================================================================
 
-  logic                keep_exp;
-  logic  [SHIFT_W-1:0] acc_shift;
-  logic  [SHIFT_W-1:0] prod_shift;
-  logic  [  MAN_W-1:0] acc_rounded;
-  logic                acc_up;
-  logic  [  MAN_W-1:0] prod_rounded;
-  logic                prod_up;
-  diff_t               exp_new;
+  typedef struct packed {
+    diff_t            exp;
+    logic [MAN_W-1:0] acc;
+    logic [MAN_W-1:0] prod;
+    logic [1:0]       carry;
+  } aligned_t;
 
   // The accumulator keeps its exponent (plus one when big) unless the product
   // is coarser. An accumulator at zero always takes the product's exponent.
-  assign keep_exp = !s1_zero_q && ((s1_diff_q >= 0) || (s1_big_q && (s1_diff_q == -diff_t'(1))));
-
-  always_comb begin
+  // Rounding is symmetric, so a negative product term is -(q + up), sent to
+  // the adder as ~q with a carry of 1 - up. The carries of both terms meet in
+  // one small third operand.
+  function automatic aligned_t align(input logic signed [MAN_W-1:0] man,
+                                     input logic [EXP_W-1:0] exp, input logic [PROD_W-1:0] prod,
+                                     input logic sign, input diff_t product_exp, input diff_t diff,
+                                     input logic big, input logic zero);
+    aligned_t               result;
+    logic                   keep_exp;
+    logic     [SHIFT_W-1:0] acc_shift;
+    logic     [SHIFT_W-1:0] prod_shift;
+    logic     [  MAN_W-1:0] acc_rounded;
+    logic                   acc_up;
+    logic     [  MAN_W-1:0] prod_rounded;
+    logic                   prod_up;
+    keep_exp = !zero && ((diff >= 0) || (big && (diff == -diff_t'(1))));
     if (keep_exp) begin
-      acc_shift  = SHIFT_W'(s1_big_q);
-      prod_shift = clamp_shift(s1_diff_q + diff_t'({1'b0, s1_big_q}));
-      exp_new    = diff_t'(s1_exp_q) + diff_t'({1'b0, s1_big_q});
+      acc_shift  = SHIFT_W'(big);
+      prod_shift = clamp_shift(diff + diff_t'({1'b0, big}));
+      result.exp = diff_t'($signed(exp)) + diff_t'({1'b0, big});
     end else begin
-      acc_shift  = clamp_shift(-s1_diff_q);
+      acc_shift  = clamp_shift(-diff);
       prod_shift = '0;
-      exp_new    = s1_prod_exp_q;
+      result.exp = product_exp;
     end
-  end
-
-  assign {acc_rounded, acc_up}   = round_shift(s1_man_q, acc_shift);
-  assign {prod_rounded, prod_up} = round_shift(MAN_W'({s1_prod_q, {B_SHIFT{1'b0}}}), prod_shift);
+    {acc_rounded, acc_up} = round_shift(man, acc_shift);
+    {prod_rounded, prod_up} = round_shift(MAN_W'({prod, {B_SHIFT{1'b0}}}), prod_shift);
+    result.acc = acc_rounded;
+    result.prod = sign ? ~prod_rounded : prod_rounded;
+    result.carry = 2'(acc_up) + 2'(sign ? !prod_up : prod_up);
+    return result;
+  endfunction
 
   logic  [EXP_W-1:0] s2_exp_q;
   logic  [MAN_W-1:0] s2_acc_q;
@@ -183,9 +197,8 @@ module ew_out_mac
   diff_t             s2_exp_wide_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Rounding is symmetric, so a negative product term is -(q + up), sent to
-  // the adder as ~q with a carry of 1 - up. The carries of both terms meet in
-  // one small third operand.
+  // The alignment is formed inside the branch that loads it, so that
+  // simulation skips it on the cycles that add nothing
   always_ff @(posedge clk_i) begin
     if (s1_skip_q) begin
       s2_exp_q      <= s1_exp_q;
@@ -194,11 +207,16 @@ module ew_out_mac
       s2_prod_q     <= '0;
       s2_carry_q    <= '0;
     end else begin
-      s2_exp_q      <= exp_new[EXP_W-1:0];
-      s2_exp_wide_q <= exp_new;
-      s2_acc_q      <= acc_rounded;
-      s2_prod_q     <= s1_sign_q ? ~prod_rounded : prod_rounded;
-      s2_carry_q    <= 2'(acc_up) + 2'(s1_sign_q ? !prod_up : prod_up);
+      automatic
+      aligned_t
+      aligned = align(
+          s1_man_q, s1_exp_q, s1_prod_q, s1_sign_q, s1_prod_exp_q, s1_diff_q, s1_big_q, s1_zero_q
+      );
+      s2_exp_q      <= aligned.exp[EXP_W-1:0];
+      s2_exp_wide_q <= aligned.exp;
+      s2_acc_q      <= aligned.acc;
+      s2_prod_q     <= aligned.prod;
+      s2_carry_q    <= aligned.carry;
     end
     s2_nan_q <= s1_nan_q;
   end
@@ -212,15 +230,13 @@ module ew_out_mac
   assign sum = {s2_acc_q[MAN_W-1], s2_acc_q} + {s2_prod_q[MAN_W-1], s2_prod_q}
                + (MAN_W + 1)'(s2_carry_q);
 
+  // A write overrides a restore of the same accumulator
   always_ff @(posedge clk_i) begin
-    for (int a = 0; a < ACCS; a++) begin
-      if (write_i && (write_acc_i == 2'(a))) begin
-        acc_q[a].nan <= s2_nan_q;
-        acc_q[a].exp <= s2_exp_q;
-        acc_q[a].man <= sum[MAN_W-1:0];
-      end else if (restore_i && (restore_acc_i == 2'(a))) begin
-        acc_q[a] <= restore_data_i;
-      end
+    if (restore_i) begin
+      acc_q[restore_acc_i] <= restore_data_i;
+    end
+    if (write_i) begin
+      acc_q[write_acc_i] <= '{nan: s2_nan_q, exp: s2_exp_q, man: sum[MAN_W-1:0]};
     end
   end
 
@@ -231,8 +247,6 @@ module ew_out_mac
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_write_or_restore :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_i && restore_i));
   a_sum_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> (sum[MAN_W] == sum[MAN_W-1]));
   a_exp_fits :

@@ -636,4 +636,49 @@ package ew_pkg;
     return 3'd1 << dcode;
   endfunction
 
+  // Sum of two wide accumulator images, rounded down to the coarser operand.
+  // An operand with three unequal top bits is shifted at least once, so the
+  // sum never overflows. An operand at zero leaves the exponent to the other
+  // one, so a partial that cancelled exactly does not floor a small partial
+  // beside it.
+  function automatic ew_wacc_t wacc_add(input ew_wacc_t x, input ew_wacc_t y);
+    localparam int DiffW = EW_WACC_EXP_W + 2;
+    logic signed [DiffW-1:0] distance;
+    logic signed [DiffW-1:0] x_step;
+    logic signed [DiffW-1:0] y_step;
+    logic signed [DiffW-1:0] x_shift;
+    logic signed [DiffW-1:0] y_shift;
+    logic        [      5:0] x_clamped;
+    logic        [      5:0] y_clamped;
+    logic                    x_big;
+    logic                    y_big;
+    logic                    x_wins;
+    ew_wacc_t                sum;
+    x_big    = (x.man[EW_WACC_MAN_W-1-:3] != 3'b000) && (x.man[EW_WACC_MAN_W-1-:3] != 3'b111);
+    y_big    = (y.man[EW_WACC_MAN_W-1-:3] != 3'b000) && (y.man[EW_WACC_MAN_W-1-:3] != 3'b111);
+    x_step   = $signed(DiffW'(x_big));
+    y_step   = $signed(DiffW'(y_big));
+    distance = DiffW'($signed(x.exp)) - DiffW'($signed(y.exp));
+    if ((x.man == '0) != (y.man == '0)) begin
+      x_wins = (y.man == '0);
+    end else begin
+      x_wins = (distance + x_step - y_step) >= 0;
+    end
+    sum     = '0;
+    sum.nan = x.nan || y.nan;
+    if (x_wins) begin
+      x_shift = x_step;
+      y_shift = distance + x_step;
+      sum.exp = x.exp + EW_WACC_EXP_W'(x_big);
+    end else begin
+      x_shift = y_step - distance;
+      y_shift = y_step;
+      sum.exp = y.exp + EW_WACC_EXP_W'(y_big);
+    end
+    x_clamped = (x_shift > 63) ? 6'd63 : x_shift[5:0];
+    y_clamped = (y_shift > 63) ? 6'd63 : y_shift[5:0];
+    sum.man   = ($signed(x.man) >>> x_clamped) + ($signed(y.man) >>> y_clamped);
+    return sum;
+  endfunction
+
 endpackage
