@@ -112,15 +112,19 @@ failing the suite.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row
   55), which moves the multiply but not the result's definition.
-* ``make synth`` of the top fails setup at WC on two paths between units,
+* ``make synth`` of the top failed setup at WC on two paths between units,
   from the suspend store's restore data into the output array (-1,957.3 ps
-  and -1,708.6 ps, section 6.5.2). The delay is the suspend store model's
-  output arc into the output array model's input, with no cell between them.
-  Whether the output array's unbuffered fanout of the restore bus or the
-  suspend store's output drive causes it was not analysed, and no RTL change
-  was made. The whole pass ran on the RTL before the softmax cut fix, the
-  query read abort, the descriptor credit fix and the output lane's 64-bit
-  rounding shift, which were not synthesized.
+  and -1,708.6 ps, section 6.5.2). The output array model's
+  ``restore_acc_i`` pins carried the unbuffered load of all 1,024 lane cells
+  (2,838.8 fF and 2,672.3 fF), and the suspend store's output flops drove it
+  directly. The output array now registers the restore beat at its input
+  (section 5.7), which leaves one flop input (0.52 fF) on each restore data
+  and index pin in the netlist of ``make synth UNIT="ew_out_mac ew_out_bank
+  ew_out_array ew_susp_store"``. Neither the output array's slack with the
+  register nor the top has been timed again, so the failure is listed until
+  ``make synth`` of the top passes. The whole pass ran on the RTL before the
+  softmax cut fix, the query read abort, the descriptor credit fix and the
+  output lane's 64-bit rounding shift, which were not synthesized.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
 * The query loader keeps a cut flag per buffer and merge and finalize checks

@@ -537,11 +537,10 @@ its pipeline and any drain to finish and sends the job on ``restore_req``. It
 then takes one restore beat per row and accumulator index, into the
 accumulators or, with ``restore_bank``, into the merge bank, until
 ``restore_last``. Each beat is held in a register at the array's input and
-written in the next cycle. The data register has one flop per bit, and the
-write enable and accumulator index have one flop per row, so the restore
-inputs each drive a few flops and every row drives its own lanes. The job's
-tokens are taken from the cycle after the last beat, so the first accumulator
-read follows the last write. With the last beat the array loads the pass error that the
+written in the next cycle, so each restore input drives one flop or a few
+gates instead of every lane. The write enables are registered per row. The
+job's tokens are taken from the cycle after the last beat, so the first
+accumulator read follows the last write. With the last beat the array loads the pass error that the
 store returns (``restore_err`` and ``restore_detail``), so a value-block error
 before the cut stays the pass's first error. A job that starts a partition without a bank image starts
 fresh and needs no restore.

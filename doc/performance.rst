@@ -180,13 +180,17 @@ bounds.
 The leaf results are listed below. The four setup columns give the worst slack
 of each path group at WC, followed by the worst setup slack at BC and the
 worst hold slack at each corner, all in picoseconds ("none" marks a group
-without paths). They were measured by ``make synth`` on the present RTL.
+without paths). They were measured by ``make synth`` on the present RTL. The
+rows of ``ew_out_mac``, ``ew_out_bank`` and ``ew_susp_store`` come from
+``make synth UNIT="ew_out_mac ew_out_bank ew_out_array ew_susp_store"
+SYN_JOBS=1`` on a machine shared with about 20 other busy processes, so their
+run times are longer than those of the other rows.
 
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-``ew_out_mac``            6,907    814.2     1,956.6     1,141.7    1,836.6     914.5      1,038.1   23.8     -13.3    3.2      322
-``ew_out_bank``           5,143    585.6     870.8       53.1       1,838.0     937.0      1,048.7   82.2     14.0     6.9      318
+``ew_out_mac``            6,906    817.9     1,856.0     1,073.9    1,836.3     937.2      1,048.7   63.8     26.7     6.7      321
+``ew_out_bank``           5,190    584.7     840.6       31.8       1,836.6     937.0      1,048.7   122.2    54.0     14.6     317
 ``ew_score_row``          70,043   8,391.4   1,586.4     805.5      1,949.7     none       1,457.7   49.0     -1.5     48.8     747
 ``ew_score_scale``        10,804   1,308.6   1,615.9     747.4      1,949.6     none       1,426.3   49.0     -1.5     7.5      337
 ``ew_softmax_exp2``       27,914   3,112.2   1,582.4     1,093.8    1,950.7     none       1,601.3   49.9     -3.9     n/a      n/a
@@ -199,7 +203,7 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_bt_walker``          39,014   5,119.0   2,048.3     1,285.3    1,489.1     708.5      941.6     27.8     -14.0    22.5     545
 ``ew_kv_fetch``           83,000   11,080.7  1,528.6     820.8      1,359.0     637.2      908.6     32.3     -11.8    22.7     806
 ``ew_kv_stage``           289,086  94,407.0  1,160.5     453.6      1,421.8     none       1,303.2   29.2     -13.1    70.3     1,889
-``ew_susp_store``         54,046   44,656.1  1,463.1     1,667.6    1,705.4     none       1,849.3   30.2     -12.9    12.9     694
+``ew_susp_store``         54,046   44,656.1  1,463.1     1,667.6    1,705.4     none       1,849.3   70.2     27.1     18.0     692
 ``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   27.1     -14.4    3.6      428
 ``ew_append``             171,607  21,719.3  1,329.4     1,244.1    1,545.0     none       1,659.2   27.6     -13.8    41.8     1,261
 ``ew_stats``              14,718   2,108.6   1,707.0     1,425.5    1,699.2     709.3      940.8     33.5     -11.2    2.6      374
@@ -292,6 +296,20 @@ the arc is driving the load that the output array model's input presents.
 Every other path between units passes, the next worst at +648.3 ps (from
 ``m_axi_rd1_arready_i`` into the query loader) and +919.1 ps (the append
 writer's staging writes).
+
+That load was the restore inputs of all 1,024 lane cells, 2,838.8 fF on
+``restore_acc_i[0]`` and 2,672.3 fF on ``restore_acc_i[1]`` in the output
+array model of that pass. The suspend store drives each restore output from
+the Q pin of a flop, and its model's arc at WC is 101.7 ps into 1.44 fF and
+250.9 ps into 92.2 fF. The output array now takes the restore beat into a
+register at its input (section 5.7). In the netlist of
+``make synth UNIT="ew_out_mac ew_out_bank ew_out_array ew_susp_store"`` each
+``restore_acc_i`` and ``restore_data_i`` bit drives one flop input (0.52 fF),
+and synthesis merges the eight identical index registers into one, which the
+timing step buffers out to the rows. That run gave the output array 136,108
+cells and 732,289.6 um2. Its slack and the top were not timed with the
+register, so the output array row above and the top row are those of the
+earlier pass.
 
 The query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
 query store. Before the leaf cells had models, the flow's slang front end (run
