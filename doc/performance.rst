@@ -264,7 +264,7 @@ its models.
 unit                cells      area um2   reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 ``ew_score_array``  98,962     90,935.3   1,280.2     1,202.3     1,376.1     614.2      890.5     34.9     -10.4    17.8     984
-``ew_out_array``    133,238    729,443.9  381.4       1,166.7     1,186.2     380.2      778.5     23.8     -15.4    23.0     1,351
+``ew_out_array``    136,108    732,289.6  377.0       1,134.9     1,242.6     449.4      809.0     63.8     24.6     n/a      n/a
 ``ew_softmax``      143,205    68,156.8   171.6       1,193.6     1,633.6     698.0      385.9     21.9     -16.9    32.5     1,221
 ``ew_merge_fin``    57,328     130,564.2  977.9       1,428.2     1,592.5     758.8      963.2     23.8     -14.2    9.4      1,210
 ``ew_query_load``   460,267    59,671.3   1,540.2     916.1       1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
@@ -279,7 +279,7 @@ logic to ``mask_o`` (+1,123.3 ps), so the query store's read into
 ``q_chunk_o`` leaves at least as much of the port budget.
 
 The worst register path of the output array runs from the merge flag
-(``merging_q``) into the banks' accumulator input (+381.4 ps after buffering),
+(``merging_q``) into the banks' accumulator input (+377.0 ps after buffering),
 that of the softmax unit from the token fill counter (``fill_tok_q``) through
 the row sum's first tree adder (+171.6 ps), and that of the score array from
 the stage 1 key register (``s1_key_q``) into the rows' significand inputs
@@ -306,10 +306,10 @@ register at its input (section 5.7). In the netlist of
 ``make synth UNIT="ew_out_mac ew_out_bank ew_out_array ew_susp_store"`` each
 ``restore_acc_i`` and ``restore_data_i`` bit drives one flop input (0.52 fF),
 and synthesis merges the eight identical index registers into one, which the
-timing step buffers out to the rows. That run gave the output array 136,108
-cells and 732,289.6 um2. Its slack and the top were not timed with the
-register, so the output array row above and the top row are those of the
-earlier pass.
+timing step buffers out to the rows. The output array row above comes from
+that run, without its run time and memory, because its timing models were
+still being written when the row was taken. The top was not timed with the
+new models, so the top row is that of the earlier pass.
 
 The query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
 query store. Before the leaf cells had models, the flow's slang front end (run
