@@ -264,7 +264,7 @@ its models.
 unit                cells      area um2   reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 ``ew_score_array``  98,962     90,935.3   1,280.2     1,202.3     1,376.1     614.2      890.5     34.9     -10.4    17.8     984
-``ew_out_array``    136,108    732,289.6  377.0       1,134.9     1,242.6     449.4      809.0     63.8     24.6     n/a      n/a
+``ew_out_array``    136,108    732,289.6  377.0       1,134.9     1,242.6     449.4      809.0     63.8     24.6     81.5     1,408
 ``ew_softmax``      143,205    68,156.8   171.6       1,193.6     1,633.6     698.0      385.9     21.9     -16.9    32.5     1,221
 ``ew_merge_fin``    57,328     130,564.2  977.9       1,428.2     1,592.5     758.8      963.2     23.8     -14.2    9.4      1,210
 ``ew_query_load``   460,267    59,671.3   1,540.2     916.1       1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
@@ -302,13 +302,13 @@ That load was the restore inputs of all 1,024 lane cells, 2,838.8 fF on
 array model of that pass. The suspend store drives each restore output from
 the Q pin of a flop, and its model's arc at WC is 101.7 ps into 1.44 fF and
 250.9 ps into 92.2 fF. The output array now takes the restore beat into a
-register at its input (section 5.7). In the netlist of
+register at its input (section 5.7). In the model written by
 ``make synth UNIT="ew_out_mac ew_out_bank ew_out_array ew_susp_store"`` each
-``restore_acc_i`` and ``restore_data_i`` bit drives one flop input (0.52 fF),
-and synthesis merges the eight identical index registers into one, which the
-timing step buffers out to the rows. The output array row above comes from
-that run, without its run time and memory, because its timing models were
-still being written when the row was taken. The top was not timed with the
+``restore_acc_i`` and ``restore_data_i`` bit presents one flop input
+(0.52 fF), for which the suspend store's arc is below 102 ps. Synthesis merges
+the eight identical index registers into one, which the timing step buffers
+out to the rows. The output array row above comes from that run (on a machine
+shared with about 20 other busy processes). The top was not timed with the
 new models, so the top row is that of the earlier pass.
 
 The query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
