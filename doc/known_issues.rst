@@ -121,10 +121,11 @@ failing the suite.
   (section 5.7), which leaves one flop input (0.52 fF) on each restore data
   and index pin in the model written by ``make synth UNIT="ew_out_mac
   ew_out_bank ew_out_array ew_susp_store"``, where the output array itself
-  passes (worst setup slack +377.0 ps). The top has not been timed again with the new
-  models, so the failure is listed until ``make synth`` of the top passes. The whole pass ran on the RTL before the
-  softmax cut fix, the query read abort, the descriptor credit fix and the
-  output lane's 64-bit rounding shift, which were not synthesized.
+  passes (worst setup slack +377.0 ps). The top has not been timed again
+  with the new models, so the failure is listed until ``make synth`` of the
+  top passes. The whole pass ran on the RTL before the softmax cut fix, the
+  query read abort, the descriptor credit fix and the output lane's 64-bit
+  rounding shift, which were not synthesized.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
 * The query loader keeps a cut flag per buffer and merge and finalize checks
