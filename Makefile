@@ -17,7 +17,8 @@ CXX        ?= g++
 
 RTL_F      := rtl/ew_default.f
 BUILDS     := default minimal small
-SIM_MODELS := dv/sim/fakeram7_64x256.sv
+SIM_MODELS := dv/sim/fakeram7_64x256.sv dv/sim/fakeregfile_32x46.sv dv/sim/fakeregfile_64x64.sv
+MACRO_BB   := syn/fakeram7_64x256_bb.sv syn/fakeregfile_32x46_bb.sv syn/fakeregfile_64x64_bb.sv
 MODEL_SRC  := dv/model/ew_numerics.cpp dv/model/ew_model.cpp
 VLT_WAIVE  := lint/waivers.vlt
 
@@ -89,8 +90,8 @@ lint-tb:
 	@echo "lint tb: clean"
 
 lint-%:
-	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top-module ew_top
-	$(SLANG) -q -Werror -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) -f rtl/ew_$*.f $(MACRO_BB) --top-module ew_top
+	$(SLANG) -q -Werror -f rtl/ew_$*.f $(MACRO_BB) --top ew_top
 	@echo "lint $*: clean"
 
 # =============================================================================
@@ -185,7 +186,7 @@ ELAB_SPLIT := bmuxmap -pmux; \
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
-	  read_slang -DSYNTHESIS -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top; \
+	  read_slang -DSYNTHESIS -f rtl/ew_$*.f $(MACRO_BB) --top ew_top; \
 	  hierarchy -check -top ew_top; proc; opt_clean; $(ELAB_SPLIT); check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"

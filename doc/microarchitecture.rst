@@ -358,6 +358,24 @@ as they land. A page record with ``unit_count = 0``, or a page whose bursts retu
 an error, is delivered as 16 tokens with ``nodata`` set, zero data and the job's
 ``err`` filled in. A block's units are freed when its last chunk has been read.
 
+The staging buffer keeps 32 page records. A record holds in flops only the
+fields that place and qualify the page's chunks: the key and value units, the
+unit count, the shape, the command slot, pass, page and class for the cut, the
+error state and the append range (56 bits). The page job, which goes out with
+every chunk, is written into one register file per side (``ew_rf_1r1w``, ten
+``fakeregfile_32x46`` macros) and read in every cycle at the side's next retire
+pointer. A record is written at least three cycles before its first chunk goes
+out, and its entry is written again only after both sides have retired it.
+
+The largest exponent of each key beat (the BF16 exponent and the FP8 code) is
+written as the beat lands into one register file per half of the key banks
+(``fakeregfile_64x64``), at the word of its 256-byte unit and the column of its
+beat. A token lies within one row of eight beats, so its words are read at
+once when its first chunk read issues, and the token's maximum is formed in
+the read stage. A unit is read only after its done record, which comes with
+or after its last beat, and is written again only after it is freed, so no
+word is read in the cycle it is written.
+
 The staging buffer takes the cut on its own ``cut_i`` port. A stale page
 (``job_stale(cut_i, job)``) or the suspend marker holds no slot.
 When such a record reaches a side's issue stage, the side delivers one token

@@ -14,3 +14,5 @@ lint_off -rule SYNCASYNCNET
 
 // The SRAM macro is a black box, so its ports have no logic behind them
 lint_off -file "*syn/fakeram7_64x256_bb.sv"
+lint_off -file "*syn/fakeregfile_32x46_bb.sv"
+lint_off -file "*syn/fakeregfile_64x64_bb.sv"

@@ -35,6 +35,7 @@ rtl/ew_rd_arb.sv
 rtl/ew_rd_mgr.sv
 rtl/ew_rd_tracker.sv
 rtl/ew_recip_table.sv
+rtl/ew_rf_1r1w.sv
 rtl/ew_rst_sync.sv
 rtl/ew_sched.sv
 rtl/ew_score_array.sv

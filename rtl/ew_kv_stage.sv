@@ -79,12 +79,70 @@ module ew_kv_stage
   // Page records
   // ===========================================================================
 
-  stage_page_t                        page_q     [PAGE_DEPTH];
+  // A record keeps the fields that place, order and qualify the page's
+  // chunks. The whole job goes out with the chunks and is kept in a register
+  // file per side, read at that side's retire pointer.
+  typedef struct packed {
+    logic [EW_CMD_W-1:0]   cmd;
+    logic [EW_PASS_W-1:0]  pass;
+    logic [EW_LPAGE_W-1:0] lpage;
+    logic                  high;
+    logic                  susp;
+  } stage_order_t;
+
+  typedef struct packed {
+    logic [EW_UNIT_W-1:0] k_unit;
+    logic [EW_UNIT_W-1:0] v_unit;
+    logic [5:0]           unit_count;
+    stage_order_t         order;
+    logic                 err_ok;
+    logic [1:0]           dcode;
+    logic                 fp8;
+    logic [3:0]           tok_hi;
+    logic                 app_here;
+    logic [3:0]           app_tok;
+    logic [2:0]           app_row;
+  } stage_rec_t;
+
+  function automatic stage_rec_t record_of(input stage_page_t page);
+    stage_rec_t rec;
+    rec.k_unit     = page.k_unit;
+    rec.v_unit     = page.v_unit;
+    rec.unit_count = page.unit_count;
+    rec.order.cmd   = page.job.cmd;
+    rec.order.pass  = page.job.pass;
+    rec.order.lpage = page.job.lpage;
+    rec.order.high  = page.job.high;
+    rec.order.susp  = page.job.susp;
+    rec.err_ok     = (page.job.err == EW_ST_OK);
+    rec.dcode      = page.job.dcode;
+    rec.fp8        = page.job.fp8;
+    rec.tok_hi     = page.job.tok_hi;
+    rec.app_here   = page.job.app_here;
+    rec.app_tok    = page.job.app_tok;
+    rec.app_row    = page.job.app_row;
+    return rec;
+  endfunction
+
+  // A suspend cut applies to the page as it would to its job
+  function automatic logic rec_stale(input ew_cut_t cut, input stage_order_t order);
+    ew_job_t job;
+    job       = '0;
+    job.cmd   = order.cmd;
+    job.pass  = order.pass;
+    job.lpage = order.lpage;
+    job.high  = order.high;
+    job.susp  = order.susp;
+    return job_stale(cut, job);
+  endfunction
+
+  stage_rec_t                         rec_q      [PAGE_DEPTH];
   logic        [PTR_W-1:0]            wr_ptr_q;
   logic                               run_q;
 
   logic        [      1:0][PTR_W-1:0] issue_ptr;
   logic        [      1:0][PTR_W-1:0] retire_ptr;
+  logic        [      1:0][PTR_W-1:0] retire_next;
   logic        [      1:0][PTR_W-1:0] held;
   logic                               page_push;
 
@@ -113,7 +171,7 @@ module ew_kv_stage
 
   always_ff @(posedge clk_i) begin
     if (page_push) begin
-      page_q[wr_ptr_q[INDEX_W-1:0]] <= stage_page_i;
+      rec_q[wr_ptr_q[INDEX_W-1:0]] <= record_of(stage_page_i);
     end
   end
 
@@ -165,8 +223,8 @@ module ew_kv_stage
         scale_abort_q <= '0;
         for (int p = 0; p < 2; p++) begin
           if (scale_rsp_valid_i[p] && (scale_rsp_i[p].resp != EW_RESP_OKAY)) begin
-            if (!job_stale(cut_i, page_q[scale_rsp_i[p].tag[INDEX_W-1:0]].job)) begin
-              scale_abort_q[page_q[scale_rsp_i[p].tag[INDEX_W-1:0]].job.cmd] <= 1'b1;
+            if (!rec_stale(cut_i, rec_q[scale_rsp_i[p].tag[INDEX_W-1:0]].order)) begin
+              scale_abort_q[rec_q[scale_rsp_i[p].tag[INDEX_W-1:0]].order.cmd] <= 1'b1;
             end
           end
         end
@@ -246,13 +304,15 @@ module ew_kv_stage
   assign out_ready[VALUES] = val_ready_i;
 
   for (genvar s = 0; s < 2; s++) begin : g_side
-    stage_page_t                 rec;
-    logic        [EW_UNIT_W-1:0] rec_unit;
-    logic                        rec_app_ready;
+    stage_rec_t                 rec;
+    logic       [EW_UNIT_W-1:0] rec_unit;
+    logic                       rec_app_ready;
+    ew_job_t                    job;
 
-    assign rec           = page_q[issue_ptr[s][INDEX_W-1:0]];
+    assign rec           = rec_q[issue_ptr[s][INDEX_W-1:0]];
     assign rec_unit      = (s == KEYS) ? rec.k_unit : rec.v_unit;
-    assign rec_app_ready = app_valid_q[rec.job.high] && (app_cmd_q[rec.job.high] == rec.job.cmd);
+    assign rec_app_ready = app_valid_q[rec.order.high]
+                           && (app_cmd_q[rec.order.high] == rec.order.cmd);
 
     ew_kv_stage_side #(
         .CFG         (CFG),
@@ -275,22 +335,23 @@ module ew_kv_stage
         .wr_ptr_i         (wr_ptr_q),
         .issue_ptr_o      (issue_ptr[s]),
         .retire_ptr_o     (retire_ptr[s]),
+        .retire_next_o    (retire_next[s]),
         .rec_unit_i       (rec_unit),
         .rec_units_i      (rec.unit_count),
-        .rec_dcode_i      (rec.job.dcode),
-        .rec_fp8_i        (rec.job.fp8),
-        .rec_err_ok_i     (rec.job.err == EW_ST_OK),
-        .rec_stale_i      (job_stale(cut_i, rec.job) || rec.job.susp),
+        .rec_dcode_i      (rec.dcode),
+        .rec_fp8_i        (rec.fp8),
+        .rec_err_ok_i     (rec.err_ok),
+        .rec_stale_i      (rec_stale(cut_i, rec.order) || rec.order.susp),
         .rec_hold_i       ((s == KEYS) && key_hold),
         .rec_bad_i        ((s == KEYS) && key_bad),
         .rec_resp_i       ((s == KEYS) ? key_resp : 2'b00),
-        .rec_high_i       (rec.job.high),
-        .rec_tok_hi_i     (rec.job.tok_hi),
-        .rec_app_here_i   (rec.job.app_here),
-        .rec_app_tok_i    (rec.job.app_tok),
-        .rec_app_row_i    (rec.job.app_row),
+        .rec_high_i       (rec.order.high),
+        .rec_tok_hi_i     (rec.tok_hi),
+        .rec_app_here_i   (rec.app_here),
+        .rec_app_tok_i    (rec.app_tok),
+        .rec_app_row_i    (rec.app_row),
         .rec_app_ready_i  (rec_app_ready),
-        .rec_app_fail_i   (app_fail_q[rec.job.high]),
+        .rec_app_fail_i   (app_fail_q[rec.order.high]),
         .out_valid_o      (out_valid[s]),
         .out_ready_i      (out_ready[s]),
         .out_tok_o        (out_tok[s]),
@@ -305,10 +366,25 @@ module ew_kv_stage
         .free_units_o     (stage_free_units_o[s])
     );
 
-    // The record stays in place until this side's last chunk of the page is
-    // taken, so the job is read straight from it.
+    // The job is read every cycle at the pointer's next value. A record is
+    // written at least three cycles before its first chunk goes out, and its
+    // entry is not written again until both sides have retired it.
+    ew_rf_1r1w #(
+        .WORDS(PAGE_DEPTH),
+        .WIDTH($bits(ew_job_t))
+    ) u_jobs (
+        .clk_i  (clk_i),
+        .we_i   (page_push),
+        .waddr_i(wr_ptr_q[INDEX_W-1:0]),
+        .wdata_i(stage_page_i.job),
+        .wmask_i('1),
+        .re_i   (1'b1),
+        .raddr_i(retire_next[s][INDEX_W-1:0]),
+        .rdata_o(job)
+    );
+
     always_comb begin
-      out_job[s] = page_q[retire_ptr[s][INDEX_W-1:0]].job;
+      out_job[s] = job;
       if (out_err[s]) begin
         out_job[s].err        = EW_ST_RDERR;
         out_job[s].err_detail = 32'(out_err_detail[s]);
@@ -406,7 +482,7 @@ module ew_kv_stage
 
     a_free_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_free_valid_o[s] |-> (stage_free_units_o[s] == page_q[freed_index].unit_count));
+      stage_free_valid_o[s] |-> (stage_free_units_o[s] == rec_q[freed_index].unit_count));
   end
 `endif
 

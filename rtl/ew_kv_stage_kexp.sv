@@ -24,14 +24,17 @@ module ew_kv_stage_kexp
     input logic    app_claim_valid_i,
     input logic    app_claim_high_i,
 
-    // Token lookup
-    input  logic [BEAT_W-1:0] tok_beat_i,
-    input  logic [       1:0] tok_beats_i,
-    input  logic              fp8_i,
-    input  logic              app_i,
-    input  logic              app_high_i,
-    input  logic [       2:0] app_row_i,
-    output logic [       7:0] kexp_o
+    // Token lookup as its chunk read issues
+    input logic              lookup_i,
+    input logic [BEAT_W-1:0] lookup_beat_i,
+    input logic [       1:0] lookup_beats_i,
+
+    // Token in the read stage
+    input  logic       fp8_i,
+    input  logic       app_i,
+    input  logic       app_high_i,
+    input  logic [2:0] app_row_i,
+    output logic [7:0] kexp_o
 );
 
   // ===========================================================================
@@ -112,83 +115,86 @@ module ew_kv_stage_kexp
   end
 
   // ===========================================================================
-  // Landing register
-  // ===========================================================================
-
-  logic [1:0]             land_q;
-  logic [1:0][BEAT_W-1:0] land_beat_q;
-  logic [1:0][       7:0] land_bf16_q;
-  logic [1:0][CODE_W-1:0] land_fp8_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      land_q <= '0;
-    end else begin
-      land_q <= land_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < 2; p++) begin
-      if (land_i[p]) begin
-        land_beat_q[p] <= wr_i[p].offset[6+:BEAT_W];
-        land_bf16_q[p] <= beat_bf16[p];
-        land_fp8_q[p]  <= beat_fp8[p];
-      end
-    end
-  end
-
-  // ===========================================================================
   // Table
   // ===========================================================================
 
-  // Columns hold beat positions modulo 8, so every token reads each column at
-  // most once.
-  logic [7:0] bf16_q[COLUMNS][ROWS];
+  // One word per row of eight beats and half, which is one 256-byte unit, with
+  // a column per beat. A unit is looked up only after its done, which comes
+  // with or after its last beat, and is written again only after it is freed,
+  // so no word is read in the cycle it is written.
+  localparam int unsigned ENTRY_W = CFG.fp8_en ? 8 + CODE_W : 8;
+  localparam int unsigned HALF_COLUMNS = COLUMNS / 2;
+  localparam int unsigned WORD_W = HALF_COLUMNS * ENTRY_W;
 
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < 2; p++) begin
-      if (land_q[p]) begin
-        bf16_q[land_beat_q[p][2:0]][land_beat_q[p][BEAT_W-1:3]] <= land_bf16_q[p];
-      end
+  logic [1:0]                                 half_write;
+  logic [1:0][ ROW_W-1:0]                     half_row;
+  logic [1:0][WORD_W-1:0]                     half_data;
+  logic [1:0][WORD_W-1:0]                     half_mask;
+  logic [1:0][HALF_COLUMNS-1:0][ENTRY_W-1:0]  half_read;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      logic               from_1;
+      logic [        1:0] column;
+      logic [ENTRY_W-1:0] entry;
+      from_1        = land_i[1] && (wr_i[1].offset[8] == 1'(h));
+      half_write[h] = from_1 || (land_i[0] && (wr_i[0].offset[8] == 1'(h)));
+      half_row[h]   = from_1 ? wr_i[1].offset[9+:ROW_W] : wr_i[0].offset[9+:ROW_W];
+      column        = from_1 ? wr_i[1].offset[7:6] : wr_i[0].offset[7:6];
+      entry         = from_1 ? ENTRY_W'({beat_fp8[1], beat_bf16[1]})
+                             : ENTRY_W'({beat_fp8[0], beat_bf16[0]});
+      half_data[h]  = {HALF_COLUMNS{entry}};
+      half_mask[h]  = WORD_W'({ENTRY_W{1'b1}}) << (ENTRY_W * int'(column));
     end
   end
 
-  logic [COLUMNS-1:0][ROW_W-1:0] read_row;
-  logic [COLUMNS-1:0]            read_in_token;
-  logic [COLUMNS-1:0][      7:0] read_bf16;
-  logic [COLUMNS-1:0][      7:0] read_fp8;
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    ew_rf_1r1w #(
+        .WORDS(ROWS),
+        .WIDTH(WORD_W)
+    ) u_rf (
+        .clk_i  (clk_i),
+        .we_i   (half_write[h]),
+        .waddr_i(half_row[h]),
+        .wdata_i(half_data[h]),
+        .wmask_i(half_mask[h]),
+        .re_i   (lookup_i),
+        .raddr_i(lookup_beat_i[BEAT_W-1:3]),
+        .rdata_o(half_read[h])
+    );
+  end
+
+  // Token columns in the read stage
+  logic [2:0] column_q;
+  logic [1:0] beats_q;
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_i) begin
+      column_q <= lookup_beat_i[2:0];
+      beats_q  <= lookup_beats_i;
+    end
+  end
+
+  logic [COLUMNS-1:0]       read_in_token;
+  logic [COLUMNS-1:0][7:0] read_bf16;
+  logic [COLUMNS-1:0][7:0] read_fp8;
 
   always_comb begin
     for (int j = 0; j < COLUMNS; j++) begin
       logic [2:0] distance;
-      distance         = 3'(j) - tok_beat_i[2:0];
-      read_in_token[j] = ({1'b0, distance} < (4'd1 << tok_beats_i));
-      read_row[j]      = tok_beat_i[BEAT_W-1:3] + ROW_W'(3'(j) < tok_beat_i[2:0]);
-      read_bf16[j]     = bf16_q[j][read_row[j]];
+      distance         = 3'(j) - column_q;
+      read_in_token[j] = ({1'b0, distance} < (4'd1 << beats_q));
+      read_bf16[j]     = half_read[j/HALF_COLUMNS][j%HALF_COLUMNS][7:0];
+      read_fp8[j]      = 8'h00;
+      if (CFG.fp8_en) begin
+        read_fp8[j] = code_to_exp(CODE_W'(half_read[j/HALF_COLUMNS][j%HALF_COLUMNS] >> 8));
+      end
     end
   end
 
-  if (CFG.fp8_en) begin : g_fp8
-    logic [CODE_W-1:0] fp8_q[COLUMNS][ROWS];
-
-    always_ff @(posedge clk_i) begin
-      for (int p = 0; p < 2; p++) begin
-        if (land_q[p]) begin
-          fp8_q[land_beat_q[p][2:0]][land_beat_q[p][BEAT_W-1:3]] <= land_fp8_q[p];
-        end
-      end
-    end
-
-    always_comb begin
-      for (int j = 0; j < COLUMNS; j++) begin
-        read_fp8[j] = code_to_exp(fp8_q[j][read_row[j]]);
-      end
-    end
-  end else begin : g_no_fp8
+  if (!CFG.fp8_en) begin : g_no_fp8
     logic unused_fp8;
-    assign unused_fp8 = ^{land_fp8_q, fp8_i};
-    assign read_fp8   = '0;
+    assign unused_fp8 = ^{beat_fp8, fp8_i};
   end
 
   // ===========================================================================
@@ -325,6 +331,17 @@ module ew_kv_stage_kexp
   a_land_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (&land_i) |-> (wr_i[0].offset[8] != wr_i[1].offset[8]));
+
+  a_token_in_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_i |-> ((lookup_beat_i[2:0] & 3'((4'd1 << lookup_beats_i) - 4'd1)) == '0));
+
+  for (genvar h = 0; h < 2; h++) begin : g_half_checks
+    a_unit_not_landing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lookup_i && half_write[h] && (half_row[h] == lookup_beat_i[BEAT_W-1:3])) |->
+      ((lookup_beats_i != 2'd3) && (lookup_beat_i[2] != 1'(h))));
+  end
 `endif
 
 endmodule

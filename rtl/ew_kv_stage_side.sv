@@ -34,6 +34,7 @@ module ew_kv_stage_side
     input  logic [    PTR_W-1:0] wr_ptr_i,
     output logic [    PTR_W-1:0] issue_ptr_o,
     output logic [    PTR_W-1:0] retire_ptr_o,
+    output logic [    PTR_W-1:0] retire_next_o,
     input  logic [EW_UNIT_W-1:0] rec_unit_i,
     input  logic [          5:0] rec_units_i,
     input  logic [          1:0] rec_dcode_i,
@@ -410,8 +411,6 @@ module ew_kv_stage_side
   logic [       2:0] s1_app_row_q;
   logic              s1_high_q;
   logic [       2:0] s1_select_q;
-  logic [BEAT_W-1:0] s1_tok_beat_q;
-  logic [       1:0] s1_tok_beats_q;
   logic [       5:0] s1_units_q;
   logic              s2_ready;
 
@@ -439,8 +438,6 @@ module ew_kv_stage_side
       s1_app_row_q   <= app_row;
       s1_high_q      <= rec_high_i;
       s1_select_q    <= read_beat[2:0];
-      s1_tok_beat_q  <= tok_beat;
-      s1_tok_beats_q <= tok_beats;
       s1_units_q     <= rec_units_i;
       s1_cut_q       <= cut_token;
     end
@@ -515,8 +512,9 @@ module ew_kv_stage_side
         .app_wr_i         (app_wr_i),
         .app_claim_valid_i(app_claim_valid_i),
         .app_claim_high_i (app_claim_high_i),
-        .tok_beat_i       (s1_tok_beat_q),
-        .tok_beats_i      (s1_tok_beats_q),
+        .lookup_i         (issue && !nodata && !app_read),
+        .lookup_beat_i    (tok_beat),
+        .lookup_beats_i   (tok_beats),
         .fp8_i            (s1_fp8_q),
         .app_i            (s1_app_q),
         .app_high_i       (s1_high_q),
@@ -528,8 +526,7 @@ module ew_kv_stage_side
   end else begin : g_no_kexp
     logic unused_kexp;
     assign unused_kexp = ^{
-      s1_tok_beat_q, s1_tok_beats_q, s1_high_q, s1_app_row_q, app_claim_valid_i, app_claim_high_i,
-      app_land
+      tok_beat, tok_beats, s1_high_q, s1_app_row_q, app_claim_valid_i, app_claim_high_i, app_land
     };
     assign s1_kexp = 8'h00;
   end
@@ -607,6 +604,7 @@ module ew_kv_stage_side
   assign out_kexp_o       = s2_kexp_q;
   assign out_data_o       = s2_data_q;
   assign retire_ptr_o     = retire_ptr_q;
+  assign retire_next_o    = retire_ptr_q + PTR_W'(out_fire && s2_page_end_q);
   assign free_valid_o     = free_valid_q;
   assign free_units_o     = free_units_q;
 

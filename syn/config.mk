@@ -47,19 +47,17 @@ ifneq ($(filter $(DESIGN_NAME),$(ROM_UNITS)),)
 export SYNTH_MEMORY_MAX_BITS = 65536
 endif
 
-# The KV stage's 32 page records are read at four pointers in one cycle (issue
-# and retire of each side), which neither macro type serves, so the array stays
-# in flops. The limit holds records of up to 512 bits (460 now). The score
-# array's output FIFO (12 entries of 884 bits) is read and written in one
-# cycle, which the one-port macro cannot do, so it stays in flops as well.
-FLOP_ARRAY_UNITS          := ew_kv_stage ew_score_array
+# The score array's output FIFO (12 entries of 884 bits) is read and written
+# in one cycle, which the one-port macro cannot do, so it stays in flops.
+FLOP_ARRAY_UNITS          := ew_score_array
 ifneq ($(filter $(DESIGN_NAME),$(FLOP_ARRAY_UNITS)),)
 export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
 # Macros and corners
-export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef $(addsuffix .lef,$(MODEL_FILES))
-export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib $(addsuffix .lib,$(MODEL_FILES))
+MACROS                    := fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS    = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef) $(addsuffix .lef,$(MODEL_FILES))
+export ADDITIONAL_LIBS    = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib) $(addsuffix .lib,$(MODEL_FILES))
 export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,0 +1,34 @@
+// =============================================================================
+// fakeregfile_32x46.sv
+// Simulation model of the ASAP7 32 x 46 one-read one-write macro
+// =============================================================================
+
+module fakeregfile_32x46 (
+  output logic [45:0] rdata_out,
+  input  logic [4:0]  raddr_in,
+  input  logic        ren_in,
+  input  logic        rclk,
+  input  logic [4:0]  waddr_in,
+  input  logic        wen_in,
+  input  logic [45:0] wdata_in,
+  input  logic [45:0] wmask_in,
+  input  logic        wclk
+);
+
+  logic [45:0] mem_q [32];
+
+  // Read data is registered and holds between reads. A read of the word
+  // written in the same cycle returns its old contents.
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_q[raddr_in];
+    end
+  end
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+endmodule
