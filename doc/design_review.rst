@@ -638,6 +638,23 @@ here that is listed in section 10 does not yet pass.
      - Open (section 10). Holding a landing beat that meets the chunk read
        for one cycle in a register of its port kept the chunk read at the port
        rate and gave 1,433 cycles with the append and 1,414 without, but it
-       corrupted page data in a preemption case (tag 263 of
-       top_preempt_random4), so it was taken out.
+       made a preemption case fail (tag 263 of top_preempt_random4), so it was
+       taken out. Every chunk read in that run matched the beats landed at its
+       address, so the banks held no wrong data, and the failing rows carry
+       extra weight in their running sums. The cause was not found.
      - ``top_append_meas_256_t8_bf16``, ``top_meas_256``, ``unit_kv_stage``
+   * - 73
+     - The page jobs and the key exponents moved from flops into one-read
+       one-write register files. A word read in the cycle it is written
+       returns its old contents, so a record pushed while its side's retire
+       pointer is about to reach it, or a key exponent landing while its token
+       is looked up, could go out stale.
+     - medium
+     - The job store is read at the next retire pointer in every cycle, and a
+       record's first chunk leaves at least three cycles after its push. A
+       key exponent word holds one 256-byte unit, which is looked up only
+       after its done record and written again only after it is freed.
+       Assertions check both the token alignment and that no looked-up word
+       is being written.
+     - ``unit_kv_stage`` (all seeds), ``top_preempt_random4``,
+       ``top_append_random1``, ``top_fp8_random1``, ``top_append_cross``

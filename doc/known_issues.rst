@@ -184,8 +184,15 @@ failing the suite.
   loses and retries, so the value stream runs behind the ports through the
   last two value blocks, and the appended tokens' 16 value chunks follow the
   page's read tokens (design review row 72). A one-cycle landing register
-  that let the chunk read win gave 1,433 cycles but corrupted page data in
-  top_preempt_random4, so it is not in the design.
+  that let the chunk read win gave 1,433 cycles but made top_preempt_random4
+  fail on tag 263 (a high command, D = 256, L = 290), so it is not in the
+  design. In that failing run a check that compared every chunk read from the
+  staging banks with the last beat landed at its address found no
+  difference. The outputs of the eight rows of the first pass of tag 263
+  are 0.67 to 0.99 times the float64 outputs, with one factor per row to
+  within 1%, and their LSE is larger, so each row's running sum holds weight
+  that its values lack, as from scores of a page whose values did not reach
+  the output array. The cause was not found.
 * ``top_verif_query_err``: every command whose query read fails completes
   with the model's record, writes nothing of the failing pass or a later one
   and reads no later pass, but the page jobs that the scheduler had already
