@@ -136,10 +136,12 @@ failing the suite.
   clock uncertainty, and register paths with little logic have down to
   -19.2 ps of hold slack at BC. Hold buffers are inserted only by
   ``make pnr``, so ``make synth`` lists hold slack without a limit.
-* The staging buffer (``ew_kv_stage``) has 289,086 cells, although its slots
-  and append store are macros. Its page records keep the whole page job in
-  flops and are read at six pointers (116,137 cells), and its per-beat key
-  exponent table takes 67,748 cells (section 6.5.1).
+* The staging buffer (``ew_kv_stage``) has 138,482 cells and 77,584.2 um2
+  with +993.5 ps of register setup slack at WC, down from 289,086 cells,
+  since its page jobs and key exponents moved into register file macros
+  (section 6.5.1). Each side's bank steering and output stage still takes
+  about 40,400 cells. The top (section 6.5.2) was not synthesized again with
+  the new staging buffer, so its row still holds the earlier one.
 * The run time and peak memory of ``ew_softmax_exp2``, ``ew_softmax_sum``,
   ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1).

@@ -198,7 +198,7 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_sched``              15,264   2,235.7   1,713.2     957.0      1,772.5     1,033.7    1,097.0   29.1     -13.1    6.9      394
 ``ew_bt_walker``          39,014   5,119.0   2,048.3     1,285.3    1,489.1     708.5      941.6     27.8     -14.0    22.5     545
 ``ew_kv_fetch``           83,000   11,080.7  1,528.6     820.8      1,359.0     637.2      908.6     32.3     -11.8    22.7     806
-``ew_kv_stage``           289,086  94,407.0  1,160.5     453.6      1,421.8     none       1,303.2   29.2     -13.1    70.3     1,889
+``ew_kv_stage``           138,482  77,584.2  993.5       244.2      521.1       none       1,172.3   68.3     26.4     65.2     1,113
 ``ew_susp_store``         54,046   44,656.1  1,463.1     1,667.6    1,705.4     none       1,849.3   30.2     -12.9    12.9     694
 ``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   27.1     -14.4    3.6      428
 ``ew_append``             171,607  21,719.3  1,329.4     1,244.1    1,545.0     none       1,659.2   27.6     -13.8    41.8     1,261
@@ -216,6 +216,11 @@ come from a first pass in which the flow ran Yosys twice per unit (its rule for
 under the job server). The flow now runs without the job server. Their slack
 was taken with the present timing script.
 
+The row of ``ew_kv_stage`` comes from a later run of that unit alone
+(``make synth UNIT=ew_kv_stage SYN_JOBS=1``) on the same shared machine. Its
+worst input path runs from a landing beat through the beat's exponent maximum
+into a register file macro of the key exponents.
+
 ``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
 ``ew_cmd_proc``. The two timing wrappers are timed only. ``ew_softmax_sum_syn``
 drives the row sum's inputs from registers and writes ``l_o`` into a register
@@ -223,7 +228,9 @@ as the row-state FIFO does, and ``ew_score_convert_syn`` places the
 register-free score conversion between the product and plan registers of the
 score array's stage 6 and a register that stands for the FIFO write. The area
 of ``ew_kv_stage`` includes its 40 RAM macros and that of ``ew_susp_store`` its
-24 (1,517.4 um2 each).
+24 (1,517.4 um2 each). ``ew_kv_stage`` also holds 22 register file macros
+(twenty ``fakeregfile_32x46`` of 82.4 um2 and two ``fakeregfile_64x64`` of
+229.4 um2).
 
 Synthesized alone, ``ew_softmax_sum`` misses its port budget from ``p_i``
 through the first tree adder (-312.4 ps) and from the running-sum and
@@ -233,21 +240,22 @@ from a register of the softmax unit. Between registers in
 wrapper runs from the scaled bank sum (``bank_scaled_q``) through the merge
 adders into the ``l_o`` register (+386.4 ps).
 
-The staging buffer is much larger than its job needs. Its 64 KB of key and
-value slots and its append store are 40 macros (60,696 um2 of its 94,407.0
-um2), and of its 289,086 cells the two FP8 converters take 3,909. Most of the
-rest holds and reads page records and key exponents:
+The staging buffer's 64 KB of key and value slots and its append store are 40
+macros (60,696 um2 of its 77,584.2 um2), and its page jobs and key exponents
+are 22 register file macros (2,107 um2). Of its 138,482 cells the two FP8
+converters take 3,894, and the rest is divided as listed below.
 
-* The page-record array (32 records of 460 bits in flops) and its reads take
-  116,137 cells in ``ew_kv_stage`` itself, of which 14,976 are flops. Each
-  record holds the whole page job with its six 48-bit addresses, and the job
-  is read in full at the retire pointer of each side to go out with the key
-  and value chunks.
-* The per-beat key exponent table (512 beats of an 8-bit BF16 and a 5-bit FP8
-  exponent, written from both landing ports and the append store) takes 67,748
-  cells, of which 6,717 are flops.
-* The bank steering and output stage of each side take about 40,500 cells, and
-  the scale store (``ew_fp8_scale``) 20,132.
+* The page records (32 records of 56 bits in flops, read at the issue pointer
+  of each side and at the tags of the two scale responses) and the job
+  stores' addressing take 14,802 cells in ``ew_kv_stage`` itself, of which
+  1,811 are flops. The job of each page, which goes out with its chunks, is
+  kept in one store of ten ``fakeregfile_32x46`` macros per side.
+* The key exponent logic takes 18,790 cells, of which 231 are flops. It forms
+  the largest BF16 exponent and FP8 code of each landing beat and of each
+  append store write, holds the append rows' maxima in flops, and keeps the
+  beats' exponents in two ``fakeregfile_64x64`` macros.
+* The bank steering and output stage of each side take about 40,400 cells,
+  and the scale store (``ew_fp8_scale``) 20,180.
 
 6.5.2 Parents and top
 ~~~~~~~~~~~~~~~~~~~~~
