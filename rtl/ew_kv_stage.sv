@@ -106,21 +106,21 @@ module ew_kv_stage
 
   function automatic stage_rec_t record_of(input stage_page_t page);
     stage_rec_t rec;
-    rec.k_unit     = page.k_unit;
-    rec.v_unit     = page.v_unit;
-    rec.unit_count = page.unit_count;
+    rec.k_unit      = page.k_unit;
+    rec.v_unit      = page.v_unit;
+    rec.unit_count  = page.unit_count;
     rec.order.cmd   = page.job.cmd;
     rec.order.pass  = page.job.pass;
     rec.order.lpage = page.job.lpage;
     rec.order.high  = page.job.high;
     rec.order.susp  = page.job.susp;
-    rec.err_ok     = (page.job.err == EW_ST_OK);
-    rec.dcode      = page.job.dcode;
-    rec.fp8        = page.job.fp8;
-    rec.tok_hi     = page.job.tok_hi;
-    rec.app_here   = page.job.app_here;
-    rec.app_tok    = page.job.app_tok;
-    rec.app_row    = page.job.app_row;
+    rec.err_ok      = (page.job.err == EW_ST_OK);
+    rec.dcode       = page.job.dcode;
+    rec.fp8         = page.job.fp8;
+    rec.tok_hi      = page.job.tok_hi;
+    rec.app_here    = page.job.app_here;
+    rec.app_tok     = page.job.app_tok;
+    rec.app_row     = page.job.app_row;
     return rec;
   endfunction
 
@@ -136,15 +136,15 @@ module ew_kv_stage
     return job_stale(cut, job);
   endfunction
 
-  stage_rec_t                         rec_q      [PAGE_DEPTH];
-  logic        [PTR_W-1:0]            wr_ptr_q;
-  logic                               run_q;
+  stage_rec_t                        rec_q       [PAGE_DEPTH];
+  logic       [PTR_W-1:0]            wr_ptr_q;
+  logic                              run_q;
 
-  logic        [      1:0][PTR_W-1:0] issue_ptr;
-  logic        [      1:0][PTR_W-1:0] retire_ptr;
-  logic        [      1:0][PTR_W-1:0] retire_next;
-  logic        [      1:0][PTR_W-1:0] held;
-  logic                               page_push;
+  logic       [      1:0][PTR_W-1:0] issue_ptr;
+  logic       [      1:0][PTR_W-1:0] retire_ptr;
+  logic       [      1:0][PTR_W-1:0] retire_next;
+  logic       [      1:0][PTR_W-1:0] held;
+  logic                              page_push;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -309,8 +309,8 @@ module ew_kv_stage
     logic                       rec_app_ready;
     ew_job_t                    job;
 
-    assign rec           = rec_q[issue_ptr[s][INDEX_W-1:0]];
-    assign rec_unit      = (s == KEYS) ? rec.k_unit : rec.v_unit;
+    assign rec = rec_q[issue_ptr[s][INDEX_W-1:0]];
+    assign rec_unit = (s == KEYS) ? rec.k_unit : rec.v_unit;
     assign rec_app_ready = app_valid_q[rec.order.high]
                            && (app_cmd_q[rec.order.high] == rec.order.cmd);
 

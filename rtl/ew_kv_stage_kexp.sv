@@ -126,25 +126,25 @@ module ew_kv_stage_kexp
   localparam int unsigned HALF_COLUMNS = COLUMNS / 2;
   localparam int unsigned WORD_W = HALF_COLUMNS * ENTRY_W;
 
-  logic [1:0]                                 half_write;
-  logic [1:0][ ROW_W-1:0]                     half_row;
-  logic [1:0][WORD_W-1:0]                     half_data;
-  logic [1:0][WORD_W-1:0]                     half_mask;
-  logic [1:0][HALF_COLUMNS-1:0][ENTRY_W-1:0]  half_read;
+  logic [1:0]                                half_write;
+  logic [1:0][       ROW_W-1:0]              half_row;
+  logic [1:0][      WORD_W-1:0]              half_data;
+  logic [1:0][      WORD_W-1:0]              half_mask;
+  logic [1:0][HALF_COLUMNS-1:0][ENTRY_W-1:0] half_read;
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       logic               from_1;
       logic [        1:0] column;
       logic [ENTRY_W-1:0] entry;
-      from_1        = land_i[1] && (wr_i[1].offset[8] == 1'(h));
+      from_1 = land_i[1] && (wr_i[1].offset[8] == 1'(h));
       half_write[h] = from_1 || (land_i[0] && (wr_i[0].offset[8] == 1'(h)));
-      half_row[h]   = from_1 ? wr_i[1].offset[9+:ROW_W] : wr_i[0].offset[9+:ROW_W];
-      column        = from_1 ? wr_i[1].offset[7:6] : wr_i[0].offset[7:6];
+      half_row[h] = from_1 ? wr_i[1].offset[9+:ROW_W] : wr_i[0].offset[9+:ROW_W];
+      column = from_1 ? wr_i[1].offset[7:6] : wr_i[0].offset[7:6];
       entry         = from_1 ? ENTRY_W'({beat_fp8[1], beat_bf16[1]})
                              : ENTRY_W'({beat_fp8[0], beat_bf16[0]});
-      half_data[h]  = {HALF_COLUMNS{entry}};
-      half_mask[h]  = WORD_W'({ENTRY_W{1'b1}}) << (ENTRY_W * int'(column));
+      half_data[h] = {HALF_COLUMNS{entry}};
+      half_mask[h] = WORD_W'({ENTRY_W{1'b1}}) << (ENTRY_W * int'(column));
     end
   end
 
@@ -175,7 +175,7 @@ module ew_kv_stage_kexp
     end
   end
 
-  logic [COLUMNS-1:0]       read_in_token;
+  logic [COLUMNS-1:0]      read_in_token;
   logic [COLUMNS-1:0][7:0] read_bf16;
   logic [COLUMNS-1:0][7:0] read_fp8;
 

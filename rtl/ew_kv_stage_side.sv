@@ -397,22 +397,22 @@ module ew_kv_stage_side
 
   // Read data is held in the macros while this stage waits, because no read
   // issues until it moves on.
-  logic              s1_valid_q;
-  logic              s1_cut_q;
-  logic [       3:0] s1_tok_q;
-  logic [       1:0] s1_chunk_q;
-  logic              s1_tok_end_q;
-  logic              s1_page_end_q;
-  logic              s1_nodata_q;
-  logic              s1_err_q;
-  logic [       1:0] s1_detail_q;
-  logic              s1_fp8_q;
-  logic              s1_app_q;
-  logic [       2:0] s1_app_row_q;
-  logic              s1_high_q;
-  logic [       2:0] s1_select_q;
-  logic [       5:0] s1_units_q;
-  logic              s2_ready;
+  logic       s1_valid_q;
+  logic       s1_cut_q;
+  logic [3:0] s1_tok_q;
+  logic [1:0] s1_chunk_q;
+  logic       s1_tok_end_q;
+  logic       s1_page_end_q;
+  logic       s1_nodata_q;
+  logic       s1_err_q;
+  logic [1:0] s1_detail_q;
+  logic       s1_fp8_q;
+  logic       s1_app_q;
+  logic [2:0] s1_app_row_q;
+  logic       s1_high_q;
+  logic [2:0] s1_select_q;
+  logic [5:0] s1_units_q;
+  logic       s2_ready;
 
   assign s1_ready = !s1_valid_q || s2_ready;
 
@@ -426,20 +426,20 @@ module ew_kv_stage_side
 
   always_ff @(posedge clk_i) begin
     if (load && s1_ready) begin
-      s1_tok_q       <= cut_token ? LAST_TOK : tok_q;
-      s1_chunk_q     <= cut_token ? 2'((3'd1 << rec_dcode_i) - 3'd1) : chunk_q;
-      s1_tok_end_q   <= last_chunk || cut_token;
-      s1_page_end_q  <= (last_chunk && last_tok) || cut_token;
-      s1_nodata_q    <= nodata || cut_token;
-      s1_err_q       <= nodata && rec_err_ok_i && !cut_token;
-      s1_detail_q    <= (empty_page || cut_token) ? 2'b00 : chunk_resp;
-      s1_fp8_q       <= fp8;
-      s1_app_q       <= app_read && !cut_token;
-      s1_app_row_q   <= app_row;
-      s1_high_q      <= rec_high_i;
-      s1_select_q    <= read_beat[2:0];
-      s1_units_q     <= rec_units_i;
-      s1_cut_q       <= cut_token;
+      s1_tok_q      <= cut_token ? LAST_TOK : tok_q;
+      s1_chunk_q    <= cut_token ? 2'((3'd1 << rec_dcode_i) - 3'd1) : chunk_q;
+      s1_tok_end_q  <= last_chunk || cut_token;
+      s1_page_end_q <= (last_chunk && last_tok) || cut_token;
+      s1_nodata_q   <= nodata || cut_token;
+      s1_err_q      <= nodata && rec_err_ok_i && !cut_token;
+      s1_detail_q   <= (empty_page || cut_token) ? 2'b00 : chunk_resp;
+      s1_fp8_q      <= fp8;
+      s1_app_q      <= app_read && !cut_token;
+      s1_app_row_q  <= app_row;
+      s1_high_q     <= rec_high_i;
+      s1_select_q   <= read_beat[2:0];
+      s1_units_q    <= rec_units_i;
+      s1_cut_q      <= cut_token;
     end
   end
 
