@@ -156,10 +156,12 @@ failing the suite.
   clock uncertainty, and register paths with little logic have down to
   -19.2 ps of hold slack at BC. Hold buffers are inserted only by
   ``make pnr``, so ``make synth`` lists hold slack without a limit.
-* The staging buffer (``ew_kv_stage``) has 289,086 cells, although its slots
-  and append store are macros. Its page records keep the whole page job in
-  flops and are read at six pointers (116,137 cells), and its per-beat key
-  exponent table takes 67,748 cells (section 6.5.1).
+* The staging buffer (``ew_kv_stage``) has 138,482 cells and 77,584.2 um2
+  with +993.5 ps of register setup slack at WC, down from 289,086 cells,
+  since its page jobs and key exponents moved into register file macros
+  (section 6.5.1). Each side's bank steering and output stage still takes
+  about 40,400 cells. The top (section 6.5.2) was not synthesized again with
+  the new staging buffer, so its row still holds the earlier one.
 * The run time and peak memory of ``ew_softmax_exp2``, ``ew_softmax_sum``,
   ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
@@ -205,8 +207,15 @@ failing the suite.
   loses and retries, so the value stream runs behind the ports through the
   last two value blocks, and the appended tokens' 16 value chunks follow the
   page's read tokens (design review row 72). A one-cycle landing register
-  that let the chunk read win gave 1,433 cycles but corrupted page data in
-  top_preempt_random4, so it is not in the design.
+  that let the chunk read win gave 1,433 cycles but made top_preempt_random4
+  fail on tag 263 (a high command, D = 256, L = 290), so it is not in the
+  design. In that failing run a check that compared every chunk read from the
+  staging banks with the last beat landed at its address found no
+  difference. The outputs of the eight rows of the first pass of tag 263
+  are 0.67 to 0.99 times the float64 outputs, with one factor per row to
+  within 1%, and their LSE is larger, so each row's running sum holds weight
+  that its values lack, as from scores of a page whose values did not reach
+  the output array. The cause was not found.
 
 10.4 Targets
 ------------
