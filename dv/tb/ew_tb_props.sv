@@ -191,8 +191,8 @@ module ew_tb_props
     end
   end
 
-  // A query read abort reaches the scheduler alone, so the job that ends the
-  // command early carries no error of its own
+  // A command aborted by its query, scale or append read can end early with a
+  // job that carries no error of its own, so the abort itself is remembered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aborted_q <= '0;
