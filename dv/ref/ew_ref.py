@@ -5,7 +5,6 @@
 
 import math
 
-import ml_dtypes
 import numpy as np
 
 PAGE_TOKENS = 16
@@ -20,11 +19,15 @@ MASK_TREE = 2
 # =============================================================================
 
 
+# ml_dtypes is imported where a value is rounded, because its import takes
+# about 2 CPU seconds and the per-test check of dumped bits rounds nothing.
 def to_bf16(x):
+    import ml_dtypes
     return np.asarray(x, dtype=np.float64).astype(ml_dtypes.bfloat16)
 
 
 def to_fp8(x):
+    import ml_dtypes
     return np.asarray(x, dtype=np.float64).astype(ml_dtypes.float8_e4m3fn)
 
 
@@ -33,11 +36,15 @@ def to_fp32(x):
 
 
 def bf16_bits(x):
+    import ml_dtypes
     return np.asarray(x, dtype=ml_dtypes.bfloat16).view(np.uint16)
 
 
+# A BF16 pattern is the upper half of the FP32 pattern of the same value
 def bits_bf16(b):
-    return np.asarray(b, dtype=np.uint16).view(ml_dtypes.bfloat16).astype(np.float64)
+    wide = np.asarray(b, dtype=np.uint16).astype(np.uint32) << 16
+    with np.errstate(invalid="ignore"):
+        return wide.view(np.float32).astype(np.float64)
 
 
 def fp32_bits(x):

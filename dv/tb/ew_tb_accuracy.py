@@ -21,10 +21,19 @@ MAX_ULP = 4.0
 # =============================================================================
 
 
-def row_bf16(lines):
-    """Hex 64-byte lines, each printed most significant byte first, to float64."""
-    raw = b"".join(bytes.fromhex(h)[::-1] for h in lines)
-    return ref.bits_bf16(np.frombuffer(raw, dtype="<u2"))
+def rows_bf16(rows):
+    """Rows of hex 64-byte lines, each line most significant byte first, to float64.
+
+    Every row of one command has the same number of lines, so all of them are
+    decoded in one pass.
+    """
+    if not rows:
+        return {}
+    keys = list(rows)
+    text = "".join("".join(rows[key]) for key in keys)
+    lines = np.frombuffer(bytes.fromhex(text), dtype=np.uint8).reshape(-1, 64)[:, ::-1]
+    values = ref.bits_bf16(np.ascontiguousarray(lines).view("<u2")).reshape(len(keys), -1)
+    return dict(zip(keys, values))
 
 
 def read_dump(path):
@@ -47,10 +56,14 @@ def read_dump(path):
                     "q": {}, "k": {}, "v": {}, "o": {}, "lse": {},
                 }
             elif kind in ("q", "k", "v", "o"):
-                cmd[kind][int(parts[1])] = row_bf16(parts[2:])
+                if len(parts) - 2 != cmd["dim"] // 32 or any(len(h) != 128 for h in parts[2:]):
+                    raise ValueError(f"{path}:{number}: unparsed line")
+                cmd[kind][int(parts[1])] = parts[2:]
             elif kind == "lse":
                 cmd["lse"][int(parts[1])] = ref.bits_fp32(int(parts[2], 16))
             elif kind == "end":
+                for key in ("q", "k", "v", "o"):
+                    cmd[key] = rows_bf16(cmd[key])
                 cmds.append(cmd)
                 cmd = None
             else:
