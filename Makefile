@@ -26,9 +26,16 @@ VLT_WAIVE  := lint/waivers.vlt
 # initial blocks) is compiled at -O0 and the rest at -O1.
 VCOMMON    := --timing --assert -Wno-fatal --x-assign unique \
               --x-initial unique -O2 --threads 1 -j $(VJOBS) --output-groups 0 \
-              -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
-              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(VLT_WAIVE)
-VFLAGS     := --binary $(VCOMMON)
+              -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" $(VLT_WAIVE)
+VOPT       := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VFLAGS     := --binary $(VCOMMON) $(VOPT)
+
+# Unit testbenches whose suite lines each run for a second or less are
+# compiled wholly at -O0. That halves their build from an empty cache and
+# costs a few seconds over all their lines. The runtime library keeps -O1, so
+# every build shares its cached objects.
+UNIT_QUICK := cmd_write query_load sched_walker
+VQUICK     := --binary $(VCOMMON) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Compiler cache for the Verilator C++. Paths are hashed relative to the
 # repository and without the working folder, so that the mutant copies under
@@ -113,7 +120,8 @@ $(BUILD)/model/test_model: dv/model/test_model.cpp $(MODEL_SRC) dv/model/ew_mode
 define UNIT_RULE
 $(BUILD)/unit/$(1)/Vtb_$(2): $(wildcard rtl/*.sv) $(wildcard dv/unit/$(2)/*) $(MODEL_SRC)
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VFLAGS) $(3) -Mdir $$(@D) -o Vtb_$(2) --top-module tb_$(2) \
+	$(VERILATOR) $(if $(filter $(1),$(UNIT_QUICK)),$(VQUICK),$(VFLAGS)) $(3) -Mdir $$(@D) -o Vtb_$(2) \
+	  --top-module tb_$(2) \
 	  -f $(RTL_F) $(SIM_MODELS) $$(sort $$(wildcard dv/unit/$(2)/*_pkg.sv)) \
 	  $$(filter-out %_pkg.sv,$$(wildcard dv/unit/$(2)/*.sv)) \
 	  $$(addprefix $(CURDIR)/,$$(wildcard dv/unit/$(2)/*.cpp) $(MODEL_SRC)) > $$(@D)/build.txt 2>&1 \
@@ -137,7 +145,7 @@ TB_COV     := --coverage-line --coverage-user tools/tb_coverage.vlt
 $(BUILD)/tb/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC) tools/tb_top_main.cpp \
                      tools/tb_coverage.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build $(VCOMMON) $(TB_COV) -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	$(VERILATOR) --cc --exe --build $(VCOMMON) $(VOPT) $(TB_COV) -Mdir $(@D) -o Vtb_top --top-module tb_top \
 	  -f $(RTL_F) $(SIM_MODELS) -f dv/tb/ew_tb.f \
 	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC) tools/tb_top_main.cpp) \
 	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
@@ -171,7 +179,9 @@ accuracy: $(BUILD)/model/libewmodel.so
 elab: $(addprefix elab-,$(BUILDS))
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
-# the select fails on any latch left after proc.
+# the select fails on any latch left after proc. No opt_clean runs before the
+# check, because on the flat default build it took longer than the check
+# itself, and the cells it would remove can only add to what check reports.
 #
 # The loop search in check copies a cell's whole port for every bit edge, so
 # wide cells cost the square of their width. The table reads ($bmux) are
@@ -186,7 +196,7 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
 	  read_slang -DSYNTHESIS -f rtl/ew_$*.f syn/fakeram7_64x256_bb.sv --top ew_top; \
-	  hierarchy -check -top ew_top; proc; opt_clean; $(ELAB_SPLIT); check -assert; \
+	  hierarchy -check -top ew_top; proc; $(ELAB_SPLIT); check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
