@@ -39,14 +39,18 @@ VQUICK     := --binary $(VCOMMON) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOB
 
 # Compiler cache for the Verilator C++. Paths are hashed relative to the
 # repository and without the working folder, so that the mutant copies under
-# the build folder hit the entries of the main builds.
+# the build folder hit the entries of the main builds. Verilator writes its
+# headers just before the compile, and ccache distrusts a header that new, so
+# without the include_file sloppiness it compiles the precompiled header again.
+# A new precompiled header never matches the cached one byte for byte, so every
+# object of that build would then be compiled again as well.
 CCACHE     ?= $(shell command -v ccache)
 ifneq ($(CCACHE),)
 export OBJCACHE          := $(CCACHE)
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR    ?= $(CURDIR)
 export CCACHE_NOHASHDIR  := 1
-export CCACHE_SLOPPINESS := pch_defines,time_macros
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_MAXSIZE    ?= 20G
 endif
 
