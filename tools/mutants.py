@@ -225,6 +225,13 @@ def target_of(command):
     return command.split()[0]
 
 
+def finish(proc):
+    """Waits for a child and returns its CPU seconds, with those of the children it waited for."""
+    _, status, usage = os.wait4(proc.pid, 0)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return usage.ru_utime + usage.ru_stime
+
+
 def run_one(row, args, tests):
     test = row["test"]
     limit, command = tests[test]
@@ -246,19 +253,24 @@ def run_one(row, args, tests):
         # text is no longer found exactly once.
         matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row["id"], "line gone"
+            return row["id"], ("line gone", 0.0, 0.0)
         number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
+
     # The copy inherits the compiler cache settings that make exports, so it
     # recompiles only the C++ files that the changed line alters.
-    built = subprocess.run(["make", "-C", work, "JOBS=1", "VJOBS=1", target_of(command)],
-                           capture_output=True, text=True)
-    if built.returncode != 0:
-        return row["id"], "does not build"
-    return row["id"], run_test(command, work, limit)
+    with open(os.path.join(work, "build.log"), "w") as log:
+        with subprocess.Popen(["make", "-C", work, "JOBS=1", "VJOBS=1", target_of(command)],
+                              stdout=log, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL) as proc:
+            build_cpu = finish(proc)
+    if proc.returncode != 0:
+        return row["id"], ("does not build", build_cpu, 0.0)
+    status, test_cpu = run_test(command, work, limit)
+    return row["id"], (status, build_cpu, test_cpu)
 
 
 def run_test(command, work, limit):
@@ -270,19 +282,22 @@ def run_test(command, work, limit):
         timer = threading.Timer(limit, os.killpg, (proc.pid, signal.SIGKILL))
         timer.start()
         passed = False
+        failed = False
         try:
             for line in proc.stdout:
                 if FAILED_CHECK.match(line):
                     os.killpg(proc.pid, signal.SIGKILL)
-                    proc.wait()
-                    return "killed"
+                    failed = True
+                    break
                 passed = passed or "TEST PASSED" in line
-            proc.wait()
+            cpu = finish(proc)
         finally:
             timer.cancel()
+    if failed:
+        return "killed", cpu
     if time.monotonic() >= deadline:
-        return "time-out (not a kill)"
-    return "survived" if passed and proc.returncode == 0 else "killed"
+        return "time-out (not a kill)", cpu
+    return ("survived" if passed and proc.returncode == 0 else "killed"), cpu
 
 
 def run(args):
@@ -304,8 +319,13 @@ def run(args):
         results = dict(pool.map(lambda row: run_one(row, args, tests), todo))
     unlisted = 0
     undecided = 0
+    build_total = 0.0
+    test_total = 0.0
     for row in rows:
-        status = results.get(row["id"], "not run: its test is not in the suite or is a known issue")
+        status, build_cpu, test_cpu = results.get(
+            row["id"], ("not run: its test is not in the suite or is a known issue", 0.0, 0.0))
+        build_total += build_cpu
+        test_total += test_cpu
         name = f"mutant_{int(row['id']):02d}"
         if status == "survived":
             if f"``{name}``" in known or row["status"].startswith("waived"):
@@ -316,9 +336,11 @@ def run(args):
             # A time-out decides nothing, and a row that no longer builds or
             # whose line is gone must leave the table
             undecided += 1
-        print(f"{name} {row['unit']:12s} {row['kind']:8s} {row['test']:20s} {status}")
+        print(f"{name} {row['unit']:12s} {row['kind']:8s} {row['test']:20s} "
+              f"{build_cpu:6.1f} {test_cpu:6.1f}  {status}")
     print(f"mutants: {len(todo)} run, {len(skipped)} not run, {unlisted} unlisted survivors, "
           f"{undecided} undecided")
+    print(f"mutants: {build_total:.0f} CPU seconds in the builds, {test_total:.0f} in the tests")
     return 0 if unlisted == 0 and undecided == 0 else 1
 
 
