@@ -276,7 +276,11 @@ def run_one(row, args, tests):
 def run_test(command, work, limit):
     """Runs a test until it ends or prints its first failing check."""
     deadline = time.monotonic() + limit
-    with subprocess.Popen(["bash", "-c", command], cwd=work, stdout=subprocess.PIPE,
+    # stdbuf makes the C stdio of the test line-buffered. Through a pipe it
+    # would be fully buffered, so an error printed by DPI code or $display
+    # could reach this script only when the test ends.
+    with subprocess.Popen(["stdbuf", "-oL", "-eL", "bash", "-c", command], cwd=work,
+                          stdout=subprocess.PIPE,
                           stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, text=True,
                           errors="replace", start_new_session=True) as proc:
         timer = threading.Timer(limit, os.killpg, (proc.pid, signal.SIGKILL))
@@ -301,6 +305,9 @@ def run_test(command, work, limit):
 
 
 def run(args):
+    if shutil.which("stdbuf") is None:
+        print("mutants: stdbuf (coreutils) is missing")
+        return 1
     rows = read_table(args.table)
     tests = suite_lines(args.suite)
     with open(args.known) as handle:
