@@ -144,23 +144,25 @@ failing the suite.
   ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1).
 * A CI run is over the 7,200 CPU seconds that two cores give in the
-  120-minute limit. A cold run of ``.ci/run`` on two cores of the shared
-  machine took 247 CPU seconds for lint, 508 for the elaboration of the three
-  builds, 645 for the formal proofs and 3,046 for the testbench builds, and it
-  was stopped in the suite after 60 minutes and 5,435 CPU seconds.
-  With the suite's 7,497 CPU seconds of an earlier 8-core run, a whole run is
-  about 12,000 CPU seconds before the mutants, which were not timed (section
-  8.1). Nearly half of every top-level run is the output array's 512 lanes.
-  The cold testbench builds of that run include the output array testbench's
-  build before it fell from 917 to 543 CPU seconds.
+  120-minute limit. A cold run of ``.ci/run`` on two cores of the heavily
+  loaded shared machine took 330 CPU seconds for lint, 473 for the
+  elaboration of the three builds, 959 for the formal proofs and 2,880 for the
+  testbench builds, and it had not finished the suite when the figures were
+  taken. The suite took 7,368 CPU seconds in the last 8-core run, about 7,130
+  without the accuracy script's old imports, and a separate run of the
+  mutants took 1,194, so a whole run is about 13,000 CPU seconds (section
+  8.1). Nearly half of every top-level run is the output array's 512 lanes,
+  and the rest is mostly the other RTL, which the testbench cannot shorten.
 * The tests top_preempt_random1, top_preempt_random2 and top_preempt_random4
-  reached their 900 s time-out in a run of the preemption lines on a heavily
-  loaded machine, after 236, 218 and 323 CPU seconds. Run again alone without
-  the time-out, top_preempt_random1 passed in 460 CPU seconds (1,463 s of wall
+  reached their former 900 s time-out in a run of the preemption lines on a
+  heavily loaded machine, after 236, 218 and 323 CPU seconds, and
+  top_rule_ring_base its former 600 s after 132. Run again alone without the
+  time-out, top_preempt_random1 passed in 460 CPU seconds (1,463 s of wall
   time), top_preempt_random2 in 376 (931 s) and top_preempt_random4 in 421
-  (823 s).
-* The test top_rule_ring_base reached its 600 s time-out on a heavily loaded
-  machine after 132 CPU seconds, so its CPU time is not known.
+  (823 s). Every time-out is now at least eight times the line's CPU time in
+  an 8-core run (2,460, 1,500, 2,160 and 1,260 s for these four, section 8.1),
+  but a machine loaded beyond that ratio can still end a passing line by its
+  time-out.
 * The test top_append_random2 failed once on a heavily loaded machine, with
   the accuracy script exiting 1, and the same script passed on the same dump
   when run again. The cause was not found.

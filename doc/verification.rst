@@ -36,42 +36,91 @@ target              what it runs
 ==================  ======================================================================
 
 A CI run must end within 120 minutes on a machine of two cores, which allows
-step                                       command                                          CPU time
-=========================================  ===============================================  ==============
-lint                                       ``make lint``                                    217 s
-elaboration, default build                 ``make elab``                                    678 s
-build, output array testbench              ``make build/unit/out_array/Vtb_out_array``      543 s
-build, top-level testbench with coverage   ``make build/tb/Vtb_top``                        1,091 s
-suite, the 44 longest top-level lines      ``make test``                                    2,346 s
-suite, 16 other lines as a sample          ``make test``                                    170 s
-coverage check, three runs' data           ``make coverage-check``                          under 1 s
-mutants, rows 24 and 35                    ``make mutants``                                 44 s
-=========================================  ===============================================  ==============
-=======
-about 7,200 CPU seconds. The figures below are the user plus system seconds
+about 7,200 CPU seconds. The table below gives the user plus system seconds
 that ``make ci`` prints for each step, from one run of
 ``time taskset -c 0,1 env CI=true bash .ci/run`` in a clean clone with an
-empty compiler cache, on the shared 8-core development machine while other
-jobs loaded it. That run was stopped in the suite after 60 minutes and
-5,435 CPU seconds, when 11 of the longest suite lines had passed in 936 CPU
-seconds. The suite's figure is therefore the CPU total of its lines in an
-earlier 8-core run with a warm cache, and the mutants were not timed.
+empty compiler cache (``CCACHE_DIR`` pointing to a new folder), on the shared
+8-core machine while other jobs loaded it.
+The run had not finished when the figures were taken. It had passed lint,
+the elaboration, the formal proofs and the testbench builds, and in the suite
+the 9 lines that it had finished (the longest are started first) had passed
+in 2,228 CPU seconds. The coverage check and the mutants were not reached in
+it. The mutants were timed separately by
+``make mutants`` in a working tree with a warm shared cache, two rows at a
+time.
 
 =========================================  ==========================  ==================
 step                                       command                     CPU time
 =========================================  ==========================  ==================
-lint                                       ``make lint``               247 s
-elaboration, three builds                  ``make elab``               508 s
-formal proofs                              ``make formal``             645 s
-testbench builds, empty cache              ``make ci``                 3,046 s
-suite, with coverage                       ``make test``               7,497 s, earlier run
-coverage check                             ``make coverage-check``     under 1 s
-mutants                                    ``make mutants``            not timed
+lint                                       ``make lint``               330 s
+elaboration, three builds                  ``make elab``               473 s
+formal proofs                              ``make formal``             959 s
+testbench builds, empty cache              ``make ci``                 2,880 s
+suite, with coverage                       ``make test``               not finished
+coverage check                             ``make coverage-check``     not reached
+mutants, separate run                      ``make mutants``            1,194 s
 =========================================  ==========================  ==================
 
-A whole run is therefore about 12,000 CPU seconds before the mutants, well
-over the budget (section 10). The suite is more than half of it, and the output array is
-nearly half of every top-level run (below).
+The four finished steps took 4,642 CPU seconds, against 4,446 for the same
+steps in the previous cold run (247, 508, 645 and 3,046 s). The machine was
+more heavily loaded this time, which raised the figures of lint and the formal
+proofs although neither changed. The suite took 7,368 CPU seconds in the last
+8-core run with a warm cache. Less the accuracy script's saving of about
+1.5 CPU seconds on each of its 162 dumps, it is about 7,130. With that suite
+and the mutants' 1,194 (1,818 in the last 8-core run), a whole run is still
+about 13,000 CPU seconds, nearly twice the budget (section 10). The suite is
+more than half of it, and the output array is nearly half of every top-level
+run (below).
+
+Nearly all of a top-level run is RTL evaluation. A ``perf`` profile of
+``top_bf16_d128`` put 44% of the CPU time in the 512 lanes of the output array
+(``ew_out_mac`` 25% and ``ew_out_bank`` 19%), about 27% in the rest of the
+RTL, 8% in the assertion runtime and sampled values, and 16% in the float64
+accuracy script. The testbench's classes, memory model and DPI calls took
+under 1%. The engine is busy for nearly every simulated cycle of the long runs
+(``top_preempt_random1`` counts 141,958 busy cycles of 142,500), so no idle
+stretch can be skipped. The generated C++ is compiled at ``-O1``. A build at
+``-O2`` took about 2,500 CPU seconds instead of about 1,100, and the same two
+runs were 11% and 14% slower on it.
+
+Because importing ml-dtypes alone took about 2 CPU seconds, the float64
+reference imports it only where a value is rounded, which the check of dumped
+bit patterns never does. The accuracy script also decodes each command's
+dumped rows in one pass. On the dumps of ``top_bf16_d128`` and
+``top_preempt_random4`` the script took 0.33 and 0.58 CPU seconds instead of
+1.77 and 2.04, and the whole ``top_bf16_d128`` line took 10.6 CPU seconds
+instead of 13.9. Its printed output and exit status were the same as before
+on all 162 dumps of the last 8-core run.
+
+The top-level testbench is built once, with line and user coverage, and the
+suite runs that build. Line points are kept out of the testbench's own code
+(``tools/tb_coverage.vlt``), which leaves the RTL's lines and branches and the
+cover properties. Two runs side by side against an uninstrumented build of the
+same tree (``bf16_d128`` and ``random``, seed 1) took 5% and 9% more CPU time
+with coverage. A second, uninstrumented build for the lines that the coverage
+figures do not need would cost about 1,000 CPU seconds to save about 400, so
+it is not used.
+
+Every generated C++ file includes a precompiled header, which takes about one
+CPU second per file to load in the top-level build. The unit testbenches whose
+suite lines each run for a second or less (``UNIT_QUICK`` in the Makefile:
+the command processor with the write path, the query loader, and the scheduler
+with the walker) are compiled wholly at ``-O0``. The table below gives their
+C++ compile from an empty cache and the CPU time of all their suite lines.
+
+======================  ========================  ========================
+testbench               compile, -O1 and -O0      suite lines, -O1 and -O0
+======================  ========================  ========================
+``cmd_write``           304 s and 130 s           1.2 s and 12.4 s
+``query_load``          103 s and 63 s            0.2 s and 1.3 s
+``sched_walker``        138 s and 73 s            0.6 s and 4.9 s
+``append``              69 s and 49 s             2.0 s and 20.5 s
+``kv_fetch``            77 s and 51 s             9.7 s and 164.7 s
+``score_array``         183 s and 120 s           3.2 s and 27.9 s
+======================  ========================  ========================
+
+The last three stay at ``-O1``, because the slower runs would cost about as
+much as the build saves, or more.
 
 The output array testbench builds its test plan as a list of steps and runs it
 from one loop, so each task that generates passes has one call site. Verilator
@@ -84,44 +133,47 @@ online softmax testbench took 142 CPU seconds (132 before its new suspend case
 and the unit's fix). A run of a ``unit_out_array`` line took 140 to 190 CPU
 seconds.
 
-The top-level testbench is built once, with line and user coverage, and the
-suite runs that build. Line points are kept out of the testbench's own code
-(``tools/tb_coverage.vlt``), which leaves the RTL's lines and branches and the
-cover properties. Two runs side by side against an uninstrumented build of the
-same tree (``bf16_d128`` and ``random``, seed 1) took 5% and 9% more CPU time
-with coverage. A second, uninstrumented build for the lines that the coverage
-figures do not need would cost about 1,000 CPU seconds to save about 400, so
-it is not used.
-
-Nearly all of a top-level run is RTL evaluation. A ``perf`` profile of
-``top_bf16_d128`` put 44% of the CPU time in the 512 lanes of the output array
-(``ew_out_mac`` 25% and ``ew_out_bank`` 19%), about 27% in the rest of the
-RTL, 8% in the assertion runtime and sampled values, and 16% in the float64
-accuracy script, of which importing ml-dtypes takes about 2 CPU seconds in
-every run that checks accuracy. The testbench's classes, memory model and DPI
-calls took under 1%. The engine is busy for nearly every simulated cycle of
-the long runs (``top_preempt_random1`` counts 141,958 busy cycles of 142,500),
-so no idle stretch can be skipped. The generated C++ is compiled at ``-O1``.
-A build at ``-O2`` took about 2,500 CPU seconds instead of about 1,100, and the
-same two runs were 11% and 14% slower on it.
-
 Before ``check``, the elaboration rewrites the table reads as ``$pmux`` cells
 and splits bitwise cells and muxes of 1,024 bits or more into one-bit gates,
 because the loop search in ``check`` costs the square of a cell's port width.
 The rewrite keeps every driver and removes no path from an input bit to an
-output bit. Each of the three builds is read and checked flat in one Yosys
-run, which took 149 to 177 CPU seconds and under 4 GB.
+output bit. No ``opt_clean`` runs before the check. It took 56 CPU seconds on
+the default build, more than the check, and the unused cells that it would
+remove can only add to what the check reports. Each of the three builds is
+read and checked flat in one Yosys run, which took 115 to 133 CPU seconds and
+under 4 GB (149 to 177 with ``opt_clean``).
+
+Each mutant row builds its testbench in a copy of the tree, and every C++ file
+that Verilator writes is compiled on its own through ccache, with the cache in
+the build folder, so a row recompiles only the files that its changed line
+alters. The cache is told to trust headers that were written just before the
+compile (``include_file_mtime`` and ``include_file_ctime``). Without that it
+compiled each copy's precompiled header again, and a new precompiled header
+never matches the cached one byte for byte, so every object of the copy was
+compiled again too. Rows 4 and 17 then took 71 and 60 CPU seconds to build,
+and with it rows 6 and 16 took 12 and 18, most of it in Verilator itself.
+The output array rows 26 and 31 took 68 and 63 CPU seconds, of which about 55
+were Verilator. In the separate run of the table above, rows 1 and 2 built for
+137 and 129 CPU seconds, because the cache held no ``-O0`` build of their
+testbench yet, which a CI run makes before the mutants.
+
+A row's test runs under ``stdbuf`` with line-buffered output, and the row
+stops at its first failing line. Through a pipe the test's C library held its
+lines until the test ended, so a killed row ran its whole test, and row 26
+had used 484 CPU seconds in its test when the run was ended. Line-buffered,
+it stopped after 0.2. ``make mutants`` prints each row's build and test CPU
+seconds and their totals.
+
+Each suite line's time-out is at least eight times its CPU time in the last
+8-core run, because on the loaded machine a line's wall time reached three to
+five times its CPU time. The time-out only ends a stuck process, since every
+testbench ends a hung run with its own cycle watchdog.
 
 The suite starts its longest lines first (by their time in the previous run
 of the same log folder, or else by their time-out), and the mutant rows start
-in the order of their tests' times in the suite. Every C++ file that Verilator
-writes is compiled on its own through ccache, with the cache in the build
-folder, so a mutant row recompiles only the files that its changed line alters.
-A row that changes a class header recompiles every file that includes it.
-
-The integrator's two-core measurement is started from a clean clone as
-``time taskset -c 0,1 env CI=true bash .ci/run``. ``nproc`` then reports two
-cores, so ``make``, the suite and the mutants each run two jobs at a time.
+in the order of their tests' times in the suite. ``nproc`` reports two cores
+under ``taskset -c 0,1``, so ``make``, the suite and the mutants each run two
+jobs at a time.
 
 A test passes when it exits 0 and prints ``TEST PASSED``. A failing test listed
 in section 10 is reported as known and does not fail CI. Unit and top-level
