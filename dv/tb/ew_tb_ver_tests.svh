@@ -678,8 +678,8 @@ class ew_tb_ver_tests extends ew_tb_verif_tests;
     foreach (list[i]) if (list[i].cycle > h.accept_cycle + CUT_SLACK) late.push_back(list[i]);
     writes = writes_in(n.o_addr, n.o_addr + n.out_span) +
         writes_in(n.lse_addr & ~64'h3F, n.lse_addr + n.lse_span);
-    $display("test: %s value error on page %0d, %0d page bursts after the cut, %0d output writes",
-             n.describe(), CUT_ERROR_PAGE, late.size(), writes);
+    $display("test: %s value error on page %0d, cut request at %0d, %0d page bursts after the cut, %0d output writes",
+             n.describe(), CUT_ERROR_PAGE, cut, late.size(), writes);
     if (n.status() != 32'(EW_ST_RDERR) || n.rec[1] != 32'(EW_RESP_SLVERR)) begin
       error($sformatf("%s: the model gives status %0d detail %0d", n.describe(), n.status(),
                       n.rec[1]));
