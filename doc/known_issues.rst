@@ -49,13 +49,18 @@ failing the suite.
   ``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``,
   ``ew_susp_store`` and ``ew_stats`` have not been laid out, because one run of
   about 20,000 cells took 162 minutes on the shared machine and only two layout
-  runs fit beside the other work. A run of ``ew_cmd_proc`` had not finished.
+  runs fit beside the other work. A run of ``ew_cmd_proc`` on ``e6d59eb`` was
+  stopped in placement, with the ``ew_sched`` run below, to free the machine
+  for the CI run. The layout of ``ew_out_mac`` was made on ``e6d59eb``, before
+  its lanes were restructured for simulation speed (proved equivalent by eqy,
+  and 6,906 cells against 6,917 in ``make synth``), and was not run again.
   The datapath units and the top have not been laid out through their
   sub-blocks.
 * The layout of ``ew_sched`` on record was made on earlier RTL before the reset
   port got its delays, so ``tools/pnr_check.py`` fails it on ``rst_ni`` alone.
   The reset is a false path, so its timing does not change. A run on
-  ``e6d59eb`` with the present SDC had not finished.
+  ``e6d59eb`` with the present SDC was stopped in detailed routing, and the
+  scheduler has since changed by the two fixes of section 8.4.
 * The minimum input delay of a unit's layout is measured from the ideal clock
   edge, while the unit's flops see the clock tree's insertion delay (69 to
   139 ps in ``ew_sched``). Hold repair therefore buffers input paths that the

@@ -367,8 +367,8 @@ The ``ew_sched`` row comes from a run on earlier RTL, started before the reset
 port got its delays, so the check fails it on ``rst_ni``, its only port
 without delays. Every net was routed with no router DRC violation. Detailed
 routing took most of the time (its first pass 52 minutes). A run of
-``ew_sched`` on ``e6d59eb`` with the present SDC had not finished detailed
-routing when these results were recorded.
+``ew_sched`` on ``e6d59eb`` with the present SDC was stopped in detailed
+routing to free the machine for a CI run, and the scheduler has changed since.
 
 Hold repair after the clock tree found 1,815 endpoints of ``ew_sched`` below
 the margin (the worst at -54.1 ps) and inserted 2,130 buffers, 6.4% of the
@@ -386,8 +386,9 @@ The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
 ``ew_write_path``, ``ew_susp_store`` and ``ew_stats``) have not been laid out,
 and neither have the datapath units, whose sizes need their sub-blocks (for
 example a lane group of a score row) to be laid out instead. A layout run of
-``ew_cmd_proc`` on ``e6d59eb`` was still in synthesis when these results were
-recorded.
+``ew_cmd_proc`` on ``e6d59eb`` was stopped in placement for the same reason.
+The ``ew_out_mac`` row comes from its RTL before the lane restructure of
+section 5.7, which eqy proved equivalent, and was not run again.
 
 6.5.4 Gate level
 ~~~~~~~~~~~~~~~~
