@@ -387,8 +387,8 @@ The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
 and neither have the datapath units, whose sizes need their sub-blocks (for
 example a lane group of a score row) to be laid out instead. A layout run of
 ``ew_cmd_proc`` on ``e6d59eb`` was stopped in placement for the same reason.
-The ``ew_out_mac`` row comes from its RTL before the lane restructure of
-section 5.7, which eqy proved equivalent, and was not run again.
+The ``ew_out_mac`` row comes from its RTL before its lanes were restructured
+for simulation speed, which eqy proved equivalent, and was not run again.
 
 6.5.4 Gate level
 ~~~~~~~~~~~~~~~~
