@@ -665,3 +665,34 @@ here that is listed in section 10 does not yet pass.
        is being written.
      - ``unit_kv_stage`` (all seeds), ``top_preempt_random4``,
        ``top_append_random1``, ``top_fp8_random1``, ``top_append_cross``
+   * - 74
+     - A normal command taken while the resumed command before it still has
+       pages in flight is cut. The older command's last page completes under
+       that cut, and its suspend images were released only when no cut at all
+       was held, so they stayed held and the next saving cut needed a fourth
+       slot. The output array kept its record of held images by the same rule.
+     - high
+     - Both the suspend store and the output array release a command's images
+       when one of its pages completes while no cut of that command is held.
+     - ``ew_susp_store`` proof, ``unit_susp_store``
+   * - 75
+     - A cut of another command during a restore abandoned the restore in the
+       suspend store, while the output array abandons one only for a kept cut
+       of the restoring command and waited for the rest of the restore.
+     - high
+     - The store records the restoring command and abandons the restore only
+       for a cut of that command.
+     - ``ew_susp_store`` proof, ``unit_susp_store``
+   * - 76
+     - A task whose last page finished just before its suspend request was cut
+       as none and resumed, so its command ran again and completed twice.
+     - high
+     - The scheduler ends such a suspend without a resume.
+     - ``ew_sched`` proof, ``unit_sched_walker``
+   * - 77
+     - A high command loaded while the running task's starvation guard held
+       off its suspend left the sequencer's slot in the suspend marker, which
+       then named the high command instead of the task.
+     - medium
+     - The marker carries the task's slot.
+     - ``ew_sched`` proof, ``unit_sched_walker``
