@@ -172,15 +172,12 @@ failing the suite.
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
   pass on ``e6d59eb`` had not timed them when these results were recorded.
 * A CI run is over the 7,200 CPU seconds that two cores give in the
-  120-minute limit. A cold run of ``.ci/run`` on two cores of the heavily
-  loaded shared machine took 330 CPU seconds for lint, 473 for the
-  elaboration of the three builds, 959 for the formal proofs and 2,880 for the
-  testbench builds, and it had not finished the suite when the figures were
-  taken. The suite took 7,368 CPU seconds in the last 8-core run, about 7,130
-  without the accuracy script's old imports, and a separate run of the
-  mutants took 1,194, so a whole run is about 13,000 CPU seconds (section
-  8.1). Nearly half of every top-level run is the output array's 512 lanes,
-  and the rest is mostly the other RTL, which the testbench cannot shorten.
+  120-minute limit. A whole cold run of ``.ci/run`` on the 8-core machine took
+  10,744 CPU seconds (section 8.1), of which the mutants took 4,475, because
+  each row's copy of its testbench was rebuilt almost whole. No whole run has
+  been measured on two cores. An earlier cold run there was stopped in the
+  suite after lint, the elaboration, the formal proofs and the testbench
+  builds (330, 473, 959 and 2,880 CPU seconds).
 * The tests top_preempt_random1, top_preempt_random2 and top_preempt_random4
   reached their former 900 s time-out in a run of the preemption lines on a
   heavily loaded machine, after 236, 218 and 323 CPU seconds, and

@@ -37,46 +37,43 @@ target              what it runs
 
 A CI run must end within 120 minutes on a machine of two cores, which allows
 about 7,200 CPU seconds. The table below gives the user plus system seconds
-that ``make ci`` prints for each step, from one run of
-``time taskset -c 0,1 env CI=true bash .ci/run`` in a clean clone with an
-empty compiler cache (``CCACHE_DIR`` pointing to a new folder), on the shared
-8-core machine while other jobs loaded it.
-The run had not finished when the figures were taken. It had passed lint,
-the elaboration, the formal proofs and the testbench builds, and in the suite
-the 9 lines that it had finished (the longest are started first) had passed
-in 2,228 CPU seconds. The coverage check and the mutants were not reached in
-it. The mutants were timed separately by
-``make mutants`` in a working tree with a warm shared cache, two rows at a
-time.
+that ``make ci`` prints for each step, from one whole run of ``.ci/run`` in a
+clean clone with an empty ``HOME`` and so an empty compiler cache, with
+``CI=true``, on all eight cores of the shared machine at a load average of
+about 10. It passed in 34 minutes of wall time.
 
 =========================================  ==========================  ==================
 step                                       command                     CPU time
 =========================================  ==========================  ==================
-lint                                       ``make lint``               330 s
-elaboration, three builds                  ``make elab``               473 s
-formal proofs                              ``make formal``             959 s
-testbench builds, empty cache              ``make ci``                 2,880 s
-suite, with coverage                       ``make test``               not finished
-coverage check                             ``make coverage-check``     not reached
-mutants, separate run                      ``make mutants``            1,194 s
+lint                                       ``make lint``               229 s
+elaboration, three builds                  ``make elab``               411 s
+formal proofs                              ``make formal``             923 s
+testbench builds, empty cache              ``make ci``                 2,228 s
+suite, with coverage                       ``make test``               2,470 s
+coverage check                             ``make coverage-check``     3 s
+mutants                                    ``make mutants``            4,475 s
+whole run                                  ``.ci/run``                 10,744 s
 =========================================  ==========================  ==================
 
-The four finished steps took 4,642 CPU seconds, against 4,446 for the same
-steps in the previous cold run (247, 508, 645 and 3,046 s). The machine was
-more heavily loaded this time, which raised the figures of lint and the formal
-proofs although neither changed. The suite took 7,368 CPU seconds in the last
-8-core run with a warm cache. Less the accuracy script's saving of about
-1.5 CPU seconds on each of its 162 dumps, it is about 7,130. With that suite
-and the mutants' 1,194 (1,818 in the last 8-core run), a whole run is still
-about 13,000 CPU seconds, nearly twice the budget (section 10). The suite is
-more than half of it, and the output array is nearly half of every top-level
-run (below).
+The whole run is about 50% over the budget, so on two cores it would take
+about 90 minutes. The mutants are the largest step. In this run each row's
+copy of its testbench was rebuilt almost whole (345 CPU seconds for each
+output array row, against 0.1 to 8 seconds for its test), so the cache did not
+give the copies the main build's unchanged files. In a working tree whose
+cache already held the copies' files, the same step took 1,194 CPU seconds. An earlier cold run on two cores (``time taskset -c 0,1 env CI=true
+bash .ci/run``, before the output array's lanes were made cheaper to
+simulate) took 330 CPU seconds for lint, 473 for the elaboration, 959 for the
+formal proofs and 2,880 for the testbench builds, and it was stopped in the
+suite, so no whole run has been measured on two cores.
 
 Nearly all of a top-level run is RTL evaluation. A ``perf`` profile of
 ``top_bf16_d128`` put 44% of the CPU time in the 512 lanes of the output array
 (``ew_out_mac`` 25% and ``ew_out_bank`` 19%), about 27% in the rest of the
 RTL, 8% in the assertion runtime and sampled values, and 16% in the float64
-accuracy script. The testbench's classes, memory model and DPI calls took
+accuracy script. The lanes now compute their merge add and alignment only in
+the cycles that load them, which halved the CPU time of six top-level runs
+(705 to 336 CPU seconds together), and the suite fell from 7,368 CPU seconds
+to 2,470. The testbench's classes, memory model and DPI calls took
 under 1%. The engine is busy for nearly every simulated cycle of the long runs
 (``top_preempt_random1`` counts 141,958 busy cycles of 142,500), so no idle
 stretch can be skipped. The generated C++ is compiled at ``-O1``. A build at
@@ -1044,8 +1041,9 @@ error on a page after the suspend point      ``top_preempt_errors``, ``top_preem
 error on a page up to the suspend point      ``top_ver_cut_error_stop``, ``top_verif_cut_value_err``,
                                              ``top_preempt_err_window``
 append fails while its command is suspended  ``top_ver_append_suspended``
-scale read error or failed append            ``top_scale_err_stop``, ``top_append_fail_stop``
-query read error                             ``top_verif_query_err`` (a known failure, section 10.3)
+scale read error or failed append            ``top_scale_err_stop``, ``top_append_fail_stop``,
+                                             ``top_rule_abort_scale``, ``top_rule_abort_append``
+query read error                             ``top_verif_query_err``
 two high commands queued                     ``top_preempt_back_to_back``, ``top_preempt_after_replay``
 first-key replay and R beats of port 0       ``top_replay_bound`` and the port check of every test
 high command while a command has failed      ``top_ver_failed_high``, ``top_preempt_errors``

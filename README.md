@@ -71,27 +71,25 @@ Python 3.11.
 
 A CI run must finish in 120 minutes on a machine that may have two cores, so
 the whole run must stay under about 7,200 CPU seconds. It does not yet. The
-CPU times below (user plus system, as `make ci` prints them) come from one run
-of `time taskset -c 0,1 env CI=true bash .ci/run` in a clean clone with an
-empty compiler cache, on the shared 8-core development machine under heavy
-load. That run had not finished the suite when the figures were taken, so the
-suite's figure is from the last 8-core run less the accuracy script's saving,
-and the mutants were timed in a separate `make mutants` run with a warm cache.
+CPU times below (user plus system, as `make ci` prints them) come from one
+whole run of `.ci/run` with `CI=true` in a clean clone with an empty `HOME`
+and compiler cache, on the shared 8-core machine, where it passed in 34
+minutes.
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
-| lint                                  | `make lint`            | 330 s      |
-| elaboration of the three builds       | `make elab`            | 473 s      |
-| formal proofs                         | `make formal`          | 959 s      |
-| testbench builds, empty cache         | `make ci`              | 2,880 s    |
-| suite, with coverage                  | `make test`            | about 7,130 s, estimated |
-| coverage check                        | `make coverage-check`  | 3 s, last 8-core run |
-| mutants                               | `make mutants`         | 1,194 s, separate run |
-| whole run                             | `.ci/run`              | about 13,000 s |
+| lint                                  | `make lint`            | 229 s      |
+| elaboration of the three builds       | `make elab`            | 411 s      |
+| formal proofs                         | `make formal`          | 923 s      |
+| testbench builds, empty cache         | `make ci`              | 2,228 s    |
+| suite, with coverage                  | `make test`            | 2,470 s    |
+| coverage check                        | `make coverage-check`  | 3 s        |
+| mutants                               | `make mutants`         | 4,475 s    |
+| whole run                             | `.ci/run`              | 10,744 s   |
 
-Nearly half of every top-level run is the output array's 512 lanes, and
-coverage adds 5% to 9% (`doc/verification.rst`, section 8.1). The open items
-are listed in `doc/known_issues.rst`.
+The mutant step rebuilds nearly the whole testbench for each row when the
+cache is empty (`doc/verification.rst`, section 8.1). The open items are
+listed in `doc/known_issues.rst`.
 
 Each suite line's wall-clock and CPU seconds are kept in
 `build/suite/<test>.rc`, and the suite report ends with their CPU total.
