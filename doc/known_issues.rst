@@ -174,7 +174,9 @@ failing the suite.
 * A CI run is over the 7,200 CPU seconds that two cores give in the
   120-minute limit. A whole cold run of ``.ci/run`` on the 8-core machine took
   10,744 CPU seconds (section 8.1), of which the mutants took 4,475, because
-  each row's copy of its testbench was rebuilt almost whole. No whole run has
+  each row's copy of its testbench was rebuilt almost whole. The precompiled
+  header that Verilator's generated files include records its build folder,
+  so no file of a copy hits the main build's cache entries. No whole run has
   been measured on two cores. An earlier cold run there was stopped in the
   suite after lint, the elaboration, the formal proofs and the testbench
   builds (330, 473, 959 and 2,880 CPU seconds).

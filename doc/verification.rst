@@ -59,8 +59,12 @@ The whole run is about 50% over the budget, so on two cores it would take
 about 90 minutes. The mutants are the largest step. In this run each row's
 copy of its testbench was rebuilt almost whole (345 CPU seconds for each
 output array row, against 0.1 to 8 seconds for its test), so the cache did not
-give the copies the main build's unchanged files. In a working tree whose
-cache already held the copies' files, the same step took 1,194 CPU seconds. An earlier cold run on two cores (``time taskset -c 0,1 env CI=true
+give the copies the main build's unchanged files. Only one generated C++ file
+of the output array testbench differs in the copy of row 26, but GCC's
+precompiled header, which every file includes, records the folder it was built
+in (the same header built in two folders gave two different files), and ccache
+hashes that header with each file. In a working tree whose cache already held
+the copies' own files, the same step took 1,194 CPU seconds. An earlier cold run on two cores (``time taskset -c 0,1 env CI=true
 bash .ci/run``, before the output array's lanes were made cheaper to
 simulate) took 330 CPU seconds for lint, 473 for the elaboration, 959 for the
 formal proofs and 2,880 for the testbench builds, and it was stopped in the
