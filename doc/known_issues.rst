@@ -176,7 +176,8 @@ failing the suite.
   10,744 CPU seconds (section 8.1), of which the mutants took 4,475, because
   each row's copy of its testbench was rebuilt almost whole. The precompiled
   header that Verilator's generated files include records its build folder,
-  so no file of a copy hits the main build's cache entries. No whole run has
+  but building the unit testbenches without it did not shorten the mutant step
+  of a whole run, and the cause of the misses was not found. No whole run has
   been measured on two cores. An earlier cold run there was stopped in the
   suite after lint, the elaboration, the formal proofs and the testbench
   builds (330, 473, 959 and 2,880 CPU seconds).

@@ -63,8 +63,13 @@ give the copies the main build's unchanged files. Only one generated C++ file
 of the output array testbench differs in the copy of row 26, but GCC's
 precompiled header, which every file includes, records the folder it was built
 in (the same header built in two folders gave two different files), and ccache
-hashes that header with each file. In a working tree whose cache already held
-the copies' own files, the same step took 1,194 CPU seconds. An earlier cold run on two cores (``time taskset -c 0,1 env CI=true
+hashes that header with each file. Built without the precompiled header, a
+copy of the score array testbench in another folder found 41 of its 42 files
+in the cache. A whole cold run with every unit testbench built that way took
+2,937 CPU seconds for the builds (709 more) and still 4,469 for the mutants,
+so the change was not kept, and why the copies still missed in that run was
+not found. In a working tree whose cache already held the copies' own files,
+the mutant step took 1,194 CPU seconds. An earlier cold run on two cores (``time taskset -c 0,1 env CI=true
 bash .ci/run``, before the output array's lanes were made cheaper to
 simulate) took 330 CPU seconds for lint, 473 for the elaboration, 959 for the
 formal proofs and 2,880 for the testbench builds, and it was stopped in the
