@@ -81,6 +81,7 @@ struct ErrorRange {
   uint64_t lo;
   uint64_t hi;
   int      resp;
+  uint32_t skip;  // reads of the range that still succeed
 };
 
 struct State {
@@ -152,10 +153,13 @@ uint32_t load32(uint64_t addr) {
          (uint32_t(b[3]) << 24);
 }
 
-// Response of an access to [addr, addr + bytes), 0 when no range matches
-int range_resp(const std::vector<ErrorRange> &ranges, uint64_t addr, uint64_t bytes) {
-  for (const ErrorRange &r : ranges) {
-    if (addr < r.hi && addr + bytes > r.lo) return r.resp;
+// Response of an access to [addr, addr + bytes), 0 when no range matches. A
+// range with reads left to skip lets this access through and counts it.
+int range_resp(std::vector<ErrorRange> &ranges, uint64_t addr, uint64_t bytes) {
+  for (ErrorRange &r : ranges) {
+    if (addr >= r.hi || addr + bytes <= r.lo) continue;
+    if (r.skip == 0) return r.resp;
+    r.skip--;
   }
   return 0;
 }
@@ -1135,11 +1139,15 @@ void ew_model_mem_read_block(uint64_t addr, void *data, uint64_t bytes) {
 }
 
 void ew_model_read_error(uint64_t lo, uint64_t hi, int resp) {
-  state().read_errors.push_back(ErrorRange{lo, hi, resp});
+  state().read_errors.push_back(ErrorRange{lo, hi, resp, 0});
+}
+
+void ew_model_read_error_after(uint64_t lo, uint64_t hi, int resp, uint32_t skip) {
+  state().read_errors.push_back(ErrorRange{lo, hi, resp, skip});
 }
 
 void ew_model_write_error(uint64_t lo, uint64_t hi, int resp) {
-  state().write_errors.push_back(ErrorRange{lo, hi, resp});
+  state().write_errors.push_back(ErrorRange{lo, hi, resp, 0});
 }
 
 void ew_model_set_part_default(uint32_t pages) { state().part_default = pages; }

@@ -107,6 +107,10 @@ void     ew_model_mem_read_block(uint64_t addr, void *data, uint64_t bytes);
 // A read (or write burst) answers with resp (2 SLVERR, 3 DECERR) when one of its
 // 64-byte beats holds a byte in [lo, hi)
 void ew_model_read_error(uint64_t lo, uint64_t hi, int resp);
+
+// As ew_model_read_error, but the first skip reads of the range succeed. Reads
+// are counted in processing order (section 3.5 of the datasheet), across runs.
+void ew_model_read_error_after(uint64_t lo, uint64_t hi, int resp, uint32_t skip);
 void ew_model_write_error(uint64_t lo, uint64_t hi, int resp);
 
 // CSR default partition size in pages (reset value 64)

@@ -1965,6 +1965,16 @@ void test_errors() {
   check(run(sc) == 3 && ew_model_record(1) == 2, "key block read error before the value block");
   check(outputs_untouched(sc, 0), "read error writes nothing in the failing pass");
 
+  // A key error on the second read of the first page fails pass 1 only
+  ew_model_reset();
+  sc.install();
+  uint64_t kp0 = kKBase + (uint64_t(sc.phys[0]) << sc.shift());
+  ew_model_read_error_after(kp0 + 256, kp0 + 512, 2, 1);
+  check(run(sc) == 3 && ew_model_record(1) == 2, "key error in pass 1 only");
+  pass0 = true;
+  for (int r = 0; r < 8; r++) pass0 &= sc.out_bits(r, 0) != kSentinel && sc.lse_bits(r) != 0xDEADDEADu;
+  check(pass0 && outputs_untouched(sc, 8), "pass 0 written before the failing pass");
+
   // Page order decides before block order
   ew_model_reset();
   sc.install();

@@ -43,6 +43,10 @@ void tb_model_read_line(uint64_t addr, svBitVecVal *data) {
 
 void tb_model_read_error(uint64_t lo, uint64_t hi, int resp) { ew_model_read_error(lo, hi, resp); }
 
+void tb_model_read_error_after(uint64_t lo, uint64_t hi, int resp, uint32_t skip) {
+  ew_model_read_error_after(lo, hi, resp, skip);
+}
+
 void tb_model_write_error(uint64_t lo, uint64_t hi, int resp) {
   ew_model_write_error(lo, hi, resp);
 }

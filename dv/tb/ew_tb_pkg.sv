@@ -30,6 +30,12 @@ package ew_tb_pkg;
     longint unsigned hi,
     int resp
   );
+  import "DPI-C" function void tb_model_read_error_after(
+    longint unsigned lo,
+    longint unsigned hi,
+    int resp,
+    int unsigned skip
+  );
   import "DPI-C" function void tb_model_write_error(
     longint unsigned lo,
     longint unsigned hi,
