@@ -71,6 +71,19 @@ module ew_tb_cover
     input logic            rowst_ready,
     input ew_rowstate_t    rowst,
     input logic            stage_page_ready,
+    input logic            stage_page_valid,
+    input ew_stage_page_t  stage_page,
+    input logic [1:0]      stage_done_valid,
+    input ew_stage_done_t [1:0] stage_done,
+    input logic [1:0]      stage_free_valid,
+    input logic [1:0][5:0] stage_free_units,
+    input logic            app_ready_valid,
+    input ew_app_ready_t   app_ready,
+    input logic            scale_req_valid,
+    input logic            scale_req_ready,
+    input ew_rd_req_t      scale_req,
+    input logic [1:0]      scale_rsp_valid,
+    input ew_rd_rsp_t [1:0] scale_rsp,
 
     // Unit state
     input logic [1:0]                                ring_halt,
@@ -322,6 +335,209 @@ module ew_tb_cover
   assign window_start   = 34'(ctx_len) - 34'(cmd.desc.tokens) - 34'(cmd.desc.window) + 34'sd1;
 
   // ===========================================================================
+  // Staging units
+  // ===========================================================================
+
+  // Each side's units form a ring, allocated in fetch order and freed in
+  // consumption order, so the oldest unit is tracked from the free pulses
+  localparam int UNITS = 1 << EW_UNIT_W;
+
+  logic [1:0][EW_UNIT_W-1:0]             free_ptr_q;
+  logic [1:0][UNITS-1:0]                 unit_open_q;
+  logic [1:0][UNITS-1:0][EW_CMD_W-1:0]   unit_cmd_q;
+  logic [1:0][UNITS-1:0][EW_PASS_W-1:0]  unit_pass_q;
+  logic [1:0][UNITS-1:0][EW_LPAGE_W-1:0] unit_lpage_q;
+  logic [1:0][UNITS-1:0]                 unit_high_q;
+  logic [UNITS-1:0]                      unit_lead_q;
+  logic [UNITS-1:0]                      unit_tail_q;
+  logic [SLOTS-1:0]                      staged_q;
+  logic                                  page_fire;
+
+  assign page_fire = stage_page_valid && stage_page_ready && (stage_page.unit_count != '0);
+
+  function automatic logic in_ring(input logic [EW_UNIT_W-1:0] unit,
+                                   input logic [EW_UNIT_W-1:0] first, input logic [5:0] count);
+    logic [EW_UNIT_W-1:0] offset;
+    offset = unit - first;
+    return offset < EW_UNIT_W'(count);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      free_ptr_q  <= '0;
+      unit_open_q <= '0;
+      staged_q    <= '0;
+    end else begin
+      for (int side = 0; side < 2; side++) begin
+        if (stage_free_valid[side]) begin
+          for (int u = 0; u < UNITS; u++) begin
+            if (in_ring(EW_UNIT_W'(u), free_ptr_q[side], stage_free_units[side])) begin
+              unit_open_q[side][u] <= 1'b0;
+            end
+          end
+          free_ptr_q[side] <= free_ptr_q[side] + EW_UNIT_W'(stage_free_units[side]);
+        end
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (stage_done_valid[port]) unit_open_q[stage_done[port].side][stage_done[port].unit] <= 1'b0;
+      end
+      if (page_fire) begin
+        for (int i = 0; i < 32; i++) begin
+          if (6'(i) < stage_page.unit_count) begin
+            unit_open_q[0][stage_page.k_unit+EW_UNIT_W'(i)] <= 1'b1;
+            unit_open_q[1][stage_page.v_unit+EW_UNIT_W'(i)] <= 1'b1;
+          end
+        end
+      end
+      if (stage_page_valid && stage_page_ready && !stage_page.job.susp) begin
+        staged_q[stage_page.job.cmd] <= 1'b1;
+      end
+      if (accept) staged_q[cmd.slot] <= 1'b0;
+    end
+  end
+
+  // Owner of each unit, kept until the unit is given to another page
+  always_ff @(posedge clk_i) begin
+    if (page_fire) begin
+      for (int i = 0; i < 32; i++) begin
+        if (6'(i) < stage_page.unit_count) begin
+          for (int side = 0; side < 2; side++) begin
+            logic [EW_UNIT_W-1:0] u;
+            u = (side == 0) ? stage_page.k_unit + EW_UNIT_W'(i) : stage_page.v_unit + EW_UNIT_W'(i);
+            unit_cmd_q[side][u]   <= stage_page.job.cmd;
+            unit_pass_q[side][u]  <= stage_page.job.pass;
+            unit_lpage_q[side][u] <= stage_page.job.lpage;
+            unit_high_q[side][u]  <= stage_page.job.high;
+          end
+          unit_lead_q[stage_page.k_unit+EW_UNIT_W'(i)] <= stage_page.job.part_first
+                                                        && (stage_page.job.part == '0);
+          unit_tail_q[stage_page.v_unit+EW_UNIT_W'(i)] <= stage_page.job.pass_last;
+        end
+      end
+    end
+  end
+
+  function automatic logic unit_stale(input logic side, input logic [EW_UNIT_W-1:0] u);
+    logic later;
+    later = (unit_pass_q[side][u] > cut.pass)
+          || ((unit_pass_q[side][u] == cut.pass) && (unit_lpage_q[side][u] > cut.lpage));
+    return cut.valid && !unit_high_q[side][u] && (unit_cmd_q[side][u] == cut.cmd)
+        && (cut.none || later);
+  endfunction
+
+  function automatic logic same_page(input logic side, input logic [EW_UNIT_W-1:0] a,
+                                     input logic [EW_UNIT_W-1:0] b);
+    return (unit_cmd_q[side][a] == unit_cmd_q[side][b])
+        && (unit_pass_q[side][a] == unit_pass_q[side][b])
+        && (unit_lpage_q[side][a] == unit_lpage_q[side][b]);
+  endfunction
+
+  // An error on the key block of a pass's first page while a value block of
+  // the previous pass's last page has not landed
+  logic [1:0] lead_err;
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      logic [EW_UNIT_W-1:0] u;
+      logic                 behind;
+      u      = stage_done[port].unit;
+      behind = 1'b0;
+      for (int v = 0; v < UNITS; v++) begin
+        behind |= unit_open_q[1][v] && unit_tail_q[v] && (unit_cmd_q[1][v] == unit_cmd_q[0][u])
+                && (unit_pass_q[1][v] + EW_PASS_W'(1) == unit_pass_q[0][u]);
+      end
+      lead_err[port] = stage_done_valid[port] && !stage_done[port].side && !stage_done[port].stale
+                     && (stage_done[port].resp != EW_RESP_OKAY) && unit_lead_q[u]
+                     && (unit_pass_q[0][u] != '0) && behind;
+    end
+  end
+
+  // A done record of a stale page's unit in the first cycle of the cut, with
+  // that page the oldest one held on its side. The staging buffer releases
+  // such a page in that cycle, and the fetch engine drops every later done
+  // record of it.
+  logic [1:0] done_released;
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      logic                 side;
+      logic [EW_UNIT_W-1:0] u;
+      side = stage_done[port].side;
+      u    = stage_done[port].unit;
+      done_released[port] = stage_done_valid[port] && !stage_done[port].stale && cut.valid
+                          && !cut_valid_q && unit_open_q[side][u] && unit_stale(side, u)
+                          && same_page(side, u, free_ptr_q[side]);
+    end
+  end
+
+  // ===========================================================================
+  // Scale reads
+  // ===========================================================================
+
+  localparam int TAGS = 1 << EW_TAG_W;
+
+  logic [TAGS-1:0]                 scale_open_q;
+  logic [TAGS-1:0][EW_ADDR_W-7:0]  scale_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_open_q <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (scale_rsp_valid[port] && scale_rsp[port].last) scale_open_q[scale_rsp[port].tag] <= 1'b0;
+      end
+      if (scale_req_valid && scale_req_ready) scale_open_q[scale_req.tag] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scale_req_valid && scale_req_ready) begin
+      scale_line_q[scale_req.tag] <= scale_req.addr[EW_ADDR_W-1:6];
+    end
+  end
+
+  // Only the job's scale fields and the line bits of the entry are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic scale_waiting(input ew_job_t job);
+    logic [EW_ADDR_W-1:0] entry;
+    logic                 found;
+    entry = job.scale_base + (EW_ADDR_W'(job.ppage) << job.scale_shift);
+    found = 1'b0;
+    for (int t = 0; t < TAGS; t++) begin
+      found |= scale_open_q[t] && (scale_line_q[t] == entry[EW_ADDR_W-1:6]);
+    end
+    return found;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The single token that retires a stale page on each side
+  logic key_stale_end;
+  logic val_stale_end;
+
+  assign key_stale_end = key_valid && key_ready && key.nodata && key.tok_end
+                       && (key.tok == 4'(EW_TOKENS - 1)) && !key.job.susp && job_stale(cut, key.job);
+  assign val_stale_end = val_valid && val_ready && val.nodata && val.tok_end
+                       && (val.tok == 4'(EW_TOKENS - 1)) && !val.job.susp && job_stale(cut, val.job);
+
+  // ===========================================================================
+  // Restores and resumed commands
+  // ===========================================================================
+
+  logic [EW_CMD_W-1:0] restore_cmd_q;
+  logic [SLOTS-1:0]    resumed_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_cmd_q <= '0;
+      resumed_q     <= '0;
+    end else begin
+      if (restore_req_valid && restore_req_ready) restore_cmd_q <= restore_req.cmd;
+      if (job_fire && sched_job.resume) resumed_q[sched_job.cmd] <= 1'b1;
+      if (accept) resumed_q[cmd.slot] <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Mask modes and shapes
   // ===========================================================================
 
@@ -476,6 +692,22 @@ module ew_tb_cover
   cp_hoist_held : cover property (@(posedge clk_i) disable iff (!rst_n)
     hoist_landed && hoist_waits);
 
+  // The next command cut while the resumed one restores, and the resumed
+  // one's last page finishing under that cut
+  cp_cut_next_restore : cover property (@(posedge clk_i) disable iff (!rst_n)
+    susp_req && restoring_q && (susp_cmd != restore_cmd_q));
+  cp_cut_next_last_page : cover property (@(posedge clk_i) disable iff (!rst_n)
+    val_valid && val_ready && val.tok_end && (val.tok == 4'(EW_TOKENS - 1)) && !val.job.susp
+    && val.job.cmd_last && resumed_q[val.job.cmd] && cut.valid && (cut.cmd != val.job.cmd));
+
+  // A done record arriving as its stale page is released, and a stale FP8
+  // page retired before its scale entry has landed
+  cp_stale_done_release : cover property (@(posedge clk_i) disable iff (!rst_n)
+    done_released != '0);
+  cp_stale_scale_open : cover property (@(posedge clk_i) disable iff (!rst_n)
+    (key_stale_end && key.job.fp8 && scale_waiting(key.job))
+    || (val_stale_end && val.job.fp8 && scale_waiting(val.job)));
+
   // ===========================================================================
   // Completion status and detail
   // ===========================================================================
@@ -509,6 +741,16 @@ module ew_tb_cover
   cp_err_desc_high : cover property (@(posedge clk_i) disable iff (!rst_n) ring_halt[1]);
   cp_err_record_write : cover property (@(posedge clk_i) disable iff (!rst_n)
     rec_done && (rec_resp != EW_RESP_OKAY));
+
+  // A failing key burst of a later pass's first page while the previous
+  // pass's last values are still in flight, and an append failing before its
+  // command has a staging page
+  cp_err_lead_behind : cover property (@(posedge clk_i) disable iff (!rst_n)
+    lead_err != '0);
+  cp_err_app_unstaged_normal : cover property (@(posedge clk_i) disable iff (!rst_n)
+    app_ready_valid && app_ready.fail && !app_ready.high && !staged_q[app_ready.cmd]);
+  cp_err_app_unstaged_high : cover property (@(posedge clk_i) disable iff (!rst_n)
+    app_ready_valid && app_ready.fail && app_ready.high && !staged_q[app_ready.cmd]);
 
   // ===========================================================================
   // FIFOs and credit counters at full
@@ -660,6 +902,19 @@ bind ew_top ew_tb_cover #(
     .rowst_ready        (rowst_ready),
     .rowst              (rowst),
     .stage_page_ready   (stage_page_ready),
+    .stage_page_valid   (stage_page_valid),
+    .stage_page         (stage_page),
+    .stage_done_valid   (stage_done_valid),
+    .stage_done         (stage_done),
+    .stage_free_valid   (stage_free_valid),
+    .stage_free_units   (stage_free_units),
+    .app_ready_valid    (app_ready_valid),
+    .app_ready          (app_ready),
+    .scale_req_valid    (cl_req_valid[EW_CL_SCALE]),
+    .scale_req_ready    (cl_req_ready[EW_CL_SCALE]),
+    .scale_req          (cl_req[EW_CL_SCALE]),
+    .scale_rsp_valid    (cl_rsp_valid[EW_CL_SCALE]),
+    .scale_rsp          (cl_rsp),
     .ring_halt          (u_cmd_proc.u_fetch.ring_halt_o),
     .cmd_credit         (u_cmd_proc.u_fetch.credit_q),
     .cpl_held           (u_cmd_proc.u_cpl.held_q),
