@@ -119,10 +119,10 @@ failing the suite.
   narrower than the condition of section 3.7, and it does not count the
   cycles in which port 0 presents an AR that the memory refuses.
 * The two suspend store faults that its proof found (section 8.4) are
-  reached only by unit_susp_store. No top-level test takes a normal
-  command behind a resumed one and cuts it while the resumed one still
-  restores or completes its pages, so no test runs the changed rule of
-  ``ew_out_array`` (its record of held images) in that case.
+  reached only by unit_susp_store. top_cut_behind_resume cuts a normal
+  command behind a resumed one while the resumed one restores and while it
+  completes its last page, and passes, but it was not run on the RTL before
+  the fix, so it is not known whether it would catch either fault.
 * The requirements' unit list applies the softmax scale in the query loader.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row
@@ -224,6 +224,23 @@ failing the suite.
   that its values lack, as from scores of a page whose values did not reach
   the output array. The cause was not found.
 
+* ``top_err_pass_lead``: a key burst of the first page fails in pass 1 while
+  the value block of pass 0's last page is still in flight. The read managers
+  mark every outstanding page burst of the command stale, whatever its pass,
+  so pass 0 also fails and writes no row and no LSE, where the model writes
+  them (1,024 and 512 output and 16 LSE mismatches in the two rounds). The
+  record's status and detail match. ``cp_err_lead_behind`` is reached only by
+  this test, which writes no coverage data when it fails.
+* ``top_err_app_queued``: an append fails while its command waits behind a long
+  command of its class. The scheduler, the walker and the fetch engine keep no
+  abort of a command they have not started, so the command still reads pages
+  later than 200 cycles after the failure (64 and 32 bursts in the normal
+  class, where the jobs it had already sent on are read, and 383 and 413
+  in the high class, where it streams its pass up to the appended tokens). The
+  records and the absence of outputs match the model.
+  ``cp_err_app_unstaged_normal`` and ``cp_err_app_unstaged_high`` are reached
+  only by this test, which writes no coverage data when it fails.
+
 10.4 Targets
 ------------
 
@@ -318,7 +335,11 @@ failing the suite.
 * The staging buffer's masking of a done record that arrives in the cycle its
   stale page is released was caught by two of four seeds of a deliberate fault,
   and the case of a stale page retiring before its FP8 scale lands occurs only
-  one to four times per seed.
+  one to four times per seed. top_stale_done_release and top_stale_scale_late
+  make both on purpose (section 8.11), but neither was run against that fault.
+  The first reaches its cover point in one of its 11 rounds, and the point
+  takes the first cycle of the cut as the release cycle, which the staging
+  buffer's ports do not show.
 * The append's source and block-table reads share the ports with page data.
   Page bursts that lie wholly within appended rows are not read, but a burst
   that also holds a token outside them is, so at D = 64 in BF16 and in FP8 an
@@ -363,15 +384,16 @@ failing the suite.
   command still waits in the scheduler's queue at both times therefore stops
   nothing, and the command streams every pass up to its appended tokens and
   completes with the append's record. This was found by reading the RTL, and
-  no test makes it.
+  top_err_app_queued makes it (section 10.3).
 * A failing key or value burst marks every outstanding page burst of its
   command stale at the read managers, whatever its pass. An error on the key
   block of a pass's first page, which issues before the value block of the
   previous pass's last page, can therefore empty that value block, so the
   previous pass fails with the same code and writes no rows, where the model
   writes them. The record's status and detail still match. This was found by
-  reading the RTL, and no test makes it. The aborts of the scale reads, the
-  append writer and the query loader do not mark bursts stale.
+  reading the RTL, and top_err_pass_lead makes it (section 10.3). The aborts
+  of the scale reads, the append writer and the query loader do not mark
+  bursts stale.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a

@@ -1123,3 +1123,85 @@ test                           what it checks
                                planner's record FIFO. The task resumes at its first page, and
                                ``STAT_PREEMPT`` and ``STAT_RESUME`` each rise by one
 =============================  ==============================================================================
+
+8.11 Error path and preemption corner tests
+-------------------------------------------
+
+The tests below make the error and preemption cases that the other tests reach
+by chance or not at all. Each compares every record, output and LSE with the
+model, checks the outcome named below at the ports and reaches the cover point
+given with it. A key block read in both passes of a command can fail in its
+second read only, which the model is told with a count of reads that still
+succeed (``ew_model_read_error_after``), and the testbench memory gives the
+error from the AR after the first one. Each test runs a few seconds of CPU
+time.
+
+=============================  ==============================================================================
+test                           what it checks
+=============================  ==============================================================================
+``top_err_pass_lead``          a 16-row command (D = 128, SLVERR) and a 12-row command (D = 64, DECERR) of 20
+                               pages whose key burst of the first page fails in pass 1 only, while the value
+                               block of pass 0's last page returns 400 cycles late and is still in flight at
+                               the error. The record is the model's read error, pass 0 writes its rows and
+                               its LSE beat, pass 1 writes nothing, and pages 10 to 19 are read in pass 0
+                               only (``cp_err_lead_behind``)
+``top_err_app_queued``         an append command with one new token that fails on SLVERR on its first
+                               source beat or on an all-ones entry of its tail page, behind a long command
+                               of its class. In the normal class the command ahead holds every value slot
+                               while its delayed values are out, and in the high class a 64-page high
+                               command runs ahead. The failed command issues no page burst before the error
+                               response other than a high command's first key burst and none later than 200
+                               cycles after it, writes no output or LSE, and its record carries the append's
+                               status and detail with no flags and a count of 0
+                               (``cp_err_app_unstaged_normal``, ``cp_err_app_unstaged_high``)
+``top_cut_behind_resume``      two normal commands with partitions of two pages. The first is cut at page 8
+                               and resumed, and the second, taken behind its last jobs, is cut while the
+                               first restores its images or while its delayed last page completes. A third
+                               high command then cuts the second at page 5, a save of two images. The first
+                               command is not cut again, the second resumes at its first page and then after
+                               page 5 (or at it when the cut lags), every command completes once, and
+                               ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by three each round
+                               (``cp_cut_next_restore``, ``cp_cut_next_last_page``)
+``top_stale_done_release``     key burst 3 of page 5 of a D = 128 command held, so the key side waits at that
+                               page and the output array finishes page 4, a high command accepted, and the
+                               burst let go 1 to 10 cycles after the acceptance in 11 rounds (the first two
+                               at 1 cycle). The task resumes at page 5 (``cp_stale_done_release``)
+``top_stale_scale_late``       FP8 commands (D = 128 and 64) with one scale line per page, cut at page 6 or
+                               9 with the scale lines of the next four pages held from before the
+                               acceptance. The high command completes while those lines are still held,
+                               they were read before the acceptance and none has landed, and the task
+                               resumes after the cut (``cp_stale_scale_open``)
+=============================  ==============================================================================
+
+The cover points of these tests observe the events listed below.
+
+=============================  ==============================================================================
+point                          event
+=============================  ==============================================================================
+``cp_err_lead_behind``         an error done record of a key unit of the first page of pass 1 or later,
+                               while a value unit of the previous pass's last page of the same command has
+                               no done record
+``cp_err_app_unstaged_*``      a failed ``app_ready`` of a command of that class before any staging page
+                               record of the command
+``cp_cut_next_restore``        a suspend request of one command while a restore of another is in progress
+``cp_cut_next_last_page``      the last value chunk of a resumed command's last page taken under the cut of
+                               another command
+``cp_stale_done_release``      a done record, not marked stale, of a unit of a stale page in the first cycle
+                               of the cut, with that page the oldest one held on its side, which the staging
+                               buffer releases in that cycle
+``cp_stale_scale_open``        the token that retires a stale FP8 page, taken while a scale read of the
+                               page's scale line has not returned
+=============================  ==============================================================================
+
+The staging units are followed as rings of 128 units per side (section 5.4),
+from the staging page records, the done records and the free pulses. The
+release cycle of a stale page is not seen at the staging buffer's ports. In
+``top_stale_done_release`` the token that retires page 5 leaves two cycles after
+the first cycle of the cut and its units are freed one cycle later, while the
+held burst's done record reaches the staging buffer in the first cycle of the
+cut only when it is let go 2 cycles after the acceptance, and later done records
+of it are dropped by the fetch engine. The point therefore takes the first cycle
+of the cut as the release of a stale page that is already the oldest on its side.
+``cp_err_lead_behind`` and ``cp_err_app_unstaged_*`` are reached only by the two
+failing tests of section 10.3, which write no coverage data, so they are listed
+there.
