@@ -23,11 +23,13 @@ module ew_kv_fetch
     output logic job_ready_o,
     input  job_t job_i,
 
-    // Suspend cut and first key read of a high command
-    input  ew_cut_t   cut_i,
-    input  logic      hoist_valid_i,
-    output logic      hoist_ready_o,
-    input  ew_hoist_t hoist_i,
+    // Suspend cut, commands accepted by the scheduler, and the first key read
+    // of a high command
+    input  ew_cut_t                  cut_i,
+    input  logic      [EW_SLOTS-1:0] accept_i,
+    input  logic                     hoist_valid_i,
+    output logic                     hoist_ready_o,
+    input  ew_hoist_t                hoist_i,
 
     // Read clients
     input  logic    [EW_CLIENTS-1:0]      cl_req_valid_i,
@@ -88,19 +90,25 @@ module ew_kv_fetch
   logic                                       blk_push;
   logic          [         1:0][EW_SLOTS-1:0] kill;
   logic          [         1:0][         1:0] kill_resp;
+  logic          [         1:0][EW_POS_W-1:0] kill_pos;
   logic          [         1:0]               abort_resp;
 
   logic          [EW_SLOTS-1:0][         1:0] abort_code_q;
   logic          [EW_SLOTS-1:0][         1:0] abort_code;
+  logic          [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos;
+  logic          [EW_SLOTS-1:0]               abort_port1;
 
   assign blk_push   = blk_valid && (&blk_ready);
   assign abort_o    = kill[0] | kill[1];
   assign abort_resp = (kill[0] != '0) ? kill_resp[0] : kill_resp[1];
 
-  // Abort code per command, for the stale bursts that follow
+  // Failing page and code per command. When both ports fail one command in
+  // the same cycle, the earlier page in job order marks the bursts.
   always_comb begin
     for (int s = 0; s < EW_SLOTS; s++) begin
-      abort_code[s] = abort_o[s] ? abort_resp : abort_code_q[s];
+      abort_port1[s] = kill[1][s] && (!kill[0][s] || (kill_pos[1] < kill_pos[0]));
+      abort_pos[s]   = abort_port1[s] ? kill_pos[1] : kill_pos[0];
+      abort_code[s]  = !abort_o[s] ? abort_code_q[s] : abort_port1[s] ? kill_resp[1] : kill_resp[0];
     end
   end
 
@@ -140,11 +148,13 @@ module ew_kv_fetch
       .blk_ready_i  (&blk_ready),
       .blk_idle_i   (&blk_empty),
       .abort_i      (abort_o),
+      .abort_pos_i  (abort_pos),
       .abort_resp_i (abort_resp),
       .drop_i       (drop_i),
       .drop_pass_i  (drop_pass_i),
       .drop_resp_i  (drop_resp_i),
       .cut_i        (cut_i),
+      .accept_i     (accept_i),
       .first_valid_o(first_valid),
       .first_cmd_o  (first_cmd),
       .first_kaddr_o(first_kaddr),
@@ -364,6 +374,7 @@ module ew_kv_fetch
         .cl_client_i       (port_cl_client[p]),
         .cl_ready_o        (port_cl_ready[p]),
         .abort_i           (abort_o),
+        .abort_pos_i       (abort_pos),
         .abort_code_i      (abort_code),
         .cut_i             (cut_i),
         .hoist_ar_valid_i  ((p == 0) && hoist_ar_valid),
@@ -403,6 +414,7 @@ module ew_kv_fetch
         .cl_rsp_o          (cl_rsp_o[p]),
         .kill_o            (kill[p]),
         .kill_resp_o       (kill_resp[p]),
+        .kill_pos_o        (kill_pos[p]),
         .stat_ar_page_o    (stat_ar_page_o[p]),
         .stat_ar_key_o     (stat_ar_key_o[p]),
         .stat_ar_cmd_o     (stat_ar_cmd_o[p]),

@@ -10,6 +10,7 @@ package ew_kv_fetch_pkg;
   localparam int EW_CL_W = $clog2(EW_CLIENTS);
   localparam int EW_SLOTS = 1 << EW_CMD_W;
   localparam int EW_BURST_B = 256;  // bytes per page burst and staging unit
+  localparam int EW_POS_W = EW_PASS_W + EW_LPAGE_W;  // page position in job order
 
   // One K or V block queued for issue, split over both ports by address bit 8
   typedef struct packed {
@@ -58,6 +59,15 @@ package ew_kv_fetch_pkg;
     job.pass  = pass;
     job.lpage = lpage;
     return job_stale(cut, job);
+  endfunction
+
+  // Page data at or after the failing page of an abort, in job order. Pages
+  // before it, in an earlier pass or earlier in the same pass, stay in use.
+  function automatic logic abort_hit(
+      input logic [EW_SLOTS-1:0] abort, input logic [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos,
+      input logic [EW_CMD_W-1:0] cmd, input logic [EW_PASS_W-1:0] pass,
+      input logic [EW_LPAGE_W-1:0] lpage);
+    return abort[cmd] && ({pass, lpage} >= abort_pos[cmd]);
   endfunction
 
   // ===========================================================================

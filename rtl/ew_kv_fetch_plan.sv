@@ -33,16 +33,18 @@ module ew_kv_fetch_plan
     input  logic          blk_idle_i,
 
     // Page burst errors
-    input logic [EW_SLOTS-1:0] abort_i,
-    input logic [         1:0] abort_resp_i,
+    input logic [EW_SLOTS-1:0]               abort_i,
+    input logic [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic [         1:0]               abort_resp_i,
 
     // Aborts from other units, for the jobs of a pass and later passes
     input logic [EW_SLOTS-1:0]                drop_i,
     input logic [EW_SLOTS-1:0][EW_PASS_W-1:0] drop_pass_i,
     input logic [EW_SLOTS-1:0][          1:0] drop_resp_i,
 
-    // Suspend cut
-    input ew_cut_t cut_i,
+    // Suspend cut, and commands accepted by the scheduler
+    input ew_cut_t                cut_i,
+    input logic    [EW_SLOTS-1:0] accept_i,
 
     // First job of a high command, against the read-ahead buffer
     output logic                 first_valid_o,
@@ -149,6 +151,7 @@ module ew_kv_fetch_plan
   // ===========================================================================
 
   logic [EW_SLOTS-1:0]                open_q;
+  logic [EW_SLOTS-1:0]                armed_q;
   logic [EW_SLOTS-1:0]                aborted_q;
   logic [EW_SLOTS-1:0][EW_PASS_W-1:0] aborted_pass_q;
   logic [EW_SLOTS-1:0][          1:0] aborted_resp_q;
@@ -187,6 +190,8 @@ module ew_kv_fetch_plan
   // Its stale jobs and the marker leave the state alone for the same reason.
   // While its cut is held its aborts are dropped and its state is cleared,
   // because an abort just before the cut may come from a page after it.
+  // Between its acceptance and its first job a command's aborts are kept,
+  // because that job can wait long behind other commands' jobs.
   logic [EW_SLOTS-1:0] cut_hold;
   logic                alloc_cut;
 
@@ -199,19 +204,26 @@ module ew_kv_fetch_plan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q         <= '0;
+      armed_q        <= '0;
       aborted_q      <= '0;
       aborted_pass_q <= '0;
       aborted_resp_q <= '0;
     end else begin
       for (int s = 0; s < EW_SLOTS; s++) begin
-        if (alloc_take && !alloc_cut && (alloc_cmd == EW_CMD_W'(s))) begin
+        if (accept_i[s]) begin
+          armed_q[s]   <= 1'b1;
+          aborted_q[s] <= 1'b0;
+        end else if (alloc_take && !alloc_cut && (alloc_cmd == EW_CMD_W'(s))) begin
+          if (alloc_job_q.cmd_first) begin
+            armed_q[s] <= 1'b0;
+          end
           open_q[s]         <= !alloc_job_q.cmd_last;
           aborted_q[s]      <= merged[s] && !alloc_job_q.cmd_last;
           aborted_pass_q[s] <= merged_pass[s];
           aborted_resp_q[s] <= merged_resp[s];
         end else if (cut_hold[s]) begin
           aborted_q[s] <= 1'b0;
-        end else if (event_take[s] && open_q[s]) begin
+        end else if (event_take[s] && (open_q[s] || armed_q[s])) begin
           aborted_q[s]      <= 1'b1;
           aborted_pass_q[s] <= event_pass[s];
           aborted_resp_q[s] <= event_resp[s];
@@ -340,28 +352,34 @@ module ew_kv_fetch_plan
     end
   end
 
-  // A waiting value block keeps its drop mark after the cut is cleared
+  // A waiting value block keeps its drop mark after the cut is cleared. An
+  // abort marks it only from the failing page on, so the last value block of
+  // a pass is still used when the next pass's first key block fails.
   logic vpend_cut;
   logic vdue_cut;
+  logic vpend_abort;
+  logic vdue_abort;
 
-  assign vpend_cut = cut_drop(cut_i, vpend_q.high, vpend_q.cmd, vpend_q.pass, vpend_q.lpage);
-  assign vdue_cut  = cut_drop(cut_i, vdue_q.high, vdue_q.cmd, vdue_q.pass, vdue_q.lpage);
+  assign vpend_cut   = cut_drop(cut_i, vpend_q.high, vpend_q.cmd, vpend_q.pass, vpend_q.lpage);
+  assign vdue_cut    = cut_drop(cut_i, vdue_q.high, vdue_q.cmd, vdue_q.pass, vdue_q.lpage);
+  assign vpend_abort = abort_hit(abort_i, abort_pos_i, vpend_q.cmd, vpend_q.pass, vpend_q.lpage);
+  assign vdue_abort  = abort_hit(abort_i, abort_pos_i, vdue_q.cmd, vdue_q.pass, vdue_q.lpage);
 
   always_ff @(posedge clk_i) begin
     if (k_push) begin
       vpend_q <= vblk;
       vdue_q  <= vpend_q;
-      if (abort_i[vpend_q.cmd]) begin
+      if (vpend_abort) begin
         vdue_q.stale <= 1'b1;
       end
       if (vpend_cut) begin
         vdue_q.drop <= 1'b1;
       end
     end else begin
-      if (abort_i[vpend_q.cmd]) begin
+      if (vpend_abort) begin
         vpend_q.stale <= 1'b1;
       end
-      if (abort_i[vdue_q.cmd]) begin
+      if (vdue_abort) begin
         vdue_q.stale <= 1'b1;
       end
       if (vpend_cut) begin

@@ -29,9 +29,10 @@ module ew_rd_mgr
     input  logic    [EW_CL_W-1:0] cl_client_i,
     output logic                  cl_ready_o,
 
-    input logic    [EW_SLOTS-1:0]      abort_i,
-    input logic    [EW_SLOTS-1:0][1:0] abort_code_i,
-    input ew_cut_t                     cut_i,
+    input logic    [EW_SLOTS-1:0]               abort_i,
+    input logic    [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic    [EW_SLOTS-1:0][         1:0] abort_code_i,
+    input ew_cut_t                              cut_i,
 
     // Read-ahead key burst, issued ahead of every other read of this port
     input  logic                 hoist_ar_valid_i,
@@ -81,6 +82,7 @@ module ew_rd_mgr
     // Error on a page burst
     output logic [EW_SLOTS-1:0] kill_o,
     output logic [         1:0] kill_resp_o,
+    output logic [EW_POS_W-1:0] kill_pos_o,
 
     // Statistics, qualified by the AR handshake
     output logic                stat_ar_page_o,
@@ -144,12 +146,16 @@ module ew_rd_mgr
     for (int i = 0; i < int'(QDEPTH); i++) begin
       if (queue_push && (queue_wr_q == i[0])) begin
         queue_q[i] <= blk_i;
-        queue_q[i].stale <= blk_i.stale || abort_i[blk_i.cmd];
+        queue_q[i].stale <= blk_i.stale || abort_hit(
+            abort_i, abort_pos_i, blk_i.cmd, blk_i.pass, blk_i.lpage
+        );
         queue_q[i].drop <= blk_i.drop || cut_drop(
             cut_i, blk_i.high, blk_i.cmd, blk_i.pass, blk_i.lpage
         );
       end else begin
-        if (abort_i[queue_q[i].cmd]) begin
+        if (abort_hit(
+                abort_i, abort_pos_i, queue_q[i].cmd, queue_q[i].pass, queue_q[i].lpage
+            )) begin
           queue_q[i].stale <= 1'b1;
         end
         if (cut_drop(
@@ -182,6 +188,8 @@ module ew_rd_mgr
   logic [EW_LPAGE_W-1:0] gen_lpage_q;
   logic                  gen_drop;
   logic                  gen_drop_q;
+  logic                  gen_abort;
+  logic                  head_abort;
   logic                  gen_skip;
   logic                  gen_load;
   logic                  gen_last;
@@ -205,6 +213,10 @@ module ew_rd_mgr
   // staging buffer frees its units without waiting for data.
   assign gen_drop  = gen_valid_q && (gen_drop_q ||
                      cut_drop(cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q));
+  assign gen_abort = abort_hit(abort_i, abort_pos_i, gen_cmd_q, gen_pass_q, gen_lpage_q);
+  assign head_abort = abort_hit(
+      abort_i, abort_pos_i, queue_head.cmd, queue_head.pass, queue_head.lpage
+  );
   assign gen_skip  = queue_head.skip && (PORT == 0);
   assign head_rel  = port_unit(7'(PORT) + (gen_skip ? 7'd2 : 7'd0), 7'(queue_head.skip_lo),
                                7'(queue_head.skip_hi));
@@ -240,14 +252,14 @@ module ew_rd_mgr
       gen_pass_q  <= queue_head.pass;
       gen_lpage_q <= queue_head.lpage;
       gen_drop_q  <= queue_head.drop;
-      gen_stale_q <= queue_head.stale || abort_i[queue_head.cmd];
+      gen_stale_q <= queue_head.stale || head_abort;
     end else begin
       if (page_go) begin
         gen_addr_q <= gen_base_q + (EW_ADDR_W'(next_rel) << 8);
         gen_unit_q <= (gen_unit0_q + EW_UNIT_W'(next_rel)) & RING_MASK;
         gen_rel_q  <= next_rel;
       end
-      if (abort_i[gen_cmd_q]) begin
+      if (gen_abort) begin
         gen_stale_q <= 1'b1;
       end
     end
@@ -310,7 +322,7 @@ module ew_rd_mgr
       araddr_o  <= hoist_go ? hoist_ar_addr_i : (client_go ? cl_req_i.addr : gen_addr_q);
       arlen_o   <= 8'(alloc_entry.len);
       ar_page_q <= hoist_go || page_go;
-      ar_key_q  <= hoist_go || (page_go && !gen_side_q && !gen_stale_q && !abort_i[gen_cmd_q]);
+      ar_key_q  <= hoist_go || (page_go && !gen_side_q && !gen_stale_q && !gen_abort);
       ar_cmd_q  <= alloc_entry.cmd;
     end
   end
@@ -360,6 +372,7 @@ module ew_rd_mgr
       .last_i       (rlast_i),
       .resp_i       (resp_all),
       .abort_i      (abort_i),
+      .abort_pos_i  (abort_pos_i),
       .cut_i        (cut_i)
   );
 
@@ -371,6 +384,7 @@ module ew_rd_mgr
   logic                  done_valid_q;
   logic [EW_CLIENTS-1:0] rsp_valid_q;
   logic [  EW_SLOTS-1:0] kill_q;
+  logic [  EW_POS_W-1:0] kill_pos_q;
   logic [ EW_DATA_W-1:0] data_q;
   logic                  side_q;
   logic [ EW_UNIT_W-1:0] unit_q;
@@ -387,7 +401,9 @@ module ew_rd_mgr
 
   // DECERR outranks SLVERR, which outranks OKAY
   assign resp_all  = (rresp_i > rd_entry.resp) ? rresp_i : rd_entry.resp;
-  assign stale_now = rd_entry.page && (rd_entry.stale || abort_i[rd_entry.cmd]);
+  assign stale_now = rd_entry.page && (rd_entry.stale || abort_hit(
+      abort_i, abort_pos_i, rd_entry.cmd, rd_entry.pass, rd_entry.lpage
+  ));
   assign drop_now  = rd_entry.page && (rd_entry.drop ||
                      cut_drop(cut_i, rd_entry.high, rd_entry.cmd, rd_entry.pass, rd_entry.lpage));
 
@@ -439,6 +455,7 @@ module ew_rd_mgr
       stale_q     <= stale_now;
       last_q      <= rlast_i;
       tag_q       <= rd_entry.tag;
+      kill_pos_q  <= {rd_entry.pass, rd_entry.lpage};
     end else if (replay_go) begin
       data_q      <= replay_data_i;
       side_q      <= 1'b0;
@@ -448,6 +465,8 @@ module ew_rd_mgr
       beat_resp_q <= replay_resp_i;
       stale_q     <= replay_stale_i;
       last_q      <= (replay_beat_i == PAGE_LEN);
+      // The replayed burst is the first page's, so its abort covers every page
+      kill_pos_q  <= '0;
     end
   end
 
@@ -476,6 +495,7 @@ module ew_rd_mgr
   assign cl_rsp_valid_o     = rsp_valid_q;
   assign kill_o             = kill_q;
   assign kill_resp_o        = resp_q;
+  assign kill_pos_o         = kill_pos_q;
   assign hoist_beat_o       = hoist_q;
   assign hoist_last_o       = last_q;
   assign hoist_resp_o       = beat_resp_q;

@@ -29,8 +29,9 @@ module ew_rd_tracker
     input  logic          [        1:0] resp_i,
 
     // Stale marking
-    input logic    [EW_SLOTS-1:0] abort_i,
-    input ew_cut_t                cut_i
+    input logic    [EW_SLOTS-1:0]               abort_i,
+    input logic    [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input ew_cut_t                              cut_i
 );
 
   localparam int unsigned ENTRIES = CFG.trk_entries;
@@ -104,8 +105,9 @@ module ew_rd_tracker
     for (int e = 0; e < int'(ENTRIES); e++) begin
       if (alloc_hot[e]) begin
         entry_q[e] <= alloc_entry_i;
-        entry_q[e].stale <= alloc_entry_i.stale ||
-                            (alloc_entry_i.page && abort_i[alloc_entry_i.cmd]);
+        entry_q[e].stale <= alloc_entry_i.stale || (alloc_entry_i.page && abort_hit(
+            abort_i, abort_pos_i, alloc_entry_i.cmd, alloc_entry_i.pass, alloc_entry_i.lpage
+        ));
         entry_q[e].drop <= alloc_entry_i.drop || (alloc_entry_i.page && cut_drop(
             cut_i, alloc_entry_i.high, alloc_entry_i.cmd, alloc_entry_i.pass, alloc_entry_i.lpage
         ));
@@ -116,7 +118,9 @@ module ew_rd_tracker
           entry_q[e].beat <= entry_q[e].beat + 2'd1;
           entry_q[e].resp <= resp_i;
         end
-        if (entry_q[e].page && abort_i[entry_q[e].cmd]) begin
+        if (entry_q[e].page && abort_hit(
+                abort_i, abort_pos_i, entry_q[e].cmd, entry_q[e].pass, entry_q[e].lpage
+            )) begin
           entry_q[e].stale <= 1'b1;
         end
         if (entry_q[e].page && cut_drop(

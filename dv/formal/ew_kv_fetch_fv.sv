@@ -89,6 +89,7 @@ module ew_kv_fetch_fv
       .job_ready_o       (job_ready),
       .job_i             (job_i),
       .cut_i             (cut),
+      .accept_i          ('0),
       .hoist_valid_i     (hoist_valid),
       .hoist_ready_o     (hoist_ready),
       .hoist_i           (hoist_i),

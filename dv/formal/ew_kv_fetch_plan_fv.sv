@@ -23,8 +23,9 @@ module ew_kv_fetch_plan_fv
     input logic blk_ready_i,
     input logic blk_idle_i,
 
-    input logic [EW_SLOTS-1:0] abort_i,
-    input logic [         1:0] abort_resp_i,
+    input logic [EW_SLOTS-1:0]               abort_i,
+    input logic [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic [         1:0]               abort_resp_i,
 
     input ew_cut_t cut_i,
     input logic    skip_i
@@ -76,6 +77,7 @@ module ew_kv_fetch_plan_fv
       .blk_ready_i (blk_ready_i),
       .blk_idle_i  (blk_idle_i),
       .abort_i      (abort_i),
+      .abort_pos_i  (abort_pos_i),
       .abort_resp_i (abort_resp_i),
       .drop_i       ('0),
       .drop_pass_i  ('0),

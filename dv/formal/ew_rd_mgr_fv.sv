@@ -22,9 +22,10 @@ module ew_rd_mgr_fv
     input ew_rd_req_t               cl_req_i,
     input logic       [EW_CL_W-1:0] cl_client_i,
 
-    input logic    [EW_SLOTS-1:0]      abort_i,
-    input logic    [EW_SLOTS-1:0][1:0] abort_code_i,
-    input ew_cut_t                     cut_i,
+    input logic    [EW_SLOTS-1:0]               abort_i,
+    input logic    [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic    [EW_SLOTS-1:0][         1:0] abort_code_i,
+    input ew_cut_t                              cut_i,
 
     input logic                 arready_i,
     input logic [  EW_ID_W-1:0] rid_i,
@@ -84,6 +85,7 @@ module ew_rd_mgr_fv
   ew_rd_rsp_t                      cl_rsp;
   logic           [  EW_SLOTS-1:0] kill;
   logic           [           1:0] kill_resp;
+  logic           [  EW_POS_W-1:0] kill_pos;
   logic                            stat_ar_page;
   logic                            stat_ar_key;
   logic           [  EW_CMD_W-1:0] stat_ar_cmd;
@@ -110,6 +112,7 @@ module ew_rd_mgr_fv
       .cl_client_i       (cl_client_i),
       .cl_ready_o        (cl_ready),
       .abort_i           (abort_i),
+      .abort_pos_i       (abort_pos_i),
       .abort_code_i      (abort_code_i),
       .cut_i             (cut_i),
       .hoist_ar_valid_i  (1'b0),
@@ -149,6 +152,7 @@ module ew_rd_mgr_fv
       .cl_rsp_o          (cl_rsp),
       .kill_o            (kill),
       .kill_resp_o       (kill_resp),
+      .kill_pos_o        (kill_pos),
       .stat_ar_page_o    (stat_ar_page),
       .stat_ar_key_o     (stat_ar_key),
       .stat_ar_cmd_o     (stat_ar_cmd),
@@ -321,7 +325,7 @@ module ew_rd_mgr_fv
     blk_new.cmd   = blk_i.cmd;
     blk_new.high  = blk_i.high;
     blk_new.side  = blk_i.side;
-    blk_new.stale = blk_i.stale || abort_i[blk_i.cmd];
+    blk_new.stale = blk_i.stale || abort_hit(abort_i, abort_pos_i, blk_i.cmd, blk_i.pass, blk_i.lpage);
     blk_new.pass  = blk_i.pass;
     blk_new.lpage = blk_i.lpage;
     blk_new.base  = blk_i.addr;
@@ -359,7 +363,8 @@ module ew_rd_mgr_fv
     for (int b = 0; b < BLOCKS; b++) begin
       if ((3'(b) < blocks_shift_count) && !ref_named(cut_i, blocks_shift[b])) begin
         blocks_pop[blocks_pop_count[1:0]] = blocks_shift[b];
-        if (abort_i[blocks_shift[b].cmd]) begin
+        if (abort_hit(abort_i, abort_pos_i, blocks_shift[b].cmd, blocks_shift[b].pass,
+                      blocks_shift[b].lpage)) begin
           blocks_pop[blocks_pop_count[1:0]].stale = 1'b1;
         end
         blocks_pop_count = blocks_pop_count + 3'd1;
@@ -426,7 +431,7 @@ module ew_rd_mgr_fv
       ar_fresh.addr   = cl_req_q.addr;
     end
     ar_burst = ar_new ? ar_fresh : ar_burst_q;
-    if (ar_burst.page && abort_i[ar_burst.cmd]) begin
+    if (ar_burst.page && abort_hit(abort_i, abort_pos_i, ar_burst.cmd, ar_burst.pass, ar_burst.lpage)) begin
       ar_burst.stale = 1'b1;
     end
     if (burst_named(cut_i, ar_burst)) begin
@@ -458,7 +463,8 @@ module ew_rd_mgr_fv
         bursts_q[e] <= ar_burst;
         beats_q[e]  <= '0;
       end else begin
-        if (bursts_q[e].page && abort_i[bursts_q[e].cmd]) begin
+        if (bursts_q[e].page && abort_hit(abort_i, abort_pos_i, bursts_q[e].cmd, bursts_q[e].pass,
+                                          bursts_q[e].lpage)) begin
           bursts_q[e].stale <= 1'b1;
         end
         if (burst_named(cut_i, bursts_q[e])) begin
@@ -493,7 +499,9 @@ module ew_rd_mgr_fv
 
   always_ff @(posedge clk_i) begin
     land_burst_q       <= rid_burst;
-    land_burst_q.stale <= rid_burst.stale || (rid_burst.page && abort_i[rid_burst.cmd]);
+    land_burst_q.stale <= rid_burst.stale || (rid_burst.page && abort_hit(
+        abort_i, abort_pos_i, rid_burst.cmd, rid_burst.pass, rid_burst.lpage
+    ));
     land_burst_q.drop  <= rid_burst.drop || burst_named(cut_i, rid_burst);
     land_beat_q        <= beats_q[rid_slot];
     land_last_q        <= rlast_i;
