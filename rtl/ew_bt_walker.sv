@@ -38,6 +38,9 @@ module ew_bt_walker
     input  logic [(1<<EW_CMD_W)-1:0][          1:0] abort_resp_i,
     output logic [(1<<EW_CMD_W)-1:0]                abort_o,
 
+    // Commands accepted by the scheduler, whose aborts are kept from then on
+    input logic [(1<<EW_CMD_W)-1:0] accept_i,
+
     input ew_cut_t cut_i
 );
 
@@ -102,6 +105,7 @@ module ew_bt_walker
   logic       [    SLOTS-1:0][         31:0] detail_q;
   logic       [    SLOTS-1:0][EW_PASS_W-1:0] err_pass_q;
   logic       [    SLOTS-1:0]                abort_q;
+  logic       [    SLOTS-1:0]                armed_q;
 
   // ===========================================================================
   // Lookup
@@ -278,12 +282,25 @@ module ew_bt_walker
       detail_q   <= '0;
       err_pass_q <= '0;
       abort_q    <= '0;
+      armed_q    <= '0;
     end else begin
       abort_q <= '0;
 
+      // A command's first job can wait behind other commands' jobs long after
+      // its acceptance, so an abort is kept from the acceptance on. An abort
+      // of a slot that has neither is a late one of the slot's last command.
+      for (int s = 0; s < SLOTS; s++) begin
+        if (accept_i[s]) begin
+          armed_q[s]    <= 1'b1;
+          err_q[s]      <= EW_ST_OK;
+          detail_q[s]   <= '0;
+          err_pass_q[s] <= '0;
+        end
+      end
+
       // An abort from an earlier pass replaces the one held
       for (int s = 0; s < SLOTS; s++) begin
-        if (open_q[s] && abort_live[s]
+        if ((open_q[s] || armed_q[s]) && abort_live[s]
             && ((err_q[s] == EW_ST_OK) || (abort_pass_i[s] < err_pass_q[s]))) begin
           err_q[s]      <= EW_ST_RDERR;
           detail_q[s]   <= 32'(abort_resp_i[s]);
@@ -321,6 +338,9 @@ module ew_bt_walker
       if (cmd_start) begin
         open_q[job_i.cmd] <= 1'b1;
         if (job_i.cmd_first) begin
+          armed_q[job_i.cmd] <= 1'b0;
+        end
+        if (job_i.cmd_first && !armed_q[job_i.cmd]) begin
           err_q[job_i.cmd]      <= EW_ST_OK;
           detail_q[job_i.cmd]   <= '0;
           err_pass_q[job_i.cmd] <= '0;

@@ -158,6 +158,8 @@ module ew_sched
   // A high command waits in the pending register until the active context is
   // free. A resumed task is reloaded from its own saved command.
   logic                                 high_wait_q;
+  logic                                 high_aborted_q;
+  logic                                 high_abort;
   cmd_t                                 high_cmd_q;
   logic                                 task_live_q;
   logic                                 task_aborted_q;
@@ -211,6 +213,11 @@ module ew_sched
   assign resume_load = resume_due && !normal_take;
   assign high_load = high_wait_q && (state_q == SCHED_IDLE) && !marker_pend_q && !susp_go
                 && !resume_due;
+
+  // The append writer starts at the acceptance, so a high command that waits
+  // here can already have failed. It then ends at its first job.
+  assign high_abort = high_wait_q && (high_aborted_q || abort_i[high_cmd_q.slot]
+                                      || app_abort_i[high_cmd_q.slot]);
   assign load = normal_take || high_load || resume_load;
 
   always_comb begin
@@ -384,7 +391,7 @@ module ew_sched
       // Command start, or reload of the suspended task
       if (load) begin
         state_q      <= SCHED_RUN;
-        aborted_q    <= resume_load && task_aborted_q;
+        aborted_q    <= (resume_load && task_aborted_q) || (high_load && high_abort);
         pass_open_q  <= 1'b0;
         cmd_first_q  <= !resume_load;
         part_first_q <= 1'b1;
@@ -534,6 +541,7 @@ module ew_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       high_wait_q      <= 1'b0;
+      high_aborted_q   <= 1'b0;
       task_live_q      <= 1'b0;
       task_aborted_q   <= 1'b0;
       susp_q           <= 1'b0;
@@ -567,9 +575,13 @@ module ew_sched
 
       // Pending high command
       if (high_take) begin
-        high_wait_q <= 1'b1;
+        high_wait_q    <= 1'b1;
+        high_aborted_q <= 1'b0;
       end else if (high_load) begin
-        high_wait_q <= 1'b0;
+        high_wait_q    <= 1'b0;
+        high_aborted_q <= 1'b0;
+      end else begin
+        high_aborted_q <= high_abort;
       end
 
       // Running task
@@ -782,8 +794,9 @@ module ew_sched
     job_d.susp_bank_slot = resume_q ? susp_bank_slot_q : 2'd0;
 
     // The walker and the fetch engine forget a suspended task's aborts, so an
-    // aborted resume carries its own error to stop translation and reads
-    if (resume_q && aborted_q) begin
+    // aborted resume carries its own error to stop translation and reads. A
+    // command that failed while queued does the same.
+    if ((resume_q || cmd_first_q) && aborted_q) begin
       job_d.err = EW_ST_RDERR;
     end
 
