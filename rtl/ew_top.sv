@@ -292,6 +292,16 @@ module ew_top
   assign sched_cmd_valid = cmd_valid;
   assign cmd_ready       = sched_cmd_ready;
 
+  // Commands accepted by the scheduler, for the walker and the fetch engine
+  logic [SLOTS-1:0] sched_accept;
+
+  always_comb begin
+    sched_accept = '0;
+    if (sched_cmd_valid && sched_cmd_ready) begin
+      sched_accept[cmd.slot] = 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Command processor
   // ===========================================================================
@@ -430,6 +440,7 @@ module ew_top
       .abort_pass_i  (walk_abort_pass),
       .abort_resp_i  (walk_abort_resp),
       .abort_o       (abort_walk),
+      .accept_i      (sched_accept),
       .cut_i         (cut)
   );
 
@@ -449,6 +460,7 @@ module ew_top
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .cut_i             (cut),
+      .accept_i          (sched_accept),
       .hoist_valid_i     (hoist_valid),
       .hoist_ready_o     (hoist_ready),
       .hoist_i           (hoist),
