@@ -668,6 +668,9 @@ module ew_sched_fv
                shape_match(u_dut.high_cmd_q, exp_first_q[u_dut.high_cmd_q.slot],
                            exp_last_q[u_dut.high_cmd_q.slot], exp_pass_q[u_dut.high_cmd_q.slot]);
     end
+    if (u_dut.high_aborted_q) begin
+      rec_ok = rec_ok && u_dut.high_wait_q && aborted_q[u_dut.high_cmd_q.slot];
+    end
     if (u_dut.task_live_q) begin
       rec_ok = rec_ok && !u_dut.task_cmd_q.high && !slot_high_q[u_dut.task_cmd_q.slot] &&
                (slot_live_q[u_dut.task_cmd_q.slot] ||

@@ -42,6 +42,10 @@ module tb_kv_fetch;
   int unsigned episodes;
   int unsigned app_pct;
   int unsigned drop_permille;
+  int unsigned passes_fixed;
+  bit          serial_cmds;
+  bit          pass_err;
+  bit          queued_drop;
   longint      reset_at;
   longint      reset_release;
 
@@ -74,6 +78,10 @@ module tb_kv_fetch;
     episodes       = 0;
     app_pct        = 0;
     drop_permille  = 0;
+    passes_fixed   = 0;
+    serial_cmds    = 1'b0;
+    pass_err       = 1'b0;
+    queued_drop    = 1'b0;
     max_cycles     = 1000000;
     case (test_name)
       "main": begin
@@ -119,6 +127,35 @@ module tb_kv_fetch;
           err_salt     = seed;
           app_pct      = 50;
         end
+      end
+      // Commands of two passes and four pages, one at a time. Every command
+      // has one failing key burst, on the first page of its second pass or
+      // on its second page, while the value block of the page before it is
+      // still being read.
+      "pass_err": begin
+        lat_min      = 200;
+        lat_max      = 200;
+        n_jobs       = 24;
+        cmd_jobs_max = 0;
+        passes_fixed = 2;
+        serial_cmds  = 1'b1;
+        pass_err     = 1'b1;
+        strict_order = 1'b0;
+      end
+      // Commands one at a time, every second one aborted by another unit
+      // after its acceptance and before its first job is presented
+      "queued": begin
+        lat_min      = 1;
+        lat_max      = 60;
+        ar_ready_pct = 70;
+        r_valid_pct  = 80;
+        n_jobs       = 28;
+        cmd_jobs_max = 0;
+        passes_fixed = 2;
+        serial_cmds  = 1'b1;
+        queued_drop  = 1'b1;
+        strict_order = 1'b0;
+        dcode_fixed  = -1;
       end
       // Suspend cuts with reads outstanding, then a high command whose first
       // key burst is read ahead
@@ -185,6 +222,7 @@ module tb_kv_fetch;
   logic           [           1:0]                stage_free_valid;
   logic           [           1:0][          5:0] stage_free_units;
   logic           [     SLOTS-1:0]                abort;
+  logic           [     SLOTS-1:0]                accept;
   logic           [     SLOTS-1:0]                drop;
   logic           [     SLOTS-1:0][EW_PASS_W-1:0] drop_pass;
   logic           [     SLOTS-1:0][          1:0] drop_resp;
@@ -204,6 +242,7 @@ module tb_kv_fetch;
       .job_ready_o       (job_ready),
       .job_i             (job),
       .cut_i             (cut),
+      .accept_i          (accept),
       .hoist_valid_i     (hoist_valid),
       .hoist_ready_o     (hoist_ready),
       .hoist_i           (hoist),
@@ -321,6 +360,7 @@ module tb_kv_fetch;
     int         slot;
     logic [3:0] resps;    // response codes of error dones in that cycle
     bit         matched;
+    longint     pos;      // failing page in job order, pass then page
   } tabort_t;
 
   tjob_t           jobs                  [    $];
@@ -424,6 +464,11 @@ module tb_kv_fetch;
   logic [47:0] drv_kbase;
   logic [47:0] drv_vbase;
   int          jobs_presented;
+  longint      hold_until;
+  longint      early_drop_at;
+  int          early_drop_cmd;
+  int          n_early_drops;
+  int          n_kept_after;
 
   function automatic bit slot_idle(input int slot);
     int c;
@@ -469,7 +514,9 @@ module tb_kv_fetch;
       nc.drop_pass    = 0;
       nc.drop_resp    = EW_RESP_OKAY;
       if (nc.n_jobs > int'(n_jobs) - int'(jobs.size())) nc.n_jobs = int'(n_jobs) - jobs.size();
-      nc.passes = (drop_permille != 0) ? 1 + $urandom_range(3) : 1;
+      nc.passes = (passes_fixed != 0) ? int'(passes_fixed) :
+                  (drop_permille != 0) ? 1 + $urandom_range(3) : 1;
+      if (serial_cmds) nc.n_jobs = 4;
       if (nc.passes > nc.n_jobs) nc.passes = nc.n_jobs;
       cmds.push_back(nc);
       slot_cmd[nc.slot] = cmds.size() - 1;
@@ -539,6 +586,7 @@ module tb_kv_fetch;
     t.stale       = 1'b0;
     t.k_unit      = -1;
     t.v_unit      = -1;
+    if (pass_err && int'(j.lpage) == ((c % 2 == 0) ? 2 : 1)) err_addr = t.kaddr;
     jobs.push_back(t);
     drv_cmd_left--;
   endfunction
@@ -867,6 +915,9 @@ module tb_kv_fetch;
       drv_idx        = 0;
       drv_cmd_left   = 0;
       jobs_presented = 0;
+      hold_until     = 0;
+      early_drop_at  = -1;
+      accept         <= '0;
       ep_state       = EP_START;
       ep_count       = 0;
       ep_marker      = -1;
@@ -879,6 +930,8 @@ module tb_kv_fetch;
         job_valid <= 1'b1;
       end
     end else begin
+      int cmds_before;
+      cmds_before = cmds.size();
       if (job_valid && job_ready) begin
         if (reset_done && first_job_after_reset < 0 && drv_idx == 0) begin
           first_job_after_reset = cycle - reset_release;
@@ -894,11 +947,24 @@ module tb_kv_fetch;
           $urandom_range(
               99
           ) >= gap_pct) begin
-        if (drv_cmd_left > 0 || slot_idle(cmds.size() % SLOTS)) begin
+        if (drv_cmd_left > 0 || (slot_idle(cmds.size() % SLOTS) && (!serial_cmds || all_complete())))
+        begin
           new_job();
         end
       end
-      if ((!job_valid || job_ready) && drv_idx < jobs.size()) begin
+
+      // Acceptance of each new command, and in the queued test a drop of every
+      // second command while its first job is held back
+      accept <= '0;
+      if (cmds.size() != cmds_before) begin
+        accept[cmds[cmds.size()-1].slot] <= 1'b1;
+        if (queued_drop && (cmds.size() % 2 == 1)) begin
+          hold_until     = cycle + 30 + $urandom_range(30);
+          early_drop_at  = cycle + 2 + $urandom_range(20);
+          early_drop_cmd = cmds.size() - 1;
+        end
+      end
+      if ((!job_valid || job_ready) && drv_idx < jobs.size() && cycle >= hold_until) begin
         job       <= jobs[drv_idx].job;
         job_valid <= 1'b1;
       end
@@ -919,6 +985,20 @@ module tb_kv_fetch;
       drop_resp <= '0;
     end else begin
       drop <= '0;
+      if (cycle == early_drop_at) begin
+        int c;
+        int unsigned pick;
+        c                  = early_drop_cmd;
+        pick               = $urandom_range(2);
+        cmds[c].drop_cycle = cycle;
+        cmds[c].drop_pass  = 0;
+        cmds[c].drop_resp  = (pick == 0) ? EW_RESP_OKAY :
+                             (pick == 1) ? EW_RESP_SLVERR : EW_RESP_DECERR;
+        drop[cmds[c].slot]      <= 1'b1;
+        drop_pass[cmds[c].slot] <= '0;
+        drop_resp[cmds[c].slot] <= cmds[c].drop_resp;
+        n_early_drops++;
+      end
       if (drop_permille != 0 && cmds.size() > 0 && $urandom_range(999) < drop_permille) begin
         int c;
         int first;
@@ -1231,11 +1311,30 @@ module tb_kv_fetch;
     d_count[s][u] = 0;
   endfunction
 
-  function automatic bit abort_between(input int slot, input longint lo, input longint hi);
+  // A page burst error marks the bursts of its own page and of later pages
+  // of the command, in pass and page order
+  function automatic longint job_pos(input ew_job_t j);
+    return longint'(j.pass) * (longint'(1) << EW_LPAGE_W) + longint'(j.lpage);
+  endfunction
+
+  function automatic bit abort_between(input int slot, input longint lo, input longint hi,
+                                       input longint pos);
     foreach (aborts[i]) begin
-      if (aborts[i].slot == slot && aborts[i].cycle > lo && aborts[i].cycle < hi) return 1'b1;
+      if (aborts[i].slot == slot && aborts[i].cycle > lo && aborts[i].cycle < hi &&
+          aborts[i].pos <= pos) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
+  endfunction
+
+  // Job whose block holds a unit of one side, among the blocks not yet freed
+  function automatic int unit_job(input int s, input int u);
+    foreach (blocks[s][i]) begin
+      if (((u - int'(blocks[s][i].unit) + int'(RING)) % int'(RING)) < int'(blocks[s][i].unit_count))
+        return blocks[s][i].job_idx;
+    end
+    return -1;
   endfunction
 
   function automatic void check_record(input ew_stage_page_t r);
@@ -1370,14 +1469,14 @@ module tb_kv_fetch;
             fail($sformatf("job %0d side %0d unit %0d beat %0d data", b.job_idx, s, u, bt));
           end
           if (w_cycle[s][u][bt] > last_w) last_w = w_cycle[s][u][bt];
-          if (abort_between(t.job.cmd, t.taken, w_cycle[s][u][bt])) begin
+          if (abort_between(t.job.cmd, t.taken, w_cycle[s][u][bt], job_pos(t.job))) begin
             fail($sformatf("job %0d beat written after its command's abort", b.job_idx));
           end
         end
       end
       if (d_stale[s][u]) begin
         n_stale++;
-        if (!abort_between(t.job.cmd, t.taken, d_cycle[s][u] + 1)) begin
+        if (!abort_between(t.job.cmd, t.taken, d_cycle[s][u] + 1, job_pos(t.job))) begin
           fail($sformatf("job %0d side %0d unit %0d stale without abort", b.job_idx, s, u));
         end
       end else begin
@@ -1385,6 +1484,7 @@ module tb_kv_fetch;
           if (w_count[s][u][bt] != 1)
             fail($sformatf("job %0d side %0d unit %0d beat %0d lost", b.job_idx, s, u, bt));
         end
+        if (abort_between(t.job.cmd, t.taken, d_cycle[s][u] + 1, longint'(1) << 62)) n_kept_after++;
         if (last_w != d_cycle[s][u]) fail("stage_done not with the last beat");
         if (d_resp[s][u] != burst_resp(a, 3)) begin
           fail($sformatf(
@@ -1455,9 +1555,15 @@ module tb_kv_fetch;
           a.slot    = s;
           a.resps   = '0;
           a.matched = 1'b0;
+          a.pos     = longint'(1) << 62;
           for (int p = 0; p < 2; p++) begin
             if (stage_done_valid[p] && !stage_done[p].stale && stage_done[p].resp[1]) begin
+              int jdx;
               a.resps[stage_done[p].resp] = 1'b1;
+              jdx = unit_job(stage_done[p].side, stage_done[p].unit);
+              if (jdx < 0) fail("error done in no block");
+              if (int'(jobs[jdx].job.cmd) == s && job_pos(jobs[jdx].job) < a.pos)
+                a.pos = job_pos(jobs[jdx].job);
             end
           end
           aborts.push_back(a);
@@ -1635,6 +1741,12 @@ module tb_kv_fetch;
           if (n_drops < 10 || n_rec_dropped == 0 || n_drop_before == 0) fail("too few drops");
         end
         if (app_pct != 0 && n_skipped == 0) fail("no burst was skipped");
+        $display("bursts used after an abort of a later page %0d, drops before the first job %0d",
+                 n_kept_after, n_early_drops);
+        if (pass_err && (aborts.size() < cmds.size() || n_kept_after < cmds.size()))
+          fail("too few earlier pages read after a later page failed");
+        if (queued_drop && (n_early_drops < cmds.size() / 2 || n_rec_dropped < 4 * n_early_drops))
+          fail("too few jobs dropped before their first job");
         if (test_name == "replay" && replay_busy == 0) fail("no replay met an R beat");
         if (preempt) begin
           $display("cuts %0d: stale records %0d, stale blocks freed %0d, stale bursts landing after the cut %0d, after their units were freed %0d",
@@ -1692,6 +1804,8 @@ module tb_kv_fetch;
     total_jobs_done       = 0;
     beats_window[0]       = 0;
     beats_window[1]       = 0;
+    n_early_drops         = 0;
+    n_kept_after          = 0;
   end
 
 endmodule

@@ -68,6 +68,7 @@ module tb_sched_walker;
   logic       [   SLOTS-1:0]                abort_query;
   logic       [   SLOTS-1:0][EW_PASS_W-1:0] query_pass;
   logic       [   SLOTS-1:0][          1:0] query_resp;
+  logic       [   SLOTS-1:0]                accept;
   logic       [   SLOTS-1:0]                walk_abort;
   logic       [   SLOTS-1:0][EW_PASS_W-1:0] walk_pass;
   logic       [   SLOTS-1:0][          1:0] walk_resp;
@@ -159,8 +160,15 @@ module tb_sched_walker;
       .abort_pass_i  (walk_pass),
       .abort_resp_i  (walk_resp),
       .abort_o       (abort_walk),
+      .accept_i      (accept),
       .cut_i         (cut)
   );
+
+  // Acceptance by the scheduler, as the top forms it
+  always_comb begin
+    accept = '0;
+    if (cmd_valid && cmd_ready) accept[cmd.slot] = 1'b1;
+  end
 
   // The walker's aborts as the top combines them. An append or fetch abort
   // stops the whole command, a query abort its pass and later passes.
@@ -661,6 +669,9 @@ module tb_sched_walker;
   int n_app_second;
   int n_lineerr;
   int n_abort;
+  int n_abort_first;
+  int n_queued_high;
+  int n_queued_normal;
   int n_early;
   int n_stale;
   int n_marker;
@@ -823,6 +834,7 @@ module tb_sched_walker;
       c.err_detail = 32'(c.abort_resp);
       c.err_idx    = j;
       n_abort++;
+      if (a.cmd_first) n_abort_first++;
     end else if (j == c.fault_idx) begin
       if (c.abort_query && c.abort_edge >= 0 && seen >= c.abort_edge + 2) n_query_before++;
       if (a.err != e.err || a.err_detail != e.err_detail || a.ppage_ok) begin
@@ -1477,6 +1489,82 @@ module tb_sched_walker;
     end
   endtask
 
+  // An append abort of a command that the scheduler has accepted but not yet
+  // started in the walker: a high command waiting behind another high
+  // command, and a normal command whose first job waits at the walker's input
+  task automatic queued_aborts(int rounds);
+    ew_cmd_t a;
+    ew_cmd_t b;
+    exp_cmd  target;
+    longint  t_wait;
+    for (int i = 0; i < rounds; i++) begin
+      // High command waiting in the scheduler
+      set_knobs(60, 100, 100, 2, 10, 100, 0, 80, 100);
+      a      = base_cmd(0, 1, 1, 16 * 100, new_table());
+      a.high = 1'b1;
+      fill_table(a);
+      push_cmd(a, 0);
+      b      = base_cmd(0, $urandom_range(8, 1), $urandom_range(3, 1),
+                        longint'($urandom_range(200, 20)), new_table());
+      b.high = 1'b1;
+      fill_table(b);
+      push_cmd(b, 0);
+      t_wait = cycle;
+      while (!(u_sched.high_wait_q && accepted == finished + 2) && cycle - t_wait < 2000) begin
+        @(posedge clk);
+      end
+      if (!u_sched.high_wait_q) begin
+        $display("ERROR %0d: second high command did not wait in the scheduler", cycle);
+        errors++;
+      end
+      target         = all_q[all_q.size()-1];
+      abort_cmd      = target;
+      abort_delay    = 0;
+      abort_is_app   = 1'b1;
+      abort_is_query = 1'b0;
+      target.pend_idx = -1;
+      n_queued_high++;
+      wait_idle("append abort of a waiting high command");
+
+      // Normal command whose first job waits behind a full walker
+      set_knobs(0, 100, 100, 2, 10, 100, 0, 80, 100);
+      a      = base_cmd(0, 1, 1, 16 * 3, new_table());
+      a.high = 1'b0;
+      fill_table(a);
+      push_cmd(a, 0);
+      t_wait = cycle;
+      while (!(u_bt_walker.head_valid_q && u_bt_walker.skid_valid_q && u_sched.state_q == 1'b0)
+             && cycle - t_wait < 2000) begin
+        @(posedge clk);
+      end
+      b      = base_cmd(0, $urandom_range(8, 1), 1, longint'($urandom_range(200, 20)), new_table());
+      b.high = 1'b0;
+      fill_table(b);
+      push_cmd(b, 0);
+      t_wait = cycle;
+      while (!(sj_valid && sj.cmd_first && !sj_ready && accepted == finished + 2)
+             && cycle - t_wait < 2000) begin
+        @(posedge clk);
+      end
+      if (!(sj_valid && sj.cmd_first)) begin
+        $display("ERROR %0d: first job of the normal command did not wait at the walker", cycle);
+        errors++;
+      end
+      target         = all_q[all_q.size()-1];
+      abort_cmd      = target;
+      abort_delay    = 0;
+      abort_is_app   = 1'b1;
+      abort_is_query = 1'b0;
+      target.pend_idx = -1;
+      n_queued_normal++;
+      repeat (4 + $urandom_range(6)) @(posedge clk);
+      set_knobs(80, 100, 100, 2, 10, 100, 0, 80, 100);
+      wait_idle("append abort of a normal command not yet in the walker");
+      check_passes("queued aborts");
+      flush_board();
+    end
+  endtask
+
   task automatic set_knobs(int job_pct, int pass_pct, int rd_pct, int lmin, int lmax, int rsp,
                            int gap, int oa = 70, int hst = 60);
     oa_pct         = oa;
@@ -1496,6 +1584,7 @@ module tb_sched_walker;
 
   initial begin
     int      seed;
+    string   test_name;
     int      slot;
     ew_cmd_t c;
     longint  base;
@@ -1503,8 +1592,9 @@ module tb_sched_walker;
     int      jobs0;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "main";
     void'($urandom(seed));
-    $display("seed %0d", seed);
+    $display("seed %0d test %s", seed, test_name);
 
     errors      = 0;
     n_pagefault = 0;
@@ -1512,6 +1602,9 @@ module tb_sched_walker;
     n_app_second = 0;
     n_lineerr   = 0;
     n_abort     = 0;
+    n_abort_first   = 0;
+    n_queued_high   = 0;
+    n_queued_normal = 0;
     n_early     = 0;
     cycle       = 0;
     line_reads  = 0;
@@ -1562,6 +1655,24 @@ module tb_sched_walker;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if (test_name == "queued") begin
+      queued_aborts(12);
+      $display("covered: %0d waiting high and %0d waiting normal commands aborted, %0d first jobs failed",
+               n_queued_high, n_queued_normal, n_abort_first);
+      if (n_abort_first != n_queued_high + n_queued_normal) begin
+        $display("ERROR: %0d aborted commands, %0d of them stopped at their first job",
+                 n_queued_high + n_queued_normal, n_abort_first);
+        errors++;
+      end
+      if (errors == 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $display("TEST FAILED (%0d errors)", errors);
+        $fatal(1);
+      end
+    end
 
     // Stale line after a table change
     base = new_table();
