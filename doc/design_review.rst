@@ -696,3 +696,26 @@ here that is listed in section 10 does not yet pass.
      - medium
      - The marker carries the task's slot.
      - ``ew_sched`` proof, ``unit_sched_walker``
+   * - 78
+     - A read error on the first key block of a pass, which is read before the
+       value block of the previous pass's last page, marked every outstanding
+       burst of the command stale, so that value block was emptied and the
+       previous pass failed and wrote no rows, where the model writes them.
+     - high
+     - The abort carries the failing burst's pass and page, and only bursts of
+       that page and of later pages are marked stale.
+     - ``unit_kv_fetch_pass_err1``, ``unit_kv_fetch_pass_err2``,
+       ``unit_kv_fetch_smperr3``, ``ew_rd_mgr`` proof
+   * - 79
+     - An append that failed while its command was still waiting in the
+       scheduler's high register, or while the command's first jobs waited at
+       the walker or the fetch engine behind another command's jobs, was
+       dropped by units that had not started the command, so its pages were
+       still read.
+     - medium
+     - The scheduler keeps the abort of its waiting high command and ends the
+       command at its first job. The walker and the fetch engine keep a
+       slot's aborts from the command's acceptance to its first job.
+     - ``unit_sched_walker_queued1``, ``unit_sched_walker_queued2``,
+       ``unit_kv_fetch_queued1``, ``unit_kv_fetch_queued2``,
+       ``unit_kv_fetch_smqueued3``, ``ew_sched`` proof

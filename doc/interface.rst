@@ -348,13 +348,21 @@ translation. A read error on a query row stops the command at that pass, and
 no later pass of it is read. After any of these errors, the page bursts of
 pages that were given staging units before the error response still issue,
 and their data is not used. No other page burst of the command issues, except
-those of the passes before a failed query's pass, which complete. With a
+those of the passes before a failed query's pass, which complete. This holds
+also for a command that has not started when the response returns, such as a
+high command waiting behind another high command, which then issues no page
+burst apart from its first key burst, read at acceptance. With a
 read latency of 200 cycles the testbench requires the last page burst of the
 command to issue within 200 cycles of the error response
 (``top_rule_abort_scale``, ``top_rule_abort_append``).
 
-When a pass stops, its in-flight reads land and are dropped, nothing more of the
-command is written, and rows of passes already finished stay in memory. A
+When a pass stops, its in-flight reads land and are dropped, and nothing of it
+or of a later pass is written. A page fault or a read error on a key or value
+block does not affect the passes before it. The first key block of a pass is
+read before the value block of the previous pass's last page, so that value
+block can return after the error response, and the previous pass still
+completes and writes its rows. Rows of passes already finished stay in
+memory. A
 command whose append fails writes no output or LSE. A source read error may
 leave some of the appended cache rows written and others not (which is free),
 and a failed translation writes none of them. A write
@@ -415,8 +423,10 @@ stale read of a suspended task               its beats land and are dropped, and
 error on a page after the suspend point      not reported, even when it returns before the cut is fixed; the page is read again on resume and fails then
 error on a page up to the suspend point      the resumed task reads no page and writes nothing; its record carries the first error of section 3.5
 append fails while its command is suspended  the resumed task reads no page and writes nothing; its record carries the append's error
+append fails while its command is queued     no page is read apart from a high command's first key burst, nothing is written, and the record carries the append's error
 scale read error or failed append            page reads of the command's pages without staging units do not issue (section 3.5)
 query read error                             no later pass of the command is read or written, nor pages of the pass without staging units (section 3.5)
+error on a pass's first key block            the previous pass completes and writes its rows, even while its last value block is still being read
 two high commands queued                     served in acceptance order; the second has the 96-cycle first-read bound when accepted after the first one's replay window (below)
 first-key replay and R beats of port 0       ``m_axi_rd0`` holds ``RREADY`` low for four cycles (below); ``m_axi_rd1`` is not affected
 high command while a command has failed      the failed command is not suspended and runs its remaining jobs without reads

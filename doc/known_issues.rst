@@ -356,22 +356,6 @@ failing the suite.
   beat later in the source is reported ahead of the translation (section 3.5)
   and the model does the same. Stopping those reads as well needs the
   translation reported first in the specification and the model.
-* The append writer starts when the scheduler accepts the command into its
-  queue. The append's abort is sent at its failure and again with its failed
-  ``app_ready``, and the scheduler, the walker and the fetch engine keep no
-  abort of a command they have not started. An append that fails while its
-  command still waits in the scheduler's queue at both times therefore stops
-  nothing, and the command streams every pass up to its appended tokens and
-  completes with the append's record. This was found by reading the RTL, and
-  no test makes it.
-* A failing key or value burst marks every outstanding page burst of its
-  command stale at the read managers, whatever its pass. An error on the key
-  block of a pass's first page, which issues before the value block of the
-  previous pass's last page, can therefore empty that value block, so the
-  previous pass fails with the same code and writes no rows, where the model
-  writes them. The record's status and detail still match. This was found by
-  reading the RTL, and no test makes it. The aborts of the scale reads, the
-  append writer and the query loader do not mark bursts stale.
 * The two classes share the append writer's landing FIFO, which drains only
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a

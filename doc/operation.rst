@@ -184,11 +184,15 @@ write error, as for any other write of the command.
 ----------
 
 Errors complete only the command concerned (section 3.5). A page fault or a
-read error stops the pass at that page: the walker forwards every later job of
-the command without translation, the fetch engine marks the command's
-outstanding page bursts stale, and the staging buffer delivers the remaining
-tokens of the pass as empty tokens so that every unit reaches the pass end in
-step. Merge and finalize writes nothing for a failed pass. A write error does
+read error stops the pass at that page and every later pass of the command.
+The walker forwards every later job of the command without translation, the
+fetch engine marks stale the outstanding bursts of the failing page and of the
+command's later pages, and the staging buffer delivers the remaining tokens of
+the pass as empty tokens so that every unit reaches the pass end in step.
+Bursts of earlier pages are still used. Because key blocks run one page ahead,
+the value block of a pass's last page can still be in flight when the first
+key block of the next pass fails, and that pass then completes and writes its
+rows. Merge and finalize writes nothing for a failed pass. A write error does
 not stop the command's other writes.
 
 A scale read error, a failed append and a read error on a query row stop the
@@ -198,7 +202,12 @@ aborts its command when the response that fails the append returns, and the
 query loader aborts the command when a query beat fails. The scheduler ends the
 command at its next job, and the walker and the fetch engine drop the jobs of
 the command that have no staging units yet, so only the bursts of pages that
-already hold staging units are still read. A query abort applies to the failing
+already hold staging units are still read. The append writer starts when the
+scheduler accepts the command, so an append can fail while the command still
+waits in the scheduler or while its first jobs wait behind another command's
+jobs. Every unit keeps such an abort from the acceptance on, and the command
+then reads no page and ends at its first job. A high command's first key
+burst, read at acceptance, is the only read of its page data that can issue. A query abort applies to the failing
 pass and later passes only, because jobs of the pass before may still wait in
 the walker, and the dropped jobs carry a read error with the query's response
 code. A pass still waiting for its appended tokens also ends with an error when

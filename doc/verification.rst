@@ -217,7 +217,12 @@ test                     what it checks
                          mid-traffic, in the default and small builds. ``_drop*`` drives the aborts of
                          the other units for commands of up to four passes, from a drawn pass on: jobs
                          taken after the abort from that pass on carry the abort's code and no units,
-                         and jobs of earlier passes are read
+                         and jobs of earlier passes are read. A stale burst must lie at or after the
+                         failing page of an abort. ``_pass_err*`` fails the first key block of a
+                         pass, or a second page's key block, while the value block before it is in
+                         flight, and that block must land unmarked. ``_queued*`` drops every second
+                         command between its acceptance and its first job, whose jobs then get no
+                         units
 ``unit_kv_stage``        staged data and key exponents, token order, bank conflicts, empty and failed
                          pages, frees in order, FP8 conversion, backpressure, reset in mid-traffic
 ``unit_sched_walker``    job stream, passes, inline pages, translations, faults, line errors, aborts,
@@ -225,7 +230,10 @@ test                     what it checks
                          task's last page, a suspend after a high command loaded under the
                          starvation guard, and query aborts of the pass the scheduler is in, some of
                          them as a pass starts with the walker output mostly stalled, so that jobs of
-                         the pass before leave the walker translated
+                         the pass before leave the walker translated. ``_queued*`` makes append aborts
+                         of a high command waiting behind another one and of a normal command whose
+                         first job waits at the walker's input, and each must end at its first job
+                         with a read error
 ``unit_cmd_write``       CSRs, descriptor rules, rings, completion ring full, write errors, descriptor
                          read errors, reset in mid-traffic with a CSR access right after, statistics
                          snapshot and clear under traffic, the busy lock, the ``BUILD`` options
