@@ -598,7 +598,7 @@ Mutant 5 (``aborted_q`` reset to 1 in ``ew_sched``) is equivalent. The register
 is read only while the scheduler runs or emits a job, and every command load
 writes it. ``equiv_mutant_05`` (``dv/unit/sched_walker/equiv_aborted.py``)
 proves this on a miter of the original and the mutated scheduler. It asserts
-that the other 240 register pairs are equal and that the two ``aborted_q``
+that the other 245 register pairs are equal and that the two ``aborted_q``
 differ only while the scheduler is idle, assumes equal registers and reset in
 the initial state, and passes by k-induction at depth 2 (SymbiYosys, smtbmc
 with bitwuzla). The same harness does not prove row 6 (its induction fails)

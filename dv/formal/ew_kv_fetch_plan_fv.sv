@@ -27,8 +27,9 @@ module ew_kv_fetch_plan_fv
     input logic [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
     input logic [         1:0]               abort_resp_i,
 
-    input ew_cut_t cut_i,
-    input logic    skip_i
+    input ew_cut_t                cut_i,
+    input logic    [EW_SLOTS-1:0] accept_i,
+    input logic                   skip_i
 );
 
   localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
@@ -83,6 +84,7 @@ module ew_kv_fetch_plan_fv
       .drop_pass_i  ('0),
       .drop_resp_i  ('0),
       .cut_i        (cut),
+      .accept_i     (accept_i),
       .first_valid_o(first_valid),
       .first_cmd_o  (first_cmd),
       .first_kaddr_o(first_kaddr),
