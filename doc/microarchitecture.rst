@@ -96,8 +96,7 @@ aborts, and ``app_abort_i`` the append writer's abort at its first failure and
 its failed ``app_ready``. The append writer starts at the command's
 acceptance, so an abort can name the high command waiting in the one-entry
 high register. That abort is kept, and the command's first job is then its
-end job, carrying read error with detail 0, because the walker and the fetch
-engine may have dropped the abort as one of a command they have not seen.
+end job, which carries read error with detail 0 as an aborted resume does.
 
 5.2.1 Suspend and resume
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -186,13 +185,7 @@ A job that ``ew_pkg::job_stale`` marks against ``cut_i`` (a job after the cut,
 or the suspend marker) is forwarded unchanged, with no line read, no fault and
 no change to the read-ahead. A ``resume`` job is treated like the first job of a
 command for the cache (every line invalid) but keeps any error the slot has
-taken. The walker and the fetch engine take ``accept_i``, one bit per slot,
-pulsed in the cycle of the scheduler's command handshake. From that pulse to
-the command's first job an abort of the slot is kept as for an open command,
-because the first job can wait behind other commands' jobs for longer than an
-append or query read takes to fail. An abort of a slot that is neither open
-nor accepted comes from the slot's previous command after its last job and is
-dropped. Its read-ahead starts at its own line when it is past the inline pages. A
+taken. Its read-ahead starts at its own line when it is past the inline pages. A
 stale job, a stale ``cmd_last`` job included, leaves the slot's open state
 unchanged. While a cut without ``cmd_last`` is held, the slot's error is cleared
 and aborts of the slot are dropped. A job translated in the few cycles before
@@ -210,7 +203,13 @@ with read error and detail ``abort_resp_i``. ``abort_i`` carries the aborts of
 the fetch engine, the staging buffer's scale reads and the append writer with
 pass 0 and detail 0, and the query loader's aborts with the failing pass and
 its response code. A job of an earlier pass is translated as if there were no
-abort, and an abort from an earlier pass replaces the one held. One job already
+abort, and an abort from an earlier pass replaces the one held. The walker and
+the fetch engine take ``accept_i``, one bit per slot, pulsed in the cycle of
+the scheduler's command handshake. From that pulse to the command's first job
+an abort of the slot is kept as for an open command, because the first job can
+wait behind other commands' jobs for longer than an append or query read takes
+to fail. An abort of a slot that is neither open nor accepted comes from the
+slot's previous command after its last job and is dropped. One job already
 presented on ``job_o`` may leave unmarked, and the fetch engine's own
 per-command state covers it. Every job with an error leaves the
 walker with ``ppage_ok`` clear.
@@ -259,18 +258,18 @@ error produces a staging page record with ``unit_count = 0`` and issues nothing.
 error response on a page burst is reported with its ``stage_done`` record, and
 the fetch engine pulses ``abort_o`` for the command. The planner then gives no
 staging units to a later job of the command and records it with read error and
-the burst's response code. The abort carries the pass and page of the failing
-burst, and only bursts of that page and of later pages of the command (by pass,
-then page) are marked stale, so the value block of a previous pass's last page
-is still used when the next pass's first key block fails. When both ports
-report an error of one command in the same cycle, the earlier page's burst
-marks the bursts and gives the abort's code. ``drop_i`` does the same for the aborts of the
+the burst's response code. ``drop_i`` does the same for the aborts of the
 staging buffer's scale reads, the append writer and the query loader, for jobs
 of pass ``drop_pass_i`` and later passes, with detail ``drop_resp_i``. Blocks
 already given units are still read, and only a page burst error marks them
-stale. The planner keeps these aborts, like its own, from the command's
-``accept_i`` pulse on, so a job that waited behind another command's jobs is
-dropped as well.
+stale. A page burst error carries the pass and page of its burst, and only the
+bursts of that page and of later pages of the command (by pass, then page) are
+marked, so the value block of a previous pass's last page is still used when
+the next pass's first key block fails. When both ports report an error of one
+command in the same cycle, the earlier page marks the bursts and gives the
+code. The planner keeps both kinds of abort from the command's ``accept_i``
+pulse on, so a job that waited behind another command's jobs is dropped as
+well.
 
 A job with ``app_here`` set names its appended tokens ``app_tok`` to ``tok_hi``.
 Its blocks skip the bursts ``skip_lo`` to ``skip_hi - 1`` (units of the block),

@@ -205,9 +205,10 @@ the command that have no staging units yet, so only the bursts of pages that
 already hold staging units are still read. The append writer starts when the
 scheduler accepts the command, so an append can fail while the command still
 waits in the scheduler or while its first jobs wait behind another command's
-jobs. Every unit keeps such an abort from the acceptance on, and the command
-then reads no page and ends at its first job. A high command's first key
-burst, read at acceptance, is the only read of its page data that can issue. A query abort applies to the failing
+jobs. The scheduler, the walker and the fetch engine keep such an abort from
+the acceptance on, so those jobs are dropped as well, and a command that fails
+before its first job reaches the fetch engine reads no page. A high command's
+first key burst, read at acceptance, is then its only read of page data. A query abort applies to the failing
 pass and later passes only, because jobs of the pass before may still wait in
 the walker, and the dropped jobs carry a read error with the query's response
 code. A pass still waiting for its appended tokens also ends with an error when
