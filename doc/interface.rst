@@ -357,8 +357,8 @@ command to issue within 200 cycles of the error response
 (``top_rule_abort_scale``, ``top_rule_abort_append``).
 
 When a pass stops, its in-flight reads land and are dropped, and nothing of it
-or of a later pass is written. A page fault or a read error on a key or value
-block does not affect the passes before it. The first key block of a pass is
+or of a later pass is written. A page fault, or a read error on a page's key
+block or value block, does not affect the passes before it. The first key block of a pass is
 read before the value block of the previous pass's last page, so that value
 block can return after the error response, and the previous pass still
 completes and writes its rows. Rows of passes already finished stay in
