@@ -23,11 +23,13 @@ module ew_kv_fetch_plan_fv
     input logic blk_ready_i,
     input logic blk_idle_i,
 
-    input logic [EW_SLOTS-1:0] abort_i,
-    input logic [         1:0] abort_resp_i,
+    input logic [EW_SLOTS-1:0]               abort_i,
+    input logic [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic [         1:0]               abort_resp_i,
 
-    input ew_cut_t cut_i,
-    input logic    skip_i
+    input ew_cut_t                cut_i,
+    input logic    [EW_SLOTS-1:0] accept_i,
+    input logic                   skip_i
 );
 
   localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
@@ -76,11 +78,13 @@ module ew_kv_fetch_plan_fv
       .blk_ready_i (blk_ready_i),
       .blk_idle_i  (blk_idle_i),
       .abort_i      (abort_i),
+      .abort_pos_i  (abort_pos_i),
       .abort_resp_i (abort_resp_i),
       .drop_i       ('0),
       .drop_pass_i  ('0),
       .drop_resp_i  ('0),
       .cut_i        (cut),
+      .accept_i     (accept_i),
       .first_valid_o(first_valid),
       .first_cmd_o  (first_cmd),
       .first_kaddr_o(first_kaddr),
