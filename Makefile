@@ -218,10 +218,12 @@ FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv
               rtl/ew_append.sv
 FV_RTL     += dv/sim/fakeram7_64x256.sv rtl/ew_sram_1p.sv rtl/ew_susp_store.sv
 FV_RTL     += rtl/ew_csr.sv rtl/ew_cmd_check.sv rtl/ew_cmd_proc.sv
+FV_RTL     += rtl/ew_bt_walker.sv
 FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv \
               ew_cmd_cpl_fv ew_cmd_fetch_fv ew_sched_fv ew_write_path_fv ew_append_fv
 FV_TOPS    += ew_susp_store_fv
 FV_TOPS    += ew_high_cmd_fv
+FV_TOPS    += ew_bt_order_fv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -233,6 +235,7 @@ FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv
               ew_write_path.bmc ew_write_path.cover ew_append.prove
 FV_RUNS    += ew_susp_store.prove ew_susp_store.cover
 FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
+FV_RUNS    += ew_bt_order.prove ew_bt_order.cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
