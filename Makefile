@@ -223,7 +223,7 @@ FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch
               ew_cmd_cpl_fv ew_cmd_fetch_fv ew_sched_fv ew_write_path_fv ew_append_fv
 FV_TOPS    += ew_susp_store_fv
 FV_TOPS    += ew_high_cmd_fv
-FV_TOPS    += ew_bt_order_fv
+FV_TOPS    += ew_bt_order_fv ew_plan_order_fv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -235,7 +235,7 @@ FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv
               ew_write_path.bmc ew_write_path.cover ew_append.prove
 FV_RUNS    += ew_susp_store.prove ew_susp_store.cover
 FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
-FV_RUNS    += ew_bt_order.prove ew_bt_order.cover
+FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_order.cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
