@@ -218,12 +218,14 @@ FV_RTL     := rtl/ew_pkg.sv rtl/ew_kv_fetch_pkg.sv rtl/ew_skid.sv rtl/ew_fifo.sv
               rtl/ew_append.sv
 FV_RTL     += dv/sim/fakeram7_64x256.sv rtl/ew_sram_1p.sv rtl/ew_susp_store.sv
 FV_RTL     += rtl/ew_csr.sv rtl/ew_cmd_check.sv rtl/ew_cmd_proc.sv
-FV_RTL     += rtl/ew_bt_walker.sv
+FV_RTL     += rtl/ew_bt_walker.sv dv/sim/fakeregfile_32x46.sv dv/sim/fakeregfile_64x64.sv \
+              rtl/ew_rf_1r1w.sv rtl/ew_kv_stage_e4m3.sv rtl/ew_kv_stage_kexp.sv \
+              rtl/ew_kv_stage_side.sv
 FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch_fv \
               ew_cmd_cpl_fv ew_cmd_fetch_fv ew_sched_fv ew_write_path_fv ew_append_fv
 FV_TOPS    += ew_susp_store_fv
 FV_TOPS    += ew_high_cmd_fv
-FV_TOPS    += ew_bt_order_fv ew_plan_order_fv
+FV_TOPS    += ew_bt_order_fv ew_plan_order_fv ew_stage_order_fv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -240,6 +242,7 @@ FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_or
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
 FV_COVERS  += ew_high_cmd.slots4 ew_high_cmd.cover
+FV_COVERS  += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
 FV_KNOWN   :=
