@@ -94,8 +94,16 @@ failing the suite.
   neighbours, and not across the units, because the output array, merge and
   finalize that lie between the scheduler and the write path are in no proof.
   No proof shows that a command completes at all, only that it completes at
-  most once and at its last page. Page order is proved on the scheduler
-  only. Read tracking with the suspend cut is proved unbounded on
+  most once and at its last page. Page order is proved on the scheduler,
+  the walker and the fetch plan in ``make formal``, and on one staging side
+  only with ``make formal-covers``, which is not part of CI, because its two
+  proofs take about 265 CPU seconds. Each of these proofs takes one unit
+  alone with abstract neighbours, and they are not composed. The walker's
+  translation is checked on one block-table entry picked freely for the run,
+  and its proof assumes that the suspend cut clears only with the walker
+  empty. The staging side is proved without the record store, scale reads
+  and append claims around it, with a free stale state that stays set in
+  place of the cut. Read tracking with the suspend cut is proved unbounded on
   one read manager, with the read-ahead burst and its replay tied off and the
   cut assumed valid for two cycles at least. With the reserved entries and the
   first-key buffer it is bounded at depth 10 on the fetch engine. The

@@ -382,11 +382,47 @@ slots)                         class, within the slots, one
                                released once, by the owner's
                                page, restores read held slots
                                and run to their end
+``ew_bt_walker`` (order)       jobs leave once and in order,     smtbmc bitwuzla     proved unbounded,         11 s
+                               every field but the translation   (cover boolector)   k-induction, k = 3
+                               and error kept, a translated job
+                               carries its block-table entry,
+                               one line read per cache slot,
+                               with the cut and aborts free
+``ew_kv_fetch_plan`` (order)   records in job order, whole       smtbmc bitwuzla     proved unbounded,         8 s
+                               blocks at the ring heads, a key   (cover boolector)   k-induction, k = 3
+                               block with each record that
+                               reads, value blocks in key order
+                               with their stale and drop marks,
+                               keys at most one page ahead,
+                               with the cut, aborts and append
+                               skip ranges
+``ew_kv_stage_side``           tokens and chunks of each record  smtbmc bitwuzla     proved unbounded,         279 s
+(keys, values)                 in order, a stale record ended    (cover boolector)   k-induction, k = 3,
+                               by one nodata token, data only                        not in ``make formal``
+                               from landed units or the append
+                               store, each block freed once in
+                               consumption order
 =============================  ================================  ==================  ========================  ======
 
 The rows of ``ew_sched``, ``ew_high_cmd`` and ``ew_write_path`` come from a
 later run of the whole target, which took 991 CPU seconds on a busier machine,
 where the unchanged rows took up to 35% longer than listed.
+
+The three order rows were run one task at a time with ``sby`` on a shared
+machine (load average 17 to 24), not as part of those runs, and the whole
+target has not been run since they were added. The walker and plan tasks add
+about 19 CPU seconds to it. They prove page
+order on the walker (``ew_bt_order``), the fetch plan (``ew_plan_order``) and
+one staging side (``ew_stage_order``), each at the small sizes with the FP8
+path and the append writer added for the plan and the staging side, a ring of
+32 units and 4 waiting records for the staging side, and abstract neighbours.
+The staging side proofs take 121 s (keys) and 144 s (values) and are run by
+``make formal-covers``, so they are not counted as proved in CI. Their cover
+run (4 of 4 covers reached, 14 s) runs there too. Copies of the three units
+outside the tree with one fault each (the walker reading the next entry of the
+line, the value block taking the key address, the record error set over an
+earlier error, a token read when only its first unit had landed) did not pass
+their proofs.
 
 The CPU column includes each task's cover run, except the append writer's
 cover, which is kept out of ``make formal`` for its CPU time. It holds every
