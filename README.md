@@ -104,7 +104,7 @@ the mutants then run two at a time.
 | `make coverage` | `make test`, then `make coverage-check`                          | yes, as the two steps |
 | `make elab`     | Yosys elaboration of the default, minimal and small builds: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
-| `make formal`   | SymbiYosys proofs of the fetch engine, read managers, scheduler, completion queue, write path, FIFO and skid buffer | yes |
+| `make formal`   | SymbiYosys proofs of the fetch engine, read managers, block-table walker, scheduler, completion queue, write path, FIFO and skid buffer | yes |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
 | `make synth`    | OpenROAD flow synthesis and timing in levels, or single units (`UNIT=...`) | no    |
