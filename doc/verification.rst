@@ -422,7 +422,8 @@ run (4 of 4 covers reached, 14 s) runs there too. Copies of the three units
 outside the tree with one fault each (the walker reading the next entry of the
 line, the value block taking the key address, the record error set over an
 earlier error, a token read when only its first unit had landed) did not pass
-their proofs.
+their proofs. In each the induction step failed, and no counterexample from
+reset was produced within the proof depth.
 
 The CPU column includes each task's cover run, except the append writer's
 cover, which is kept out of ``make formal`` for its CPU time. It holds every
