@@ -234,7 +234,7 @@ FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv
               ew_kv_fetch.hoist ew_kv_fetch.hoist_cover ew_kv_fetch.cut ew_kv_fetch.cut_cover \
               ew_cmd_cpl.prove ew_cmd_cpl.cover ew_cmd_fetch.prove ew_cmd_fetch.slots4 \
               ew_cmd_fetch.cover \
-              ew_write_path.bmc ew_write_path.cover ew_append.prove
+              ew_write_path.prove ew_write_path.cover ew_append.prove
 FV_RUNS    += ew_susp_store.prove ew_susp_store.cover
 FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
 FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_order.cover

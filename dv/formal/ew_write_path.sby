@@ -1,16 +1,16 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 8
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 24
 timeout 900
 
 [engines]
-bmc: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 cover: smtbmc boolector
 
 [script]

@@ -410,4 +410,228 @@ module ew_write_path_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_bound);
 `endif
 
+  // ===========================================================================
+  // Strengthening for the induction
+  // ===========================================================================
+
+  // Bursts in attribution order: answered next are those whose last beat has
+  // left W, then those still in the W FIFO, then the one open at the input
+  localparam int unsigned B_DEPTH = 32;
+
+  typedef struct packed {
+    logic                rec;
+    logic                app;
+    logic [6:0]          pos;
+    logic [EW_CMD_W-1:0] cmd;
+  } b_ent_t;
+
+  typedef struct packed {
+    logic [EW_DATA_W-1:0] data;
+    logic [EW_STRB_W-1:0] strb;
+    logic                 last;
+  } w_ent_t;
+
+  logic       [5:0]       b_count;
+  logic       [4:0]       b_rd;
+  b_ent_t     [B_DEPTH-1:0] b_mem;
+  logic       [1:0]       w_count;
+  w_ent_t     [1:0]       w_mem;
+  logic                   w_rd;
+  logic       [2:0]       aw_count;
+  ew_wr_req_t [1:0]       skid_ent;
+  logic       [1:0]       skid_valid;
+  logic                   burst_open;
+  logic                   input_open;
+  logic                   fifo_ok;
+  logic                   burst_ok;
+  logic                   slot_ok;
+  logic                   order_ok;
+
+  assign b_count     = u_dut.u_b_fifo.count_q;
+  assign b_rd        = u_dut.u_b_fifo.rd_ptr_q;
+  assign w_count     = u_dut.u_w_fifo.count_q;
+  assign w_rd        = u_dut.u_w_fifo.rd_ptr_q;
+  assign aw_count    = u_dut.u_aw_fifo.count_q;
+  assign skid_ent[0] = u_dut.u_app_skid.main_q;
+  assign skid_ent[1] = u_dut.u_app_skid.skid_q;
+  assign skid_valid  = {u_dut.u_app_skid.skid_valid_q, u_dut.u_app_skid.main_valid_q};
+  assign burst_open  = u_dut.burst_open_q;
+  assign input_open  = u_dut.burst_open_q || u_dut.app_open_q;
+
+  for (genvar i = 0; i < int'(B_DEPTH); i++) begin : g_b_mem
+    assign b_mem[i] = b_ent_t'(u_dut.u_b_fifo.mem_q[i]);
+  end
+
+  for (genvar j = 0; j < 2; j++) begin : g_w_mem
+    assign w_mem[j] = w_ent_t'(u_dut.u_w_fifo.mem_q[j]);
+  end
+
+  function automatic b_ent_t b_at(input b_ent_t [B_DEPTH-1:0] mem, input logic [4:0] rd,
+                                  input logic [5:0] index);
+    return mem[rd+index[4:0]];
+  endfunction
+
+  assign fifo_ok = (b_count <= 6'd32) && (u_dut.u_b_fifo.wr_ptr_q == b_rd + b_count[4:0])
+                && (w_count <= 2'd2) && (u_dut.u_w_fifo.wr_ptr_q == (w_rd ^ w_count[0]))
+                && (aw_count <= 3'd4)
+                && (u_dut.u_aw_fifo.wr_ptr_q == u_dut.u_aw_fifo.rd_ptr_q + aw_count[1:0])
+                && (!skid_valid[1] || skid_valid[0])
+                && (32'(pend_count_q) <= PEND)
+                && (OUT_W'(b_count) == OUT_W'(aw_count) + aw_out_q);
+
+  // Every burst's owner matches its attribution entry
+  always_comb begin
+    logic [5:0] index;
+    logic       app_after;
+    burst_ok = !(u_dut.burst_open_q && u_dut.app_open_q) && (wr_open_q == u_dut.burst_open_q);
+    for (int i = 0; i < int'(PEND); i++) begin
+      if ((PEND_W'(i) < pend_count_q)
+          && ((pend_q[i].rec != b_at(b_mem, b_rd, 6'(i)).rec)
+              || (!pend_q[i].rec && (pend_q[i].cmd != b_at(b_mem, b_rd, 6'(i)).cmd)))) begin
+        burst_ok = 1'b0;
+      end
+    end
+    index = 6'(pend_count_q);
+    for (int j = 0; j < 2; j++) begin
+      w_ent_t entry;
+      entry = w_mem[w_rd^1'(j)];
+      if (2'(j) < w_count) begin
+        if (((entry.strb != '1) != b_at(b_mem, b_rd, index).rec)
+            || (!b_at(b_mem, b_rd, index).rec
+                && (entry.data[EW_CMD_W-1:0] != b_at(b_mem, b_rd, index).cmd))
+            || ((entry.strb != '1) && !entry.last)) begin
+          burst_ok = 1'b0;
+        end
+        index = index + 6'(entry.last);
+      end
+    end
+    if (b_count != index + 6'(input_open)) begin
+      burst_ok = 1'b0;
+    end
+    if ((w_count != '0) && !w_mem[w_rd^(w_count == 2'd2)].last && !input_open) begin
+      burst_ok = 1'b0;
+    end
+    if (input_open && (b_at(b_mem, b_rd, index).rec
+                       || (b_at(b_mem, b_rd, index).app != u_dut.app_open_q))) begin
+      burst_ok = 1'b0;
+    end
+    if (burst_open && (b_at(b_mem, b_rd, index).cmd != wr_cmd_q)) begin
+      burst_ok = 1'b0;
+    end
+
+    // The append skid's beats continue the open burst or start new ones
+    app_after = u_dut.app_open_q;
+    for (int k = 0; k < 2; k++) begin
+      if (skid_valid[k] && (skid_ent[k].kind == EW_WR_DATA)) begin
+        if ((skid_ent[k].strb != '1) || (skid_ent[k].data[EW_CMD_W-1:0] != skid_ent[k].cmd)
+            || (skid_ent[k].first == app_after)) begin
+          burst_ok = 1'b0;
+        end
+        if (!skid_ent[k].first
+            && (skid_ent[k].cmd != ((k == 0) ? b_at(b_mem, b_rd, index).cmd
+                                             : skid_ent[0].cmd))) begin
+          burst_ok = 1'b0;
+        end
+        app_after = !skid_ent[k].last;
+      end else if (skid_valid[k]) begin
+        if ((skid_ent[k].kind != EW_WR_APP_END) || app_after) begin
+          burst_ok = 1'b0;
+        end
+      end
+    end
+    if (app_burst_q != app_after) begin
+      burst_ok = 1'b0;
+    end
+    if (app_burst_q && (app_cmd_q != (skid_valid[1] && (skid_ent[1].kind == EW_WR_DATA)
+                                      ? skid_ent[1].cmd
+                                      : skid_valid[0] && (skid_ent[0].kind == EW_WR_DATA)
+                                      ? skid_ent[0].cmd : b_at(b_mem, b_rd, index).cmd))) begin
+      burst_ok = 1'b0;
+    end
+  end
+
+  // Per-slot state of the write path against the reference
+  always_comb begin
+    slot_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [OUT_W-1:0] held;
+      logic [OUT_W-1:0] skid_first;
+      logic             skid_any;
+      logic             skid_end;
+      logic             in_done;
+      held       = '0;
+      skid_first = '0;
+      skid_any   = 1'b0;
+      skid_end   = 1'b0;
+      for (int i = 0; i < int'(B_DEPTH); i++) begin
+        if ((6'(i) < b_count) && !b_at(b_mem, b_rd, 6'(i)).rec
+            && (b_at(b_mem, b_rd, 6'(i)).cmd == EW_CMD_W'(s))) begin
+          held = held + 1'b1;
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (skid_valid[k] && (skid_ent[k].cmd == EW_CMD_W'(s))) begin
+          skid_any = 1'b1;
+          if ((skid_ent[k].kind == EW_WR_DATA) && skid_ent[k].first) begin
+            skid_first = skid_first + 1'b1;
+          end
+          if (skid_ent[k].kind == EW_WR_APP_END) begin
+            skid_end = 1'b1;
+          end
+        end
+      end
+      in_done = done_valid && (done.cmd == EW_CMD_W'(s));
+      if ((OUT_W'(u_dut.out_q[s]) != held) || (out_q[s] != held + skid_first)
+          || ((cmd_q[s] == CMD_ENDED) != (u_dut.end_q[s] || in_done))
+          || (u_dut.end_q[s] && in_done)
+          || (app_open_q[s] != (u_dut.app_pend_q[s] && !skid_end))
+          || (skid_any && !u_dut.app_pend_q[s])
+          || (u_dut.app_pend_q[s] && !app_started_q[s])
+          || (in_done && ((u_dut.out_q[s] != '0) || u_dut.app_pend_q[s]))) begin
+        slot_ok = 1'b0;
+      end
+    end
+  end
+
+  // The order queue holds each ready slot once
+  always_comb begin
+    logic [ORDER_W-1:0] ready_now;
+    ready_now = '0;
+    order_ok  = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      logic ready;
+      logic [ORDER_W-1:0] seen;
+      ready = u_dut.end_q[s] && !u_dut.app_pend_q[s] && (u_dut.out_q[s] == '0);
+      ready_now = ready_now + ORDER_W'(ready);
+      seen = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        if ((ORDER_W'(i) < order_count) && (u_dut.order_q[i] == EW_CMD_W'(s))) begin
+          seen = seen + 1'b1;
+        end
+      end
+      if (seen != ORDER_W'(ready)) begin
+        order_ok = 1'b0;
+      end
+    end
+    if (order_count != ready_now) begin
+      order_ok = 1'b0;
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      f_fifo_ok  : assert (fifo_ok);
+      f_burst_ok : assert (burst_ok);
+      f_slot_ok  : assert (slot_ok);
+      f_order_ok : assert (order_ok);
+    end
+  end
+`else
+  a_fifo_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_ok);
+  a_burst_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) burst_ok);
+  a_slot_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) slot_ok);
+  a_order_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+`endif
+
 endmodule
