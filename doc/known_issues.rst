@@ -90,7 +90,7 @@ failing the suite.
   that clears a slot's kept-cut record when a page of the slot finishes under
   no cut of that slot, as ``ew_out_array`` does. That every accepted
   command completes exactly once is proved on the completion queue and the
-  scheduler (unbounded) and the write path (depth 8), each with abstract
+  scheduler and the write path (unbounded), each with abstract
   neighbours, and not across the units, because the output array, merge and
   finalize that lie between the scheduler and the write path are in no proof.
   No proof shows that a command completes at all, only that it completes at
@@ -110,9 +110,8 @@ failing the suite.
   high-priority bound is proved as a chain from the landing of the
   descriptor's last beat (command processor, scheduler, fetch engine), but the
   fetch engine's link is bounded at depth 16 and its step from taking the
-  first-key request to keeping it is argued, not proved. The write path's
-  done order counter is bounded at depth 8. The suspend store's slot count is
-  proved with abstract neighbours. The rules it assumes of them (a cut is kept
+  first-key request to keeping it is argued, not proved. The suspend
+  store's slot count is proved with abstract neighbours. The rules it assumes of them (a cut is kept
   exactly when the store holds its command's images, and only a saving cut
   sends images) are checked only by assertions in simulation, and one older
   normal command at most is modelled behind the running task. Across the units

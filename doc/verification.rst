@@ -374,8 +374,8 @@ slots)                         class, within the slots, one
                                of normal commands, offers held
                                until taken, with aligned key
                                base and page shift
-``ew_write_path``              done only after every B and the   smtbmc bitwuzla     bounded, depth 8          22 s
-                               append end, one done per END,
+``ew_write_path``              done only after every B and the   smtbmc bitwuzla     proved unbounded,         26 s
+                               append end, one done per END,     (cover boolector)   k-induction, k = 3
                                done order queue bounded
 ``ew_susp_store``              at most two of three slots held,  abc pdr             proved unbounded          39 s
                                a slot taken only when free and   (cover boolector)
@@ -404,14 +404,15 @@ slots)                         class, within the slots, one
                                consumption order
 =============================  ================================  ==================  ========================  ======
 
-The rows of ``ew_sched``, ``ew_high_cmd`` and ``ew_write_path`` come from a
+The rows of ``ew_sched`` and ``ew_high_cmd`` come from a
 later run of the whole target, which took 991 CPU seconds on a busier machine,
 where the unchanged rows took up to 35% longer than listed.
 
-The three order rows were run one task at a time with ``sby`` on a shared
-machine (load average 17 to 24), not as part of those runs, and the whole
-target has not been run since they were added. The walker and plan tasks add
-about 19 CPU seconds to it. They prove page
+The three order rows and the ``ew_write_path`` row were run one task at a
+time with ``sby`` on a shared machine (load average 17 to 24), not as part of
+those runs, and the whole target has not been run since they were added. The
+walker and plan tasks add about 19 CPU seconds to it, and the write path's
+induction takes about 8 CPU seconds more than the depth 8 bound it replaces. They prove page
 order on the walker (``ew_bt_order``), the fetch plan (``ew_plan_order``) and
 one staging side (``ew_stage_order``), each at the small sizes with the FP8
 path and the append writer added for the plan and the staging side, a ring of
