@@ -412,7 +412,9 @@ The three order rows and the ``ew_write_path`` row were run one task at a
 time with ``sby`` on a shared machine (load average 17 to 24), not as part of
 those runs, and the whole target has not been run since they were added. The
 walker and plan tasks add about 19 CPU seconds to it, and the write path's
-induction takes about 8 CPU seconds more than the depth 8 bound it replaces. They prove page
+induction takes about 8 CPU seconds more than the depth 8 bound it replaces.
+A copy of the write path outside the tree that let a command become ready
+with its append still open did not pass the write path proof. They prove page
 order on the walker (``ew_bt_order``), the fetch plan (``ew_plan_order``) and
 one staging side (``ew_stage_order``), each at the small sizes with the FP8
 path and the append writer added for the plan and the staging side, a ring of
