@@ -111,7 +111,8 @@ failing the suite.
   descriptor's last beat (command processor, scheduler, fetch engine), but the
   fetch engine's link is bounded at depth 16 and its step from taking the
   first-key request to keeping it is argued, not proved. The suspend
-  store's slot count is proved with abstract neighbours. The rules it assumes of them (a cut is kept
+  store's slot count is proved with abstract neighbours. The rules it
+  assumes of them (a cut is kept
   exactly when the store holds its command's images, and only a saving cut
   sends images) are checked only by assertions in simulation, and one older
   normal command at most is modelled behind the running task. Across the units
