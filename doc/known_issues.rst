@@ -90,21 +90,29 @@ failing the suite.
   that clears a slot's kept-cut record when a page of the slot finishes under
   no cut of that slot, as ``ew_out_array`` does. That every accepted
   command completes exactly once is proved on the completion queue and the
-  scheduler (unbounded) and the write path (depth 8), each with abstract
+  scheduler and the write path (unbounded), each with abstract
   neighbours, and not across the units, because the output array, merge and
   finalize that lie between the scheduler and the write path are in no proof.
   No proof shows that a command completes at all, only that it completes at
-  most once and at its last page. Page order is proved on the scheduler
-  only. Read tracking with the suspend cut is proved unbounded on
+  most once and at its last page. Page order is proved on the scheduler,
+  the walker and the fetch plan in ``make formal``, and on one staging side
+  only with ``make formal-covers``, which is not part of CI, because its two
+  proofs take about 265 CPU seconds. Each of these proofs takes one unit
+  alone with abstract neighbours, and they are not composed. The walker's
+  translation is checked on one block-table entry picked freely for the run,
+  and its proof assumes that the suspend cut clears only with the walker
+  empty. The staging side is proved without the record store, scale reads
+  and append claims around it, with a free stale state that stays set in
+  place of the cut. Read tracking with the suspend cut is proved unbounded on
   one read manager, with the read-ahead burst and its replay tied off and the
   cut assumed valid for two cycles at least. With the reserved entries and the
   first-key buffer it is bounded at depth 10 on the fetch engine. The
   high-priority bound is proved as a chain from the landing of the
   descriptor's last beat (command processor, scheduler, fetch engine), but the
   fetch engine's link is bounded at depth 16 and its step from taking the
-  first-key request to keeping it is argued, not proved. The write path's
-  done order counter is bounded at depth 8. The suspend store's slot count is
-  proved with abstract neighbours. The rules it assumes of them (a cut is kept
+  first-key request to keeping it is argued, not proved. The suspend
+  store's slot count is proved with abstract neighbours. The rules it
+  assumes of them (a cut is kept
   exactly when the store holds its command's images, and only a saving cut
   sends images) are checked only by assertions in simulation, and one older
   normal command at most is modelled behind the running task. Across the units
