@@ -55,6 +55,12 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 export CCACHE_MAXSIZE    ?= 20G
 endif
 
+# ccache hashes the locale variables. Python started in the C locale sets
+# LC_CTYPE for its children (PEP 538), so without a fixed locale the mutant
+# builds that tools/mutants.py starts under an empty CI environment missed
+# every entry of the main builds.
+export LC_ALL := C
+
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append \
               susp_store
 
