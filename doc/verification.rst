@@ -40,7 +40,8 @@ about 7,200 CPU seconds. The table below gives the user plus system seconds
 that ``make ci`` prints for each step, from one whole run of ``.ci/run`` in a
 clean clone with an empty ``HOME`` and so an empty compiler cache, with
 ``CI=true``, on all eight cores of the shared machine at a load average of
-about 10. It passed in 34 minutes of wall time.
+about 10. It passed in 34 minutes of wall time. It was made before the
+locale fix described below.
 
 =========================================  ==========================  ==================
 step                                       command                     CPU time
@@ -55,25 +56,75 @@ mutants                                    ``make mutants``            4,475 s
 whole run                                  ``.ci/run``                 10,744 s
 =========================================  ==========================  ==================
 
-The whole run is about 50% over the budget, so on two cores it would take
-about 90 minutes. The mutants are the largest step. In this run each row's
-copy of its testbench was rebuilt almost whole (345 CPU seconds for each
-output array row, against 0.1 to 8 seconds for its test), so the cache did not
-give the copies the main build's unchanged files. Only one generated C++ file
-of the output array testbench differs in the copy of row 26, but GCC's
-precompiled header, which every file includes, records the folder it was built
-in (the same header built in two folders gave two different files), and ccache
-hashes that header with each file. Built without the precompiled header, a
-copy of the score array testbench in another folder found 41 of its 42 files
-in the cache. A whole cold run with every unit testbench built that way took
-2,937 CPU seconds for the builds (709 more) and still 4,469 for the mutants,
-so the change was not kept, and why the copies still missed in that run was
-not found. In a working tree whose cache already held the copies' own files,
-the mutant step took 1,194 CPU seconds. An earlier cold run on two cores (``time taskset -c 0,1 env CI=true
-bash .ci/run``, before the output array's lanes were made cheaper to
-simulate) took 330 CPU seconds for lint, 473 for the elaboration, 959 for the
-formal proofs and 2,880 for the testbench builds, and it was stopped in the
-suite, so no whole run has been measured on two cores.
+The whole run was about 50% over the budget, and the mutants were the largest
+step. In that run each row's copy of its testbench was rebuilt almost whole
+(345 CPU seconds for each output array row, against 0.1 to 8 seconds for its
+test). The cause was the locale. ccache hashes ``LANG``, ``LC_ALL``,
+``LC_CTYPE`` and ``LC_MESSAGES`` with every compile, and Python started in the
+C locale, as it is under the empty environment of CI, sets
+``LC_CTYPE=C.UTF-8`` for its children (PEP 538). The main builds, started by
+make, ran without that variable and the copies, started by
+``tools/mutants.py``, with it, so no file of a copy could hit an entry of the
+main builds. The ccache debug logs (``CCACHE_DEBUG=1``) of one unchanged file
+in the main build and in a copy differed only in that variable. A shell with
+``LANG`` set hides the fault, which is why copies made by hand had hit. The
+Makefile now exports ``LC_ALL=C`` to every recipe.
+
+The rows below were measured in a clone of the tree, run under ``env -i``
+with an empty ``HOME``, ``CI=true`` and the clone's own compiler cache
+(``build/ccache``). The row's main testbench was built from an empty cache
+with ``make -j 3 JOBS=3``, and then ``make -j 3 JOBS=3 mutants`` ran on a copy
+of the table cut down to the measured rows, once with a cache that held only
+the main builds, as in CI, and once more with the rows' own files in it. The
+shared machine was at a load average of about 28 on eight cores. Before the
+locale was fixed, rows 19 and 21 took 96.1 and 90.7 CPU seconds to build in
+the same setting.
+
+=====  ================  ==================  ==================  ===========
+row    testbench         build, main only    build, row cached   test
+=====  ================  ==================  ==================  ===========
+1      ``cmd_write``     10.9 s              9.0 s               0.0 s
+4      ``sched_walker``  6.8 s               4.8 s               0.1 s
+5      ``sched_walker``  6.5 s               not run             2.0 s
+10     ``kv_fetch``      7.7 s               5.1 s               0.0 s
+12     ``kv_stage``      15.6 s              9.6 s               0.2 s
+16     ``query_load``    7.4 s               not run             0.2 s
+17     ``query_load``    6.3 s               4.6 s               0.1 s
+19     ``score_array``   17.6 s              18.0 s              0.0 s
+20     ``score_array``   38.9 s              19.0 s              0.0 s
+21     ``score_array``   20.8 s              18.3 s              0.0 s
+23     ``softmax``       11.4 s              9.4 s               0.0 s
+26     ``out_array``     30.7 s              29.3 s              0.0 s
+28     ``out_array``     31.3 s              24.2 s              0.5 s
+30     ``out_array``     35.9 s              not run             0.0 s
+31     ``out_array``     80.2 s              31.3 s              0.1 s
+32     ``out_array``     84.1 s              not run             1.3 s
+=====  ================  ==================  ==================  ===========
+
+Most of a row's build is now Verilator itself. Rows 20, 31 and 32 change a
+module that Verilator keeps as a class of its own (``ew_score_row`` and
+``ew_out_mac``), and a change there alters many generated files (16 for row 20
+and 44 for row 31), which are compiled again. Each of the 13 rows not measured
+was given the figure of the measured rows of its testbench, taken from rows of
+its own unit where there are any, and as their mean where there are two. That
+puts the builds of all 29 rows at about 562 CPU seconds and the
+tests at about 7, so the mutant step should take about 570 CPU seconds from a
+cache that holds the main builds. With the other steps as measured above,
+the whole run would take about 6,840 CPU seconds. No whole run has been made
+since the fix, so the table above keeps the last measured figures.
+
+No row of the table runs a top-level test. To see what one would cost, rows
+1, 26 and 31 were run in the same clone against ``top_invalid_desc`` and
+``top_bf16_d64`` after ``make build/tb/Vtb_top``, which took 538 CPU seconds
+from a cache that held only the runtime library. The copies built for 50.9,
+48.1 and 110.3 CPU seconds, and for 47.7, 47.2 and 45.7 with their own files
+in the cache, and their tests stopped after 0.3 to 0.7 seconds.
+
+An earlier cold run on two cores (``time taskset -c 0,1 env CI=true bash
+.ci/run``, before the output array's lanes were made cheaper to simulate)
+took 330 CPU seconds for lint, 473 for the elaboration, 959 for the formal
+proofs and 2,880 for the testbench builds, and it was stopped in the suite,
+so no whole run has been measured on two cores.
 
 Nearly all of a top-level run is RTL evaluation. A ``perf`` profile of
 ``top_bf16_d128`` put 44% of the CPU time in the 512 lanes of the output array
@@ -152,16 +203,13 @@ under 4 GB (149 to 177 with ``opt_clean``).
 Each mutant row builds its testbench in a copy of the tree, and every C++ file
 that Verilator writes is compiled on its own through ccache, with the cache in
 the build folder, so a row recompiles only the files that its changed line
-alters. The cache is told to trust headers that were written just before the
-compile (``include_file_mtime`` and ``include_file_ctime``). Without that it
-compiled each copy's precompiled header again, and a new precompiled header
-never matches the cached one byte for byte, so every object of the copy was
-compiled again too. Rows 4 and 17 then took 71 and 60 CPU seconds to build,
-and with it rows 6 and 16 took 12 and 18, most of it in Verilator itself.
-The output array rows 26 and 31 took 68 and 63 CPU seconds, of which about 55
-were Verilator. In the separate run of the table above, rows 1 and 2 built for
-137 and 129 CPU seconds, because the cache held no ``-O0`` build of their
-testbench yet, which a CI run makes before the mutants.
+alters. Paths are hashed relative to the main tree (``CCACHE_BASEDIR``) and
+without the working folder, so the copies under ``build/mutants`` share the
+main builds' entries. The cache is told to trust headers that were written
+just before the compile (``include_file_mtime`` and ``include_file_ctime``).
+Without that it compiled each copy's precompiled header again, and a new
+precompiled header never matches the cached one byte for byte, so every
+object of the copy was compiled again too.
 
 A row's test runs under ``stdbuf`` with line-buffered output, and the row
 stops at its first failing line. Through a pipe the test's C library held its

@@ -70,11 +70,11 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++, ccache and
 Python 3.11.
 
 A CI run must finish in 120 minutes on a machine that may have two cores, so
-the whole run must stay under about 7,200 CPU seconds. It does not yet. The
-CPU times below (user plus system, as `make ci` prints them) come from one
-whole run of `.ci/run` with `CI=true` in a clean clone with an empty `HOME`
-and compiler cache, on the shared 8-core machine, where it passed in 34
-minutes.
+the whole run must stay under about 7,200 CPU seconds. The last whole run did
+not. The CPU times below (user plus system, as `make ci` prints them) come
+from one whole run of `.ci/run` with `CI=true` in a clean clone with an empty
+`HOME` and compiler cache, on the shared 8-core machine, where it passed in
+34 minutes.
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
@@ -87,9 +87,14 @@ minutes.
 | mutants                               | `make mutants`         | 4,475 s    |
 | whole run                             | `.ci/run`              | 10,744 s   |
 
-The mutant step rebuilds nearly the whole testbench for each row when the
-cache is empty (`doc/verification.rst`, section 8.1). The open items are
-listed in `doc/known_issues.rst`.
+In that run every mutant copy missed the main builds' entries in the compiler
+cache and was compiled almost whole, because ccache hashes the locale and
+Python started in the C locale sets `LC_CTYPE` for its children. The Makefile
+now fixes the locale. In a clone run as CI runs it, 16 of the 29 rows then
+took 412 CPU seconds to build, which puts `make mutants` at about 570 CPU
+seconds and the whole run at about 6,840 (`doc/verification.rst`, section
+8.1). No whole run has been measured since, so the table keeps the old
+figures. The open items are listed in `doc/known_issues.rst`.
 
 Each suite line's wall-clock and CPU seconds are kept in
 `build/suite/<test>.rc`, and the suite report ends with their CPU total.
