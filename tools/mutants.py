@@ -260,8 +260,8 @@ def run_one(row, args, tests):
     with open(path, "w") as handle:
         handle.writelines(lines)
 
-    # The copy inherits the compiler cache settings that make exports, so it
-    # recompiles only the C++ files that the changed line alters.
+    # The copy inherits the compiler cache settings and the locale that make
+    # exports, so it recompiles only the C++ files that the changed line alters.
     with open(os.path.join(work, "build.log"), "w") as log:
         with subprocess.Popen(["make", "-C", work, "JOBS=1", "VJOBS=1", target_of(command)],
                               stdout=log, stderr=subprocess.STDOUT,
