@@ -101,17 +101,18 @@ row    testbench         build, main only    build, row cached   test
 32     ``out_array``     84.1 s              not run             1.3 s
 =====  ================  ==================  ==================  ===========
 
-Most of a row's build is now Verilator itself. Rows 20, 31 and 32 change a
-module that Verilator keeps as a class of its own (``ew_score_row`` and
-``ew_out_mac``), and a change there alters many generated files (16 for row 20
-and 44 for row 31), which are compiled again. Each of the 13 rows not measured
-was given the figure of the measured rows of its testbench, taken from rows of
-its own unit where there are any, and as their mean where there are two. That
-puts the builds of all 29 rows at about 562 CPU seconds and the
-tests at about 7, so the mutant step should take about 570 CPU seconds from a
-cache that holds the main builds. With the other steps as measured above,
-the whole run would take about 6,840 CPU seconds. No whole run has been made
-since the fix, so the table above keeps the last measured figures.
+Row 26's copy compiled one generated file again and took the other 83
+compiles from the cache. Rows 20, 31 and 32 change a module that Verilator
+keeps as a class of its own (``ew_score_row`` and ``ew_out_mac``), and a change
+there alters many generated files (16 for row 20 and 44 for row 31), which are
+compiled again. Each of the 13 rows not measured was given the figure of the
+measured rows of its testbench, taken from rows of its own unit where there
+are any, and as their mean where there are two. That puts the builds of all
+29 rows at about 562 CPU seconds and the tests at about 7, so the mutant step
+should take about 570 CPU seconds from a cache that holds the main builds.
+With the other steps as measured above, the whole run would take about 6,840
+CPU seconds. No whole run has been made since the fix, so the table above
+keeps the last measured figures.
 
 No row of the table runs a top-level test. To see what one would cost, rows
 1, 26 and 31 were run in the same clone against ``top_invalid_desc`` and
