@@ -233,22 +233,6 @@ failing the suite.
   that its values lack, as from scores of a page whose values did not reach
   the output array. The cause was not found.
 
-* ``top_err_pass_lead``: a key burst of the first page fails in pass 1 while
-  the value block of pass 0's last page is still in flight. The read managers
-  mark every outstanding page burst of the command stale, whatever its pass,
-  so pass 0 also fails and writes no row and no LSE, where the model writes
-  them (1,024 and 512 output and 16 LSE mismatches in the two rounds). The
-  record's status and detail match. ``cp_err_lead_behind`` is reached only by
-  this test, which writes no coverage data when it fails.
-* ``top_err_app_queued``: an append fails while its command waits behind a long
-  command of its class. The scheduler, the walker and the fetch engine keep no
-  abort of a command they have not started, so the command still reads pages
-  later than 200 cycles after the failure (64 and 32 bursts in the normal
-  class, where the jobs it had already sent on are read, and 383 and 413
-  in the high class, where it streams its pass up to the appended tokens). The
-  records and the absence of outputs match the model.
-  ``cp_err_app_unstaged_normal`` and ``cp_err_app_unstaged_high`` are reached
-  only by this test, which writes no coverage data when it fails.
 
 10.4 Targets
 ------------

@@ -1299,6 +1299,5 @@ held burst's done record reaches the staging buffer in the first cycle of the
 cut only when it is let go 2 cycles after the acceptance, and later done records
 of it are dropped by the fetch engine. The point therefore takes the first cycle
 of the cut as the release of a stale page that is already the oldest on its side.
-``cp_err_lead_behind`` and ``cp_err_app_unstaged_*`` are reached only by the two
-failing tests of section 10.3, which write no coverage data, so they are listed
-there.
+``cp_err_lead_behind`` and ``cp_err_app_unstaged_*`` are reached only by
+``top_err_pass_lead`` and ``top_err_app_queued``.
