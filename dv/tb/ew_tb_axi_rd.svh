@@ -25,6 +25,7 @@ class ew_tb_axi_rd;
   virtual ew_tb_axi_if vif;
   ew_tb_mem            mem;
   ew_tb_scoreboard     sb;
+  ew_tb_jitter         jitter;
   int unsigned         port;
 
   // Knobs
@@ -48,11 +49,12 @@ class ew_tb_axi_rd;
   xfer_t               done_log                                        [         $];
 
   function new(virtual ew_tb_axi_if port_vif, ew_tb_mem memory, ew_tb_scoreboard board,
-               int unsigned index);
+               int unsigned index, ew_tb_jitter timing);
     vif     = port_vif;
     mem     = memory;
     sb      = board;
     port    = index;
+    jitter  = timing;
     current = -1;
   endfunction
 
@@ -75,6 +77,7 @@ class ew_tb_axi_rd;
 
   function void step();
     longint unsigned now = vif.cycle;
+    bit              ar_hold;
 
     // Reset drops every transaction
     if (!vif.rst_n) begin
@@ -84,6 +87,7 @@ class ew_tb_axi_rd;
       since_reset = 0;
       low_run     = 0;
       ar_waiting  = 1'b0;
+      jitter.clear_runs();
       vif.arready <= 1'b0;
       vif.rvalid  <= 1'b0;
       return;
@@ -133,7 +137,8 @@ class ew_tb_axi_rd;
     if (!(vif.rvalid && !vif.rready)) begin
       pick_beat(now);
     end
-    vif.arready <= ($urandom_range(99) >= ar_stall_pct);
+    ar_hold = jitter.stall(0);
+    vif.arready <= ($urandom_range(99) >= ar_stall_pct) && !ar_hold;
   endfunction
 
   function void accept_ar(longint unsigned now);
@@ -145,6 +150,7 @@ class ew_tb_axi_rd;
     b.beat = 0;
     bytes  = 64 * (64'(b.len) + 1);
     b.due  = now + 64'(latency) - 1 + 64'(mem.read_delay(b.addr, bytes));
+    b.due += 64'(jitter.read_extra());
 
     if (vif.arburst !== 2'b01) $fatal(1, "rd%0d: ARBURST %0d is not INCR", port, vif.arburst);
     if (vif.arsize !== 3'd6) $fatal(1, "rd%0d: ARSIZE %0d is not 6", port, vif.arsize);
@@ -173,6 +179,12 @@ class ew_tb_axi_rd;
     int ready[$];
     burst_t b;
     line_t data;
+
+    // An idle cycle keeps the burst on R, so its beats stay in order
+    if (jitter.r_gap()) begin
+      vif.rvalid <= 1'b0;
+      return;
+    end
 
     foreach (pending[i]) begin
       if (pending[i].due <= now && !mem.held(pending[i].hold)) ready.push_back(i);

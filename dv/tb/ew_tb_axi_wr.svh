@@ -31,6 +31,7 @@ class ew_tb_axi_wr;
   virtual ew_tb_axi_if vif;
   ew_tb_mem            mem;
   ew_tb_scoreboard     sb;
+  ew_tb_jitter         jitter;
 
   // Knobs
   int unsigned         latency          = 100;
@@ -45,10 +46,12 @@ class ew_tb_axi_wr;
   longint unsigned     beats;
   longint unsigned     beat_cycles [$];
 
-  function new(virtual ew_tb_axi_if port_vif, ew_tb_mem memory, ew_tb_scoreboard board);
-    vif = port_vif;
-    mem = memory;
-    sb  = board;
+  function new(virtual ew_tb_axi_if port_vif, ew_tb_mem memory, ew_tb_scoreboard board,
+               ew_tb_jitter timing);
+    vif    = port_vif;
+    mem    = memory;
+    sb     = board;
+    jitter = timing;
   endfunction
 
   task run();
@@ -71,12 +74,15 @@ class ew_tb_axi_wr;
 
   function void step();
     longint unsigned now = vif.cycle;
+    bit              aw_hold;
+    bit              w_hold;
 
     if (!vif.rst_n) begin
       awq.delete();
       wq.delete();
       bq.delete();
       since_reset = 0;
+      jitter.clear_runs();
       vif.awready <= 1'b0;
       vif.wready  <= 1'b0;
       vif.bvalid  <= 1'b0;
@@ -111,8 +117,10 @@ class ew_tb_axi_wr;
     end
 
     // Drive
-    vif.awready <= ($urandom_range(99) >= aw_stall_pct);
-    vif.wready  <= ($urandom_range(99) >= w_stall_pct) && (wq.size() < WQ_DEPTH - 1);
+    aw_hold = jitter.stall(0);
+    w_hold  = jitter.stall(1);
+    vif.awready <= ($urandom_range(99) >= aw_stall_pct) && !aw_hold;
+    vif.wready  <= ($urandom_range(99) >= w_stall_pct) && (wq.size() < WQ_DEPTH - 1) && !w_hold;
     if (bq.size() > 0 && bq[0].due <= now) begin
       vif.bvalid <= 1'b1;
       vif.bid    <= bq[0].id;
@@ -157,7 +165,10 @@ class ew_tb_axi_wr;
       if (resp == EW_RESP_OKAY) mem.dut_write(addr, w.data, w.strb);
       if (w.cycle > last_cycle) last_cycle = w.cycle;
     end
-    bq.push_back('{id: a.id, resp: resp, due: last_cycle + 64'(latency) - 1,
+    // Responses leave in AW order, as one AWID requires, so a short drawn
+    // delay behind a long one waits for it
+    bq.push_back('{id: a.id, resp: resp,
+                 due: last_cycle + 64'(latency) - 1 + 64'(jitter.b_extra()),
                  record: sb.is_record_addr(a.addr)});
   endfunction
 

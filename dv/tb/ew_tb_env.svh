@@ -12,6 +12,7 @@ class ew_tb_env;
   ew_tb_scoreboard sb;
   ew_tb_axi_rd rd[2];
   ew_tb_axi_wr wr;
+  ew_tb_jitter jitter[3];  // read port 0, read port 1, write port
   ew_tb_axil_drv csr;
 
   // Software view of the rings
@@ -46,11 +47,42 @@ class ew_tb_env;
     mem   = new();
     alloc = new(64'h0000_0A50_0000_0000);
     sb    = new(mem);
-    rd[0] = new(rd0_vif, mem, sb, 0);
-    rd[1] = new(rd1_vif, mem, sb, 1);
-    wr    = new(wr_vif, mem, sb);
+    init_jitter();
+    rd[0] = new(rd0_vif, mem, sb, 0, jitter[0]);
+    rd[1] = new(rd1_vif, mem, sb, 1, jitter[1]);
+    wr    = new(wr_vif, mem, sb, jitter[2]);
     csr   = new(csr_vif);
     tb_model_reset();
+  endfunction
+
+  // ===========================================================================
+  // Memory timing jitter
+  // ===========================================================================
+
+  // +MEM_JITTER selects the preset below, and each +JITTER_* plusarg then
+  // overrides one knob on every port
+  function void init_jitter();
+    int unsigned seed;
+    int unsigned value;
+    bit          preset = $test$plusargs("MEM_JITTER");
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    foreach (jitter[i]) begin
+      jitter[i] = new(seed, i);
+      if (preset) begin
+        jitter[i].read_max  = 300;
+        jitter[i].gap_pct   = 15;
+        jitter[i].stall_pct = 3;
+        jitter[i].stall_max = 16;
+        jitter[i].b_max     = 200;
+      end
+      if ($value$plusargs("JITTER_READ=%d", value)) jitter[i].read_max = value;
+      if ($value$plusargs("JITTER_GAP=%d", value)) jitter[i].gap_pct = value;
+      if ($value$plusargs("JITTER_STALL=%d", value)) jitter[i].stall_pct = value;
+      if ($value$plusargs("JITTER_STALL_MAX=%d", value))
+        jitter[i].stall_max = (value > 0) ? value : 1;
+      if ($value$plusargs("JITTER_B=%d", value)) jitter[i].b_max = value;
+    end
+    if (jitter[0].active()) $display("env: memory jitter %s", jitter[0].describe());
   endfunction
 
   task start();

@@ -119,6 +119,7 @@ package ew_tb_pkg;
 
   `include "ew_tb_alloc.svh"
   `include "ew_tb_mem.svh"
+  `include "ew_tb_jitter.svh"
   `include "ew_tb_cmd.svh"
   `include "ew_tb_scoreboard.svh"
   `include "ew_tb_axi_rd.svh"
