@@ -310,52 +310,142 @@ module ew_tb_props
   // 4. First key read of a high command within the bound
   // ===========================================================================
 
-  // The bound applies to a high command accepted while no other high command
-  // is live. Cycles in which port 0 presents an AR that the memory refuses are
-  // not counted, because the first-key burst waits behind it.
-  logic [7:0]          high_live_q;
+  // The bound applies to a high command accepted once the previous high
+  // command's first-key burst has landed and its replay window, if any, has
+  // closed. The previous command is settled by a replay that ends after its
+  // burst has landed, by the latest close its window may have, four cycles
+  // after max(t + 2, A - 1) with t the landing and A the AR of its next key
+  // burst, or by the release of its slot. Every cycle from the last R beat of
+  // the latest descriptor burst counts, those with a refused AR included.
+  logic                desc_end;
+  logic [7:0]          desc_age_q;
+  logic                high_take;
+  logic                key_seen;
+  logic                check_take;
+
+  // Previous high command
+  logic                prev_q;
+  logic [EW_CMD_W-1:0] prev_slot_q;
+  logic [1:0]          prev_keys_q;
+  logic                prev_landed_q;
+  logic                prev_replayed_q;
+  logic [7:0]          since_land_q;
+  logic [7:0]          since_next_q;
+  logic                prev_key;
+  logic                prev_land;
+  logic                prev_settle;
+
+  // Checked command waiting for its first key read
   logic                wait_q;
-  logic                waive_q;
   logic [EW_CMD_W-1:0] wait_slot_q;
   logic [7:0]          wait_age_q;
-  logic                key_seen;
-  logic                high_take;
+  logic [7:0]          wait_refused_q;
+  logic                wait_free;
+  int unsigned         checked_count;
+  int unsigned         waived_count;
 
   assign high_take = slot_take && acc_high_i;
 
   always_comb begin
+    desc_end = 1'b0;
     key_seen = 1'b0;
+    prev_key = 1'b0;
     for (int p = 0; p < 2; p++) begin
+      if (beat[p] && rlast_i[p] && !page_kind_q[p][rid_i[p]] && (len_q[p][rid_i[p]] == 2'd1)) begin
+        desc_end = 1'b1;
+      end
       if (ar_take[p] && ar_key_i[p] && (ar_cmd_i[p] == wait_slot_q)) begin
         key_seen = 1'b1;
+      end
+      if (ar_take[p] && ar_key_i[p] && (ar_cmd_i[p] == prev_slot_q)) begin
+        prev_key = 1'b1;
       end
     end
   end
 
+  assign prev_land = beat_hoist && rlast_i[0] && (entry_i[0].cmd == prev_slot_q);
+  assign prev_settle = !prev_q
+                       || (prev_replayed_q && rready_i[0])
+                       || (prev_landed_q && (since_land_q >= 8'd6) && (prev_keys_q == 2'd2)
+                           && (since_next_q >= 8'd3))
+                       || (slot_free_i && (free_slot_i == prev_slot_q));
+  assign check_take = high_take && prev_settle;
+  assign wait_free = slot_free_i && (free_slot_i == wait_slot_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_live_q <= '0;
-      wait_q      <= 1'b0;
-      waive_q     <= 1'b0;
-      wait_age_q  <= '0;
+      desc_age_q      <= '1;
+      prev_q          <= 1'b0;
+      prev_keys_q     <= '0;
+      prev_landed_q   <= 1'b0;
+      prev_replayed_q <= 1'b0;
+      since_land_q    <= '0;
+      since_next_q    <= '0;
+      wait_q          <= 1'b0;
+      wait_age_q      <= '0;
+      wait_refused_q  <= '0;
     end else begin
-      high_live_q <= high_live_q + 8'(high_take) - 8'(slot_free_i && retire_high_i);
+      desc_age_q <= desc_end ? '0 : desc_age_q + 8'(desc_age_q != '1);
+
+      // Previous high command
       if (high_take) begin
-        wait_q     <= 1'b1;
-        waive_q    <= high_live_q != '0;
-        wait_age_q <= '0;
-      end else if (wait_q && key_seen) begin
+        prev_q          <= 1'b1;
+        prev_keys_q     <= '0;
+        prev_landed_q   <= 1'b0;
+        prev_replayed_q <= 1'b0;
+      end else if (prev_q && prev_settle) begin
+        prev_q <= 1'b0;
+      end else if (prev_q) begin
+        if (prev_key && (prev_keys_q != 2'd2)) prev_keys_q <= prev_keys_q + 2'd1;
+        if (prev_land) prev_landed_q <= 1'b1;
+        if (prev_landed_q && replay_end_i) prev_replayed_q <= 1'b1;
+      end
+      since_land_q <= prev_land ? '0 : since_land_q + 8'(since_land_q != '1);
+      since_next_q <= (prev_key && (prev_keys_q == 2'd1)) ? '0
+                      : since_next_q + 8'(since_next_q != '1);
+
+      // Waiting command
+      if (check_take) begin
+        wait_q         <= 1'b1;
+        wait_age_q     <= desc_end ? '0 : desc_age_q + 8'(desc_age_q != '1);
+        wait_refused_q <= '0;
+      end else if (wait_q && (key_seen || wait_free)) begin
         wait_q <= 1'b0;
-      end else if (wait_q && !(arvalid_i[0] && !arready_i[0])) begin
-        wait_age_q <= wait_age_q + 8'(wait_age_q != '1);
+      end else if (wait_q) begin
+        wait_age_q     <= wait_age_q + 8'(wait_age_q != '1);
+        wait_refused_q <= wait_refused_q
+                          + 8'(arvalid_i[0] && !arready_i[0] && (wait_refused_q != '1));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (high_take) begin
+      prev_slot_q <= acc_slot_i;
+    end
+    if (check_take) begin
       wait_slot_q <= acc_slot_i;
     end
+  end
+
+  // Tally for the log, so a run that waives every command shows it
+  initial begin
+    checked_count = 0;
+    waived_count  = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && check_take) checked_count <= checked_count + 1;
+    if (rst_ni && high_take && !check_take) waived_count <= waived_count + 1;
+    if (rst_ni && wait_q && key_seen) begin
+      $display("props: slot %0d first key read %0d cycles after its descriptor, %0d refused",
+               wait_slot_q, wait_age_q + 8'd1, wait_refused_q);
+    end
+  end
+
+  final begin
+    $display("props: %0d high commands checked against the first-key bound, %0d not checked",
+             checked_count, waived_count);
   end
 
   // ===========================================================================
@@ -447,8 +537,14 @@ module ew_tb_props
 
   // First key read
   a_high_first_key :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (wait_q && !waive_q) |-> wait_age_q < 8'(HIGH_BOUND));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q |-> wait_age_q < 8'(HIGH_BOUND))
+  else
+    $error(
+        "a_high_first_key: slot %0d waits %0d cycles after its descriptor, %0d with AR 0 refused",
+        wait_slot_q,
+        wait_age_q + 8'd1,
+        wait_refused_q
+    );
 
   // Counters
   a_cnt_tracker :
