@@ -114,10 +114,21 @@ failing the suite.
   of ``ew_cmd_proc``, ``ew_kv_fetch`` (its read managers and trackers),
   ``ew_write_path``, ``ew_append``, ``ew_susp_store`` and ``ew_score_array``
   through its bind, so renaming one of them breaks the top-level testbench
-  build until the bind follows. Its first-key assertion applies only to a
-  high command accepted while no other high command is live, which is
-  narrower than the condition of section 3.7, and it does not count the
-  cycles in which port 0 presents an AR that the memory refuses.
+  build until the bind follows. Its first-key assertion takes the condition
+  of section 3.7 from the ports and two internal names (the first-key flag of
+  the tracker entry and the replay end), and settles a landed burst that is
+  not replayed only one cycle after the latest close its window may have, or
+  at its command's record when the command issues no second key burst, so a
+  high command accepted in between is not checked. It counts from the last
+  beat of the latest two-beat read, which falls short of the command's own
+  descriptor if another descriptor lands before the acceptance. It counts the
+  cycles with port 0's AR refused, as the latency of section 3.2.1 does,
+  although the datasheet measures its targets without backpressure, so a
+  memory that refuses AR long enough fails it.
+  Section 2.3 bounds the first key read only when no other high command is
+  ahead, where section 3.7 bounds it once the previous command's first-key
+  burst has landed and its window has closed, and the assertion follows
+  section 3.7.
 * The two suspend store faults that its proof found (section 8.4) are
   reached only by unit_susp_store. No top-level test takes a normal
   command behind a resumed one and cuts it while the resumed one still
@@ -237,6 +248,9 @@ failing the suite.
   scheduler (design review row 30). A D = 256, G = 8 high command with a
   two-token append behind a D = 256 normal command without append read its
   first key 7 cycles after acceptance in top_verif_high_lat_append.
+  Under the random memory timing of section 8.2.1 the first-key assertion of
+  section 8.4.1 counted at most 23 cycles for a command that section 3.7
+  bounds.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
   without a one-token append (1,445 in top_append_meas_256), and with an
   eight-token append at G = 1 and D = 128 in FP8 (1,339 cycles), and missed

@@ -291,7 +291,86 @@ test                     what it checks
                          SLVERR or DECERR. The block-table line of pages 4 to 15 is held until 200 cycles
                          after the error response, so no later job can be translated before the abort. The
                          record must match the model, and no page burst past page 3 may issue (section 3.5)
+``top_*_jit*``           seeds of the random tests of sections 8.2, 8.7 and 8.8 with the memory timing
+                         jitter of section 8.2.1
 =======================  ================================================================================
+
+8.2.1 Memory model
+~~~~~~~~~~~~~~~~~~
+
+The top-level testbench answers both read ports and the write port from one
+sparse memory image, and every write that a test makes to it is also made in
+the C++ model's memory. A read burst presents its first beat the read latency
+after its AR handshake (200 cycles unless the test sets another), and a write
+burst gets its B response the write-response latency after its last W beat
+(100 cycles). A test can lower ``ARREADY``, ``AWREADY`` and ``WREADY`` in a set
+share of cycles, return the ready bursts of a port in random order with their
+beats interleaved, hold or delay the bursts of an address range, and answer an
+address range with SLVERR or DECERR, with or without telling the model. Every
+transfer is checked against section 3.1: INCR bursts of 64-byte beats and at
+most four beats, reads that do not cross 4 KB and sit on the port of their
+address bit 8, no ARID reused while outstanding, AWID 0, writes that do not
+cross 256 bytes, and ``WLAST`` on the last beat only.
+
+Random timing is added by the plusargs below, which are off by default. Each
+port draws from a generator of its own, seeded from ``+SEED`` and the port
+number, and draws nothing while its knobs are off. A run therefore repeats
+exactly, and a line without the plusargs keeps its stimulus, its other random
+draws and its timing cycle for cycle.
+
+==========================  ====================================================================  ======
+plusarg                     effect                                                                preset
+==========================  ====================================================================  ======
+``+MEM_JITTER``             sets every knob below to its preset, and the others then override it
+``+JITTER_READ=n``          extra read latency of each burst, drawn from 0 to n cycles            300
+``+JITTER_GAP=p``           chance in percent that R presents no beat in a cycle                  15
+``+JITTER_STALL=p``         chance in percent per cycle that ``ARREADY``, ``AWREADY`` or          3
+                            ``WREADY`` starts a low run, each channel on its own
+``+JITTER_STALL_MAX=n``     longest low run, drawn from 1 to n cycles                             16
+``+JITTER_B=n``             extra delay of each B response, drawn from 0 to n cycles              200
+==========================  ====================================================================  ======
+
+The knobs add to the latency, backpressure and hooks that the test sets. With
+the drawn latency, bursts of a port return out of the order of their AR
+handshakes, which the engine allows because every outstanding burst has its
+own ARID. The beats of one burst always return in order, and a gap keeps the
+burst on R. B responses return in AW order, as one AWID requires, so a short
+delay drawn behind a long one waits for it.
+
+The ``top_*_jit*`` lines of the suite run seeds of the random tests with the
+preset, and some of them with a read latency of up to 600 extra cycles, R gaps
+in 40% of cycles or B delays of up to 800 cycles. They are listed below with
+the CPU time of one run of each line, three at a time on the build of
+``make build/tb/Vtb_top`` beside other jobs. Each passed. Seeds 3 of
+``preempt_random`` and 10 of ``random`` gave the same log and the same dump in
+a second run. Without the plusargs, ``top_meas_256``, ``top_random10`` and
+``top_preempt_random3`` gave the same log, apart from the lines of the property
+module, and the same dump as the testbench before the change.
+
+===========================  ====================================  =======
+line                         knobs beyond the preset               CPU
+===========================  ====================================  =======
+``top_random_jit2``                                                58 s
+``top_random_jit10``                                               21 s
+``top_random_jit11``         read up to 600, gaps 40%              15 s
+``top_preempt_random_jit1``                                        100 s
+``top_preempt_random_jit3``                                        32 s
+``top_preempt_random_jit5``  read up to 600                        35 s
+``top_preempt_random_jit6``  gaps 40%, B up to 800                 45 s
+``top_splitk_random_jit4``                                         15 s
+``top_splitk_random_jit5``                                         29 s
+``top_splitk_random_jit6``   read up to 600                        46 s
+``top_append_random_jit1``                                         21 s
+``top_append_random_jit2``                                         11 s
+``top_append_random_jit3``   read up to 600, B up to 800           41 s
+``top_fp8_random_jit2``                                            20 s
+``top_fp8_random_jit3``                                            33 s
+``top_fp8_random_jit4``      gaps 40%                              21 s
+===========================  ====================================  =======
+
+The 16 lines took 542 CPU seconds together. In the preemption and append lines
+the first-key assertion checked 44 high commands and left 5 unchecked, and the
+longest count it printed was 23 cycles, 16 of them with port 0's AR refused.
 
 8.3 Cases for parts not built
 -----------------------------
@@ -479,10 +558,11 @@ no.   assertions                  statement
                                   neither stale nor cut off one staging write, each last beat
                                   of a burst not cut off and each replay end one done record
                                   with its stale bit, and nothing else lands
-4     ``a_high_first_key``        a high command accepted while no other high command is live
-                                  has its first key AR handshake within 96 cycles of its
-                                  acceptance, not counting cycles in which port 0's AR is
-                                  refused
+4     ``a_high_first_key``        a high command accepted once the previous high command's
+                                  first-key burst has landed and its replay window, if any,
+                                  has closed (section 3.7) has its first key AR handshake
+                                  within 96 cycles of its descriptor's last R beat, every
+                                  cycle counted, those with port 0's AR refused included
 5     ``a_cnt_*``                 tracker classes within their limits and equal to the
                                   outstanding ARIDs plus the presented AR, staging free
                                   counters within the ring and equal to the planner's,
@@ -528,12 +608,46 @@ test                           result    CPU
 =============================  ========  =======
 
 The other top-level lines of the suite, the unit testbenches and the coverage
-check were not run with the module. As a probe, copies of the module with the
-first-key bound set to 6 and to 2 cycles were built outside the tree and run
-on ``top_preempt_lat_bf16_d128``. The copy with 6 cycles passed and the copy
-with 2 failed at ``a_high_first_key``, so the assertion is live and that
-test's first key read follows its acceptance by 2 to 5 counted cycles. No
-other assertion of the module was shown to fire on a fault.
+check were not run with the module. No assertion of the module other than
+``a_high_first_key`` was shown to fire on a fault. As a probe, a copy of the
+tree with that bound set to 6 cycles was built outside the working tree and
+run on ``top_preempt_lat_bf16_d128``. It stopped at ``a_high_first_key`` with
+a count of 7 cycles, the latency that the test prints, and printed no
+``TEST PASSED``.
+
+``a_high_first_key`` decides at the acceptance of each high command whether
+the bound applies. The ports do not show whether a landed first-key burst will
+be replayed, so the previous high command counts as settled when a replay
+ends after its burst has landed and ``RREADY`` of port 0 is high again, one
+cycle after the latest close its window may have (four cycles after
+max(t + 2, A - 1) of section 3.7, with A taken as the AR of the command's
+second key burst), or when its slot is released. The count starts at the last
+R beat of the latest two-beat burst, the length that only descriptors use
+among the reads of section 3.1, and it takes in every cycle up to the AR
+handshake of the command's first key burst. The module prints the count of
+every checked command, how many of its cycles saw port 0's AR refused, and at
+the end of the run how many high commands it checked and how many it did not.
+
+The lines below were run with the present form, three at a time on the build
+of ``make build/tb/Vtb_top`` beside other jobs. Each passed, and the count the
+module printed for every checked command equals the port-level latency that
+the test printed.
+
+==============================  ========  ========  ====================  =======
+test                            checked   not       first key read        CPU
+==============================  ========  ========  ====================  =======
+``top_preempt_lat_bf16_d64``    1         0         7                     5 s
+``top_preempt_lat_bf16_d128``   1         0         7                     7 s
+``top_preempt_lat_bf16_d256``   1         0         7                     10 s
+``top_preempt_lat_fp8_d64``     1         0         7                     4 s
+``top_preempt_lat_fp8_d128``    1         0         7                     5 s
+``top_preempt_lat_fp8_d256``    1         0         7                     7 s
+``top_preempt_lat_window``      1         0         7                     7 s
+``top_preempt_restore``         4         0         7 for each            6 s
+``top_preempt_after_replay``    4         0         7 for each            8 s
+``top_verif_high_lat_append``   1         0         7                     4 s
+``top_preempt_random1``         5         2         7 or 8                64 s
+==============================  ========  ========  ====================  =======
 
 8.5 Mutants
 -----------
