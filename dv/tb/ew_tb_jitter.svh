@@ -14,8 +14,8 @@ class ew_tb_jitter;
 
   int unsigned runs[2];  // remaining ready-low cycles of each channel
 
-  // Each port draws from its own xorshift64* stream, so that its timing
-  // depends only on the seed and on its own traffic
+  // Each port draws from an xorshift64* stream of its own, apart from
+  // $urandom and the stimulus generator, so the knobs change no other draw
   longint unsigned state;
 
   function new(int unsigned seed, int unsigned stream);
