@@ -653,6 +653,16 @@ test                            checked   not       first key read        CPU
 ``top_preempt_random1``         5         2         7 or 8                64 s
 ==============================  ========  ========  ====================  =======
 
+The 88 other top-level lines whose tests use the preemption, append, replay,
+statistics, CSR, error rule, closure and verification groups were then run
+with the suite runner, three at a time, in 671 CPU seconds. Every line passed
+except the known failure ``top_append_meas_256_t8_bf16`` (section 10.3), and
+no assertion of the module fired. The module checked 208 high commands and
+left 55 unchecked (27 of them in ``top_preempt_starve_stream``, whose high
+commands share one doorbell), and its longest count was 10 cycles. In
+``top_ver_ring_order`` it counted 5 cycles where the test measured 7 from the
+command's own descriptor, because another two-beat burst landed in between.
+
 8.5 Mutants
 -----------
 
