@@ -244,15 +244,6 @@ failing the suite.
   that its values lack, as from scores of a page whose values did not reach
   the output array. The cause was not found.
 
-* ``top_random_jit12``: the run stops at its second clock edge, while
-  ``rst_ni`` is low and before any command, at the assertion
-  ``a_pieces_exact`` of ``ew_score_scale`` (row 6 of the score array). The
-  memory timing is not the cause. The same happens in top_bf16_d64 with
-  simulator seeds 12, 15, 21, 27, 28 and 29 (rows 6, 7 and 1) of the first
-  40, so the random initial state of ``+verilator+rand+reset+2`` trips it. The
-  RTL was not read, so whether the assertion lacks a reset condition or reads
-  a register that reset does not clear is not known.
-
 10.4 Targets
 ------------
 

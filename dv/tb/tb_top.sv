@@ -153,15 +153,18 @@ module tb_top;
     stim_seed(seed);
     $display("test: %s seed %0d", name, seed);
 
-    // Assertions are held off until the first clock edge in reset has cleared
-    // the random initial state. An internal reset net that starts low sees no
-    // falling edge, so its flops clear only at that clock edge.
+    // Assertions are held off for three clock edges in reset. The first edge
+    // meets the falling reset in the same time step, and an internal reset net
+    // that starts low sees no falling edge, so flops may keep their random
+    // state through that edge. Verilator still checks a |=> attempt whose
+    // antecedent it sampled while assertions were off, so the state must be
+    // clean for a whole edge before they are turned on.
     $assertoff;
     axil_if.rst_n = 1'b1;
     #1 axil_if.rst_n = 1'b0;
     fork
       begin
-        @(posedge clk);
+        repeat (3) @(posedge clk);
         @(negedge clk);
         $asserton;
       end
