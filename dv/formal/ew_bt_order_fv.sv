@@ -23,6 +23,7 @@ module ew_bt_order_fv
     input logic [(1<<EW_CMD_W)-1:0]                abort_i,
     input logic [(1<<EW_CMD_W)-1:0][EW_PASS_W-1:0] abort_pass_i,
     input logic [(1<<EW_CMD_W)-1:0][          1:0] abort_resp_i,
+    input logic [(1<<EW_CMD_W)-1:0]                accept_i,
 
     input ew_cut_t cut_i,
 
@@ -92,7 +93,8 @@ module ew_bt_order_fv
       .abort_pass_i  (abort_pass_i),
       .abort_resp_i  (abort_resp_i),
       .abort_o       (abort),
-      .cut_i         (cut_i)
+      .cut_i         (cut_i),
+      .accept_i      (accept_i)
   );
 
   // ===========================================================================

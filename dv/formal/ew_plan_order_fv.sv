@@ -41,15 +41,17 @@ module ew_plan_order_fv
     input logic blk_ready_i,
     input logic blk_idle_i,
 
-    input logic [EW_SLOTS-1:0] abort_i,
-    input logic [         1:0] abort_resp_i,
+    input logic [EW_SLOTS-1:0]               abort_i,
+    input logic [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic [         1:0]               abort_resp_i,
 
     input logic [EW_SLOTS-1:0]                drop_i,
     input logic [EW_SLOTS-1:0][EW_PASS_W-1:0] drop_pass_i,
     input logic [EW_SLOTS-1:0][          1:0] drop_resp_i,
 
-    input ew_cut_t cut_i,
-    input logic    skip_i
+    input ew_cut_t                cut_i,
+    input logic    [EW_SLOTS-1:0] accept_i,
+    input logic                   skip_i
 );
 
   localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
@@ -115,11 +117,13 @@ module ew_plan_order_fv
       .blk_ready_i  (blk_ready_i),
       .blk_idle_i   (blk_idle_i),
       .abort_i      (abort_i),
+      .abort_pos_i  (abort_pos_i),
       .abort_resp_i (abort_resp_i),
       .drop_i       (drop_i),
       .drop_pass_i  (drop_pass_i),
       .drop_resp_i  (drop_resp_i),
       .cut_i        (cut_i),
+      .accept_i     (accept_i),
       .first_valid_o(first_valid),
       .first_cmd_o  (first_cmd),
       .first_kaddr_o(first_kaddr),
@@ -315,7 +319,8 @@ module ew_plan_order_fv
       value_named_q <= '0;
     end else begin
       for (int i = 0; i < 2; i++) begin
-        if (abort_i[value_blk_q[i].cmd]) begin
+        if (abort_hit(abort_i, abort_pos_i, value_blk_q[i].cmd, value_blk_q[i].pass,
+                      value_blk_q[i].lpage)) begin
           value_stale_q[i] <= 1'b1;
         end
         if (cut_drop(cut_i, value_blk_q[i].high, value_blk_q[i].cmd, value_blk_q[i].pass,
@@ -324,7 +329,9 @@ module ew_plan_order_fv
         end
       end
       if (value_take) begin
-        value_stale_q[0] <= value_stale_q[1] || abort_i[value_blk_q[1].cmd];
+        value_stale_q[0] <= value_stale_q[1]
+            || abort_hit(abort_i, abort_pos_i, value_blk_q[1].cmd, value_blk_q[1].pass,
+                         value_blk_q[1].lpage);
         value_named_q[0] <= value_named_q[1]
             || cut_drop(cut_i, value_blk_q[1].high, value_blk_q[1].cmd, value_blk_q[1].pass,
                         value_blk_q[1].lpage);
