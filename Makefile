@@ -232,23 +232,29 @@ FV_TOPS    := ew_fifo_fv ew_skid_fv ew_kv_fetch_plan_fv ew_rd_mgr_fv ew_kv_fetch
 FV_TOPS    += ew_susp_store_fv
 FV_TOPS    += ew_high_cmd_fv
 FV_TOPS    += ew_bt_order_fv ew_plan_order_fv ew_stage_order_fv
+FV_TOPS    += ew_kv_hoist_fv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
 FV_RUNS    := ew_fifo.depth2 ew_fifo.depth3 ew_skid. ew_kv_fetch_plan.base ew_kv_fetch_plan.cut \
-              ew_rd_mgr.port0 ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.bmc ew_kv_fetch.cover \
-              ew_kv_fetch.hoist ew_kv_fetch.hoist_cover ew_kv_fetch.cut ew_kv_fetch.cut_cover \
+              ew_rd_mgr.port0 ew_rd_mgr.port1 ew_rd_mgr.cover ew_kv_fetch.cover \
+              ew_kv_fetch.hoist_cover ew_kv_fetch.cut_prove ew_kv_fetch.cut_cover \
               ew_cmd_cpl.prove ew_cmd_cpl.cover ew_cmd_fetch.prove ew_cmd_fetch.slots4 \
               ew_cmd_fetch.cover \
               ew_write_path.prove ew_write_path.cover ew_append.prove
 FV_RUNS    += ew_susp_store.prove ew_susp_store.cover
 FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
 FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_order.cover
+FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
 FV_COVERS  += ew_high_cmd.slots4 ew_high_cmd.cover
 FV_COVERS  += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
+
+# Bounded fetch engine runs whose properties ew_kv_fetch.cut_prove and
+# ew_kv_hoist prove unbounded in a wider environment
+FV_COVERS  += ew_kv_fetch.bmc ew_kv_fetch.hoist ew_kv_fetch.cut
 
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
 FV_KNOWN   :=

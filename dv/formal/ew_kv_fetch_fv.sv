@@ -522,6 +522,171 @@ module ew_kv_fetch_fv
                     (32'(u_dut.stage_free_q[1]) + 32'(value_owed_q) == RING_UNITS);
 
   // ===========================================================================
+  // Induction strengthening
+  // ===========================================================================
+
+  // Tracker entries and their records, the generators and block queues, and
+  // the planner's abort and value block state. Every stale or dropped mark
+  // names a touched command.
+  logic [ 1:0] inv_ok;
+  logic        plan_ok;
+  logic [12:0] plan_bad;
+
+  function automatic logic job_ok(input ew_job_t job);
+    return (job.dcode != 2'd3) && (job.page_shift >= 6'd9) && (job.page_shift <= 6'd16) &&
+           (job.k_base[8:0] == '0) && (job.v_base[8:0] == '0) && !job.susp;
+  endfunction
+
+  for (genvar p = 0; p < 2; p++) begin : g_inv
+    logic [ENTRIES-1:0] held;
+    logic [ENTRIES-1:0] ar_hot;
+    logic [ENTRIES-1:0] is_normal;
+    logic [ENTRIES-1:0] is_high;
+    logic [ENTRIES-1:0] is_hoist;
+    logic [        9:0] bad;
+
+    always_comb begin
+      bad = '0;
+      for (int e = 0; e < int'(ENTRIES); e++) begin
+        held[e] = !u_dut.g_port[p].u_mgr.u_tracker.free_q[e];
+        ar_hot[e] = arvalid[p] && (arid_slot[p] == IDX_W'(e));
+        is_normal[e] = held[e] && !u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].high;
+        is_high[e]   = held[e] && u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].high &&
+                       !u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].hoist;
+        is_hoist[e] = held[e] && u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].hoist;
+        if (held[e] && u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].hoist &&
+            ((p != 0) || !u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].high ||
+             u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].page)) begin
+          bad[0] = 1'b1;
+        end
+        if (held[e] && !u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].page &&
+            !u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].hoist &&
+            (32'(u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].client) >= EW_CLIENTS)) begin
+          bad[1] = 1'b1;
+        end
+        if (held[e] && u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].page &&
+            (u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].stale ||
+             u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].drop) &&
+            !touched_q[u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].cmd]) begin
+          bad[2] = 1'b1;
+        end
+        if (out_q[p][e] &&
+            ((rec_page_q[p][e] != (u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].page ||
+                                   u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].hoist)) ||
+             (rec_hoist_q[p][e] != u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].hoist) ||
+             (rec_cmd_q[p][e] != u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].cmd) ||
+             (rec_pass_q[p][e] != u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].pass) ||
+             (rec_lpage_q[p][e] != u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].lpage) ||
+             (rec_high_q[p][e] != u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].high) ||
+             (rec_drop_q[p][e] && !u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].drop))) begin
+          bad[3] = 1'b1;
+        end
+      end
+      if ((held != (out_q[p] | ar_hot)) || ((out_q[p] & ar_hot) != '0) ||
+          (arvalid[p] && (32'(arid[p]) >= ENTRIES)) ||
+          (live_q && (u_dut.g_port[p].u_mgr.u_tracker.free_ok_q !=
+                      (u_dut.g_port[p].u_mgr.u_tracker.free_q != '0))) ||
+          (u_dut.g_port[p].u_mgr.u_tracker.free_ok_q &&
+           ((32'(u_dut.g_port[p].u_mgr.u_tracker.free_idx_q) >= ENTRIES) ||
+            !u_dut.g_port[p].u_mgr.u_tracker.free_q[
+                u_dut.g_port[p].u_mgr.u_tracker.free_idx_q[IDX_W-1:0]])) ||
+          (32'(trk_normal[p]) != 32'($countones(
+              is_normal
+          ))) || (32'(trk_high[p]) != 32'($countones(
+              is_high
+          ))) || (32'(trk_hoist[p]) != 32'($countones(
+              is_hoist
+          ))) || (live_q != u_dut.g_port[p].u_mgr.run_q)) begin
+        bad[4] = 1'b1;
+      end
+
+      // The AR register and the statistics that the records take
+      if (arvalid[p] &&
+          ((u_dut.g_port[p].u_mgr.ar_page_q !=
+            (u_dut.g_port[p].u_mgr.u_tracker.entry_q[arid_slot[p]].page ||
+             u_dut.g_port[p].u_mgr.u_tracker.entry_q[arid_slot[p]].hoist)) ||
+           (u_dut.g_port[p].u_mgr.ar_cmd_q !=
+            u_dut.g_port[p].u_mgr.u_tracker.entry_q[arid_slot[p]].cmd) ||
+           ((p == 0) && (hoist_ar_q != u_dut.g_port[p].u_mgr.u_tracker.entry_q[arid_slot[p]].hoist)) ||
+           (araddr[p][8] != p[0]))) begin
+        bad[5] = 1'b1;
+      end
+      if ((p == 0) && hoist_ar_q && !arvalid[p]) begin
+        bad[6] = 1'b1;
+      end
+
+      // Generator and block queue
+      if (u_dut.g_port[p].u_mgr.gen_valid_q &&
+          ((u_dut.g_port[p].u_mgr.gen_rel_q[0] != p[0]) ||
+           (u_dut.g_port[p].u_mgr.gen_base_q[8:0] != '0) ||
+           (u_dut.g_port[p].u_mgr.gen_addr_q != u_dut.g_port[p].u_mgr.gen_base_q +
+            (EW_ADDR_W'(u_dut.g_port[p].u_mgr.gen_rel_q) << 8)) ||
+           (u_dut.g_port[p].u_mgr.gen_stale_q &&
+            !touched_q[u_dut.g_port[p].u_mgr.gen_cmd_q]))) begin
+        bad[7] = 1'b1;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (((u_dut.g_port[p].u_mgr.queue_count_q == 2'd2) ||
+             ((u_dut.g_port[p].u_mgr.queue_count_q == 2'd1) &&
+              (u_dut.g_port[p].u_mgr.queue_rd_q == i[0]))) &&
+            ((u_dut.g_port[p].u_mgr.queue_q[i].addr[8:0] != '0) ||
+             (u_dut.g_port[p].u_mgr.queue_q[i].stale &&
+              !touched_q[u_dut.g_port[p].u_mgr.queue_q[i].cmd]))) begin
+          bad[8] = 1'b1;
+        end
+      end
+      if ((u_dut.g_port[p].u_mgr.queue_count_q > 2'd2) ||
+          ((u_dut.g_port[p].u_mgr.queue_count_q == 2'd1) !=
+           (u_dut.g_port[p].u_mgr.queue_rd_q != u_dut.g_port[p].u_mgr.queue_wr_q))) begin
+        bad[9] = 1'b1;
+      end
+    end
+
+    assign inv_ok[p] = (bad == '0);
+  end
+
+  always_comb begin
+    // Run flags
+    plan_bad[0] = (live_q != u_dut.run_q);
+    plan_bad[1] = (live_q != u_dut.u_plan.run_q);
+
+    // First-key burst held, or its last beat on its way, while the buffer waits
+    plan_bad[2]  = (32'(trk_hoist[0]) +
+                    32'(u_dut.g_port[0].u_mgr.hoist_q && u_dut.g_port[0].u_mgr.last_q)) !=
+                   32'(u_dut.hoist_busy_q && u_dut.hoist_sent_q && !u_dut.hoist_landed_q);
+    plan_bad[3]  = u_dut.g_port[0].u_mgr.hoist_q &&
+                   !(u_dut.hoist_busy_q && u_dut.hoist_sent_q && !u_dut.hoist_landed_q);
+    plan_bad[4]  = u_dut.hoist_busy_q && ((u_dut.hoist_landed_q && !u_dut.hoist_sent_q) ||
+                                          (u_dut.hoist_bound_q && u_dut.hoist_drop_q) ||
+                                          (u_dut.hoist_addr_q[8:0] != '0));
+
+    // Staging counters and the planner's own
+    plan_bad[5] = 32'(u_dut.stage_free_q[0]) != 32'(u_dut.u_plan.kfree_q);
+    plan_bad[6] = 32'(u_dut.stage_free_q[1]) != 32'(u_dut.u_plan.vfree_q);
+
+    // Intake, allocation and waiting value blocks
+    plan_bad[7] = u_dut.u_plan.u_in_skid.main_valid_q && !job_ok(u_dut.u_plan.u_in_skid.main_q);
+    plan_bad[8]  = u_dut.u_plan.u_in_skid.skid_valid_q &&
+                   !(u_dut.u_plan.u_in_skid.main_valid_q && job_ok(u_dut.u_plan.u_in_skid.skid_q));
+    plan_bad[9]  = u_dut.u_plan.alloc_valid_q && ((u_dut.u_plan.alloc_kaddr_q[8:0] != '0) ||
+                                                  (u_dut.u_plan.alloc_vaddr_q[8:0] != '0));
+    plan_bad[10] = u_dut.u_plan.vpend_valid_q && ((u_dut.u_plan.vpend_q.addr[8:0] != '0) ||
+                   (u_dut.u_plan.vpend_q.stale && !touched_q[u_dut.u_plan.vpend_q.cmd]));
+    plan_bad[11] = u_dut.u_plan.vdue_valid_q && ((u_dut.u_plan.vdue_q.addr[8:0] != '0) ||
+                   (u_dut.u_plan.vdue_q.stale && !touched_q[u_dut.u_plan.vdue_q.cmd]));
+
+    // Kept aborts
+    plan_bad[12] = 1'b0;
+    for (int c = 0; c < EW_SLOTS; c++) begin
+      if (u_dut.u_plan.aborted_q[c] && !touched_q[c]) begin
+        plan_bad[12] = 1'b1;
+      end
+    end
+  end
+
+  assign plan_ok = (plan_bad == '0);
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -631,6 +796,8 @@ module ew_kv_fetch_fv
         f_beat_cause  : assert (beat_cause == 2'b11);
         f_trk_counts  : assert (trk_ok == 2'b11);
         f_stage_count : assert (stage_ok);
+        f_inv_ok : assert (inv_ok == 2'b11);
+        f_plan_ok : assert (plan_ok);
       end
     end
   end
@@ -663,6 +830,10 @@ module ew_kv_fetch_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) trk_ok == 2'b11);
   a_stage_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_ok);
+  a_inv_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_ok == 2'b11);
+  a_plan_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plan_ok);
 `endif
 
 endmodule
