@@ -75,7 +75,7 @@ here that is listed in section 10 does not yet pass.
      - The first key burst of a high command issues before its other reads,
        and one reserved entry per port is kept for high-class page data.
      - ``top_preempt_lat_bf16_d256`` and the other ``top_preempt_lat_*``
-       cases (7 cycles), the ``hoist`` proof of the fetch engine
+       cases (7 cycles), the ``ew_kv_hoist`` proof of the fetch engine
    * - 5
      - Preemption while the score array is on page 9 and the output array on
        page 8: m and l already held page 9, so the saved state mixed two pages,

@@ -358,8 +358,8 @@ that slot, so a slot's high command must always send its request. With
 request by 2 cycles, and by at most 5 cycles with ``arready`` low 30% of the
 time, while a normal command holds its full share of entries (``make test``,
 tests ``unit_kv_fetch_preempt1`` and ``unit_kv_fetch_prand*``). The 2-cycle
-bound with ``arready`` high is also shown by the ``hoist`` task of the fetch
-engine's formal proof, bounded at depth 16 on the small build.
+bound with ``arready`` high is also proved unbounded on the small build by the
+``ew_kv_hoist`` formal proof of the fetch engine.
 
 5.5 KV staging buffer
 ---------------------

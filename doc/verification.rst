@@ -391,10 +391,8 @@ unit and tasks                 properties                        engine         
                                counts bounded, AR rules, with
                                the cut active and the skip
                                range free
-``ew_kv_fetch`` (bmc, hoist)   the same across both ports,       smtbmc boolector    bounded, depth 16         333 s
-                               first-key AR within two cycles
-                               of its request
-``ew_kv_fetch`` (cut)          beats of untouched commands       abc bmc3            bounded, depth 10         79 s
+``ew_kv_fetch`` (cut_prove)    the same across both ports,       smtbmc bitwuzla     proved unbounded,         89 s
+                               beats of untouched commands       (cover boolector)   k-induction, k = 3
                                land once, beats of a page named
                                by the cut write nothing, client
                                and first-key beats land once,
@@ -402,6 +400,12 @@ unit and tasks                 properties                        engine         
                                counters exact, with the cut,
                                reserved entries and first-key
                                buffer active
+``ew_kv_hoist`` (prove,        first-key request taken at once   smtbmc bitwuzla     proved unbounded,         30 s
+bound)                         into a free buffer, kept unless   (cover boolector)   k-induction, k = 4
+                               its command's first job has left
+                               the planner, its AR presented
+                               two cycles later with ARREADY
+                               high
 ``ew_cmd_cpl``                 slots given once, one record      abc pdr             proved unbounded          4 s
                                per command and per invalid
                                descriptor, sent and retired
@@ -465,6 +469,15 @@ The rows of ``ew_sched`` and ``ew_high_cmd`` come from a
 later run of the whole target, which took 991 CPU seconds on a busier machine,
 where the unchanged rows took up to 35% longer than listed.
 
+The fetch engine's ``cut_prove`` and ``cut_cover`` tasks and the three
+``ew_kv_hoist`` tasks were run one task at a time with ``make`` on a shared
+machine, and the ``ew_kv_fetch`` row adds the earlier ``cover`` (22 s) and
+``hoist_cover`` (32 s) runs. They replace in ``make formal`` the bounded runs
+``bmc`` and ``hoist`` (depth 16) and ``cut`` (depth 10), which took 308 CPU
+seconds together and now run with ``make formal-covers``. The whole target has
+not been run since. The inductions rest on invariants asserted in the
+wrappers (``dv/formal/README.rst`` section 3.4).
+
 The three order rows and the ``ew_write_path`` row were run one task at a
 time with ``sby`` on a shared machine (load average 17 to 24), not as part of
 those runs, and the whole target has not been run since they were added. The
@@ -509,10 +522,10 @@ engine issues the AR within two cycles of keeping the request with ARREADY
 high. The first key read therefore follows the descriptor's last R beat on the
 port by at most 7 cycles, against the 96 of the specification, whatever the
 number of normal commands queued. Each link's assumption on its neighbour is an
-assertion of the neighbour's proof, except that the fetch engine keeps a
-request it takes, which is argued from the job path's registers. The bound
-needs the first-key buffer free and port 0 accepting the AR, as the
-specification's bound does. The 4-slot run of the command processor proof
+assertion of the neighbour's proof, except the slot order that the fetch
+engine's link assumes, which is argued from the scheduler's and the walker's
+proofs without composing them. The bound needs the first-key buffer free and
+port 0 accepting the AR, as the specification's bound does. The 4-slot run of the command processor proof
 (13 CPU seconds) and its cover run (4 of 4 covers reached, 22 CPU seconds) are
 kept out of ``make formal`` and run with ``make formal-covers``.
 
