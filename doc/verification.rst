@@ -476,7 +476,11 @@ machine, and the ``ew_kv_fetch`` row adds the earlier ``cover`` (22 s) and
 ``bmc`` and ``hoist`` (depth 16) and ``cut`` (depth 10), which took 308 CPU
 seconds together and now run with ``make formal-covers``. The whole target has
 not been run since. The inductions rest on invariants asserted in the
-wrappers (``dv/formal/README.rst`` section 3.4).
+wrappers (``dv/formal/README.rst`` section 3.4). Three copies of the fetch
+engine outside the tree with one fault each (a first-key request dropped when
+any job leaves the planner, the tracker's last entry given to normal and high
+reads, a client response for a first-key beat) did not pass these proofs, and
+a BMC of the same wrapper reached each fault from reset.
 
 The three order rows and the ``ew_write_path`` row were run one task at a
 time with ``sby`` on a shared machine (load average 17 to 24), not as part of
