@@ -391,7 +391,7 @@ unit and tasks                 properties                        engine         
                                counts bounded, AR rules, with
                                the cut active and the skip
                                range free
-``ew_kv_fetch`` (cut_prove)    the same across both ports,       smtbmc bitwuzla     proved unbounded,         89 s
+``ew_kv_fetch`` (cut_prove)    the same across both ports,       smtbmc bitwuzla     proved unbounded,         65 s
                                beats of untouched commands       (cover boolector)   k-induction, k = 3
                                land once, beats of a page named
                                by the cut write nothing, client
@@ -469,10 +469,9 @@ The rows of ``ew_sched`` and ``ew_high_cmd`` come from a
 later run of the whole target, which took 991 CPU seconds on a busier machine,
 where the unchanged rows took up to 35% longer than listed.
 
-The fetch engine's ``cut_prove`` and ``cut_cover`` tasks and the three
-``ew_kv_hoist`` tasks were run one task at a time with ``make`` on a shared
-machine, and the ``ew_kv_fetch`` row adds the earlier ``cover`` (22 s) and
-``hoist_cover`` (32 s) runs. They replace in ``make formal`` the bounded runs
+The four ``ew_kv_fetch`` tasks of ``make formal`` (``cut_prove`` 10 s and
+three cover runs) and the three ``ew_kv_hoist`` tasks were run one task at a
+time with ``make`` on a shared machine. They replace in ``make formal`` the bounded runs
 ``bmc`` and ``hoist`` (depth 16) and ``cut`` (depth 10), which took 308 CPU
 seconds together and now run with ``make formal-covers``. The whole target has
 not been run since. The inductions rest on invariants asserted in the
