@@ -22,6 +22,11 @@ module ew_kv_fetch_fv
 
     input ew_cut_t cut_i,
 
+    input logic [EW_SLOTS-1:0]                accept_i,
+    input logic [EW_SLOTS-1:0]                drop_i,
+    input logic [EW_SLOTS-1:0][EW_PASS_W-1:0] drop_pass_i,
+    input logic [EW_SLOTS-1:0][          1:0] drop_resp_i,
+
     input logic       [EW_CLIENTS-1:0] cl_req_valid_i,
     input ew_rd_req_t [EW_CLIENTS-1:0] cl_req_i,
 
@@ -74,11 +79,16 @@ module ew_kv_fetch_fv
   logic                     hoist_valid;
 
   ew_cut_t                  cut;
+  logic    [EW_SLOTS-1:0]   accept;
+  logic    [EW_SLOTS-1:0]   drop;
 
   // The first key request is driven only in the read-ahead and cut proofs,
-  // and the suspend cut only in the cut proof
+  // and the suspend cut, acceptances and other units' aborts only in the cut
+  // proof
   assign hoist_valid = (HOIST || CUT) && hoist_valid_i;
   assign cut         = CUT ? cut_i : '0;
+  assign accept      = CUT ? accept_i : '0;
+  assign drop        = CUT ? drop_i : '0;
 
   ew_kv_fetch #(
       .CFG(CFG)
@@ -89,7 +99,7 @@ module ew_kv_fetch_fv
       .job_ready_o       (job_ready),
       .job_i             (job_i),
       .cut_i             (cut),
-      .accept_i          ('0),
+      .accept_i          (accept),
       .hoist_valid_i     (hoist_valid),
       .hoist_ready_o     (hoist_ready),
       .hoist_i           (hoist_i),
@@ -121,9 +131,9 @@ module ew_kv_fetch_fv
       .stage_free_valid_i(stage_free_valid_i),
       .stage_free_units_i(stage_free_units_i),
       .abort_o           (abort),
-      .drop_i            ('0),
-      .drop_pass_i       ('0),
-      .drop_resp_i       ('0),
+      .drop_i            (drop),
+      .drop_pass_i       (drop_pass_i),
+      .drop_resp_i       (drop_resp_i),
       .stat_ar_page_o    (stat_ar_page),
       .stat_ar_key_o     (stat_ar_key),
       .stat_ar_cmd_o     (stat_ar_cmd),
@@ -415,7 +425,8 @@ module ew_kv_fetch_fv
 
   always_comb begin
     for (int c = 0; c < EW_SLOTS; c++) begin
-      touched[c] = touched_q[c] || abort[c] || (cut.valid && (cut.cmd == EW_CMD_W'(c)));
+      touched[c] = touched_q[c] || abort[c] || drop[c] ||
+                   (cut.valid && (cut.cmd == EW_CMD_W'(c)));
     end
   end
 

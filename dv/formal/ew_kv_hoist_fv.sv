@@ -21,6 +21,11 @@ module ew_kv_hoist_fv
 
     input ew_cut_t cut_i,
 
+    input logic [EW_SLOTS-1:0]                accept_i,
+    input logic [EW_SLOTS-1:0]                drop_i,
+    input logic [EW_SLOTS-1:0][EW_PASS_W-1:0] drop_pass_i,
+    input logic [EW_SLOTS-1:0][          1:0] drop_resp_i,
+
     input logic       [EW_CLIENTS-1:0] cl_req_valid_i,
     input ew_rd_req_t [EW_CLIENTS-1:0] cl_req_i,
 
@@ -79,7 +84,7 @@ module ew_kv_hoist_fv
       .job_ready_o       (job_ready),
       .job_i             (job_i),
       .cut_i             (cut_i),
-      .accept_i          ('0),
+      .accept_i          (accept_i),
       .hoist_valid_i     (hoist_valid_i),
       .hoist_ready_o     (hoist_ready),
       .hoist_i           (hoist_i),
@@ -111,9 +116,9 @@ module ew_kv_hoist_fv
       .stage_free_valid_i(stage_free_valid_i),
       .stage_free_units_i(stage_free_units_i),
       .abort_o           (abort),
-      .drop_i            ('0),
-      .drop_pass_i       ('0),
-      .drop_resp_i       ('0),
+      .drop_i            (drop_i),
+      .drop_pass_i       (drop_pass_i),
+      .drop_resp_i       (drop_resp_i),
       .stat_ar_page_o    (stat_ar_page),
       .stat_ar_key_o     (stat_ar_key),
       .stat_ar_cmd_o     (stat_ar_cmd),
