@@ -106,13 +106,12 @@ failing the suite.
   place of the cut. Read tracking with the suspend cut is proved unbounded on
   one read manager, with the read-ahead burst and its replay tied off and the
   cut assumed valid for two cycles at least. With the reserved entries and the
-  first-key buffer it is proved unbounded on the fetch engine, with the
-  acceptances and the aborts of other units tied off. The high-priority bound
-  is proved as a chain from the landing of the descriptor's last beat (command
-  processor, scheduler, fetch engine), but the fetch engine's link assumes
-  that a high command's first job follows its request and that a slot's next
-  request follows the previous first job, which is argued from the scheduler
-  and walker proofs and not composed. The suspend
+  first-key buffer it is proved unbounded on the fetch engine. The
+  high-priority bound is proved as a chain from the landing of the
+  descriptor's last beat (command processor, scheduler, fetch engine), but the
+  fetch engine's link assumes that a high command's first job follows its
+  request and that a slot's next request follows the previous first job, which
+  is argued from the scheduler and walker proofs and not composed. The suspend
   store's slot count is proved with abstract neighbours. The rules it
   assumes of them (a cut is kept
   exactly when the store holds its command's images, and only a saving cut

@@ -399,7 +399,8 @@ unit and tasks                 properties                        engine         
                                tracker class and staging
                                counters exact, with the cut,
                                reserved entries and first-key
-                               buffer active
+                               buffer active and the aborts of
+                               other units free
 ``ew_kv_hoist`` (prove,        first-key request taken at once   smtbmc bitwuzla     proved unbounded,         30 s
 bound)                         into a free buffer, kept unless   (cover boolector)   k-induction, k = 4
                                its command's first job has left
