@@ -505,9 +505,151 @@ of the same page and accumulates (section 4.5). After the last token of a job
 with ``pass_last`` it drains the pass: for each row 0 to 7 and each accumulator
 0 to 3, one ``ew_drain_t`` of 64 wide accumulator images (``ew_wacc_t``), with
 ``last`` on the final beat. An accumulator is set fresh at its first touch in a
-partition, so the drain does not clear it. The drain starts in the cycle after
-the pass's last value chunk, because the last four chunks go to accumulators 0
-to 3 in the order the drain reads them.
+partition, so the drain does not clear it. A pass without a merge starts its
+drain in the cycle after its last value chunk, because the last four chunks go
+to accumulators 0 to 3 in the order the drain reads them.
+
+**Lane datapath.** Each row and lane holds one multiply-add cell
+(``ew_out_mac``) with its four accumulators and one bank cell (``ew_out_bank``)
+with the four merge bank entries and their read register. The multiply-add
+cell's adder serves both the value stream and the partition merge, and the bank
+cell has no adder. In every cycle the array loads its operation register with
+either one value chunk (a value operation) or one accumulator index of a merge
+(a merge operation), and the operation passes through the stages below.
+
+=====  ==========================================  ==========================================
+stage  value operation                             merge operation
+=====  ==========================================  ==========================================
+1      read accumulator a and rescale it at the    read accumulator a and lower it by
+       page's first visit, exact 32 x 8 product    ``part_shift``, take bank entry a from the
+       of pv and v, exponent difference, ``big``   bank cell's read register, exponent
+       and zero flags of both terms                difference, ``big`` and zero flags of
+                                                   both terms
+2      both terms onto the common exponent,        both terms onto the common exponent,
+       shifts rounded to nearest even, a           shifts floored
+       negative product inverted with a carry
+3      add, write accumulator a                    add, write bank entry a
+=====  ==========================================  ==========================================
+
+The adder's operands and rules for each kind of operation are listed below.
+
+==============  ====================================  ====================================
+item            value operation                       merge operation
+==============  ====================================  ====================================
+first operand   accumulator a, rescaled by g at the   accumulator a, lowered by
+                page's first visit, fresh at the      ``part_shift``
+                partition's first visit
+second operand  ``sign x B`` with LSB weight ep       bank entry a, lowered by
+                                                      ``bank_shift``
+shift rounding  nearest, ties to even                 floor
+carry operand   rounding of both terms                0
+exponent rule   section 4.5                           wide add, section 4.6
+result          accumulator a                         bank entry a of each row with
+                                                      ``part_seen``
+==============  ====================================  ====================================
+
+The alignment takes the ``big`` and zero flags of both operands. A product is
+never big and a zero product skips the add, so value operations keep the rule of
+section 4.5. A merge operation floors both shifts and adds no carry, which forms
+the wide add of section 4.6 bit for bit, NaN flags and zero operands included.
+A row whose bank has seen no token copies instead. Its merge operation takes the
+skip path, which passes accumulator a to the bank unchanged. A row with
+``part_seen`` clear writes nothing.
+
+The shift in the operation register has 13 bits. A value operation loads g, or
+4096 for g = 255, and a merge operation loads the row's ``part_shift``, which
+the softmax unit limits to 4096. A lowering by 4096 clears every accumulator
+that is not NaN, because no exponent exceeds 2047, so one lowering serves both
+rules. The bank cell lowers entry a by ``bank_shift`` in front of its read
+register, which it loads in the cycle the merge operation is issued. The
+entries are written by stage 3 and by a restore, and read by the drain.
+
+**Partition merge.** With the last value chunk of a partition (a job with
+``part_last`` or ``pass_last``) the array registers each row's merge terms
+(``part_seen``, ``bank_seen``, ``bank_shift`` and ``part_shift``), which come
+with the probability. It then issues four merge operations, for accumulators 0
+to 3 in that order, one in every cycle in which no value chunk is taken,
+starting in the cycle after the last chunk. A value chunk is held while the
+next merge operation's accumulator index is at most the chunk's, and the merge
+operation issues in its place. At a pass end every chunk is held until the
+drain is done. The first partition of a pass that is also its last skips the
+merge, and the drain reads the accumulators.
+
+The last four chunks of every page go to accumulators 0 to 3 in that order, and
+so do the first four, for every head dimension (section 4.5).
+
+=====  ===================================  ===================================
+D      last four chunks of a page           first four chunks of a page
+=====  ===================================  ===================================
+256    token 15, chunks 0 to 3              token 0, chunks 0 to 3
+128    tokens 14 and 15, chunks 0 and 1     tokens 0 and 1, chunks 0 and 1
+64     tokens 12 to 15                      tokens 0 to 3
+=====  ===================================  ===================================
+
+The merge operation for accumulator a therefore issues at least four cycles
+after the last value operation on it and reads the accumulator after that
+operation's write. The next partition's first value operation on accumulator a,
+which sets it fresh, issues after the merge operation has read it. The table
+below gives the schedule after a partition's last chunk in cycle c, with the
+next partition's chunks offered as early as they can be taken (every other
+cycle in BF16 and every cycle in FP8).
+
+=====  ==========================  ==========================  ==========================
+cycle  BF16                        FP8                         pass end
+=====  ==========================  ==========================  ==========================
+c + 1  merge 0                     merge 0, chunk held         merge 0
+c + 2  chunk to accumulator 0      chunk to accumulator 0      merge 1
+c + 3  merge 1                     merge 1, chunk held         merge 2
+c + 4  chunk to accumulator 1      chunk to accumulator 1      merge 3
+c + 5  merge 2                     merge 2, chunk held         drain, row 0, entry 0
+c + 6  chunk to accumulator 2      chunk to accumulator 2      drain, row 0, entry 1
+c + 7  merge 3                     merge 3, chunk held         drain, row 0, entry 2
+c + 8  chunk to accumulator 3      chunk to accumulator 3      drain, row 0, entry 3
+=====  ==========================  ==========================  ==========================
+
+The cycles a partition boundary adds to a command are listed below.
+
+=================================  ==============================================
+boundary                           cycles added
+=================================  ==============================================
+BF16, inside a pass                none with chunks every other cycle, at most 4
+FP8, inside a pass                 4
+on a pass's last page              4, before the drain
+=================================  ==============================================
+
+In BF16 the output array is half busy (section 6.1), so a boundary inside a
+pass costs no streaming time, and a chunk held for a merge operation is made up
+in the array's idle cycles. A 4,096-token BF16 command at D = 128 with
+partitions of 4 pages (64 partitions) is therefore slowed only by the 4 cycles
+of its pass end, against the limit of 18,044 cycles (measured by
+``top_splitk_meas_4k_p4``, section 6.4). In FP8 the array takes a chunk in every
+cycle, so each of the 64 boundaries of the same command in FP8 adds 4 cycles,
+256 in all. Added to the 8,890 cycles measured without partitions by
+``top_fp8_meas_4k_d128``, this gives at most 9,146 cycles against the limit of
+9,197. No test measures the FP8 command with partitions.
+
+**Merge rules.** A merge that has started always completes, and a cut never
+stops it. When the cut page ends a partition, the chunks behind it are stale
+and dropped, so the four merge operations issue in the four cycles after the
+page, and the save, which then sends the bank alone, starts in the cycle after
+the last one. When a chunk of the next page was taken before the cut, that page
+is the cut page, and the merge has finished by its fourth chunk, long before the
+save. The drain and a save of the bank start no earlier than the cycle after
+merge operation 3. Bank entry a of every row is written at the end of the third
+cycle after its merge operation issues, and the drain reads entry a of row 0
+four cycles after that issue, so every read follows its write.
+
+A restore starts only when no merge operation is pending and no operation is in
+the pipeline. Both always hold when a resume job's first token arrives, because
+the job follows a drained pass. The restored bank entries are written before
+the first token is taken, so a partition that ends on the resumed page merges
+with them.
+
+A boundary on a pass's last page merges with every chunk held and drains the
+bank from the cycle after merge operation 3. One-page partitions end at most
+every 16 chunks, and every merge operation of a boundary issues before the
+fourth chunk of the next partition. Two boundaries therefore never overlap, and
+the merge terms registered at a boundary are held until its last bank write.
 
 Merge and finalize pairs each drain with the pass's row state, forms the outputs
 (section 4.7), and sends write requests: each row's outputs as bursts of at most
@@ -520,15 +662,15 @@ Each probability carries the pass's first error as of the end of its page, and
 the row state and every drain beat carry the pass's first error from either
 stream. The output array treats a token with ``nodata`` as masked, drains rows 0
 to ``rows - 1``, and takes no input after a pass's last token until its drain is
-done (about ``4 x rows + 1`` cycles). Output bursts stay within one row and break
+done (about ``4 x rows + 1`` cycles, or ``4 x rows + 5`` after a merge). Output bursts stay within one row and break
 at 256-byte boundaries. Row r's LSE goes in the 4-byte lane ``lse_addr[5:2] + r``
 of its beat. In finalize a NaN row outranks a row that saw no token. Merge and
 finalize takes the next row state only after the previous pass's LSE and end
 requests are queued.
 
 Latencies with idle units are nine cycles from a page's last score to its first
-probability, one cycle from a pass's last value chunk to its first drain beat,
-and six to ten cycles (D = 256 to 64) from the first drain beat to the first
+probability, one cycle from a pass's last value chunk to its first drain beat
+(five after a merge), and six to ten cycles (D = 256 to 64) from the first drain beat to the first
 write beat.
 
 **Cut.** The output array registers the cut (``ew_cut_t``) in the cycle after
@@ -565,7 +707,7 @@ restore, so the next command does not inherit it.
 
 **Restore.** When the first token of a ``resume`` job reaches the output array
 and the job continues a partition or names a bank image, the array waits for
-its pipeline and any drain to finish and sends the job on ``restore_req``. It
+its pipeline, any merge and any drain to finish and sends the job on ``restore_req``. It
 then takes one restore beat per row and accumulator index, into the
 accumulators or, with ``restore_bank``, into the merge bank, until
 ``restore_last``. Each beat is held in a register at the array's input and

@@ -124,9 +124,11 @@ The softmax unit restarts m and l at every partition end and forms the merge
 terms of each row in the model's order (skip a row that saw no token, copy the
 first partition that saw one, otherwise scale both to the larger maximum and
 add), and merges the running sum L itself. The output array merges its
-accumulators into the merge bank in place at each partition end, one
-accumulator index per cycle over every row and lane, so a boundary stalls it
-for four cycles. A pass of one partition skips the merge and drains the
+accumulators into the merge bank in place at each partition end through the
+lanes' multiply-add adders, one accumulator index per cycle over every row and
+lane, in cycles the value stream leaves free. A boundary holds the stream for
+at most four cycles, and for none in BF16 when the value chunks arrive every
+other cycle (section 5.7). A pass of one partition skips the merge and drains the
 accumulators directly, and finalize otherwise reads the bank. A suspend saves
 the bank through the drain stream and restores it through the restore port,
 one accumulator index of one row per beat.
