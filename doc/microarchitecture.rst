@@ -513,9 +513,10 @@ to accumulators 0 to 3 in the order the drain reads them.
 (``ew_out_mac``) with its four accumulators and one bank cell (``ew_out_bank``)
 with the four merge bank entries and their read register. The multiply-add
 cell's adder serves both the value stream and the partition merge, and the bank
-cell has no adder. In every cycle the array loads its operation register with
-either one value chunk (a value operation) or one accumulator index of a merge
-(a merge operation), and the operation passes through the stages below.
+cell has no adder. In a cycle the array loads its operation register with at
+most one operation, either one value chunk (a value operation) or one
+accumulator index of a merge (a merge operation), and the operation passes
+through the stages below.
 
 =====  ==========================================  ==========================================
 stage  value operation                             merge operation
