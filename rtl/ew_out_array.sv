@@ -77,13 +77,16 @@ module ew_out_array
   // ===========================================================================
 
   logic                    draining_q;
-  logic                    merging_q;
+  logic                    merge_pending_q;
+  logic                    drain_after_q;
+  logic       [       1:0] merge_next_q;
   logic                    saving_q;
   logic                    save_due_q;
   logic                    restore_hold;
   logic                    cut_open;
   logic       [STAGES-1:0] stage_valid_q;
   logic                    fire;
+  logic                    merge_hold;
   logic                    fire_last;
   logic                    part_end;
   logic                    pass_end;
@@ -117,9 +120,12 @@ module ew_out_array
   assign prob_drop = live_q && prob_valid_i && prob_stale;
   assign val_drop = live_q && val_valid_i && val_stale;
 
-  // Tokens wait while the task's state is saved, from the end of the cut page
+  // Tokens wait while the task's state is saved, from the end of the cut page.
+  // A chunk waits for the merge operation of its accumulator to issue, and
+  // every chunk waits for a merge before a drain.
+  assign merge_hold = merge_pending_q && (drain_after_q || (acc_index >= merge_next_q));
   assign fire = live_q && prob_valid_i && val_valid_i && !prob_stale && !val_stale
-                && !draining_q && !merging_q && !saving_q && !(save_due_q && !cut_open)
+                && !draining_q && !merge_hold && !saving_q && !(save_due_q && !cut_open)
                 && !restore_hold;
   assign val_ready_o = fire || val_drop;
   assign prob_ready_o = (fire && val_i.tok_end) || prob_drop;
@@ -280,7 +286,7 @@ module ew_out_array
       end else if (cut_clear_i) begin
         cut_q.valid <= 1'b0;
       end
-      if (save_due_q && !cut_open && !merging_q && !draining_q) begin
+      if (save_due_q && !cut_open && !merge_pending_q && !draining_q) begin
         save_due_q <= 1'b0;
       end
     end
@@ -320,7 +326,7 @@ module ew_out_array
 
   assign restore_due = live_q && head_resume && !restored_q;
   assign restore_hold = restore_due || restoring_q;
-  assign restore_start = restore_due && !restoring_q && !draining_q && !merging_q && !saving_q
+  assign restore_start = restore_due && !restoring_q && !draining_q && !merge_pending_q && !saving_q
                          && !save_due_q && (stage_valid_q == '0);
   assign restore_req_valid_o = restore_req_q;
   assign restore_req_o = restore_job_q;
@@ -365,33 +371,57 @@ module ew_out_array
   // Operation register and stage tracking
   // ===========================================================================
 
-  logic      [STAGES-1:0][         1:0] stage_acc_q;
-  logic                                 op_touch_q;
-  logic                                 op_fresh_q;
-  logic      [  ROWS-1:0][         7:0] op_shift_q;
-  logic      [  ROWS-1:0][EW_X40_W-1:0] op_p_q;
-  logic      [  ROWS-1:0]               op_vis_q;
-  ew_chunk_t                            op_v_q;
+  localparam int SHIFT_W = EW_WACC_EXP_W + 1;
+  localparam logic [SHIFT_W-1:0] CLEAR_SHIFT = SHIFT_W'(1 << EW_WACC_EXP_W);
+
+  logic                                    merge_issue;
+  logic      [STAGES-1:0]                  stage_merge_q;
+  logic      [STAGES-1:0][            1:0] stage_acc_q;
+  logic                                    op_touch_q;
+  logic                                    op_fresh_q;
+  logic      [  ROWS-1:0][    SHIFT_W-1:0] op_shift_q;
+  logic      [  ROWS-1:0][   EW_X40_W-1:0] op_p_q;
+  logic      [  ROWS-1:0]                  op_vis_q;
+  ew_chunk_t                               op_v_q;
+  logic      [  ROWS-1:0]                  merge_seen_q;
+  logic      [  ROWS-1:0]                  merge_bank_seen_q;
+  logic      [  ROWS-1:0][EW_WACC_EXP_W:0] merge_bank_shift_q;
+  logic      [  ROWS-1:0][EW_WACC_EXP_W:0] merge_part_shift_q;
+
+  // A merge operation takes every cycle in which no chunk is taken
+  assign merge_issue = merge_pending_q && !fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      stage_merge_q <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[STAGES-2:0], fire};
+      stage_valid_q <= {stage_valid_q[STAGES-2:0], fire || merge_issue};
+      stage_merge_q <= {stage_merge_q[STAGES-2:0], merge_issue};
     end
   end
 
   // The visible rows are cleared between chunks, so that the lanes take their
-  // short path on cycles that add nothing
+  // short path on cycles that add nothing. A merge lowers the accumulator by
+  // part_shift only where the bank has seen the row, and a copy takes it
+  // unchanged.
   always_ff @(posedge clk_i) begin
-    stage_acc_q <= {stage_acc_q[STAGES-2:0], acc_index};
+    stage_acc_q <= {stage_acc_q[STAGES-2:0], merge_issue ? merge_next_q : acc_index};
     op_vis_q    <= (fire && !val_i.nodata) ? prob_i.vis : '0;
     if (fire) begin
       op_touch_q <= token_first;
       op_fresh_q <= token_first && val_i.job.part_first;
-      op_shift_q <= prob_i.rescale;
-      op_p_q     <= prob_i.p;
-      op_v_q     <= val_i.data;
+      for (int r = 0; r < ROWS; r++) begin
+        op_shift_q[r] <= (prob_i.rescale[r] == 8'd255) ? CLEAR_SHIFT : SHIFT_W'(prob_i.rescale[r]);
+      end
+      op_p_q <= prob_i.p;
+      op_v_q <= val_i.data;
+    end else if (merge_issue) begin
+      op_touch_q <= 1'b1;
+      op_fresh_q <= 1'b0;
+      for (int r = 0; r < ROWS; r++) begin
+        op_shift_q[r] <= merge_bank_seen_q[r] ? merge_part_shift_q[r] : '0;
+      end
     end
   end
 
@@ -399,21 +429,15 @@ module ew_out_array
   // Partition merge
   // ===========================================================================
 
-  // A partition merges into the bank over four cycles, one accumulator index
-  // a cycle in the drain's order, so it starts in the cycle after the last
-  // chunk as the drain does. The first partition of a pass that is also its
-  // last skips the merge and drains the accumulators directly.
-  logic                             merge_start;
-  logic                             drain_after_q;
-  logic [     1:0]                  merge_acc_q;
-  logic [ROWS-1:0]                  merge_seen_q;
-  logic [ROWS-1:0]                  merge_bank_seen_q;
-  logic [ROWS-1:0][EW_WACC_EXP_W:0] merge_bank_shift_q;
-  logic [ROWS-1:0][EW_WACC_EXP_W:0] merge_part_shift_q;
-  logic                             merge_last;
+  // A partition issues one merge operation for each accumulator index, 0 to
+  // 3, from the cycle after its last chunk. The first partition of a pass
+  // that is also its last skips the merge and drains the accumulators
+  // directly. The merge terms are held until the last bank write.
+  logic merge_start;
+  logic merge_last;
 
   assign merge_start = part_end && (bank_used_q || !val_i.job.pass_last);
-  assign merge_last  = merging_q && (merge_acc_q == 2'd3);
+  assign merge_last  = merge_issue && (merge_next_q == 2'd3);
 
   always_ff @(posedge clk_i) begin
     if (merge_start) begin
@@ -421,7 +445,6 @@ module ew_out_array
       merge_bank_seen_q  <= bank_seen_i;
       merge_bank_shift_q <= bank_shift_i;
       merge_part_shift_q <= part_shift_i;
-      drain_after_q      <= val_i.job.pass_last;
     end
   end
 
@@ -445,7 +468,7 @@ module ew_out_array
 
   // The save starts once the cut page and its merge are done, from the first
   // accumulator as a drain does
-  assign save_start = save_due_q && !cut_open && !merging_q && !draining_q;
+  assign save_start = save_due_q && !cut_open && !merge_pending_q && !draining_q;
 
   // First error of the pass, from either stream
   always_comb begin
@@ -462,38 +485,41 @@ module ew_out_array
     end
   end
 
-  // The drain starts in the cycle after the last chunk. The four chunks before
-  // it went to accumulators 0 to 3 in that order and are written back in time
-  // for the drain, which reads them in the same order one per cycle.
+  // The drain starts in the cycle after the last chunk, or after merge
+  // operation 3. The four operations before it went to index 0 to 3 in that
+  // order and are written back in time for the drain, which reads them in the
+  // same order one per cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merging_q     <= 1'b0;
-      merge_acc_q   <= '0;
-      bank_used_q   <= 1'b0;
-      draining_q    <= 1'b0;
-      saving_q      <= 1'b0;
-      save_bank_q   <= 1'b0;
-      drain_row_q   <= '0;
-      drain_acc_q   <= '0;
-      pass_err_q    <= EW_ST_OK;
-      pass_detail_q <= '0;
+      merge_pending_q <= 1'b0;
+      merge_next_q    <= '0;
+      drain_after_q   <= 1'b0;
+      bank_used_q     <= 1'b0;
+      draining_q      <= 1'b0;
+      saving_q        <= 1'b0;
+      save_bank_q     <= 1'b0;
+      drain_row_q     <= '0;
+      drain_acc_q     <= '0;
+      pass_err_q      <= EW_ST_OK;
+      pass_detail_q   <= '0;
     end else begin
       if (fire) begin
         pass_err_q    <= err_now;
         pass_detail_q <= detail_now;
       end
       if (merge_start) begin
-        merging_q <= 1'b1;
+        merge_pending_q <= 1'b1;
+        drain_after_q   <= val_i.job.pass_last;
       end else if (pass_end) begin
         draining_q <= 1'b1;
       end
-      if (merging_q) begin
-        merge_acc_q <= merge_acc_q + 1'b1;
+      if (merge_issue) begin
+        merge_next_q <= merge_next_q + 1'b1;
       end
       if (merge_last) begin
-        merging_q   <= 1'b0;
-        bank_used_q <= 1'b1;
-        draining_q  <= drain_after_q;
+        merge_pending_q <= 1'b0;
+        bank_used_q     <= 1'b1;
+        draining_q      <= drain_after_q;
       end
       if (restore_fire && restore_bank_i) begin
         bank_used_q <= 1'b1;
@@ -610,22 +636,28 @@ module ew_out_array
 
   ew_wacc_t [ROWS-1:0][LANES-1:0] acc;
   ew_wacc_t [ROWS-1:0][LANES-1:0] bank;
-  logic     [     1:0]            acc_read;
+  ew_wacc_t [ROWS-1:0][LANES-1:0] bank_next;
+  ew_wacc_t [ROWS-1:0][LANES-1:0] sum;
+  logic     [ROWS-1:0]            merge_add;
+  logic                           value_write;
+  logic     [ROWS-1:0]            bank_write;
 
-  assign acc_read = merging_q ? merge_acc_q : drain_acc_q;
+  assign value_write = stage_valid_q[STAGES-1] && !stage_merge_q[STAGES-1];
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
+    assign merge_add[r]  = merge_seen_q[r] && merge_bank_seen_q[r];
+    assign bank_write[r] = stage_valid_q[STAGES-1] && stage_merge_q[STAGES-1] && merge_seen_q[r];
+
     for (genvar n = 0; n < LANES; n++) begin : g_lane
       ew_out_bank u_bank (
           .clk_i         (clk_i),
           .rst_ni        (rst_ni),
-          .merge_i       (merging_q),
-          .merge_acc_i   (merge_acc_q),
-          .part_seen_i   (merge_seen_q[r]),
-          .bank_seen_i   (merge_bank_seen_q[r]),
+          .issue_acc_i   (merge_next_q),
           .bank_shift_i  (merge_bank_shift_q[r]),
-          .part_shift_i  (merge_part_shift_q[r]),
-          .acc_i         (acc[r][n]),
+          .next_o        (bank_next[r][n]),
+          .write_i       (bank_write[r]),
+          .write_acc_i   (stage_acc_q[STAGES-1]),
+          .write_data_i  (sum[r][n]),
           .restore_i     (restore_bank_we_q[r]),
           .restore_acc_i (restore_index_q[r]),
           .restore_data_i(restore_data_q[n]),
@@ -643,12 +675,16 @@ module ew_out_array
           .p_i           (op_p_q[r]),
           .vis_i         (op_vis_q[r]),
           .v_i           (op_v_q[n]),
-          .write_i       (stage_valid_q[STAGES-1]),
+          .merge_i       (stage_merge_q[0]),
+          .add_i         (merge_add[r]),
+          .bank_i        (bank_next[r][n]),
+          .write_i       (value_write),
           .write_acc_i   (stage_acc_q[STAGES-1]),
+          .sum_o         (sum[r][n]),
           .restore_i     (restore_acc_we_q[r]),
           .restore_acc_i (restore_index_q[r]),
           .restore_data_i(restore_data_q[n]),
-          .drain_acc_i   (acc_read),
+          .drain_acc_i   (drain_acc_q),
           .acc_o         (acc[r][n])
       );
     end
@@ -675,12 +711,41 @@ module ew_out_array
 
 `ifndef SYNTHESIS
   logic [       1:0] chunk_q;
+  logic [STAGES-1:0] value_op;
+  logic [STAGES-1:0] merge_op;
   logic [STAGES-1:0] pending_write;
-  logic [STAGES-1:0] pending_merge;
+  logic [STAGES-1:0] pending_bank_write;
+  logic [STAGES-1:1] pending_merge_read;
+  logic [       1:0] merge_issued_q;
 
   for (genvar s = 0; s < STAGES; s++) begin : g_pending
-    assign pending_write[s] = stage_valid_q[s] && (stage_acc_q[s] == drain_acc_q);
-    assign pending_merge[s] = stage_valid_q[s] && (stage_acc_q[s] == merge_acc_q);
+    assign value_op[s] = stage_valid_q[s] && !stage_merge_q[s];
+    assign merge_op[s] = stage_valid_q[s] && stage_merge_q[s];
+    assign pending_write[s] = value_op[s] && (stage_acc_q[s] == drain_acc_q);
+    assign pending_bank_write[s] = merge_op[s] && (stage_acc_q[s] == drain_acc_q);
+  end
+
+  logic shifts_clamped;
+
+  always_comb begin
+    shifts_clamped = 1'b1;
+    for (int r = 0; r < ROWS; r++) begin
+      if ((bank_shift_i[r] > CLEAR_SHIFT) || (part_shift_i[r] > CLEAR_SHIFT)) begin
+        shifts_clamped = 1'b0;
+      end
+    end
+  end
+
+  for (genvar s = 1; s < STAGES; s++) begin : g_merge_read
+    assign pending_merge_read[s] = value_op[s] && (stage_acc_q[s] == stage_acc_q[0]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_issued_q <= 2'd3;
+    end else if (merge_issue) begin
+      merge_issued_q <= merge_next_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -706,23 +771,37 @@ module ew_out_array
   // Read at the operation register, written two cycles later
   a_revisit_1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (stage_valid_q[0] && stage_valid_q[1]) |-> (stage_acc_q[0] != stage_acc_q[1]));
+    (value_op[0] && value_op[1]) |-> (stage_acc_q[0] != stage_acc_q[1]));
   a_revisit_2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (stage_valid_q[0] && stage_valid_q[2]) |-> (stage_acc_q[0] != stage_acc_q[2]));
+    (value_op[0] && value_op[2]) |-> (stage_acc_q[0] != stage_acc_q[2]));
+  a_merge_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_op[0] |-> (pending_merge_read == '0));
+  a_merge_before_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fire && merge_pending_q) |-> !drain_after_q && (acc_index < merge_next_q));
+  a_merge_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_issue |-> (merge_next_q == merge_issued_q + 2'd1));
+  a_merge_overlap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_end |-> !merge_pending_q);
+  a_merge_shift :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_start |-> shifts_clamped);
   a_drain_no_fire :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (draining_q || merging_q) |-> !fire);
-  a_merge_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merging_q |-> (pending_merge == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> !fire);
   a_merge_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(merging_q && draining_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_pending_q && draining_q));
   a_merge_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      merging_q
-  ) |-> (merge_acc_q == 2'd0));
+      merge_pending_q
+  ) |-> (merge_next_q == 2'd0));
   a_drain_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (draining_q || saving_q) |-> (pending_write == '0));
+  a_bank_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (draining_q || saving_q) |-> (pending_bank_write == '0));
   a_drain_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       draining_q
@@ -753,16 +832,16 @@ module ew_out_array
   ));
   a_save_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    saving_q |-> !draining_q && !merging_q && !restoring_q && !fire);
+    saving_q |-> !draining_q && !merge_pending_q && !restoring_q && !fire);
   a_save_image :
   assert property (@(posedge clk_i) disable iff (!rst_ni) save_start |-> save_acc_q || bank_used_q);
   a_restore_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    restore_fire |-> (stage_valid_q == '0) && !draining_q && !merging_q && !saving_q);
+    restore_fire |-> (stage_valid_q == '0) && !draining_q && !merge_pending_q && !saving_q);
   a_restore_write_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((restore_acc_we_q | restore_bank_we_q) != '0)
-    |-> !stage_valid_q[STAGES-1] && !merging_q && !draining_q && !saving_q);
+    |-> !stage_valid_q[STAGES-1] && !merge_pending_q && !draining_q && !saving_q);
   a_clear_after_marker :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cut_clear_i |-> cut_q.valid && !save_due_q && !saving_q);

@@ -9,14 +9,15 @@ module ew_out_bank
     input logic clk_i,
     input logic rst_ni,
 
-    // Merge of one accumulator of a finished partition
-    input logic                       merge_i,
-    input logic     [            1:0] merge_acc_i,
-    input logic                       part_seen_i,
-    input logic                       bank_seen_i,
-    input logic     [EW_WACC_EXP_W:0] bank_shift_i,
-    input logic     [EW_WACC_EXP_W:0] part_shift_i,
-    input ew_wacc_t                   acc_i,
+    // Entry read for a merge operation, lowered by bank_shift
+    input  logic     [            1:0] issue_acc_i,
+    input  logic     [EW_WACC_EXP_W:0] bank_shift_i,
+    output ew_wacc_t                   next_o,
+
+    // Merge result from the multiply-add cell
+    input logic           write_i,
+    input logic     [1:0] write_acc_i,
+    input ew_wacc_t       write_data_i,
 
     // Restore of one entry
     input logic           restore_i,
@@ -54,35 +55,29 @@ module ew_out_bank
   endfunction
 
   // ===========================================================================
-  // Scale and wide add
+  // Read register
   // ===========================================================================
 
-  ew_wacc_t       bank_next_q;
-  logic     [1:0] next_acc;
-
-  // The entry to merge is read a cycle early, which takes the four-to-one
-  // read off the add path. The merge visits entries 0 to 3 in order, and an
-  // entry is never written in the cycle before its own merge.
-  assign next_acc = merge_i ? merge_acc_i + 2'd1 : 2'd0;
+  // Loaded in every cycle, since only the cycle after a merge issue uses it.
+  // The array holds bank_shift for the whole merge.
+  ew_wacc_t next_q;
 
   always_ff @(posedge clk_i) begin
-    bank_next_q <= bank_q[next_acc];
+    next_q <= scale(bank_q[issue_acc_i], bank_shift_i);
   end
 
-  // The sum is formed inside the merge branch so that simulation evaluates
-  // the add only on a merge cycle. A merge overrides a restore of the same
-  // entry.
+  assign next_o = next_q;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
   always_ff @(posedge clk_i) begin
     if (restore_i) begin
       bank_q[restore_acc_i] <= restore_data_i;
     end
-    if (merge_i && part_seen_i) begin
-      if (bank_seen_i) begin
-        bank_q[merge_acc_i] <=
-            wacc_add(scale(bank_next_q, bank_shift_i), scale(acc_i, part_shift_i));
-      end else begin
-        bank_q[merge_acc_i] <= acc_i;
-      end
+    if (write_i) begin
+      bank_q[write_acc_i] <= write_data_i;
     end
   end
 
@@ -93,9 +88,9 @@ module ew_out_bank
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_next_read :
+  a_write_restore :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (merge_i && part_seen_i && bank_seen_i) |-> (bank_next_q == bank_q[merge_acc_i]));
+    !(write_i && restore_i && (write_acc_i == restore_acc_i)));
 `endif
 
 endmodule

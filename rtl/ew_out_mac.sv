@@ -10,17 +10,21 @@ module ew_out_mac
     input logic rst_ni,
 
     // Operation in the array's operation register
-    input logic [         1:0] read_acc_i,
-    input logic                touch_i,
-    input logic                fresh_i,
-    input logic [         7:0] shift_i,
-    input logic [EW_X40_W-1:0] p_i,
-    input logic                vis_i,
-    input logic [        15:0] v_i,
+    input logic     [            1:0] read_acc_i,
+    input logic                       touch_i,
+    input logic                       fresh_i,
+    input logic     [EW_WACC_EXP_W:0] shift_i,
+    input logic     [   EW_X40_W-1:0] p_i,
+    input logic                       vis_i,
+    input logic     [           15:0] v_i,
+    input logic                       merge_i,
+    input logic                       add_i,
+    input ew_wacc_t                   bank_i,
 
     // Result of the operation in the last stage
-    input logic       write_i,
-    input logic [1:0] write_acc_i,
+    input  logic           write_i,
+    input  logic     [1:0] write_acc_i,
+    output ew_wacc_t       sum_o,
 
     // Restore of one accumulator from a suspend image
     input logic           restore_i,
@@ -43,7 +47,6 @@ module ew_out_mac
   localparam int PROD_W = PSIG_W + VSIG_W;
   localparam int B_SHIFT = 5;
   localparam int PROD_BIAS = 297;
-  localparam logic [7:0] CLEAR_SHIFT = 8'd255;
   localparam logic [7:0] EXP_ONES = 8'hFF;
 
   localparam ew_wacc_t FRESH = '{nan: 1'b0, exp: EW_WACC_EXP_MIN, man: '0};
@@ -89,14 +92,18 @@ module ew_out_mac
   logic                  skip;
   logic     [PROD_W-1:0] product;
   diff_t                 prod_exp;
+  logic     [ MAN_W-1:0] term;
+  diff_t                 term_exp;
 
+  // A shift of 4096 clears every finite accumulator, because no exponent
+  // reaches 2048. It stands for g = 255 and for the merge's clear.
   assign current = acc_q[read_acc_i];
   assign lowered = diff_t'($signed(current.exp)) - diff_t'({1'b0, shift_i});
 
   always_comb begin
     rescaled = current;
     if (!current.nan) begin
-      if ((shift_i == CLEAR_SHIFT) || (lowered < diff_t'(EW_WACC_EXP_MIN))) begin
+      if (lowered < diff_t'(EW_WACC_EXP_MIN)) begin
         rescaled.man = '0;
         rescaled.exp = EW_WACC_EXP_MIN;
       end else begin
@@ -112,84 +119,113 @@ module ew_out_mac
   assign v_zero      = (v_exp == 8'd0);
   assign p_nonfinite = (p_exp == EXP_ONES);
   assign v_nonfinite = (v_exp == EXP_ONES);
-  assign new_nan     = vis_i && (p_nonfinite || v_nonfinite);
-  assign skip        = !vis_i || new_nan || base.nan || p_zero || v_zero;
   assign product     = PROD_W'({1'b1, p_i[PSIG_W-2:0]}) * PROD_W'({1'b1, v_i[VSIG_W-2:0]});
   assign prod_exp    = diff_t'({1'b0, p_exp}) + diff_t'({1'b0, v_exp}) - diff_t'(PROD_BIAS);
 
-  logic signed [ MAN_W-1:0] s1_man_q;
-  logic signed [ EXP_W-1:0] s1_exp_q;
-  logic        [PROD_W-1:0] s1_prod_q;
-  logic                     s1_sign_q;
-  diff_t                    s1_prod_exp_q;
-  diff_t                    s1_diff_q;
-  logic                     s1_big_q;
-  logic                     s1_zero_q;
-  logic                     s1_skip_q;
-  logic                     s1_nan_q;
+  // A merge adds every operand, NaN included, as the wide add does
+  always_comb begin
+    if (merge_i) begin
+      new_nan  = add_i && bank_i.nan;
+      skip     = !add_i;
+      term     = bank_i.man;
+      term_exp = diff_t'($signed(bank_i.exp));
+    end else begin
+      new_nan  = vis_i && (p_nonfinite || v_nonfinite);
+      skip     = !vis_i || new_nan || base.nan || p_zero || v_zero;
+      term     = MAN_W'({product, {B_SHIFT{1'b0}}});
+      term_exp = prod_exp;
+    end
+  end
+
+  logic signed [MAN_W-1:0] s1_man_q;
+  logic signed [EXP_W-1:0] s1_exp_q;
+  logic        [MAN_W-1:0] s1_term_q;
+  logic                    s1_sign_q;
+  logic                    s1_floor_q;
+  diff_t                   s1_term_exp_q;
+  diff_t                   s1_diff_q;
+  logic                    s1_big_q;
+  logic                    s1_zero_q;
+  logic                    s1_term_big_q;
+  logic                    s1_term_zero_q;
+  logic                    s1_skip_q;
+  logic                    s1_nan_q;
 
   always_ff @(posedge clk_i) begin
-    s1_man_q      <= base.man;
-    s1_exp_q      <= base.exp;
-    s1_prod_q     <= product;
-    s1_sign_q     <= p_i[EW_X40_W-1] ^ v_i[15];
-    s1_prod_exp_q <= prod_exp;
-    s1_diff_q     <= diff_t'($signed(base.exp)) - prod_exp;
-    s1_big_q      <= (base.man[MAN_W-1-:3] != 3'b000) && (base.man[MAN_W-1-:3] != 3'b111);
-    s1_zero_q     <= (base.man == '0);
-    s1_skip_q     <= skip;
-    s1_nan_q      <= base.nan || new_nan;
+    s1_man_q       <= base.man;
+    s1_exp_q       <= base.exp;
+    s1_term_q      <= term;
+    s1_sign_q      <= !merge_i && (p_i[EW_X40_W-1] ^ v_i[15]);
+    s1_floor_q     <= merge_i;
+    s1_term_exp_q  <= term_exp;
+    s1_diff_q      <= diff_t'($signed(base.exp)) - term_exp;
+    s1_big_q       <= (base.man[MAN_W-1-:3] != 3'b000) && (base.man[MAN_W-1-:3] != 3'b111);
+    s1_zero_q      <= (base.man == '0);
+    s1_term_big_q  <= (term[MAN_W-1-:3] != 3'b000) && (term[MAN_W-1-:3] != 3'b111);
+    s1_term_zero_q <= (term == '0);
+    s1_skip_q      <= skip;
+    s1_nan_q       <= base.nan || new_nan;
   end
 
   // ===========================================================================
-  // Stage 2: common exponent and shifts rounded to nearest even
+  // Stage 2: common exponent and shifts of both terms
   // ===========================================================================
 
   typedef struct packed {
     diff_t            exp;
     logic [MAN_W-1:0] acc;
-    logic [MAN_W-1:0] prod;
+    logic [MAN_W-1:0] term;
     logic [1:0]       carry;
   } aligned_t;
 
-  // The accumulator keeps its exponent (plus one when big) unless the product
-  // is coarser. An accumulator at zero always takes the product's exponent.
-  // Rounding is symmetric, so a negative product term is -(q + up), sent to
-  // the adder as ~q with a carry of 1 - up. The carries of both terms meet in
-  // one small third operand.
+  // The result takes the larger raised exponent of the nonzero terms, and the
+  // accumulator's on a tie. A product is never big or zero here, so a value
+  // operation keeps its own rule. Rounding is symmetric, so a negative
+  // product term is -(q + up), sent to the adder as ~q with a carry of
+  // 1 - up. A merge floors both shifts and adds no carry, which is the wide
+  // add bit for bit.
   function automatic aligned_t align(input logic signed [MAN_W-1:0] man,
-                                     input logic [EXP_W-1:0] exp, input logic [PROD_W-1:0] prod,
-                                     input logic sign, input diff_t product_exp, input diff_t diff,
-                                     input logic big, input logic zero);
+                                     input logic [EXP_W-1:0] exp, input logic [MAN_W-1:0] operand,
+                                     input logic sign, input logic floor_mode,
+                                     input diff_t operand_exp, input diff_t diff, input logic big,
+                                     input logic zero, input logic term_big, input logic term_zero);
     aligned_t               result;
     logic                   keep_exp;
     logic     [SHIFT_W-1:0] acc_shift;
-    logic     [SHIFT_W-1:0] prod_shift;
+    logic     [SHIFT_W-1:0] term_shift;
     logic     [  MAN_W-1:0] acc_rounded;
     logic                   acc_up;
-    logic     [  MAN_W-1:0] prod_rounded;
-    logic                   prod_up;
-    keep_exp = !zero && ((diff >= 0) || (big && (diff == -diff_t'(1))));
+    logic     [  MAN_W-1:0] term_rounded;
+    logic                   term_up;
+    if (zero != term_zero) begin
+      keep_exp = term_zero;
+    end else begin
+      keep_exp = (diff + diff_t'({1'b0, big}) - diff_t'({1'b0, term_big})) >= 0;
+    end
     if (keep_exp) begin
       acc_shift  = SHIFT_W'(big);
-      prod_shift = clamp_shift(diff + diff_t'({1'b0, big}));
+      term_shift = clamp_shift(diff + diff_t'({1'b0, big}));
       result.exp = diff_t'($signed(exp)) + diff_t'({1'b0, big});
     end else begin
-      acc_shift  = clamp_shift(-diff);
-      prod_shift = '0;
-      result.exp = product_exp;
+      acc_shift  = clamp_shift(diff_t'({1'b0, term_big}) - diff);
+      term_shift = SHIFT_W'(term_big);
+      result.exp = operand_exp + diff_t'({1'b0, term_big});
     end
-    {acc_rounded, acc_up} = round_shift(man, acc_shift);
-    {prod_rounded, prod_up} = round_shift(MAN_W'({prod, {B_SHIFT{1'b0}}}), prod_shift);
-    result.acc = acc_rounded;
-    result.prod = sign ? ~prod_rounded : prod_rounded;
-    result.carry = 2'(acc_up) + 2'(sign ? !prod_up : prod_up);
+    {acc_rounded, acc_up}   = round_shift(man, acc_shift);
+    {term_rounded, term_up} = round_shift(operand, term_shift);
+    if (floor_mode) begin
+      acc_up  = 1'b0;
+      term_up = 1'b0;
+    end
+    result.acc   = acc_rounded;
+    result.term  = sign ? ~term_rounded : term_rounded;
+    result.carry = 2'(acc_up) + 2'(sign ? !term_up : term_up);
     return result;
   endfunction
 
   logic  [EXP_W-1:0] s2_exp_q;
   logic  [MAN_W-1:0] s2_acc_q;
-  logic  [MAN_W-1:0] s2_prod_q;
+  logic  [MAN_W-1:0] s2_term_q;
   logic  [      1:0] s2_carry_q;
   logic              s2_nan_q;
   // Full exponent kept for the range assertion only
@@ -204,18 +240,28 @@ module ew_out_mac
       s2_exp_q      <= s1_exp_q;
       s2_exp_wide_q <= diff_t'(s1_exp_q);
       s2_acc_q      <= s1_man_q;
-      s2_prod_q     <= '0;
+      s2_term_q     <= '0;
       s2_carry_q    <= '0;
     end else begin
       automatic
       aligned_t
       aligned = align(
-          s1_man_q, s1_exp_q, s1_prod_q, s1_sign_q, s1_prod_exp_q, s1_diff_q, s1_big_q, s1_zero_q
+          s1_man_q,
+          s1_exp_q,
+          s1_term_q,
+          s1_sign_q,
+          s1_floor_q,
+          s1_term_exp_q,
+          s1_diff_q,
+          s1_big_q,
+          s1_zero_q,
+          s1_term_big_q,
+          s1_term_zero_q
       );
       s2_exp_q      <= aligned.exp[EXP_W-1:0];
       s2_exp_wide_q <= aligned.exp;
       s2_acc_q      <= aligned.acc;
-      s2_prod_q     <= aligned.prod;
+      s2_term_q     <= aligned.term;
       s2_carry_q    <= aligned.carry;
     end
     s2_nan_q <= s1_nan_q;
@@ -227,8 +273,9 @@ module ew_out_mac
 
   logic [MAN_W:0] sum;
 
-  assign sum = {s2_acc_q[MAN_W-1], s2_acc_q} + {s2_prod_q[MAN_W-1], s2_prod_q}
+  assign sum = {s2_acc_q[MAN_W-1], s2_acc_q} + {s2_term_q[MAN_W-1], s2_term_q}
                + (MAN_W + 1)'(s2_carry_q);
+  assign sum_o = '{nan: s2_nan_q, exp: s2_exp_q, man: sum[MAN_W-1:0]};
 
   // A write overrides a restore of the same accumulator
   always_ff @(posedge clk_i) begin
@@ -236,7 +283,7 @@ module ew_out_mac
       acc_q[restore_acc_i] <= restore_data_i;
     end
     if (write_i) begin
-      acc_q[write_acc_i] <= '{nan: s2_nan_q, exp: s2_exp_q, man: sum[MAN_W-1:0]};
+      acc_q[write_acc_i] <= sum_o;
     end
   end
 
@@ -246,12 +293,28 @@ module ew_out_mac
   // Assertions
   // ===========================================================================
 
+  // A merge raises an exponent of 2047 past the field only from the random
+  // state of an unwritten entry, which is waived as in the wide add
 `ifndef SYNTHESIS
+  logic s1_wrap_q;
+  logic s2_wrap_q;
+  logic s2_add_q;
+
+  always_ff @(posedge clk_i) begin
+    s1_wrap_q <= merge_i && (((base.man[MAN_W-1-:3] != 3'b000) && (base.man[MAN_W-1-:3] != 3'b111)
+                              && (base.exp == {1'b0, {(EXP_W - 1) {1'b1}}}))
+                             || ((term[MAN_W-1-:3] != 3'b000) && (term[MAN_W-1-:3] != 3'b111)
+                                 && (bank_i.exp == {1'b0, {(EXP_W - 1) {1'b1}}})));
+    s2_wrap_q <= s1_wrap_q && !s1_skip_q;
+    s2_add_q <= s1_floor_q && !s1_skip_q;
+  end
+
   a_sum_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> (sum[MAN_W] == sum[MAN_W-1]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((write_i || s2_add_q) && !s2_wrap_q) |-> (sum[MAN_W] == sum[MAN_W-1]));
   a_exp_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_i |-> (s2_exp_wide_q == diff_t'($signed(
+    ((write_i || s2_add_q) && !s2_wrap_q) |-> (s2_exp_wide_q == diff_t'($signed(
       s2_exp_q
   ))));
 `endif

@@ -724,15 +724,15 @@ module tb_out_array;
     end
   end
 
-  // Cycles with the array held for a partition merge
+  // Cycles with merge operations pending
   longint merge_cycles;
   longint merge_starts;
   logic   merging_seen_q;
 
   always @(posedge clk) begin
-    merging_seen_q <= u_out_array.merging_q;
-    if (u_out_array.merging_q) merge_cycles++;
-    if (u_out_array.merging_q && !merging_seen_q) merge_starts++;
+    merging_seen_q <= u_out_array.merge_pending_q;
+    if (u_out_array.merge_pending_q) merge_cycles++;
+    if (u_out_array.merge_pending_q && !merging_seen_q) merge_starts++;
   end
 
   task automatic wait_idle();
@@ -1197,7 +1197,7 @@ module tb_out_array;
         end
         STEP_MERGE_REPORT: begin
           oa_merge_counts();
-          $display("partition merges take %0d cycles each over %0d boundaries",
+          $display("partition merges are pending %0d cycles each over %0d boundaries",
                    (merge_starts == 0) ? 0 : merge_cycles / merge_starts, merge_starts);
         end
         STEP_SUSPEND: gen_susp(step);
