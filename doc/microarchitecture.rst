@@ -553,17 +553,30 @@ The alignment takes the ``big`` and zero flags of both operands. A product is
 never big and a zero product skips the add, so value operations keep the rule of
 section 4.5. A merge operation floors both shifts and adds no carry, which forms
 the wide add of section 4.6 bit for bit, NaN flags and zero operands included.
-A row whose bank has seen no token copies instead. Its merge operation takes the
-skip path, which passes accumulator a to the bank unchanged. A row with
-``part_seen`` clear writes nothing.
+A NaN operand does not take the skip path of a value operation. Its ``man`` and
+``exp`` are added as for a finite one and the NaN flags are ORed, as section 4.6
+requires. A row whose bank has seen no token copies instead. Its merge
+operation takes the skip path, which passes accumulator a to the bank unchanged,
+and the array loads a shift of 0 for it whatever ``part_shift`` holds, so the
+copy is the accumulator before any lowering. The softmax unit sets
+``part_shift`` to 0 for such a row in any case. A row with ``part_seen`` clear
+writes nothing.
 
 The shift in the operation register has 13 bits. A value operation loads g, or
 4096 for g = 255, and a merge operation loads the row's ``part_shift``, which
 the softmax unit limits to 4096. A lowering by 4096 clears every accumulator
 that is not NaN, because no exponent exceeds 2047, so one lowering serves both
-rules. The bank cell lowers entry a by ``bank_shift`` in front of its read
-register, which it loads in the cycle the merge operation is issued. The
-entries are written by stage 3 and by a restore, and read by the drain.
+rules. ``bank_shift`` also has 13 bits and the same limit, and the lowered
+exponent is formed in 14 bits, which hold -2048 - 4096 without wrapping. The
+assertion ``a_merge_shift`` checks both limits at every boundary. The bank cell
+lowers entry a by ``bank_shift`` in front of its read register with
+``scale()`` of section 4.6, which leaves a NaN entry unchanged and clears an
+entry whose ``exp - bank_shift`` is below -2048. The register is loaded in
+every cycle from the entry of the next merge operation, so it holds entry a in
+the cycle after merge operation a issues. The entries are written by stage 3
+and by a restore. The drain and the save read them through a port of their
+own, without the lowering, so a drain beat carries the entry as stage 3 wrote
+it, whatever merge terms are still held.
 
 **Partition merge.** With the last value chunk of a partition (a job with
 ``part_last`` or ``pass_last``) the array registers each row's merge terms
@@ -627,16 +640,22 @@ of its pass end, against the limit of 18,044 cycles (measured by
 cycle, so each of the 64 boundaries of the same command in FP8 adds 4 cycles,
 256 in all. Added to the 8,890 cycles measured without partitions by
 ``top_fp8_meas_4k_d128``, this gives at most 9,146 cycles against the limit of
-9,197. No test measures the FP8 command with partitions.
+9,197, and ``top_fp8_meas_4k_p4`` measures the command (section 6.4). The FP8
+cost grows with the number of partitions. Partitions of 3, 2 and 1 pages give
+86, 128 and 256 boundaries and estimates of 9,234, 9,402 and 9,914 cycles, so
+the FP8 4,096-token target holds only for partitions of 4 pages or more.
 
 **Merge rules.** A merge that has started always completes, and a cut never
 stops it. When the cut page ends a partition, the chunks behind it are stale
 and dropped, so the four merge operations issue in the four cycles after the
-page, and the save, which then sends the bank alone, starts in the cycle after
-the last one. When a chunk of the next page was taken before the cut, that page
+page, and the save, which then sends the bank alone, sends its first beat two
+cycles after the last one. When a chunk of the next page was taken before the cut, that page
 is the cut page, and the merge has finished by its fourth chunk, long before the
-save. The drain and a save of the bank start no earlier than the cycle after
-merge operation 3. Bank entry a of every row is written at the end of the third
+save. A cut page that ends a partition in which no row saw a token still
+issues its four merge operations. They write nothing, but the bank counts as
+used, so the save sends all 32 bank beats with ``last`` on the final one. The
+drain and a save of the bank start no earlier than the cycle after merge
+operation 3. Bank entry a of every row is written at the end of the third
 cycle after its merge operation issues, and the drain reads entry a of row 0
 four cycles after that issue, so every read follows its write.
 
@@ -647,10 +666,21 @@ the first token is taken, so a partition that ends on the resumed page merges
 with them.
 
 A boundary on a pass's last page merges with every chunk held and drains the
-bank from the cycle after merge operation 3. One-page partitions end at most
-every 16 chunks, and every merge operation of a boundary issues before the
-fourth chunk of the next partition. Two boundaries therefore never overlap, and
-the merge terms registered at a boundary are held until its last bank write.
+bank from the cycle after merge operation 3. Every page that is not stale
+delivers all 16 of its tokens and every value chunk of each, in order, whether
+a token is visible, masked, past the context's tail or marked ``nodata``
+(section 5.5), and the single token of a stale page is dropped. One-page partitions
+therefore end at most every 16 chunks, even a tail page with one valid token at
+D = 64, and every merge operation of a boundary issues before the fourth chunk
+of the next partition. Two boundaries never overlap, and the merge terms
+registered at a boundary are held until its last bank write. The assertion
+``a_merge_overlap`` checks that no partition ends while a merge operation is
+pending.
+
+Reset clears the pending merge, its next index, the stage valid and merge flags
+and the registered cut. The held merge terms, the operation register's data and
+the bank read register are datapath registers and are not reset, because only a
+merge operation issued after a later partition end reads them.
 
 Merge and finalize pairs each drain with the pass's row state, forms the outputs
 (section 4.7), and sends write requests: each row's outputs as bursts of at most
@@ -679,11 +709,16 @@ write beat.
 suspended command whose values are being accumulated, including a page whose
 first token is taken in the ``susp_req`` cycle, or else the last page of that
 command the array finished. A page whose last value chunk is taken in the
-``susp_req`` cycle counts as finished. The array records the last finished page
+``susp_req`` cycle counts as finished. A page is begun when its first value
+chunk is taken, and a token's probability is taken with its last chunk. The
+registered cut judges tokens from the cycle after ``susp_req``. The array records the last finished page
 of each command slot and whether the suspend store holds that slot's images. A
 resumed task that has finished no page since its resume gets the cut of its
 previous suspend with ``kept`` set. Its open page is then dropped and a restore in
-progress is abandoned. ``none`` is set when no page of the command has been
+progress is abandoned. The array lowers ``restore_ready`` from the cycle after
+``susp_req``, and the suspend store drops its output beat and stops reading
+when it sees the cut, so the remaining beats of an abandoned restore are never
+sent and the images stay in the store. ``none`` is set when no page of the command has been
 taken. The array also keeps a fail bit per command slot, set when a page of the
 slot completes with an error in either stream and cleared by the completion of
 its ``cmd_last`` page. A page dropped by a ``kept`` cut never completes and sets

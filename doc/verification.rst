@@ -212,6 +212,11 @@ test                     what it checks
                          extreme exponents, the big and zero rules, the exponent floor, rescales of 254
                          and 255, exact cancellation, BF16 rounding ties, NaN values, suspend cuts and
                          kept cuts, ``marker_fail``, the pass error restored from the suspend store
+``unit_out_merge``       the same checks on partition merges: the drain latency after a merge (5
+                         cycles), one-page partitions at every D with a chunk offered in every cycle (at
+                         most 4 held per boundary) and every other cycle (none held), zero operands,
+                         merge shifts of 2,047 to 4,096, NaN on either side of a merge, cuts 0 to 4
+                         cycles after a partition's last chunk, a resumed page that ends a partition
 ``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
                          and stale discard, K one page ahead of V, port by address bit 8, reset in
                          mid-traffic, in the default and small builds. ``_drop*`` drives the aborts of

@@ -49,6 +49,7 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
       "fp8_random":       t_fp8_random();
       "fp8_meas_256":     t_fp8_measure("fp8_256_g8_d128", 1, 256, 1450);
       "fp8_meas_4k_d128": t_fp8_measure("fp8_4096_g8_d128", 1, 4096, 9197);
+      "fp8_meas_4k_p4":   t_fp8_measure("fp8_4096_g8_d128_p4", 1, 4096, 9197, 4);
       "fp8_meas_4k_d64":  t_fp8_measure("fp8_4096_g8_d64", 0, 4096, 0);
       "fp8_meas_4k_d256": t_fp8_measure("fp8_4096_g8_d256", 2, 4096, 0);
       default:            $fatal(1, "unknown test %s", name);
@@ -568,12 +569,14 @@ class ew_tb_fp8_tests extends ew_tb_csr_tests;
   // Measurements
   // ===========================================================================
 
-  task t_fp8_measure(string label, int unsigned dcode, int unsigned len, longint unsigned limit);
+  task t_fp8_measure(string label, int unsigned dcode, int unsigned len, longint unsigned limit,
+                     int unsigned part_pages = 0);
     ew_tb_fp8_cmd    c;
     longint unsigned cycles;
     env.set_latency(200, 100);
     setup(0, 1'b0);
     c = fcmd(8, 1, dcode, len);
+    if (part_pages != 0) c.part_pages = 16'(part_pages);
     run_fp8(c);
     if (!fp8_built) begin
       $fatal(1, "test: BUILD reads %h without the FP8 option, so %s was not measured", build_bits,

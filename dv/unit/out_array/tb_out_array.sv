@@ -76,6 +76,7 @@ module tb_out_array;
   import "DPI-C" function int oa_pending();
   import "DPI-C" function int oa_drains_pending();
   import "DPI-C" function int oa_limits();
+  import "DPI-C" function int oa_merge_limits();
 
   localparam int ROWS = EW_ROWS;
   localparam int TOKENS = EW_TOKENS;
@@ -283,17 +284,17 @@ module tb_out_array;
     CASE_TIE
   } case_e;
 
-  ew_prob_t     prob_q         [$];
-  side_t        side_q         [$];
-  ew_vchunk_t   val_q          [$];
-  ew_rowstate_t rowst_q        [$];
+  ew_prob_t     prob_q           [$];
+  side_t        side_q           [$];
+  ew_vchunk_t   val_q            [$];
+  ew_rowstate_t rowst_q          [$];
 
   // A pass generated ahead of its turn, for the suspend cases
   bit           defer;
-  ew_prob_t     d_prob_q       [$];
-  side_t        d_side_q       [$];
-  ew_vchunk_t   d_val_q        [$];
-  ew_rowstate_t d_rowst_q      [$];
+  ew_prob_t     d_prob_q         [$];
+  side_t        d_side_q         [$];
+  ew_vchunk_t   d_val_q          [$];
+  ew_rowstate_t d_rowst_q        [$];
   int           gap_pct;
   int           wr_ready_pct;
   int           pass_count;
@@ -312,6 +313,15 @@ module tb_out_array;
   int           susp_fail;
   int           susp_err_restore;
 
+  // Merge plan: wide merge distances, a NaN page per pass, a value chunk
+  // every other cycle, and cuts a few cycles after a partition's last chunk
+  bit           merge_plan;
+  bit           alt_gap;
+  bit           sparse_nan;
+  int           cut_delay;
+  int           cut_on_end;
+  int           cut_on_next;
+
   // One step of the test plan, which a single loop runs
   typedef enum int {
     STEP_PASSES,
@@ -319,6 +329,9 @@ module tb_out_array;
     STEP_PROBE,
     STEP_PROBE_REPORT,
     STEP_MERGE_REPORT,
+    STEP_HOLD_CLEAR,
+    STEP_HOLD_REPORT,
+    STEP_CUT_REPORT,
     STEP_SUSPEND,
     STEP_SUSPEND_REPORT,
     STEP_RESET,
@@ -344,6 +357,9 @@ module tb_out_array;
     int    gap;
     int    wr_ready;
     bit    nonfinite;
+    bit    alternate;
+    bit    sparse_nan;
+    int    cut_delay;
   } step_t;
 
   function automatic logic [15:0] rand_value(case_e kind);
@@ -408,6 +424,19 @@ module tb_out_array;
 
   // Distance between the bank's and the partition's maxima
   function automatic int rand_merge_distance();
+    if (merge_plan) begin
+      case ($urandom_range(
+          9
+      ))
+        0: return 4096;
+        1: return 2048 + int'($urandom_range(100));
+        2: return 2047;
+        3: return 4095;
+        4: return int'($urandom_range(2040, 2060));
+        5, 6: return int'($urandom_range(4, 60));
+        default: return int'($urandom_range(3));
+      endcase
+    end
     case ($urandom_range(
         9
     ))
@@ -434,6 +463,7 @@ module tb_out_array;
     logic         [     3:0][   LANES-1:0][15:0] base_v;
     logic         [ROWS-1:0]                     seen_part;
     logic         [ROWS-1:0]                     seen_bank;
+    int                                          nan_page;
 
     pages = int'($urandom_range(1, 3));
     dcode = (force_dcode < 0) ? int'($urandom_range(2)) : force_dcode;
@@ -468,6 +498,7 @@ module tb_out_array;
       default: ;
     endcase
     if (force_pages > 0) pages = force_pages;
+    if (sparse_nan) nan_page = int'($urandom_range(pages - 1));
     chunks   = 1 << dcode;
     err_page = int'($urandom_range(pages - 1));
     if (err_from >= 0) begin
@@ -506,6 +537,7 @@ module tb_out_array;
 
     for (int page = 0; page < pages; page++) begin
       logic [ROWS-1:0][7:0] shift;
+      if (sparse_nan) nonfinite_mode = (page == nan_page);
       job.lpage = EW_LPAGE_W'(pass_count * 16 + page);
       job.part_first = (part_size == 0) ? (page == 0) : (page % part_size == 0);
       job.part_last  = (page == pages - 1) || ((part_size != 0) && (page % part_size == part_size - 1));
@@ -542,6 +574,8 @@ module tb_out_array;
               item.vis[r] = 1'b1;
               if (tok >= 8) item.p[r][EW_X40_W-2-:8] = 8'(1 + $urandom_range(40));
               else item.p[r] = base_p[r];
+              // Half the rows of a page end their partition at exactly zero
+              if (merge_plan && (tok >= 8) && (((r + page) % 2) == 0)) item.vis[r] = 1'b0;
             end
             CASE_TIE: begin
               item.vis[r] = (tok < 2);
@@ -661,7 +695,9 @@ module tb_out_array;
       end
       if (!val_valid || val_ready) begin
         val_valid <= 1'b0;
-        if ((val_q.size() != 0) && (int'($urandom_range(99)) >= gap_pct)) begin
+        if (!(alt_gap && val_valid) && (val_q.size() != 0) && (int'($urandom_range(
+                99
+            )) >= gap_pct)) begin
           val       <= val_q.pop_front();
           val_valid <= 1'b1;
         end
@@ -735,6 +771,21 @@ module tb_out_array;
     if (u_out_array.merge_pending_q && !merging_seen_q) merge_starts++;
   end
 
+  // Cycles in which a chunk waits for a merge operation inside a pass
+  longint hold_cycles;
+  longint hold_boundaries;
+  logic   pending_seen_q;
+
+  always @(posedge clk) begin
+    pending_seen_q <= u_out_array.merge_pending_q;
+    if (rst_n && u_out_array.merge_pending_q && !u_out_array.drain_after_q) begin
+      if (!pending_seen_q) hold_boundaries++;
+      if (val_valid && prob_valid && u_out_array.merge_hold && !u_out_array.saving_q
+          && !u_out_array.save_due_q && !u_out_array.restore_hold)
+        hold_cycles++;
+    end
+  end
+
   task automatic wait_idle();
     int quiet;
     quiet = 0;
@@ -768,19 +819,34 @@ module tb_out_array;
   logic       saved_bank;
   logic [1:0] saved_bank_slot;
 
+  // With cut_delay set, the trigger waits for the token's last chunk and
+  // raises susp_req that many cycles later
+  int         trig_wait;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      susp_req <= 1'b0;
-      trig_hit <= 1'b0;
+      susp_req  <= 1'b0;
+      trig_hit  <= 1'b0;
+      trig_wait <= -1;
     end else begin
       susp_req <= 1'b0;
       if (!trig_armed) trig_hit <= 1'b0;
-      if (trig_armed && !trig_hit
-          && (trig_now || (u_out_array.fire && (int'(val.job.cmd) == trig_cmd)
-                           && (int'(val.job.lpage) == trig_lpage) && (int'(val.tok) == trig_tok)))) begin
+      if (trig_wait == 0) begin
         susp_req <= 1'b1;
         susp_cmd <= EW_CMD_W'(trig_cmd);
+      end
+      if (trig_wait >= 0) trig_wait <= trig_wait - 1;
+      if (trig_armed && !trig_hit
+          && (trig_now || (u_out_array.fire && (int'(val.job.cmd) == trig_cmd)
+                           && (int'(val.job.lpage) == trig_lpage) && (int'(val.tok) == trig_tok)
+                           && ((cut_delay < 0) || val.tok_end)))) begin
         trig_hit <= 1'b1;
+        if (cut_delay > 0) begin
+          trig_wait <= cut_delay - 1;
+        end else begin
+          susp_req <= 1'b1;
+          susp_cmd <= EW_CMD_W'(trig_cmd);
+        end
       end
     end
   end
@@ -846,12 +912,12 @@ module tb_out_array;
   // taken again before the first resumed page ends keeps the images.
   task automatic finish_cut(ew_prob_t items[$], ew_vchunk_t chunks[$], ew_cut_t prior, bit again,
                             output ew_cut_t seen);
-    int  marks;
-    int  saves;
-    int  waited;
-    int  expect_kept;
-    bit  expect_fail;
-    bit  need;
+    int marks;
+    int saves;
+    int waited;
+    int expect_kept;
+    bit expect_fail;
+    bit need;
     marks  = marker_count;
     saves  = save_count;
     waited = 0;
@@ -973,7 +1039,7 @@ module tb_out_array;
     pages      = step.pages_min;
 
     // The high pass, the second high pass and the suspended pass
-    defer = 1'b1;
+    defer      = 1'b1;
     for (int k = 0; k < 3; k++) begin
       int dcode;
       int count;
@@ -986,7 +1052,11 @@ module tb_out_array;
       err_from  = -1;
       if (k == 2) begin
         // A late second cut needs a resumed page that does not end the pass
-        page      = int'($urandom_range(step.late ? pages - 4 : pages - 2));
+        page = int'($urandom_range(step.late ? pages - 4 : pages - 2));
+        // A delayed cut follows the last chunk of a partition
+        if (step.cut_delay >= 0) begin
+          page = step.part_min * int'($urandom_range(1, (pages - 2) / step.part_min)) - 1;
+        end
         dcode     = step.dcode;
         count     = pages;
         part_size = step.part_min;
@@ -1037,6 +1107,7 @@ module tb_out_array;
     end else begin
       trig_tok = (page <= pages - 3) ? int'($urandom_range(TOKENS - 1)) :
           int'($urandom_range(TOKENS - 2));
+      if (step.cut_delay >= 0) trig_tok = TOKENS - 1;
       trig_lpage = int'(cp[page*TOKENS].job.lpage);
       trig_armed = 1'b1;
     end
@@ -1046,6 +1117,10 @@ module tb_out_array;
     end
     foreach (cv[i]) val_q.push_back(cv[i]);
     finish_cut(cp, cv, '0, 1'b0, seen);
+    if (step.cut_delay >= 0) begin
+      if (int'(seen.lpage) == trig_lpage) cut_on_end++;
+      else cut_on_next++;
+    end
 
     foreach (hp[i]) begin
       prob_q.push_back(hp[i]);
@@ -1101,31 +1176,35 @@ module tb_out_array;
 
   function automatic step_t new_step(step_e kind);
     step_t step;
-    step.kind      = kind;
-    step.count     = 0;
-    step.dcode     = -1;
-    step.pass_kind = CASE_RANDOM;
-    step.allow_err = 1'b0;
-    step.pages_min = 0;
-    step.pages_max = 0;
-    step.part_min  = 0;
-    step.part_max  = 0;
-    step.cmd       = -1;
-    step.cmd_last  = 1'b0;
-    step.none      = 1'b0;
-    step.twice     = 1'b0;
-    step.err_from  = -1;
-    step.late      = 1'b0;
-    step.gap       = gap_pct;
-    step.wr_ready  = wr_ready_pct;
-    step.nonfinite = nonfinite_mode;
+    step.kind       = kind;
+    step.count      = 0;
+    step.dcode      = -1;
+    step.pass_kind  = CASE_RANDOM;
+    step.allow_err  = 1'b0;
+    step.pages_min  = 0;
+    step.pages_max  = 0;
+    step.part_min   = 0;
+    step.part_max   = 0;
+    step.cmd        = -1;
+    step.cmd_last   = 1'b0;
+    step.none       = 1'b0;
+    step.twice      = 1'b0;
+    step.err_from   = -1;
+    step.late       = 1'b0;
+    step.gap        = gap_pct;
+    step.wr_ready   = wr_ready_pct;
+    step.nonfinite  = nonfinite_mode;
+    step.alternate  = alt_gap;
+    step.sparse_nan = sparse_nan;
+    step.cut_delay  = cut_delay;
     return step;
   endfunction
 
-  function automatic void add_step(step_e kind, int dcode = -1);
+  function automatic void add_step(step_e kind, int dcode = -1, int count = 0);
     step_t step;
     step       = new_step(kind);
     step.dcode = dcode;
+    step.count = count;
     plan.push_back(step);
   endfunction
 
@@ -1149,9 +1228,10 @@ module tb_out_array;
   endfunction
 
   function automatic void add_susp(int dcode, int pages, int part_size, bit none, bit twice,
-                                   int err_from = -1, bit late = 1'b0);
+                                   int err_from = -1, bit late = 1'b0, int delay = -1);
     step_t step;
     step           = new_step(STEP_SUSPEND);
+    step.cut_delay = delay;
     step.dcode     = dcode;
     step.pages_min = pages;
     step.part_min  = part_size;
@@ -1162,6 +1242,76 @@ module tb_out_array;
     plan.push_back(step);
   endfunction
 
+  // Partition merges on the multiply-add adders
+  function automatic void add_merge_plan();
+    // Drain latency after a merge, no backpressure
+    for (int dcode = 0; dcode < 3; dcode++) begin
+      add_step(STEP_PROBE);
+      add_passes(1, dcode, CASE_RANDOM, 1'b0, 2, 2, 1, 1);
+      add_step(STEP_IDLE);
+      add_step(STEP_PROBE_REPORT, dcode, 5);
+    end
+
+    // One-page partitions with a chunk offered in every cycle, which holds
+    // at most four per boundary, and in every other cycle, which holds none
+    for (int alternate = 0; alternate < 2; alternate++) begin
+      alt_gap = alternate[0];
+      add_step(STEP_HOLD_CLEAR);
+      for (int dcode = 0; dcode < 3; dcode++) begin
+        add_passes(3, dcode, CASE_RANDOM, 1'b0, 3, 6, 1, 1);
+      end
+      add_step(STEP_IDLE);
+      add_step(STEP_HOLD_REPORT, -1, (alternate != 0) ? 0 : 4);
+    end
+    alt_gap      = 1'b0;
+
+    // Zero operands, wide distances and clears, at both gaps
+    gap_pct      = 10;
+    wr_ready_pct = 80;
+    for (int alternate = 0; alternate < 2; alternate++) begin
+      alt_gap = alternate[0];
+      add_passes(4, 0, CASE_CANCEL, 1'b0, 4, 6, 1, 2);
+      for (int dcode = 0; dcode < 3; dcode++) add_passes(2, dcode, CASE_EXTREME, 1'b0, 3, 6, 1, 2);
+      add_passes(10, -1, CASE_RANDOM, 1'b1, 2, 8, 1, 3);
+    end
+    alt_gap = 1'b0;
+
+    // A NaN page in each pass, so that a NaN meets a finite partial on either
+    // side of a merge
+    sparse_nan = 1'b1;
+    add_passes(24, -1, CASE_RANDOM, 1'b0, 2, 6, 1, 2);
+    sparse_nan = 1'b0;
+    add_step(STEP_IDLE);
+    add_step(STEP_MERGE_REPORT);
+
+    nonfinite_mode = 1'b0;
+    for (int slot = 0; slot < 4; slot++)
+    add_passes(1, -1, CASE_RANDOM, 1'b0, 1, 1, 0, 0, slot, 1'b1);
+
+    // Cuts 0 to 4 cycles after a partition's last chunk, at both gaps
+    gap_pct = 0;
+    for (int alternate = 0; alternate < 2; alternate++) begin
+      alt_gap = alternate[0];
+      for (int delay = 0; delay < 5; delay++) begin
+        for (int dcode = 0; dcode < 3; dcode++)
+        add_susp(dcode, 6, 1 + (delay % 2), 1'b0, 1'b0, -1, 1'b0, delay);
+      end
+    end
+    alt_gap = 1'b0;
+    add_step(STEP_CUT_REPORT);
+
+    // One-page partitions, so that the first resumed page ends a partition
+    for (int alternate = 0; alternate < 2; alternate++) begin
+      alt_gap = alternate[0];
+      for (int dcode = 0; dcode < 3; dcode++) begin
+        add_susp(dcode, 5, 1, 1'b0, 1'b0);
+        add_susp(dcode, 6, 1, 1'b0, 1'b1);
+      end
+    end
+    alt_gap = 1'b0;
+    add_step(STEP_IDLE);
+  endfunction
+
   task automatic run_plan();
     foreach (plan[s]) begin
       step_t step;
@@ -1169,6 +1319,9 @@ module tb_out_array;
       gap_pct        = step.gap;
       wr_ready_pct   = step.wr_ready;
       nonfinite_mode = step.nonfinite;
+      alt_gap        = step.alternate;
+      sparse_nan     = step.sparse_nan;
+      cut_delay      = step.cut_delay;
       case (step.kind)
         STEP_PASSES: begin
           for (int n = 0; n < step.count; n++) begin
@@ -1182,7 +1335,7 @@ module tb_out_array;
                      step.cmd_last);
           end
         end
-        STEP_IDLE: wait_idle();
+        STEP_IDLE:    wait_idle();
         STEP_PROBE: begin
           first_drain_cycle = -1;
           first_wr_cycle    = -1;
@@ -1194,6 +1347,30 @@ module tb_out_array;
               "latency at D = %0d: last value chunk in to first drain beat %0d cycles, first drain beat to first write beat %0d cycles",
               64 << step.dcode, first_drain_cycle - last_val_cycle,
               first_wr_cycle - first_drain_cycle);
+          if ((step.count != 0) && (first_drain_cycle - last_val_cycle != longint'(step.count))) begin
+            $display("ERROR: drain latency after a merge %0d cycles, expected %0d",
+                     first_drain_cycle - last_val_cycle, step.count);
+            errors++;
+          end
+        end
+        STEP_HOLD_CLEAR: begin
+          hold_cycles     = 0;
+          hold_boundaries = 0;
+        end
+        STEP_HOLD_REPORT: begin
+          $display("chunks held for merge operations: %0d cycles over %0d boundaries inside passes",
+                   hold_cycles, hold_boundaries);
+          if (step.alternate) $display("  with a chunk offered every other cycle");
+          if ((hold_boundaries == 0) || (hold_cycles > longint'(step.count) * hold_boundaries)) begin
+            $display("ERROR: more than %0d held cycles per boundary", step.count);
+            errors++;
+          end
+        end
+        STEP_CUT_REPORT: begin
+          $display("delayed cuts: %0d on the partition's last page, %0d on the next page",
+                   cut_on_end, cut_on_next);
+          if ((cut_on_end == 0) || (cut_on_next == 0))
+            $fatal(1, "a delayed cut case was never reached");
         end
         STEP_MERGE_REPORT: begin
           oa_merge_counts();
@@ -1230,7 +1407,7 @@ module tb_out_array;
           #1 rst_n = 1'b1;
           @(posedge clk);
         end
-        default: $fatal(1, "unknown plan step %0d", step.kind);
+        default:      $fatal(1, "unknown plan step %0d", step.kind);
       endcase
     end
   endtask
@@ -1239,6 +1416,14 @@ module tb_out_array;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    merge_plan        = $test$plusargs("merge");
+    alt_gap           = 1'b0;
+    sparse_nan        = 1'b0;
+    cut_delay         = -1;
+    cut_on_end        = 0;
+    cut_on_next       = 0;
+    hold_cycles       = 0;
+    hold_boundaries   = 0;
     errors            = 0;
     defer             = 1'b0;
     trig_armed        = 1'b0;
@@ -1270,98 +1455,104 @@ module tb_out_array;
     first_drain_cycle = -1;
     first_wr_cycle    = -1;
 
-    // Latency at each head dimension, row state waiting, no backpressure
-    for (int dcode = 0; dcode < 3; dcode++) begin
-      add_step(STEP_PROBE);
-      add_passes(1, dcode, CASE_RANDOM, 1'b0);
+    if (merge_plan) begin
+      add_merge_plan();
+    end else begin
+      // Latency at each head dimension, row state waiting, no backpressure
+      for (int dcode = 0; dcode < 3; dcode++) begin
+        add_step(STEP_PROBE);
+        add_passes(1, dcode, CASE_RANDOM, 1'b0);
+        add_step(STEP_IDLE);
+        add_step(STEP_PROBE_REPORT, dcode);
+      end
+
+      // Limits of the accumulator and of the finalize rounding
+      gap_pct      = 10;
+      wr_ready_pct = 80;
+      for (int dcode = 0; dcode < 3; dcode++) begin
+        add_passes(1, dcode, CASE_EXTREME, 1'b1);
+        add_passes(1, dcode, CASE_BIG, 1'b1);
+        add_passes(1, dcode, CASE_FLOOR, 1'b1);
+      end
+      add_passes(3, 0, CASE_CANCEL, 1'b1);
+      for (int dcode = 0; dcode < 3; dcode++) add_passes(1, dcode, CASE_TIE, 1'b1);
       add_step(STEP_IDLE);
-      add_step(STEP_PROBE_REPORT, dcode);
+
+      // Random passes, then nonfinite values under heavy write backpressure
+      gap_pct      = 20;
+      wr_ready_pct = 70;
+      add_passes(40, -1, CASE_RANDOM, 1'b1);
+      add_step(STEP_IDLE);
+      nonfinite_mode = 1'b1;
+      gap_pct        = 5;
+      wr_ready_pct   = 30;
+      add_passes(20, -1, CASE_RANDOM, 1'b1);
+      add_step(STEP_IDLE);
+
+      // Split-K partitions of 1, 2, 3 and 5 pages, then random sizes
+      nonfinite_mode = 1'b0;
+      gap_pct        = 10;
+      wr_ready_pct   = 80;
+      for (int dcode = 0; dcode < 3; dcode++) begin
+        add_passes(1, dcode, CASE_RANDOM, 1'b0, 5, 5, 1, 1);
+        add_passes(1, dcode, CASE_RANDOM, 1'b0, 6, 6, 2, 2);
+        add_passes(1, dcode, CASE_RANDOM, 1'b0, 7, 7, 3, 3);
+        add_passes(1, dcode, CASE_BIG, 1'b0, 4, 4, 1, 1);
+        add_passes(1, dcode, CASE_FLOOR, 1'b0, 12, 12, 5, 5);
+      end
+      add_passes(30, -1, CASE_RANDOM, 1'b1, 1, 8, 1, 4);
+      nonfinite_mode = 1'b1;
+      add_passes(10, -1, CASE_RANDOM, 1'b1, 2, 6, 1, 3);
+      add_step(STEP_IDLE);
+      add_step(STEP_MERGE_REPORT);
+
+      // Every slot's command ends first, as a command always does, so the array
+      // holds no page record or fail bit of an earlier command
+      nonfinite_mode = 1'b0;
+      for (int slot = 0; slot < 4; slot++)
+      add_passes(1, -1, CASE_RANDOM, 1'b0, 1, 1, 0, 0, slot, 1'b1);
+
+      // Suspend at random tokens, at partition ends, before any page, and twice
+      for (int dcode = 0; dcode < 3; dcode++) begin
+        add_susp(dcode, 3, 0, 1'b0, 1'b0);
+        add_susp(dcode, 6, 2, 1'b0, 1'b0);
+        add_susp(dcode, 5, 1, 1'b0, 1'b0);
+        add_susp(dcode, 4, 0, 1'b1, 1'b0);
+        add_susp(dcode, 5, 2, 1'b0, 1'b1);
+      end
+      for (int n = 0; n < 15; n++) begin
+        gap_pct = int'($urandom_range(30));
+        add_susp(int'($urandom_range(2)), int'($urandom_range(2, 7)), int'($urandom_range(0, 3)),
+                 ($urandom_range(7) == 0), ($urandom_range(3) == 0));
+      end
+
+      // Read errors on the cut page and every page after it, from a random page,
+      // and from the first resumed page, which a second cut drops
+      gap_pct = 0;
+      for (int dcode = 0; dcode < 3; dcode++) add_susp(dcode, 4, 0, 1'b0, 1'b0, 0);
+      gap_pct = 10;
+      for (int n = 0; n < 6; n++) begin
+        add_susp(int'($urandom_range(2)), 5, int'($urandom_range(0, 2)), 1'b0, 1'b0,
+                 int'($urandom_range(4)));
+      end
+      for (int dcode = 0; dcode < 3; dcode++) add_susp(dcode, 6, 2, 1'b0, 1'b1, -2);
+
+      // The page after the resume ends in the cycle of the second request
+      gap_pct = 0;
+      for (int n = 0; n < 6; n++) add_susp(0, 6, 2, 1'b0, 1'b1, -1, 1'b1);
+      add_step(STEP_SUSPEND_REPORT);
+
+      // Reset in mid-traffic, then traffic from the first cycle after it
+      gap_pct = 10;
+      add_passes(6, -1, CASE_RANDOM, 1'b1);
+      add_step(STEP_RESET);
+      gap_pct = 0;
+      add_passes(10, -1, CASE_RANDOM, 1'b1);
+      add_step(STEP_RELEASE);
+      gap_pct = 20;
+      add_step(STEP_IDLE);
+
     end
-
-    // Limits of the accumulator and of the finalize rounding
-    gap_pct      = 10;
-    wr_ready_pct = 80;
-    for (int dcode = 0; dcode < 3; dcode++) begin
-      add_passes(1, dcode, CASE_EXTREME, 1'b1);
-      add_passes(1, dcode, CASE_BIG, 1'b1);
-      add_passes(1, dcode, CASE_FLOOR, 1'b1);
-    end
-    add_passes(3, 0, CASE_CANCEL, 1'b1);
-    for (int dcode = 0; dcode < 3; dcode++) add_passes(1, dcode, CASE_TIE, 1'b1);
-    add_step(STEP_IDLE);
-
-    // Random passes, then nonfinite values under heavy write backpressure
-    gap_pct      = 20;
-    wr_ready_pct = 70;
-    add_passes(40, -1, CASE_RANDOM, 1'b1);
-    add_step(STEP_IDLE);
-    nonfinite_mode = 1'b1;
-    gap_pct        = 5;
-    wr_ready_pct   = 30;
-    add_passes(20, -1, CASE_RANDOM, 1'b1);
-    add_step(STEP_IDLE);
-
-    // Split-K partitions of 1, 2, 3 and 5 pages, then random sizes
-    nonfinite_mode = 1'b0;
-    gap_pct        = 10;
-    wr_ready_pct   = 80;
-    for (int dcode = 0; dcode < 3; dcode++) begin
-      add_passes(1, dcode, CASE_RANDOM, 1'b0, 5, 5, 1, 1);
-      add_passes(1, dcode, CASE_RANDOM, 1'b0, 6, 6, 2, 2);
-      add_passes(1, dcode, CASE_RANDOM, 1'b0, 7, 7, 3, 3);
-      add_passes(1, dcode, CASE_BIG, 1'b0, 4, 4, 1, 1);
-      add_passes(1, dcode, CASE_FLOOR, 1'b0, 12, 12, 5, 5);
-    end
-    add_passes(30, -1, CASE_RANDOM, 1'b1, 1, 8, 1, 4);
-    nonfinite_mode = 1'b1;
-    add_passes(10, -1, CASE_RANDOM, 1'b1, 2, 6, 1, 3);
-    add_step(STEP_IDLE);
-    add_step(STEP_MERGE_REPORT);
-
-    // Every slot's command ends first, as a command always does, so the array
-    // holds no page record or fail bit of an earlier command
-    nonfinite_mode = 1'b0;
-    for (int slot = 0; slot < 4; slot++) add_passes(1, -1, CASE_RANDOM, 1'b0, 1, 1, 0, 0, slot, 1'b1);
-
-    // Suspend at random tokens, at partition ends, before any page, and twice
-    for (int dcode = 0; dcode < 3; dcode++) begin
-      add_susp(dcode, 3, 0, 1'b0, 1'b0);
-      add_susp(dcode, 6, 2, 1'b0, 1'b0);
-      add_susp(dcode, 5, 1, 1'b0, 1'b0);
-      add_susp(dcode, 4, 0, 1'b1, 1'b0);
-      add_susp(dcode, 5, 2, 1'b0, 1'b1);
-    end
-    for (int n = 0; n < 15; n++) begin
-      gap_pct = int'($urandom_range(30));
-      add_susp(int'($urandom_range(2)), int'($urandom_range(2, 7)), int'($urandom_range(0, 3)),
-               ($urandom_range(7) == 0), ($urandom_range(3) == 0));
-    end
-
-    // Read errors on the cut page and every page after it, from a random page,
-    // and from the first resumed page, which a second cut drops
-    gap_pct = 0;
-    for (int dcode = 0; dcode < 3; dcode++) add_susp(dcode, 4, 0, 1'b0, 1'b0, 0);
-    gap_pct = 10;
-    for (int n = 0; n < 6; n++) begin
-      add_susp(int'($urandom_range(2)), 5, int'($urandom_range(0, 2)), 1'b0, 1'b0,
-               int'($urandom_range(4)));
-    end
-    for (int dcode = 0; dcode < 3; dcode++) add_susp(dcode, 6, 2, 1'b0, 1'b1, -2);
-
-    // The page after the resume ends in the cycle of the second request
-    gap_pct = 0;
-    for (int n = 0; n < 6; n++) add_susp(0, 6, 2, 1'b0, 1'b1, -1, 1'b1);
-    add_step(STEP_SUSPEND_REPORT);
-
-    // Reset in mid-traffic, then traffic from the first cycle after it
-    gap_pct = 10;
-    add_passes(6, -1, CASE_RANDOM, 1'b1);
-    add_step(STEP_RESET);
-    gap_pct = 0;
-    add_passes(10, -1, CASE_RANDOM, 1'b1);
-    add_step(STEP_RELEASE);
-    gap_pct = 20;
-    add_step(STEP_IDLE);
 
     gap_pct      = 0;
     wr_ready_pct = 100;
@@ -1374,7 +1565,11 @@ module tb_out_array;
     $display("checked %0d drain beats and %0d write requests over %0d passes", drains_checked,
              beats_checked, pass_count);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
-    if (oa_limits() != 0) $fatal(1, "a limit case was never reached");
+    if (merge_plan) begin
+      if (oa_merge_limits() != 0) $fatal(1, "a merge limit case was never reached");
+    end else if (oa_limits() != 0) begin
+      $fatal(1, "a limit case was never reached");
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -104,6 +104,40 @@ int64_t wacc_man(uint64_t w) { return int64_t(w << 16) >> 16; }
 int wacc_exp(uint64_t w) { return int(int64_t(w << 4) >> 52); }
 bool wacc_nan(uint64_t w) { return (w >> 60) & 1u; }
 
+// Operand cases of the merge adds, counted over every element
+enum MergeLimit {
+  kBankZero,
+  kPartZero,
+  kBothZero,
+  kWideShift,
+  kClearAt4096,
+  kNanBank,
+  kNanPart,
+  kUnequalExp,
+  kMergeLimits
+};
+const char *const kMergeLimitNames[kMergeLimits] = {
+    "zero bank entry",    "zero partition",  "both zero",       "shift of 2048 or more",
+    "clear at 4096",      "NaN in the bank", "NaN in the partition", "unequal exponents"};
+long g_merge_limit[kMergeLimits];
+
+void count_merge(uint64_t bank, uint64_t part, int bank_shift, int part_shift) {
+  uint64_t x = ew_k_wacc_scale(bank, bank_shift);
+  uint64_t y = ew_k_wacc_scale(part, part_shift);
+  bool x_zero = wacc_man(x) == 0;
+  bool y_zero = wacc_man(y) == 0;
+  if (x_zero && !y_zero) g_merge_limit[kBankZero]++;
+  if (y_zero && !x_zero) g_merge_limit[kPartZero]++;
+  if (x_zero && y_zero) g_merge_limit[kBothZero]++;
+  if (bank_shift >= 2048 || part_shift >= 2048) g_merge_limit[kWideShift]++;
+  if ((bank_shift == 4096 && !wacc_nan(bank) && wacc_man(bank) != 0)
+      || (part_shift == 4096 && !wacc_nan(part) && wacc_man(part) != 0))
+    g_merge_limit[kClearAt4096]++;
+  if (wacc_nan(bank) && !wacc_nan(part)) g_merge_limit[kNanBank]++;
+  if (wacc_nan(part) && !wacc_nan(bank)) g_merge_limit[kNanPart]++;
+  if (!x_zero && !y_zero && wacc_exp(x) != wacc_exp(y)) g_merge_limit[kUnequalExp]++;
+}
+
 void count_fma(uint64_t before, uint64_t after, uint64_t p, uint16_t v) {
   if (wacc_nan(before)) return;
   int pe = int((p >> 31) & 0xFFu);
@@ -232,6 +266,7 @@ void oa_part_end(int pass_last) {
       g_merges[1]++;
     } else {
       for (int i = 0; i < kAccs * kLanes; i++) {
+        count_merge(g_bank[r][i], g_acc[r][i], g_bank_shift[r], g_part_shift[r]);
         g_bank[r][i] = ew_k_wacc_add(ew_k_wacc_scale(g_bank[r][i], g_bank_shift[r]),
                                      ew_k_wacc_scale(g_acc[r][i], g_part_shift[r]));
       }
@@ -439,6 +474,16 @@ int oa_check_drain(int row, int acc, const svBitVecVal *data) {
 int oa_pending() { return int(g_beats.size()); }
 
 int oa_drains_pending() { return int(g_drains.size()); }
+
+// Prints how often each merge case was reached; returns the number never reached
+int oa_merge_limits() {
+  int missed = 0;
+  for (int i = 0; i < kMergeLimits; i++) {
+    printf("merge case %-24s %ld\n", kMergeLimitNames[i], g_merge_limit[i]);
+    if (g_merge_limit[i] == 0) missed++;
+  }
+  return missed;
+}
 
 // Prints how often each limit case was reached; returns the number never reached
 int oa_limits() {
