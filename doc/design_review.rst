@@ -24,7 +24,9 @@ replay, the skipped append bursts and the append store release before their
 RTL, and rows 67 to 70 those of the error records under preemption and the
 scale-read and append aborts. Rows 71 and 72 are failing cases found by
 reading the RTL of the query loader and by tracing the 256-token path with an
-eight-token append. Each finding is listed below with its failing
+eight-token append. A review of the partition merge on the multiply-add
+adders, by a reviewer given the revised section 5.7, added rows 78 to 86.
+Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
 
@@ -696,3 +698,85 @@ here that is listed in section 10 does not yet pass.
      - medium
      - The marker carries the task's slot.
      - ``ew_sched`` proof, ``unit_sched_walker``
+   * - 78
+     - FP8, D = 128, 4,096 tokens: every partition boundary holds the value
+       stream for 4 cycles, so the 9,197-cycle target depends on the partition
+       size. P = 4 gives about 9,146 cycles, and P = 3, 2 and 1 about 9,234,
+       9,402 and 9,914. The merge with the bank's own adder held the stream for
+       the same 4 cycles, so the cost is not new.
+     - medium
+     - The dependence is stated in section 5.7 and listed in section 10.4. The
+       command with 4-page partitions is measured. Skipping the merge
+       operations of a boundary at which no row saw a token was not done.
+     - ``top_fp8_meas_4k_p4`` (9,139 cycles), ``unit_out_merge1`` to
+       ``unit_out_merge3`` (at most 4 held cycles per boundary)
+   * - 79
+     - Whether the drain and the save read the bank through the
+       ``bank_shift`` lowering in front of the read register, and what a drain
+       beat carries while merge terms are still held.
+     - low
+     - None needed. The drain and the save read the entries through their own
+       port without the lowering, and the merge terms act only on merge
+       operations.
+     - ``unit_out_array``, ``unit_out_merge1`` to ``unit_out_merge3``
+   * - 80
+     - ``bank_shift`` has 13 bits. A shift above 4,096 would wrap the 14-bit
+       lowered exponent and leave an entry uncleared.
+     - low
+     - The softmax unit limits both shifts to 4,096, as section 5.7 now states,
+       and ``a_merge_shift`` checks the limit at every boundary.
+     - ``unit_out_merge1`` to ``unit_out_merge3`` (shifts of 2,047 to 4,096)
+   * - 81
+     - Whether the bank-side lowering follows ``scale()`` of section 4.6 for a
+       NaN entry and for a clear below -2,048.
+     - low
+     - It is ``scale()`` itself. A NaN entry passes unchanged and an entry
+       with ``exp - n < -2048`` is cleared.
+     - ``unit_out_merge1`` to ``unit_out_merge3`` (clears at 4,096, NaN in
+       the bank)
+   * - 82
+     - A copy into an empty bank could take the accumulator after its
+       ``part_shift`` lowering when ``part_shift`` is not 0.
+     - low
+     - The softmax unit gives 0 in that case, and the array also loads a
+       shift of 0 for a copy, so the copy is the accumulator before lowering.
+     - ``unit_out_array``, ``unit_out_merge1`` to ``unit_out_merge3``
+   * - 83
+     - Two boundaries could overlap if a partition ended less than eight
+       chunks after the last one, for example at a one-valid-token tail page
+       at D = 64.
+     - low
+     - None needed. Every page that is not stale delivers all 16 tokens and
+       every chunk of each in order, so a one-page partition has at least 16
+       chunks. ``a_merge_overlap`` checks that no partition ends while a merge
+       is pending.
+     - ``unit_out_merge1`` to ``unit_out_merge3`` (one-page partitions at
+       every D), ``top_tail_one``
+   * - 84
+     - A merge with a NaN operand could take the skip path of a value
+       operation and lose the other operand's ``man`` and ``exp``.
+     - medium
+     - A merge operation never skips for a NaN. It adds ``man`` and ``exp`` as
+       the wide add does and ORs the flags.
+     - ``unit_out_merge1`` to ``unit_out_merge3`` (a NaN page per pass)
+   * - 85
+     - A cut page that ends a partition in which no row saw a token could send
+       no save beat and never assert ``last``. The timing of the registered
+       cut, the moment a token counts as taken and the fate of an abandoned
+       restore's remaining beats were not stated.
+     - low
+     - The merge marks the bank used, so the save sends all 32 bank beats
+       with ``last``. Section 5.7 now states that the cut judges tokens from
+       the cycle after ``susp_req``, that a page begins with its first chunk
+       and that an abandoned restore's remaining beats are never sent.
+     - ``unit_out_merge1`` to ``unit_out_merge3`` (cuts 0 to 4 cycles after a
+       partition's last chunk), ``unit_out_array``
+   * - 86
+     - What reset does to pending merge operations, held merge terms and the
+       registered cut.
+     - low
+     - Reset clears the pending merge, its index, the stage flags and the cut.
+       The held terms and read register are datapath and are read only by a
+       merge issued after a later partition end.
+     - ``unit_out_merge1`` to ``unit_out_merge3`` (reset with merge operations
+       pending)

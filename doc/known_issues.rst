@@ -241,10 +241,11 @@ failing the suite.
   without a one-token append (1,445 in top_append_meas_256), and with an
   eight-token append at G = 1 and D = 128 in FP8 (1,339 cycles), and missed
   with that append in BF16 (1,453 cycles, section 10.3).
-* The FP8 throughput target of 9,197 cycles is measured only without
-  partitions (8,890 cycles in top_fp8_meas_4k_d128). With partitions of 4
-  pages each of the 64 boundaries adds 4 cycles, which gives an estimate of at
-  most 9,146 cycles (section 5.7). No test measures it.
+* The FP8 throughput target of 9,197 cycles depends on the partition size,
+  because each boundary holds the value stream for 4 cycles. It is met with
+  partitions of 4 pages (9,139 cycles in top_fp8_meas_4k_p4). Partitions of 3,
+  2 and 1 pages are estimated at 9,234, 9,402 and 9,914 cycles, above the
+  limit (section 5.7), and no test measures them.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------

@@ -640,7 +640,7 @@ of its pass end, against the limit of 18,044 cycles (measured by
 cycle, so each of the 64 boundaries of the same command in FP8 adds 4 cycles,
 256 in all. Added to the 8,890 cycles measured without partitions by
 ``top_fp8_meas_4k_d128``, this gives at most 9,146 cycles against the limit of
-9,197, and ``top_fp8_meas_4k_p4`` measures the command (section 6.4). The FP8
+9,197, and ``top_fp8_meas_4k_p4`` measures 9,139 cycles. The FP8
 cost grows with the number of partitions. Partitions of 3, 2 and 1 pages give
 86, 128 and 256 boundaries and estimates of 9,234, 9,402 and 9,914 cycles, so
 the FP8 4,096-token target holds only for partitions of 4 pages or more.

@@ -216,7 +216,8 @@ test                     what it checks
                          cycles), one-page partitions at every D with a chunk offered in every cycle (at
                          most 4 held per boundary) and every other cycle (none held), zero operands,
                          merge shifts of 2,047 to 4,096, NaN on either side of a merge, cuts 0 to 4
-                         cycles after a partition's last chunk, a resumed page that ends a partition
+                         cycles after a partition's last chunk, a resumed page that ends a partition,
+                         reset with merge operations pending
 ``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
                          and stale discard, K one page ahead of V, port by address bit 8, reset in
                          mid-traffic, in the default and small builds. ``_drop*`` drives the aborts of

@@ -321,6 +321,7 @@ module tb_out_array;
   int           cut_delay;
   int           cut_on_end;
   int           cut_on_next;
+  int           resets_in_merge;
 
   // One step of the test plan, which a single loop runs
   typedef enum int {
@@ -1310,6 +1311,19 @@ module tb_out_array;
     end
     alt_gap = 1'b0;
     add_step(STEP_IDLE);
+
+    // Reset with merge operations pending, then traffic from the first cycle
+    // after it
+    for (int n = 0; n < 4; n++) begin
+      gap_pct = 10 * n;
+      add_passes(4, -1, CASE_RANDOM, 1'b1, 3, 6, 1, 1);
+      add_step(STEP_RESET, -1, 1);
+      gap_pct = 0;
+      add_passes(3, -1, CASE_RANDOM, 1'b1, 2, 4, 1, 2);
+      add_step(STEP_RELEASE);
+      add_step(STEP_IDLE);
+    end
+    add_step(STEP_CUT_REPORT, -1, 4);
   endfunction
 
   task automatic run_plan();
@@ -1369,6 +1383,8 @@ module tb_out_array;
         STEP_CUT_REPORT: begin
           $display("delayed cuts: %0d on the partition's last page, %0d on the next page",
                    cut_on_end, cut_on_next);
+          $display("resets with merge operations pending or in the pipeline: %0d", resets_in_merge);
+          if (resets_in_merge < step.count) $fatal(1, "a reset missed the merge operations");
           if ((cut_on_end == 0) || (cut_on_next == 0))
             $fatal(1, "a delayed cut case was never reached");
         end
@@ -1395,6 +1411,18 @@ module tb_out_array;
         // Reset in mid-traffic, with the next passes queued while it is held
         STEP_RESET: begin
           repeat (int'($urandom_range(60, 200))) @(posedge clk);
+          // With count set, reset falls while merge operations are pending or
+          // in the pipeline
+          if (step.count != 0) begin
+            int waited;
+            waited = 0;
+            while (!u_out_array.merge_pending_q && (waited < 20000)) begin
+              @(posedge clk);
+              waited++;
+            end
+            repeat (int'($urandom_range(4))) @(posedge clk);
+          end
+          if (u_out_array.merge_pending_q || (u_out_array.stage_merge_q != '0)) resets_in_merge++;
           rst_n = 1'b0;
           prob_q.delete();
           side_q.delete();
@@ -1422,6 +1450,7 @@ module tb_out_array;
     cut_delay         = -1;
     cut_on_end        = 0;
     cut_on_next       = 0;
+    resets_in_merge   = 0;
     hold_cycles       = 0;
     hold_boundaries   = 0;
     errors            = 0;

@@ -34,8 +34,9 @@ on one 333 MHz clock and targets ASAP7. The datasheet is in `doc/` (start at
   inline in the descriptor and an 8-line block-table cache.
 - Causal, tree, sliding-window and tail masks.
 - Split-K partitions of the descriptor's size (or the `PART_DEFAULT` CSR),
-  merged by log-sum-exp into an in-place merge bank in four cycles per
-  boundary.
+  merged by log-sum-exp into an in-place merge bank through the lanes'
+  multiply-add adders, which holds the value stream for at most four cycles
+  per boundary.
 - Bit-accurate number pipeline (datasheet section 4): BF16 queries kept as
   read, 47-bit exact score sums of 8 x 8 products, the softmax scale (and the
   FP8 key scale) applied once per score as a 32-bit combined scale, a
@@ -126,6 +127,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | 4,096-token context, D = 128, partitions of 4 pages | 18,044 | 16,815 | `make test` (`top_splitk_meas_4k_p4`) |
 | FP8, 256-token context, D = 128                | 1,450  | 1,035    | `make test` (`top_fp8_meas_256`) |
 | FP8, 4,096-token context, D = 128              | 9,197  | 8,890    | `make test` (`top_fp8_meas_4k_d128`) |
+| FP8, 4,096-token context, D = 128, partitions of 4 pages | 9,197 | 9,139 | `make test` (`top_fp8_meas_4k_p4`) |
 | FP8, 4,096-token context, D = 64               | none   | 4,868    | `make test` (`top_fp8_meas_4k_d64`) |
 | FP8, 4,096-token context, D = 256              | none   | 17,117   | `make test` (`top_fp8_meas_4k_d256`) |
 | first high-priority key read, 15 normal commands queued, BF16 and FP8, D = 64 to 256 | 96 | 7 | `make test` (`top_preempt_lat_*`) |
