@@ -136,7 +136,9 @@ failing the suite.
   (section 5.7), which leaves one flop input (0.52 fF) on each restore data
   and index pin in the model written by ``make synth UNIT="ew_out_mac
   ew_out_bank ew_out_array ew_susp_store"``, where the output array itself
-  passes (worst setup slack +377.0 ps). The top has not been timed again
+  passes (worst setup slack +377.0 ps), and in the model written again after
+  the partition merge moved onto the multiply-add adders (+1,642.2 ps,
+  section 6.5.2). The top has not been timed again
   with the new models, so the failure is listed until ``make synth`` of the
   top passes. The whole pass ran on the RTL before the softmax cut fix, the
   query read abort, the descriptor credit fix and the output lane's 64-bit
