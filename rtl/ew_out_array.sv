@@ -78,6 +78,7 @@ module ew_out_array
 
   logic                    draining_q;
   logic                    merge_pending_q;
+  logic                    merge_block_q;
   logic                    drain_after_q;
   logic       [       1:0] merge_next_q;
   logic                    saving_q;
@@ -122,8 +123,12 @@ module ew_out_array
 
   // Tokens wait while the task's state is saved, from the end of the cut page.
   // A chunk waits for the merge operation of its accumulator to issue, and
-  // every chunk waits for a merge before a drain.
-  assign merge_hold = merge_pending_q && (drain_after_q || (acc_index >= merge_next_q));
+  // every chunk waits for a merge before a drain. Once a merge operation has
+  // held a chunk, the rest issue back to back. The value stream then stops
+  // once per boundary instead of in every other cycle, which costs the FP8
+  // stream a restart bubble each time it stops.
+  assign merge_hold = merge_pending_q
+                      && (drain_after_q || merge_block_q || (acc_index >= merge_next_q));
   assign fire = live_q && prob_valid_i && val_valid_i && !prob_stale && !val_stale
                 && !draining_q && !merge_hold && !saving_q && !(save_due_q && !cut_open)
                 && !restore_hold;
@@ -492,6 +497,7 @@ module ew_out_array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_pending_q <= 1'b0;
+      merge_block_q   <= 1'b0;
       merge_next_q    <= '0;
       drain_after_q   <= 1'b0;
       bank_used_q     <= 1'b0;
@@ -515,9 +521,13 @@ module ew_out_array
       end
       if (merge_issue) begin
         merge_next_q <= merge_next_q + 1'b1;
+        if (val_valid_i && !val_stale) begin
+          merge_block_q <= 1'b1;
+        end
       end
       if (merge_last) begin
         merge_pending_q <= 1'b0;
+        merge_block_q   <= 1'b0;
         bank_used_q     <= 1'b1;
         draining_q      <= drain_after_q;
       end
