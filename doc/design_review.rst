@@ -703,12 +703,15 @@ here that is listed in section 10 does not yet pass.
        stream for 4 cycles, so the 9,197-cycle target depends on the partition
        size. P = 4 gives about 9,146 cycles, and P = 3, 2 and 1 about 9,234,
        9,402 and 9,914. The merge with the bank's own adder held the stream for
-       the same 4 cycles, so the cost is not new.
+       the same 4 cycles, and the same test on that RTL took the same 9,143
+       cycles, so the cost is not new.
      - medium
      - The dependence is stated in section 5.7 and listed in section 10.4. The
-       command with 4-page partitions is measured. Skipping the merge
-       operations of a boundary at which no row saw a token was not done.
-     - ``top_fp8_meas_4k_p4`` (9,139 cycles), ``unit_out_merge1`` to
+       command with 4-page partitions is measured. A boundary's merge
+       operations issue back to back once one holds a chunk, which keeps the
+       FP8 figures of section 6.4. Skipping the merge operations of a boundary
+       at which no row saw a token was not done.
+     - ``top_fp8_meas_4k_p4`` (9,143 cycles), ``unit_out_merge1`` to
        ``unit_out_merge3`` (at most 4 held cycles per boundary)
    * - 79
      - Whether the drain and the save read the bank through the

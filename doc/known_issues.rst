@@ -245,7 +245,7 @@ failing the suite.
   with that append in BF16 (1,453 cycles, section 10.3).
 * The FP8 throughput target of 9,197 cycles depends on the partition size,
   because each boundary holds the value stream for 4 cycles. It is met with
-  partitions of 4 pages (9,139 cycles in top_fp8_meas_4k_p4). Partitions of 3,
+  partitions of 4 pages (9,143 cycles in top_fp8_meas_4k_p4). Partitions of 3,
   2 and 1 pages are estimated at 9,234, 9,402 and 9,914 cycles, above the
   limit (section 5.7), and no test measures them.
 

@@ -585,7 +585,12 @@ with the probability. It then issues four merge operations, for accumulators 0
 to 3 in that order, one in every cycle in which no value chunk is taken,
 starting in the cycle after the last chunk. A value chunk is held while the
 next merge operation's accumulator index is at most the chunk's, and the merge
-operation issues in its place. At a pass end every chunk is held until the
+operation issues in its place. Once a merge operation has held a chunk, the
+remaining merge operations of the boundary issue in consecutive cycles and every
+chunk waits for them, so a stream with a chunk in every cycle (FP8) stops once
+per boundary, for four cycles. With the interleaved order the FP8 4,096-token
+command at D = 128 took 8,908 cycles against 8,890 (``top_fp8_meas_4k_d128``),
+a difference whose cause was not traced. At a pass end every chunk is held until the
 drain is done. The first partition of a pass that is also its last skips the
 merge, and the drain reads the accumulators.
 
@@ -612,12 +617,12 @@ cycle in BF16 and every cycle in FP8).
 cycle  BF16                        FP8                         pass end
 =====  ==========================  ==========================  ==========================
 c + 1  merge 0                     merge 0, chunk held         merge 0
-c + 2  chunk to accumulator 0      chunk to accumulator 0      merge 1
-c + 3  merge 1                     merge 1, chunk held         merge 2
-c + 4  chunk to accumulator 1      chunk to accumulator 1      merge 3
-c + 5  merge 2                     merge 2, chunk held         drain, row 0, entry 0
-c + 6  chunk to accumulator 2      chunk to accumulator 2      drain, row 0, entry 1
-c + 7  merge 3                     merge 3, chunk held         drain, row 0, entry 2
+c + 2  chunk to accumulator 0      merge 1, chunk held         merge 1
+c + 3  merge 1                     merge 2, chunk held         merge 2
+c + 4  chunk to accumulator 1      merge 3, chunk held         merge 3
+c + 5  merge 2                     chunk to accumulator 0      drain, row 0, entry 0
+c + 6  chunk to accumulator 2      chunk to accumulator 1      drain, row 0, entry 1
+c + 7  merge 3                     chunk to accumulator 2      drain, row 0, entry 2
 c + 8  chunk to accumulator 3      chunk to accumulator 3      drain, row 0, entry 3
 =====  ==========================  ==========================  ==========================
 
@@ -640,7 +645,7 @@ of its pass end, against the limit of 18,044 cycles (measured by
 cycle, so each of the 64 boundaries of the same command in FP8 adds 4 cycles,
 256 in all. Added to the 8,890 cycles measured without partitions by
 ``top_fp8_meas_4k_d128``, this gives at most 9,146 cycles against the limit of
-9,197, and ``top_fp8_meas_4k_p4`` measures 9,139 cycles. The FP8
+9,197, and ``top_fp8_meas_4k_p4`` measures 9,143 cycles. The FP8
 cost grows with the number of partitions. Partitions of 3, 2 and 1 pages give
 86, 128 and 256 boundaries and estimates of 9,234, 9,402 and 9,914 cycles, so
 the FP8 4,096-token target holds only for partitions of 4 pages or more.
