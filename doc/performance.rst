@@ -184,7 +184,7 @@ without paths). They were measured by ``make synth SYN_JOBS=3`` on RTL
 older than ``e6d59eb`` (section 10.2), except the rows of ``ew_out_mac``,
 ``ew_out_bank`` and ``ew_susp_store``. The rows of ``ew_out_mac`` and
 ``ew_out_bank`` come from ``make synth UNIT="ew_out_mac ew_out_bank
-ew_out_array" SYN_JOBS=2`` on ``eacf75f``, where the partition merge runs on
+ew_out_array" SYN_JOBS=2`` on ``f52ffda``, where the partition merge runs on
 the multiply-add cell's adder and the bank cell has none. The rows marked
 "before" are the same cells on ``2c961be``, before that change, and they and the row of
 ``ew_susp_store`` come from ``make synth UNIT="ew_out_mac ew_out_bank
@@ -195,8 +195,8 @@ rows.
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-``ew_out_mac``            7,057    828.7     1,857.5     954.0      1,004.7     895.5      1,029.1   63.8     26.7     1.0      325
-``ew_out_bank``           2,356    298.2     2,317.8     1,478.7    1,836.6     937.0      1,048.7   102.8    46.9     0.5      300
+``ew_out_mac``            7,057    828.7     1,857.5     954.0      1,004.7     895.5      1,029.1   63.8     26.7     0.7      325
+``ew_out_bank``           2,356    298.2     2,317.8     1,478.7    1,836.6     937.0      1,048.7   102.8    46.9     0.4      300
 ``ew_out_mac`` before     6,906    817.9     1,856.0     1,073.9    1,836.3     937.2      1,048.7   63.8     26.7     6.7      321
 ``ew_out_bank`` before    5,190    584.7     840.6       31.8       1,836.6     937.0      1,048.7   122.2    54.0     14.6     317
 ``ew_score_row``          70,043   8,391.4   1,586.4     805.5      1,949.7     none       1,457.7   49.0     -1.5     48.8     747
@@ -280,7 +280,7 @@ its models.
 unit                cells      area um2   reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 ``ew_score_array``  98,962     90,935.3   1,280.2     1,202.3     1,376.1     614.2      890.5     34.9     -10.4    17.8     984
-``ew_out_array``    136,994    591,148.8  1,642.2     1,151.7     1,184.8     387.3      779.4     61.9     23.1     29.3     1,517
+``ew_out_array``    137,410    591,161.3  1,642.2     1,139.4     1,146.1     359.2      780.2     61.9     23.1     10.4     1,514
 ``ew_softmax``      143,205    68,156.8   171.6       1,193.6     1,633.6     698.0      385.9     21.9     -16.9    32.5     1,221
 ``ew_merge_fin``    57,328     130,564.2  977.9       1,428.2     1,592.5     758.8      963.2     23.8     -14.2    9.4      1,210
 ``ew_query_load``   460,267    59,671.3   1,540.2     916.1       1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
@@ -327,13 +327,13 @@ out to the rows. The top was not timed with the new models, so the top row
 is that of the earlier pass.
 
 The output array row above comes from ``make synth UNIT="ew_out_mac
-ew_out_bank ew_out_array" SYN_JOBS=2`` on ``eacf75f``, after the partition
+ew_out_bank ew_out_array" SYN_JOBS=2`` on ``f52ffda``, after the partition
 merge moved onto the multiply-add cells' adders. Before that change (the run
 named above, on ``2c961be``) the row was 136,108 cells, 732,289.6 um2 and
 +377.0 ps between registers, the worst path running from the merge flag
 (``merging_q``) into the banks' accumulator input. The lane pair of cells fell
 from 1,402.6 um2 to 1,126.9 um2 (section 6.5.1), which is 141,158 um2 over
-the 512 lanes, and the output array fell by 141,140.8 um2. Its restore inputs
+the 512 lanes, and the output array fell by 141,128.3 um2. Its restore inputs
 still present one flop input each (0.52 fF at WC). The top was not run again, so its area of 1,279,374 um2 still
 counts the earlier output array.
 
