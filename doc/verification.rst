@@ -571,7 +571,9 @@ lines, and rows 31 to 33 were drawn in the same units to replace them
 and 35 were drawn in the same units and kinds. Row 14 (write path) left it
 when the append port split its line, and row 36 was drawn in the same unit and
 kind. Rows whose lines moved keep
-their text and carry the new line number. Of the original 30 rows, 27 were
+their text and carry the new line number. Row 32 also carries the wider
+alignment of its register block, which the formatter changed when stage 1 of
+the multiply-add cell gained its merge registers. Of the original 30 rows, 27 were
 killed on the first run. Mutant 11 (the abort pulse
 ANDed over the two ports) survived because no check looked at the abort pulse,
 and ``unit_kv_fetch`` now checks that every failing burst aborts its command in
