@@ -156,7 +156,9 @@ failing the suite.
   (section 5.7), which leaves one flop input (0.52 fF) on each restore data
   and index pin in the model written by ``make synth UNIT="ew_out_mac
   ew_out_bank ew_out_array ew_susp_store"``, where the output array itself
-  passes (worst setup slack +377.0 ps). The top has not been timed again
+  passes (worst setup slack +377.0 ps), and in the model written again after
+  the partition merge moved onto the multiply-add adders (+1,642.2 ps,
+  section 6.5.2). The top has not been timed again
   with the new models, so the failure is listed until ``make synth`` of the
   top passes. The whole pass ran on the RTL before the softmax cut fix, the
   query read abort, the descriptor credit fix and the output lane's 64-bit
@@ -265,6 +267,11 @@ failing the suite.
   without a one-token append (1,445 in top_append_meas_256), and with an
   eight-token append at G = 1 and D = 128 in FP8 (1,339 cycles), and missed
   with that append in BF16 (1,453 cycles, section 10.3).
+* The FP8 throughput target of 9,197 cycles depends on the partition size,
+  because each boundary holds the value stream for 4 cycles. It is met with
+  partitions of 4 pages (9,143 cycles in top_fp8_meas_4k_p4). Partitions of 3,
+  2 and 1 pages are estimated at 9,234, 9,402 and 9,914 cycles, above the
+  limit (section 5.7), and no test measures them.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------

@@ -261,6 +261,12 @@ test                     what it checks
                          extreme exponents, the big and zero rules, the exponent floor, rescales of 254
                          and 255, exact cancellation, BF16 rounding ties, NaN values, suspend cuts and
                          kept cuts, ``marker_fail``, the pass error restored from the suspend store
+``unit_out_merge``       the same checks on partition merges: the drain latency after a merge (5
+                         cycles), one-page partitions at every D with a chunk offered in every cycle (at
+                         most 4 held per boundary) and every other cycle (none held), zero operands,
+                         merge shifts of 2,047 to 4,096, NaN on either side of a merge, cuts 0 to 4
+                         cycles after a partition's last chunk, a resumed page that ends a partition,
+                         reset with merge operations pending
 ``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
                          and stale discard, K one page ahead of V, port by address bit 8, reset in
                          mid-traffic, in the default and small builds. ``_drop*`` drives the aborts of
@@ -807,7 +813,9 @@ lines, and rows 31 to 33 were drawn in the same units to replace them
 and 35 were drawn in the same units and kinds. Row 14 (write path) left it
 when the append port split its line, and row 36 was drawn in the same unit and
 kind. Rows whose lines moved keep
-their text and carry the new line number. Of the original 30 rows, 27 were
+their text and carry the new line number. Row 32 also carries the wider
+alignment of its register block, which the formatter changed when stage 1 of
+the multiply-add cell gained its merge registers. Of the original 30 rows, 27 were
 killed on the first run. Mutant 11 (the abort pulse
 ANDed over the two ports) survived because no check looked at the abort pulse,
 and ``unit_kv_fetch`` now checks that every failing burst aborts its command in
