@@ -826,6 +826,11 @@ module ew_softmax
                        && (rtok_q == '0) && (sum_tok_q == '0);
   assign fill_end = fill_active_q && (fill_tok_q == LAST_TOK);
 
+  // Only the command fields of the resume job are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  ew_job_t fill_job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_pend_q  <= 1'b0;
@@ -851,6 +856,12 @@ module ew_softmax
       end
       if (restore_due) begin
         fill_req_q <= 1'b1;
+      end
+      // A cut that makes the resume page stale drops a restore page that has
+      // not started, because the sum would otherwise carry the saved value
+      // into the pages of the command that preempted it.
+      if (cut_rise && fill_req_q && job_stale(cut_i, fill_job_q)) begin
+        fill_req_q <= 1'b0;
       end
       if (fill_start) begin
         fill_req_q    <= 1'b0;
@@ -884,6 +895,7 @@ module ew_softmax
 
   always_ff @(posedge clk_i) begin
     if (restore_due) begin
+      fill_job_q       <= score_i.job;
       fill_run_q       <= !score_i.job.part_first;
       fill_bank_seen_q <= score_i.job.susp_bank ? restore_bank_seen_i : '0;
       fill_bank_l_q    <= restore_bank_l_i;
