@@ -88,8 +88,19 @@ module ew_kv_stage_side
   // Landing
   // ===========================================================================
 
-  logic [1:0]             land;
-  logic [1:0][BEAT_W-1:0] land_beat;
+  logic        [1:0]                land;
+  logic        [1:0][   BEAT_W-1:0] land_beat;
+  logic        [1:0]                hold_valid_q;
+  logic        [1:0][   BEAT_W-1:0] hold_beat_q;
+  logic        [1:0][EW_DATA_W-1:0] hold_data_q;
+  logic        [1:0]                hold_done_q;
+  stage_done_t [1:0]                hold_done_rec_q;
+  logic        [1:0]                defer;
+  logic        [1:0]                done_defer;
+  logic        [1:0]                land_write;
+  logic                             bank_read_go;
+  logic        [3:0]                done_apply;
+  stage_done_t [3:0]                done_apply_rec;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -124,13 +135,13 @@ module ew_kv_stage_side
       end
       // A burst that was out when the cut came can finish as its stale page
       // is released, so its done is masked off the freed units.
-      for (int p = 0; p < 2; p++) begin
-        if (done_valid_i[p] && done_i[p].side == SIDE &&
-            !(release_page && page_units[done_i[p].unit[UNIT_W-1:0]])) begin
-          done_q[done_i[p].unit[UNIT_W-1:0]] <= 1'b1;
-          bad_q[done_i[p].unit[UNIT_W-1:0]] <= done_i[p].stale || (done_i[p].resp != EW_RESP_OKAY);
-          resp_hi_q[done_i[p].unit[UNIT_W-1:0]] <= done_i[p].resp[1];
-          resp_lo_q[done_i[p].unit[UNIT_W-1:0]] <= done_i[p].resp[0];
+      for (int d = 0; d < 4; d++) begin
+        if (done_apply[d] && !(release_page && page_units[done_apply_rec[d].unit[UNIT_W-1:0]])) begin
+          done_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= 1'b1;
+          bad_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].stale ||
+                                                       (done_apply_rec[d].resp != EW_RESP_OKAY);
+          resp_hi_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].resp[1];
+          resp_lo_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].resp[0];
         end
       end
     end
@@ -249,11 +260,19 @@ module ew_kv_stage_side
   assign nodata = base_nodata || app_fail;
   assign app_read = app_tok && !nodata;
 
-  // Writes win the bank
+  // A beat held from the previous cycle wins its banks. A newly landed beat
+  // that meets the chunk read is held for one cycle instead, because the
+  // read would otherwise lose every other cycle while both ports land on
+  // this side, and the value stream would fall behind the ports at the end
+  // of a pass.
+  function automatic logic read_meets(input logic [2:0] beat, input logic [2:0] read,
+                                      input logic fp8_read);
+    return (beat[2:1] == read[2:1]) && (!fp8_read || (beat[0] == read[0]));
+  endfunction
+
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      conflict[p] = land[p] && (land_beat[p][2:1] == read_beat[2:1]) &&
-                    (!fp8 || (land_beat[p][0] == read_beat[0]));
+      conflict[p] = hold_valid_q[p] && read_meets(hold_beat_q[p][2:0], read_beat[2:0], fp8);
     end
   end
 
@@ -303,6 +322,52 @@ module ew_kv_stage_side
   logic [BANKS-1:0][BANK_BITS-1:0] bank_wdata;
   logic [BANKS-1:0][BANK_BITS-1:0] bank_rdata;
 
+  // Landing beats held for the chunk read
+  assign bank_read_go = issue && !nodata && !app_read;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      defer[p] = land[p] && ((bank_read_go && read_meets(land_beat[p][2:0], read_beat[2:0], fp8)) ||
+                             (hold_valid_q[p] && (land_beat[p][2:0] == hold_beat_q[p][2:0])));
+      land_write[p] = land[p] && !defer[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= '0;
+      hold_done_q  <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        hold_valid_q[p] <= defer[p];
+        hold_done_q[p]  <= done_defer[p]
+                           && !(release_page && page_units[done_i[p].unit[UNIT_W-1:0]]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      if (defer[p]) begin
+        hold_beat_q[p]     <= land_beat[p];
+        hold_data_q[p]     <= wr_i[p].data;
+        hold_done_rec_q[p] <= done_i[p];
+      end
+    end
+  end
+
+  // A done travels with its burst's last beat, so a held beat holds it too
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      done_defer[p]         = defer[p] && done_valid_i[p] && (done_i[p].side == SIDE)
+                              && (done_i[p].unit[UNIT_W-1:0] == land_beat[p][BEAT_W-1:2]);
+      done_apply[p] = done_valid_i[p] && (done_i[p].side == SIDE) && !done_defer[p];
+      done_apply_rec[p] = done_i[p];
+      done_apply[2+p] = hold_done_q[p];
+      done_apply_rec[2+p] = hold_done_rec_q[p];
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
       logic [3:0] bank;
@@ -310,13 +375,18 @@ module ew_kv_stage_side
       bank_write[k] = 1'b0;
       bank_addr[k] = WORD_W'(read_beat[BEAT_W-1:3]);
       bank_wdata[k] = wr_i[0].data[bank[0]*BANK_BITS+:BANK_BITS];
-      bank_read[k]  = issue && !nodata && !app_read && (bank[3:2] == read_beat[2:1]) &&
+      bank_read[k]  = bank_read_go && (bank[3:2] == read_beat[2:1]) &&
                       (!fp8 || (bank[1] == read_beat[0]));
       for (int p = 0; p < 2; p++) begin
-        if (land[p] && (land_beat[p][2:0] == bank[3:1])) begin
+        if (land_write[p] && (land_beat[p][2:0] == bank[3:1])) begin
           bank_write[k] = 1'b1;
           bank_addr[k]  = WORD_W'(land_beat[p][BEAT_W-1:3]);
           bank_wdata[k] = wr_i[p].data[bank[0]*BANK_BITS+:BANK_BITS];
+        end
+        if (hold_valid_q[p] && (hold_beat_q[p][2:0] == bank[3:1])) begin
+          bank_write[k] = 1'b1;
+          bank_addr[k]  = WORD_W'(hold_beat_q[p][BEAT_W-1:3]);
+          bank_wdata[k] = hold_data_q[p][bank[0]*BANK_BITS+:BANK_BITS];
         end
       end
     end
@@ -649,6 +719,13 @@ module ew_kv_stage_side
   a_bank_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (&land) |-> (land_beat[0][2] != land_beat[1][2]));
+
+  for (genvar p = 0; p < 2; p++) begin : g_hold_checks
+    a_hold_own_half :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hold_valid_q[p] && land_write[p]) |-> (hold_beat_q[p][2] == land_beat[p][2])
+                                             && (hold_beat_q[p][2:0] != land_beat[p][2:0]));
+  end
 
   a_read_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(bank_read & bank_write)));
