@@ -25,7 +25,18 @@ write-response latency, last W to B                             100       memory
 last B to the completion record's AW                            5         ``unit_cmd_write``
 ==============================================================  ========  ==============================
 
-The steps sum to about 1,387 cycles. The rest of the measured 1,445 comes from
+The steps sum to about 1,387 cycles. The rest of the measured 1,414 comes from
 the first block-table line, the key block running one page ahead of the value
 block, the score array (8 cycles) and softmax (9 cycles) on the last page, and
-the drain of 32 accumulator beats ahead of the last row's writes.
+the drain of 32 accumulator beats ahead of the last row's writes. A landing
+beat that meets a chunk read waits one cycle in its port's landing register
+(section 5.5), so the value stream keeps the port rate through the last two
+value blocks.
+
+The same context at G = 1 with an append of eight tokens takes 1,433 cycles in
+BF16 and 1,335 in FP8 (``top_append_meas_256_t8_bf16`` and
+``top_append_meas_256_t8_fp8``, which also measure 1,414 and 1,024 for the
+same shapes without append). The appended tokens are the last eight of the
+last page, and their 16 value chunks leave the append store after the page's
+eight read tokens, one chunk per cycle. The difference of 19 cycles in BF16
+was not broken down by stage.
