@@ -354,7 +354,18 @@ Each side holds 32 KB in 16 banks of 2 KB (``ew_sram_1p``, one
 ``{o[8], o[7:5]}`` at word ``o[14:9]``, so bit 8 of the offset (which equals bit
 8 of the memory address) selects the half of the banks written by one port, and
 two beats landing in one cycle never meet in a bank. A landed beat is written at
-once. A read that meets a write in its bank retries the next cycle.
+once unless it meets the chunk read issued in the same cycle. Such a beat is
+held in a one-beat landing register of its port and written in the next
+cycle, when it wins its banks, and a done record that came with it is held
+with it, so its token never becomes ready before its data is written. A chunk
+read that meets a held beat retries the next cycle. A held beat and a new beat
+of the same port are written together when they use different banks,
+otherwise the new beat is held in turn. Without the register the chunk read
+lost every other cycle while both ports landed on its side, so the value
+stream fell behind the ports in the last pages of a pass. A held beat of a
+page released by a cut is still written into its freed units, which no other
+page can have been given in that cycle, and its done record is masked as any
+done that names a released unit.
 
 Tokens are delivered in page order and token order. A token's key chunks go to
 the score array once every burst covering the token has finished and every
@@ -601,7 +612,10 @@ bank terms from the store. Once the pages ahead of the resume page have been
 issued, it feeds a bank page, which carries the bank sum
 as its first token and clears, and a running page, which carries the running
 sum as its first token. Both sums are positive or zero and every other token is
-an exact zero, so the tree returns them unchanged.
+an exact zero, so the tree returns them unchanged. A cut that makes the resume
+page stale before these pages have started drops them, because the command
+that preempted the task would otherwise start from the task's saved sum. A
+restore page already started is cleared by the flush page of the cut's marker.
 
 **Merge and finalize.** Drain beats and row states marked ``susp`` go to the
 suspend store on ``susp_*`` and ``susp_rowst_*``, and nothing is written for
