@@ -16,6 +16,7 @@ module tb_top;
   `include "ew_tb_num_tests.svh"
   `include "ew_tb_verif_tests.svh"
   `include "ew_tb_ver_tests.svh"
+  `include "ew_tb_race_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -140,7 +141,7 @@ module tb_top;
 
   initial begin
     ew_tb_env                env;
-    ew_tb_ver_tests          tests;
+    ew_tb_race_tests         tests;
     string                   name;
     int unsigned             seed;
     int unsigned             latency;
