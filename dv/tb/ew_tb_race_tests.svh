@@ -83,6 +83,8 @@ class ew_tb_race_tests extends ew_tb_ver_tests;
 
     release_high(hold, h2);
     env.wait_all();
+    void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
+    void'(check_suspend(n, h2, -1, cut + 1, cut_may_lag));
     check_counts(2, 2, 1'b0);
     end_test();
   endtask
