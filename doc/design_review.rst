@@ -640,16 +640,22 @@ here that is listed in section 10 does not yet pass.
        chunk read met a landing write in half of the cycles and lost, so the
        value stream ran at half the port rate through the last two value
        blocks and ended 38 cycles after the last read beat without append and
-       45 with it.
-     - medium
-     - Open (section 10). Holding a landing beat that meets the chunk read
-       for one cycle in a register of its port kept the chunk read at the port
-       rate and gave 1,433 cycles with the append and 1,414 without, but it
-       made a preemption case fail (tag 263 of top_preempt_random4), so it was
-       taken out. Every chunk read in that run matched the beats landed at its
-       address, so the banks held no wrong data, and the failing rows carry
-       extra weight in their running sums. The cause was not found.
-     - ``top_append_meas_256_t8_bf16``, ``top_meas_256``, ``unit_kv_stage``
+       45 with it. A landing register that let the chunk read win then made
+       tag 263 of top_preempt_random4 fail: a high command that cut a normal
+       task whose restore was still waiting in the softmax unit started its
+       running sums from the task's saved sums.
+     - high
+     - A landed beat that meets the chunk read waits one cycle in a landing
+       register of its port, with its done record (section 5.5), which gives
+       1,433 cycles with the append and 1,414 without. The failure was in the
+       softmax unit. The resumed task's row state is restored at its first
+       score, and its restore pages wait until the pages ahead of the resume
+       page have been issued. A cut during that wait did not cancel them, so
+       they went into the sum after the cut's flush page, ahead of the new
+       command's first page. A cut that makes the resume page stale now drops
+       restore pages that have not started.
+     - ``top_append_meas_256_t8_bf16``, ``top_meas_256``,
+       ``top_preempt_random4``, ``top_race_restore_cut``, ``unit_kv_stage``
    * - 73
      - The page jobs and the key exponents moved from flops into one-read
        one-write register files. A word read in the cycle it is written

@@ -207,22 +207,7 @@ failing the suite.
 10.3 Failing tests
 ------------------
 
-* ``top_append_meas_256_t8_bf16``: a 256-token context at D = 128 with an
-  append of eight tokens at G = 1 takes 1,453 cycles in BF16 against the
-  256-token limit of 1,450, and 1,445 without append. While both ports land
-  on one staging side, a chunk read that meets a landing write in its bank
-  loses and retries, so the value stream runs behind the ports through the
-  last two value blocks, and the appended tokens' 16 value chunks follow the
-  page's read tokens (design review row 72). A one-cycle landing register
-  that let the chunk read win gave 1,433 cycles but made top_preempt_random4
-  fail on tag 263 (a high command, D = 256, L = 290), so it is not in the
-  design. In that failing run a check that compared every chunk read from the
-  staging banks with the last beat landed at its address found no
-  difference. The outputs of the eight rows of the first pass of tag 263
-  are 0.67 to 0.99 times the float64 outputs, with one factor per row to
-  within 1%, and their LSE is larger, so each row's running sum holds weight
-  that its values lack, as from scores of a page whose values did not reach
-  the output array. The cause was not found.
+No test of the suite fails.
 
 10.4 Targets
 ------------
@@ -238,9 +223,9 @@ failing the suite.
   two-token append behind a D = 256 normal command without append read its
   first key 7 cycles after acceptance in top_verif_high_lat_append.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
-  without a one-token append (1,445 in top_append_meas_256), and with an
-  eight-token append at G = 1 and D = 128 in FP8 (1,339 cycles), and missed
-  with that append in BF16 (1,453 cycles, section 10.3).
+  without a one-token append (1,418 in top_append_meas_256), and with an
+  eight-token append at G = 1 and D = 128 (1,433 cycles in BF16 and 1,335 in
+  FP8).
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -304,9 +289,9 @@ failing the suite.
   pipeline, up to 16 cycles per suspend and 32 per resume. These parts are
   not measured apart. In top_preempt_cost_4k a 4,096-token command (BF16,
   D = 128, G = 8) cut once by a 64-token high command, and resumed at page
-  127, completes 668 cycles later than alone, while the high command takes 882
+  127, completes 644 cycles later than alone, while the high command takes 685
   cycles. With partitions of 4 pages, where the merge bank is saved as well,
-  it completes 824 cycles later and the high command takes 862
+  it completes 797 cycles later and the high command takes 667
   (top_preempt_cost_4k_p4).
 * Where a token of the held page has landed, the preemption tests cannot tell
   from the ports whether the output array has started that page, so they
@@ -324,8 +309,8 @@ failing the suite.
   that also holds a token outside them is, so at D = 64 in BF16 and in FP8 an
   append that does not start on a burst boundary still reads its first
   appended rows. The 256-token target with a one-token append is met with
-  1,445 cycles in top_append_meas_256, and with G = 1 and T = 8 it is missed
-  with 1,453 cycles in BF16 and met with 1,339 in FP8 (section 10.3).
+  1,418 cycles in top_append_meas_256, and with G = 1 and T = 8 it is met with
+  1,433 cycles in BF16 and 1,335 in FP8.
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's
@@ -377,6 +362,18 @@ failing the suite.
   that class's translation. A high command's rows can therefore wait behind a
   normal command's, including for up to two block-table reads (design review
   row 48).
+* A cut that arrived while the softmax unit held a resumed task's restore
+  pages behind the previous high command's last page let those pages feed the
+  task's saved running sum into the next high command's rows (design review
+  row 72). The landing register of the staging buffer exposed it in
+  top_preempt_random4, where a check of every chunk read against the last
+  beat landed at its address had found nothing, because the staging data was
+  right. top_race_restore_cut makes that case on the suite's seed by delaying
+  the last value block of the first high command by 1,000 cycles, and it
+  failed before the fix. It reaches the window only while the resumed task's
+  first scores arrive within that delay, which no check of the test confirms
+  from the ports, so a change of timing can make it pass without reaching the
+  case.
 
 * In top_ver_cut_error_stop the D = 128 round read the failing page again
   after the resume, which a cut one page before the held page allows (section
