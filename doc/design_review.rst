@@ -379,8 +379,9 @@ here that is listed in section 10 does not yet pass.
      - Page bursts that lie wholly within appended rows are not read, and
        their tokens come from the append store (row 62). With G = 1 and T = 8
        at D = 128 that removes 64 page beats, as many as the source adds. The
-       BF16 case still misses by 3 cycles (1,453, row 72).
-     - ``top_append_meas_256`` (1,445 against 1,450),
+       BF16 case meets the limit with the staging landing register (1,433,
+       row 72).
+     - ``top_append_meas_256`` (1,418 against 1,450),
        ``top_append_meas_256_t8_bf16``, ``top_append_meas_256_t8_fp8``
    * - 41
      - The source is read after the translation, with four bursts in flight,

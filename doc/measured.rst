@@ -70,8 +70,8 @@ window starting mid-page. It holds for a high command with no other high
 command running or queued (section 10.4).
 
 The 256-token limit of the specification applies to every shape, so the
-eight-token append at G = 1 is held to it, and both of its rows miss it
-(section 10.3). The same shape without append runs first in each test.
+eight-token append at G = 1 is held to it, and both of its rows meet it. The
+same shape without append runs first in each test.
 
 The cost of a preemption is the difference between the completion times of a
 4,096-token command cut once and of the same shape alone. The high command
