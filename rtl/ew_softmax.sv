@@ -269,6 +269,11 @@ module ew_softmax
       end
       page_seen_q <= ((score_i.tok == '0) ? '0 : page_seen_q) | score_i.vis;
     end
+    // A restore loads its command's running state as that command's scores do,
+    // so a cut of the command clears it even when no score of it was taken
+    if (restore_due) begin
+      wstate_job_q <= score_i.job;
+    end
     if (page_in_end) begin
       end_half_q <= wsel_q;
     end
