@@ -22,8 +22,9 @@ class ew_tb_race_tests extends ew_tb_ver_tests;
     end
     open_test(test_name);
     case (name)
-      "race_restore_cut": t_restore_cut();
-      default:            $fatal(1, "unknown test %s", name);
+      "race_restore_cut":  t_restore_cut(1);
+      "race_restore_full": t_restore_cut(2);
+      default:             $fatal(1, "unknown test %s", name);
     endcase
   endtask
 
@@ -36,7 +37,7 @@ class ew_tb_race_tests extends ew_tb_ver_tests;
   // its saved row state is restored. The second high command then cuts the task
   // again before the restore page has gone into the running sum, and its own
   // rows must not start from the saved sum.
-  task t_restore_cut();
+  task t_restore_cut(int unsigned slow_pages);
     ew_tb_cmd        n;
     ew_tb_cmd        h1;
     ew_tb_cmd        h2;
@@ -52,8 +53,10 @@ class ew_tb_race_tests extends ew_tb_ver_tests;
     n  = make(1'b0, 8, 1, 1, 600);
     h1 = make(1'b0, 4, 1, 1, 64);
     h2 = make(1'b0, 8, 1, 1, 70);
-    env.mem.add_read_delay(h1.value_block(h1.last_page),
-                           h1.value_block(h1.last_page) + 64'(h1.block_bytes), VALUE_DELAY);
+    for (int unsigned page = h1.last_page + 1 - slow_pages; page <= h1.last_page; page++) begin
+      env.mem.add_read_delay(h1.value_block(page), h1.value_block(page) + 64'(h1.block_bytes),
+                             VALUE_DELAY);
+    end
 
     preempt_at(n, h1, 5, 0, 0, 1'b1, cut);
     submit_held_high(h2, hold);
