@@ -654,9 +654,13 @@ here that is listed in section 10 does not yet pass.
        page have been issued. A cut during that wait did not cancel them, so
        they went into the sum after the cut's flush page, ahead of the new
        command's first page. A cut that makes the resume page stale now drops
-       restore pages that have not started.
+       restore pages that have not started. With both halves of the page
+       buffer full at the restore, no score of the task had been taken, so
+       the cut also left the restored maximum and flags in place. The restore
+       now counts as the task's state for the cut.
      - ``top_append_meas_256_t8_bf16``, ``top_meas_256``,
-       ``top_preempt_random4``, ``top_race_restore_cut``, ``unit_kv_stage``
+       ``top_preempt_random4``, ``top_race_restore_cut``,
+       ``top_race_restore_full``, ``unit_kv_stage``
    * - 73
      - The page jobs and the key exponents moved from flops into one-read
        one-write register files. A word read in the cycle it is written

@@ -368,12 +368,16 @@ No test of the suite fails.
   row 72). The landing register of the staging buffer exposed it in
   top_preempt_random4, where a check of every chunk read against the last
   beat landed at its address had found nothing, because the staging data was
-  right. top_race_restore_cut makes that case on the suite's seed by delaying
-  the last value block of the first high command by 1,000 cycles, and it
-  failed before the fix. It reaches the window only while the resumed task's
-  first scores arrive within that delay, which no check of the test confirms
-  from the ports, so a change of timing can make it pass without reaching the
-  case.
+  right. top_race_restore_cut and top_race_restore_full make that case on the
+  suite's seed by delaying the last one or two value blocks of the first high
+  command by 1,000 cycles, and both failed before the fix. They reach the
+  window only while the resumed task's first scores arrive within that delay,
+  which no check of the tests confirms from the ports, so a change of timing
+  can make them pass without reaching the case. A restored maximum that a cut
+  left in place when the page buffer was full (design review row 72), now
+  cleared, changes an output only when it flushes the next command's
+  probabilities. No test forces that, so no test fails without that part of
+  the fix.
 
 * In top_ver_cut_error_stop the D = 128 round read the failing page again
   after the resume, which a cut one page before the held page allows (section

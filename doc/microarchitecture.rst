@@ -594,7 +594,9 @@ issued runs out and its probabilities are dropped by the output array. Every
 other page is kept, including a high command's page whose last score is taken
 in the cycle the cut arrives. Running
 state that belongs to the cut command returns to its fresh value at the cut,
-which is the state every following command starts from. The marker leaves as one probability
+which is the state every following command starts from. State loaded by a
+restore belongs to its command even when the buffer was full and none of its
+scores was taken. The marker leaves as one probability
 (p = 0, no visible row, no rescale) after the pages ahead of it. Stale tokens and
 the marker are not added to the running sum.
 
