@@ -44,18 +44,19 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out two units of the small build, ``ew_out_mac`` and
-  ``ew_sched`` (section 6.5.3).
+* ``make pnr`` has laid out five units of the small build with a passing
+  report check or a listed failure (section 6.5.3): ``ew_out_mac``,
+  ``ew_sched``, ``ew_score_scale``, ``ew_stats`` and ``ew_fp8_vscale``.
   ``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``,
-  ``ew_susp_store`` and ``ew_stats`` have not been laid out, because one run of
-  about 20,000 cells took 162 minutes on the shared machine and only two layout
-  runs fit beside the other work. A run of ``ew_cmd_proc`` on ``e6d59eb`` was
-  stopped in placement, with the ``ew_sched`` run below, to free the machine
-  for the CI run. The layout of ``ew_out_mac`` was made on ``e6d59eb``, before
-  its lanes were restructured for simulation speed (proved equivalent by eqy,
-  and 6,906 cells against 6,917 in ``make synth``), and was not run again.
-  The datapath units and the top have not been laid out through their
-  sub-blocks.
+  ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store`` have not been laid out,
+  nor have ``ew_out_bank``, ``ew_score_row``, ``ew_softmax_exp2``,
+  ``ew_softmax_sum``, ``ew_merge_lane``, ``ew_merge_prep`` or the query loader.
+  One run of about 18,000 cells took 110 minutes beside the other work, and
+  three runs fit at a time. The layout of ``ew_out_mac`` was made on
+  ``e6d59eb``, before its lanes were restructured for simulation speed (proved
+  equivalent by eqy) and before the partition merge moved onto its adder, and
+  was not run again. The datapath units and the top have not been laid out
+  through their sub-blocks.
 * The layout of ``ew_sched`` on record was made on earlier RTL before the reset
   port got its delays, so ``tools/pnr_check.py`` fails it on ``rst_ni`` alone.
   The reset is a false path, so its timing does not change. A run on

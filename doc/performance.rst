@@ -182,7 +182,15 @@ of each path group at WC, followed by the worst setup slack at BC and the
 worst hold slack at each corner, all in picoseconds ("none" marks a group
 without paths). They were measured by ``make synth SYN_JOBS=3`` on RTL
 older than ``e6d59eb`` (section 10.2), except the rows of ``ew_out_mac``,
-``ew_out_bank`` and ``ew_susp_store``. The rows of ``ew_out_mac`` and
+``ew_out_bank``, ``ew_susp_store`` and the five control units named below.
+The rows of ``ew_cmd_proc``, ``ew_sched``, ``ew_bt_walker``, ``ew_kv_fetch``
+and ``ew_write_path`` come from ``make synth UNIT="ew_kv_fetch ew_sched
+ew_bt_walker ew_cmd_proc ew_write_path" SYN_JOBS=3`` on ``277b162`` with the
+present SDC, whose 10 ps hold uncertainty makes their hold columns larger than
+those of the older rows. ``ew_kv_fetch`` grew from 83,000 to 101,212 cells
+with the stale marking from the failing page on (section 5.4), whose page
+compare is made at every tracker entry of both ports. The growth was not
+broken down further. The rows of ``ew_out_mac`` and
 ``ew_out_bank`` come from ``make synth UNIT="ew_out_mac ew_out_bank
 ew_out_array" SYN_JOBS=2`` on ``f52ffda``, where the partition merge runs on
 the multiply-add cell's adder and the bank cell has none. The rows marked
@@ -206,13 +214,13 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_fp8_vscale``         6,181    743.3     1,739.8     908.9      1,950.6     none       1,503.0   49.9     -1.1     n/a      n/a
 ``ew_merge_lane``         15,803   1,872.6   1,295.9     280.9      740.1       none       1,204.8   23.8     -13.3    n/a      n/a
 ``ew_merge_prep``         23,662   2,594.4   1,373.4     1,241.4    1,926.0     none       1,661.7   17.2     -19.2    22.9     449
-``ew_cmd_proc``           62,409   8,833.0   1,790.6     1,063.2    1,341.9     1,126.6    1,138.8   34.1     -10.9    9.6      642
-``ew_sched``              15,264   2,235.7   1,713.2     957.0      1,772.5     1,033.7    1,097.0   29.1     -13.1    6.9      394
-``ew_bt_walker``          39,014   5,119.0   2,048.3     1,285.3    1,489.1     708.5      941.6     27.8     -14.0    22.5     545
-``ew_kv_fetch``           83,000   11,080.7  1,528.6     820.8      1,359.0     637.2      908.6     32.3     -11.8    22.7     806
+``ew_cmd_proc``           62,461   8,837.2   1,799.7     1,052.9    1,338.0     1,126.6    1,138.8   74.1     29.1     13.1     644
+``ew_sched``              14,872   2,207.0   1,734.5     972.8      1,749.5     1,033.7    1,097.0   73.5     28.7     7.0      392
+``ew_bt_walker``          39,298   5,064.5   2,028.4     1,275.3    1,505.1     793.9      981.2     66.8     25.3     23.2     542
+``ew_kv_fetch``           101,212  12,871.6  1,388.7     745.8      1,344.5     524.2      857.8     69.4     27.5     26.2     896
 ``ew_kv_stage``           138,482  77,584.2  993.5       244.2      521.1       none       1,172.3   68.3     26.4     65.2     1,113
 ``ew_susp_store``         54,046   44,656.1  1,463.1     1,667.6    1,705.4     none       1,849.3   70.2     27.1     18.0     692
-``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   27.1     -14.4    3.6      428
+``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   67.1     25.6     4.6      428
 ``ew_append``             171,607  21,719.3  1,329.4     1,244.1    1,545.0     none       1,659.2   27.6     -13.8    41.8     1,261
 ``ew_stats``              14,718   2,108.6   1,707.0     1,425.5    1,699.2     709.3      940.8     33.5     -11.2    2.6      374
 ``ew_fp8_scale``          20,236   2,512.8   2,246.2     1,226.6    1,589.5     666.5      923.1     49.4     -3.1     3.8      404
@@ -366,13 +374,18 @@ changes the skew by a few picoseconds after the last repair.
 The layout results are listed below, with the worst slack of each corner in
 picoseconds, the run time as the sum of the flow's steps in minutes, the memory
 as the largest peak of one step, the result of ``tools/pnr_check.py`` and the
-commit the run was made on. Both runs used two cores of the shared machine.
+commit the run was made on. Every run used two cores of the shared machine.
+The runs on ``1ee77e4`` ran three at a time, at a lower priority than the
+other work on the machine, so their run times are upper bounds.
 
 ==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 unit                cells    area um2  WC setup  WC hold  BC setup  BC hold  minutes  GB    check         commit    target
 ==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 ``ew_out_mac``      7,153    827.5     +691.6    +65.4    +937.0    +35.8    147      2.6   pass          e6d59eb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
 ``ew_sched``        19,270   2,563.2   +648.4    +67.0    +1,057.6  +32.8    162      5.8   fails         earlier   ``make pnr UNIT=ew_sched``
+``ew_score_scale``  11,313   1,331.1   +625.0    +91.3    +1,404.9  +39.8    40       3.6   pass          1ee77e4   ``make pnr UNIT=ew_score_scale PNR_CORES=2``
+``ew_stats``        17,910   2,305.0   +330.0    +63.2    +711.6    +29.5    110      5.6   pass          1ee77e4   ``make pnr UNIT=ew_stats PNR_CORES=2``
+``ew_fp8_vscale``   6,422    751.0     +775.5    +91.1    +1,479.8  +39.6    61       2.4   pass          1ee77e4   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
 ==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 
 ``ew_out_mac`` routed every net with no router DRC violation, and all 200 of
@@ -399,10 +412,15 @@ clock tree. After it, the unit's flops see 69 to 139 ps of insertion delay
 while the port delays are still taken from the ideal edge, so 711 of the hold
 buffers are driven straight from an input port.
 
+``ew_score_scale``, ``ew_stats`` and ``ew_fp8_vscale`` routed every net with
+no router DRC violation, and every port bit of each (161, 110 and 114) has a
+minimum and a maximum delay. Their RTL has not changed since ``1ee77e4``.
+
 The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
-``ew_write_path``, ``ew_susp_store`` and ``ew_stats``) have not been laid out,
-and neither have the datapath units, whose sizes need their sub-blocks (for
-example a lane group of a score row) to be laid out instead. A layout run of
+``ew_write_path`` and ``ew_susp_store``) have not been laid out, and neither
+have the datapath units other than ``ew_out_mac``, ``ew_score_scale`` and
+``ew_fp8_vscale``, whose sizes need their sub-blocks (for example a lane group
+of a score row) to be laid out instead. A layout run of
 ``ew_cmd_proc`` on ``e6d59eb`` was stopped in placement for the same reason.
 The ``ew_out_mac`` row comes from its RTL before its lanes were restructured
 for simulation speed, which eqy proved equivalent, and was not run again.
