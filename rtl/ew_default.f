@@ -1,5 +1,6 @@
 rtl/ew_pkg.sv
 rtl/ew_kv_fetch_pkg.sv
+rtl/ew_softmax_pkg.sv
 rtl/ew_append_beat.sv
 rtl/ew_append.sv
 rtl/ew_append_quant.sv
@@ -46,7 +47,10 @@ rtl/ew_score_scale.sv
 rtl/ew_skid.sv
 rtl/ew_softmax.sv
 rtl/ew_softmax_exp2.sv
+rtl/ew_softmax_read.sv
+rtl/ew_softmax_row.sv
 rtl/ew_softmax_sum.sv
+rtl/ew_softmax_write.sv
 rtl/ew_sram_1p.sv
 rtl/ew_stats.sv
 rtl/ew_susp_store.sv

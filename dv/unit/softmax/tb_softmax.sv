@@ -746,28 +746,30 @@ module tb_softmax;
   // Trace of the suspend machinery, with +debug
   always @(posedge clk) begin
     if (debug && rst_n && (susp_cases >= debug_from)) begin
-      if (dut.cut_rise) $display("%0d cut rise dirty %0d", cycle, dut.dirty);
+      if (dut.cut_rise) $display("%0d cut rise dirty %0d", cycle, dut.u_write.dirty);
       if (dut.issue_marker) $display("%0d marker issue", cycle);
-      if (dut.flush_start)
-        $display("%0d flush start tok %0d empty %0d", cycle, dut.sum_tok_q, dut.sum_empty_q);
-      if (dut.fill_start) $display("%0d fill start", cycle);
-      if (dut.fill_end) $display("%0d fill end kind %0d", cycle, dut.fill_kind_q);
-      if (dut.save_push) $display("%0d save push l0 %08h", cycle, dut.done_l_q[0]);
+      if (dut.u_row.flush_start)
+        $display(
+            "%0d flush start tok %0d empty %0d", cycle, dut.u_row.sum_tok_q, dut.u_row.sum_empty_q
+        );
+      if (dut.u_row.fill_start) $display("%0d fill start", cycle);
+      if (dut.u_row.fill_end) $display("%0d fill end kind %0d", cycle, dut.u_row.fill_kind_q);
+      if (dut.u_row.save_push) $display("%0d save push l0 %08h", cycle, dut.u_row.done_l_q[0]);
       if (dut.restore_due) $display("%0d restore", cycle);
-      if (dut.sum_valid && (dut.sum_tok == 4'd15))
+      if (dut.u_row.sum_valid && (dut.u_row.sum_tok == 4'd15))
         $display(
             "%0d sum page end fill %0d job cmd %0d lpage %0d part_last %0d",
             cycle,
-            dut.fill_active_q,
-            dut.sum_meta_q.job.cmd,
-            dut.sum_meta_q.job.lpage,
-            dut.sum_meta_q.job.part_last
+            dut.u_row.fill_active_q,
+            dut.u_row.sum_meta_q.job.cmd,
+            dut.u_row.sum_meta_q.job.lpage,
+            dut.u_row.sum_meta_q.job.part_last
         );
-      if (dut.done_pipe_q[3]) $display("%0d sum page l0 %08h", cycle, dut.l[0]);
-      if (dut.sum_valid && dut.fill_active_q)
-        $display("%0d fill tok %0d p0 %08h", cycle, dut.sum_tok, dut.sum_p[0]);
-      if (dut.sum_valid && !dut.fill_active_q)
-        $display("%0d sum tok %0d p0 %08h", cycle, dut.sum_tok, dut.sum_p[0]);
+      if (dut.u_row.done_pipe_q[3]) $display("%0d sum page l0 %08h", cycle, dut.u_row.l[0]);
+      if (dut.u_row.sum_valid && dut.u_row.fill_active_q)
+        $display("%0d fill tok %0d p0 %08h", cycle, dut.u_row.sum_tok, dut.u_row.sum_p[0]);
+      if (dut.u_row.sum_valid && !dut.u_row.fill_active_q)
+        $display("%0d sum tok %0d p0 %08h", cycle, dut.u_row.sum_tok, dut.u_row.sum_p[0]);
     end
   end
 
