@@ -500,6 +500,25 @@ ping-pong buffer, then updates ``m``, emits one ``ew_prob_t`` per token of the
 page (``rescale`` set on every token, taken from the page) and updates ``l``.
 After the last page of a pass it emits one ``ew_rowstate_t``.
 
+``ew_softmax`` contains only the connections of three submodules, which share
+the page record and merge term types of ``ew_softmax_pkg``. They are
+synthesized inside ``ew_softmax``, and only the exp2 rows, the sum rows and the
+FP8 V scale rows are leaves with timing models. The submodules are listed below.
+
+====================  ==============================================================
+module                contents
+====================  ==============================================================
+``ew_softmax_write``  score intake and stale score drop, the ping-pong page score
+                      buffer, page maximum, running maximum m and the page records,
+                      partition merge terms and bank maximum, the restore of m and
+                      the bank terms
+``ew_softmax_read``   read position and buffer halves, token issue, marker and fill
+                      slots, eight ``ew_softmax_exp2`` rows, output fields, the FP8
+                      V scale stages (``ew_fp8_vscale``)
+``ew_softmax_row``    sum fills, eight ``ew_softmax_sum`` rows, the row state at each
+                      page end, the save, the row state FIFO and its room count
+====================  ==============================================================
+
 The output array pairs each probability with the value chunks of the same token
 of the same page and accumulates (section 4.5). After the last token of a job
 with ``pass_last`` it drains the pass: for each row 0 to 7 and each accumulator
