@@ -50,7 +50,6 @@ module ew_softmax
     input logic      [EW_ROWS-1:0]             restore_bank_seen_i
 );
 
-
   localparam int ROWS = EW_ROWS;
   localparam int TOK_W = EW_TOK_W;
 
