@@ -194,17 +194,10 @@ failing the suite.
   ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
   pass on ``e6d59eb`` had not timed them when these results were recorded.
-* No whole CI run has been measured within the 7,200 CPU seconds that two
-  cores give in the 120-minute limit. The last whole cold run of ``.ci/run``
-  on the 8-core machine took 10,744 CPU seconds (section 8.1), of which the
-  mutants took 4,475, because the copies missed the compiler cache under the
-  locale that Python set for them. With the locale fixed, the mutant step is
-  estimated at about 570 CPU seconds and the whole run at about 6,840, from
-  16 of the 29 rows measured in a clone on the loaded 8-core machine and the
-  other steps of that run. No whole run has been measured on two cores. An
-  earlier cold run there was stopped in the suite after lint, the
-  elaboration, the formal proofs and the testbench builds (330, 473, 959 and
-  2,880 CPU seconds).
+* The whole CI run on two cores was measured on ``277b162`` (4,455 CPU
+  seconds and 38 minutes, section 8.1). The later commits of this tree were
+  run whole on eight cores only, and their added suite lines were not timed
+  on two cores.
 * The tests top_preempt_random1, top_preempt_random2 and top_preempt_random4
   reached their former 900 s time-out in a run of the preemption lines on a
   heavily loaded machine, after 236, 218 and 323 CPU seconds, and

@@ -37,27 +37,38 @@ target              what it runs
 
 A CI run must end within 120 minutes on a machine of two cores, which allows
 about 7,200 CPU seconds. The table below gives the user plus system seconds
-that ``make ci`` prints for each step, from one whole run of ``.ci/run`` in a
+that ``make ci`` prints for each step, from two whole runs of ``.ci/run`` in a
 clean clone with an empty ``HOME`` and so an empty compiler cache, with
-``CI=true``, on all eight cores of the shared machine at a load average of
-about 10. It passed in 34 minutes of wall time. It was made before the
-locale fix described below.
+``CI=true``. The first ran on ``1ee77e4`` on all eight cores of the shared
+machine at a load average of about 10 and passed in 34 minutes. It was made
+before the locale fix described below. The second ran on ``277b162`` on two
+cores, as ``env -i PATH="$PATH" HOME=<empty folder> CI=true TMPDIR=/tmp
+taskset -c 0,1 bash .ci/run``, with every other process of the machine held
+to its other six cores, and passed in 38 minutes of wall time. Its suite had
+261 lines, of which one was a listed failure.
 
-=========================================  ==========================  ==================
-step                                       command                     CPU time
-=========================================  ==========================  ==================
-lint                                       ``make lint``               229 s
-elaboration, three builds                  ``make elab``               411 s
-formal proofs                              ``make formal``             923 s
-testbench builds, empty cache              ``make ci``                 2,228 s
-suite, with coverage                       ``make test``               2,470 s
-coverage check                             ``make coverage-check``     3 s
-mutants                                    ``make mutants``            4,475 s
-whole run                                  ``.ci/run``                 10,744 s
-=========================================  ==========================  ==================
+=========================================  ==========================  ============  ============
+step                                       command                     ``1ee77e4``   ``277b162``
+=========================================  ==========================  ============  ============
+lint                                       ``make lint``               229 s         123 s
+elaboration, three builds                  ``make elab``               411 s         159 s
+formal proofs                              ``make formal``             923 s         376 s
+testbench builds, empty cache              ``make ci``                 2,228 s       1,052 s
+suite, with coverage                       ``make test``               2,470 s       2,104 s
+coverage check                             ``make coverage-check``     3 s           1 s
+mutants                                    ``make mutants``            4,475 s       638 s
+whole run                                  ``.ci/run``                 10,744 s      4,455 s
+=========================================  ==========================  ============  ============
 
-The whole run was about 50% over the budget, and the mutants were the largest
-step. In that run each row's copy of its testbench was rebuilt almost whole
+The run on two cores is the one that the budget applies to. Lint, the
+elaboration and the testbench builds took about half the CPU time of the run
+on eight cores, where every core was shared with other work, and the formal
+step is smaller because its bounded runs have been replaced by inductive
+ones (section 8.4). The commits after ``277b162`` add suite lines, a
+testbench and RTL changes, and the last commit was checked by a whole run of
+``.ci/run`` on eight cores.
+
+In the first run the mutants were the largest step, because each row's copy of its testbench was rebuilt almost whole
 (345 CPU seconds for each output array row, against 0.1 to 8 seconds for its
 test). The cause was the locale. ccache hashes ``LANG``, ``LC_ALL``,
 ``LC_CTYPE`` and ``LC_MESSAGES`` with every compile, and Python started in the
@@ -110,9 +121,7 @@ measured rows of its testbench, taken from rows of its own unit where there
 are any, and as their mean where there are two. That puts the builds of all
 29 rows at about 562 CPU seconds and the tests at about 7, so the mutant step
 should take about 570 CPU seconds from a cache that holds the main builds.
-With the other steps as measured above, the whole run would take about 6,840
-CPU seconds. No whole run has been made since the fix, so the table above
-keeps the last measured figures.
+The run on two cores then took 638 CPU seconds for the mutant step.
 
 No row of the table runs a top-level test. To see what one would cost, rows
 1, 26 and 31 were run in the same clone against ``top_invalid_desc`` and
@@ -120,12 +129,6 @@ No row of the table runs a top-level test. To see what one would cost, rows
 from a cache that held only the runtime library. The copies built for 50.9,
 48.1 and 110.3 CPU seconds, and for 47.7, 47.2 and 45.7 with their own files
 in the cache, and their tests stopped after 0.3 to 0.7 seconds.
-
-An earlier cold run on two cores (``time taskset -c 0,1 env CI=true bash
-.ci/run``, before the output array's lanes were made cheaper to simulate)
-took 330 CPU seconds for lint, 473 for the elaboration, 959 for the formal
-proofs and 2,880 for the testbench builds, and it was stopped in the suite,
-so no whole run has been measured on two cores.
 
 Nearly all of a top-level run is RTL evaluation. A ``perf`` profile of
 ``top_bf16_d128`` put 44% of the CPU time in the 512 lanes of the output array

@@ -71,31 +71,26 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, g++, ccache and
 Python 3.11.
 
 A CI run must finish in 120 minutes on a machine that may have two cores, so
-the whole run must stay under about 7,200 CPU seconds. The last whole run did
-not. The CPU times below (user plus system, as `make ci` prints them) come
-from one whole run of `.ci/run` with `CI=true` in a clean clone with an empty
-`HOME` and compiler cache, on the shared 8-core machine, where it passed in
-34 minutes.
+the whole run must stay under about 7,200 CPU seconds. The CPU times below
+(user plus system, as `make ci` prints them) come from one whole run of
+`.ci/run` on `277b162` with `CI=true` in a clean clone with an empty `HOME`
+and compiler cache, held to two cores of the machine by `taskset -c 0,1`,
+where it passed in 38 minutes (`doc/verification.rst`, section 8.1).
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
-| lint                                  | `make lint`            | 229 s      |
-| elaboration of the three builds       | `make elab`            | 411 s      |
-| formal proofs                         | `make formal`          | 923 s      |
-| testbench builds, empty cache         | `make ci`              | 2,228 s    |
-| suite, with coverage                  | `make test`            | 2,470 s    |
-| coverage check                        | `make coverage-check`  | 3 s        |
-| mutants                               | `make mutants`         | 4,475 s    |
-| whole run                             | `.ci/run`              | 10,744 s   |
+| lint                                  | `make lint`            | 123 s      |
+| elaboration of the three builds       | `make elab`            | 159 s      |
+| formal proofs                         | `make formal`          | 376 s      |
+| testbench builds, empty cache         | `make ci`              | 1,052 s    |
+| suite, with coverage                  | `make test`            | 2,104 s    |
+| coverage check                        | `make coverage-check`  | 1 s        |
+| mutants                               | `make mutants`         | 638 s      |
+| whole run                             | `.ci/run`              | 4,455 s    |
 
-In that run every mutant copy missed the main builds' entries in the compiler
-cache and was compiled almost whole, because ccache hashes the locale and
-Python started in the C locale sets `LC_CTYPE` for its children. The Makefile
-now fixes the locale. In a clone run as CI runs it, 16 of the 29 rows then
-took 412 CPU seconds to build, which puts `make mutants` at about 570 CPU
-seconds and the whole run at about 6,840 (`doc/verification.rst`, section
-8.1). No whole run has been measured since, so the table keeps the old
-figures. The open items are listed in `doc/known_issues.rst`.
+The mutant copies hit the main builds' entries in the compiler cache because
+the Makefile fixes the locale, which ccache hashes. The open items are listed
+in `doc/known_issues.rst`.
 
 Each suite line's wall-clock and CPU seconds are kept in
 `build/suite/<test>.rc`, and the suite report ends with their CPU total.
