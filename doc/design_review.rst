@@ -748,7 +748,7 @@ here that is listed in section 10 does not yet pass.
        operations issue back to back once one holds a chunk, which keeps the
        FP8 figures of section 6.4. Skipping the merge operations of a boundary
        at which no row saw a token was not done.
-     - ``top_fp8_meas_4k_p4`` (9,143 cycles), ``unit_out_merge1`` to
+     - ``top_fp8_meas_4k_p4`` (8,950 cycles), ``unit_out_merge1`` to
        ``unit_out_merge3`` (at most 4 held cycles per boundary)
    * - 81
      - Whether the drain and the save read the bank through the

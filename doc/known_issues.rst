@@ -248,9 +248,9 @@ No test of the suite fails.
   FP8).
 * The FP8 throughput target of 9,197 cycles depends on the partition size,
   because each boundary holds the value stream for 4 cycles. It is met with
-  partitions of 4 pages (9,143 cycles in top_fp8_meas_4k_p4). Partitions of 3,
-  2 and 1 pages are estimated at 9,234, 9,402 and 9,914 cycles, above the
-  limit (section 5.7), and no test measures them.
+  partitions of 4 pages (8,950 cycles in top_fp8_meas_4k_p4). For partitions
+  of 2 and 1 pages the bound of section 5.7 is 9,336 and 9,848 cycles, above
+  the limit, and for 3 pages 9,168. No test measures them.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
