@@ -70,11 +70,11 @@ failing the suite.
   the unit layouts overstate the hold buffers.
 * No build synthesizes whole, so the gate-level checks use the netlists of
   ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path`` only (section 6.5.4).
-  ``make gate-test`` and ``make gate-reset`` have not been run on the
-  ``make synth`` netlists that they now read, because the synthesis pass had
-  not reached those units. The top-level test (``bf16_d64``) has passed only
-  with an earlier flat ``ew_write_path`` netlist on the cell models, and the
-  reset check only on earlier flat netlists of the three units.
+  ``make gate-reset`` passes on the ``make synth`` netlists of ``277b162``.
+  ``make gate-test`` has passed with the ``ew_write_path`` netlist alone, and
+  its build with all three netlists was stopped in Verilator's front end to
+  free memory, so it has not been run. The netlists of the other units that
+  hold control state are in neither check.
   The top-level test simulates the Liberty function of every cell instead of
   the ASAP7 cell models, and it reads the RTL without its assertions, the
   cover bind and the property bind, since the binds read names inside the

@@ -467,16 +467,18 @@ The results are listed below.
 ===========================  ======================================================  ==========  =====================================================
 check                        what runs                                               result      target
 ===========================  ======================================================  ==========  =====================================================
-top-level test ``bf16_d64``  ``tb_top`` in Verilator with the Liberty forms of the   not run     ``make gate-test``
-                             three ``make synth`` netlists and the RTL of every
-                             other unit, seed 1
-reset from unknown state     Icarus, the three flat ``make synth`` netlists side     not run     ``make gate-reset``
-                             by side with the cell models
+top-level test ``bf16_d64``  ``tb_top`` in Verilator with the Liberty form of the    pass        ``make gate-test GATE_UNITS=ew_write_path``
+                             ``make synth`` netlist of ``ew_write_path`` and the
+                             RTL of every other unit, seed 1
+top-level test ``bf16_d64``  the same with the three netlists                        not run     ``make gate-test``
+reset from unknown state     Icarus, the three flat ``make synth`` netlists side     pass        ``make gate-reset``
+                             by side with the cell models, 173 output checks
 ===========================  ======================================================  ==========  =====================================================
 
-Neither check has been run in its present form, because the synthesis pass of
-section 6.5.1 had not reached the three units and no other synthesis could be
-started beside the layout runs on the shared machine. Before, ``make gate``
+The netlists come from ``make synth`` on ``277b162`` (section 6.5.1). The
+build of the top-level test with all three netlists was stopped after 25
+minutes in Verilator's front end, at 4.4 GB and still growing, to keep memory
+for the other work on the machine, so it has not been run. Before, ``make gate``
 synthesized the three units flat with the flow (60,999, 75,468 and 21,211
 cells) on earlier RTL, and those netlists gave the results
 below. The top-level test then ran on the cell models, and with all three

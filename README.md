@@ -154,8 +154,11 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
 | layout of `ew_out_mac` (small build, e6d59eb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +691.6 and +65.4 ps at WC, +937.0 and +35.8 ps at BC, 200 of 200 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
 | layout of `ew_sched` (small build, earlier RTL): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; check fails, the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
-| gate level: top-level test `bf16_d64` with the `make synth` netlists of `ew_cmd_proc`, `ew_kv_fetch` and `ew_write_path` | pass | not run; an earlier flat `ew_write_path` netlist alone passed | `make gate-test` |
-| gate level: the same netlists from unknown state through reset in Icarus | valids, AXI readies and interrupt known and low in reset | not run; earlier flat netlists passed 173 checks | `make gate-reset` |
+| layout of `ew_score_scale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +625.0 and +91.3 ps at WC, +1,404.9 and +39.8 ps at BC, 161 of 161 port bits; check passes | `make pnr UNIT=ew_score_scale PNR_CORES=2` |
+| layout of `ew_stats` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +330.0 and +63.2 ps at WC, +711.6 and +29.5 ps at BC, 110 of 110 port bits; check passes | `make pnr UNIT=ew_stats PNR_CORES=2` |
+| layout of `ew_fp8_vscale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +775.5 and +91.1 ps at WC, +1,479.8 and +39.6 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
+| gate level: top-level test `bf16_d64` with the `make synth` netlist of `ew_write_path` (277b162) in place of its RTL | pass | pass; the build with all three netlists was stopped in Verilator's front end to free memory | `make gate-test GATE_UNITS=ew_write_path` |
+| gate level: the `make synth` netlists of `ew_cmd_proc`, `ew_kv_fetch` and `ew_write_path` (277b162) from unknown state through reset in Icarus | valids, AXI readies and interrupt known and low in reset | pass, 173 checks | `make gate-reset` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information.
@@ -163,8 +166,9 @@ The preemption, replay and statistics figures have no limit. Synthesis is timed
 in levels (the flat design does not fit one run), and the top misses its clock
 on the restore path between the suspend store and the output array.
 Layout runs one unit of the small build at a time, because the design is far
-above the 40,000 cells of one run on the project's machine. `ew_out_mac` and
-`ew_sched` have been laid out, and no other unit. No build synthesizes whole,
-so the gate-level checks run on the netlists of the three units that drive the
-AXI valids, readies and interrupt. Neither check has run yet on the
-`make synth` netlists it now reads (section 6.5 of the datasheet).
+above the 40,000 cells of one run on the project's machine. `ew_out_mac`,
+`ew_sched`, `ew_score_scale`, `ew_stats` and `ew_fp8_vscale` have been laid
+out, and no other unit. No build synthesizes whole, so the gate-level checks
+run on the netlists of the three units that drive the AXI valids, readies and
+interrupt. The top-level test has passed with the `ew_write_path` netlist
+alone (section 6.5 of the datasheet).
