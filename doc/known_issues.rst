@@ -52,7 +52,8 @@ failing the suite.
   nor have ``ew_out_bank``, ``ew_score_row``, ``ew_softmax_exp2``,
   ``ew_softmax_sum``, ``ew_merge_lane``, ``ew_merge_prep`` or the query loader.
   One run of about 18,000 cells took 110 minutes beside the other work, and
-  three runs fit at a time. The layout of ``ew_out_mac`` was made on
+  three runs fit at a time. A run of ``ew_write_path`` was ended in detailed
+  routing by the out-of-memory killer and gave no result. The layout of ``ew_out_mac`` was made on
   ``e6d59eb``, before its lanes were restructured for simulation speed (proved
   equivalent by eqy) and before the partition merge moved onto its adder, and
   was not run again. The datapath units and the top have not been laid out

@@ -415,6 +415,10 @@ buffers are driven straight from an input port.
 ``ew_score_scale``, ``ew_stats`` and ``ew_fp8_vscale`` routed every net with
 no router DRC violation, and every port bit of each (161, 110 and 114) has a
 minimum and a maximum delay. Their RTL has not changed since ``1ee77e4``.
+A run of ``ew_write_path`` on ``1ee77e4`` reached the second optimization
+pass of detailed routing, with 308 violations left, after 113 minutes of
+routing, and was then ended by the kernel's out-of-memory killer at 7.5 GB,
+while other work held most of the machine's memory. It gave no result.
 
 The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
 ``ew_write_path`` and ``ew_susp_store``) have not been laid out, and neither
