@@ -1254,7 +1254,9 @@ test                            what it checks
                                 that page when the cut lags)
 ``top_verif_preempt_seek``      a 64-row command cut in pass 7. One round finds when the resumed pass's
                                 query is read, and four rounds accept a second high command 12 to 66
-                                cycles before that read, while the scheduler skips the earlier passes
+                                cycles before that read, while the scheduler skips the earlier passes.
+                                Each round lets the high command in only after the first output AW of
+                                pass 6, because the fetch runs up to a pass ahead of the output array
 ``top_verif_high_lat_append``   the first key read of a D = 256, G = 8 high command with a two-token
                                 append while a D = 256 normal command holds its tracker share on both
                                 ports and 15 normal commands wait in the ring, against 96 cycles

@@ -656,6 +656,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     end else begin
       env.wait_cycles(SETTLE);
     end
+    wait_pass_start(n, pass);
     // A landed token of the held page puts the cut there, but the ports do
     // not show when the output array starts it, so the cut may lag one page
     cut = (256 * split >= n.block_bytes / EW_TOKENS) ? int'(page) : int'(page) - 1;
@@ -666,6 +667,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     release_high(dhold, h);
     env.wait_cycles(SETTLE);
     env.mem.release_hold(vhold);
+  endtask
+
+  // The fetch can run whole passes ahead of the output array, so a test that
+  // holds a page of a later pass may wait here until the output array has
+  // left the pass before it
+  virtual task wait_pass_start(ew_tb_cmd n, int unsigned pass);
   endtask
 
   function string lag_note(bit may_lag);

@@ -43,6 +43,7 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
   aw_pending_t         aw_open                      [$];
   line_t               w_open                       [$];
   bit                  bus_watching;
+  bit                  seek_pass_wait;
 
   function new(ew_tb_env environment);
     super.new(environment);
@@ -830,8 +831,28 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
   endtask
 
+  // The previous pass's first output AW shows that the output array has left
+  // it. Only the seek test, which holds a page of pass 7, waits for it.
+  virtual task wait_pass_start(ew_tb_cmd n, int unsigned pass);
+    longint unsigned lo = n.o_addr + 64'(8 * (pass - 1)) * 64'(2 * n.dim);
+    longint unsigned hi = lo + 64'(8) * 64'(2 * n.dim);
+    longint unsigned begun = env.now();
+    bit              seen = 1'b0;
+    if (!seek_pass_wait || pass == 0) return;
+    while (!seen) begin
+      foreach (aw_log[i]) if (aw_log[i].addr >= lo && aw_log[i].addr < hi) seen = 1'b1;
+      if (!seen && env.now() - begun > WAIT_LIMIT) begin
+        $fatal(1, "test: tag %0d wrote no output of pass %0d", n.tag, pass - 1);
+      end
+      if (!seen) env.wait_cycles(1);
+    end
+    env.wait_cycles(SETTLE);
+  endtask
+
   task t_preempt_seek();
     longint unsigned query_at;
+    watch_writes();
+    seek_pass_wait = 1'b1;
     env.set_latency(SEEK_LATENCY, 40);
     setup(0, 1'b0, 4, 4, 3);
     seek_round(-1, query_at);
