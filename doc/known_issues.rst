@@ -323,6 +323,13 @@ No test of the suite fails.
   from the ports whether the output array has started that page, so they
   accept a cut at that page or the one before and check the rest against the
   cut the resumed reads show.
+  The check compares page indices only, so it also assumes that the output
+  array is in the pass of the held page. top_verif_preempt_seek failed on
+  that assumption once the staging landing register moved the output array
+  to the last page of pass 6, and it now waits for pass 6's first output AW
+  before it lets the high command in. The two phase cases in pass 1 do not
+  wait.
+
 * An older normal command whose pages are still in the pipeline is never
   suspended, so a high command's first values wait for its pages (design review
   row 37).
