@@ -672,8 +672,10 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // The fetch can run whole passes ahead of the output array, so a test that
   // holds a page of a later pass may wait here until the output array has
   // left the pass before it
+  /* verilator lint_off UNUSEDSIGNAL */
   virtual task wait_pass_start(ew_tb_cmd n, int unsigned pass);
   endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function string lag_note(bit may_lag);
     if (may_lag) return " or the page before";

@@ -834,8 +834,9 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
   // The previous pass's first output AW shows that the output array has left
   // it. Only the seek test, which holds a page of pass 7, waits for it.
   virtual task wait_pass_start(ew_tb_cmd n, int unsigned pass);
-    longint unsigned lo = n.o_addr + 64'(8 * (pass - 1)) * 64'(2 * n.dim);
-    longint unsigned hi = lo + 64'(8) * 64'(2 * n.dim);
+    longint unsigned row_bytes = 64'(2 * n.dim);
+    longint unsigned lo = n.o_addr + (64'(pass) - 64'd1) * 64'd8 * row_bytes;
+    longint unsigned hi = lo + 64'd8 * row_bytes;
     longint unsigned begun = env.now();
     bit              seen = 1'b0;
     if (!seek_pass_wait || pass == 0) return;
