@@ -23,15 +23,14 @@ failing the suite.
 10.2 Checks not run or not complete
 -----------------------------------
 
-* ``make coverage-check`` runs in CI over the whole suite. The suite covered
-  2,733 of 2,775 line and branch points of the RTL (98.5%, no exclusion), and
-  165 of the 174 cover points of section 8.6.1. Seven of the others were
-  excluded as unreachable, among them cp_full_tracker_port1, because the
-  first-key burst, the only read that may take a port's last entry, always
-  goes to port 0. The two that no test reached then have since been settled
-  (section 8.6.1). top_ver_fetch_records reaches the planner's record FIFO
-  full when run alone with coverage, and the row state FIFO full is excluded
-  as unreachable. The suite has not been run with coverage since.
+* ``make coverage-check`` runs in CI over the whole suite. In the ``.ci/run``
+  of ``0746d83`` the suite covered 2,825 of 2,867 line and branch points of
+  the RTL (98.5%, no exclusion) and hit 173 of the 181 cover points of
+  section 8.6.1. The other eight are excluded as unreachable or listed, among
+  them cp_full_tracker_port1, because the first-key burst, the only read that
+  may take a port's last entry, always goes to port 0, and the row state FIFO
+  full. top_ver_fetch_records reaches the planner's record FIFO full when run
+  alone with coverage.
 * The exclusion of the row state FIFO full rests on its depth of two, which
   no document gives. The depth and the largest fill (one row state) were read
   through a hierarchical probe of the FIFO in a testbench build outside the
@@ -197,9 +196,9 @@ failing the suite.
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
   pass on ``e6d59eb`` had not timed them when these results were recorded.
 * The whole CI run on two cores was measured on ``277b162`` (4,455 CPU
-  seconds and 38 minutes, section 8.1). The later commits of this tree were
-  run whole on eight cores only, and their added suite lines were not timed
-  on two cores.
+  seconds and 38 minutes, section 8.1). ``0746d83`` was run whole on eight
+  cores only (5,100 CPU seconds), so no run of the final tree on two cores
+  has been measured.
 * The tests top_preempt_random1, top_preempt_random2 and top_preempt_random4
   reached their former 900 s time-out in a run of the preemption lines on a
   heavily loaded machine, after 236, 218 and 323 CPU seconds, and

@@ -64,9 +64,11 @@ The run on two cores is the one that the budget applies to. Lint, the
 elaboration and the testbench builds took about half the CPU time of the run
 on eight cores, where every core was shared with other work, and the formal
 step is smaller because its bounded runs have been replaced by inductive
-ones (section 8.4). The commits after ``277b162`` add suite lines, a
-testbench and RTL changes, and the last commit was checked by a whole run of
-``.ci/run`` on eight cores.
+ones (section 8.4). The commits after ``277b162`` add suite lines, tests and
+RTL changes. A whole run of ``0746d83`` in the same way on all eight cores
+passed in 22 minutes and 5,100 CPU seconds (lint 156, elaboration 183, formal
+424, testbench builds 1,420, suite 2,230 with 267 lines, coverage check 1,
+mutants 683), and it was not repeated on two cores.
 
 In the first run the mutants were the largest step, because each row's copy of its testbench was rebuilt almost whole
 (345 CPU seconds for each output array row, against 0.1 to 8 seconds for its
@@ -882,11 +884,10 @@ that matches no point is reported. A cover point that no test reaches and
 that section 10 names is reported as known instead of failing the check, as a
 listed test is.
 
-The whole suite covered 2,733 of 2,775 line and branch points of the RTL
-(98.5%, no exclusion) in a ``.ci/run`` of an earlier tree, and 165 of the 174
-cover points. Seven points were excluded as unreachable and two were listed in
-section 10. Those two are settled as section 8.6.1 describes, and the suite has
-not been run with coverage since.
+The whole suite covered 2,825 of 2,867 line and branch points of the RTL
+(98.5%, no exclusion) in the ``.ci/run`` of ``0746d83``, and 173 of the 181
+cover points. The other eight are excluded as unreachable or listed, as
+section 8.6.1 describes.
 
 8.6.1 Cover points
 ~~~~~~~~~~~~~~~~~~

@@ -75,7 +75,9 @@ the whole run must stay under about 7,200 CPU seconds. The CPU times below
 (user plus system, as `make ci` prints them) come from one whole run of
 `.ci/run` on `277b162` with `CI=true` in a clean clone with an empty `HOME`
 and compiler cache, held to two cores of the machine by `taskset -c 0,1`,
-where it passed in 38 minutes (`doc/verification.rst`, section 8.1).
+where it passed in 38 minutes (`doc/verification.rst`, section 8.1). A whole
+run of the later `0746d83` on all eight cores passed in 22 minutes and 5,100
+CPU seconds.
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
@@ -151,7 +153,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
 | cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on RTL older than e6d59eb: every leaf and parent passes its register paths at both corners (worst +171.6 ps, the softmax unit); the top fails on two paths from the suspend store's restore data into the output array (-1,957.3 ps); the whole design has 8,481,780 cells and 1,279,374 um2 | `make synth` |
-| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5%; 158 of 174 points, 6 unreachable, 10 listed | `make coverage-check` |
+| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5% (2,825 of 2,867); 173 of 181 points hit, the other 8 excluded or listed with reasons | `make coverage-check` |
 | layout of `ew_out_mac` (small build, e6d59eb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +691.6 and +65.4 ps at WC, +937.0 and +35.8 ps at BC, 200 of 200 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
 | layout of `ew_sched` (small build, earlier RTL): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; check fails, the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
 | layout of `ew_score_scale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +625.0 and +91.3 ps at WC, +1,404.9 and +39.8 ps at BC, 161 of 161 port bits; check passes | `make pnr UNIT=ew_score_scale PNR_CORES=2` |
