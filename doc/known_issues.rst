@@ -43,14 +43,14 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out six units of the small build with a passing
+* ``make pnr`` has laid out seven units of the small build with a passing
   report check or a listed failure (section 6.5.3): ``ew_out_mac``,
-  ``ew_sched``, ``ew_score_scale``, ``ew_stats``, ``ew_fp8_vscale`` and
-  ``ew_merge_lane``.
+  ``ew_sched``, ``ew_score_scale``, ``ew_stats``, ``ew_fp8_vscale``,
+  ``ew_merge_lane`` and ``ew_softmax_exp2``.
   ``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``,
   ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store`` have not been laid out,
-  nor have ``ew_out_bank``, ``ew_score_row``, ``ew_softmax_exp2``,
-  ``ew_softmax_sum``, ``ew_merge_prep`` or the query loader.
+  nor have ``ew_out_bank``, ``ew_score_row``, ``ew_softmax_sum``,
+  ``ew_merge_prep`` or the query loader.
   One run of about 18,000 cells took 110 minutes beside the other work, and
   three runs fit at a time. A run of ``ew_write_path`` was ended in detailed
   routing by the out-of-memory killer and gave no result. The layout of ``ew_out_mac`` was made on

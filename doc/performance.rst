@@ -378,16 +378,17 @@ commit the run was made on. Every run used two cores of the shared machine.
 The runs on ``1ee77e4`` ran three at a time, at a lower priority than the
 other work on the machine, so their run times are upper bounds.
 
-==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
-unit                cells    area um2  WC setup  WC hold  BC setup  BC hold  minutes  GB    check         commit    target
-==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
-``ew_out_mac``      7,153    827.5     +691.6    +65.4    +937.0    +35.8    147      2.6   pass          e6d59eb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
-``ew_sched``        19,270   2,563.2   +648.4    +67.0    +1,057.6  +32.8    162      5.8   fails         earlier   ``make pnr UNIT=ew_sched``
-``ew_score_scale``  11,313   1,331.1   +625.0    +91.3    +1,404.9  +39.8    40       3.6   pass          1ee77e4   ``make pnr UNIT=ew_score_scale PNR_CORES=2``
-``ew_stats``        17,910   2,305.0   +330.0    +63.2    +711.6    +29.5    110      5.6   pass          1ee77e4   ``make pnr UNIT=ew_stats PNR_CORES=2``
-``ew_fp8_vscale``   6,422    751.0     +775.5    +91.1    +1,479.8  +39.6    61       2.4   pass          1ee77e4   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
-``ew_merge_lane``   15,958   1,875.0   +200.2    +63.0    +1,198.2  +28.6    37       5.3   pass          1ee77e4   ``make pnr UNIT=ew_merge_lane PNR_CORES=2``
-==================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
+====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
+unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  minutes  GB    check         commit    target
+====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
+``ew_out_mac``        7,153    827.5     +691.6    +65.4    +937.0    +35.8    147      2.6   pass          e6d59eb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
+``ew_sched``          19,270   2,563.2   +648.4    +67.0    +1,057.6  +32.8    162      5.8   fails         earlier   ``make pnr UNIT=ew_sched``
+``ew_score_scale``    11,313   1,331.1   +625.0    +91.3    +1,404.9  +39.8    40       3.6   pass          1ee77e4   ``make pnr UNIT=ew_score_scale PNR_CORES=2``
+``ew_stats``          17,910   2,305.0   +330.0    +63.2    +711.6    +29.5    110      5.6   pass          1ee77e4   ``make pnr UNIT=ew_stats PNR_CORES=2``
+``ew_fp8_vscale``     6,422    751.0     +775.5    +91.1    +1,479.8  +39.6    61       2.4   pass          1ee77e4   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
+``ew_merge_lane``     15,958   1,875.0   +200.2    +63.0    +1,198.2  +28.6    37       5.3   pass          1ee77e4   ``make pnr UNIT=ew_merge_lane PNR_CORES=2``
+``ew_softmax_exp2``   27,712   3,087.7   +1,157.9  +77.1    +1,663.8  +36.1    98       8.9   pass          1ee77e4   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
+====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 
 ``ew_out_mac`` routed every net with no router DRC violation, and all 200 of
 its port bits have a minimum and a maximum delay. Hold repair after the clock
@@ -413,11 +414,12 @@ clock tree. After it, the unit's flops see 69 to 139 ps of insertion delay
 while the port delays are still taken from the ideal edge, so 711 of the hold
 buffers are driven straight from an input port.
 
-``ew_score_scale``, ``ew_stats``, ``ew_fp8_vscale`` and ``ew_merge_lane``
-routed every net with no router DRC violation, and every port bit of each
-(161, 110, 114 and 120) has a minimum and a maximum delay. The detailed
-routing of ``ew_merge_lane`` was stopped once and run again from its global
-route, and its minutes count only the second run. Their RTL has not changed since ``1ee77e4``.
+``ew_score_scale``, ``ew_stats``, ``ew_fp8_vscale``, ``ew_merge_lane`` and
+``ew_softmax_exp2`` routed every net with no router DRC violation, and every
+port bit of each (161, 110, 114, 120 and 142) has a minimum and a maximum
+delay. The detailed routing of ``ew_merge_lane`` and ``ew_softmax_exp2`` was
+stopped once and run again from the global route, and their minutes count
+only the second run. Their RTL has not changed since ``1ee77e4``.
 A run of ``ew_write_path`` on ``1ee77e4`` reached the second optimization
 pass of detailed routing, with 308 violations left, after 113 minutes of
 routing, and was then ended by the kernel's out-of-memory killer at 7.5 GB,
@@ -426,7 +428,7 @@ while other work held most of the machine's memory. It gave no result.
 The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
 ``ew_write_path`` and ``ew_susp_store``) have not been laid out, and neither
 have the datapath units other than ``ew_out_mac``, ``ew_score_scale``,
-``ew_fp8_vscale`` and ``ew_merge_lane``, whose sizes need their sub-blocks (for example a lane group
+``ew_fp8_vscale``, ``ew_merge_lane`` and ``ew_softmax_exp2``, whose sizes need their sub-blocks (for example a lane group
 of a score row) to be laid out instead. A layout run of
 ``ew_cmd_proc`` on ``e6d59eb`` was stopped in placement for the same reason.
 The ``ew_out_mac`` row comes from its RTL before its lanes were restructured

@@ -160,6 +160,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | layout of `ew_stats` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +330.0 and +63.2 ps at WC, +711.6 and +29.5 ps at BC, 110 of 110 port bits; check passes | `make pnr UNIT=ew_stats PNR_CORES=2` |
 | layout of `ew_fp8_vscale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +775.5 and +91.1 ps at WC, +1,479.8 and +39.6 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
 | layout of `ew_merge_lane` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +200.2 and +63.0 ps at WC, +1,198.2 and +28.6 ps at BC, 120 of 120 port bits; check passes | `make pnr UNIT=ew_merge_lane PNR_CORES=2` |
+| layout of `ew_softmax_exp2` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +1,157.9 and +77.1 ps at WC, +1,663.8 and +36.1 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlist of `ew_write_path` (277b162) in place of its RTL | pass | pass; the build with all three netlists was stopped in Verilator's front end to free memory | `make gate-test GATE_UNITS=ew_write_path` |
 | gate level: the `make synth` netlists of `ew_cmd_proc`, `ew_kv_fetch` and `ew_write_path` (277b162) from unknown state through reset in Icarus | valids, AXI readies and interrupt known and low in reset | pass, 173 checks | `make gate-reset` |
 
@@ -170,8 +171,8 @@ in levels (the flat design does not fit one run), and the top misses its clock
 on the restore path between the suspend store and the output array.
 Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. `ew_out_mac`,
-`ew_sched`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale` and `ew_merge_lane`
-have been laid out, and no other unit. No build synthesizes whole, so the gate-level checks
+`ew_sched`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane` and
+`ew_softmax_exp2` have been laid out, and no other unit. No build synthesizes whole, so the gate-level checks
 run on the netlists of the three units that drive the AXI valids, readies and
 interrupt. The top-level test has passed with the `ew_write_path` netlist
 alone (section 6.5 of the datasheet).
