@@ -72,9 +72,10 @@ failing the suite.
 * No build synthesizes whole, so the gate-level checks use the netlists of
   ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path`` only (section 6.5.4).
   ``make gate-reset`` passes on the ``make synth`` netlists of ``277b162``.
-  ``make gate-test`` has passed with the ``ew_write_path`` netlist alone, and
-  its build with all three netlists was stopped in Verilator's front end to
-  free memory, so it has not been run. The netlists of the other units that
+  ``make gate-test`` has passed with the ``ew_write_path`` netlist alone and
+  with the ``ew_cmd_proc`` and ``ew_write_path`` netlists together, and its
+  build with all three netlists was stopped in Verilator's front end to free
+  memory, so it has not been run with ``ew_kv_fetch``. The netlists of the other units that
   hold control state are in neither check.
   The top-level test simulates the Liberty function of every cell instead of
   the ASAP7 cell models, and it reads the RTL without its assertions, the

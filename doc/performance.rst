@@ -479,6 +479,8 @@ check                        what runs                                          
 top-level test ``bf16_d64``  ``tb_top`` in Verilator with the Liberty form of the    pass        ``make gate-test GATE_UNITS=ew_write_path``
                              ``make synth`` netlist of ``ew_write_path`` and the
                              RTL of every other unit, seed 1
+top-level test ``bf16_d64``  the same with the netlists of ``ew_cmd_proc`` and        pass        ``make gate-test GATE_UNITS="ew_cmd_proc ew_write_path"``
+                             ``ew_write_path``
 top-level test ``bf16_d64``  the same with the three netlists                        not run     ``make gate-test``
 reset from unknown state     Icarus, the three flat ``make synth`` netlists side     pass        ``make gate-reset``
                              by side with the cell models, 173 output checks
