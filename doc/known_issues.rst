@@ -137,10 +137,6 @@ failing the suite.
   cycles with port 0's AR refused, as the latency of section 3.2.1 does,
   although the datasheet measures its targets without backpressure, so a
   memory that refuses AR long enough fails it.
-  Section 2.3 bounds the first key read only when no other high command is
-  ahead, where section 3.7 bounds it once the previous command's first-key
-  burst has landed and its window has closed, and the assertion follows
-  section 3.7.
 * The two suspend store faults that its proof found (section 8.4) are
   reached only by unit_susp_store. top_cut_behind_resume cuts a normal
   command behind a resumed one while the resumed one restores and while it

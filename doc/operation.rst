@@ -74,10 +74,11 @@ each read port, while the two ports can each be a few bursts apart, so a
 resumed task's first bursts on one port can issue before the high command's
 last bursts on the other. A command that has already failed (page fault or read
 error) is not suspended, because its remaining jobs issue no page reads. A high
-command accepted while another high command is running or queued waits for the
-scheduler to take it, so its first key read is bounded only when no other high
-command is ahead of it. It refetches the
-query of the pass it was in and restarts from the page after the cut (from the
+command accepted while another high command is running or queued is served
+after it. Its first key read keeps the bound once the earlier command's
+first-key burst has landed and that burst's replay window has closed (section
+3.7). The resumed task refetches the query of the pass it was in and restarts
+from the page after the cut (from the
 next pass when the cut page ended a pass, and from the first pass when nothing
 had been accumulated). Its first job carries ``resume`` and the store slots of
 its images, and the softmax unit and the output array restore the images when
