@@ -607,12 +607,20 @@ module ew_stage_order_fv
   end
 
   // The side's landed units are the reference's, for records not yet
-  // released, and no other unit is marked
+  // released, and no other unit is marked. A done held with its beat for one
+  // cycle counts as landed.
   always_comb begin
     done_ok = 1'b1;
     for (int u = 0; u < UNITS; u++) begin
       logic owned;
+      logic held;
       owned = 1'b0;
+      held  = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        if (u_dut.hold_done_q[p] && (u_dut.hold_done_rec_q[p].unit[UNIT_W-1:0] == UNIT_W'(u))) begin
+          held = 1'b1;
+        end
+      end
       for (int i = 0; i < DEPTH; i++) begin
         logic [PTR_W-1:0] ptr;
         ptr = u_dut.issue_ptr_q + PTR_W'(i);
@@ -621,7 +629,10 @@ module ew_stage_order_fv
           owned = 1'b1;
         end
       end
-      if (owned ? (u_dut.done_q[u] != done_ref_q[u]) : u_dut.done_q[u]) begin
+      if (owned ? ((u_dut.done_q[u] || held) != done_ref_q[u]) : (u_dut.done_q[u] || held)) begin
+        done_ok = 1'b0;
+      end
+      if (u_dut.done_q[u] && held) begin
         done_ok = 1'b0;
       end
     end
