@@ -27,6 +27,13 @@ module ew_bt_order_fv
 
     input ew_cut_t cut_i,
 
+    // First-key requests and the fetch planner passing on first jobs
+    input logic                hoist_valid_i,
+    input logic [EW_CMD_W-1:0] hoist_cmd_i,
+    input logic                hoist_ready_i,
+    input logic                first_pass_i,
+    input logic [EW_CMD_W-1:0] first_pass_slot_i,
+
     // One block-table entry, fixed for the run
     input logic [EW_ADDR_W-1:0] watch_addr_i,
     input logic [         31:0] watch_value_i
@@ -236,6 +243,59 @@ module ew_bt_order_fv
   end
 
   // ===========================================================================
+  // Slot order at the fetch engine
+  // ===========================================================================
+
+  // The per-slot phases of ew_kv_hoist_fv, with the first job counted both
+  // where the walker takes it and where it leaves
+  localparam int SLOTS = 1 << EW_CMD_W;
+
+  logic [SLOTS-1:0] shown_q;
+  logic [SLOTS-1:0] taken_q;
+  logic [SLOTS-1:0] entered_in_q;
+  logic [SLOTS-1:0] entered_q;
+  logic [SLOTS-1:0] passed_q;
+  logic [SLOTS-1:0] restart;
+  logic [SLOTS-1:0] passed_now;
+  logic             hoist_take;
+  logic             first_take;
+  logic             first_in;
+
+  assign hoist_take = hoist_valid_i && hoist_ready_i;
+  assign first_take = job_valid_i && job_ready && job_in.cmd_first && job_in.high;
+  assign first_in   = job_valid && job_ready_i && job.cmd_first && job.high;
+
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      restart[c]    = taken_q[c] && passed_q[c];
+      passed_now[c] = (passed_q[c] && !restart[c]) ||
+                      (first_pass_i && (first_pass_slot_i == EW_CMD_W'(c)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q      <= '0;
+      taken_q      <= '0;
+      entered_in_q <= '0;
+      entered_q    <= '0;
+      passed_q     <= '0;
+    end else begin
+      for (int c = 0; c < SLOTS; c++) begin
+        shown_q[c]      <= (shown_q[c] && !restart[c]) ||
+                           (hoist_valid_i && (hoist_cmd_i == EW_CMD_W'(c)));
+        taken_q[c]      <= (taken_q[c] && !restart[c]) ||
+                           (hoist_take && (hoist_cmd_i == EW_CMD_W'(c)));
+        entered_in_q[c] <= (entered_in_q[c] && !restart[c]) ||
+                           (first_take && (job_in.cmd == EW_CMD_W'(c)));
+        entered_q[c]    <= (entered_q[c] && !restart[c]) ||
+                           (first_in && (job.cmd == EW_CMD_W'(c)));
+        passed_q[c]     <= passed_now[c];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Environment
   // ===========================================================================
 
@@ -280,8 +340,19 @@ module ew_bt_order_fv
                              || (rd_rsp_i[1].data[32*rsp_offset1[5:2]+:32] == watch_value_i)))
                         && (!rd_rsp_valid_i[0] || (rsp_cslot[0] != rsp_cslot[1]));
 
+  // The scheduler's slot order (ew_sched_fv slot_request and slot_first),
+  // and the planner passing on a first job once, after it has left
+  logic slot_legal;
+
+  assign slot_legal = (!hoist_valid_i || !taken_q[hoist_cmd_i] || passed_q[hoist_cmd_i]) &&
+                      (!(job_valid_i && job_in.cmd_first && job_in.high) ||
+                       (shown_q[job_in.cmd] && !entered_in_q[job_in.cmd])) &&
+                      (!first_pass_i ||
+                       (entered_q[first_pass_slot_i] && !passed_q[first_pass_slot_i]));
+
 `ifdef FORMAL
   always_comb begin
+    m_slot_legal  : assume (slot_legal);
     m_job_hold    : assume (job_hold);
     m_job_base    : assume (job_base);
     m_cut_hold    : assume (cut_hold);
@@ -289,6 +360,7 @@ module ew_bt_order_fv
     m_rsp_legal   : assume (&rsp_legal);
   end
 `else
+  m_slot_legal : assume property (@(posedge clk_i) slot_legal);
   m_job_hold : assume property (@(posedge clk_i) job_hold);
   m_job_base : assume property (@(posedge clk_i) job_base);
   m_cut_hold : assume property (@(posedge clk_i) cut_hold);
@@ -326,6 +398,32 @@ module ew_bt_order_fv
     track_masked.err_detail = '0;
   end
 
+  // An output job is held until taken
+  logic    out_wait_q;
+  ew_job_t out_q;
+  logic    out_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wait_q <= 1'b0;
+    end else begin
+      out_wait_q <= job_valid && !job_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_q <= job;
+  end
+
+  assign out_hold = !out_wait_q || (job_valid && (job == out_q));
+
+  // A high command's first job leaves only after its request was presented,
+  // once per slot phase, as ew_kv_hoist_fv assumes
+  logic slot_first;
+
+  assign slot_first = !(job_valid && job.cmd_first && job.high) ||
+                      (shown_q[job.cmd] && !entered_q[job.cmd]);
+
   assign reset_quiet = !job_ready && !job_valid && !rd_req_valid && (abort == '0);
   assign in_flight = occupancy_q == 2'(u_dut.head_valid_q) + 2'(u_dut.out_valid_q)
                                     + 2'(u_dut.skid_valid_q);
@@ -354,6 +452,8 @@ module ew_bt_order_fv
       f_keeps_error : assert (keeps_error);
       f_keeps_page  : assert (keeps_page);
       f_entry_right : assert (entry_right);
+      f_slot_first  : assert (slot_first);
+      f_out_hold    : assert (out_hold);
     end
   end
 `else
@@ -373,6 +473,10 @@ module ew_bt_order_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) keeps_page);
   a_entry_right :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_right);
+  a_slot_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_first);
+  a_out_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_hold);
 `endif
 
   // ===========================================================================
@@ -425,6 +529,28 @@ module ew_bt_order_fv
 
   assign base_ok = !base_known_q || (u_dut.bt_base_q == base_q);
 
+  // The first jobs inside the walker are those taken and not yet out, each
+  // after its slot's request
+  logic slot_ok;
+
+  always_comb begin
+    slot_ok = 1'b1;
+    for (int c = 0; c < SLOTS; c++) begin
+      logic [1:0] held;
+      held = 2'(u_dut.head_valid_q && u_dut.head_q.cmd_first && u_dut.head_q.high &&
+                  (u_dut.head_q.cmd == EW_CMD_W'(c))) +
+               2'(u_dut.out_valid_q && u_dut.out_q.cmd_first && u_dut.out_q.high &&
+                  (u_dut.out_q.cmd == EW_CMD_W'(c))) +
+               2'(u_dut.skid_valid_q && u_dut.skid_q.cmd_first && u_dut.skid_q.high &&
+                  (u_dut.skid_q.cmd == EW_CMD_W'(c)));
+      if ((held != 2'(entered_in_q[c] && !entered_q[c])) ||
+          (entered_q[c] && !entered_in_q[c]) || (entered_in_q[c] && !shown_q[c]) ||
+          (passed_q[c] && !entered_q[c])) begin
+        slot_ok = 1'b0;
+      end
+    end
+  end
+
   // A job in the lookup stage that needs translation uses the kept base
   assign head_needs = u_dut.head_valid_q && !u_dut.head_q.ppage_ok
                    && (u_dut.head_q.err == EW_ST_OK) && !job_stale(cut_i, u_dut.head_q);
@@ -472,6 +598,7 @@ module ew_bt_order_fv
       f_base_ok      : assert (base_ok);
       f_head_base_ok : assert (head_base_ok);
       f_lines_ok     : assert (lines_ok);
+      f_slot_ok      : assert (slot_ok);
     end
   end
 `else
@@ -479,6 +606,7 @@ module ew_bt_order_fv
   a_base_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) base_ok);
   a_head_base_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) head_base_ok);
   a_lines_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) lines_ok);
+  a_slot_ok : assert property (@(posedge clk_i) disable iff (!rst_ni) slot_ok);
 `endif
 
   // ===========================================================================
@@ -500,12 +628,15 @@ module ew_bt_order_fv
       c_walked : cover (cover_walked);
       c_fault  : cover (cover_fault);
       c_full   : cover (cover_full);
+      c_first  : cover (first_in && passed_q[job.cmd ^ EW_CMD_W'(1)]);
     end
   end
 `else
   c_walked : cover property (@(posedge clk_i) disable iff (!rst_ni) cover_walked);
   c_fault : cover property (@(posedge clk_i) disable iff (!rst_ni) cover_fault);
   c_full : cover property (@(posedge clk_i) disable iff (!rst_ni) cover_full);
+  c_first : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    first_in && passed_q[job.cmd ^ EW_CMD_W'(1)]);
 `endif
 
 endmodule

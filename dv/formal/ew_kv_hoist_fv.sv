@@ -251,11 +251,13 @@ module ew_kv_hoist_fv
 
   // Per slot, the request of its high command (presented, taken) and its
   // first job (at the job port, taken by the planner). A slot starts its next
-  // command once both the request and the first job have been taken.
+  // command once both the request and the first job have been taken, and the
+  // next request may come in that cycle.
   logic [EW_SLOTS-1:0] shown_q;
   logic [EW_SLOTS-1:0] taken_q;
   logic [EW_SLOTS-1:0] entered_q;
   logic [EW_SLOTS-1:0] passed_q;
+  logic [EW_SLOTS-1:0] restart;
   logic [EW_SLOTS-1:0] passed_now;
   logic                hoist_take;
   logic                first_in;
@@ -265,8 +267,9 @@ module ew_kv_hoist_fv
 
   always_comb begin
     for (int c = 0; c < EW_SLOTS; c++) begin
-      passed_now[c] = passed_q[c] || (u_dut.first_take && u_dut.first_valid &&
-                                      (u_dut.first_cmd == EW_CMD_W'(c)));
+      restart[c]    = taken_q[c] && passed_q[c];
+      passed_now[c] = (passed_q[c] && !restart[c]) ||
+                      (u_dut.first_take && u_dut.first_valid && (u_dut.first_cmd == EW_CMD_W'(c)));
     end
   end
 
@@ -278,23 +281,13 @@ module ew_kv_hoist_fv
       passed_q  <= '0;
     end else begin
       for (int c = 0; c < EW_SLOTS; c++) begin
-        if (taken_q[c] && passed_q[c]) begin
-          shown_q[c]   <= 1'b0;
-          taken_q[c]   <= 1'b0;
-          entered_q[c] <= 1'b0;
-          passed_q[c]  <= 1'b0;
-        end else begin
-          if (hoist_valid_i && (hoist_i.cmd == EW_CMD_W'(c))) begin
-            shown_q[c] <= 1'b1;
-          end
-          if (hoist_take && (hoist_i.cmd == EW_CMD_W'(c))) begin
-            taken_q[c] <= 1'b1;
-          end
-          if (first_in && (job_i.cmd == EW_CMD_W'(c))) begin
-            entered_q[c] <= 1'b1;
-          end
-          passed_q[c] <= passed_now[c];
-        end
+        shown_q[c]   <= (shown_q[c] && !restart[c]) ||
+                        (hoist_valid_i && (hoist_i.cmd == EW_CMD_W'(c)));
+        taken_q[c]   <= (taken_q[c] && !restart[c]) ||
+                        (hoist_take && (hoist_i.cmd == EW_CMD_W'(c)));
+        entered_q[c] <= (entered_q[c] && !restart[c]) ||
+                        (first_in && (job_i.cmd == EW_CMD_W'(c)));
+        passed_q[c]  <= passed_now[c];
       end
     end
   end
@@ -318,7 +311,8 @@ module ew_kv_hoist_fv
 
   // One request per high command, and its first job only after the request
   // has been presented. The bound alone is proved without this rule.
-  assign order_legal = !ORDER || ((!hoist_valid_i || !taken_q[hoist_i.cmd]) &&
+  assign order_legal = !ORDER || ((!hoist_valid_i || !taken_q[hoist_i.cmd] ||
+                                   passed_q[hoist_i.cmd]) &&
                                   (!(job_valid_i && job_i.cmd_first && job_i.high) ||
                                    (shown_q[job_i.cmd] && !entered_q[job_i.cmd])));
 

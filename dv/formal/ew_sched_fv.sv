@@ -39,6 +39,10 @@ module ew_sched_fv
     input logic       save_bank_i,
     input logic [1:0] save_bank_slot_i,
 
+    // The fetch planner passing on a high command's first job
+    input logic first_pass_i,
+    input logic first_pass_slot_i,
+
     input logic        hoist_ready_i,
     input logic [31:0] starve_limit_i,
     input logic [15:0] starve_pages_i
@@ -342,6 +346,80 @@ module ew_sched_fv
   end
 
   // ===========================================================================
+  // Slot order at the fetch engine
+  // ===========================================================================
+
+  // Slot order at the fetch engine, in the terms of ew_kv_hoist_fv: per
+  // slot the request (presented, taken) and the first job (taken here, passed
+  // on by the fetch planner). The planner's pass is free once the job has
+  // been taken, and the output array finishes the job only after it.
+  logic [SLOTS-1:0] shown_q;
+  logic [SLOTS-1:0] taken_q;
+  logic [SLOTS-1:0] entered_q;
+  logic [SLOTS-1:0] passed_q;
+  logic [SLOTS-1:0] restart;
+  logic [SLOTS-1:0] passed_now;
+  logic [SLOTS-1:0] first_gone_q;
+  logic             hoist_take;
+  logic             first_in;
+  logic             slot_request;
+  logic             slot_first;
+  logic [EW_CMD_W-1:0] pass_slot;
+
+  assign pass_slot  = EW_CMD_W'(first_pass_slot_i);
+  assign hoist_take = hoist_valid && hoist_ready_i;
+  assign first_in   = job_take && job.cmd_first && job.high;
+
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      restart[c]    = taken_q[c] && passed_q[c];
+      passed_now[c] = (passed_q[c] && !restart[c]) ||
+                      (first_pass_i && (pass_slot == EW_CMD_W'(c)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q   <= '0;
+      taken_q   <= '0;
+      entered_q <= '0;
+      passed_q  <= '0;
+    end else begin
+      for (int c = 0; c < SLOTS; c++) begin
+        shown_q[c]   <= (shown_q[c] && !restart[c]) ||
+                        (hoist_valid && (hoist.cmd == EW_CMD_W'(c)));
+        taken_q[c]   <= (taken_q[c] && !restart[c]) ||
+                        (hoist_take && (hoist.cmd == EW_CMD_W'(c)));
+        entered_q[c] <= (entered_q[c] && !restart[c]) ||
+                        (first_in && (job.cmd == EW_CMD_W'(c)));
+        passed_q[c]  <= passed_now[c];
+      end
+    end
+  end
+
+  // The first job of the slot's high command has passed the planner, kept
+  // after the phase ends until the next first job is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_gone_q <= '0;
+    end else begin
+      for (int c = 0; c < SLOTS; c++) begin
+        if (first_pass_i && (pass_slot == EW_CMD_W'(c))) begin
+          first_gone_q[c] <= 1'b1;
+        end else if (first_in && (job.cmd == EW_CMD_W'(c))) begin
+          first_gone_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // One request per high command of a slot, and its first job only after the
+  // request, once
+  assign slot_request = !hoist_valid || !taken_q[hoist.cmd] || passed_q[hoist.cmd];
+  assign slot_first   = !(job_valid && job.cmd_first && job.high) ||
+                        (shown_q[job.cmd] && !entered_q[job.cmd]);
+
+  // ===========================================================================
   // Environment
   // ===========================================================================
 
@@ -349,6 +427,7 @@ module ew_sched_fv
   logic shape_legal;
   logic flow_legal;
   logic save_legal;
+  logic pass_legal;
 
   // An offer is held until taken, except that a high command may take the
   // place of a normal one, as the command processor offers its high queue first
@@ -365,18 +444,27 @@ module ew_sched_fv
 
   assign save_legal = !save_done_i || cut_q.valid;
 
+  // The planner passes on a first job once, after it was taken, and the
+  // output array finishes it only after that
+  assign pass_legal = (!first_pass_i ||
+                       (entered_q[pass_slot] && !passed_q[pass_slot] && !restart[pass_slot])) &&
+                      (!(pop && head.cmd_first && head.high) || first_gone_q[head.cmd] ||
+                       (first_pass_i && (pass_slot == head.cmd)));
+
 `ifdef FORMAL
   always_comb begin
     m_cmd_legal   : assume (cmd_legal);
     m_shape_legal : assume (shape_legal);
     m_flow_legal  : assume (flow_legal);
     m_save_legal  : assume (save_legal);
+    m_pass_legal  : assume (pass_legal);
   end
 `else
   m_cmd_legal : assume property (@(posedge clk_i) cmd_legal);
   m_shape_legal : assume property (@(posedge clk_i) shape_legal);
   m_flow_legal : assume property (@(posedge clk_i) flow_legal);
   m_save_legal : assume property (@(posedge clk_i) save_legal);
+  m_pass_legal : assume property (@(posedge clk_i) pass_legal);
 `endif
 
   // ===========================================================================
@@ -505,6 +593,47 @@ module ew_sched_fv
   assign hoist_hold  = (!hoist_wait_q || (hoist_valid && (hoist == hoist_q))) &&
                        (!hoist_valid || (hoist.addr[8:0] == '0));
   assign hoist_first = !(job_valid && job.cmd_first && job.high) || hoist_seen_q[job.cmd];
+
+  // Jobs are held until taken, and a job that needs translation belongs to
+  // the command of the last first or resumed job taken that was not stale
+  ew_job_t             job_q;
+  logic                job_wait_q;
+  logic                start_known_q;
+  logic [EW_CMD_W-1:0] start_cmd_q;
+  logic [EW_ADDR_W-1:0] start_base_q;
+  logic                job_start;
+  logic                job_hold;
+  logic                job_base;
+
+  function automatic logic needs_walk(input ew_cut_t cut, input ew_job_t page);
+    return !page.ppage_ok && (page.err == EW_ST_OK) && !job_stale(cut, page);
+  endfunction
+
+  assign job_start = job_take && !job_stale(cut_q, job) && (job.cmd_first || job.resume);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_wait_q    <= 1'b0;
+      start_known_q <= 1'b0;
+    end else begin
+      job_wait_q <= job_valid && !job_ready_i;
+      if (job_start) begin
+        start_known_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    job_q <= job;
+    if (job_start) begin
+      start_cmd_q  <= job.cmd;
+      start_base_q <= job.bt_base;
+    end
+  end
+
+  assign job_hold = !job_wait_q || (job_valid && (job == job_q));
+  assign job_base = !job_take || !needs_walk(cut_q, job) || job.cmd_first || job.resume ||
+                    (start_known_q && (job.cmd == start_cmd_q) && (job.bt_base == start_base_q));
 
   // Commands that have finished a resumed page, for the covers
   logic [SLOTS-1:0] resumed_q;
@@ -893,6 +1022,80 @@ module ew_sched_fv
     last_ok = &last_bit;
   end
 
+  // Slot phases against the slot's command. A high command's first job is
+  // the first of its jobs taken, its phase may end while it runs, and a slot
+  // without a live high command is idle or still presents its old request.
+  logic slot_ok;
+
+  always_comb begin
+    slot_ok = 1'b1;
+    for (int c = 0; c < SLOTS; c++) begin
+      logic pend;
+      logic taken_first;
+      pend        = hoist_valid && (hoist.cmd == EW_CMD_W'(c));
+      taken_first = seen_q[c];
+      for (int i = 0; i < 2; i++) begin
+        if (flight_valid[i] && !flight[i].susp && (flight[i].cmd == EW_CMD_W'(c))) begin
+          taken_first = 1'b1;
+        end
+      end
+      if ((passed_q[c] && !entered_q[c]) || (entered_q[c] && !shown_q[c]) ||
+          (taken_q[c] && !shown_q[c]) || (shown_q[c] && !taken_q[c] && !pend)) begin
+        slot_ok = 1'b0;
+      end
+      if (!restart[c]) begin
+        if (slot_live_q[c] && slot_high_q[c]) begin
+          if (!(((entered_q[c] == taken_first) && (shown_q[c] == hoist_seen_q[c]) &&
+                 !(taken_q[c] && pend) && (!taken_first || (passed_q[c] == first_gone_q[c]))) ||
+                (!shown_q[c] && !taken_q[c] && !entered_q[c] && !passed_q[c] &&
+                 taken_first && first_gone_q[c] && hoist_seen_q[c] && !pend))) begin
+            slot_ok = 1'b0;
+          end
+          if (seen_q[c] && !first_gone_q[c]) begin
+            slot_ok = 1'b0;
+          end
+        end else if (!((!shown_q[c] && !taken_q[c] && !entered_q[c] && !passed_q[c] && !pend) ||
+                       (shown_q[c] && !taken_q[c] && entered_q[c] && passed_q[c] && pend))) begin
+          slot_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The base of the job at the output and of the sequencer's next page
+  logic                 base_ok;
+  ew_job_t              next_page;
+  logic                 next_known;
+  logic [EW_CMD_W-1:0]  next_cmd;
+  logic [EW_ADDR_W-1:0] next_base;
+
+  always_comb begin
+    next_page       = '0;
+    next_page.cmd   = u_dut.slot_q;
+    next_page.high  = u_dut.high_q;
+    next_page.pass  = u_dut.pass_q;
+    next_page.lpage = u_dut.lpage_q;
+    if (job_valid && !job_stale(cut_q, job) && (job.cmd_first || job.resume)) begin
+      next_known = 1'b1;
+      next_cmd   = job.cmd;
+      next_base  = job.bt_base;
+    end else begin
+      next_known = start_known_q;
+      next_cmd   = start_cmd_q;
+      next_base  = start_base_q;
+    end
+    base_ok = 1'b1;
+    if (job_valid && needs_walk(cut_q, job) && !job.cmd_first && !job.resume &&
+        !(start_known_q && (job.cmd == start_cmd_q) && (job.bt_base == start_base_q))) begin
+      base_ok = 1'b0;
+    end
+    if ((u_dut.state_q == 1'b1) && !u_dut.seek_q && !u_dut.cmd_first_q && !u_dut.resume_q &&
+        !job_stale(cut_q, next_page) &&
+        !(next_known && (next_cmd == u_dut.slot_q) && (next_base == u_dut.bt_base_q))) begin
+      base_ok = 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   always_comb begin
     if (!rst_ni) begin
@@ -906,11 +1109,17 @@ module ew_sched_fv
       f_hoist_next : assert (hoist_next);
       f_hoist_hold : assert (hoist_hold);
       f_hoist_first: assert (hoist_first);
+      f_slot_request: assert (slot_request);
+      f_slot_first : assert (slot_first);
       f_chain_ok   : assert (chain_ok);
       f_gen_ok     : assert (gen_ok);
       f_rec_ok     : assert (rec_ok);
       f_last_ok    : assert (last_ok);
       f_proto_ok   : assert (proto_ok);
+      f_slot_ok    : assert (slot_ok);
+      f_job_hold   : assert (job_hold);
+      f_job_base   : assert (job_base);
+      f_base_ok    : assert (base_ok);
     end
   end
 
@@ -924,6 +1133,8 @@ module ew_sched_fv
       c_two_pass     : cover (done_now && head.cmd_last && (head.pass == 3'd1) &&
                               !aborted_q[head.cmd]);
       c_high_hoist   : cover (hoist_valid && (slot_live_q != slot_high_q));
+      c_slot_late    : cover (hoist_take && passed_q[hoist.cmd]);
+      c_slot_ended   : cover (pop && head.cmd_first && head.high && !entered_q[head.cmd]);
     end
   end
 `else
@@ -950,6 +1161,10 @@ module ew_sched_fv
     hoist_valid |-> (hoist.addr[8:0] == '0));
   a_hoist_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hoist_first);
+  a_slot_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_request);
+  a_slot_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_first);
   a_chain_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chain_ok);
   a_gen_ok :
@@ -960,6 +1175,14 @@ module ew_sched_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) last_ok);
   a_proto_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) proto_ok);
+  a_slot_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_ok);
+  a_job_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_hold);
+  a_job_base :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_base);
+  a_base_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) base_ok);
 `endif
 
 endmodule
