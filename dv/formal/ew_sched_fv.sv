@@ -1135,6 +1135,7 @@ module ew_sched_fv
       c_high_hoist   : cover (hoist_valid && (slot_live_q != slot_high_q));
       c_slot_late    : cover (hoist_take && passed_q[hoist.cmd]);
       c_slot_ended   : cover (pop && head.cmd_first && head.high && !entered_q[head.cmd]);
+      c_slot_again   : cover (hoist_valid && restart[hoist.cmd]);
     end
   end
 `else
