@@ -246,11 +246,11 @@ FV_RUNS    += ew_susp_store.prove ew_susp_store.cover
 FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
 FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_order.cover
 FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
+FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
 FV_COVERS  += ew_high_cmd.slots4 ew_high_cmd.cover
-FV_COVERS  += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 
 # Bounded fetch engine runs whose properties ew_kv_fetch.cut_prove and
 # ew_kv_hoist prove unbounded in a wider environment
