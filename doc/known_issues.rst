@@ -97,11 +97,15 @@ failing the suite.
   neighbours, and not across the units, because the output array, merge and
   finalize that lie between the scheduler and the write path are in no proof.
   No proof shows that a command completes at all, only that it completes at
-  most once and at its last page. Page order is proved on the scheduler,
-  the walker and the fetch plan in ``make formal``, and on one staging side
-  only with ``make formal-covers``, which is not part of CI, because its two
-  proofs take about 265 CPU seconds. Each of these proofs takes one unit
-  alone with abstract neighbours, and they are not composed. The walker's
+  most once and at its last page. Page order is proved in ``make formal`` on
+  the scheduler, the walker, the fetch plan and one staging side, each unit
+  alone with abstract neighbours. Their assumptions on each other are matched
+  to the neighbours' assertions in an assume-guarantee table
+  (``dv/formal/README.rst`` section 3.5), and no proof takes two units
+  together. The lanes and the output array are in no proof, so the
+  scheduler proof's abstract output array (page order and cut rule) and its
+  rule that a command never enters a live slot are not proved, nor are the
+  staging side's head dimension codes and its 4 waiting records. The walker's
   translation is checked on one block-table entry picked freely for the run,
   and its proof assumes that the suspend cut clears only with the walker
   empty. The staging side is proved without the record store, scale reads
@@ -111,10 +115,13 @@ failing the suite.
   cut assumed valid for two cycles at least. With the reserved entries and the
   first-key buffer it is proved unbounded on the fetch engine. The
   high-priority bound is proved as a chain from the landing of the
-  descriptor's last beat (command processor, scheduler, fetch engine), but the
-  fetch engine's link assumes that a high command's first job follows its
-  request and that a slot's next request follows the previous first job, which
-  is argued from the scheduler and walker proofs and not composed. The suspend
+  descriptor's last beat (command processor, scheduler, fetch engine). The
+  slot order that the fetch engine's link assumes (one request per high
+  command of a slot, and the first job after its request, once) is asserted
+  by the scheduler and walker proofs, which assume of the fetch planner what
+  the fetch engine proof shows. The scheduler proof also assumes that the
+  output array finishes a high command's first job only after the planner has
+  passed it on, which no proof shows. The suspend
   store's slot count is proved with abstract neighbours. The rules it
   assumes of them (a cut is kept
   exactly when the store holds its command's images, and only a saving cut

@@ -495,7 +495,7 @@ unit and tasks                 properties                        engine         
                                reserved entries and first-key
                                buffer active and the aborts of
                                other units free
-``ew_kv_hoist`` (prove,        first-key request taken at once   smtbmc bitwuzla     proved unbounded,         30 s
+``ew_kv_hoist`` (prove,        first-key request taken at once   smtbmc bitwuzla     proved unbounded,         29 s
 bound)                         into a free buffer, kept unless   (cover boolector)   k-induction, k = 4
                                its command's first job has left
                                the planner, its AR presented
@@ -512,7 +512,7 @@ slots)                         class, within the slots, one
                                of one class in the same cycle
 ``ew_append``                  landing credits exact, FIFO       smtbmc boolector    proved unbounded,         50 s
                                within its 16 beats                                   k-induction, k = 6
-``ew_sched`` (free shapes)     finished pages in order per       smtbmc bitwuzla     proved unbounded,         67 s
+``ew_sched`` (free shapes)     finished pages in order per       smtbmc bitwuzla     proved unbounded,         30 s
                                pass from the first page to the                       k-induction, k = 4
                                last, pass and command ends
                                exactly at the last page unless
@@ -523,7 +523,11 @@ slots)                         class, within the slots, one
                                command taken at once, its
                                first-key request in the next
                                cycle, held and before its first
-                               job
+                               job, one request per slot phase,
+                               the first job once after it,
+                               jobs held, a job that needs
+                               translation of the last started
+                               command
 ``ew_high_cmd``                high descriptor checked two       smtbmc bitwuzla     proved unbounded,         12 s
                                cycles after its last beat,                           k-induction, k = 2
                                offered in the next cycle ahead
@@ -538,12 +542,15 @@ slots)                         class, within the slots, one
                                released once, by the owner's
                                page, restores read held slots
                                and run to their end
-``ew_bt_walker`` (order)       jobs leave once and in order,     smtbmc bitwuzla     proved unbounded,         11 s
+``ew_bt_walker`` (order)       jobs leave once and in order,     smtbmc bitwuzla     proved unbounded,         10 s
                                every field but the translation   (cover boolector)   k-induction, k = 3
                                and error kept, a translated job
                                carries its block-table entry,
-                               one line read per cache slot,
-                               with the cut and aborts free
+                               one line read per cache slot, a
+                               high command's first job after
+                               its slot's request and once,
+                               output held, with the cut and
+                               aborts free
 ``ew_kv_fetch_plan`` (order)   records in job order, whole       smtbmc bitwuzla     proved unbounded,         8 s
                                blocks at the ring heads, a key   (cover boolector)   k-induction, k = 3
                                block with each record that
@@ -552,9 +559,9 @@ slots)                         class, within the slots, one
                                keys at most one page ahead,
                                with the cut, aborts and append
                                skip ranges
-``ew_kv_stage_side``           tokens and chunks of each record  smtbmc bitwuzla     proved unbounded,         279 s
-(keys, values)                 in order, a stale record ended    (cover boolector)   k-induction, k = 3,
-                               by one nodata token, data only                        not in ``make formal``
+``ew_kv_stage_side``           tokens and chunks of each record  smtbmc bitwuzla     proved unbounded,         151 s
+(keys, values)                 in order, a stale record ended    (cover boolector)   k-induction, k = 3
+                               by one nodata token, data only
                                from landed units or the append
                                store, each block freed once in
                                consumption order
@@ -587,9 +594,14 @@ order on the walker (``ew_bt_order``), the fetch plan (``ew_plan_order``) and
 one staging side (``ew_stage_order``), each at the small sizes with the FP8
 path and the append writer added for the plan and the staging side, a ring of
 32 units and 4 waiting records for the staging side, and abstract neighbours.
-The staging side proofs take 121 s (keys) and 144 s (values) and are run by
-``make formal-covers``, so they are not counted as proved in CI. Their cover
-run (4 of 4 covers reached, 14 s) runs there too. Copies of the three units
+The staging side proofs and their cover run are part of ``make formal``. The
+rows of ``ew_sched``, ``ew_kv_hoist``, ``ew_bt_walker`` and
+``ew_kv_stage_side`` were run again one task at a time with ``sby`` after the
+slot order properties were added and the staging side proofs were moved into
+``make formal``, and the whole target has not been run since. The staging side
+proof had failed its induction step on ``done_ok`` since a landing beat that
+meets the chunk read is held for one cycle with its burst's done, and its
+invariant now counts a held done as landed. Copies of the three units
 outside the tree with one fault each (the walker reading the next entry of the
 line, the value block taking the key address, the record error set over an
 earlier error, a token read when only its first unit had landed) did not pass
@@ -620,9 +632,18 @@ engine issues the AR within two cycles of keeping the request with ARREADY
 high. The first key read therefore follows the descriptor's last R beat on the
 port by at most 7 cycles, against the 96 of the specification, whatever the
 number of normal commands queued. Each link's assumption on its neighbour is an
-assertion of the neighbour's proof, except the slot order that the fetch
-engine's link assumes, which is argued from the scheduler's and the walker's
-proofs without composing them. The bound needs the first-key buffer free and
+assertion of the neighbour's proof. The slot order that the fetch engine's
+link assumes is asserted on the same signals by the scheduler proof (one
+request per high command of a slot) and the walker proof (the first job after
+its request, once), which assume of the planner what the fetch engine proof
+shows, and the scheduler proof also assumes that the output array finishes a
+high command's first job only after the planner has passed it on. The
+scheduler can present a slot's next request in the cycle in which the slot's
+phase ends (a request taken late as its slot is freed, reached by the
+scheduler cover run at step 8), so the fetch engine proof now allows a
+request in that cycle. The assumptions of the order and first-key proofs are
+matched to the assertions of their neighbours' proofs, or listed as not
+proved, in ``dv/formal/README.rst`` section 3.5. The bound needs the first-key buffer free and
 port 0 accepting the AR, as the specification's bound does. The 4-slot run of the command processor proof
 (13 CPU seconds) and its cover run (4 of 4 covers reached, 22 CPU seconds) are
 kept out of ``make formal`` and run with ``make formal-covers``.
