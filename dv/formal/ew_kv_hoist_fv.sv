@@ -267,7 +267,7 @@ module ew_kv_hoist_fv
 
   always_comb begin
     for (int c = 0; c < EW_SLOTS; c++) begin
-      restart[c]    = taken_q[c] && passed_q[c];
+      restart[c] = taken_q[c] && passed_q[c];
       passed_now[c] = (passed_q[c] && !restart[c]) ||
                       (u_dut.first_take && u_dut.first_valid && (u_dut.first_cmd == EW_CMD_W'(c)));
     end
@@ -283,11 +283,9 @@ module ew_kv_hoist_fv
       for (int c = 0; c < EW_SLOTS; c++) begin
         shown_q[c]   <= (shown_q[c] && !restart[c]) ||
                         (hoist_valid_i && (hoist_i.cmd == EW_CMD_W'(c)));
-        taken_q[c]   <= (taken_q[c] && !restart[c]) ||
-                        (hoist_take && (hoist_i.cmd == EW_CMD_W'(c)));
-        entered_q[c] <= (entered_q[c] && !restart[c]) ||
-                        (first_in && (job_i.cmd == EW_CMD_W'(c)));
-        passed_q[c]  <= passed_now[c];
+        taken_q[c] <= (taken_q[c] && !restart[c]) || (hoist_take && (hoist_i.cmd == EW_CMD_W'(c)));
+        entered_q[c] <= (entered_q[c] && !restart[c]) || (first_in && (job_i.cmd == EW_CMD_W'(c)));
+        passed_q[c] <= passed_now[c];
       end
     end
   end
