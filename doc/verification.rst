@@ -601,7 +601,10 @@ slot order properties were added and the staging side proofs were moved into
 ``make formal``, and the whole target has not been run since. The staging side
 proof had failed its induction step on ``done_ok`` since a landing beat that
 meets the chunk read is held for one cycle with its burst's done, and its
-invariant now counts a held done as landed. Copies of the three units
+invariant now counts a held done as landed. Two copies of the scheduler outside the tree
+with one deliberate fault each (a first-key request presented again after it
+was taken, another block-table base on the jobs after a command's first) did
+not pass the scheduler proof, and a BMC from reset reached each fault. Copies of the three units
 outside the tree with one fault each (the walker reading the next entry of the
 line, the value block taking the key address, the record error set over an
 earlier error, a token read when only its first unit had landed) did not pass
