@@ -575,41 +575,42 @@ The four ``ew_kv_fetch`` tasks of ``make formal`` (``cut_prove`` 10 s and
 three cover runs) and the three ``ew_kv_hoist`` tasks were run one task at a
 time with ``make`` on a shared machine. They replace in ``make formal`` the bounded runs
 ``bmc`` and ``hoist`` (depth 16) and ``cut`` (depth 10), which took 308 CPU
-seconds together and now run with ``make formal-covers``. The whole target has
-not been run since. The inductions rest on invariants asserted in the
+seconds together and now run with ``make formal-covers``. The inductions rest on invariants asserted in the
 wrappers (``dv/formal/README.rst`` section 3.4). Three copies of the fetch
 engine outside the tree with one fault each (a first-key request dropped when
 any job leaves the planner, the tracker's last entry given to normal and high
 reads, a client response for a first-key beat) did not pass these proofs, and
 a BMC of the same wrapper reached each fault from reset.
 
-The three order rows and the ``ew_write_path`` row were run one task at a
-time with ``sby`` on a shared machine (load average 17 to 24), not as part of
-those runs, and the whole target has not been run since they were added. The
-walker and plan tasks add about 19 CPU seconds to it, and the write path's
-induction takes about 8 CPU seconds more than the depth 8 bound it replaces.
-A copy of the write path outside the tree that let a command become ready
-with its append still open did not pass the write path proof. They prove page
-order on the walker (``ew_bt_order``), the fetch plan (``ew_plan_order``) and
-one staging side (``ew_stage_order``), each at the small sizes with the FP8
+The three order rows and the ``ew_write_path`` row were run one task at a time
+with ``sby`` on a shared machine (load average 17 to 24), not as part of those
+runs. The walker and plan tasks add about 19 CPU seconds to the target, and the
+write path's induction takes about 8 CPU seconds more than the depth 8 bound it
+replaces. A copy of the write path outside the tree that let a command become
+ready with its append still open did not pass the write path proof. They prove
+page order on the walker (``ew_bt_order``), the fetch plan (``ew_plan_order``)
+and one staging side (``ew_stage_order``), each at the small sizes with the FP8
 path and the append writer added for the plan and the staging side, a ring of
 32 units and 4 waiting records for the staging side, and abstract neighbours.
 The staging side proofs and their cover run are part of ``make formal``. The
 rows of ``ew_sched``, ``ew_kv_hoist``, ``ew_bt_walker`` and
 ``ew_kv_stage_side`` were run again one task at a time with ``sby`` after the
 slot order properties were added and the staging side proofs were moved into
-``make formal``, and the whole target has not been run since. The staging side
-proof had failed its induction step on ``done_ok`` since a landing beat that
-meets the chunk read is held for one cycle with its burst's done, and its
-invariant now counts a held done as landed. Two copies of the scheduler outside the tree
-with one deliberate fault each (a first-key request presented again after it
-was taken, another block-table base on the jobs after a command's first) did
-not pass the scheduler proof, and a BMC from reset reached each fault. Copies of the three units
-outside the tree with one fault each (the walker reading the next entry of the
-line, the value block taking the key address, the record error set over an
-earlier error, a token read when only its first unit had landed) did not pass
-their proofs. In each the induction step failed, and no counterexample from
-reset was produced within the proof depth.
+``make formal``. A later run of ``make -j2 formal`` at a load average of 23 to
+31 passed and took 516 CPU seconds in all (user and system time of ``make`` and
+its children), 189 s of them in the staging side tasks (91 s keys, 84 s values,
+14 s cover). The staging side proof had failed its induction step on
+``done_ok`` since a landing beat that meets the chunk read is held for one
+cycle with its burst's done, and its invariant now counts a held done as
+landed. Two copies of the scheduler outside the tree with one deliberate fault
+each (a first-key request presented again after it was taken, another
+block-table base on the jobs after a command's first) did not pass the
+scheduler proof, and a BMC from reset reached each fault. Copies of the three
+units outside the tree with one fault each (the walker reading the next entry
+of the line, the value block taking the key address, the record error set over
+an earlier error, a token read when only its first unit had landed) did not
+pass their proofs. In each the induction step failed, and no counterexample
+from reset was produced within the proof depth.
 
 The CPU column includes each task's cover run, except the append writer's
 cover, which is kept out of ``make formal`` for its CPU time. It holds every
