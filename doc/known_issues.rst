@@ -63,12 +63,14 @@ failing the suite.
   The reset is a false path, so its timing does not change. A run on
   ``e6d59eb`` with the present SDC was stopped in detailed routing, and the
   scheduler has since changed by the two fixes of section 8.4.
-* The minimum input delay of a unit's layout is measured from the ideal clock
-  edge, while the unit's flops see the clock tree's insertion delay (69 to
-  139 ps in ``ew_sched``). Hold repair therefore buffers input paths that the
-  parent's launching flops, on the same tree, would not need (711 of the 2,130
-  hold buffers of ``ew_sched`` are driven straight from an input port), and
-  the unit layouts overstate the hold buffers.
+* The layouts made before ``b9657b7`` took the minimum input delay from the
+  ideal clock edge, while the unit's flops see the clock tree's insertion
+  delay (69 to 139 ps in ``ew_sched``), so their hold repair buffered input
+  paths that a neighbour on the same tree would not need (711 of the 2,130
+  hold buffers of ``ew_sched``). From ``b9657b7`` the minimum input delay
+  counts the unit's earliest sink arrival (section 6.5.3). That arrival stands
+  for the neighbour's launching flop, and the skew between units in the top's
+  tree is not modelled.
 * No build synthesizes whole, so the gate-level checks use the netlists of
   ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path`` only (section 6.5.4).
   ``make gate-reset`` passes on the ``make synth`` netlists of ``277b162``.

@@ -371,6 +371,14 @@ and the propagated clock carries the skew once the tree is built. The flow
 repairs hold to a margin of 30 ps (``HOLD_SLACK_MARGIN``), since routing
 changes the skew by a few picoseconds after the last repair.
 
+From ``b9657b7`` on, ``syn/port_latency.tcl`` raises the minimum input delay
+by the earliest clock arrival at any of the unit's sinks once the clock tree
+is built, before hold is repaired. The neighbours that drive a unit's inputs
+hang off the same tree, so their launching edge is not earlier than that
+arrival. Before it, the minimum input delay was taken from the ideal edge,
+and hold repair buffered input paths against the whole insertion delay of the
+unit's own tree. The maximum delays are unchanged.
+
 The layout results are listed below, with the worst slack of each corner in
 picoseconds, the run time as the sum of the flow's steps in minutes, the memory
 as the largest peak of one step, the result of ``tools/pnr_check.py`` and the
