@@ -389,7 +389,8 @@ other work on the machine, so their run times are upper bounds.
 ====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  minutes  GB    check         commit    target
 ====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
-``ew_out_mac``        7,153    827.5     +691.6    +65.4    +937.0    +35.8    147      2.6   pass          e6d59eb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
+``ew_out_mac``        7,380    850.6     +703.8    +51.2    +915.8    +36.7    17       2.9   pass          6dd30bb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
+``ew_out_bank``       2,765    322.4     +702.0    +95.2    +954.1    +41.8    15       1.7   pass          b9657b7   ``make pnr UNIT=ew_out_bank PNR_CORES=2``
 ``ew_sched``          19,270   2,563.2   +648.4    +67.0    +1,057.6  +32.8    162      5.8   fails         earlier   ``make pnr UNIT=ew_sched``
 ``ew_score_scale``    11,313   1,331.1   +625.0    +91.3    +1,404.9  +39.8    40       3.6   pass          1ee77e4   ``make pnr UNIT=ew_score_scale PNR_CORES=2``
 ``ew_stats``          17,910   2,305.0   +330.0    +63.2    +711.6    +29.5    110      5.6   pass          1ee77e4   ``make pnr UNIT=ew_stats PNR_CORES=2``
@@ -398,10 +399,14 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  m
 ``ew_softmax_exp2``   27,712   3,087.7   +1,157.9  +77.1    +1,663.8  +36.1    98       8.9   pass          1ee77e4   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
 ====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 
-``ew_out_mac`` routed every net with no router DRC violation, and all 200 of
-its port bits have a minimum and a maximum delay. Hold repair after the clock
-tree found 3 endpoints below the margin and inserted 4 buffers. Detailed
-routing took 121 of the 147 minutes on the loaded machine.
+``ew_out_mac`` and ``ew_out_bank`` were laid out again on the present RTL, with
+the partition merge on the multiply-add cell's adder. Both routed every net
+with no router DRC violation, and every port bit of each (329 and 268) has a
+minimum and a maximum delay. The ``ew_out_mac`` run was made before the port
+latency rule above, and ``ew_out_bank`` passed both with it (the row) and
+without it on ``6dd30bb`` (+70.4 ps WC hold, otherwise the same). The earlier
+layout of ``ew_out_mac`` on ``e6d59eb`` (7,153 cells, +691.6 ps WC setup) took
+147 minutes on a more loaded machine.
 
 The ``ew_sched`` row comes from a run on earlier RTL, started before the reset
 port got its delays, so the check fails it on ``rst_ni``, its only port
