@@ -61,6 +61,7 @@ module ew_append
 
   localparam int CLASSES = 2;
   localparam int PORTS = 2;
+  localparam int SLOTS = CFG.cmd_slots;
   localparam int LAND_DEPTH = 16;  // landing FIFO beats
   localparam int CREDIT_W = $clog2(LAND_DEPTH) + 2;
   localparam int BEAT_W = 7;  // source beat index, 2 x 8 rows x 8 beats
@@ -86,7 +87,6 @@ module ew_append
 
   // Descriptor fields one append needs
   typedef struct packed {
-    logic [EW_CMD_W-1:0]  slot;
     logic                 fp8;
     logic [1:0]           dcode;
     logic [3:0]           tokens;
@@ -115,7 +115,6 @@ module ew_append
 
   always_comb begin
     cmd_entry             = '0;
-    cmd_entry.slot        = cmd_i.slot;
     cmd_entry.fp8         = cmd_i.desc.fp8;
     cmd_entry.dcode       = cmd_i.desc.dcode;
     cmd_entry.tokens      = cmd_i.desc.tokens;
@@ -151,25 +150,40 @@ module ew_append
   assign app_start_valid_o = start_valid_q;
   assign app_start_cmd_o   = start_cmd_q;
 
-  logic     [CLASSES-1:0]                              queue_push;
-  logic     [CLASSES-1:0]                              queue_ready;
-  logic     [CLASSES-1:0]                              queue_valid;
-  logic     [CLASSES-1:0]                              queue_pop;
-  app_cmd_t [CLASSES-1:0]                              queue_head;
-  logic     [CLASSES-1:0][$clog2(CFG.cmd_slots+1)-1:0] queue_count;
+  // Descriptor fields by command slot. A slot is given to a new command only
+  // after the done of its previous one, which waits for the append's end
+  // record, so the fields stay in place while the queues and sequencers use
+  // them.
+  app_cmd_t [SLOTS-1:0] entry_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (cmd_append && (cmd_i.slot == EW_CMD_W'(s))) begin
+        entry_q[s] <= cmd_entry;
+      end
+    end
+  end
+
+  // Class queues of command slots
+  logic [CLASSES-1:0]                      queue_push;
+  logic [CLASSES-1:0]                      queue_ready;
+  logic [CLASSES-1:0]                      queue_valid;
+  logic [CLASSES-1:0]                      queue_pop;
+  logic [CLASSES-1:0][       EW_CMD_W-1:0] queue_head;
+  logic [CLASSES-1:0][$clog2(SLOTS+1)-1:0] queue_count;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_queue
     assign queue_push[c] = cmd_append && (cmd_i.high == 1'(c));
 
     ew_fifo #(
-        .T    (app_cmd_t),
-        .DEPTH(CFG.cmd_slots)
+        .T    (logic [EW_CMD_W-1:0]),
+        .DEPTH(SLOTS)
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (queue_push[c]),
         .in_ready_o (queue_ready[c]),
-        .in_i       (cmd_entry),
+        .in_i       (cmd_i.slot),
         .out_valid_o(queue_valid[c]),
         .out_ready_i(queue_pop[c]),
         .out_o      (queue_head[c]),
@@ -216,7 +230,7 @@ module ew_append
         end
         if (pick[c]) begin
           store_busy_q[c]  <= 1'b1;
-          store_owner_q[c] <= queue_head[c].slot;
+          store_owner_q[c] <= queue_head[c];
         end
       end
     end
@@ -244,28 +258,40 @@ module ew_append
   // Current command of each class
   // ===========================================================================
 
-  app_cmd_t [CLASSES-1:0]                 cur_q;
+  app_cmd_t [CLASSES-1:0]                 cur;
+  logic     [CLASSES-1:0][  EW_CMD_W-1:0] cur_slot;
   logic     [CLASSES-1:0][           3:0] pos0_q;
   logic     [CLASSES-1:0][EW_LPAGE_W-1:0] page0_q;
   logic     [CLASSES-1:0]                 two_pages_q;
   logic     [CLASSES-1:0][   COUNT_W-1:0] total_q;
 
+  // The owner of a class's store is its current command
+  assign cur_slot = store_owner_q;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      cur[c] = entry_q[0];
+      for (int s = 1; s < SLOTS; s++) begin
+        if (cur_slot[c] == EW_CMD_W'(s)) begin
+          cur[c] = entry_q[s];
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < CLASSES; c++) begin : g_setup
     logic [EW_LEN_W-1:0] pos0;
     logic [EW_LEN_W-1:0] pos_last;
 
-    assign pos0     = cur_q[c].len - EW_LEN_W'(cur_q[c].tokens);
-    assign pos_last = cur_q[c].len - EW_LEN_W'(1);
+    assign pos0     = cur[c].len - EW_LEN_W'(cur[c].tokens);
+    assign pos_last = cur[c].len - EW_LEN_W'(1);
 
     always_ff @(posedge clk_i) begin
-      if (pick[c]) begin
-        cur_q[c] <= queue_head[c];
-      end
       if (state_q[c] == ST_SETUP) begin
         pos0_q[c]      <= pos0[3:0];
         page0_q[c]     <= EW_LPAGE_W'(pos0 >> 4);
         two_pages_q[c] <= (pos0[EW_LEN_W-1:4] != pos_last[EW_LEN_W-1:4]);
-        total_q[c]     <= COUNT_W'({cur_q[c].tokens, 2'b00} << cur_q[c].dcode);
+        total_q[c]     <= COUNT_W'({cur[c].tokens, 2'b00} << cur[c].dcode);
       end
     end
 
@@ -301,9 +327,9 @@ module ew_append
     logic [PORTS-1:0] hit;
 
     assign xpage[c]  = page0_q[c] + EW_LPAGE_W'(xsel_q[c]);
-    assign xindex    = 32'(xpage[c]) - 32'(cur_q[c].first_page);
+    assign xindex    = 32'(xpage[c]) - 32'(cur[c].first_page);
     assign xinline[c] = (xindex < 32'd4);
-    assign xentry[c] = cur_q[c].bt_base + EW_ADDR_W'({xpage[c], 2'b00});
+    assign xentry[c] = cur[c].bt_base + EW_ADDR_W'({xpage[c], 2'b00});
     assign xnext[c]  = !xsel_q[c] && two_pages_q[c];
 
     for (genvar p = 0; p < PORTS; p++) begin : g_hit
@@ -324,20 +350,20 @@ module ew_append
 
     always_ff @(posedge clk_i) begin
       if ((state_q[c] == ST_XLATE) && xinline[c]) begin
-        ppage_q[c][xsel_q[c]] <= cur_q[c].inline_page[xindex[1:0]];
+        ppage_q[c][xsel_q[c]] <= cur[c].inline_page[xindex[1:0]];
       end
       if ((state_q[c] == ST_XWAIT) && bt_hit[c]) begin
         ppage_q[c][xsel_q[c]] <= bt_word[c];
       end
       if (state_q[c] == ST_SHIFT) begin
         for (int p = 0; p < 2; p++) begin
-          shifted_q[c][p] <= EW_ADDR_W'(ppage_q[c][p]) << cur_q[c].page_shift;
+          shifted_q[c][p] <= EW_ADDR_W'(ppage_q[c][p]) << cur[c].page_shift;
         end
       end
       if (state_q[c] == ST_BASE) begin
         for (int p = 0; p < 2; p++) begin
-          base_q[c][0][p] <= cur_q[c].k_base + shifted_q[c][p];
-          base_q[c][1][p] <= cur_q[c].v_base + shifted_q[c][p];
+          base_q[c][0][p] <= cur[c].k_base + shifted_q[c][p];
+          base_q[c][1][p] <= cur[c].v_base + shifted_q[c][p];
         end
       end
     end
@@ -444,7 +470,7 @@ module ew_append
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < CLASSES; c++) begin
       if (state_q[c] == ST_SETUP) begin
-        issue_addr_q[c] <= cur_q[c].app_addr;
+        issue_addr_q[c] <= cur[c].app_addr;
       end else if (src_issue[c]) begin
         issue_addr_q[c] <= issue_addr_q[c] + EW_ADDR_W'({burst_beats[c], 6'd0});
       end
@@ -488,29 +514,27 @@ module ew_append
   // Landing FIFO and beat pipeline
   // ===========================================================================
 
-  logic    [CLASSES-1:0]                     setup;
-  logic    [CLASSES-1:0][EW_CMD_W-1:0]       cur_slot;
-  logic    [CLASSES-1:0]                     cur_fp8;
-  logic    [CLASSES-1:0][         1:0]       cur_dcode;
-  logic    [CLASSES-1:0][         3:0]       cur_tokens;
-  logic    [CLASSES-1:0][         1:0]       cur_skip;
-  logic    [CLASSES-1:0][         1:0][31:0] cur_k_inv;
-  logic    [CLASSES-1:0][         1:0][31:0] cur_v_inv;
-  logic    [CLASSES-1:0][         1:0]       err_resp;
-  logic    [CLASSES-1:0][        31:0]       sat_count;
-  logic                                      beat_valid;
-  logic                                      beat_ready;
-  wr_req_t                                   beat_wr;
+  logic    [CLASSES-1:0]             setup;
+  logic    [CLASSES-1:0]             cur_fp8;
+  logic    [CLASSES-1:0][ 1:0]       cur_dcode;
+  logic    [CLASSES-1:0][ 3:0]       cur_tokens;
+  logic    [CLASSES-1:0][ 1:0]       cur_skip;
+  logic    [CLASSES-1:0][ 1:0][31:0] cur_k_inv;
+  logic    [CLASSES-1:0][ 1:0][31:0] cur_v_inv;
+  logic    [CLASSES-1:0][ 1:0]       err_resp;
+  logic    [CLASSES-1:0][31:0]       sat_count;
+  logic                              beat_valid;
+  logic                              beat_ready;
+  wr_req_t                           beat_wr;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_beat_cmd
     assign setup[c]      = (state_q[c] == ST_SETUP);
-    assign cur_slot[c]   = cur_q[c].slot;
-    assign cur_fp8[c]    = cur_q[c].fp8;
-    assign cur_dcode[c]  = cur_q[c].dcode;
-    assign cur_tokens[c] = cur_q[c].tokens;
-    assign cur_skip[c]   = cur_q[c].app_addr[7:6];
-    assign cur_k_inv[c]  = cur_q[c].k_inv;
-    assign cur_v_inv[c]  = cur_q[c].v_inv;
+    assign cur_fp8[c]    = cur[c].fp8;
+    assign cur_dcode[c]  = cur[c].dcode;
+    assign cur_tokens[c] = cur[c].tokens;
+    assign cur_skip[c]   = cur[c].app_addr[7:6];
+    assign cur_k_inv[c]  = cur[c].k_inv;
+    assign cur_v_inv[c]  = cur[c].v_inv;
   end
 
   ew_append_beat #(
@@ -600,7 +624,7 @@ module ew_append
     wr_o = '0;
     if (end_out) begin
       wr_o.kind      = EW_WR_APP_END;
-      wr_o.cmd       = cur_q[end_cls].slot;
+      wr_o.cmd       = cur_slot[end_cls];
       wr_o.status    = status[end_cls];
       wr_o.detail    = detail[end_cls];
       wr_o.sat_count = (status[end_cls] == EW_ST_OK) ? sat_count[end_cls] : '0;
@@ -634,7 +658,7 @@ module ew_append
   always_comb begin
     app_ready_o      = '0;
     app_ready_o.high = ready_cls_q;
-    app_ready_o.cmd  = cur_q[ready_cls_q].slot;
+    app_ready_o.cmd  = cur_slot[ready_cls_q];
     app_ready_o.fail = (status[ready_cls_q] != EW_ST_OK);
   end
 
@@ -672,8 +696,8 @@ module ew_append
         if (state_q[c] == ST_SETUP) begin
           failed_q[c] <= 1'b0;
         end else if (fail_now[c]) begin
-          failed_q[c]            <= 1'b1;
-          abort_q[cur_q[c].slot] <= 1'b1;
+          failed_q[c]          <= 1'b1;
+          abort_q[cur_slot[c]] <= 1'b1;
         end
       end
     end
@@ -785,6 +809,27 @@ module ew_append
     assign src_rsp[p] = rd_rsp_valid_i[p] && !rd_rsp_i[p].tag[TAG_BT];
   end
 
+  // A slot's fields are written again only after its append has ended
+  logic [SLOTS-1:0] slot_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_open_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (cmd_append && (cmd_i.slot == EW_CMD_W'(s))) begin
+          slot_open_q[s] <= 1'b1;
+        end else if (end_fire && (cur_slot[end_cls] == EW_CMD_W'(s))) begin
+          slot_open_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_append |-> ((32'(cmd_i.slot) < SLOTS) && !slot_open_q[cmd_i.slot]));
+
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|queue_push) |-> |(queue_push & queue_ready));
 
@@ -844,8 +889,7 @@ module ew_append
     assert property (@(posedge clk_i) disable iff (!rst_ni) pick[c] |-> !store_busy_q[c]);
 
     a_abort_owner :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fail_now[c] |-> (store_busy_q[c] && (store_owner_q[c] == cur_q[c].slot)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fail_now[c] |-> store_busy_q[c]);
 
     a_claim_setup :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pick[c] |=> (state_q[c] == ST_SETUP));
@@ -853,11 +897,11 @@ module ew_append
     a_ready_after_claim :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (app_ready_valid_o && (app_ready_o.high == 1'(c)))
-      |-> (store_busy_q[c] && (store_owner_q[c] == cur_q[c].slot) && (state_q[c] == ST_END)));
+      |-> (store_busy_q[c] && (state_q[c] == ST_END)));
 
     a_owner_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (done_fire && (state_q[c] != ST_IDLE)) |-> (done_i.cmd != cur_q[c].slot));
+      (done_fire && (state_q[c] != ST_IDLE)) |-> (done_i.cmd != cur_slot[c]));
   end
 `endif
 

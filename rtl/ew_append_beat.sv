@@ -60,31 +60,42 @@ module ew_append_beat
   localparam int BURST_W = 6;  // source burst index, at most 33 bursts
   localparam int OFS_W = 13;  // byte offset in a page block
   localparam int SAT_ADD_W = $clog2(LANES + 1);
+  localparam int BANKS = 2;
+  localparam int BANK_WORDS = LAND_DEPTH / BANKS;
+  localparam int BANK_PTR_W = $clog2(BANK_WORDS);
+  localparam int QUANT_LANES = 8;  // an FP8 beat spends LANES / QUANT_LANES cycles in stage 0
+  localparam int PARTS = LANES / QUANT_LANES;
+  localparam int PART_W = $clog2(PARTS);
+  localparam int QUANT_STAGES = 3;
 
   // Tag: [7] block-table line, [6] class, [5:0] source burst
   localparam int TAG_BT = EW_TAG_W - 1;
   localparam int TAG_CLS = EW_TAG_W - 2;
 
   typedef struct packed {
-    logic                 cls;
-    logic [BEAT_W-1:0]    index;
-    logic [1:0]           resp;
-    logic [EW_DATA_W-1:0] data;
+    logic              cls;
+    logic [BEAT_W-1:0] index;
+    logic [1:0]        resp;
   } land_t;
 
   // ===========================================================================
   // Landing FIFO: two beats in, one out per cycle
   // ===========================================================================
 
-  land_t [LAND_DEPTH-1:0] land_q;
-  logic  [LAND_PTR_W-1:0] land_wr_q;
-  logic  [LAND_PTR_W-1:0] land_rd_q;
-  logic  [LAND_CNT_W-1:0] land_count_q;
-  logic  [     PORTS-1:0] src_hit;
-  land_t [     PORTS-1:0] src_beat;
-  logic  [           1:0] src_pushes;
-  logic                   land_pop;
-  logic                   stall;
+  // The beat data lives in two register file banks of even and odd entries, so
+  // the two beats of one cycle always land in different banks. The beat
+  // fields stay in flops, because the head is decoded before its data is read.
+  land_t [LAND_DEPTH-1:0]                 land_q;
+  logic  [LAND_PTR_W-1:0]                 land_wr_q;
+  logic  [LAND_PTR_W-1:0]                 land_rd_q;
+  logic  [LAND_CNT_W-1:0]                 land_count_q;
+  logic  [     PORTS-1:0]                 src_hit;
+  land_t [     PORTS-1:0]                 src_beat;
+  logic  [     PORTS-1:0][LAND_PTR_W-1:0] src_entry;
+  logic  [           1:0]                 src_pushes;
+  logic                                   land_pop;
+  logic                                   stall;
+  logic                                   p0_hold;
 
   // Beat index: the first burst runs to the 256-byte boundary, the rest are
   // four beats each
@@ -102,13 +113,14 @@ module ew_append_beat
     assign src_beat[p].index = (burst == '0) ? BEAT_W'(rd_rsp_i[p].beat)
                              : BEAT_W'({burst, 2'b00}) - BEAT_W'(skip) + BEAT_W'(rd_rsp_i[p].beat);
     assign src_beat[p].resp = rd_rsp_i[p].resp;
-    assign src_beat[p].data = rd_rsp_i[p].data;
   end
 
+  assign src_entry[0] = land_wr_q;
+  assign src_entry[1] = land_wr_q + LAND_PTR_W'(src_hit[0]);
   assign src_pushes = 2'(src_hit[0]) + 2'(src_hit[1]);
 
   // A head beat waits until its class's page base is known
-  assign land_pop   = (land_count_q != '0) && !stall && xlate_over_i[land_q[land_rd_q].cls];
+  assign land_pop = (land_count_q != '0) && !stall && !p0_hold && xlate_over_i[land_q[land_rd_q].cls];
   assign land_pop_o = land_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,13 +136,56 @@ module ew_append_beat
   end
 
   always_ff @(posedge clk_i) begin
-    if (src_hit[0]) begin
-      land_q[land_wr_q] <= src_beat[0];
-    end
-    if (src_hit[1]) begin
-      land_q[land_wr_q+LAND_PTR_W'(src_hit[0])] <= src_beat[1];
+    for (int p = 0; p < PORTS; p++) begin
+      if (src_hit[p]) begin
+        land_q[src_entry[p]] <= src_beat[p];
+      end
     end
   end
+
+  // Data banks
+  logic [    BANKS-1:0][EW_DATA_W-1:0] bank_rdata;
+  logic                                bank_sel_q;
+  logic [EW_DATA_W-1:0]                p0_data;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [     PORTS-1:0] take;
+    logic [BANK_PTR_W-1:0] waddr;
+    logic [ EW_DATA_W-1:0] wdata;
+
+    for (genvar p = 0; p < PORTS; p++) begin : g_take
+      assign take[p] = src_hit[p] && (src_entry[p][0] == 1'(b));
+    end
+
+    assign waddr = take[0] ? src_entry[0][LAND_PTR_W-1:1] : src_entry[1][LAND_PTR_W-1:1];
+    assign wdata = take[0] ? rd_rsp_i[0].data : rd_rsp_i[1].data;
+
+    ew_rf_1r1w #(
+        .WORDS(BANK_WORDS),
+        .WIDTH(EW_DATA_W)
+    ) u_rf (
+        .clk_i  (clk_i),
+        .we_i   (|take),
+        .waddr_i(waddr),
+        .wdata_i(wdata),
+        .wmask_i('1),
+        .re_i   (land_pop && (land_rd_q[0] == 1'(b))),
+        .raddr_i(land_rd_q[LAND_PTR_W-1:1]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_sel_q <= 1'b0;
+    end else if (land_pop) begin
+      bank_sel_q <= land_rd_q[0];
+    end
+  end
+
+  // The bank's read register holds the popped beat for as long as it is in
+  // stage 0
+  assign p0_data = bank_rdata[bank_sel_q];
 
   // Lowest failing beat of each class, whose response code the record carries
   logic [CLASSES-1:0]             src_err_q;
@@ -196,7 +251,6 @@ module ew_append_beat
   // Stage 0
   logic                 p0_valid_q;
   logic                 p0_cls_q;
-  logic [EW_DATA_W-1:0] p0_data_q;
   logic [          1:0] p0_resp_q;
   logic                 p0_side_q;
   logic [          2:0] p0_tok_q;
@@ -239,6 +293,7 @@ module ew_append_beat
 
   logic                 advance;
   logic [  CLASSES-1:0] retire;
+  logic [   PART_W-1:0] part_q;
   logic                 p0_fp8;
   logic [          1:0] p0_dcode;
   logic                 p3_fp8;
@@ -250,9 +305,13 @@ module ew_append_beat
   assign advance = !stall;
   assign retire  = (p3_valid_q && !stall) ? (CLASSES'(1) << p3_cls_q) : '0;
 
+  // An FP8 beat stays in stage 0 until its last part has entered the quantizer
+  assign p0_hold = CFG.fp8_en && p0_valid_q && p0_fp8 && (part_q != PART_W'(PARTS - 1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p0_valid_q <= 1'b0;
+      part_q     <= '0;
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
@@ -261,8 +320,11 @@ module ew_append_beat
     end else begin
       p3_fresh_q <= advance && p2_valid_q;
       if (advance) begin
-        p0_valid_q <= land_pop;
-        p1_valid_q <= p0_valid_q;
+        if (!p0_hold) begin
+          p0_valid_q <= land_pop;
+        end
+        part_q <= p0_hold ? part_q + PART_W'(1) : '0;
+        p1_valid_q <= p0_valid_q && !p0_hold;
         p2_valid_q <= p1_valid_q;
         p3_valid_q <= p2_valid_q;
         p3_due_q   <= p2_valid_q && trans_ok_i[p2_cls_q] && !src_err_q[p2_cls_q]
@@ -278,19 +340,20 @@ module ew_append_beat
   assign byte_offset = p0_fp8 ? OFS_W'({p0_k_q, 5'd0}) : OFS_W'({p0_k_q, 6'd0});
 
   always_ff @(posedge clk_i) begin
-    if (advance) begin
-      p0_cls_q <= head.cls;
-      p0_data_q <= head.data;
+    if (advance && !p0_hold) begin
+      p0_cls_q  <= head.cls;
       p0_resp_q <= head.resp;
       p0_side_q <= head_side;
-      p0_tok_q <= head_tok;
-      p0_k_q <= head_k;
+      p0_tok_q  <= head_tok;
+      p0_k_q    <= head_k;
       p0_pair_q <= head_pos[4];
       p0_slot_q <= head_pos[3:0];
-      p0_inv_q    <= head_side ? v_inv_i[head.cls][head_pos[4]] : k_inv_i[head.cls][head_pos[4]];
+      p0_inv_q  <= head_side ? v_inv_i[head.cls][head_pos[4]] : k_inv_i[head.cls][head_pos[4]];
+    end
 
+    if (advance) begin
       p1_cls_q <= p0_cls_q;
-      p1_data_q <= p0_data_q;
+      p1_data_q <= p0_data;
       p1_resp_q <= p0_resp_q;
       p1_side_q <= p0_side_q;
       p1_tok_q <= p0_tok_q;
@@ -315,20 +378,65 @@ module ew_append_beat
     end
   end
 
+  // ===========================================================================
+  // Quantizer, one part of an FP8 beat per cycle
+  // ===========================================================================
+
   logic [LANES-1:0][7:0] quant_y;
   logic [LANES-1:0]      quant_sat;
 
   if (CFG.fp8_en) begin : g_quant
+    logic [ QUANT_LANES-1:0][           15:0]      part_x;
+    logic [ QUANT_LANES-1:0][            7:0]      part_y;
+    logic [ QUANT_LANES-1:0]                       part_sat;
+    logic [QUANT_STAGES-1:0]                       tag_valid_q;
+    logic [QUANT_STAGES-1:0][     PART_W-1:0]      tag_part_q;
+    logic [       PARTS-2:0][QUANT_LANES-1:0][7:0] early_y_q;
+    logic [       PARTS-2:0][QUANT_LANES-1:0]      early_sat_q;
+
+    assign part_x = p0_data[QUANT_LANES*16*part_q+:QUANT_LANES*16];
+
     ew_append_quant #(
-        .LANES(LANES)
+        .LANES(QUANT_LANES)
     ) u_quant (
         .clk_i(clk_i),
         .en_i (advance),
-        .x_i  (p0_data_q),
+        .x_i  (part_x),
         .inv_i(p0_inv_q),
-        .y_o  (quant_y),
-        .sat_o(quant_sat)
+        .y_o  (part_y),
+        .sat_o(part_sat)
     );
+
+    // Part tags run beside the quantizer stages
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_valid_q <= '0;
+        tag_part_q  <= '0;
+      end else if (advance) begin
+        tag_valid_q <= {tag_valid_q[QUANT_STAGES-2:0], p0_valid_q && p0_fp8};
+        tag_part_q  <= {tag_part_q[QUANT_STAGES-2:0], part_q};
+      end
+    end
+
+    // The early parts wait for the last, which leaves the quantizer as the
+    // beat reaches stage 3
+    always_ff @(posedge clk_i) begin
+      if (advance && tag_valid_q[QUANT_STAGES-1]
+          && (tag_part_q[QUANT_STAGES-1] != PART_W'(PARTS - 1))) begin
+        early_y_q[tag_part_q[QUANT_STAGES-1]]   <= part_y;
+        early_sat_q[tag_part_q[QUANT_STAGES-1]] <= part_sat;
+      end
+    end
+
+    assign quant_y   = {part_y, early_y_q};
+    assign quant_sat = {part_sat, early_sat_q};
+
+`ifndef SYNTHESIS
+    a_quant_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (p3_valid_q && p3_fp8) |-> (tag_valid_q[QUANT_STAGES-1]
+                                  && (tag_part_q[QUANT_STAGES-1] == PART_W'(PARTS - 1))));
+`endif
   end else begin : g_no_quant
     logic unused_inv;
     assign unused_inv = ^p0_inv_q;

@@ -14,7 +14,7 @@ prove: smtbmc boolector
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_fifo.sv ew_append_quant.sv ew_append_beat.sv ew_append.sv ew_append_fv.sv --top ew_append_fv
+read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_fifo.sv fakeregfile_32x46.sv fakeregfile_64x64.sv ew_rf_1r1w.sv ew_append_quant.sv ew_append_beat.sv ew_append.sv ew_append_fv.sv --top ew_append_fv
 prep -top ew_append_fv
 memory_map
 opt -fast
@@ -22,6 +22,9 @@ opt -fast
 [files]
 rtl/ew_pkg.sv
 rtl/ew_fifo.sv
+dv/sim/fakeregfile_32x46.sv
+dv/sim/fakeregfile_64x64.sv
+rtl/ew_rf_1r1w.sv
 rtl/ew_append_quant.sv
 rtl/ew_append_beat.sv
 rtl/ew_append.sv
