@@ -382,7 +382,7 @@ module ew_append
   rd_req_t                               req_q;
   logic                                  req_free;
   logic    [CREDIT_W-1:0]                held_q;  // beats issued and not yet popped
-  logic                                  land_pop;
+  logic                                  land_free;
 
   logic    [ CLASSES-1:0][  COUNT_W-1:0] issued_q;
   logic    [ CLASSES-1:0][  BURST_W-1:0] burst_q;
@@ -480,7 +480,7 @@ module ew_append
   logic [CREDIT_W-1:0] held;
 
   always_comb begin
-    held = held_q - CREDIT_W'(land_pop);
+    held = held_q - CREDIT_W'(land_free);
     for (int c = 0; c < CLASSES; c++) begin
       if (src_issue[c]) begin
         held = held + CREDIT_W'(burst_beats[c]);
@@ -560,7 +560,7 @@ module ew_append
       .k_inv_i       (cur_k_inv),
       .v_inv_i       (cur_v_inv),
       .base_i        (base_q),
-      .land_pop_o    (land_pop),
+      .land_free_o   (land_free),
       .retire_o      (retire),
       .src_err_o     (src_err),
       .err_resp_o    (err_resp),
@@ -810,13 +810,13 @@ module ew_append
   end
 
   // A slot's fields are written again only after its append has ended
-  logic [SLOTS-1:0] slot_open_q;
+  logic [(1<<EW_CMD_W)-1:0] slot_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_open_q <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
+      for (int s = 0; s < (1 << EW_CMD_W); s++) begin
         if (cmd_append && (cmd_i.slot == EW_CMD_W'(s))) begin
           slot_open_q[s] <= 1'b1;
         end else if (end_fire && (cur_slot[end_cls] == EW_CMD_W'(s))) begin
@@ -838,7 +838,7 @@ module ew_append
     (held_q <= CREDIT_W'(LAND_DEPTH)) && (CREDIT_W'(u_beat.land_count_q) <= held_q));
 
   a_credit_pop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) land_pop |-> (held_q != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) land_free |-> (held_q != '0));
 
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));

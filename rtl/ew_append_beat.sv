@@ -34,7 +34,7 @@ module ew_append_beat
     input logic [1:0][         1:0][ 1:0][EW_ADDR_W-1:0] base_i,
 
     // Credits and progress
-    output logic             land_pop_o,
+    output logic             land_free_o,
     output logic [1:0]       retire_o,
     output logic [1:0]       src_err_o,
     output logic [1:0][ 1:0] err_resp_o,
@@ -88,14 +88,16 @@ module ew_append_beat
   land_t [LAND_DEPTH-1:0]                 land_q;
   logic  [LAND_PTR_W-1:0]                 land_wr_q;
   logic  [LAND_PTR_W-1:0]                 land_rd_q;
-  logic  [LAND_CNT_W-1:0]                 land_count_q;
+  logic  [LAND_CNT_W-1:0]                 land_count_q;  // entries not yet free
+  logic  [LAND_CNT_W-1:0]                 land_wait_q;  // entries not yet popped
   logic  [     PORTS-1:0]                 src_hit;
   land_t [     PORTS-1:0]                 src_beat;
   logic  [     PORTS-1:0][LAND_PTR_W-1:0] src_entry;
   logic  [           1:0]                 src_pushes;
   logic                                   land_pop;
+  logic                                   land_free;
+  logic                                   head_quant;
   logic                                   stall;
-  logic                                   p0_hold;
 
   // Beat index: the first burst runs to the 256-byte boundary, the rest are
   // four beats each
@@ -117,21 +119,19 @@ module ew_append_beat
 
   assign src_entry[0] = land_wr_q;
   assign src_entry[1] = land_wr_q + LAND_PTR_W'(src_hit[0]);
-  assign src_pushes = 2'(src_hit[0]) + 2'(src_hit[1]);
-
-  // A head beat waits until its class's page base is known
-  assign land_pop = (land_count_q != '0) && !stall && !p0_hold && xlate_over_i[land_q[land_rd_q].cls];
-  assign land_pop_o = land_pop;
+  assign src_pushes   = 2'(src_hit[0]) + 2'(src_hit[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_wr_q    <= '0;
       land_rd_q    <= '0;
       land_count_q <= '0;
+      land_wait_q  <= '0;
     end else begin
       land_wr_q    <= land_wr_q + LAND_PTR_W'(src_pushes);
       land_rd_q    <= land_rd_q + LAND_PTR_W'(land_pop);
-      land_count_q <= land_count_q + LAND_CNT_W'(src_pushes) - LAND_CNT_W'(land_pop);
+      land_count_q <= land_count_q + LAND_CNT_W'(src_pushes) - LAND_CNT_W'(land_free);
+      land_wait_q  <= land_wait_q + LAND_CNT_W'(src_pushes) - LAND_CNT_W'(land_pop);
     end
   end
 
@@ -142,50 +142,6 @@ module ew_append_beat
       end
     end
   end
-
-  // Data banks
-  logic [    BANKS-1:0][EW_DATA_W-1:0] bank_rdata;
-  logic                                bank_sel_q;
-  logic [EW_DATA_W-1:0]                p0_data;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic [     PORTS-1:0] take;
-    logic [BANK_PTR_W-1:0] waddr;
-    logic [ EW_DATA_W-1:0] wdata;
-
-    for (genvar p = 0; p < PORTS; p++) begin : g_take
-      assign take[p] = src_hit[p] && (src_entry[p][0] == 1'(b));
-    end
-
-    assign waddr = take[0] ? src_entry[0][LAND_PTR_W-1:1] : src_entry[1][LAND_PTR_W-1:1];
-    assign wdata = take[0] ? rd_rsp_i[0].data : rd_rsp_i[1].data;
-
-    ew_rf_1r1w #(
-        .WORDS(BANK_WORDS),
-        .WIDTH(EW_DATA_W)
-    ) u_rf (
-        .clk_i  (clk_i),
-        .we_i   (|take),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .wmask_i('1),
-        .re_i   (land_pop && (land_rd_q[0] == 1'(b))),
-        .raddr_i(land_rd_q[LAND_PTR_W-1:1]),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_sel_q <= 1'b0;
-    end else if (land_pop) begin
-      bank_sel_q <= land_rd_q[0];
-    end
-  end
-
-  // The bank's read register holds the popped beat for as long as it is in
-  // stage 0
-  assign p0_data = bank_rdata[bank_sel_q];
 
   // Lowest failing beat of each class, whose response code the record carries
   logic [CLASSES-1:0]             src_err_q;
@@ -249,56 +205,58 @@ module ew_append_beat
   assign head_pos    = 5'(pos0_i[head.cls]) + 5'(head_tok);
 
   // Stage 0
-  logic                 p0_valid_q;
-  logic                 p0_cls_q;
-  logic [          1:0] p0_resp_q;
-  logic                 p0_side_q;
-  logic [          2:0] p0_tok_q;
-  logic [          2:0] p0_k_q;
-  logic                 p0_pair_q;
-  logic [          3:0] p0_slot_q;
-  logic [         31:0] p0_inv_q;
+  logic                  p0_valid_q;
+  logic                  p0_cls_q;
+  logic [           1:0] p0_resp_q;
+  logic                  p0_side_q;
+  logic [           2:0] p0_tok_q;
+  logic [           2:0] p0_k_q;
+  logic                  p0_pair_q;
+  logic [           3:0] p0_slot_q;
+  logic [          31:0] p0_inv_q;
+  logic [LAND_PTR_W-1:0] p0_entry_q;
 
   // Stage 1
-  logic                 p1_valid_q;
-  logic                 p1_cls_q;
-  logic [EW_DATA_W-1:0] p1_data_q;
-  logic [          1:0] p1_resp_q;
-  logic                 p1_side_q;
-  logic [          2:0] p1_tok_q;
-  logic [          2:0] p1_k_q;
-  logic                 p1_pair_q;
-  logic [    OFS_W-1:0] p1_offset_q;
+  logic                  p1_valid_q;
+  logic                  p1_cls_q;
+  logic [           1:0] p1_resp_q;
+  logic                  p1_side_q;
+  logic [           2:0] p1_tok_q;
+  logic [           2:0] p1_k_q;
+  logic                  p1_pair_q;
+  logic [     OFS_W-1:0] p1_offset_q;
+  logic [LAND_PTR_W-1:0] p1_entry_q;
 
   // Stage 2
-  logic                 p2_valid_q;
-  logic                 p2_cls_q;
-  logic [EW_DATA_W-1:0] p2_data_q;
-  logic [          1:0] p2_resp_q;
-  logic                 p2_side_q;
-  logic [          2:0] p2_tok_q;
-  logic [          2:0] p2_k_q;
-  logic [EW_ADDR_W-1:0] p2_addr_q;
+  logic                  p2_valid_q;
+  logic                  p2_cls_q;
+  logic [           1:0] p2_resp_q;
+  logic                  p2_side_q;
+  logic [           2:0] p2_tok_q;
+  logic [           2:0] p2_k_q;
+  logic [ EW_ADDR_W-1:0] p2_addr_q;
+  logic [LAND_PTR_W-1:0] p2_entry_q;
 
   // Stage 3
-  logic                 p3_valid_q;
-  logic                 p3_fresh_q;
-  logic                 p3_due_q;
-  logic                 p3_cls_q;
-  logic [EW_DATA_W-1:0] p3_data_q;
-  logic                 p3_side_q;
-  logic [          2:0] p3_tok_q;
-  logic [          2:0] p3_k_q;
-  logic [EW_ADDR_W-1:0] p3_addr_q;
+  logic                  p3_valid_q;
+  logic                  p3_fresh_q;
+  logic                  p3_due_q;
+  logic                  p3_cls_q;
+  logic                  p3_side_q;
+  logic [           2:0] p3_tok_q;
+  logic [           2:0] p3_k_q;
+  logic [ EW_ADDR_W-1:0] p3_addr_q;
 
-  logic                 advance;
-  logic [  CLASSES-1:0] retire;
-  logic [   PART_W-1:0] part_q;
-  logic                 p0_fp8;
-  logic [          1:0] p0_dcode;
-  logic                 p3_fp8;
-  logic [    OFS_W-1:0] row_offset;
-  logic [    OFS_W-1:0] byte_offset;
+  logic                  advance;
+  logic [   CLASSES-1:0] retire;
+  logic [    PART_W-1:0] part_q;
+  logic                  p0_fp8;
+  logic                  p0_hold;
+  logic [           2:0] late_ahead;
+  logic [           1:0] p0_dcode;
+  logic                  p3_fp8;
+  logic [     OFS_W-1:0] row_offset;
+  logic [     OFS_W-1:0] byte_offset;
 
   // An end request that holds the write port stalls the beats behind it
   assign stall   = beat_valid_o && !beat_ready_i;
@@ -307,6 +265,74 @@ module ew_append_beat
 
   // An FP8 beat stays in stage 0 until its last part has entered the quantizer
   assign p0_hold = CFG.fp8_en && p0_valid_q && p0_fp8 && (part_q != PART_W'(PARTS - 1));
+
+  // ===========================================================================
+  // Data banks
+  // ===========================================================================
+
+  // An FP8 beat reads its data as it enters stage 0 and a BF16 beat as it
+  // enters stage 3, where each needs it, and the entry is free after the read.
+  // The read register of the bank holds the data while the beat waits. An FP8
+  // head therefore waits while a BF16 beat in stages 0 to 2 has its read to
+  // come, which also keeps the entries freed in order.
+  logic                                 read_early;
+  logic                                 read_late;
+  logic [LAND_PTR_W-1:0]                read_entry;
+  logic [     BANKS-1:0][EW_DATA_W-1:0] bank_rdata;
+  logic                                 bank_sel_q;
+  logic [ EW_DATA_W-1:0]                read_data;
+
+  assign late_ahead[0] = p0_valid_q && !(CFG.fp8_en && p0_fp8);
+  assign late_ahead[1] = p1_valid_q && !(CFG.fp8_en && fp8_i[p1_cls_q]);
+  assign late_ahead[2] = p2_valid_q && !(CFG.fp8_en && fp8_i[p2_cls_q]);
+  assign head_quant = CFG.fp8_en && fp8_i[land_q[land_rd_q].cls];
+
+  // A head beat waits until its class's page base is known
+  assign land_pop = (land_wait_q != '0) && !stall && !p0_hold && xlate_over_i[land_q[land_rd_q].cls]
+                    && !(head_quant && (|late_ahead));
+
+  assign read_early = land_pop && head_quant;
+  assign read_late = advance && late_ahead[2];
+  assign read_entry = read_late ? p2_entry_q : land_rd_q;
+  assign land_free = read_early || read_late;
+  assign land_free_o = land_free;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [     PORTS-1:0] take;
+    logic [BANK_PTR_W-1:0] waddr;
+    logic [ EW_DATA_W-1:0] wdata;
+
+    for (genvar p = 0; p < PORTS; p++) begin : g_take
+      assign take[p] = src_hit[p] && (src_entry[p][0] == 1'(b));
+    end
+
+    assign waddr = take[0] ? src_entry[0][LAND_PTR_W-1:1] : src_entry[1][LAND_PTR_W-1:1];
+    assign wdata = take[0] ? rd_rsp_i[0].data : rd_rsp_i[1].data;
+
+    ew_rf_1r1w #(
+        .WORDS(BANK_WORDS),
+        .WIDTH(EW_DATA_W)
+    ) u_rf (
+        .clk_i  (clk_i),
+        .we_i   (|take),
+        .waddr_i(waddr),
+        .wdata_i(wdata),
+        .wmask_i('1),
+        .re_i   (land_free && (read_entry[0] == 1'(b))),
+        .raddr_i(read_entry[LAND_PTR_W-1:1]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_sel_q <= 1'b0;
+    end else if (land_free) begin
+      bank_sel_q <= read_entry[0];
+    end
+  end
+
+  assign read_data = bank_rdata[bank_sel_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,11 +375,12 @@ module ew_append_beat
       p0_pair_q <= head_pos[4];
       p0_slot_q <= head_pos[3:0];
       p0_inv_q  <= head_side ? v_inv_i[head.cls][head_pos[4]] : k_inv_i[head.cls][head_pos[4]];
+      p0_entry_q <= land_rd_q;
     end
 
     if (advance) begin
       p1_cls_q <= p0_cls_q;
-      p1_data_q <= p0_data;
+      p1_entry_q <= p0_entry_q;
       p1_resp_q <= p0_resp_q;
       p1_side_q <= p0_side_q;
       p1_tok_q <= p0_tok_q;
@@ -362,7 +389,7 @@ module ew_append_beat
       p1_offset_q <= row_offset | byte_offset;
 
       p2_cls_q <= p1_cls_q;
-      p2_data_q <= p1_data_q;
+      p2_entry_q <= p1_entry_q;
       p2_resp_q <= p1_resp_q;
       p2_side_q <= p1_side_q;
       p2_tok_q <= p1_tok_q;
@@ -370,7 +397,6 @@ module ew_append_beat
       p2_addr_q <= base_i[p1_cls_q][p1_side_q][p1_pair_q] + EW_ADDR_W'(p1_offset_q);
 
       p3_cls_q <= p2_cls_q;
-      p3_data_q <= p2_data_q;
       p3_side_q <= p2_side_q;
       p3_tok_q <= p2_tok_q;
       p3_k_q <= p2_k_q;
@@ -394,7 +420,7 @@ module ew_append_beat
     logic [       PARTS-2:0][QUANT_LANES-1:0][7:0] early_y_q;
     logic [       PARTS-2:0][QUANT_LANES-1:0]      early_sat_q;
 
-    assign part_x = p0_data[QUANT_LANES*16*part_q+:QUANT_LANES*16];
+    assign part_x = read_data[QUANT_LANES*16*part_q+:QUANT_LANES*16];
 
     ew_append_quant #(
         .LANES(QUANT_LANES)
@@ -452,7 +478,7 @@ module ew_append_beat
   logic [          1:0] out_half;
 
   assign p3_fp8   = fp8_i[p3_cls_q];
-  assign out_data = p3_fp8 ? {quant_y, quant_y} : p3_data_q;
+  assign out_data = p3_fp8 ? {quant_y, quant_y} : read_data;
   assign out_half = p3_fp8 ? (p3_k_q[0] ? 2'b10 : 2'b01) : 2'b11;
 
   always_comb begin
@@ -518,6 +544,26 @@ module ew_append_beat
   a_land_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     CREDIT_W'(land_count_q) + CREDIT_W'(src_pushes) <= CREDIT_W'(LAND_DEPTH));
+
+  // Entries are freed in landing order
+  logic [LAND_PTR_W-1:0] free_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_ptr_q <= '0;
+    end else begin
+      free_ptr_q <= free_ptr_q + LAND_PTR_W'(land_free);
+    end
+  end
+
+  a_free_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) land_free |-> (read_entry == free_ptr_q));
+
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_early && read_late));
+
+  a_wait_within :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) land_wait_q <= land_count_q);
 
   a_base_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p1_valid_q |-> xlate_over_i[p1_cls_q]);

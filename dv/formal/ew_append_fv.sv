@@ -198,8 +198,10 @@ module ew_append_fv
   logic [CNT_W-1:0] held;
   logic [CNT_W-1:0] landed;
   logic [CNT_W-1:0] presented;
+  logic [CNT_W-1:0] unread;
   logic             land_exact;
   logic             land_bound;
+  logic             land_unread;
   logic             reset_quiet;
 
   assign held      = CNT_W'(u_dut.held_q);
@@ -211,6 +213,12 @@ module ew_append_fv
                        && (32'(src_out_q[0]) <= LAND_DEPTH) && (32'(src_out_q[1]) <= LAND_DEPTH);
   assign reset_quiet = !rd_req_valid && !wr_valid && !app_ready_valid && !app_wr_valid;
 
+  // A popped beat keeps its entry until its data is read, so every entry not
+  // waiting in the FIFO belongs to a BF16 beat in stages 0 to 2
+  assign unread      = CNT_W'(u_dut.u_beat.land_wait_q) + CNT_W'(u_dut.u_beat.late_ahead[0])
+                       + CNT_W'(u_dut.u_beat.late_ahead[1]) + CNT_W'(u_dut.u_beat.late_ahead[2]);
+  assign land_unread = CNT_W'(u_dut.u_beat.land_count_q) == unread;
+
 `ifdef FORMAL
   always_comb begin
     if (!rst_ni) begin
@@ -218,6 +226,7 @@ module ew_append_fv
     end else begin
       f_land_exact : assert (land_exact);
       f_land_bound : assert (land_bound);
+      f_land_unread : assert (land_unread);
     end
   end
 
@@ -235,6 +244,8 @@ module ew_append_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) land_exact);
   a_land_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) land_bound);
+  a_land_unread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) land_unread);
 `endif
 
 endmodule
