@@ -31,6 +31,10 @@ failing the suite.
   may take a port's last entry, always goes to port 0, and the row state FIFO
   full. top_ver_fetch_records reaches the planner's record FIFO full when run
   alone with coverage.
+* The proof of ``ew_append`` runs on the small build, which has no FP8 path,
+  so the FP8 beats' early data read and entry release are not in it. They
+  are checked in simulation only, by the unit test and the top-level append
+  tests with the entry order and one-read assertions of ``ew_append_beat``.
 * The exclusion of the row state FIFO full rests on its depth of two, which
   no document gives. The depth and the largest fill (one row state) were read
   through a hierarchical probe of the FIFO in a testbench build outside the
@@ -246,7 +250,7 @@ No test of the suite fails.
   bounds.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
   without a one-token append (1,418 in top_append_meas_256), and with an
-  eight-token append at G = 1 and D = 128 (1,433 cycles in BF16 and 1,335 in
+  eight-token append at G = 1 and D = 128 (1,433 cycles in BF16 and 1,381 in
   FP8).
 * The FP8 throughput target of 9,197 cycles depends on the partition size,
   because each boundary holds the value stream for 4 cycles. It is met with
@@ -348,7 +352,7 @@ No test of the suite fails.
   append that does not start on a burst boundary still reads its first
   appended rows. The 256-token target with a one-token append is met with
   1,418 cycles in top_append_meas_256, and with G = 1 and T = 8 it is met with
-  1,433 cycles in BF16 and 1,335 in FP8.
+  1,433 cycles in BF16 and 1,381 in FP8.
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's
@@ -383,7 +387,9 @@ No test of the suite fails.
   when the write path takes a beat, and a class's beats leave it only after
   that class's translation. A high command's rows can therefore wait behind a
   normal command's, including for up to two block-table reads (design review
-  row 48).
+  row 48). An FP8 beat takes four cycles to leave the FIFO, because the
+  quantizer has eight lanes, and an FP8 beat behind a BF16 beat waits up to
+  three cycles more for that beat's data read.
 * A cut that arrived while the softmax unit held a resumed task's restore
   pages behind the previous high command's last page let those pages feed the
   task's saved running sum into the next high command's rows (design review

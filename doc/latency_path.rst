@@ -34,7 +34,7 @@ beat that meets a chunk read waits one cycle in its port's landing register
 value blocks.
 
 The same context at G = 1 with an append of eight tokens takes 1,433 cycles in
-BF16 and 1,335 in FP8 (``top_append_meas_256_t8_bf16`` and
+BF16 and 1,381 in FP8 (``top_append_meas_256_t8_bf16`` and
 ``top_append_meas_256_t8_fp8``, which also measure 1,414 and 1,024 for the
 same shapes without append). The appended tokens are the last eight of the
 last page, and their 16 value chunks leave the append store after the page's

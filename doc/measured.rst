@@ -31,7 +31,7 @@ first high key read, high command with append            96        7         ``t
 256 tokens, D = 128, G = 1, T = 8, no append             1,450     1,414     ``top_append_meas_256_t8_bf16``
 256 tokens, D = 128, G = 1, T = 8, with append           1,450     1,433     ``top_append_meas_256_t8_bf16``
 FP8, 256 tokens, D = 128, G = 1, T = 8, no append        1,450     1,024     ``top_append_meas_256_t8_fp8``
-FP8, 256 tokens, D = 128, G = 1, T = 8, with append      1,450     1,335     ``top_append_meas_256_t8_fp8``
+FP8, 256 tokens, D = 128, G = 1, T = 8, with append      1,450     1,381     ``top_append_meas_256_t8_fp8``
 4,096 tokens, D = 128, alone                             none      16,782    ``top_preempt_cost_4k``
 4,096 tokens, D = 128, cut once by a high command        none      17,426    ``top_preempt_cost_4k``
 high command of that cut, 64 tokens, D = 128             none      685       ``top_preempt_cost_4k``

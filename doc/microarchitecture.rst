@@ -919,7 +919,9 @@ port                     direction  peer                meaning
 
 The append writer (``ew_append``) watches the command handshake at the
 scheduler's input. Each append command is queued in its class's queue, and the
-two classes are served independently. A command starts when its class's append
+two classes are served independently. The queues hold command slots, and the
+descriptor fields the writer needs are kept once per slot, from the handshake
+until the append's end record, which the command's done always follows. A command starts when its class's append
 store is free, which is after reset and after the previous owner's done record
 has been taken by the command processor. The writer pulses ``app_claim`` to the
 staging buffer in the cycle after that done record is taken (the release) and
@@ -939,9 +941,21 @@ beats of both ports in one cycle. A beat leaves the FIFO only once its class's
 translation is over, because its write address needs the page base. Until then
 it also holds back the other class's beats behind it, for up to two
 block-table reads. The FIFO and the beat pipeline are in
-``ew_append_beat``. One beat per cycle leaves the FIFO through four stages
-(decode and scale select, the 8 x 24-bit products of the 32 lanes, FP32
-rounding, and E4M3 rounding with saturation in ``ew_append_quant``). The quantized beat is written into the
+``ew_append_beat``. The FIFO keeps the beat data in two register files of
+eight words (``ew_rf_1r1w``), one for the even and one for the odd entries, so
+the two beats of a cycle always land in different files, and each beat's
+class, index and response stay in flops. A beat passes four stages (decode
+and scale select, row offset, page address, and the write). A BF16 beat reads
+its data from the register file as it enters the last stage and an FP8 beat
+as it enters the first, and the entry takes a new beat only after that read.
+An FP8 beat leaves the FIFO only when no BF16 beat ahead of it still has its
+read to come, which keeps the reads apart and the entries freed in order. A
+BF16 beat leaves the FIFO every cycle, and an FP8 beat every four cycles,
+because the quantizer
+(``ew_append_quant``) has eight lanes and takes the beat's 32 elements in
+four parts, one per cycle, through its three stages (the 8 x 24-bit products,
+FP32 rounding, and E4M3 rounding with saturation). The first three parts wait
+in flops for the last. The quantized beat is written into the
 staging buffer's append store as an ``ew_app_wr_t`` (side, class, row, beat and
 the 32-byte halves written) and, when the translations succeeded, sent to the
 write path as a single-beat burst. When the last beat has left, the writer

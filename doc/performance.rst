@@ -277,6 +277,38 @@ converters take 3,894, and the rest is divided as listed below.
 * The bank steering and output stage of each side take about 40,400 cells,
   and the scale store (``ew_fp8_scale``) 20,180.
 
+The row of ``ew_append`` was measured before four changes to its area. The
+landing FIFO keeps its beat data in two register files of eight words (24
+``fakeregfile_32x46`` macros) instead of 8,352 flops, and a BF16 beat reads
+its data there as it leaves, so the beat pipeline holds no data. The
+quantizer has eight lanes and takes an FP8 beat in four cycles. The
+descriptor fields are kept once per command slot instead of in every class
+queue entry and in a copy per class. The effect was estimated outside the
+make targets by Yosys on ``ew_append`` alone (``synth``, then ``dfflibmap``
+and ``abc`` on the ASAP7 RVT slow-corner Liberty files with the flow's
+excluded cells left out), on the RTL before and after the changes, and is
+listed below. This mapping gives fewer cells and less area than the flow
+(125,027 cells and 18,131.8 um2 before the changes, against the 171,607 cells
+and 21,719.3 um2 of the row above), so its two columns compare only with each
+other. ``make synth`` has not been run on the new RTL.
+
+==================================  ============  ==========  ===========  =========
+part                                cells before  um2 before  cells after  um2 after
+==================================  ============  ==========  ===========  =========
+quantizer                           41,768        5,480.1     10,435       1,370.1
+landing FIFO and beat pipeline      51,137        8,024.7     8,255        952.4
+landing register files              none          none        24 macros    1,977.9
+class queues                        16,994        2,608.2     158          23.4
+descriptor fields and sequencers    15,128        2,018.8     21,387       2,900.8
+``ew_append``                       125,027       18,131.8    40,259       7,224.7
+==================================  ============  ==========  ===========  =========
+
+The descriptor fields of the four slots (495 bits each) and their selection by
+each class's current slot are now the largest part. The FP8 append of eight
+tokens at D = 128 takes 1,381 cycles (``top_append_meas_256_t8_fp8``), 46 more
+than before the changes, because its last landed beats leave the FIFO one per
+four cycles.
+
 6.5.2 Parents and top
 ~~~~~~~~~~~~~~~~~~~~~
 

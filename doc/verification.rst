@@ -511,7 +511,9 @@ slots)                         class, within the slots, one
                                read error and a retiring record
                                of one class in the same cycle
 ``ew_append``                  landing credits exact, FIFO       smtbmc boolector    proved unbounded,         50 s
-                               within its 16 beats                                   k-induction, k = 6
+                               within its 16 beats, entries                          k-induction, k = 6
+                               left unread only by BF16 beats
+                               in stages 0 to 2
 ``ew_sched`` (free shapes)     finished pages in order per       smtbmc bitwuzla     proved unbounded,         67 s
                                pass from the first page to the                       k-induction, k = 4
                                last, pass and command ends

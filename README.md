@@ -140,7 +140,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,414 | `make test` (`top_append_meas_256_t8_bf16`) |
 | 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,433 | `make test` (`top_append_meas_256_t8_bf16`) |
 | FP8, 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,024 | `make test` (`top_append_meas_256_t8_fp8`) |
-| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,335 | `make test` (`top_append_meas_256_t8_fp8`) |
+| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,381 | `make test` (`top_append_meas_256_t8_fp8`) |
 | 4,096-token context, D = 128, alone and cut once by a 64-token high command | none | 16,782 and 17,426 | `make test` (`top_preempt_cost_4k`) |
 | the same in partitions of 4 pages, alone and cut once | none | 16,784 and 17,581 | `make test` (`top_preempt_cost_4k_p4`) |
 | the 64-token high command of each cut | none | 685 and 667 | `make test` (`top_preempt_cost_4k`, `top_preempt_cost_4k_p4`) |
