@@ -360,7 +360,7 @@ No test of the suite fails.
   short context therefore waits for its store (design review row 41), and the
   next append command of the same class starts its source read only after that
   record. Six such commands of one class (contexts of 20 to 165 tokens, one
-  doorbell) take 9,227 cycles in the normal class and 9,276 in the high class
+  doorbell) take 9,221 cycles in the normal class and 9,235 in the high class
   from the first acceptance to the last record AW in top_append_back2back,
   which has no limit to compare with.
 * The output array testbench's cases with two cuts can draw a first resumed

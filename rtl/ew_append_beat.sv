@@ -183,7 +183,7 @@ module ew_append_beat
   assign err_resp_o = err_resp_q;
 
   // ===========================================================================
-  // Beat pipeline: decode, product, FP32 rounding, E4M3 rounding
+  // Beat pipeline: decode, row offset, page address, write
   // ===========================================================================
 
   land_t              head;
