@@ -226,7 +226,10 @@ failing the suite.
 10.3 Failing tests
 ------------------
 
-No test of the suite fails.
+* ``top_fp8_meas_4k_p2`` takes 9,199 cycles and ``top_fp8_meas_4k_p1`` 9,699
+  cycles for the FP8 4,096-token command at D = 128 with partitions of 2 and 1
+  pages, against the limit of 9,197 (section 10.4). Their outputs match the
+  model and the float64 bound.
 
 10.4 Targets
 ------------
@@ -250,9 +253,10 @@ No test of the suite fails.
   FP8).
 * The FP8 throughput target of 9,197 cycles depends on the partition size,
   because each boundary holds the value stream for 4 cycles. It is met with
-  partitions of 4 pages (8,950 cycles in top_fp8_meas_4k_p4). For partitions
-  of 2 and 1 pages the bound of section 5.7 is 9,336 and 9,848 cycles, above
-  the limit, and for 3 pages 9,168. No test measures them.
+  partitions of 4 and 3 pages (8,950 cycles in top_fp8_meas_4k_p4 and 9,035 in
+  top_fp8_meas_4k_p3) and missed with partitions of 2 and 1 pages (9,199 and
+  9,699 cycles, section 10.3), where the bounds of section 5.7 are 9,336 and
+  9,848 cycles.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------

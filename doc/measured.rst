@@ -21,6 +21,9 @@ figure                                                   limit     measured  tes
 FP8, 256 tokens, D = 128                                 1,450     1,024     ``top_fp8_meas_256``
 FP8, 4,096 tokens, D = 128                               9,197     8,824     ``top_fp8_meas_4k_d128``
 FP8, 4,096 tokens, D = 128, partitions of 4 pages        9,197     8,950     ``top_fp8_meas_4k_p4``
+FP8, 4,096 tokens, D = 128, partitions of 3 pages        9,197     9,035     ``top_fp8_meas_4k_p3``
+FP8, 4,096 tokens, D = 128, partitions of 2 pages        9,197     9,199     ``top_fp8_meas_4k_p2``
+FP8, 4,096 tokens, D = 128, partitions of 1 page         9,197     9,699     ``top_fp8_meas_4k_p1``
 FP8, 4,096 tokens, D = 64                                none      4,866     ``top_fp8_meas_4k_d64``
 FP8, 4,096 tokens, D = 256                               none      17,027    ``top_fp8_meas_4k_d256``
 first high-priority key read, 15 normal queued           96        7         ``top_preempt_lat_*``

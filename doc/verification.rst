@@ -323,7 +323,7 @@ test                     what it checks
                          window starting mid-page, causal and tree masks, NaN codes on seen and masked
                          tokens, zero, subnormal, negative and nonfinite scales, 448, scale and block
                          read errors, reset in mid-traffic, FP8 and BF16 queued together, random mixes and
-                         the FP8 targets. Commands with power-of-two, zero or flushed scales also go to the
+                         the FP8 targets, the 4,096-token one also with partitions of 1 to 4 pages. Commands with power-of-two, zero or flushed scales also go to the
                          float64 check on dequantized data
 ``top_splitk_*``         partitions of 1, 2, 3 and 5 pages, the ``PART_DEFAULT`` CSR and its write while
                          busy, rows that see no token in some partitions, windows starting mid-page,
