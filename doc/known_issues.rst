@@ -324,16 +324,15 @@ failing the suite.
   cycles. With partitions of 4 pages, where the merge bank is saved as well,
   it completes 797 cycles later and the high command takes 667
   (top_preempt_cost_4k_p4).
-* Where a token of the held page has landed, the preemption tests cannot tell
-  from the ports whether the output array has started that page, so they
-  accept a cut at that page or the one before and check the rest against the
-  cut the resumed reads show.
-  The check compares page indices only, so it also assumes that the output
-  array is in the pass of the held page. top_verif_preempt_seek failed on
-  that assumption once the staging landing register moved the output array
-  to the last page of pass 6, and it now waits for pass 6's first output AW
-  before it lets the high command in. The two phase cases in pass 1 do not
-  wait.
+* The preemption tests bound the suspend cut from above only (section 8.7),
+  by the held page and its pass, and take the cut from the resumed reads. A
+  cut any number of pages before the held page therefore passes the port
+  checks, and a cut placed too early is caught only by the comparison with the
+  model. The resumed pass is taken from the task's first query read from 64
+  cycles after the acceptance on, so a query read of a later pass requested
+  before the cut but issued after that would be taken for the resumed pass.
+  Value bursts issued while the high command streams are compared with the
+  cut by page index only.
 
 * An older normal command whose pages are still in the pipeline is never
   suspended, so a high command's first values wait for its pages (design review
@@ -405,7 +404,8 @@ failing the suite.
   probabilities. No test forces that, so no test fails without that part of
   the fix.
 
-* In top_ver_cut_error_stop the D = 128 round read the failing page again
-  after the resume, which a cut one page before the held page allows (section
-  8.7), so the check that the resumed task reads no page applied only to the
-  D = 256 round on the suite's seed.
+* top_ver_cut_error_stop accepts a resume from any page up to the failing
+  page, which a cut before the held page allows (section 8.7), and then
+  checks only the record. On the suite's seed neither round reads a page after
+  the cut, so both reach the check that the resumed task reads nothing, but a
+  change of timing can move a round to the weaker check.

@@ -1009,16 +1009,26 @@ bursts late through the added latency. The preemption tests use these hooks to p
 suspend point. A test holds the value bursts of page n from a chosen burst on,
 waits until the bursts before them (and, where the two arrays must be on
 different pages, the keys of page n + 1) have landed, and only then releases
-the read of the high descriptor, which is accepted a cycle later. When no
-token of page n has landed, the task is cut at page n - 1 (or has nothing
-accumulated when n is its first page), and the test checks that. When a token
-has landed, the cut is page n only if the output array has started it, which
-also needs every key of page n scored and page n - 1 finished. The ports show
-when bursts land but not when the score array and the softmax unit are done
-with them, and section 2.3 gives no latency for that, so the test accepts a
-cut at page n or n - 1 there. It takes the cut from the page the task resumes
-at, prints a line when that is n - 1, and applies the checks below to that
-cut.
+the read of the high descriptor, which is accepted a cycle later.
+
+Section 2.3 puts the cut on the page whose values the output array is
+accumulating, or on the last page it finished. The output array cannot start
+page n before a token of it has landed, so the ports bound the cut from above.
+The bound is page n of the held pass once a token of page n has landed, and
+otherwise the page before it in command order, which is the last page of the
+previous pass when n is the first page, or nothing accumulated in pass 0. The
+ports give no lower bound, because section 2.3 gives no latency from a landed
+value to its accumulation, so the output array may be any number of pages
+behind, in an earlier pass as well. Each test therefore takes the cut from the
+resumed reads. The page is that of the task's first key burst after its port
+window (below), and the pass that of its first query read from 64 cycles after
+the acceptance on, because the resumed pass's query is read again. The cut
+must not lie past the bound, and a cut before it is printed with its distance.
+A test that cuts a resumed task again bounds the second cut by the furthest
+page of the resumed run with a value burst landed by 64 cycles after the
+second acceptance. It bounds it by the first cut when the last value burst of
+the high command ahead of the task had not landed by then, because the output
+array takes that command's pages first.
 
 Every preemption test compares each command's outputs, LSE and completion
 record bit for bit with the model of an uninterrupted run, and checks the
@@ -1042,8 +1052,10 @@ following at the ports:
   resumed task's first bursts on one port can issue before the high command's
   last bursts on the other. A port on which the high command issued no key
   burst ends its window at the high command's first key burst.
-* The task's first key burst after its port's window is of the page after the
-  cut, or of its first page when nothing of it had been accumulated.
+* The cut given by the resumed reads lies at or before the bound above, and
+  a task cut on its last page issues no page read after its window. Value
+  bursts are compared with the cut by page index, so a value burst of a later
+  pass is caught only when its page lies after the cut's page.
 * ``STAT_PREEMPT`` and ``STAT_RESUME`` equal the number of suspensions. A task
   cut at its last page has nothing to resume, and section 2.3 does not say
   whether that counts a resume, so either count is accepted there. Where the
@@ -1251,13 +1263,15 @@ test                            what it checks
                                 the high command runs is printed, and port 1, which never carries a
                                 first key burst, must keep one of its 64 entries free
 ``top_verif_cut_pass_end``      the value bursts of the last page of pass 0 held in 16-row and 12-row
-                                commands, so the cut ends a pass and the task resumes at pass 1 (or at
-                                that page when the cut lags)
+                                commands, so the cut ends a pass and the task resumes at pass 1 (or
+                                earlier in pass 0 when the cut lies before that page)
 ``top_verif_preempt_seek``      a 64-row command cut in pass 7. One round finds when the resumed pass's
                                 query is read, and four rounds accept a second high command 12 to 66
                                 cycles before that read, while the scheduler skips the earlier passes.
                                 Each round lets the high command in only after the first output AW of
-                                pass 6, because the fetch runs up to a pass ahead of the output array
+                                pass 6, because the fetch runs up to a pass ahead of the output array and
+                                the cut must land in pass 7. The cut check of section 8.7 does not rely
+                                on that wait
 ``top_verif_high_lat_append``   the first key read of a D = 256, G = 8 high command with a two-token
                                 append while a D = 256 normal command holds its tracker share on both
                                 ports and 15 normal commands wait in the ring, against 96 cycles
@@ -1321,8 +1335,8 @@ base or size written while enabled or busy   ``top_csr_busy``
 ``top_verif_cut_value_err`` and ``top_preempt_err_window`` compare the record
 of a task that fails on a page up to its cut. ``top_ver_cut_error_stop`` also
 checks at the ports that the resumed task reads no page and writes nothing,
-except where the cut lags one page (section 8.7) and the task reads the failing
-page again. ``top_ver_append_suspended`` checks the same outcome for a failed
+except where the cut lies before the failing page (section 8.7) and the task
+reads from the page after its cut. ``top_ver_append_suspended`` checks the same outcome for a failed
 append. The reset rules of section 3.8 are checked by
 ``top_reset_mid``, ``top_fp8_reset_mid``, ``top_preempt_reset`` (a suspended
 task lost at the reset), ``top_csr_first_cycle`` (a read and a write in the
@@ -1364,7 +1378,8 @@ test                           what it checks
                                bursts and the next page's keys have landed, and the values released 100
                                cycles after it. The record is the model's read error, no output or LSE is
                                written, and no page burst of the task issues from 64 cycles after the
-                               acceptance on, unless the task reads page 4 again because its cut lagged
+                               acceptance on, unless its cut lay before page 4 and the task reads from
+                               the page after the cut
 ``top_ver_reset_held``         reset while a normal command with append streams with its source landed, a
                                second append command of its class waits for the store, and a high command's
                                first key burst has landed in the first-key buffer while its first job waits
@@ -1415,7 +1430,7 @@ test                           what it checks
                                first restores its images or while its delayed last page completes. A third
                                high command then cuts the second at page 5, a save of two images. The first
                                command is not cut again, the second resumes at its first page and then after
-                               page 5 (or at it when the cut lags), every command completes once, and
+                               page 5 (or earlier when the cut lies before it), every command completes once, and
                                ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by three each round
                                (``cp_cut_next_restore``, ``cp_cut_next_last_page``)
 ``top_stale_done_release``     key burst 3 of page 5 of a D = 128 command held, so the key side waits at that

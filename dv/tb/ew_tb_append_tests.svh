@@ -578,7 +578,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
       wait_streaming(n, 600 + 200 * round);
       queue_app(h, 1'b1, 1'b1);
       env.wait_all();
-      void'(check_suspend(n, h, -1, -1));
+      void'(check_suspend(n, h));
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
@@ -634,7 +634,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
     env.wait_all(3_000_000);
     check_latency(append_built ? "append_preempt_lat_bf16_d256" : "", 1'b1);
     bound_checked = 1'b1;
-    void'(check_suspend(n, h, -1, -1));
+    void'(check_suspend(n, h));
     check_counts(1, 1);
     finish_app();
   endtask

@@ -250,7 +250,7 @@ class ew_tb_closure_tests extends ew_tb_rule_tests;
             "only %0d reads in flight, port 0 was not saturated", in_flight[0] + in_flight[1]));
     end
     env.wait_all();
-    void'(check_suspend(n, h, -1, -1));
+    void'(check_suspend(n, h));
   endtask
 
   // On an idle engine, against streaming normal commands in BF16 and FP8, and

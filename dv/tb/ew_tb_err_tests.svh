@@ -440,7 +440,7 @@ class ew_tb_err_tests extends ew_tb_ver_tests;
     $display(
         "test: %s: high tag %0d accepted at cycle %0d, %0d resumed at %0d, %0d key bursts of tag %0d after it",
         label, h2.tag, h2.accept_cycle, n1.tag, resumed, again, n1.tag);
-    void'(check_suspend(n1, h1, cut1, cut1 + 1, cut_may_lag));
+    void'(check_suspend(n1, h1, cut1));
     if (again != 0)
       error($sformatf(
             "%s: tag %0d read %0d key bursts after high tag %0d", label, n1.tag, again, h2.tag));
@@ -452,7 +452,7 @@ class ew_tb_err_tests extends ew_tb_ver_tests;
             n2_page
             ));
     end
-    void'(check_suspend(n2, h3, BEHIND_NEXT_CUT, BEHIND_NEXT_CUT + 1, 1'b1));
+    void'(check_suspend(n2, h3, position(n2, 0, BEHIND_NEXT_CUT)));
 
     // Every command completed once, with its record compared with the model
     all = '{n1, n2, h1, h2, h3};
@@ -506,7 +506,7 @@ class ew_tb_err_tests extends ew_tb_ver_tests;
     $display("test: tag %0d key burst %0d of page %0d let go %0d cycles after the acceptance",
              n.tag, RELEASE_BURST, RELEASE_PAGE, env.now() - h.accept_cycle);
     env.wait_all();
-    void'(check_suspend(n, h, RELEASE_PAGE - 1, RELEASE_PAGE));
+    void'(check_suspend(n, h, position(n, 0, RELEASE_PAGE - 1)));
   endtask
 
   task t_done_release();
@@ -571,7 +571,7 @@ class ew_tb_err_tests extends ew_tb_ver_tests;
     if (early != 0) error($sformatf("%s: %0d held scale lines landed early", n.describe(), early));
     foreach (holds[i]) env.mem.release_hold(holds[i]);
     env.wait_all();
-    void'(check_suspend(n, h, cut, cut + 1, cut_may_lag));
+    void'(check_suspend(n, h, cut));
     expect_counts(base_stats, $sformatf("FP8 cut at page %0d", page), 1, 1);
   endtask
 

@@ -187,7 +187,7 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
     cut_cycles  = n.record_aw_cycle - n.accept_cycle;
     high_cycles = h.record_aw_cycle - h.accept_cycle;
     added       = longint'(cut_cycles) - longint'(alone_cycles);
-    void'(check_suspend(n, h, -1, -1));
+    void'(check_suspend(n, h));
 
     $display("test: high tag %0d accepted %0d cycles after tag %0d", h.tag,
              h.accept_cycle - n.accept_cycle, n.tag);
@@ -302,7 +302,7 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
             ));
       end
       env.wait_all();
-      void'(check_suspend(n, h, -1, -1));
+      void'(check_suspend(n, h));
       replay_figures(h, $sformatf("busy_l%0d", lens[i]));
     end
     check_latency("", 1'b1);
@@ -379,7 +379,7 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
     env.submit(h, 1'b1, 1'b1);
     highs.push_back(h);
     env.wait_all();
-    void'(check_suspend(n, h, -1, -1));
+    void'(check_suspend(n, h));
 
     // Every status of both classes
     traffic(0);

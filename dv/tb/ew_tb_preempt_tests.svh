@@ -25,6 +25,9 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // page, so the stale-burst test gives up after this many cycles
   localparam longint unsigned STALE_WAIT = 20_000;
 
+  // Bound of a check that places no cut
+  localparam int UNBOUNDED = -2;
+
   // A pause in a command's page reads longer than this counts as a suspension
   localparam longint unsigned GAP_MIN = 400;
 
@@ -58,13 +61,13 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     bit              last;
   } run_t;
 
-  ew_tb_cmd    highs         [$];
-  ew_tb_cmd    normals       [$];
-  int unsigned check_errors;
-  bit          bound_checked;
-  bit          cut_may_lag;
-  int unsigned lagged;
-  stats_t      case_base;
+  ew_tb_cmd        highs         [$];
+  ew_tb_cmd        normals       [$];
+  int unsigned     check_errors;
+  bit              bound_checked;
+  int unsigned     lagged;
+  longint unsigned resume_cycle;
+  stats_t          case_base;
 
   function new(ew_tb_env environment);
     super.new(environment);
@@ -395,49 +398,163 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     foreach (ends[p]) if (ends[p] == 0) ends[p] = first;
   endfunction
 
+  // ===========================================================================
+  // Cut positions
+  // ===========================================================================
+
+  // A cut is a position in command order, pass by pass, -1 when nothing was
+  // accumulated and the last position when the cut ends the command
+  function int unsigned pass_pages(ew_tb_cmd c);
+    return c.last_page - c.first_page + 1;
+  endfunction
+
+  function int unsigned pass_count(ew_tb_cmd c);
+    return (c.rows + EW_ROWS - 1) / EW_ROWS;
+  endfunction
+
+  function int position(ew_tb_cmd c, int unsigned pass, int page);
+    return int'(pass * pass_pages(c)) + page - int'(c.first_page);
+  endfunction
+
+  function string where(ew_tb_cmd c, int pos);
+    int pages = int'(pass_pages(c));
+    if (pos < 0) return "no page";
+    return $sformatf("page %0d of pass %0d", int'(c.first_page) + pos % pages, pos / pages);
+  endfunction
+
+  // Pass of a command's first query read after a cycle, -1 when none
+  function int query_pass_after(ew_tb_cmd c, longint unsigned after);
+    longint unsigned pass_bytes = 64'(2 * EW_ROWS * c.dim);
+    longint unsigned best = 0;
+    int              pass = -1;
+    foreach (env.rd[p]) begin
+      foreach (env.rd[p].ar_log[i]) begin
+        ew_tb_axi_rd::xfer_t x = env.rd[p].ar_log[i];
+        if (x.cycle > after && x.addr >= c.q_addr && x.addr < c.q_addr + 64'(2 * c.rows * c.dim)
+            && (best == 0 || x.cycle < best)) begin
+          best = x.cycle;
+          pass = int'((x.addr - c.q_addr) / pass_bytes);
+        end
+      end
+    end
+    return pass;
+  endfunction
+
+  // Whether the value burst of a command with the latest AR had landed by a cycle
+  function bit last_value_landed(ew_tb_cmd c, longint unsigned upto);
+    kv_ar_t          list     [$];
+    longint unsigned at = 0;
+    longint unsigned addr = 0;
+    kv_reads(c, list);
+    foreach (list[i]) begin
+      if (!list[i].key) begin
+        at   = list[i].cycle;
+        addr = c.value_block(list[i].page) + 64'(256 * list[i].offset);
+      end
+    end
+    if (at == 0) return 1'b0;
+    foreach (env.rd[p]) begin
+      foreach (env.rd[p].done_log[i]) begin
+        if (env.rd[p].done_log[i].addr == addr && env.rd[p].done_log[i].cycle > at &&
+            env.rd[p].done_log[i].cycle <= upto) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Furthest position a resumed task can have accumulated by a cycle. The
+  // output array takes the pages of `ahead` first, so the task gains nothing
+  // while the last value burst of `ahead` is still out. Otherwise the bound is
+  // the furthest page of the resumed run with a value burst landed since
+  // `since`.
+  function int landed_bound(ew_tb_cmd n, ew_tb_cmd ahead, int from, longint unsigned since,
+                            longint unsigned upto);
+    int bound = from;
+    int base = from + 1;
+    if (!last_value_landed(ahead, upto)) return from;
+    foreach (env.rd[p]) begin
+      foreach (env.rd[p].done_log[i]) begin
+        ew_tb_axi_rd::xfer_t x = env.rd[p].done_log[i];
+        int                  page;
+        int                  pos;
+        if (x.cycle <= since || x.cycle > upto) continue;
+        page = n.page_of(x.addr, x.len, 1'b0);
+        if (page < 0) continue;
+        pos = position(n, base / int'(pass_pages(n)), page);
+        if (pos < base) pos += int'(pass_pages(n));
+        if (pos > bound) bound = pos;
+      end
+    end
+    return bound;
+  endfunction
+
+  // Section 2.3 puts the cut on the page whose values the output array is
+  // accumulating, or on the last page it finished. The ports bound that page
+  // from above only, so a test gives `bound`, the furthest position the
+  // output array can have reached, and the resumed reads fix the cut: their
+  // first key burst after the high command's gives the page, and the first
+  // query read after the acceptance the pass. A cut before the bound is
+  // allowed and printed.
+  //
   // While the high command streams, the suspended task issues no key burst
   // and no value burst past its cut on either port. Each port's window ends
   // at the high command's last key burst on that port, because the resumed
-  // reads follow the high reads in job order per port only. With may_lag the
-  // task may also resume one page before resume_page, and the resumed reads
-  // then fix the cut. Returns the page it resumed at, -1 when none.
-  function int check_suspend(ew_tb_cmd n, ew_tb_cmd h, int cut, int resume_page,
-                             bit may_lag = 1'b0);
-    kv_ar_t          list                              [$];
+  // reads follow the high reads in job order per port only. Returns the cut.
+  function int check_suspend(ew_tb_cmd n, ew_tb_cmd h, int bound = UNBOUNDED);
+    kv_ar_t          list                                          [$];
     longint unsigned from = h.accept_cycle + CUT_SLACK;
-    longint unsigned streams_to                        [2];
+    longint unsigned streams_to                                    [2];
     int              next = -1;
-    int              actual = cut;
+    int              pass = 0;
+    int              resumed = int'(pass_pages(n) * pass_count(n));
+    int              cut;
+    int              cut_page = -1;
     int              stray = 0;
     high_key_ends(h, streams_to);
     kv_reads(n, list);
 
     // Resume point
+    resume_cycle = 0;
     foreach (list[i]) begin
       if (list[i].key && list[i].cycle > from && list[i].cycle > streams_to[list[i].port]) begin
         next = list[i].page;
+        resume_cycle = list[i].cycle;
         break;
       end
     end
-    if (resume_page >= 0) begin
-      if (next < 0) begin
-        error($sformatf("tag %0d never resumed", n.tag));
-      end else if (next != resume_page && !(may_lag && next == resume_page - 1)) begin
-        error($sformatf("tag %0d resumes at page %0d, expected page %0d", n.tag, next, resume_page
-              ));
+    if (next >= 0) begin
+      if (pass_count(n) > 1) pass = query_pass_after(n, from);
+      if (pass < 0) begin
+        error($sformatf("tag %0d resumed at page %0d without reading a query", n.tag, next));
+        pass = 0;
       end
+      resumed = position(n, pass, next);
     end
-    if (may_lag && next >= 0) actual = next - 1;
-    if (may_lag && next >= 0 && next != resume_page) begin
-      $display("test: tag %0d cut at page %0d, one page before the page inferred from the ports",
-               n.tag, actual);
-      lagged++;
+    cut = resumed - 1;
+    if (cut >= 0) cut_page = int'(n.first_page) + cut % int'(pass_pages(n));
+
+    // Cut against the bound
+    if (bound != UNBOUNDED) begin
+      if (next < 0 && bound < resumed - 1) begin
+        error($sformatf("tag %0d never resumed", n.tag));
+      end else if (cut > bound) begin
+        string resumed_at = where(n, resumed);
+        string bound_at = where(n, bound);
+        error($sformatf("tag %0d resumes at %s, so its cut is past %s", n.tag, resumed_at, bound_at
+              ));
+      end else if (cut < bound) begin
+        $display("test: tag %0d cut at %s, %0d pages before %s", n.tag, where(n, cut), bound - cut,
+                 where(n, bound));
+        lagged++;
+      end
     end
 
     // Stray reads
     foreach (list[i]) begin
       if (list[i].cycle <= from || list[i].cycle > streams_to[list[i].port]) continue;
-      if (list[i].key || (cut >= 0 && list[i].page > actual)) begin
+      if (list[i].key || (bound != UNBOUNDED && cut_page >= 0 && list[i].page > cut_page)) begin
         if (stray < 4) begin
           string kind = "value";
           if (list[i].key) kind = "key";
@@ -456,10 +573,16 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       end
     end
     if (stray != 0) error($sformatf("%0d reads of the suspended task in all", stray));
-    $display(
-        "test: tag %0d suspended for high tag %0d, high keys end at cycles %0d and %0d, resumed at page %0d",
-        n.tag, h.tag, streams_to[0], streams_to[1], next);
-    return next;
+    if (next >= 0) begin
+      $display(
+          "test: tag %0d suspended for high tag %0d, high keys end at cycles %0d and %0d, resumed at %s",
+          n.tag, h.tag, streams_to[0], streams_to[1], where(n, resumed));
+    end else begin
+      $display(
+          "test: tag %0d suspended for high tag %0d, high keys end at cycles %0d and %0d, not resumed",
+          n.tag, h.tag, streams_to[0], streams_to[1]);
+    end
+    return cut;
   endfunction
 
   // Runs of the normal command's page reads, split at pauses longer than GAP_MIN
@@ -550,7 +673,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // Reports the checks and the engine's counters, then the common end checks
   task end_test();
     if (!bound_checked) check_latency("", 1'b0);
-    if (lagged != 0) $display("test: %0d cuts one page before the inferred page", lagged);
+    if (lagged != 0) $display("test: %0d cuts before the furthest page the ports allow", lagged);
     if (fp8_cmds.size() != 0) begin
       if (check_errors != 0) $display("test: %0d preemption checks failed", check_errors);
       finish_fp8();
@@ -620,7 +743,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     env.wait_all(3_000_000);
     check_latency(label, 1'b1);
     bound_checked = 1'b1;
-    void'(check_suspend(n, h, -1, -1));
+    void'(check_suspend(n, h));
     check_counts(1, 1);
     end_test();
   endtask
@@ -632,7 +755,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   // Holds the value bursts of `page` from `split` on, in the given pass, and
   // lets the high command in once the bursts before them have landed. With
   // `ahead` it also waits for the next page's keys, so the score array and the
-  // output array are on different pages. Returns the page the task is cut at.
+  // output array are on different pages. Returns the furthest position the
+  // cut can take, which is the held page once a token of it has landed.
   task preempt_at(ew_tb_cmd n, ew_tb_cmd h, int unsigned page, int unsigned split,
                   int unsigned pass, bit ahead, output int cut);
     int              vhold;
@@ -657,12 +781,10 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       env.wait_cycles(SETTLE);
     end
     wait_pass_start(n, pass);
-    // A landed token of the held page puts the cut there, but the ports do
-    // not show when the output array starts it, so the cut may lag one page
-    cut = (256 * split >= n.block_bytes / EW_TOKENS) ? int'(page) : int'(page) - 1;
-    cut_may_lag = (cut == int'(page));
-    $display("test: tag %0d held at value burst %0d of page %0d in pass %0d, cut at page %0d%s",
-             n.tag, split, page, pass, cut, lag_note(cut_may_lag));
+    cut = position(n, pass, int'(page));
+    if (256 * split < n.block_bytes / EW_TOKENS) cut--;
+    $display("test: tag %0d held at value burst %0d of page %0d in pass %0d, cut at %s or before",
+             n.tag, split, page, pass, where(n, cut));
 
     release_high(dhold, h);
     env.wait_cycles(SETTLE);
@@ -677,23 +799,12 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
   endtask
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function string lag_note(bit may_lag);
-    if (may_lag) return " or the page before";
-    return "";
-  endfunction
-
   task phase_case(ew_tb_cmd n, ew_tb_cmd h, int unsigned page, int unsigned split,
                   int unsigned pass, bit ahead);
     int cut;
-    int resume;
-    int next;
     preempt_at(n, h, page, split, pass, ahead, cut);
     env.wait_all();
-    resume = (cut + 1 <= int'(n.last_page)) ? cut + 1 : -1;
-    next   = check_suspend(n, h, cut, resume, cut_may_lag);
-    if (resume < 0 && next >= 0 && !(cut_may_lag && next == cut)) begin
-      error($sformatf("tag %0d cut at its last page resumed at page %0d", n.tag, next));
-    end
+    void'(check_suspend(n, h, cut));
   endtask
 
   // Mid-page with the next page's keys landed, between pages, first page, last page
@@ -742,7 +853,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       end
       preempt_at(n, h, 3 + 2 * i, 2 * i, 0, i == 1, cut);
       env.wait_all();
-      void'(check_suspend(n, h, cut, cut + 1, cut_may_lag));
+      void'(check_suspend(n, h, cut));
     end
     check_latency("", 1'b0);
     bound_checked = 1'b1;
@@ -818,8 +929,10 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       end
       release_high(hold, h2);
       env.wait_all();
-      void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
-      void'(check_suspend(n, h2, -1, cut + 1, cut_may_lag));
+      cut = check_suspend(n, h1, cut);
+      void'(check_suspend(
+          n, h2, landed_bound(n, h1, cut, resume_cycle, h2.accept_cycle + CUT_SLACK)
+      ));
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
@@ -873,7 +986,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       env.mem.release_hold(khold);
       env.mem.release_hold(vhold);
       env.wait_all();
-      void'(check_suspend(n, h, -1, int'(n.first_page)));
+      void'(check_suspend(n, h, -1));
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
@@ -995,7 +1108,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     end
     env.mem.release_hold(hold);
     env.wait_all();
-    void'(check_suspend(n, h, cut, cut + 1, cut_may_lag));
+    void'(check_suspend(n, h, cut));
     case_counts(1, "error on the stale copy");
 
     // Error on the high command while a task is suspended
@@ -1148,7 +1261,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     end
     release_high(hold, h3);
     env.wait_all();
-    void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
+    void'(check_suspend(n, h1, cut));
 
     // Every page read of the guaranteed pages comes before the high commands'
     // page reads, other than their first key burst
@@ -1234,7 +1347,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       h = next;
     end
     env.wait_all();
-    void'(check_suspend(n, highs[0], cut, cut + 1, cut_may_lag));
+    void'(check_suspend(n, highs[0], cut));
     check_starvation(n, SPACED_LIMIT, SPACED_PAGES);
     check_latency("", 1'b1);
     bound_checked = 1'b1;
@@ -1296,7 +1409,6 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     int              cut2;
     int              vhold;
     int              dhold;
-    bit              lag1;
     longint unsigned after;
     longint unsigned begun;
     longint unsigned vb;
@@ -1312,7 +1424,6 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     kb = n.key_block(13);
     vhold = env.mem.add_hold(vb + 512, vb + 64'(n.block_bytes));
     preempt_at(n, h1, 9, 2, 0, 1'b1, cut);
-    lag1 = cut_may_lag;
     submit_held_high(h2, dhold);
     wait_resumed(n, h1);
 
@@ -1327,15 +1438,15 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     // The landed beats do not show the output array's progress. The restore
     // and pages 10 and 11 take a few hundred cycles, while page 12 stays held.
     env.wait_cycles(1000);
-    cut2 = 12;
-    $display("test: tag %0d held again at value burst 2 of page 12, cut at page 12 or the page before",
-             n.tag);
+    cut2 = position(n, 0, 12);
+    $display("test: tag %0d held again at value burst 2 of page 12, cut at %s or before", n.tag,
+             where(n, cut2));
     release_high(dhold, h2);
     env.wait_cycles(SETTLE);
     env.mem.release_hold(vhold);
     env.wait_all();
-    void'(check_suspend(n, h1, cut, cut + 1, lag1));
-    void'(check_suspend(n, h2, cut2, cut2 + 1, 1'b1));
+    void'(check_suspend(n, h1, cut));
+    void'(check_suspend(n, h2, cut2));
     check_latency("", 1'b1);
     bound_checked = 1'b1;
     check_counts(2, 2);
@@ -1379,8 +1490,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       env.wait_cycles(SETTLE);
       env.mem.release_hold(vhold);
       env.wait_all();
-      void'(check_suspend(n, h1, -1, int'(n.first_page)));
-      void'(check_suspend(n, h2, -1, int'(n.first_page)));
+      void'(check_suspend(n, h1, -1));
+      void'(check_suspend(n, h2, -1));
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
@@ -1484,8 +1595,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
       highs.push_back(h2);
       env.ring_doorbell(1'b1);
       env.wait_all();
-      void'(check_suspend(n, h1, -1, -1));
-      void'(check_suspend(n, h2, -1, -1));
+      void'(check_suspend(n, h1));
+      void'(check_suspend(n, h2));
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;

@@ -86,8 +86,10 @@ class ew_tb_race_tests extends ew_tb_err_tests;
 
     release_high(hold, h2);
     env.wait_all();
-    void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
-    void'(check_suspend(n, h2, -1, cut + 1, cut_may_lag));
+    cut = check_suspend(n, h1, cut);
+    void'(check_suspend(
+        n, h2, landed_bound(n, h1, cut, resume_cycle, h2.accept_cycle + CUT_SLACK)
+    ));
     check_counts(2, 2, 1'b0);
     end_test();
   endtask

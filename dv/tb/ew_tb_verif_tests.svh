@@ -247,7 +247,7 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     wait_error(c, q1, q1 + 64, "query of pass 1", failed);
     env.wait_all();
     check_query_stop(c, 1, EW_RESP_SLVERR, failed);
-    void'(check_suspend(n, c, -1, -1));
+    void'(check_suspend(n, c));
   endtask
 
   task t_query_err();
@@ -752,7 +752,7 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
             ));
     end
     env.wait_all();
-    void'(check_suspend(n, h, -1, -1));
+    void'(check_suspend(n, h));
     check_latency("", 1'b0);
     bound_checked = 1'b1;
     end_test();
@@ -763,24 +763,16 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
   // ===========================================================================
 
   // The values of the last page of pass 0 are held after some tokens have
-  // landed, so the cut is that page (or the one before). The task resumes at
-  // the first page of pass 1, or at the held page when the cut lagged.
+  // landed, so the cut is that page or one before it. The task resumes at
+  // the first page of pass 1 when the cut ends pass 0.
   task pass_end_case(ew_tb_cmd n, int unsigned split);
     ew_tb_cmd h = make(1'b0, 4, 1, 1, 64);
+    int       bound;
     int       cut;
-    int       next;
-    preempt_at(n, h, n.last_page, split, 0, 1'b0, cut);
+    preempt_at(n, h, n.last_page, split, 0, 1'b0, bound);
     env.wait_all();
-    next = check_suspend(n, h, -1, -1);
-    $display("test: %s cut at page %0d of pass 0, resumed at page %0d", n.describe(), cut, next);
-    if (next == int'(n.first_page)) begin
-      $display("test: tag %0d cut at the end of pass 0", n.tag);
-    end else if (next == int'(n.last_page)) begin
-      $display("test: tag %0d cut one page before the end of pass 0", n.tag);
-      lagged++;
-    end else begin
-      error($sformatf("tag %0d resumed at page %0d after a cut at the end of pass 0", n.tag, next));
-    end
+    cut = check_suspend(n, h, bound);
+    if (cut == bound) $display("test: tag %0d cut at the end of pass 0", n.tag);
   endtask
 
   task t_cut_pass_end();
@@ -828,11 +820,12 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
           n.tag, h2.tag, h2.accept_cycle - h1.accept_cycle, h1.tag, first_ar(q7, h1.accept_cycle
           ) - h1.accept_cycle);
     end
-    void'(check_suspend(n, h1, cut, cut + 1, cut_may_lag));
+    void'(check_suspend(n, h1, cut));
   endtask
 
   // The previous pass's first output AW shows that the output array has left
-  // it. Only the seek test, which holds a page of pass 7, waits for it.
+  // it. Only the seek test waits for it, so that its cut lands in pass 7 and
+  // the resume skips seven passes. The cut check does not rely on the wait.
   virtual task wait_pass_start(ew_tb_cmd n, int unsigned pass);
     longint unsigned row_bytes = 64'(2 * n.dim);
     longint unsigned lo = n.o_addr + (64'(pass) - 64'd1) * 64'd8 * row_bytes;
@@ -926,7 +919,7 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     end
     check_latency("", 1'b1);
     bound_checked = 1'b1;
-    void'(check_suspend(n, h, -1, -1));
+    void'(check_suspend(n, h));
     check_counts(1, 1);
     finish_app();
   endtask
