@@ -409,3 +409,12 @@ failing the suite.
   checks only the record. On the suite's seed neither round reads a page after
   the cut, so both reach the check that the resumed task reads nothing, but a
   change of timing can move a round to the weaker check.
+* top_race_restore_kept and top_race_restore_next were not run against a
+  fault that lets a restore run into the next command's pass, so it is not
+  known whether they would catch one. The ports do not show when a restore
+  starts. On the suite's seed every round of top_race_restore_kept makes a
+  kept cut (cp_cut_kept), and 11 of its 26 rounds make it while the restore
+  is requested or its images move (cp_preempt_restore). top_race_restore_next
+  places its cut while the restore waits behind the first high command's late
+  values, which the ports show, and none of its rounds cuts while images move
+  (cp_cut_next_restore), a case that top_cut_behind_resume reaches.

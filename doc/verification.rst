@@ -418,31 +418,38 @@ a second run. Without the plusargs, ``top_meas_256``, ``top_random10`` and
 ``top_preempt_random3`` gave the same log, apart from the lines of the property
 module, and the same dump as the testbench before the change.
 
-===========================  ====================================  =======
-line                         knobs beyond the preset               CPU
-===========================  ====================================  =======
-``top_random_jit2``                                                58 s
-``top_random_jit10``                                               21 s
-``top_random_jit11``         read up to 600, gaps 40%              15 s
-``top_random_jit12``         B up to 1,500                         fails at reset
-``top_preempt_random_jit1``                                        100 s
-``top_preempt_random_jit3``                                        32 s
-``top_preempt_random_jit5``  read up to 600                        35 s
-``top_preempt_random_jit6``  gaps 40%, B up to 800                 45 s
-``top_splitk_random_jit4``                                         15 s
-``top_splitk_random_jit5``                                         29 s
-``top_splitk_random_jit6``   read up to 600                        46 s
-``top_append_random_jit1``                                         21 s
-``top_append_random_jit2``                                         11 s
-``top_append_random_jit3``   read up to 600, B up to 800           41 s
-``top_fp8_random_jit2``                                            20 s
-``top_fp8_random_jit3``                                            33 s
-``top_fp8_random_jit4``      gaps 40%                              21 s
-===========================  ====================================  =======
+===============================  ====================================  =======
+line                             knobs beyond the preset               CPU
+===============================  ====================================  =======
+``top_random_jit2``                                                    58 s
+``top_random_jit10``                                                   21 s
+``top_random_jit11``             read up to 600, gaps 40%              15 s
+``top_random_jit12``             B up to 1,500                         fails at reset
+``top_preempt_random_jit1``                                            100 s
+``top_preempt_random_jit3``                                            32 s
+``top_preempt_random_jit5``      read up to 600                        35 s
+``top_preempt_random_jit6``      gaps 40%, B up to 800                 45 s
+``top_race_restore_kept_jit1``                                         142 s
+``top_race_restore_kept_jit2``                                         158 s
+``top_race_restore_next_jit1``                                         69 s
+``top_race_restore_next_jit2``                                         67 s
+``top_splitk_random_jit4``                                             15 s
+``top_splitk_random_jit5``                                             29 s
+``top_splitk_random_jit6``       read up to 600                        46 s
+``top_append_random_jit1``                                             21 s
+``top_append_random_jit2``                                             11 s
+``top_append_random_jit3``       read up to 600, B up to 800           41 s
+``top_fp8_random_jit2``                                                20 s
+``top_fp8_random_jit3``                                                33 s
+``top_fp8_random_jit4``          gaps 40%                              21 s
+===============================  ====================================  =======
 
-The 16 passing lines took 542 CPU seconds together. In the preemption and append lines
-the first-key assertion checked 44 high commands and left 5 unchecked, and the
-longest count it printed was 23 cycles, 16 of them with port 0's AR refused.
+The 16 passing lines took 542 CPU seconds together. The four
+``top_race_restore_*_jit*`` lines (section 8.11) were run later, three at a
+time on a heavily loaded machine, and passed in 436 CPU seconds together. In
+the preemption and append lines of the 16 the first-key assertion checked 44
+high commands and left 5 unchecked, and the longest count it printed was 23
+cycles, 16 of them with port 0's AR refused.
 
 8.3 Cases for parts not built
 -----------------------------
@@ -1272,6 +1279,9 @@ test                            what it checks
                                 pass 6, because the fetch runs up to a pass ahead of the output array and
                                 the cut must land in pass 7. The cut check of section 8.7 does not rely
                                 on that wait
+``top_verif_seek_early``        the rounds of ``top_verif_preempt_seek`` without that wait. On the suite's
+                                seed every cut lies on the last page of pass 6, two pages before the
+                                held page, and the task resumes at the first page of pass 7
 ``top_verif_high_lat_append``   the first key read of a D = 256, G = 8 high command with a two-token
                                 append while a D = 256 normal command holds its tracker share on both
                                 ports and 15 normal commands wait in the ring, against 96 cycles
@@ -1442,6 +1452,24 @@ test                           what it checks
                                acceptance. The high command completes while those lines are still held,
                                they were read before the acceptance and none has landed, and the task
                                resumes after the cut (``cp_stale_scale_open``)
+``top_race_restore_kept``      a 30-page normal command at D = 128 with partitions of two pages, cut at page 8
+                               by a 64-token high command, so the save holds the accumulators and the merge
+                               bank. A second high command is let in 0 to 600 cycles after the first one's
+                               last value burst lands, in 26 rounds 24 cycles apart, so it cuts the resumed
+                               task again while its restore waits or runs. The scheduler resumes the task
+                               before its resumed reads show, so a round may count one suspend or two, and
+                               at least one round must count two. Both cuts are checked as in section 8.7
+                               (``cp_cut_kept``, ``cp_preempt_restore``)
+``top_race_restore_next``      a 10-page normal command with partitions of two pages cut at page 8, so it
+                               resumes on its last page with two images, while the first high command's last
+                               value block returns 1,000 cycles late. A second normal command is taken
+                               behind it, and a second high command cuts that one 0 to 336 cycles after the
+                               first command's last key burst, in 15 rounds, before the late values land, so
+                               the first command's restore is still pending behind that page. The restore
+                               and the first command's last page then run into the second high command's
+                               pass. The first command is not cut again, the second resumes at its first
+                               page, and ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by two each round
+                               (``cp_cut_next_last_page``)
 =============================  ==============================================================================
 
 The cover points of these tests observe the events listed below.

@@ -11,6 +11,19 @@ class ew_tb_race_tests extends ew_tb_err_tests;
   // Cycles from the resumed key burst's AR to its first score
   localparam int unsigned SCORE_WAIT = 300;
 
+  // Restore sweeps. The task has partitions of two pages and is cut at the
+  // first page of a partition, so it saves its accumulators and its merge
+  // bank, and the second high command is let in at a number of cycles that
+  // steps from round to round.
+  localparam int unsigned RESTORE_PART = 2;
+  localparam int unsigned RESTORE_CUT_PAGE = 8;
+  localparam int unsigned RESTORE_STEP = 24;
+  localparam int unsigned KEPT_STEPS = 26;
+  localparam int unsigned NEXT_STEPS = 15;
+  localparam int unsigned KEPT_LEN = 480;
+  localparam int unsigned AHEAD_LEN = 160;
+  localparam int unsigned NEXT_LEN = 320;
+
   function new(ew_tb_env environment);
     super.new(environment);
   endfunction
@@ -24,6 +37,8 @@ class ew_tb_race_tests extends ew_tb_err_tests;
     case (name)
       "race_restore_cut":  t_restore_cut(1);
       "race_restore_full": t_restore_cut(2);
+      "race_restore_kept": t_restore_kept();
+      "race_restore_next": t_restore_next();
       default:             $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -91,6 +106,149 @@ class ew_tb_race_tests extends ew_tb_err_tests;
         n, h2, landed_bound(n, h1, cut, resume_cycle, h2.accept_cycle + CUT_SLACK)
     ));
     check_counts(2, 2, 1'b0);
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Cuts across a restore
+  // ===========================================================================
+
+  // Waits for the last value burst of a high command's last page and returns
+  // the cycle it was seen
+  task wait_last_values(ew_tb_cmd h, output longint unsigned at);
+    longint unsigned vb = h.value_block(h.last_page);
+    wait_landed(vb, vb + 64'(h.block_bytes), bursts(h), $sformatf(
+                "last values of high tag %0d", h.tag));
+    at = env.now();
+  endtask
+
+  // The task resumes after the first high command, and the second one cuts
+  // it again `delay` cycles after the first one's last value burst lands.
+  // Until a resumed page finishes that cut is kept, so it falls while the
+  // images are restored or their restore is pending, and the second high
+  // command's pass must start from fresh state. The scheduler resumes the
+  // task before its resumed reads show, so the ports cannot tell whether the
+  // second high command came before the resume, and a round may count one
+  // suspend or two.
+  task kept_round(int unsigned delay, output bit recut);
+    ew_tb_cmd        n = part_cmd(8, 1, 1, KEPT_LEN, RESTORE_PART);
+    ew_tb_cmd        h1 = make(1'b0, 4, 1, 1, 64);
+    ew_tb_cmd        h2 = make(1'b0, 8, 1, 0, 48);
+    int              cut;
+    int              hold;
+    longint unsigned landed_at;
+    stats_t          base_stats;
+    stats_t          end_stats;
+    longint unsigned suspends;
+
+    env.build(n);
+    snapshot(1'b0, base_stats);
+    preempt_at(n, h1, RESTORE_CUT_PAGE, 2, 0, 1'b1, cut);
+    submit_held_high(h2, hold);
+    wait_last_values(h1, landed_at);
+    while (env.now() < landed_at + 64'(delay)) env.wait_cycles(1);
+    release_high(hold, h2);
+    env.wait_all();
+
+    cut = check_suspend(n, h1, cut);
+    $display(
+        "test: tag %0d resumed with a key read at cycle %0d, high tag %0d accepted %0d cycles after the last values of high tag %0d",
+        n.tag, resume_cycle, h2.tag, h2.accept_cycle - landed_at, h1.tag);
+    snapshot(1'b0, end_stats);
+    suspends = end_stats[EW_STAT_PREEMPT] - base_stats[EW_STAT_PREEMPT];
+    recut = (suspends == 2);
+    if (recut) begin
+      void'(check_suspend(n, h2,
+                          landed_bound(n, h1, cut, resume_cycle, h2.accept_cycle + CUT_SLACK)));
+    end else begin
+      void'(check_suspend(n, h2));
+    end
+    expect_counts(base_stats, $sformatf("cut %0d cycles after the last values", delay),
+                  recut ? 2 : 1, recut ? 2 : 1);
+  endtask
+
+  task t_restore_kept();
+    int unsigned recuts = 0;
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    for (int unsigned step = 0; step < KEPT_STEPS; step++) begin
+      bit recut;
+      kept_round(step * RESTORE_STEP, recut);
+      if (recut) recuts++;
+    end
+    $display("test: %0d of %0d rounds cut the resumed task again", recuts, KEPT_STEPS);
+    if (recuts == 0) error("no round cut the resumed task again");
+    check_latency("", 1'b0);
+    bound_checked = 1'b1;
+    end_test();
+  endtask
+
+  // The first normal command is cut on its last page but one and resumes on
+  // its last page. The first high command's last value block is slow, so
+  // the resumed command's restore waits behind that page in the output array.
+  // The second normal command is taken behind the first, and the second high
+  // command cuts it `delay` cycles after the first command's last key burst,
+  // before the slow values land, so the cut falls while the restore is
+  // pending. The restore and the first command's last page then run into the
+  // second high command's first pass. The first command is not cut again,
+  // and the second resumes at its first page.
+  task next_round(int unsigned delay);
+    ew_tb_cmd        n1 = part_cmd(8, 1, 1, AHEAD_LEN, RESTORE_PART);
+    ew_tb_cmd        n2 = part_cmd(8, 1, 1, NEXT_LEN, RESTORE_PART);
+    ew_tb_cmd        h1 = make(1'b0, 4, 1, 1, 64);
+    ew_tb_cmd        h2 = make(1'b0, 4, 1, 1, 48);
+    int              cut;
+    int              hold;
+    longint unsigned slow;
+    longint unsigned begun;
+    longint unsigned last_key;
+    kv_ar_t          list                                            [$];
+    int unsigned     again = 0;
+    stats_t          base_stats;
+
+    env.build(n1);
+    env.build(n2);
+    slow = h1.value_block(h1.last_page);
+    env.mem.add_read_delay(slow, slow + 64'(h1.block_bytes), VALUE_DELAY);
+    snapshot(1'b0, base_stats);
+    preempt_at(n1, h1, RESTORE_CUT_PAGE, 2, 0, 1'b1, cut);
+    submit_normal(n2);
+    submit_held_high(h2, hold);
+    begun = env.now();
+    last_key = keys_issued(n1);
+    while (last_key <= h1.accept_cycle + CUT_SLACK) begin
+      env.wait_cycles(2);
+      last_key = keys_issued(n1);
+      if (env.now() - begun > WAIT_LIMIT) $fatal(1, "test: tag %0d never resumed", n1.tag);
+    end
+    while (env.now() < last_key + 64'(delay)) env.wait_cycles(1);
+    release_high(hold, h2);
+    if (last_value_landed(h1, h2.accept_cycle + CUT_SLACK)) begin
+      error($sformatf(
+            "the last values of high tag %0d landed before the cut of high tag %0d", h1.tag, h2.tag
+            ));
+    end
+    env.wait_all();
+
+    cut = check_suspend(n1, h1, cut);
+    kv_reads(n1, list);
+    foreach (list[i]) if (list[i].key && list[i].cycle > h2.accept_cycle + CUT_SLACK) again++;
+    $display(
+        "test: tag %0d last key burst at cycle %0d, high tag %0d accepted %0d cycles after it, %0d key bursts of tag %0d after it",
+        n1.tag, last_key, h2.tag, h2.accept_cycle - last_key, again, n1.tag);
+    if (again != 0)
+      error($sformatf("tag %0d read %0d key bursts after high tag %0d", n1.tag, again, h2.tag));
+    void'(check_suspend(n2, h2, landed_bound(n2, h1, -1, 0, h2.accept_cycle + CUT_SLACK)));
+    expect_counts(base_stats, $sformatf(
+                  "next command cut %0d cycles after the last key burst", delay), 2, 2);
+  endtask
+
+  task t_restore_next();
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    for (int unsigned step = 0; step < NEXT_STEPS; step++) next_round(step * RESTORE_STEP);
+    check_latency("", 1'b0);
+    bound_checked = 1'b1;
     end_test();
   endtask
 

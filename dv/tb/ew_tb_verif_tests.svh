@@ -65,7 +65,8 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
       "verif_fetch_records":   t_fetch_records();
       "verif_tracker_port1":   t_tracker_port1();
       "verif_cut_pass_end":    t_cut_pass_end();
-      "verif_preempt_seek":    t_preempt_seek();
+      "verif_preempt_seek":    t_preempt_seek(1'b1);
+      "verif_seek_early":      t_preempt_seek(1'b0);
       "verif_high_lat_append": t_high_lat_append();
       default:                 $fatal(1, "unknown test %s", name);
     endcase
@@ -843,10 +844,12 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
     env.wait_cycles(SETTLE);
   endtask
 
-  task t_preempt_seek();
+  // Without the pass wait the output array may still be in pass 6 when the
+  // high command is accepted, and the cut check must follow it there
+  task t_preempt_seek(bit pass_wait);
     longint unsigned query_at;
     watch_writes();
-    seek_pass_wait = 1'b1;
+    seek_pass_wait = pass_wait;
     env.set_latency(SEEK_LATENCY, 40);
     setup(0, 1'b0, 4, 4, 3);
     seek_round(-1, query_at);
