@@ -235,7 +235,10 @@ failing the suite.
 10.3 Failing tests
 ------------------
 
-No test of the suite fails.
+* ``top_fp8_meas_4k_p2`` takes 9,199 cycles and ``top_fp8_meas_4k_p1`` 9,699
+  cycles for the FP8 4,096-token command at D = 128 with partitions of 2 and 1
+  pages, against the limit of 9,197 (section 10.4). Their outputs match the
+  model and the float64 bound.
 
 10.4 Targets
 ------------
@@ -259,9 +262,10 @@ No test of the suite fails.
   FP8).
 * The FP8 throughput target of 9,197 cycles depends on the partition size,
   because each boundary holds the value stream for 4 cycles. It is met with
-  partitions of 4 pages (8,950 cycles in top_fp8_meas_4k_p4). For partitions
-  of 2 and 1 pages the bound of section 5.7 is 9,336 and 9,848 cycles, above
-  the limit, and for 3 pages 9,168. No test measures them.
+  partitions of 4 and 3 pages (8,950 cycles in top_fp8_meas_4k_p4 and 9,035 in
+  top_fp8_meas_4k_p3) and missed with partitions of 2 and 1 pages (9,199 and
+  9,699 cycles, section 10.3), where the bounds of section 5.7 are 9,336 and
+  9,848 cycles.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -329,16 +333,15 @@ No test of the suite fails.
   cycles. With partitions of 4 pages, where the merge bank is saved as well,
   it completes 797 cycles later and the high command takes 667
   (top_preempt_cost_4k_p4).
-* Where a token of the held page has landed, the preemption tests cannot tell
-  from the ports whether the output array has started that page, so they
-  accept a cut at that page or the one before and check the rest against the
-  cut the resumed reads show.
-  The check compares page indices only, so it also assumes that the output
-  array is in the pass of the held page. top_verif_preempt_seek failed on
-  that assumption once the staging landing register moved the output array
-  to the last page of pass 6, and it now waits for pass 6's first output AW
-  before it lets the high command in. The two phase cases in pass 1 do not
-  wait.
+* The preemption tests bound the suspend cut from above only (section 8.7),
+  by the held page and its pass, and take the cut from the resumed reads. A
+  cut any number of pages before the held page therefore passes the port
+  checks, and a cut placed too early is caught only by the comparison with the
+  model. The resumed pass is taken from the task's first query read from 64
+  cycles after the acceptance on, so a query read of a later pass requested
+  before the cut but issued after that would be taken for the resumed pass.
+  Value bursts issued while the high command streams are compared with the
+  cut by page index only.
 
 * An older normal command whose pages are still in the pipeline is never
   suspended, so a high command's first values wait for its pages (design review
@@ -412,7 +415,17 @@ No test of the suite fails.
   probabilities. No test forces that, so no test fails without that part of
   the fix.
 
-* In top_ver_cut_error_stop the D = 128 round read the failing page again
-  after the resume, which a cut one page before the held page allows (section
-  8.7), so the check that the resumed task reads no page applied only to the
-  D = 256 round on the suite's seed.
+* top_ver_cut_error_stop accepts a resume from any page up to the failing
+  page, which a cut before the held page allows (section 8.7), and then
+  checks only the record. On the suite's seed neither round reads a page after
+  the cut, so both reach the check that the resumed task reads nothing, but a
+  change of timing can move a round to the weaker check.
+* top_race_restore_kept and top_race_restore_next were not run against a
+  fault that lets a restore run into the next command's pass, so it is not
+  known whether they would catch one. The ports do not show when a restore
+  starts. On the suite's seed every round of top_race_restore_kept makes a
+  kept cut (cp_cut_kept), and 11 of its 26 rounds make it while the restore
+  is requested or its images move (cp_preempt_restore). top_race_restore_next
+  places its cut while the restore waits behind the first high command's late
+  values, which the ports show, and none of its rounds cuts while images move
+  (cp_cut_next_restore), a case that top_cut_behind_resume reaches.
