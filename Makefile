@@ -233,6 +233,13 @@ FV_TOPS    += ew_susp_store_fv
 FV_TOPS    += ew_high_cmd_fv
 FV_TOPS    += ew_bt_order_fv ew_plan_order_fv ew_stage_order_fv
 FV_TOPS    += ew_kv_hoist_fv
+
+# Output array with merge and finalize, over formal stand-ins of the datapath
+# leaves (dv/formal/abstract), so it is compiled apart from FV_RTL
+FV_OUT_CPL := rtl/ew_pkg.sv rtl/ew_fifo.sv dv/formal/abstract/ew_merge_prep.sv \
+              dv/formal/abstract/ew_out_mac.sv dv/formal/abstract/ew_out_bank.sv \
+              dv/formal/abstract/ew_merge_lane.sv rtl/ew_out_array.sv rtl/ew_merge_fin.sv \
+              dv/formal/ew_out_cpl_fv.sv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -291,6 +298,10 @@ formal-lint:
 	for t in $(FV_TOPS); do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $(FV_RTL) dv/formal/$$t.sv --top-module $$t || exit 1; \
+	done
+	for d in "" +define+OUT_CPL_ARRAY +define+OUT_CPL_BOUND; do \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	    --assert $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
 	done
 
 # =============================================================================
