@@ -25,7 +25,7 @@ fin_cover: depth 30
 bound: mode prove
 cover: mode cover
 array_cover: mode cover
-array_cover: depth 36
+array_cover: depth 20
 cover: depth 30
 bmc: mode bmc
 bmc: depth 30

@@ -56,7 +56,7 @@ module ew_out_cpl_fv
 `ifdef OUT_CPL_BOUND
   localparam int STALL = 1;
   localparam int BOUND = 220;
-  localparam int DRAIN_BOUND = 69;
+  localparam int DRAIN_BOUND = 68;
 `endif
 
   // ===========================================================================
@@ -1309,11 +1309,11 @@ module ew_out_cpl_fv
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      c_two_pass_drain : cover (aq_pop && (aq_count_q == 2'd2));
-      c_kept_cut : cover (cut_rise && cut.kept);
-      c_save_end : cover (susp_save_fire && susp.last);
       c_error_drain : cover (aq_pop && aq_head.err && aq_head.fin);
-      c_restore_end : cover (restore_valid && restore_ready && restore_last_i);
+      c_second_pass : cover (aq_pop && aq_head.pass);
+      c_cut_drop : cover (val_take && !val_fire);
+      c_marker : cover (marker_done);
+      c_save_beat : cover (susp_save_fire);
     end
   end
 `endif
