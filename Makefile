@@ -64,7 +64,7 @@ export LC_ALL := C
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append \
               susp_store
 
-.PHONY: all ci lint test elab formal formal-lint formal-covers coverage coverage-check model accuracy mutants \
+.PHONY: all ci lint test elab formal formal-lint formal-covers formal-open coverage coverage-check model accuracy mutants \
         synth pnr clean
 
 all: lint test elab
@@ -253,6 +253,7 @@ FV_RUNS    += ew_susp_store.prove ew_susp_store.cover
 FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
 FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_order.cover
 FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
+FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -266,10 +267,18 @@ FV_COVERS  += ew_kv_fetch.bmc ew_kv_fetch.hoist ew_kv_fetch.cut
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
 FV_KNOWN   :=
 
+# Runs that end undecided at their time-out, each listed in
+# doc/known_issues.rst. make formal-open fails while any of them does.
+FV_OPEN    := ew_out_cpl.prove ew_out_cpl.bound ew_out_cpl.fin \
+              ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover \
+              ew_out_cpl.fin_cover
+
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"
 
 formal-covers: $(addprefix formal-run-,$(FV_COVERS))
+
+formal-open: $(addprefix formal-run-,$(FV_OPEN))
 
 # Each task gets its own prefix, because two tasks of one file started side
 # by side under one prefix share sby's status database and can fail.

@@ -92,12 +92,22 @@ failing the suite.
   shapes of at most three pages and two passes, and an abstract output array
   that clears a slot's kept-cut record when a page of the slot finishes under
   no cut of that slot, as ``ew_out_array`` does. That every accepted
-  command completes exactly once is proved on the completion queue and the
-  scheduler and the write path (unbounded), each with abstract
-  neighbours, and not across the units, because the output array, merge and
-  finalize that lie between the scheduler and the write path are in no proof.
-  No proof shows that a command completes at all, only that it completes at
-  most once and at its last page. Page order is proved on the scheduler,
+  command completes exactly once is proved on the completion queue, the
+  scheduler, the output array and the write path (unbounded), each with
+  abstract neighbours, and not across the units. The output array proof
+  (``ew_out_cpl`` ``array``) shows that every pass end gives exactly one
+  drain, in order, with its command end, and ``array_bound`` that the drain's
+  last beat is taken within 68 cycles of the pass end while the drain's ready
+  is low for at most one cycle at a time. Merge and finalize is in no passing
+  proof. ``ew_out_cpl.prove``, ``ew_out_cpl.bound``, ``ew_out_cpl.fin``,
+  ``ew_out_cpl.fin_ok``, ``ew_out_cpl.array_err``, ``ew_out_cpl.bmc``,
+  ``ew_out_cpl.cover`` and ``ew_out_cpl.fin_cover`` take in merge and
+  finalize or the drain's error state and ended undecided at the 900-second
+  time-out of their sby file, so they are listed in ``FV_OPEN`` (``make
+  formal-open``, outside CI). The end records at the write path, their error
+  states and the bound to the write path are therefore not proved. Beyond
+  the drain bound, no proof shows that a command completes at all, only that
+  it completes at most once and at its last page. Page order is proved on the scheduler,
   the walker and the fetch plan in ``make formal``, and on one staging side
   only with ``make formal-covers``, which is not part of CI, because its two
   proofs take about 265 CPU seconds. Each of these proofs takes one unit

@@ -558,6 +558,14 @@ slots)                         class, within the slots, one
                                from landed units or the append
                                store, each block freed once in
                                consumption order
+``ew_out_array`` in            every pass end gives exactly one  abc pdr             proved unbounded for the  136 s
+``ew_out_cpl`` (``array``,     drain, in order, of its pass,     (cover boolector)   array alone; records at
+``array_bound``,               with its command end, its last                        the write path, error
+``array_cover``)               beat within 68 cycles of the                          states and the write
+                               pass end, page completions one                        path bound undecided
+                               cycle after each page end,
+                               across cuts, saves, restores,
+                               aborts and errors
 =============================  ================================  ==================  ========================  ======
 
 The rows of ``ew_sched`` and ``ew_high_cmd`` come from a
@@ -653,6 +661,20 @@ unit test ``unit_susp_store`` reaches both and fails on the earlier RTL. The
 proof assumes that a cut is kept exactly when the store holds its command's
 images and that only a saving cut sends images. ``ew_susp_store`` asserts both
 (``a_kept_cut`` and ``a_save_needed``) in every simulation.
+
+The ``ew_out_cpl`` wrapper follows the scheduler's pass and command ends
+through the output array and merge and finalize to the write path's input
+(``dv/formal/README.rst`` section 3.5). Its three passing runs prove the
+output array alone in 11 s (``array``), 88 s (``array_bound``) and 37 s
+(``array_cover``, 5 of 5 covers reached by step 14), as sby reports them,
+each run alone with ``sby`` on a shared machine at a load average of about
+25. The drain bound of 68 cycles holds with the drain's ready low for at
+most one cycle at a time. Copies of the RTL with a fault were not run. The
+runs that take in merge and finalize, and the error state of the drain,
+ended undecided at the 900-second time-out of their sby files (``make
+formal-open``, ``doc/known_issues.rst``), so the end records at the write
+path, their error states and the 220-cycle bound to the write path are not
+proved. No proof found a fault in either unit.
 
 8.4.1 Top-level properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

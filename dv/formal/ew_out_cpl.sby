@@ -1,6 +1,5 @@
 [tasks]
 prove
-prove_ok
 fin_ok
 array
 array_err
@@ -14,7 +13,6 @@ bmc
 
 [options]
 prove: mode prove
-prove_ok: mode prove
 fin_ok: mode prove
 array: mode prove
 array_err: mode prove
@@ -33,7 +31,6 @@ timeout 900
 
 [engines]
 prove: abc pdr
-prove_ok: abc pdr
 fin_ok: abc pdr
 array: abc pdr
 array_err: abc pdr
@@ -47,7 +44,6 @@ bmc: smtbmc boolector
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_out_mac.sv ew_out_bank.sv ew_merge_lane.sv ew_out_array.sv ew_merge_fin.sv ew_out_cpl_fv.sv --top ew_out_cpl_fv
-prove_ok: read_slang -D FORMAL -D SYNTHESIS -D OUT_CPL_NOERR ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_out_mac.sv ew_out_bank.sv ew_merge_lane.sv ew_out_array.sv ew_merge_fin.sv ew_out_cpl_fv.sv --top ew_out_cpl_fv
 fin_ok: read_slang -D FORMAL -D SYNTHESIS -D OUT_CPL_FIN -D OUT_CPL_NOERR ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_out_mac.sv ew_out_bank.sv ew_merge_lane.sv ew_out_array.sv ew_merge_fin.sv ew_out_cpl_fv.sv --top ew_out_cpl_fv
 fin: read_slang -D FORMAL -D SYNTHESIS -D OUT_CPL_FIN ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_out_mac.sv ew_out_bank.sv ew_merge_lane.sv ew_out_array.sv ew_merge_fin.sv ew_out_cpl_fv.sv --top ew_out_cpl_fv
 fin_cover: read_slang -D FORMAL -D SYNTHESIS -D OUT_CPL_FIN ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_out_mac.sv ew_out_bank.sv ew_merge_lane.sv ew_out_array.sv ew_merge_fin.sv ew_out_cpl_fv.sv --top ew_out_cpl_fv

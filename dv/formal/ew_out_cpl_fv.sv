@@ -1408,10 +1408,15 @@ module ew_out_cpl_fv
   always_comb begin
     if (rst_ni) begin
       c_two_pass_end : cover (wr_end && (eq_count_q == 3'd2));
+      c_error_end : cover (wr_end && (wr.status != EW_ST_OK));
+`ifdef OUT_CPL_FIN
+      c_lse_end : cover (wr_end && lse_seen_q);
+      c_save_through : cover (susp_save_fire && susp.last);
+`else
       c_saved_end : cover (wr_end && (rest_busy_q || (phase_q != PH_RUN)));
       c_kept_cut : cover (cut_rise && cut.kept);
-      c_error_end : cover (wr_end && (wr.status != EW_ST_OK));
       c_restore_end : cover (restore_valid && restore_ready && restore_last_i);
+`endif
     end
   end
 `endif
