@@ -107,42 +107,42 @@ module ew_out_cpl_fv
   // Units under test
   // ===========================================================================
 
-  logic                               prob_valid;
-  logic                               prob_ready;
-  ew_prob_t                           prob;
-  logic                               val_valid;
-  logic                               val_ready;
-  ew_vchunk_t                         val;
-  logic                               drain_valid;
-  logic                               drain_ready;
-  ew_drain_t                          drain;
-  logic                               restore_req_valid;
-  logic                               restore_req_ready;
-  ew_job_t                            restore_req;
-  logic                               restore_valid;
-  logic                               restore_ready;
-  logic                               restore_bank;
-  ew_status_e                         restore_err;
-  logic                               susp_req;
-  logic                               cut_clear;
-  ew_cut_t                            cut;
-  logic                               marker_done;
-  logic                               marker_fail;
-  logic                               page_done;
-  ew_job_t                            page_done_job;
-  logic                               rowst_valid;
-  logic                               rowst_ready;
-  ew_rowstate_t                       rowst;
-  logic                               wr_valid;
-  ew_wr_req_t                         wr;
-  logic                               susp_valid;
-  ew_drain_t                          susp;
-  logic                               susp_rowst_valid;
-  ew_rowstate_t                       susp_rowst;
+  logic                                   prob_valid;
+  logic                                   prob_ready;
+  ew_prob_t                               prob;
+  logic                                   val_valid;
+  logic                                   val_ready;
+  ew_vchunk_t                             val;
+  logic                                   drain_valid;
+  logic                                   drain_ready;
+  ew_drain_t                              drain;
+  logic                                   restore_req_valid;
+  logic                                   restore_req_ready;
+  ew_job_t                                restore_req;
+  logic                                   restore_valid;
+  logic                                   restore_ready;
+  logic                                   restore_bank;
+  ew_status_e                             restore_err;
+  logic                                   susp_req;
+  logic                                   cut_clear;
+  ew_cut_t                                cut;
+  logic                                   marker_done;
+  logic                                   marker_fail;
+  logic                                   page_done;
+  ew_job_t                                page_done_job;
+  logic                                   rowst_valid;
+  logic                                   rowst_ready;
+  ew_rowstate_t                           rowst;
+  logic                                   wr_valid;
+  ew_wr_req_t                             wr;
+  logic                                   susp_valid;
+  ew_drain_t                              susp;
+  logic                                   susp_rowst_valid;
+  ew_rowstate_t                           susp_rowst;
   logic         [EW_ROWS-1:0][EW_M_W-1:0] susp_bank_m;
   logic         [EW_ROWS-1:0][      31:0] susp_bank_l;
   logic         [EW_ROWS-1:0]             susp_bank_seen;
-  logic                               susp_cmd_bit;
+  logic                                   susp_cmd_bit;
 
 `ifndef OUT_CPL_FIN
   ew_out_array #(
@@ -260,39 +260,39 @@ module ew_out_cpl_fv
     PH_OFF
   } phase_e;
 
-  logic   [1:0]      live_q;
-  logic   [1:0]      hi_q;
-  logic   [1:0][1:0] dcode_q;
-  logic   [1:0][3:0] rows_q;
-  logic   [1:0]      started_q;
-  logic   [1:0]      pass_q;
-  logic   [1:0][1:0] lpage_q;
-  logic   [1:0]      part_end_q;
-  logic   [1:0]      pass_end_q;
-  logic   [1:0]      pushed_q;
-  logic   [1:0]      resume_q;
-  logic   [1:0]      bank_img_q;
-  logic   [1:0]      acc_img_q;
-  logic   [1:0]      saved_err_q;
-  logic              task_valid_q;
-  logic              task_q;
-  logic              high_valid_q;
-  logic              high_q;
-  phase_e            phase_q;
-  ew_cut_t           cut_rec_q;
-  logic              marker_seen_q;
-  logic              save_need_q;
-  logic              save_seen_q;
-  logic              rq_has_susp;
+  logic    [1:0]      live_q;
+  logic    [1:0]      hi_q;
+  logic    [1:0][1:0] dcode_q;
+  logic    [1:0][3:0] rows_q;
+  logic    [1:0]      started_q;
+  logic    [1:0]      pass_q;
+  logic    [1:0][1:0] lpage_q;
+  logic    [1:0]      part_end_q;
+  logic    [1:0]      pass_end_q;
+  logic    [1:0]      pushed_q;
+  logic    [1:0]      resume_q;
+  logic    [1:0]      bank_img_q;
+  logic    [1:0]      acc_img_q;
+  logic    [1:0]      saved_err_q;
+  logic               task_valid_q;
+  logic               task_q;
+  logic               high_valid_q;
+  logic               high_q;
+  phase_e             phase_q;
+  ew_cut_t            cut_rec_q;
+  logic               marker_seen_q;
+  logic               save_need_q;
+  logic               save_seen_q;
+  logic               rq_has_susp;
 
   // ===========================================================================
   // Cut tracking
   // ===========================================================================
 
-  ew_cut_t cut_prev_q;
-  logic    cut_rise;
-  logic    cut_fall;
-  logic    cut_save;
+  ew_cut_t            cut_prev_q;
+  logic               cut_rise;
+  logic               cut_fall;
+  logic               cut_save;
 
   assign cut_rise = cut.valid && !cut_prev_q.valid;
   assign cut_fall = !cut.valid && cut_prev_q.valid;
@@ -360,21 +360,21 @@ module ew_out_cpl_fv
   // Abstract scheduler
   // ===========================================================================
 
-  logic              jq_has   [2];
-  logic              start_ok;
-  logic              marker_ok;
-  logic              high_ok;
-  logic              norm_ok;
-  logic              push;
-  logic              push_slot;
-  item_t             push_item;
-  logic              next_first;
-  logic              next_pass;
-  logic   [     1:0] next_lpage;
-  logic              next_cmd_last;
-  logic              next_pass_last;
-  logic              resume_go;
-  logic              susp_save_fire;
+  logic        jq_has         [2];
+  logic        start_ok;
+  logic        marker_ok;
+  logic        high_ok;
+  logic        norm_ok;
+  logic        push;
+  logic        push_slot;
+  item_t       push_item;
+  logic        next_first;
+  logic        next_pass;
+  logic  [1:0] next_lpage;
+  logic        next_cmd_last;
+  logic        next_pass_last;
+  logic        resume_go;
+  logic        susp_save_fire;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -424,10 +424,10 @@ module ew_out_cpl_fv
     next_cmd_last  = cmd_last_i || (next_pass && (pass_last_i || (next_lpage == 2'd3)));
     next_pass_last = pass_last_i || (next_lpage == 2'd3) || next_cmd_last;
 
-    push_item = '0;
+    push_item      = '0;
     if (marker_ok) begin
-      push_item.cmd   = task_q;
-      push_item.susp  = 1'b1;
+      push_item.cmd = task_q;
+      push_item.susp = 1'b1;
       push_item.sparse = 1'b1;
     end else begin
       push_item.cmd        = push_slot;
@@ -544,7 +544,7 @@ module ew_out_cpl_fv
       save_need_q   <= 1'b0;
       save_seen_q   <= 1'b0;
     end else begin
-      cut_prev_q <= cut;
+      cut_prev_q  <= cut;
 
       // Streams and queue
       val_ptr_q   <= val_ptr_next;
@@ -621,14 +621,14 @@ module ew_out_cpl_fv
         phase_q <= cut_prev_q.cmd_last ? PH_RUN : PH_OFF;
       end
       if (resume_go) begin
-        phase_q             <= PH_RUN;
-        pushed_q[task_q]    <= 1'b0;
-        resume_q[task_q]    <= 1'b1;
-        started_q[task_q]   <= !cut_rec_q.none;
-        pass_q[task_q]      <= cut_rec_q.pass[0];
-        lpage_q[task_q]     <= cut_rec_q.lpage[1:0];
-        part_end_q[task_q]  <= cut_rec_q.part_last;
-        pass_end_q[task_q]  <= cut_rec_q.pass_last;
+        phase_q            <= PH_RUN;
+        pushed_q[task_q]   <= 1'b0;
+        resume_q[task_q]   <= 1'b1;
+        started_q[task_q]  <= !cut_rec_q.none;
+        pass_q[task_q]     <= cut_rec_q.pass[0];
+        lpage_q[task_q]    <= cut_rec_q.lpage[1:0];
+        part_end_q[task_q] <= cut_rec_q.part_last;
+        pass_end_q[task_q] <= cut_rec_q.pass_last;
       end
 
       // Command starts and ends
@@ -720,10 +720,10 @@ module ew_out_cpl_fv
   assign rowst_valid = 1'b0;
   assign rowst       = '0;
   assign rq_has_susp = 1'b0;
-  assign drain_take = drain_valid && drain_ready && !drain.job.susp;
-  assign aq_push    = page_end && val_item.pass_last;
-  assign aq_pop     = drain_take && drain.last;
-  assign aq_head    = aq_q[0];
+  assign drain_take  = drain_valid && drain_ready && !drain.job.susp;
+  assign aq_push     = page_end && val_item.pass_last;
+  assign aq_pop      = drain_take && drain.last;
+  assign aq_head     = aq_q[0];
 
   always_comb begin
     aq_item      = '0;
@@ -818,26 +818,26 @@ module ew_out_cpl_fv
   assign seg_last = seg_head.susp ? restore_last_i : ((seg_row_q == seg_rows) && (seg_acc_q == 2'd3));
 
   always_comb begin
-    seg_item      = '0;
-    seg_item.susp = seg_save;
-    seg_item.cmd  = fin_slot_i;
-    seg_item.pass = seg_pass_q[fin_slot_i];
-    seg_item.fin  = seg_save ? 1'b0 : (cmd_last_i || seg_pass_q[fin_slot_i]);
-    seg_item.err  = !seg_save && val_err_i;
+    seg_item            = '0;
+    seg_item.susp       = seg_save;
+    seg_item.cmd        = fin_slot_i;
+    seg_item.pass       = seg_pass_q[fin_slot_i];
+    seg_item.fin        = seg_save ? 1'b0 : (cmd_last_i || seg_pass_q[fin_slot_i]);
+    seg_item.err        = !seg_save && val_err_i;
 
-    drain                = '0;
-    drain.job.cmd        = EW_CMD_W'(seg_head.cmd);
-    drain.job.pass       = EW_PASS_W'(seg_head.pass);
-    drain.job.pass_last  = !seg_head.susp;
-    drain.job.cmd_last   = seg_head.fin;
-    drain.job.susp       = seg_head.susp;
-    drain.job.susp_bank  = seg_head.susp && sparse_i;
-    drain.job.dcode      = dcode_q[seg_head.cmd];
-    drain.job.rows       = seg_head.susp ? 4'd8 : rows_q[seg_head.cmd];
-    drain.job.err        = seg_head.err ? EW_ST_PAGEFAULT : EW_ST_OK;
-    drain.row            = seg_row_q;
-    drain.acc            = seg_acc_q;
-    drain.last           = seg_last;
+    drain               = '0;
+    drain.job.cmd       = EW_CMD_W'(seg_head.cmd);
+    drain.job.pass      = EW_PASS_W'(seg_head.pass);
+    drain.job.pass_last = !seg_head.susp;
+    drain.job.cmd_last  = seg_head.fin;
+    drain.job.susp      = seg_head.susp;
+    drain.job.susp_bank = seg_head.susp && sparse_i;
+    drain.job.dcode     = dcode_q[seg_head.cmd];
+    drain.job.rows      = seg_head.susp ? 4'd8 : rows_q[seg_head.cmd];
+    drain.job.err       = seg_head.err ? EW_ST_PAGEFAULT : EW_ST_OK;
+    drain.row           = seg_row_q;
+    drain.acc           = seg_acc_q;
+    drain.last          = seg_last;
   end
 
   assign drain_valid = (sq_count_q != '0) && val_valid_i;
@@ -864,12 +864,12 @@ module ew_out_cpl_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sq_q       <= '0;
-      sq_count_q <= '0;
-      seg_row_q  <= '0;
-      seg_acc_q  <= '0;
-      seg_pass_q <= '0;
-      seg_done_q <= '0;
+      sq_q        <= '0;
+      sq_count_q  <= '0;
+      seg_row_q   <= '0;
+      seg_acc_q   <= '0;
+      seg_pass_q  <= '0;
+      seg_done_q  <= '0;
       seg_hold_q  <= 1'b0;
       save_open_q <= 1'b0;
     end else begin
@@ -892,7 +892,7 @@ module ew_out_cpl_fv
         end
       end
       if (seg_new || seg_save) begin
-        sq_q[1'(sq_count_q-2'(seg_take && seg_last))] <= seg_item;
+        sq_q[1'(sq_count_q-2'(seg_take&&seg_last))] <= seg_item;
       end
       sq_count_q <= sq_count_q + 2'(seg_new || seg_save) - 2'(seg_take && seg_last);
       if (seg_new) begin
@@ -932,11 +932,11 @@ module ew_out_cpl_fv
   // The row state of a pass follows its last page into the output array, and
   // the row state of a saving cut follows the cut
   typedef struct packed {
-    logic       susp;
-    logic       cmd;
-    logic       pass;
-    logic       cmd_last;
-    logic       err;
+    logic susp;
+    logic cmd;
+    logic pass;
+    logic cmd_last;
+    logic err;
   } rs_item_t;
 
   rs_item_t [RQ_DEPTH-1:0] rq_q;
@@ -977,15 +977,15 @@ module ew_out_cpl_fv
   assign rowst_valid = (rq_count_q != '0) && rowst_valid_i;
 
   always_comb begin
-    rowst          = '0;
-    rowst.job      = '0;
-    rowst.job.cmd  = EW_CMD_W'(rq_head.cmd);
-    rowst.job.pass = EW_PASS_W'(rq_head.pass);
-    rowst.job.cmd_last = rq_head.cmd_last;
+    rowst               = '0;
+    rowst.job           = '0;
+    rowst.job.cmd       = EW_CMD_W'(rq_head.cmd);
+    rowst.job.pass      = EW_PASS_W'(rq_head.pass);
+    rowst.job.cmd_last  = rq_head.cmd_last;
     rowst.job.pass_last = !rq_head.susp;
-    rowst.job.susp = rq_head.susp;
-    rowst.job.rows = rq_head.susp ? 4'd8 : rows_q[rq_head.cmd];
-    rowst.job.err  = rq_head.err ? EW_ST_RDERR : EW_ST_OK;
+    rowst.job.susp      = rq_head.susp;
+    rowst.job.rows      = rq_head.susp ? 4'd8 : rows_q[rq_head.cmd];
+    rowst.job.err       = rq_head.err ? EW_ST_RDERR : EW_ST_OK;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1242,7 +1242,7 @@ module ew_out_cpl_fv
                                        && (!drain.last || (drain.job.cmd_last == aq_head.fin)));
   assign drain_err_right = !(drain_take && drain.last)
                            || ((drain.job.err != EW_ST_OK) == aq_head.err);
-  assign room_right  = !(aq_push && !aq_pop && (aq_count_q == 2'd2));
+  assign room_right = !(aq_push && !aq_pop && (aq_count_q == 2'd2));
 
 `ifdef OUT_CPL_BOUND
   // Cycles since the pass end of each expected drain
