@@ -227,7 +227,7 @@ module ew_out_cpl_fv
       .susp_bank_seen_o  (susp_bank_seen)
   );
 `else
-  // The output array alone, its drain taken by the write-side and store readies
+  // The output array alone, its drain taken by free readies
   assign drain_ready      = rst_ni && (drain.job.susp ? susp_ready_i : wr_ready_i);
   assign susp_valid       = drain_valid && drain.job.susp;
   assign susp             = drain;
@@ -1131,7 +1131,7 @@ module ew_out_cpl_fv
     end
   end
 
-  // Streams hold a word until it is taken, and only slots 0 and 1 are used
+  // Streams hold a word until it is taken
 `ifdef OUT_CPL_FIN
   assign hold_legal = (!seg_hold_q || val_valid_i) && (!rowst_hold_q || rowst_valid_i);
 `else
