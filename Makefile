@@ -253,7 +253,7 @@ FV_RUNS    += ew_susp_store.prove ew_susp_store.cover
 FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
 FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_order.cover
 FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
-FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover
+FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -270,8 +270,7 @@ FV_KNOWN   :=
 # Runs that end undecided at their time-out, each listed in
 # doc/known_issues.rst. make formal-open fails while any of them does.
 FV_OPEN    := ew_out_cpl.prove ew_out_cpl.bound ew_out_cpl.fin \
-              ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover \
-              ew_out_cpl.fin_cover
+              ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"

@@ -558,11 +558,11 @@ slots)                         class, within the slots, one
                                from landed units or the append
                                store, each block freed once in
                                consumption order
-``ew_out_array`` in            every pass end gives exactly one  abc pdr             proved unbounded for the  136 s
+``ew_out_array`` in            every pass end gives exactly one  abc pdr             proved unbounded for the  185 s
 ``ew_out_cpl`` (``array``,     drain, in order, of its pass,     (cover boolector)   array alone; records at
 ``array_bound``,               with its command end, its last                        the write path, error
-``array_cover``)               beat within 68 cycles of the                          states and the write
-                               pass end, page completions one                        path bound undecided
+``array_cover``,               beat within 68 cycles of the                          states and the write
+``fin_cover``)                 pass end, page completions one                        path bound undecided
                                cycle after each page end,
                                across cuts, saves, restores,
                                aborts and errors
@@ -664,9 +664,11 @@ images and that only a saving cut sends images. ``ew_susp_store`` asserts both
 
 The ``ew_out_cpl`` wrapper follows the scheduler's pass and command ends
 through the output array and merge and finalize to the write path's input
-(``dv/formal/README.rst`` section 3.5). Its three passing runs prove the
-output array alone in 11 s (``array``), 88 s (``array_bound``) and 37 s
-(``array_cover``, 5 of 5 covers reached by step 14), as sby reports them,
+(``dv/formal/README.rst`` section 3.5). Its passing runs prove the output
+array alone in 11 s (``array``), 88 s (``array_bound``) and 37 s
+(``array_cover``, 5 of 5 covers reached by step 14), and reach an END record
+after its LSE beat and an END with an error from merge and finalize alone in
+49 s (``fin_cover``, 4 of 4 covers reached by step 25), as sby reports them,
 each run alone with ``sby`` on a shared machine at a load average of about
 25. The drain bound of 68 cycles holds with the drain's ready low for at
 most one cycle at a time. Copies of the RTL with a fault were not run. The
