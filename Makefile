@@ -270,7 +270,8 @@ FV_KNOWN   :=
 # Runs that end undecided at their time-out, each listed in
 # doc/known_issues.rst. make formal-open fails while any of them does.
 FV_OPEN    := ew_out_cpl.prove ew_out_cpl.bound ew_out_cpl.fin \
-              ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover
+              ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover \
+              ew_out_cpl.fin_bmc
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"

@@ -100,8 +100,8 @@ failing the suite.
   last beat is taken within 68 cycles of the pass end while the drain's ready
   is low for at most one cycle at a time. Merge and finalize is in no passing
   proof. ``ew_out_cpl.prove``, ``ew_out_cpl.bound``, ``ew_out_cpl.fin``,
-  ``ew_out_cpl.fin_ok``, ``ew_out_cpl.array_err``, ``ew_out_cpl.bmc`` and
-  ``ew_out_cpl.cover`` take in merge and
+  ``ew_out_cpl.fin_ok``, ``ew_out_cpl.array_err``, ``ew_out_cpl.bmc``,
+  ``ew_out_cpl.fin_bmc`` and ``ew_out_cpl.cover`` take in merge and
   finalize or the drain's error state and ended undecided at the 900-second
   time-out of their sby file, so they are listed in ``FV_OPEN`` (``make
   formal-open``, outside CI). The end records at the write path, their error
