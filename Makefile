@@ -308,7 +308,8 @@ formal-lint:
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $(FV_RTL) dv/formal/$$t.sv --top-module $$t || exit 1; \
 	done
-	for d in "" +define+OUT_CPL_ARRAY +define+OUT_CPL_BOUND; do \
+	for d in "" +define+OUT_CPL_BOUND +define+OUT_CPL_NOERR +define+OUT_CPL_ARRAY \
+	    +define+OUT_CPL_ARRAY+OUT_CPL_BOUND +define+OUT_CPL_FIN +define+OUT_CPL_FIN+OUT_CPL_NOERR; do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
 	done
