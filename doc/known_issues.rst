@@ -107,7 +107,8 @@ failing the suite.
   formal-open``, outside CI). The end records at the write path, their error
   states and the bound to the write path are therefore not proved. Beyond
   the drain bound, no proof shows that a command completes at all, only that
-  it completes at most once and at its last page. Page order is proved on the scheduler,
+  it completes at most once and at its last page.
+  Page order is proved on the scheduler,
   the walker and the fetch plan in ``make formal``, and on one staging side
   only with ``make formal-covers``, which is not part of CI, because its two
   proofs take about 265 CPU seconds. Each of these proofs takes one unit

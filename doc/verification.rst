@@ -669,8 +669,8 @@ array alone in 11 s (``array``), 88 s (``array_bound``) and 37 s
 (``array_cover``, 5 of 5 covers reached by step 14), and reach an END record
 after its LSE beat and an END with an error from merge and finalize alone in
 49 s (``fin_cover``, 4 of 4 covers reached by step 25), as sby reports them,
-each run alone with ``sby`` on a shared machine at a load average of about
-25. The drain bound of 68 cycles holds with the drain's ready low for at
+each run with ``sby`` beside up to four other runs of the same wrapper on a
+shared machine at a load average of about 25. The drain bound of 68 cycles holds with the drain's ready low for at
 most one cycle at a time. Copies of the RTL with a fault were not run. The
 runs that take in merge and finalize, and the error state of the drain,
 ended undecided at the 900-second time-out of their sby files (``make
