@@ -64,7 +64,7 @@ export LC_ALL := C
 UNITS      := score_array query_load softmax out_array kv_fetch kv_stage sched_walker cmd_write append \
               susp_store
 
-.PHONY: all ci lint test elab formal formal-lint formal-covers coverage coverage-check model accuracy mutants \
+.PHONY: all ci lint test elab formal formal-lint formal-covers formal-open coverage coverage-check model accuracy mutants \
         synth pnr clean
 
 all: lint test elab
@@ -233,6 +233,13 @@ FV_TOPS    += ew_susp_store_fv
 FV_TOPS    += ew_high_cmd_fv
 FV_TOPS    += ew_bt_order_fv ew_plan_order_fv ew_stage_order_fv
 FV_TOPS    += ew_kv_hoist_fv
+
+# Output array with merge and finalize, over formal stand-ins of the datapath
+# leaves (dv/formal/abstract), so it is compiled apart from FV_RTL
+FV_OUT_CPL := rtl/ew_pkg.sv rtl/ew_fifo.sv dv/formal/abstract/ew_merge_prep.sv \
+              dv/formal/abstract/ew_out_mac.sv dv/formal/abstract/ew_out_bank.sv \
+              dv/formal/abstract/ew_merge_lane.sv rtl/ew_out_array.sv rtl/ew_merge_fin.sv \
+              dv/formal/ew_out_cpl_fv.sv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -247,6 +254,7 @@ FV_RUNS    += ew_sched.prove ew_sched.cover ew_high_cmd.prove
 FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_order.cover
 FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
+FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -259,10 +267,18 @@ FV_COVERS  += ew_kv_fetch.bmc ew_kv_fetch.hoist ew_kv_fetch.cut
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
 FV_KNOWN   :=
 
+# Runs that end undecided at their time-out, each listed in
+# doc/known_issues.rst. make formal-open fails while any of them does.
+FV_OPEN    := ew_out_cpl.prove ew_out_cpl.bound ew_out_cpl.fin \
+              ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover \
+              ew_out_cpl.fin_bmc
+
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"
 
 formal-covers: $(addprefix formal-run-,$(FV_COVERS))
+
+formal-open: $(addprefix formal-run-,$(FV_OPEN))
 
 # Each task gets its own prefix, because two tasks of one file started side
 # by side under one prefix share sby's status database and can fail.
@@ -291,6 +307,11 @@ formal-lint:
 	for t in $(FV_TOPS); do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $(FV_RTL) dv/formal/$$t.sv --top-module $$t || exit 1; \
+	done
+	for d in "" +define+OUT_CPL_BOUND +define+OUT_CPL_NOERR +define+OUT_CPL_ARRAY \
+	    +define+OUT_CPL_ARRAY+OUT_CPL_BOUND +define+OUT_CPL_FIN +define+OUT_CPL_FIN+OUT_CPL_NOERR; do \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	    --assert $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
 	done
 
 # =============================================================================
