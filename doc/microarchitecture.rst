@@ -451,8 +451,19 @@ port and 256-bit words, so an SRAM store would need 32 macros per buffer for
 the read width alone and a separate set for the buffer being filled. The 64
 macros would take about 97,100 um2 (1,517.4 um2 each) and hold 16 times the
 data, while the whole loader in flops takes 59,671.3 um2, of which its
-67,897 flops take 24,700 um2 (section 6.5.2). The store is therefore kept in
-flops.
+67,897 flops take 24,700 um2 (section 6.5.2). The register file macros are
+1R1W, but their read data follows the address by a cycle, and stage 0 of the
+score array reads the chunk in the cycle it selects it. The store is therefore
+kept in flops.
+
+A query burst returns on the port that bit 8 of its address selects, so the
+bursts of a pass alternate between the ports from the port of ``q_addr``. Each
+row of a buffer is held as two halves of four beats, one half per port, and a
+beat is written at its row, in its own port's half, at its beat number within
+the burst. Every store word therefore has one write source. The word select
+of each beat is decoded when the beat arrives and registered with its data.
+A 64-element chunk is two beats of one burst, so the chunk read picks one of
+eight words per row (two buffers, two halves and two chunk positions).
 
 The query loader's read tags are ``{3'b000, buffer, burst[3:0]}``, and a beat's
 index within the pass is ``{burst, beat}``. A pass is accepted once the previous

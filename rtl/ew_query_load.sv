@@ -49,11 +49,10 @@ module ew_query_load
   localparam int BUFS       = 2;
   localparam int PORTS      = 2;
   localparam int BEAT_ELEMS = EW_DATA_W / 16;             // 32 BF16 per beat
-  localparam int SLOTS      = 256 / BEAT_ELEMS;           // beats per row at D = 256
   localparam int BEAT_W     = 6;                          // beat index in a pass
   localparam int COUNT_W    = BEAT_W + 1;
   localparam int BURST_W    = 4;
-  localparam int SLOT_W     = $clog2(SLOTS);
+  localparam int BURST_LEN  = 4;                          // beats per query burst
   localparam int ROW_W      = $clog2(EW_ROWS);
   localparam int LEN_W      = EW_LEN_W;
 
@@ -69,7 +68,11 @@ module ew_query_load
   } buf_state_e;
 
   typedef logic [BEAT_ELEMS-1:0][15:0] qbeat_t;
-  typedef qbeat_t [SLOTS-1:0]         qrow_t;
+  typedef qbeat_t [BURST_LEN-1:0]      qhalf_t;
+  typedef qhalf_t [PORTS-1:0]          qrow_t;
+
+  // Store word of one beat, one-hot
+  typedef logic [BUFS-1:0][EW_ROWS-1:0][BURST_LEN-1:0] write_sel_t;
 
   // ===========================================================================
   // Reset release
@@ -115,6 +118,7 @@ module ew_query_load
   logic [BUFS-1:0][LEN_W-1:0]     len_q;
   logic [BUFS-1:0][LEN_W-5:0]     new_page_q;
   logic [BUFS-1:0][LEN_W-5:0]     new_next_q;
+  logic [BUFS-1:0]                first_port_q;
 
   logic [COUNT_W-1:0] pass_beats;
   logic [LEN_W-1:0]   pass_new_base;
@@ -125,15 +129,16 @@ module ew_query_load
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      cmd_q[alloc_ptr_q]      <= pass_i.cmd;
-      pass_q[alloc_ptr_q]     <= pass_i.pass;
-      rows_q[alloc_ptr_q]     <= pass_i.rows;
-      dcode_q[alloc_ptr_q]    <= pass_i.dcode;
-      scale_q[alloc_ptr_q]    <= pass_i.scale_c;
-      total_q[alloc_ptr_q]    <= pass_beats;
-      len_q[alloc_ptr_q]      <= pass_i.len;
-      new_page_q[alloc_ptr_q] <= pass_new_base[LEN_W-1:4];
-      new_next_q[alloc_ptr_q] <= pass_new_base[LEN_W-1:4] + 1'b1;
+      cmd_q[alloc_ptr_q]        <= pass_i.cmd;
+      pass_q[alloc_ptr_q]       <= pass_i.pass;
+      rows_q[alloc_ptr_q]       <= pass_i.rows;
+      dcode_q[alloc_ptr_q]      <= pass_i.dcode;
+      scale_q[alloc_ptr_q]      <= pass_i.scale_c;
+      total_q[alloc_ptr_q]      <= pass_beats;
+      len_q[alloc_ptr_q]        <= pass_i.len;
+      new_page_q[alloc_ptr_q]   <= pass_new_base[LEN_W-1:4];
+      new_next_q[alloc_ptr_q]   <= pass_new_base[LEN_W-1:4] + 1'b1;
+      first_port_q[alloc_ptr_q] <= pass_i.q_addr[8];
     end
   end
 
@@ -275,11 +280,16 @@ module ew_query_load
   // Response landing and beat bounds
   // ===========================================================================
 
+  // A query burst returns on the port that bit 8 of its address selects, so
+  // the bursts of a pass alternate between the ports from the port of burst 0.
+  // Each port's beats land in its own half of every row, and every store word
+  // has one write source.
   logic [PORTS-1:0]                land0_valid_q;
   logic [PORTS-1:0]                land1_valid_q;
   logic [PORTS-1:0]                land0_buf_q;
   logic [PORTS-1:0]                land1_buf_q;
-  logic [PORTS-1:0][BEAT_W-1:0]    land0_beat_q;
+  logic [PORTS-1:0][ROW_W-1:0]     land0_row_q;
+  write_sel_t [PORTS-1:0]          land0_write_q;
   logic [PORTS-1:0][1:0]           land0_resp_q;
   logic [PORTS-1:0][1:0]           land1_resp_q;
   logic [PORTS-1:0][EW_DATA_W-1:0] land0_data_q;
@@ -287,13 +297,32 @@ module ew_query_load
   logic [PORTS-1:0][7:0]           land1_exp_q;
   logic [PORTS-1:0]                land1_nonfinite_q;
 
+  // Row and write select of each arriving beat
+  logic [PORTS-1:0][ROW_W-1:0] rsp_row;
+  write_sel_t [PORTS-1:0]      rsp_write;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      logic              buf_index;
+      logic [BEAT_W-1:0] beat_index;
+      buf_index       = rd_rsp_i[port].tag[BURST_W];
+      beat_index      = {rd_rsp_i[port].tag[BURST_W-1:0], rd_rsp_i[port].beat};
+      rsp_row[port]   = ROW_W'(beat_index >> (dcode_q[buf_index] + 2'd1));
+      rsp_write[port] = '0;
+      rsp_write[port][buf_index][rsp_row[port]][rd_rsp_i[port].beat]
+        = rd_rsp_valid_i[port] && run_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land0_valid_q <= '0;
       land1_valid_q <= '0;
+      land0_write_q <= '0;
     end else begin
       land0_valid_q <= rd_rsp_valid_i & {PORTS{run_q}};
       land1_valid_q <= land0_valid_q;
+      land0_write_q <= rsp_write;
     end
   end
 
@@ -309,19 +338,12 @@ module ew_query_load
     return level[0];
   endfunction
 
-  // Row and slot of each landed beat
-  qbeat_t [PORTS-1:0]           land_beat;
-  logic [PORTS-1:0][ROW_W-1:0]  land_row;
-  logic [PORTS-1:0][SLOT_W-1:0] land_slot;
-  logic [PORTS-1:0]             land_nonfinite;
+  qbeat_t [PORTS-1:0] land_beat;
+  logic [PORTS-1:0]   land_nonfinite;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      logic [1:0] dcode;
-      dcode           = dcode_q[land0_buf_q[port]];
-      land_beat[port] = land0_data_q[port];
-      land_row[port]  = ROW_W'(land0_beat_q[port] >> (dcode + 2'd1));
-      land_slot[port] = SLOT_W'(land0_beat_q[port] & BEAT_W'((2 << dcode) - 1));
+      land_beat[port]      = land0_data_q[port];
       land_nonfinite[port] = 1'b0;
       for (int n = 0; n < BEAT_ELEMS; n++) begin
         land_nonfinite[port] = land_nonfinite[port] | bf16_nonfinite(land_beat[port][n]);
@@ -333,13 +355,13 @@ module ew_query_load
     always_ff @(posedge clk_i) begin
       if (rd_rsp_valid_i[port]) begin
         land0_buf_q[port]  <= rd_rsp_i[port].tag[BURST_W];
-        land0_beat_q[port] <= {rd_rsp_i[port].tag[BURST_W-1:0], rd_rsp_i[port].beat};
+        land0_row_q[port]  <= rsp_row[port];
         land0_resp_q[port] <= rd_rsp_i[port].resp;
         land0_data_q[port] <= rd_rsp_i[port].data;
       end
       if (land0_valid_q[port]) begin
         land1_buf_q[port]       <= land0_buf_q[port];
-        land1_row_q[port]       <= land_row[port];
+        land1_row_q[port]       <= land0_row_q[port];
         land1_exp_q[port]       <= beat_max_exp(land_beat[port]);
         land1_nonfinite_q[port] <= land_nonfinite[port];
         land1_resp_q[port]      <= land0_resp_q[port];
@@ -355,17 +377,14 @@ module ew_query_load
   logic [BUFS-1:0][EW_ROWS-1:0][7:0]  exp_q;
   logic [BUFS-1:0][EW_ROWS-1:0]       nonfinite_q;
 
-  // Every slot decodes its own write, because synthesis expands an indexed
-  // store into muxes across the whole array and does not finish. Port 1 wins
-  // a clash, which the slot clash assertion rules out.
+  // Store words by port half, then beat of the burst
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < BUFS; b++) begin
       for (int row = 0; row < EW_ROWS; row++) begin
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          for (int port = 0; port < PORTS; port++) begin
-            if (land0_valid_q[port] && (land0_buf_q[port] == 1'(b))
-                && (land_row[port] == ROW_W'(row)) && (land_slot[port] == SLOT_W'(slot))) begin
-              store_q[b][row][slot] <= land_beat[port];
+        for (int port = 0; port < PORTS; port++) begin
+          for (int slot = 0; slot < BURST_LEN; slot++) begin
+            if (land0_write_q[port][b][row][slot]) begin
+              store_q[b][row][port][slot] <= land_beat[port];
             end
           end
         end
@@ -532,21 +551,36 @@ module ew_query_load
     q_info_o.scale_c    = scale_q[cur_ptr_q];
   end
 
-  // Rows beyond the pass read as zero
-  qrow_t [EW_ROWS-1:0] cur_store;
-
-  assign cur_store = store_q[cur_ptr_q];
-
+  // A chunk is two beats of one burst, so it lies in one port half. Rows
+  // beyond the pass read as zero.
   always_comb begin
     for (int row = 0; row < EW_ROWS; row++) begin
-      logic live;
-      live           = (4'(row) < rows_q[cur_ptr_q]);
+      logic                            live;
+      logic [1:0]                      dcode;
+      logic                            half;
+      logic                            pair;
+      logic [BUFS-1:0][PORTS-1:0][1:0] pick;
+
+      live  = (4'(row) < rows_q[cur_ptr_q]);
+      dcode = dcode_q[cur_ptr_q];
+      half  = (dcode == 2'd2) ? q_chunk_sel_i[1] : (dcode == 2'd1) ? 1'(row) : 1'(row >> 1);
+      half  = half ^ first_port_q[cur_ptr_q];
+      pair  = (dcode == 2'd0) ? 1'(row) : q_chunk_sel_i[0];
+
+      pick                        = '0;
+      pick[cur_ptr_q][half][pair] = live;
+
       q_chunk_o[row] = '0;
-      for (int chunk = 0; chunk < SLOTS / 2; chunk++) begin
-        if (live && (q_chunk_sel_i == 2'(chunk))) begin
-          q_chunk_o[row] = {cur_store[row][2*chunk+1], cur_store[row][2*chunk]};
+      for (int b = 0; b < BUFS; b++) begin
+        for (int port = 0; port < PORTS; port++) begin
+          for (int k = 0; k < 2; k++) begin
+            q_chunk_o[row] = q_chunk_o[row]
+                           | ({EW_LANES * 16{pick[b][port][k]}}
+                              & {store_q[b][row][port][2*k+1], store_q[b][row][port][2*k]});
+          end
         end
       end
+
       q_exp_o[row]       = live ? exp_q[cur_ptr_q][row] : '0;
       q_nonfinite_o[row] = live && nonfinite_q[cur_ptr_q][row];
     end
@@ -602,9 +636,11 @@ module ew_query_load
             || rd_rsp_i[port].beat == 2'd3)));
   end
 
-  a_no_slot_clash : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (&land0_valid_q) |-> ((land0_buf_q[0] != land0_buf_q[1])
-                          || (land0_beat_q[0] != land0_beat_q[1])));
+  for (genvar port = 0; port < PORTS; port++) begin : g_half_check
+    a_port_half : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_rsp_valid_i[port]
+      |-> ((rd_rsp_i[port].tag[0] ^ first_port_q[rd_rsp_i[port].tag[BURST_W]]) == 1'(port)));
+  end
 
   a_count_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (count_q[0] <= total_q[0] || state_q[0] == BUF_FREE)

@@ -336,7 +336,8 @@ module tb_query_load;
   end
 
   // ===========================================================================
-  // Read responder: any burst order, both ports, random latency
+  // Read responder: any burst order, each burst on the port of its address
+  // bit 8, random latency
   // ===========================================================================
 
   typedef struct {
@@ -376,7 +377,8 @@ module tb_query_load;
         if (!busy[port] && pending.size() != 0 && chance(60)) begin
           int pick;
           pick = rnd_below(pending.size());
-          if (pending[pick].due <= cycle) begin
+          if ((pending[pick].due <= cycle) && (((pending[pick].addr >> 8) & 1) == longint'(port)))
+          begin
             active[port] = pending[pick];
             pending.delete(pick);
             beat_no[port] = 0;
