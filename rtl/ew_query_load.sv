@@ -290,6 +290,7 @@ module ew_query_load
   logic [PORTS-1:0]                land1_buf_q;
   logic [PORTS-1:0][ROW_W-1:0]     land0_row_q;
   write_sel_t [PORTS-1:0]          land0_write_q;
+  write_sel_t [PORTS-1:0]          land0_keep_q;
   logic [PORTS-1:0][1:0]           land0_resp_q;
   logic [PORTS-1:0][1:0]           land1_resp_q;
   logic [PORTS-1:0][EW_DATA_W-1:0] land0_data_q;
@@ -319,10 +320,12 @@ module ew_query_load
       land0_valid_q <= '0;
       land1_valid_q <= '0;
       land0_write_q <= '0;
+      land0_keep_q  <= '1;
     end else begin
       land0_valid_q <= rd_rsp_valid_i & {PORTS{run_q}};
       land1_valid_q <= land0_valid_q;
       land0_write_q <= rsp_write;
+      land0_keep_q  <= ~rsp_write;
     end
   end
 
@@ -377,15 +380,19 @@ module ew_query_load
   logic [BUFS-1:0][EW_ROWS-1:0][7:0]  exp_q;
   logic [BUFS-1:0][EW_ROWS-1:0]       nonfinite_q;
 
-  // Store words by port half, then beat of the burst
+  // Store words by port half, then beat of the burst. The hold select is
+  // registered beside the write select rather than inverted from it, so that
+  // each store bit maps to one AND-OR cell. ASAP7 has no mux cell, and a hold
+  // inverted after the register costs a second cell on every bit.
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < BUFS; b++) begin
       for (int row = 0; row < EW_ROWS; row++) begin
         for (int port = 0; port < PORTS; port++) begin
           for (int slot = 0; slot < BURST_LEN; slot++) begin
-            if (land0_write_q[port][b][row][slot]) begin
-              store_q[b][row][port][slot] <= land_beat[port];
-            end
+            store_q[b][row][port][slot] <= ({EW_DATA_W{land0_write_q[port][b][row][slot]}}
+                                            & land_beat[port])
+                                         | ({EW_DATA_W{land0_keep_q[port][b][row][slot]}}
+                                            & store_q[b][row][port][slot]);
           end
         end
       end
@@ -635,6 +642,9 @@ module ew_query_load
             == total_q[rd_rsp_i[port].tag[BURST_W]]
             || rd_rsp_i[port].beat == 2'd3)));
   end
+
+  a_keep_select : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    land0_keep_q == ~land0_write_q);
 
   for (genvar port = 0; port < PORTS; port++) begin : g_half_check
     a_port_half : assert property (@(posedge clk_i) disable iff (!rst_ni)
