@@ -177,6 +177,12 @@ failing the suite.
   before these changes. The pass on ``e6d59eb`` synthesized ``ew_query_load``
   again (466,667 cells and 60,063.5 um2, against 460,267 and 59,671.3) but had
   not timed it, and had not reached ``ew_merge_fin``.
+* The query store now lands each port's beats in that port's half of every
+  row (section 5.6), and ``make synth`` has not been run on it, so the
+  ``ew_query_load`` row of section 6.5.2 still holds the earlier RTL. A Yosys
+  estimate outside the make targets gives 182,485 cells against 318,356
+  before. Its 68,295 flops alone are above the 60,000 cells that one layout
+  run can take, so the query loader cannot be laid out whole.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The

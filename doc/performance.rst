@@ -350,6 +350,37 @@ query store. Before the leaf cells had models, the flow's slang front end (run
 with ``--keep-hierarchy``) made every instance of a replicated cell a module
 of its own and mapped each one separately, about one minute per merge lane.
 
+The query store was rearranged after its row above was measured (section 5.6).
+Each port's beats land in that port's half of every row, so a store bit has
+one write source instead of two, and its hold select is registered beside its
+write select, so that the bit maps to one AND-OR cell instead of three cells.
+``make synth`` has not been run on the new RTL. The change was estimated by a
+Yosys run on ``ew_query_load`` alone, outside the make targets, which reads the
+default build with ``read_slang``, runs ``synth -flatten`` and maps onto the
+flow's slow-corner ASAP7 cells with ``dfflibmap`` and ABC's default script at a
+3,000 ps delay target. The flow's speed script and buffering are left out, so
+its counts are lower than those of ``make synth``. The chunk read is the
+difference from a copy whose ``q_chunk_o`` is tied to zero and whose store is
+brought out to a port. The estimates before (``6dd30bb``) and after the change
+are listed below.
+
+=========================================  ============  ==========  ===========  =========
+part                                       cells before  um2 before  cells after  um2 after
+=========================================  ============  ==========  ===========  =========
+flops                                      68,043        24,803.8    68,295       24,899.4
+store writes, beat bounds, masks, control  209,136       19,350.2    78,011       9,775.5
+chunk read into ``q_chunk_o``              41,177        6,115.1     36,179       4,781.9
+whole unit                                 318,356       50,269.1    182,485      39,456.8
+=========================================  ============  ==========  ===========  =========
+
+What is left is close to the floor of a flop store. The 65,536 store flops
+each need a hold cell, because the ASAP7 flops have no enable, and each of the
+8,192 output bits selects among eight words. The unit therefore stays above the
+60,000 cells that one layout run can take (section 6.5.3). Register file
+macros would replace the flops and their hold cells, but their read data
+follows the address by a cycle, while the score array reads the chunk in the
+cycle it selects it (section 5.6).
+
 6.5.3 Layout
 ~~~~~~~~~~~~
 
