@@ -468,6 +468,7 @@ module tb_softmax;
   int           marker_probs;
   int           saves_seen;
   int           susp_rows_seen;
+  int           susp_ends_seen;
   int           susp_cmd;
   bit           debug;
   int           debug_from;
@@ -586,6 +587,10 @@ module tb_softmax;
           || (prob.job.pass_last != page_q[0].pass_last)) begin
         $display("ERROR: ", "prob job fields differ from the page sent, lpage %0d", prob.job.lpage);
         errors++;
+      end
+      if ((prob.tok == 4'(TOKENS - 1)) && prob.job.pass_last && !prob.job.high
+          && (prob.job.cmd == EW_CMD_W'(susp_cmd))) begin
+        susp_ends_seen++;
       end
       if (prob.tok == 4'(TOKENS - 1) && (page_q.size() != 0)) begin
         void'(page_q.pop_front());
@@ -783,6 +788,7 @@ module tb_softmax;
     int        marks;
     int        saves;
     int        rows_seen;
+    int        ends_seen;
     int        waited;
     bit        need;
     bit        first_set;
@@ -807,6 +813,7 @@ module tb_softmax;
     hold_gen  = 1'b0;
     defer_on  = 1'b1;
     rows_seen = susp_rows_seen;
+    ends_seen = susp_ends_seen;
 
     if (none_case) begin
       trig_now   = 1'b1;
@@ -896,9 +903,11 @@ module tb_softmax;
       in_vs_q.push_back(cvq[i]);
     end
 
-    // The high pass's results are checked once the resumed pass is done
+    // The high pass's results are checked once the resumed pass is done. Its
+    // row state can leave ahead of its last probabilities, because the two
+    // streams are not ordered, so both are waited for.
     waited = 0;
-    while (susp_rows_seen == rows_seen) begin
+    while ((susp_rows_seen == rows_seen) || (susp_ends_seen == ends_seen)) begin
       @(posedge clk);
       if (++waited > 40000) $fatal(1, "resumed command %0d never finished", susp_cmd);
     end
@@ -1044,6 +1053,7 @@ module tb_softmax;
     marker_probs     = 0;
     saves_seen       = 0;
     susp_rows_seen   = 0;
+    susp_ends_seen   = 0;
     susp_cmd         = 0;
     susp_cases       = 0;
     susp_restores    = 0;
