@@ -545,6 +545,36 @@ module                contents
                       page end, the save, the row state FIFO and its room count
 ====================  ==============================================================
 
+**Row sum.** Each ``ew_softmax_sum`` row takes its token (valid, index and
+p24) into a register at its input, so its first tree adder starts from that
+register, and it hands the sums out from its own running sum and bank
+registers (``run_sum_o`` and ``bank_sum_o``). Its partition end flag
+(``part_end_o``) is also a register, asserted in the cycle of the last add of
+the partition. The row state FIFO is written in that cycle with every field
+but l, and l follows from the bank register one cycle later into a store of
+its own beside the FIFO, from which a row state at the FIFO's head in that
+cycle reads it directly. The schedule for a page whose last token reaches the
+sum in cycle t is listed below.
+
+=====  ==============================================================
+cycle  row sum
+=====  ==============================================================
+t      last token taken into the input register
+t + 1  tree level 1
+t + 2  tree level 2
+t + 3  tree level 3
+t + 4  tree level 4 (page sum), running sum rescaled
+t + 5  running sum add, ``part_end_o`` at a partition end without merge
+t + 6  row state at the FIFO's head, bank and partition sums rescaled
+t + 7  bank merge add, ``part_end_o`` at a partition end with merge
+t + 8  row state at the FIFO's head after a merge, page record for the save
+=====  ==============================================================
+
+The input register costs the row state and the save one cycle and the
+probability stream none. The row state and the probability stream are not
+ordered against each other, so a pass's row state can leave ahead of its last
+probabilities when FP8 pages or backpressure hold them.
+
 The output array pairs each probability with the value chunks of the same token
 of the same page and accumulates (section 4.5). After the last token of a job
 with ``pass_last`` it drains the pass: for each row 0 to 7 and each accumulator

@@ -87,8 +87,9 @@ module ew_softmax_row
   ew_page_meta_t                       sum_meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
   ew_merge_code_t                      sum_code_q;
-  logic           [    ROWS-1:0]       l_valid;
-  logic           [    ROWS-1:0][31:0] l;
+  logic           [    ROWS-1:0]       part_end;
+  logic           [    ROWS-1:0][31:0] bank_sum;
+  logic           [    ROWS-1:0][31:0] run_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,8 +246,6 @@ module ew_softmax_row
   // Running sums of every row
   // ===========================================================================
 
-  // Between partition ends the sum reports its running value on l_o at each
-  // page end, which the row state to save is taken from
   logic [ROWS-1:0][SHIFT_W-1:0] ctl_shift;
   logic                         ctl_clear;
   logic [ROWS-1:0]              ctl_part_seen;
@@ -290,8 +289,9 @@ module ew_softmax_row
         .bank_shift_i(ctl_bank_shift[r]),
         .part_shift_i(ctl_part_shift[r]),
         .merge_any_i (ctl_merge_any),
-        .l_valid_o   (l_valid[r]),
-        .l_o         (l[r])
+        .part_end_o  (part_end[r]),
+        .bank_sum_o  (bank_sum[r]),
+        .run_sum_o   (run_sum[r])
     );
   end
 
@@ -299,11 +299,9 @@ module ew_softmax_row
   // Row state at each page end, kept for a suspend
   // ===========================================================================
 
-  localparam int DONE_STEPS = 7;
+  localparam int DONE_STEPS = 8;
 
   logic           [DONE_STEPS-1:0]       done_pipe_q;
-  logic           [      ROWS-1:0][31:0] l_page_q;
-  logic           [      ROWS-1:0][31:0] bank_l_q;
   logic                                  done_valid_q;
   // Only the row state fields of the page records are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -336,22 +334,15 @@ module ew_softmax_row
     end
   end
 
-  // The sum's page end falls four cycles after its last token, and the bank
-  // merge two cycles later
+  // The sum's running register takes the page end five cycles after the last
+  // token, and its bank register the bank merge two cycles later. Both hold
+  // until the next page end, at least 16 cycles on.
   always_ff @(posedge clk_i) begin
-    if (done_pipe_q[3]) begin
-      l_page_q <= l;
-    end
-    // The bank page of a restore sets the bank sum too, because a cut before
-    // the next partition end saves it from here.
-    if (l_valid[0] && (!ctl_fake_q || (ctl_kind_q == FILL_BANK))) begin
-      bank_l_q <= l;
-    end
     if (done_pipe_q[DONE_STEPS-1]) begin
       done_meta_q   <= sum_meta_q;
       done_code_q   <= sum_code_q;
-      done_l_q      <= l_page_q;
-      done_bank_l_q <= bank_l_q;
+      done_l_q      <= run_sum;
+      done_bank_l_q <= bank_sum;
     end
   end
 
@@ -359,6 +350,66 @@ module ew_softmax_row
                       && (done_meta_q.job.pass == cut_i.pass) && (done_meta_q.job.lpage == cut_i.lpage)
                       && !done_meta_q.job.high;
   assign save_push = save_pend_q && save_match && rs_room && !rowst_push;
+
+  // ===========================================================================
+  // Row state sums
+  // ===========================================================================
+
+  // The FIFO holds every row state field but l. A pass's l is in the bank sum
+  // register only from the cycle after the push, so it is written here then,
+  // and a row state at the head in that cycle reads it from the sum.
+  localparam int RS_PTR_W = $clog2(RS_DEPTH);
+
+  logic [RS_PTR_W-1:0]                 rs_wr_ptr_q;
+  logic [RS_PTR_W-1:0]                 rs_rd_ptr_q;
+  logic [RS_DEPTH-1:0][ROWS-1:0][31:0] rs_l_q;
+  logic                                late_q;
+  logic [RS_PTR_W-1:0]                 late_ptr_q;
+  logic [    ROWS-1:0]                 late_keep_q;
+  logic [    ROWS-1:0][    31:0]       late_l;
+  logic [    ROWS-1:0][    31:0]       save_l;
+  logic [    ROWS-1:0][    31:0]       head_l;
+
+  function automatic logic [RS_PTR_W-1:0] rs_next(input logic [RS_PTR_W-1:0] ptr);
+    return (ptr == RS_PTR_W'(RS_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      late_l[r] = late_keep_q[r] ? bank_sum[r] : '0;
+      save_l[r] = (!done_meta_q.job.part_last && done_meta_q.m_valid[r]) ? done_l_q[r] : '0;
+    end
+    head_l = (late_q && (late_ptr_q == rs_rd_ptr_q)) ? late_l : rs_l_q[rs_rd_ptr_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_wr_ptr_q <= '0;
+      rs_rd_ptr_q <= '0;
+      late_q      <= 1'b0;
+    end else begin
+      late_q <= rowst_push;
+      if (rowst_push || save_push) begin
+        rs_wr_ptr_q <= rs_next(rs_wr_ptr_q);
+      end
+      if (rowst_pop) begin
+        rs_rd_ptr_q <= rs_next(rs_rd_ptr_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rowst_push) begin
+      late_ptr_q  <= rs_wr_ptr_q;
+      late_keep_q <= sum_code_q.bank_valid;
+    end
+    if (save_push) begin
+      rs_l_q[rs_wr_ptr_q] <= save_l;
+    end
+    if (late_q) begin
+      rs_l_q[late_ptr_q] <= late_l;
+    end
+  end
 
   // ===========================================================================
   // Row state out
@@ -386,7 +437,6 @@ module ew_softmax_row
         if (!done_meta_q.job.part_last && done_meta_q.m_valid[r]) begin
           entry_new.rowst.m_valid[r] = 1'b1;
           entry_new.rowst.m[r]       = done_meta_q.m[r];
-          entry_new.rowst.l[r]       = done_l_q[r];
         end
         entry_new.bank_seen[r] = done_code_q.bank_valid[r];
         entry_new.bank_m[r]    = done_code_q.bank_m[r];
@@ -397,13 +447,12 @@ module ew_softmax_row
       entry_new.rowst.m_valid = sum_code_q.bank_valid;
       for (int r = 0; r < ROWS; r++) begin
         entry_new.rowst.m[r] = sum_code_q.bank_valid[r] ? sum_code_q.bank_m[r] : '0;
-        entry_new.rowst.l[r] = sum_code_q.bank_valid[r] ? l[r] : '0;
       end
       entry_new.rowst.nan = sum_meta_q.nan;
     end
   end
 
-  assign rowst_push = l_valid[0] && !ctl_fake_q && sum_meta_q.job.pass_last;
+  assign rowst_push = part_end[0] && !ctl_fake_q && sum_meta_q.job.pass_last;
 
   ew_fifo #(
       .T    (rowst_entry_t),
@@ -420,7 +469,11 @@ module ew_softmax_row
       .count_o    (rowst_count)
   );
 
-  assign rowst_o = entry_out.rowst;
+  always_comb begin
+    rowst_o   = entry_out.rowst;
+    rowst_o.l = head_l;
+  end
+
   assign rowst_bank_m_o = entry_out.bank_m;
   assign rowst_bank_l_o = entry_out.bank_l;
   assign rowst_bank_seen_o = entry_out.bank_seen;
@@ -430,7 +483,7 @@ module ew_softmax_row
   // ===========================================================================
 
   // A pass's last page may start only when its row state has a place to go
-  assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
+  assign rs_room   = (rs_count_q != RS_CNT_W'(RS_DEPTH));
   assign rowst_pop = rowst_valid_o && rowst_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -470,7 +523,12 @@ module ew_softmax_row
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rs_count_q <= RS_CNT_W'(RS_DEPTH)) && (rowst_count <= rs_count_q));
   a_sum_lockstep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (l_valid == '0) || (l_valid == '1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (part_end == '0) || (part_end == '1));
+  a_rs_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rs_wr_ptr_q == rs_rd_ptr_q) == ((rowst_count == '0) || (rowst_count == RS_CNT_W'(RS_DEPTH))));
+  a_late_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q |-> rowst_valid_o);
 `endif
 
 endmodule

@@ -16,9 +16,31 @@ module ew_softmax_sum (
     input  logic [ 7:0] bank_shift_i,
     input  logic [ 7:0] part_shift_i,
     input  logic        merge_any_i,
-    output logic        l_valid_o,
-    output logic [31:0] l_o
+    output logic        part_end_o,
+    output logic [31:0] bank_sum_o,
+    output logic [31:0] run_sum_o
 );
+
+  // ===========================================================================
+  // Token register
+  // ===========================================================================
+
+  logic        in_valid_q;
+  logic [ 3:0] in_tok_q;
+  logic [31:0] in_p_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= p_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_tok_q <= tok_i;
+    in_p_q   <= p_i;
+  end
 
   // ===========================================================================
   // Fixed tree, one adder per level
@@ -46,7 +68,7 @@ module ew_softmax_sum (
 
   ew_fp_add32 u_add1 (
       .a_i  (hold1_q),
-      .b_i  (p_i),
+      .b_i  (in_p_q),
       .sum_o(sum1)
   );
 
@@ -76,7 +98,7 @@ module ew_softmax_sum (
       valid3_q     <= 1'b0;
       page_valid_q <= 1'b0;
     end else begin
-      valid1_q     <= p_valid_i && tok_i[0];
+      valid1_q     <= in_valid_q && in_tok_q[0];
       valid2_q     <= valid1_q && index1_q[0];
       valid3_q     <= valid2_q && index2_q[0];
       page_valid_q <= valid3_q && index3_q;
@@ -85,12 +107,12 @@ module ew_softmax_sum (
 
   // Level data
   always_ff @(posedge clk_i) begin
-    if (p_valid_i) begin
-      if (tok_i[0]) begin
+    if (in_valid_q) begin
+      if (in_tok_q[0]) begin
         sum1_q   <= sum1;
-        index1_q <= tok_i[3:1];
+        index1_q <= in_tok_q[3:1];
       end else begin
-        hold1_q <= p_i;
+        hold1_q <= in_p_q;
       end
     end
     if (valid1_q) begin
@@ -166,6 +188,7 @@ module ew_softmax_sum (
   logic        bank_add;
   logic        merge1_q;
   logic        merge2_q;
+  logic        part_end_q;
   logic [31:0] bank_q;
   logic [31:0] bank_scaled;
   logic [31:0] part_scaled;
@@ -193,13 +216,20 @@ module ew_softmax_sum (
       .sum_o(merged)
   );
 
+  // The partition end flag is formed a cycle ahead from controls that hold
+  // from the page's last token on, so it leaves a register in the cycle of the
+  // last add, and the sum is in the bank register from the next cycle. A
+  // partition end with no add in any row takes the running sum at once, so a
+  // pass of one partition waits for no merge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge1_q <= 1'b0;
-      merge2_q <= 1'b0;
+      merge1_q   <= 1'b0;
+      merge2_q   <= 1'b0;
+      part_end_q <= 1'b0;
     end else begin
-      merge1_q <= page_valid_q && clear_i && merge_any_i;
-      merge2_q <= merge1_q;
+      merge1_q   <= page_valid_q && clear_i && merge_any_i;
+      merge2_q   <= merge1_q;
+      part_end_q <= merge_any_i ? merge1_q : (valid3_q && index3_q && clear_i);
     end
   end
 
@@ -216,24 +246,16 @@ module ew_softmax_sum (
     end
   end
 
-  // A partition end with no add in any row reports at once, so a pass of one
-  // partition adds no cycle
-  always_comb begin
-    if (merge_any_i) begin
-      l_valid_o = merge2_q;
-      l_o       = bank_add ? merged : bank_q;
-    end else begin
-      l_valid_o = page_valid_q && clear_i;
-      l_o       = (part_seen_i && !bank_seen_i) ? updated : bank_q;
-    end
-  end
+  assign part_end_o = part_end_q;
+  assign bank_sum_o = bank_q;
+  assign run_sum_o  = sum_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  localparam int LEVELS = 4;
+  localparam int LEVELS = 5;
   localparam logic [3:0] LAST_TOK = '1;
 
   // The tree pairs tokens by position, so they must arrive in order
@@ -258,10 +280,16 @@ module ew_softmax_sum (
     (p_valid_i && (tok_i == LAST_TOK)) |-> ##LEVELS page_valid_q);
   a_p_positive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_valid_i |-> !p_i[31]);
-  a_l_positive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (l_valid_o && (part_seen_i || bank_seen_i)) |-> !l_o[31]);
   a_merge_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (merge1_q || merge2_q) |-> !page_valid_q);
+
+  // The flag formed a cycle ahead must match the controls of its own cycle
+  a_part_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    part_end_q == (merge_any_i ? merge2_q : (page_valid_q && clear_i)));
+  a_l_positive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (part_end_q && (part_seen_i || bank_seen_i)) |=> !bank_q[31]);
 `endif
 
 endmodule

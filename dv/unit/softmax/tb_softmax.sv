@@ -770,7 +770,7 @@ module tb_softmax;
             dut.u_row.sum_meta_q.job.lpage,
             dut.u_row.sum_meta_q.job.part_last
         );
-      if (dut.u_row.done_pipe_q[3]) $display("%0d sum page l0 %08h", cycle, dut.u_row.l[0]);
+      if (dut.u_row.done_pipe_q[5]) $display("%0d sum page l0 %08h", cycle, dut.u_row.run_sum[0]);
       if (dut.u_row.sum_valid && dut.u_row.fill_active_q)
         $display("%0d fill tok %0d p0 %08h", cycle, dut.u_row.sum_tok, dut.u_row.sum_p[0]);
       if (dut.u_row.sum_valid && !dut.u_row.fill_active_q)
