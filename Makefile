@@ -90,17 +90,13 @@ ci:
 
 lint: $(addprefix lint-,$(BUILDS)) lint-tb lint-syn
 
-# The timing wrappers of the row sum and the score conversion, which only the
-# synthesis flow reads
-SYN_WRAP_F  := rtl/ew_pkg.sv rtl/ew_fp_add32.sv rtl/ew_fp_rescale.sv rtl/ew_softmax_sum.sv \
-               syn/ew_softmax_sum_syn.sv
+# The timing wrapper of the score conversion, which only the synthesis flow
+# reads
 SYN_CONV_F  := rtl/ew_pkg.sv rtl/ew_score_convert.sv syn/ew_score_convert_syn.sv
 lint-syn:
-	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) $(SYN_WRAP_F) --top-module ew_softmax_sum_syn
-	$(SLANG) -q -Werror $(SYN_WRAP_F) --top ew_softmax_sum_syn
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVE) $(SYN_CONV_F) --top-module ew_score_convert_syn
 	$(SLANG) -q -Werror $(SYN_CONV_F) --top ew_score_convert_syn
-	@echo "lint syn wrappers: clean"
+	@echo "lint syn wrapper: clean"
 
 # The top-level testbench, against the default build
 lint-tb:

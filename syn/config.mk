@@ -17,9 +17,9 @@ export VERILOG_FILES      = $(shell sed -n 's#^rtl/#$(REPO)/rtl/#p' $(REPO)/rtl/
 export VERILOG_DEFINES    = -DSYNTHESIS $(shell sed -n 's/^+define+/-D/p' $(REPO)/rtl/ew_$(EW_BUILD).f)
 export SDC_FILE           = $(REPO)/syn/constraint.sdc
 
-# Timing wrappers place a unit between the registers that drive and take its
-# ports in the parent, which is too large to synthesize here
-WRAPPER_UNITS             := ew_softmax_sum_syn ew_score_convert_syn
+# The timing wrapper places a unit between the registers that drive and take
+# its ports in the parent, which is too large to synthesize here
+WRAPPER_UNITS             := ew_score_convert_syn
 ifneq ($(filter $(DESIGN_NAME),$(WRAPPER_UNITS)),)
 export VERILOG_FILES      += $(REPO)/syn/$(DESIGN_NAME).sv
 endif

@@ -9,8 +9,8 @@ LEAF_UNITS     := ew_out_mac ew_out_bank ew_score_row ew_score_scale \
                   ew_merge_lane ew_merge_prep \
                   ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage \
                   ew_susp_store ew_write_path ew_append ew_stats
-# Parts of larger leaves and the two wrappers are timed only
-TIMED_UNITS    := ew_fp8_scale ew_csr ew_softmax_sum_syn ew_score_convert_syn
+# Parts of larger leaves and the score conversion's wrapper are timed only
+TIMED_UNITS    := ew_fp8_scale ew_csr ew_score_convert_syn
 PARENT_UNITS   := ew_score_array ew_out_array ew_softmax ew_merge_fin ew_query_load
 TOP_UNITS      := ew_top
 

@@ -101,7 +101,7 @@ the mutants then run two at a time.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
-| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds, the top-level testbench and the synthesis wrappers | yes |
+| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds, the top-level testbench and the synthesis wrapper | yes |
 | `make test`     | model, unit and top-level tests of `dv/tests/suite.txt`          | yes   |
 | `make coverage-check` | line and branch coverage of the RTL and the `cp_` cover points, from the data of `make test` | yes |
 | `make coverage` | `make test`, then `make coverage-check`                          | yes, as the two steps |
