@@ -192,8 +192,8 @@ failing the suite.
   (section 6.5.1). Each side's bank steering and output stage still takes
   about 40,400 cells. The top (section 6.5.2) was not synthesized again with
   the new staging buffer, so its row still holds the earlier one.
-* The run time and peak memory of ``ew_softmax_exp2``, ``ew_softmax_sum``,
-  ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
+* The run time and peak memory of ``ew_softmax_exp2``, ``ew_fp8_vscale`` and
+  ``ew_merge_lane`` were not recorded, because their
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
   pass on ``e6d59eb`` had not timed them when these results were recorded.
 * The whole CI run on two cores was measured on ``277b162`` (4,455 CPU
@@ -245,14 +245,14 @@ No test of the suite fails.
   section 8.4.1 counted at most 23 cycles for a command that section 3.7
   bounds.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
-  without a one-token append (1,418 in top_append_meas_256), and with an
-  eight-token append at G = 1 and D = 128 (1,433 cycles in BF16 and 1,335 in
+  without a one-token append (1,419 in top_append_meas_256), and with an
+  eight-token append at G = 1 and D = 128 (1,434 cycles in BF16 and 1,336 in
   FP8).
 * The FP8 throughput target of 9,197 cycles depends on the partition size,
   because each boundary holds the value stream for 4 cycles. It is met with
-  partitions of 4 pages (8,950 cycles in top_fp8_meas_4k_p4). For partitions
-  of 2 and 1 pages the bound of section 5.7 is 9,336 and 9,848 cycles, above
-  the limit, and for 3 pages 9,168. No test measures them.
+  partitions of 4 pages (8,951 cycles in top_fp8_meas_4k_p4). For partitions
+  of 2 and 1 pages the bound of section 5.7 is 9,337 and 9,849 cycles, above
+  the limit, and for 3 pages 9,169. No test measures them.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -316,9 +316,9 @@ No test of the suite fails.
   pipeline, up to 16 cycles per suspend and 32 per resume. These parts are
   not measured apart. In top_preempt_cost_4k a 4,096-token command (BF16,
   D = 128, G = 8) cut once by a 64-token high command, and resumed at page
-  127, completes 644 cycles later than alone, while the high command takes 685
+  127, completes 644 cycles later than alone, while the high command takes 686
   cycles. With partitions of 4 pages, where the merge bank is saved as well,
-  it completes 797 cycles later and the high command takes 667
+  it completes 797 cycles later and the high command takes 668
   (top_preempt_cost_4k_p4).
 * Where a token of the held page has landed, the preemption tests cannot tell
   from the ports whether the output array has started that page, so they
@@ -347,8 +347,8 @@ No test of the suite fails.
   that also holds a token outside them is, so at D = 64 in BF16 and in FP8 an
   append that does not start on a burst boundary still reads its first
   appended rows. The 256-token target with a one-token append is met with
-  1,418 cycles in top_append_meas_256, and with G = 1 and T = 8 it is met with
-  1,433 cycles in BF16 and 1,335 in FP8.
+  1,419 cycles in top_append_meas_256, and with G = 1 and T = 8 it is met with
+  1,434 cycles in BF16 and 1,336 in FP8.
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's

@@ -25,17 +25,21 @@ write-response latency, last W to B                             100       memory
 last B to the completion record's AW                            5         ``unit_cmd_write``
 ==============================================================  ========  ==============================
 
-The steps sum to about 1,387 cycles. The rest of the measured 1,414 comes from
+The steps sum to about 1,387 cycles. The rest of the measured 1,415 comes from
 the first block-table line, the key block running one page ahead of the value
 block, the score array (8 cycles) and softmax (9 cycles) on the last page, and
 the drain of 32 accumulator beats ahead of the last row's writes. A landing
 beat that meets a chunk read waits one cycle in its port's landing register
 (section 5.5), so the value stream keeps the port rate through the last two
-value blocks.
+value blocks. The row state leaves the softmax unit six cycles after the
+page's last token reaches the row sum (section 5.7) and is on this path. The
+row sum's input register added one cycle to this figure and to every other
+end-to-end figure of section 6.4 except the FP8 4,096-token figure at
+D = 256.
 
-The same context at G = 1 with an append of eight tokens takes 1,433 cycles in
-BF16 and 1,335 in FP8 (``top_append_meas_256_t8_bf16`` and
-``top_append_meas_256_t8_fp8``, which also measure 1,414 and 1,024 for the
+The same context at G = 1 with an append of eight tokens takes 1,434 cycles in
+BF16 and 1,336 in FP8 (``top_append_meas_256_t8_bf16`` and
+``top_append_meas_256_t8_fp8``, which also measure 1,415 and 1,025 for the
 same shapes without append). The appended tokens are the last eight of the
 last page, and their 16 value chunks leave the append store after the page's
 eight read tokens, one chunk per cycle. The difference of 19 cycles in BF16

@@ -182,7 +182,8 @@ of each path group at WC, followed by the worst setup slack at BC and the
 worst hold slack at each corner, all in picoseconds ("none" marks a group
 without paths). They were measured by ``make synth SYN_JOBS=3`` on RTL
 older than ``e6d59eb`` (section 10.2), except the rows of ``ew_out_mac``,
-``ew_out_bank``, ``ew_susp_store`` and the five control units named below.
+``ew_out_bank``, ``ew_susp_store``, ``ew_softmax_sum`` and the five control
+units named below.
 The rows of ``ew_cmd_proc``, ``ew_sched``, ``ew_bt_walker``, ``ew_kv_fetch``
 and ``ew_write_path`` come from ``make synth UNIT="ew_kv_fetch ew_sched
 ew_bt_walker ew_cmd_proc ew_write_path" SYN_JOBS=3`` on ``277b162`` with the
@@ -210,7 +211,7 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_score_row``          70,043   8,391.4   1,586.4     805.5      1,949.7     none       1,457.7   49.0     -1.5     48.8     747
 ``ew_score_scale``        10,804   1,308.6   1,615.9     747.4      1,949.6     none       1,426.3   49.0     -1.5     7.5      337
 ``ew_softmax_exp2``       27,914   3,112.2   1,582.4     1,093.8    1,950.7     none       1,601.3   49.9     -3.9     n/a      n/a
-``ew_softmax_sum``        18,797   2,116.5   454.6       -312.4     -448.8      857.9      847.8     52.8     0.2      n/a      n/a
+``ew_softmax_sum``        18,588   2,107.5   476.4       1,640.6    1,941.5     none       1,756.2   93.2     40.0     5.3      381
 ``ew_fp8_vscale``         6,181    743.3     1,739.8     908.9      1,950.6     none       1,503.0   49.9     -1.1     n/a      n/a
 ``ew_merge_lane``         15,803   1,872.6   1,295.9     280.9      740.1       none       1,204.8   23.8     -13.3    n/a      n/a
 ``ew_merge_prep``         23,662   2,594.4   1,373.4     1,241.4    1,926.0     none       1,661.7   17.2     -19.2    22.9     449
@@ -225,16 +226,15 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_stats``              14,718   2,108.6   1,707.0     1,425.5    1,699.2     709.3      940.8     33.5     -11.2    2.6      374
 ``ew_fp8_scale``          20,236   2,512.8   2,246.2     1,226.6    1,589.5     666.5      923.1     49.4     -3.1     3.8      404
 ``ew_csr``                4,354    578.0     2,175.9     1,361.2    1,330.5     none       1,714.0   34.1     -10.9    1.8      310
-``ew_softmax_sum_syn``    18,985   2,163.5   386.4       2,020.0    1,950.7     none       1,711.9   47.1     -3.5     5.7      381
 ``ew_score_convert_syn``  3,010    330.9     2,091.7     2,020.0    1,950.8     none       2,004.7   75.9     10.9     1.2      299
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 
-The run time of ``ew_softmax_exp2``, ``ew_softmax_sum``,
-``ew_fp8_vscale`` and ``ew_merge_lane`` is not given, because their netlists
-come from a first pass in which the flow ran Yosys twice per unit (its rule for
-``1_2_yosys.v`` and ``1_2_yosys.sdc`` is not grouped, so it ran once per file
-under the job server). The flow now runs without the job server. Their slack
-was taken with the present timing script.
+The run time of ``ew_softmax_exp2``, ``ew_fp8_vscale`` and ``ew_merge_lane``
+is not given, because their netlists come from a first pass in which the flow
+ran Yosys twice per unit (its rule for ``1_2_yosys.v`` and ``1_2_yosys.sdc``
+is not grouped, so it ran once per file under the job server). The flow now
+runs without the job server. Their slack was taken with the present timing
+script.
 
 The row of ``ew_kv_stage`` comes from a later run of that unit alone
 (``make synth UNIT=ew_kv_stage SYN_JOBS=1``) on the same shared machine. Its
@@ -242,23 +242,25 @@ worst input path runs from a landing beat through the beat's exponent maximum
 into a register file macro of the key exponents.
 
 ``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
-``ew_cmd_proc``. The two timing wrappers are timed only. ``ew_softmax_sum_syn``
-drives the row sum's inputs from registers and writes ``l_o`` into a register
-as the row-state FIFO does, and ``ew_score_convert_syn`` places the
-register-free score conversion between the product and plan registers of the
-score array's stage 6 and a register that stands for the FIFO write. The area
-of ``ew_kv_stage`` includes its 40 RAM macros and that of ``ew_susp_store`` its
-24 (1,517.4 um2 each). ``ew_kv_stage`` also holds 22 register file macros
-(twenty ``fakeregfile_32x46`` of 82.4 um2 and two ``fakeregfile_64x64`` of
-229.4 um2).
+``ew_cmd_proc``. The timing wrapper is timed only. ``ew_score_convert_syn``
+places the register-free score conversion between the product and plan
+registers of the score array's stage 6 and a register that stands for the
+FIFO write. The area of ``ew_kv_stage`` includes its 40 RAM macros and that of
+``ew_susp_store`` its 24 (1,517.4 um2 each). ``ew_kv_stage`` also holds 22
+register file macros (twenty ``fakeregfile_32x46`` of 82.4 um2 and two
+``fakeregfile_64x64`` of 229.4 um2).
 
-Synthesized alone, ``ew_softmax_sum`` misses its port budget from ``p_i``
-through the first tree adder (-312.4 ps) and from the running-sum and
-partition merge adders to ``l_o`` (-448.8 ps). Those ports are one FP32 add
-from a register of the softmax unit. Between registers in
-``ew_softmax_sum_syn`` both paths pass, and the worst register path of the
-wrapper runs from the scaled bank sum (``bank_scaled_q``) through the merge
-adders into the ``l_o`` register (+386.4 ps).
+The row of ``ew_softmax_sum`` comes from ``make synth UNIT=ew_softmax
+SYN_JOBS=1`` on ``b83a427``, which synthesized it as a model of the softmax
+unit, one unit at a time on a machine shared with other work. There the row
+sum takes its token into a register at its input and hands its sums out from
+registers (section 5.7), so its ports meet a register or a rescale. The worst
+input path runs from ``shift_i`` through the running sum's rescale into
+``scaled_q`` (+1,640.6 ps), and the worst register path from the scaled bank
+sum (``bank_scaled_q``) through the merge adder into the bank register
+(+476.4 ps). Before that change the unit missed its port budget from ``p_i``
+through the first tree adder (-312.4 ps) and from the running sum and merge
+adders to ``l_o`` (-448.8 ps).
 
 The staging buffer's 64 KB of key and value slots and its append store are 40
 macros (60,696 um2 of its 77,584.2 um2), and its page jobs and key exponents
