@@ -252,7 +252,8 @@ register file macros (twenty ``fakeregfile_32x46`` of 82.4 um2 and two
 
 The row of ``ew_softmax_sum`` comes from ``make synth UNIT=ew_softmax
 SYN_JOBS=1`` on ``b83a427``, which synthesized it as a model of the softmax
-unit, one unit at a time on a machine shared with other work. There the row
+unit, one unit at a time on a machine shared with other work, with the
+present SDC. There the row
 sum takes its token into a register at its input and hands its sums out from
 registers (section 5.7), so its ports meet a register or a rescale. The worst
 input path runs from ``shift_i`` through the running sum's rescale into
@@ -291,7 +292,7 @@ unit                cells      area um2   reg to reg  in to reg  reg to out  in 
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 ``ew_score_array``  98,962     90,935.3   1,280.2     1,202.3     1,376.1     614.2      890.5     34.9     -10.4    17.8     984
 ``ew_out_array``    137,410    591,161.3  1,642.2     1,139.4     1,146.1     359.2      780.2     61.9     23.1     10.4     1,514
-``ew_softmax``      143,205    68,156.8   171.6       1,193.6     1,633.6     698.0      385.9     21.9     -16.9    32.5     1,221
+``ew_softmax``      146,393    68,501.0   1,211.6     1,153.6     1,628.9     704.2      937.1     61.9     23.1     54.8     1,207
 ``ew_merge_fin``    57,328     130,564.2  977.9       1,428.2     1,592.5     758.8      963.2     23.8     -14.2    9.4      1,210
 ``ew_query_load``   460,267    59,671.3   1,540.2     916.1       1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
 ``ew_top``          48         1,279,374  -1,957.3    648.3       1,686.5     none       481.5     17.0     -16.9    1.7      1,050
@@ -306,10 +307,19 @@ logic to ``mask_o`` (+1,123.3 ps), so the query store's read into
 
 The worst register path of the output array runs from the probability
 register (``op_p_q``) into the multiply-add cells' ``p_i`` inputs (+1,642.2 ps
-after buffering), that of the softmax unit from the token fill counter (``fill_tok_q``) through
-the row sum's first tree adder (+171.6 ps), and that of the score array from
-the stage 1 key register (``s1_key_q``) into the rows' significand inputs
-(+1,280.2 ps).
+after buffering), that of the softmax unit from the read side's buffer half
+(``rsel_q``) into an exp2 row's score input (+1,211.6 ps), and that of the
+score array from the stage 1 key register (``s1_key_q``) into the rows'
+significand inputs (+1,280.2 ps).
+
+The row of ``ew_softmax`` comes from ``make synth UNIT=ew_softmax
+SYN_JOBS=1`` on ``b83a427``, on the leaf models of the same run, with the
+present SDC, whose 10 ps hold uncertainty makes its hold columns larger than
+those of the older rows. Its worst register-to-port path runs from the row
+state sum store's pointer (``late_ptr_q``) to ``rowst_o`` (+1,628.9 ps). Before the row sum took its
+token into a register, the unit's worst register path ran from the token fill
+counter (``fill_tok_q``) through the row sum's first tree adder (+171.6 ps).
+The row of ``ew_top`` was not run again on these models.
 
 The top holds 48 cells, its 14 unit models and the wires between them, so its
 paths are the paths between units. With every model expanded the design has
