@@ -219,8 +219,8 @@ failing the suite.
   (section 6.5.1). Each side's bank steering and output stage still takes
   about 40,400 cells. The top (section 6.5.2) was not synthesized again with
   the new staging buffer, so its row still holds the earlier one.
-* The run time and peak memory of ``ew_softmax_exp2``, ``ew_softmax_sum``,
-  ``ew_fp8_vscale`` and ``ew_merge_lane`` were not recorded, because their
+* The run time and peak memory of ``ew_softmax_exp2``, ``ew_fp8_vscale`` and
+  ``ew_merge_lane`` were not recorded, because their
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
   pass on ``e6d59eb`` had not timed them when these results were recorded.
 * The whole CI run on two cores was measured on ``277b162`` (4,455 CPU
@@ -347,9 +347,9 @@ failing the suite.
   pipeline, up to 16 cycles per suspend and 32 per resume. These parts are
   not measured apart. In top_preempt_cost_4k a 4,096-token command (BF16,
   D = 128, G = 8) cut once by a 64-token high command, and resumed at page
-  127, completes 644 cycles later than alone, while the high command takes 685
+  127, completes 644 cycles later than alone, while the high command takes 686
   cycles. With partitions of 4 pages, where the merge bank is saved as well,
-  it completes 797 cycles later and the high command takes 667
+  it completes 797 cycles later and the high command takes 668
   (top_preempt_cost_4k_p4).
 * The preemption tests bound the suspend cut from above only (section 8.7),
   by the held page and its pass, and take the cut from the resumed reads. A

@@ -27,9 +27,9 @@ FP8, 4,096 tokens, D = 128, partitions of 1 page         9,197     9,699     ``t
 FP8, 4,096 tokens, D = 64                                none      4,866     ``top_fp8_meas_4k_d64``
 FP8, 4,096 tokens, D = 256                               none      17,027    ``top_fp8_meas_4k_d256``
 first high-priority key read, 15 normal queued           96        7         ``top_preempt_lat_*``
-256 tokens, D = 128, one-token append                    1,450     1,418     ``top_append_meas_256``
-4,096 tokens, D = 128, one-token append                  18,044    16,787    ``top_append_meas_4k_bf16``
-FP8, 4,096 tokens, D = 128, one-token append             9,197     8,824     ``top_append_meas_4k_fp8``
+256 tokens, D = 128, one-token append                    1,450     1,419     ``top_append_meas_256``
+4,096 tokens, D = 128, one-token append                  18,044    16,788    ``top_append_meas_4k_bf16``
+FP8, 4,096 tokens, D = 128, one-token append             9,197     8,825     ``top_append_meas_4k_fp8``
 first high key read, high command with append            96        7         ``top_append_preempt_lat``
 256 tokens, D = 128, G = 1, T = 8, no append             1,450     1,414     ``top_append_meas_256_t8_bf16``
 256 tokens, D = 128, G = 1, T = 8, with append           1,450     1,433     ``top_append_meas_256_t8_bf16``

@@ -101,7 +101,7 @@ the mutants then run two at a time.
 
 | target          | what it does                                                     | in CI |
 |-----------------|------------------------------------------------------------------|-------|
-| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds, the top-level testbench and the synthesis wrappers | yes |
+| `make lint`     | Verilator `-Wall` and slang on the default, minimal and small builds, the top-level testbench and the synthesis wrapper | yes |
 | `make test`     | model, unit and top-level tests of `dv/tests/suite.txt`          | yes   |
 | `make coverage-check` | line and branch coverage of the RTL and the `cp_` cover points, from the data of `make test` | yes |
 | `make coverage` | `make test`, then `make coverage-check`                          | yes, as the two steps |
@@ -137,9 +137,9 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | FP8, 4,096-token context, D = 64               | none   | 4,866    | `make test` (`top_fp8_meas_4k_d64`) |
 | FP8, 4,096-token context, D = 256              | none   | 17,027   | `make test` (`top_fp8_meas_4k_d256`) |
 | first high-priority key read, 15 normal commands queued, BF16 and FP8, D = 64 to 256 | 96 | 7 | `make test` (`top_preempt_lat_*`) |
-| 256-token context with a one-token append, D = 128 | 1,450 | 1,418 | `make test` (`top_append_meas_256`) |
-| 4,096-token context with a one-token append, D = 128 | 18,044 | 16,787 | `make test` (`top_append_meas_4k_bf16`) |
-| FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,824 | `make test` (`top_append_meas_4k_fp8`) |
+| 256-token context with a one-token append, D = 128 | 1,450 | 1,419 | `make test` (`top_append_meas_256`) |
+| 4,096-token context with a one-token append, D = 128 | 18,044 | 16,788 | `make test` (`top_append_meas_4k_bf16`) |
+| FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,825 | `make test` (`top_append_meas_4k_fp8`) |
 | first key read of a high command with append, D = 256, 15 normal commands queued | 96 | 7 | `make test` (`top_append_preempt_lat`) |
 | 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,414 | `make test` (`top_append_meas_256_t8_bf16`) |
 | 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,433 | `make test` (`top_append_meas_256_t8_bf16`) |
