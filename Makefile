@@ -333,14 +333,21 @@ pnr:
 # Gate level (outside CI)
 # =============================================================================
 
-# The units that drive the top's AXI valids and readies and the interrupt are
-# taken from make synth at the default size and flattened. Icarus runs the
-# reset check on the ASAP7 cell models. The top-level test replaces every cell
-# by its Liberty function, because Verilator's front end slows far more than
-# linearly with the cell models. GATE_UNITS can name fewer of them.
+# Every unit that holds control state is taken from make synth at the
+# default size and flattened. The leaves and parents are those of
+# syn/units.mk, and the replicated datapath cells of a parent stay RTL, except
+# the merge preparation, which is a single cell with its own control state.
+# Icarus runs the reset check on the ASAP7 cell models. The top-level test
+# replaces every cell by its Liberty function, because Verilator's front end
+# slows far more than linearly with the cell models. GATE_UNITS can name fewer
+# of them.
+include syn/units.mk
+
 GATE        := $(BUILD)/gate
 SYN_WORK    := $(abspath $(BUILD))/synth
-CTRL_UNITS  := ew_cmd_proc ew_kv_fetch ew_write_path
+CTRL_UNITS  := ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store \
+               ew_write_path ew_append ew_stats \
+               ew_query_load ew_score_array ew_softmax ew_out_array ew_merge_fin ew_merge_prep
 GATE_UNITS  ?= $(CTRL_UNITS)
 GATE_TB     := $(GATE)/tb/$(shell echo $(GATE_UNITS) | tr ' ' '-')
 GATE_TEST   := bf16_d64
@@ -352,7 +359,7 @@ IVERILOG    ?= iverilog
 VVP         ?= vvp
 
 .PHONY: gate gate-test gate-reset gate-cells
-.PRECIOUS: $(SYN_WORK)/netlist/% $(GATE)/net/%.v $(GATE)/func/%.v
+.PRECIOUS: $(SYN_WORK)/netlist/% $(GATE)/net/%.v $(GATE)/func/%.v $(GATE)/lib/%/done
 
 gate: gate-reset gate-test
 
@@ -365,24 +372,56 @@ $(SYN_WORK)/netlist/%: $(wildcard rtl/*.sv) rtl/ew_default.f syn/config.mk syn/u
 
 # Clock gates have no Liberty function and must not be in a netlist. Mapping
 # adds the unused inverted state of each Liberty flop, which is removed again.
+# RAM macros and the leaf cells of a parent stay instances, and the simulation
+# models and the leaf RTL stand behind them.
+GATE_LIBS    = $(CELL_LIBS) $(foreach cell,$(MODELS_$*),$(SYN_WORK)/results/asap7/englewood/$(cell)/$(cell).lib)
+GATE_MACROS := $(MACRO_BB)
+
 $(GATE)/net/%.v $(GATE)/func/%.v: $(SYN_WORK)/netlist/% | gate-cells
 	@mkdir -p $(GATE)/net $(GATE)/func
 	TMPDIR=/tmp $(YOSYS) -q -l $(GATE)/$*.log -p "\
-	  read_liberty -lib $(CELL_LIBS); read_verilog $(SYN_WORK)/results/asap7/englewood/$*/1_2_yosys.v; \
+	  read_liberty -lib $(GATE_LIBS); read_verilog -sv -lib $(GATE_MACROS); \
+	  read_verilog $(SYN_WORK)/results/asap7/englewood/$*/1_2_yosys.v; \
 	  hierarchy -check -top $*; setattr -mod -unset keep_hierarchy; flatten -noscopeinfo; hierarchy -top $*; \
 	  select -assert-none t:ICG*; \
 	  write_verilog -noattr $(GATE)/net/$*.v; design -reset; \
-	  read_liberty -ignore_miss_func $(CELL_LIBS); read_verilog $(GATE)/net/$*.v; \
-	  hierarchy -check -top $*; flatten -noscopeinfo; opt_clean; write_verilog -noattr $(GATE)/func/$*.v"
+	  read_liberty -ignore_miss_func $(CELL_LIBS); \
+	  $(if $(MODELS_$*),read_liberty -lib $(filter-out $(CELL_LIBS),$(GATE_LIBS));) \
+	  read_verilog -sv -lib $(GATE_MACROS); read_verilog $(GATE)/net/$*.v; \
+	  hierarchy -check -top $*; flatten -noscopeinfo; opt_clean -purge; write_verilog -noattr $(GATE)/func/$*.v"
 
-# The cover bind and the property bind read names inside the replaced units,
-# so both are left out and the RTL is read without its assertions
-$(GATE_TB)/Vtb_top: $(patsubst %,$(GATE)/func/%.v,$(GATE_UNITS)) $(wildcard dv/tb/*) $(MODEL_SRC)
+# Each netlist is verilated alone into a library (--lib-create), so one
+# Verilator front end never holds more than one netlist. The libraries are
+# made one at a time, and tb_top links them in place of the units' RTL. The
+# cover bind and the property bind read names inside the replaced units, so
+# both are left out and the RTL is read without its assertions.
+GATE_VFLAGS := --cc -Wno-fatal --x-assign unique --x-initial unique --threads 1 --output-groups 0 \
+               -Wno-PINNOTFOUND +define+SYNTHESIS
+GATE_LIB     = $(GATE)/lib/$(1)/lib$(1).a
+
+# One library at a time, in the order of GATE_UNITS
+$(foreach i,$(shell seq 2 $(words $(GATE_UNITS))),$(eval \
+  $(GATE)/lib/$(word $(i),$(GATE_UNITS))/done: | $(GATE)/lib/$(word $(i),x $(GATE_UNITS))/done))
+
+# A parent's library takes the netlist of a leaf cell that is checked too
+GATE_CELLS   = $(filter $(MODELS_$(1)),$(GATE_UNITS))
+
+.SECONDEXPANSION:
+$(GATE)/lib/%/done: $(GATE)/func/%.v $$(patsubst %,$(GATE)/func/%.v,$$(call GATE_CELLS,$$*))
+	@rm -rf $(@D); mkdir -p $(@D)
+	$(VERILATOR) $(GATE_VFLAGS) --lib-create $* --top-module $* -Mdir $(@D) \
+	  $(filter-out $(patsubst %,rtl/%.sv,$* $(call GATE_CELLS,$*)),$(shell cat $(RTL_F))) $(SIM_MODELS) $^ \
+	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
+	$(MAKE) -C $(@D) -f V$*.mk -j $(VJOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 lib$*.a \
+	  >> $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
+	@touch $@
+
+$(GATE_TB)/Vtb_top: $(patsubst %,$(GATE)/func/%.v,$(GATE_UNITS)) $(patsubst %,$(GATE)/lib/%/done,$(GATE_UNITS)) $(wildcard dv/tb/*) $(MODEL_SRC)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS -Wno-PINNOTFOUND -Mdir $(@D) -o Vtb_top --top-module tb_top \
-	  $(GATE_RTL) $(SIM_MODELS) $(patsubst %,$(GATE)/func/%.v,$(GATE_UNITS)) -Idv/tb $(GATE_TB_SRC) \
-	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) > $(@D)/build.txt 2>&1 \
-	  || (tail -40 $(@D)/build.txt; exit 1)
+	  $(GATE_RTL) $(SIM_MODELS) $(foreach unit,$(GATE_UNITS),$(GATE)/lib/$(unit)/$(unit).sv) -Idv/tb $(GATE_TB_SRC) \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC) $(foreach unit,$(GATE_UNITS),$(call GATE_LIB,$(unit)))) \
+	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
 
 gate-test: $(GATE_TB)/Vtb_top
 	$(GATE_TB)/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +TEST=$(GATE_TEST) +SEED=1 \
@@ -390,12 +429,28 @@ gate-test: $(GATE_TB)/Vtb_top
 	@grep -q "^TEST PASSED" $(GATE_TB)/test.log || (tail -20 $(GATE_TB)/test.log; exit 1)
 	@echo "gate test $(GATE_TEST): passed"
 
-gate-reset: $(patsubst %,$(GATE)/net/%.v,$(CTRL_UNITS)) dv/gate/tb_gate_reset.sv | gate-cells
-	$(IVERILOG) -g2012 -o $(GATE)/reset.vvp -s tb_gate_reset $(CELL_MODELS) \
-	  $(patsubst %,$(GATE)/net/%.v,$(CTRL_UNITS)) dv/gate/tb_gate_reset.sv \
-	  > $(GATE)/reset_build.txt 2>&1 || (tail -20 $(GATE)/reset_build.txt; exit 1)
-	$(VVP) -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
-	@grep -q "^gate reset: pass" $(GATE)/reset.log
+# The reset check runs ew_top in Icarus with the netlists in place of their
+# units. Yosys writes the rest of the top from the RTL as plain Verilog, with
+# ew_rst_sync, the units left in RTL and the leaf cells of the parents.
+GATE_RESET  := $(GATE)/reset/$(shell echo $(GATE_UNITS) | tr ' ' '-')
+GATE_LEAVES := $(filter-out $(GATE_UNITS),$(strip $(foreach unit,$(GATE_UNITS),$(MODELS_$(unit)))))
+GATE_SHELL  := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_UNITS)),$(shell cat $(RTL_F))) $(SIM_MODELS)
+
+$(GATE_RESET)/shell.v: $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) $(shell cat $(RTL_F))
+	@mkdir -p $(@D)
+	TMPDIR=/tmp $(YOSYS) -q -l $(@D)/shell.log -p "\
+	  read_verilog -lib $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)); \
+	  read_slang -DSYNTHESIS -Wno-undefined-param-override $(GATE_SHELL) --top ew_top; \
+	  hierarchy -top ew_top; \
+	  $(if $(GATE_LEAVES),read_slang -DSYNTHESIS $(GATE_SHELL) $(addprefix --top ,$(GATE_LEAVES));) \
+	  proc; bwmuxmap; opt_clean; write_verilog -noattr $@"
+
+gate-reset: $(GATE_RESET)/shell.v $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) dv/gate/tb_gate_reset.sv | gate-cells
+	$(IVERILOG) -g2012 -o $(GATE_RESET)/reset.vvp -s tb_gate_reset $(CELL_MODELS) $(SIM_MODELS) \
+	  $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) $(GATE_RESET)/shell.v dv/gate/tb_gate_reset.sv \
+	  > $(GATE_RESET)/build.txt 2>&1 || (tail -20 $(GATE_RESET)/build.txt; exit 1)
+	$(VVP) -n $(GATE_RESET)/reset.vvp | tee $(GATE_RESET)/reset.log
+	@grep -q "^gate reset: pass" $(GATE_RESET)/reset.log
 
 clean:
 	rm -rf $(BUILD)
