@@ -392,9 +392,10 @@ $(GATE)/net/%.v $(GATE)/func/%.v: $(SYN_WORK)/netlist/% | gate-cells
 
 # Each netlist is verilated alone into a library (--lib-create), so one
 # Verilator front end never holds more than one netlist. The libraries are
-# made one at a time, and tb_top links them in place of the units' RTL. The
-# cover bind and the property bind read names inside the replaced units, so
-# both are left out and the RTL is read without its assertions.
+# made one at a time, and tb_top links them in place of the units' RTL. Their
+# C++ is compiled at -O0 to keep the build short. The cover bind and the
+# property bind read names inside the replaced units, so both are left out and
+# the RTL is read without its assertions.
 GATE_VFLAGS := --cc -Wno-fatal --x-assign unique --x-initial unique --threads 1 --output-groups 0 \
                -Wno-PINNOTFOUND +define+SYNTHESIS
 GATE_LIB     = $(GATE)/lib/$(1)/lib$(1).a
@@ -431,7 +432,9 @@ gate-test: $(GATE_TB)/Vtb_top
 
 # The reset check runs ew_top in Icarus with the netlists in place of their
 # units. Yosys writes the rest of the top from the RTL as plain Verilog, with
-# ew_rst_sync, the units left in RTL and the leaf cells of the parents.
+# ew_rst_sync, the units left in RTL and the leaf cells of the parents. The
+# netlist ports are plain vectors, so the parameter overrides of ew_top and
+# its enum-typed connections to them are let through.
 GATE_RESET  := $(GATE)/reset/$(shell echo $(GATE_UNITS) | tr ' ' '-')
 GATE_LEAVES := $(filter-out $(GATE_UNITS),$(strip $(foreach unit,$(GATE_UNITS),$(MODELS_$(unit)))))
 GATE_SHELL  := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_UNITS)),$(shell cat $(RTL_F))) $(SIM_MODELS)
@@ -440,7 +443,7 @@ $(GATE_RESET)/shell.v: $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) $(shell cat $
 	@mkdir -p $(@D)
 	TMPDIR=/tmp $(YOSYS) -q -l $(@D)/shell.log -p "\
 	  read_verilog -lib $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)); \
-	  read_slang -DSYNTHESIS -Wno-undefined-param-override $(GATE_SHELL) --top ew_top; \
+	  read_slang -DSYNTHESIS -Wno-undefined-param-override --relax-enum-conversions $(GATE_SHELL) --top ew_top; \
 	  hierarchy -top ew_top; \
 	  $(if $(GATE_LEAVES),read_slang -DSYNTHESIS $(GATE_SHELL) $(addprefix --top ,$(GATE_LEAVES));) \
 	  proc; bwmuxmap; opt_clean; write_verilog -noattr $@"
