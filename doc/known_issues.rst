@@ -69,22 +69,28 @@ failing the suite.
   parent's launching flops, on the same tree, would not need (711 of the 2,130
   hold buffers of ``ew_sched`` are driven straight from an input port), and
   the unit layouts overstate the hold buffers.
-* No build synthesizes whole, so the gate-level checks use the netlists of
-  ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path`` only (section 6.5.4).
-  ``make gate-reset`` passes on the ``make synth`` netlists of ``277b162``.
-  ``make gate-test`` has passed with the ``ew_write_path`` netlist alone and
-  with the ``ew_cmd_proc`` and ``ew_write_path`` netlists together, and its
-  build with all three netlists was stopped in Verilator's front end to free
-  memory, so it has not been run with ``ew_kv_fetch``. The netlists of the other units that
-  hold control state are in neither check.
+* No build synthesizes whole, so the gate-level checks stitch the netlists of
+  the units that hold control state into ``ew_top`` (section 6.5.4). They ran
+  on the ``make synth`` netlists of ``6dd30bb`` of the nine control leaves and
+  ``ew_merge_prep``. ``make gate-test`` passes with those ten netlists,
+  and ``make gate-reset`` with them has no result yet,
+  because its Icarus compile had not finished when it was recorded.
+  The parents are in neither check. The netlists of ``ew_score_array``,
+  ``ew_softmax``, ``ew_out_array`` and ``ew_merge_fin`` were not finished in
+  that run, so the rules that take a parent netlist with RTL leaf cells have
+  not run on one. The netlist of ``ew_query_load`` (460,267 cells) is too
+  large for Icarus beside the other ten, which took 6.3 GB, and its reset
+  check alone and its top-level test were not run.
+  The replicated datapath cells of the parents stay RTL, among them the row
+  sum with its reset valid flags.
   The top-level test simulates the Liberty function of every cell instead of
   the ASAP7 cell models, and it reads the RTL without its assertions, the
   cover bind and the property bind, since the binds read names inside the
   replaced units.
-  The reset check covers those three netlists alone, without the reset
-  synchronizer and the other units, and after reset it does not check the
-  readies between units, because ``wr_ready_o`` of the write path follows its
-  unreset payload.
+  In the reset check the units left in RTL are simulated as Yosys writes them
+  from the RTL, so an unknown value that RTL semantics resolve is not seen
+  there. The write path's ``wr_ready_o`` follows the unreset payload of merge
+  and finalize while its valid is low, which the specification allows.
 * ``make synth`` times the design in levels before placement, without wire
   parasitics (section 6.5).
 * Formal proofs of the acceptance properties are split over units (section

@@ -440,26 +440,52 @@ for simulation speed, which eqy proved equivalent, and was not run again.
 No build of the engine synthesizes whole on the project's machine, because
 every build keeps the full array of 8 rows by 64 lanes (the output array alone
 holds 512 MAC cells of about 7,000 cells each). This was estimated from the
-unit results above and not tried. The gate-level checks therefore use the
-three units whose ports are the top's AXI valids and readies and its
-interrupt: ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path``.
+unit results above and not tried. The gate-level checks therefore stitch the
+netlists of the units that hold control state into ``ew_top``, each from
+``make synth`` at the default size (``1_2_yosys.v`` of each unit, section
+6.5.1). Those units are listed below.
 
-``make gate`` takes their netlists from ``make synth`` at the default size
-(``1_2_yosys.v`` of each unit, section 6.5.1) and synthesizes any that is
-missing or older than the RTL. Yosys flattens each netlist without changing a
-cell. The two checks then read the netlist in two forms:
+* The nine control leaves: ``ew_cmd_proc``, ``ew_sched``, ``ew_bt_walker``,
+  ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_susp_store``, ``ew_write_path``,
+  ``ew_append`` and ``ew_stats``.
+* The five parents of section 6.5.2: ``ew_query_load``, ``ew_score_array``,
+  ``ew_softmax``, ``ew_out_array`` and ``ew_merge_fin``.
+* ``ew_merge_prep``, a leaf cell of merge and finalize.
 
-* The reset check runs the flat netlists in Icarus with the ASAP7
-  standard-cell models of the platform (``platforms/asap7/verilog/stdcell``),
-  whose primitives propagate unknown values.
+For each parent, its own netlist is the control state to check, and its leaf
+cells stay RTL. The parent holds the unit's sequencing (page and token
+counters, FIFOs, pointers and the valids of its pipeline), while its cells
+are the replicated datapath of the rows and lanes (score rows and scale,
+exponential, row sum, FP8 value scale, output banks and multiply-add cells,
+merge lanes), whose registers are datapath registers and are not reset
+(section 3.8). The row sum (``ew_softmax_sum``) is one of eight identical
+cells but holds reset valid flags of its own pipeline, and it stays RTL too.
+The merge preparation cell (``ew_merge_prep``) is used once and holds its own
+busy flag and row state, so it is checked as a netlist of its own, in place of
+its RTL inside merge and finalize. The query loader has no leaf cells, so its
+netlist is the whole unit.
+
+``make gate`` synthesizes any netlist that is missing or older than the RTL.
+Yosys flattens each netlist without changing a cell, and the RAM macros and
+the leaf cells of a parent stay instances. The two checks then read the
+netlists in two forms:
+
+* The reset check runs ``ew_top`` in Icarus with the flat netlists on the
+  ASAP7 standard-cell models of the platform
+  (``platforms/asap7/verilog/stdcell``), whose primitives propagate unknown
+  values. Yosys reads the netlists as black boxes and the rest of ``ew_top``
+  from the RTL (the reset synchronizer, the units left in RTL, the leaf cells
+  of a parent netlist and the RAM simulation models) and writes it out as
+  plain Verilog, so the units are wired exactly as in ``ew_top``.
 * The top-level test replaces every cell by the function of its Liberty cell,
   read from the slow-corner Liberty files that synthesis used
   (``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm``). A logic cell becomes
   an assignment of AND, OR and NOT terms, and a flop an ``always`` block on the
   state variable of its Liberty ``ff`` group. The unused inverted state of each
   Liberty flop is removed, and a netlist holding a clock gate, which has no
-  Liberty function, is refused. Verilator builds ``tb_top`` with these
-  netlists in place of the units' RTL.
+  Liberty function, is refused. Each netlist is verilated alone into a library
+  (``--lib-create``), one at a time, and ``tb_top`` is built with those
+  libraries in place of the units' RTL.
 
 The cell models are not used in Verilator because its front end grows faster
 than the cell count with them. Six copies of one 15,264-cell netlist (the
@@ -471,40 +497,65 @@ for 20,000 cycles of random inputs after reset, and no output bit with a known
 value in the cell models differed in the Liberty form. Both measurements were
 made outside the make targets.
 
-The results are listed below.
+One Verilator build that reads every netlist does not fit the machine. With
+three netlists (``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path``) its
+front end was stopped after 25 minutes at 4.4 GB and still growing. A
+hierarchical build (``--hierarchical``, with the netlist a ``hier_block``) was
+tried with the ``ew_kv_stage`` netlist alone and stopped, because every
+block's own Verilator run reads all the input files, and Verilator 5.052 ran
+that run twice side by side under the make job server (the rule of its
+generated makefile names two targets), each at 2.2 GB. A library holds one
+netlist per front end, and its C++ is compiled at ``-O0``.
+
+The netlists come from one ``make synth`` run on ``6dd30bb`` (section 6.5.1),
+copied into the build folder as each unit finished. The netlists of the four
+parents with leaf cells were not finished when the checks ran, so those
+parents stayed RTL in both checks, and the rules that take a parent's netlist
+with its leaf cells as RTL have not yet run on a parent netlist. The query
+loader's netlist (460,267 cells, more than two thirds of the other ten
+together) was not run in either check. Icarus took 6.3 GB to compile the ten
+netlists, so the query loader must be checked alone
+(``make gate-reset GATE_UNITS=ew_query_load``), which was not run. The checks
+that were run are listed below, where the ten netlists are those of the nine
+control leaves and ``ew_merge_prep``.
+
+The largest Verilator front end of the top-level test was that of the
+``ew_kv_stage`` library (2,384 MB allocated, 150 CPU seconds), followed by
+``ew_append`` (1,931 MB) and ``ew_kv_fetch`` (1,172 MB). The build of
+``tb_top`` with the ten libraries allocated 503 MB, and the test ran for 17.6
+CPU seconds.
+
+The reset check with the ten netlists was still compiling in Icarus (more
+than 9 CPU minutes at 6.3 GB, on a machine shared with other runs) when these
+results were recorded, so it has no result. A run with six of the netlists
+(``ew_cmd_proc``, ``ew_sched``, ``ew_kv_stage`` of ``6dd30bb`` and
+``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path`` of ``277b162``) compiled
+and stopped in elaboration on a testbench reference to a net that Yosys had
+merged away between two RTL units, which the ten-netlist run does not meet.
 
 ===========================  ======================================================  ==========  =====================================================
 check                        what runs                                               result      target
 ===========================  ======================================================  ==========  =====================================================
-top-level test ``bf16_d64``  ``tb_top`` in Verilator with the Liberty form of the    pass        ``make gate-test GATE_UNITS=ew_write_path``
-                             ``make synth`` netlist of ``ew_write_path`` and the
-                             RTL of every other unit, seed 1
-top-level test ``bf16_d64``  the same with the netlists of ``ew_cmd_proc`` and        pass        ``make gate-test GATE_UNITS="ew_cmd_proc ew_write_path"``
-                             ``ew_write_path``
-top-level test ``bf16_d64``  the same with the three netlists                        not run     ``make gate-test``
-reset from unknown state     Icarus, the three flat ``make synth`` netlists side     pass        ``make gate-reset``
-                             by side with the cell models, 173 output checks
+top-level test ``bf16_d64``  ``tb_top`` in Verilator with the Liberty form of the    pass        ``make gate-test GATE_UNITS="<the ten>"``
+                             ten netlists and the RTL of every other unit, seed 1
+reset from unknown state     Icarus, ``ew_top`` with the ten flat netlists on the    no result   ``make gate-reset GATE_UNITS="<the ten>"``
+                             cell models and the rest from the RTL
 ===========================  ======================================================  ==========  =====================================================
 
-The netlists come from ``make synth`` on ``277b162`` (section 6.5.1). The
-build of the top-level test with all three netlists was stopped after 25
-minutes in Verilator's front end, at 4.4 GB and still growing, to keep memory
-for the other work on the machine, so it has not been run. Before, ``make gate``
-synthesized the three units flat with the flow (60,999, 75,468 and 21,211
-cells) on earlier RTL, and those netlists gave the results
-below. The top-level test then ran on the cell models, and with all three
-netlists its Verilator front end had not finished after 27 minutes of CPU
-time and was stopped.
+The earlier results of section 6.5 are listed below. The top-level test passed
+with the ``ew_write_path`` netlist of ``277b162`` through its library, and
+before the libraries it had passed with the netlists of ``ew_write_path``
+alone and of ``ew_cmd_proc`` with ``ew_write_path``, both of ``277b162``. The
+reset check then covered ``ew_cmd_proc``, ``ew_kv_fetch`` and
+``ew_write_path`` side by side, without ``ew_top`` and its reset synchronizer.
 
 ===========================  ======================================================  ==========
 check                        what ran                                                result
 ===========================  ======================================================  ==========
-top-level test ``bf16_d64``  ``tb_top`` in Verilator with the flat                   pass
-                             ``ew_write_path`` netlist on the cell models and the
-                             RTL of every other unit, seed 1
-reset from unknown state     Icarus, the three flat netlists side by side, 4         pass
-                             cycles before reset, 8 in reset and 32 after, 173
-                             output checks
+top-level test ``bf16_d64``  ``ew_write_path`` (``277b162``) as a library            pass
+top-level test ``bf16_d64``  ``ew_write_path``, and ``ew_cmd_proc`` with                pass
+                             ``ew_write_path`` (``277b162``), in one Verilator build
+reset from unknown state     Icarus, the three netlists side by side, 173 checks      pass
 ===========================  ======================================================  ==========
 
 The top-level test compares every output and log-sum-exp with the C++ model
@@ -513,12 +564,24 @@ port checks stay on, but the RTL is read without its assertions and without
 the cover bind and the property bind, because both binds read names inside the
 replaced units.
 
-In the reset check, every valid and strobe input is held low and every payload
-input is unknown, and readies from outside are unknown in reset and high after
-it. In reset every AXI valid and ready, the interrupt and every valid between
-units must be low, and every ready between units and the abort lines must be
-known. After reset the valids and the interrupt must stay low and the AXI
-readies must be known. A ready between units may depend on its payload, which
-is not reset, so after reset it is not checked (the write path's ``wr_ready_o``
-follows the request's first and end flags). A copy of the testbench that never
-asserts reset reports 814 unknown or wrong output bits on the same netlists.
+In the reset check, every valid input of the engine is held low and every
+payload input is unknown, and the readies from outside are unknown in reset
+and high after it. The engine runs 4 cycles from unknown state, is held in
+reset for 8 cycles and runs 32 idle cycles after the release. In reset and
+after it, every AXI valid, the interrupt, and every valid and strobe between
+units (read requests and responses, commands, passes, page jobs, staging
+writes and pages, key and value chunks, scores, probabilities, row states,
+drains, suspend and restore streams, write requests, completions, append
+streams, abort, cut and drop strobes and the statistics strobes) must be low.
+The AXI readies must be low in reset and known after it, and every ready
+between units must be known in both. The units left in RTL are simulated as
+Yosys writes them, so an unknown value that RTL semantics resolve (an ``if`` on
+an unknown condition) is not seen there.
+
+The write path's ``wr_ready_o`` is driven from the request's ``first`` flag and
+its end marker whenever the unit is live, without looking at ``wr_valid_i``.
+Those flags are payload of merge and finalize, which is not reset (section
+3.8), so after reset the ready is unknown in a netlist while the valid is low.
+The interface section states the reset rule for the engine's ports only, and
+the stream rule of section 5 puts no condition on a ready between units while
+its valid is low, so the specification allows it, and a handshake needs both.

@@ -112,7 +112,7 @@ the mutants then run two at a time.
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
 | `make synth`    | OpenROAD flow synthesis and timing in levels, or single units (`UNIT=...`) | no    |
 | `make pnr`      | OpenROAD flow to a routed layout of one unit of the small build (`UNIT=...`), then the report check | no    |
-| `make gate`     | the `make synth` netlists of the three control units that drive the AXI valids, readies and interrupt: one top-level test on their cells' Liberty functions in Verilator, and their reset from unknown state on the ASAP7 cell models in Icarus | no    |
+| `make gate`     | the `make synth` netlists of the units that hold control state, wired into `ew_top`: one top-level test on their cells' Liberty functions in Verilator, and reset from unknown state on the ASAP7 cell models in Icarus | no    |
 
 ## Measured results
 
@@ -161,8 +161,8 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | layout of `ew_fp8_vscale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +775.5 and +91.1 ps at WC, +1,479.8 and +39.6 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
 | layout of `ew_merge_lane` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +200.2 and +63.0 ps at WC, +1,198.2 and +28.6 ps at BC, 120 of 120 port bits; check passes | `make pnr UNIT=ew_merge_lane PNR_CORES=2` |
 | layout of `ew_softmax_exp2` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +1,157.9 and +77.1 ps at WC, +1,663.8 and +36.1 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
-| gate level: top-level test `bf16_d64` with the `make synth` netlists of `ew_cmd_proc` and `ew_write_path` (277b162) in place of their RTL | pass | pass, with each netlist alone for `ew_write_path` and with both; the build with all three netlists was stopped in Verilator's front end to free memory | `make gate-test GATE_UNITS="ew_cmd_proc ew_write_path"` |
-| gate level: the `make synth` netlists of `ew_cmd_proc`, `ew_kv_fetch` and `ew_write_path` (277b162) from unknown state through reset in Icarus | valids, AXI readies and interrupt known and low in reset | pass, 173 checks | `make gate-reset` |
+| gate level: top-level test `bf16_d64` with the `make synth` netlists (6dd30bb) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
+| gate level: `ew_top` with the same ten netlists from unknown state through reset in Icarus | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | no result, the Icarus compile had not finished when recorded | `make gate-reset GATE_UNITS="<the same ten>"` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information.
@@ -173,7 +173,6 @@ Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. `ew_out_mac`,
 `ew_sched`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane` and
 `ew_softmax_exp2` have been laid out, and no other unit. No build synthesizes whole, so the gate-level checks
-run on the netlists of the three units that drive the AXI valids, readies and
-interrupt. The top-level test has passed with the `ew_cmd_proc` and
-`ew_write_path` netlists, and not yet with `ew_kv_fetch` (section 6.5 of the
-datasheet).
+stitch the netlists of the units that hold control state into `ew_top`. They
+ran with the nine control leaves and `ew_merge_prep`, and the five parents are
+in neither check yet (section 6.5.4 of the datasheet).
