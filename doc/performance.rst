@@ -513,8 +513,8 @@ parents with leaf cells were not finished when the checks ran, so those
 parents stayed RTL in both checks, and the rules that take a parent's netlist
 with its leaf cells as RTL have not yet run on a parent netlist. The query
 loader's netlist (460,267 cells, more than two thirds of the other ten
-together) was not run in either check. Icarus took 6.3 GB to compile the ten
-netlists, so the query loader must be checked alone
+together) was not run in either check. Icarus held 6.3 GB while compiling
+the ten netlists, so the query loader must be checked alone
 (``make gate-reset GATE_UNITS=ew_query_load``), which was not run. The checks
 that were run are listed below, where the ten netlists are those of the nine
 control leaves and ``ew_merge_prep``.
@@ -581,7 +581,9 @@ an unknown condition) is not seen there.
 The write path's ``wr_ready_o`` is driven from the request's ``first`` flag and
 its end marker whenever the unit is live, without looking at ``wr_valid_i``.
 Those flags are payload of merge and finalize, which is not reset (section
-3.8), so after reset the ready is unknown in a netlist while the valid is low.
-The interface section states the reset rule for the engine's ports only, and
-the stream rule of section 5 puts no condition on a ready between units while
-its valid is low, so the specification allows it, and a handshake needs both.
+3.8), so after reset the ready can be unknown in a netlist while the valid is
+low. The interface section states the reset rule for the engine's ports only,
+and the stream rule of section 5 puts no condition on a ready between units
+while its valid is low, so the specification allows it, and a handshake needs
+both. The check still requires ``wr_ready`` to be known after reset, so it
+will report those bits, and each such report must be matched to this cause.
