@@ -78,9 +78,11 @@ failing the suite.
   The parents are in neither check. The netlists of ``ew_score_array``,
   ``ew_softmax``, ``ew_out_array`` and ``ew_merge_fin`` were not finished in
   that run, so the rules that take a parent netlist with RTL leaf cells have
-  not run on one. The netlist of ``ew_query_load`` (460,267 cells) is too
-  large for Icarus beside the other ten, which took 6.3 GB, and its reset
-  check alone and its top-level test were not run.
+  not run on one. The netlist of ``ew_query_load`` (460,267 cells) is kept
+  out of the Icarus run of the other ten, which held 6.3 GB, because by its
+  cell count the two together would pass the 8 GB allowed to one process on
+  the project's machine. Its reset check alone and its top-level test were
+  not run.
   The replicated datapath cells of the parents stay RTL, among them the row
   sum with its reset valid flags.
   The top-level test simulates the Liberty function of every cell instead of
