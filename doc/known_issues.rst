@@ -73,16 +73,17 @@ failing the suite.
   the units that hold control state into ``ew_top`` (section 6.5.4). They ran
   on the ``make synth`` netlists of ``6dd30bb`` of the nine control leaves and
   ``ew_merge_prep``. ``make gate-test`` passes with those ten netlists,
-  and ``make gate-reset`` with them has no result yet,
-  because its Icarus compile had not finished when it was recorded.
+  and ``make gate-reset`` with them has no result, because its Icarus
+  compile was ended by the kernel's out-of-memory killer at 7.7 GB. The reset
+  check must be split into smaller groups of netlists, which has not been
+  done, so no netlist has passed the reset check inside ``ew_top``.
   The parents are in neither check. The netlists of ``ew_score_array``,
   ``ew_softmax``, ``ew_out_array`` and ``ew_merge_fin`` were not finished in
   that run, so the rules that take a parent netlist with RTL leaf cells have
-  not run on one. The netlist of ``ew_query_load`` (460,267 cells) is kept
-  out of the Icarus run of the other ten, which held 6.3 GB, because by its
-  cell count the two together would pass the 8 GB allowed to one process on
-  the project's machine. Its reset check alone and its top-level test were
-  not run.
+  not run on one. The netlist of ``ew_query_load`` (460,267 cells) was kept
+  out of the Icarus run of the other ten, because by its cell count the two
+  together would pass the 8 GB allowed to one process on the project's
+  machine. Its reset check alone and its top-level test were not run.
   The replicated datapath cells of the parents stay RTL, among them the row
   sum with its reset valid flags.
   The top-level test simulates the Liberty function of every cell instead of

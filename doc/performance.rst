@@ -513,8 +513,8 @@ parents with leaf cells were not finished when the checks ran, so those
 parents stayed RTL in both checks, and the rules that take a parent's netlist
 with its leaf cells as RTL have not yet run on a parent netlist. The query
 loader's netlist (460,267 cells, more than two thirds of the other ten
-together) was not run in either check. Icarus held 6.3 GB while compiling
-the ten netlists, so the query loader must be checked alone
+together) was not run in either check. Icarus reached 7.7 GB while
+compiling the ten netlists, so the query loader must be checked alone
 (``make gate-reset GATE_UNITS=ew_query_load``), which was not run. The checks
 that were run are listed below, where the ten netlists are those of the nine
 control leaves and ``ew_merge_prep``.
@@ -525,9 +525,10 @@ The largest Verilator front end of the top-level test was that of the
 ``tb_top`` with the ten libraries allocated 503 MB, and the test ran for 17.6
 CPU seconds.
 
-The reset check with the ten netlists was still compiling in Icarus (more
-than 9 CPU minutes at 6.3 GB, on a machine shared with other runs) when these
-results were recorded, so it has no result. A run with six of the netlists
+The reset check with the ten netlists has no result. Its Icarus compile was
+ended by the kernel's out-of-memory killer after 14 CPU minutes at 7.7 GB, on
+a machine shared with other runs, so the check must be split into smaller
+groups of netlists, each run with the rest of ``ew_top`` from the RTL. A run with six of the netlists
 (``ew_cmd_proc``, ``ew_sched``, ``ew_kv_stage`` of ``6dd30bb`` and
 ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path`` of ``277b162``) compiled
 and stopped in elaboration on a testbench reference to a net that Yosys had

@@ -162,7 +162,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | layout of `ew_merge_lane` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +200.2 and +63.0 ps at WC, +1,198.2 and +28.6 ps at BC, 120 of 120 port bits; check passes | `make pnr UNIT=ew_merge_lane PNR_CORES=2` |
 | layout of `ew_softmax_exp2` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +1,157.9 and +77.1 ps at WC, +1,663.8 and +36.1 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists (6dd30bb) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
-| gate level: `ew_top` with the same ten netlists from unknown state through reset in Icarus | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | no result, the Icarus compile had not finished when recorded | `make gate-reset GATE_UNITS="<the same ten>"` |
+| gate level: `ew_top` with the same ten netlists from unknown state through reset in Icarus | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | no result, the Icarus compile was ended by the out-of-memory killer at 7.7 GB | `make gate-reset GATE_UNITS="<the same ten>"` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information.
