@@ -173,6 +173,7 @@ Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. `ew_out_mac`,
 `ew_sched`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane` and
 `ew_softmax_exp2` have been laid out, and no other unit. No build synthesizes whole, so the gate-level checks
-stitch the netlists of the units that hold control state into `ew_top`. They
-ran with the nine control leaves and `ew_merge_prep`, and the five parents are
-in neither check yet (section 6.5.4 of the datasheet).
+stitch the netlists of the units that hold control state into `ew_top`. The
+top-level test passes with the nine control leaves and `ew_merge_prep`, the
+reset check on them has no result, and the five parents are in neither check
+yet (section 6.5.4 of the datasheet).
