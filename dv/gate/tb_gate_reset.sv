@@ -13,14 +13,14 @@ module tb_gate_reset;
   localparam int IdleCycles = 32;
   localparam int CheckWidth = 64;
 
-  logic        clk;
-  logic        rst_n;
-  logic        in_reset;
-  logic        ready;
+  logic         clk;
+  logic         rst_n;
+  logic         in_reset;
+  logic         ready;
   logic [511:0] payload;
-  int          errors;
-  int          checks;
-  int          cycle;
+  int           errors;
+  int           checks;
+  int           cycle;
 
   // Payloads are unknown throughout. Readies from outside are unknown in reset.
   assign payload = 'x;
