@@ -75,22 +75,33 @@ failing the suite.
   counts the unit's earliest sink arrival (section 6.5.3). That arrival stands
   for the neighbour's launching flop, and the skew between units in the top's
   tree is not modelled.
-* No build synthesizes whole, so the gate-level checks use the netlists of
-  ``ew_cmd_proc``, ``ew_kv_fetch`` and ``ew_write_path`` only (section 6.5.4).
-  ``make gate-reset`` passes on the ``make synth`` netlists of ``277b162``.
-  ``make gate-test`` has passed with the ``ew_write_path`` netlist alone and
-  with the ``ew_cmd_proc`` and ``ew_write_path`` netlists together, and its
-  build with all three netlists was stopped in Verilator's front end to free
-  memory, so it has not been run with ``ew_kv_fetch``. The netlists of the other units that
-  hold control state are in neither check.
+* No build synthesizes whole, so the gate-level checks stitch the netlists of
+  the units that hold control state into ``ew_top`` (section 6.5.4). They ran
+  on the ``make synth`` netlists of ``6dd30bb`` of the nine control leaves and
+  ``ew_merge_prep``. The netlist of ``ew_append`` predates the append writer's
+  area change (section 6.5.1), so that unit was checked on its earlier RTL.
+  ``make gate-test`` passes with those ten netlists,
+  and ``make gate-reset`` with them has no result, because its Icarus
+  compile was ended by the kernel's out-of-memory killer at 7.7 GB. The reset
+  check must be split into smaller groups of netlists, which has not been
+  done, so no netlist has passed the reset check inside ``ew_top``.
+  The parents are in neither check. The netlists of ``ew_score_array``,
+  ``ew_softmax``, ``ew_out_array`` and ``ew_merge_fin`` were not finished in
+  that run, so the rules that take a parent netlist with RTL leaf cells have
+  not run on one. The netlist of ``ew_query_load`` (460,267 cells) was kept
+  out of the Icarus run of the other ten, because by its cell count the two
+  together would pass the 8 GB allowed to one process on the project's
+  machine. Its reset check alone and its top-level test were not run.
+  The replicated datapath cells of the parents stay RTL, among them the row
+  sum with its reset valid flags.
   The top-level test simulates the Liberty function of every cell instead of
   the ASAP7 cell models, and it reads the RTL without its assertions, the
   cover bind and the property bind, since the binds read names inside the
   replaced units.
-  The reset check covers those three netlists alone, without the reset
-  synchronizer and the other units, and after reset it does not check the
-  readies between units, because ``wr_ready_o`` of the write path follows its
-  unreset payload.
+  In the reset check the units left in RTL are simulated as Yosys writes them
+  from the RTL, so an unknown value that RTL semantics resolve is not seen
+  there. The write path's ``wr_ready_o`` follows the unreset payload of merge
+  and finalize while its valid is low, which the specification allows.
 * ``make synth`` times the design in levels before placement, without wire
   parasitics (section 6.5).
 * Formal proofs of the acceptance properties are split over units (section
