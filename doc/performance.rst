@@ -222,7 +222,8 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_kv_stage``           138,482  77,584.2  993.5       244.2      521.1       none       1,172.3   68.3     26.4     65.2     1,113
 ``ew_susp_store``         54,046   44,656.1  1,463.1     1,667.6    1,705.4     none       1,849.3   70.2     27.1     18.0     692
 ``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   67.1     25.6     4.6      428
-``ew_append``             171,607  21,719.3  1,329.4     1,244.1    1,545.0     none       1,659.2   27.6     -13.8    41.8     1,261
+``ew_append``             54,180   8,404.1   830.7       988.5       339.9      none       1,226.7   68.2     26.5     4.9      594
+``ew_append`` before      171,607  21,719.3  1,329.4     1,244.1    1,545.0     none       1,659.2   27.6     -13.8    41.8     1,261
 ``ew_stats``              14,718   2,108.6   1,707.0     1,425.5    1,699.2     709.3      940.8     33.5     -11.2    2.6      374
 ``ew_fp8_scale``          20,236   2,512.8   2,246.2     1,226.6    1,589.5     666.5      923.1     49.4     -3.1     3.8      404
 ``ew_csr``                4,354    578.0     2,175.9     1,361.2    1,330.5     none       1,714.0   34.1     -10.9    1.8      310
@@ -280,8 +281,9 @@ converters take 3,894, and the rest is divided as listed below.
 * The bank steering and output stage of each side take about 40,400 cells,
   and the scale store (``ew_fp8_scale``) 20,180.
 
-The row of ``ew_append`` was measured before four changes to its area. The
-landing FIFO keeps its beat data in two register files of eight words (24
+The row of ``ew_append`` comes from ``make synth UNIT="ew_query_load
+ew_append" SYN_JOBS=2`` on ``9efa1d0``, after four changes to its area, and
+the row marked "before" from the older pass. The landing FIFO keeps its beat data in two register files of eight words (24
 ``fakeregfile_32x46`` macros) instead of 8,352 flops, and a BF16 beat reads
 its data there as it leaves, so the beat pipeline holds no data. The
 quantizer has eight lanes and takes an FP8 beat in four cycles. The
@@ -293,7 +295,7 @@ excluded cells left out), on the RTL before and after the changes, and is
 listed below. This mapping gives fewer cells and less area than the flow
 (125,027 cells and 18,131.8 um2 before the changes, against the 171,607 cells
 and 21,719.3 um2 of the row above), so its two columns compare only with each
-other. ``make synth`` has not been run on the new RTL.
+other. The flow itself counts 54,180 cells and 8,404.1 um2 on the new RTL.
 
 ==================================  ============  ==========  ===========  =========
 part                                cells before  um2 before  cells after  um2 after
@@ -326,16 +328,16 @@ unit                cells      area um2   reg to reg  in to reg  reg to out  in 
 ``ew_out_array``    137,410    591,161.3  1,642.2     1,139.4     1,146.1     359.2      780.2     61.9     23.1     10.4     1,514
 ``ew_softmax``      146,393    68,501.0   1,211.6     1,153.6     1,628.9     704.2      937.1     61.9     23.1     54.8     1,207
 ``ew_merge_fin``    57,328     130,564.2  977.9       1,428.2     1,592.5     758.8      963.2     23.8     -14.2    9.4      1,210
-``ew_query_load``   460,267    59,671.3   1,540.2     916.1       1,123.3     672.0      926.3     30.1     -12.9    85.7     2,791
+``ew_query_load``   219,744    41,973.0   1,541.9     897.5       1,189.8     664.9      917.4     70.0     27.2     9.1      1,870
 ``ew_top``          48         1,279,374  -1,957.3    648.3       1,686.5     none       481.5     17.0     -16.9    1.7      1,050
 ==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 
 The query loader holds no models, so its run has no buffering step. Its worst
 register path runs from a landed beat (``land0_data_q``) through the beat's
-exponent maximum into ``land1_exp_q`` (+1,540.2 ps), and its worst
+exponent maximum into ``land1_exp_q`` (+1,541.9 ps), and its worst
 register-to-port path from the buffer pointer (``cur_ptr_q``) through the mask
-logic to ``mask_o`` (+1,123.3 ps), so the query store's read into
-``q_chunk_o`` leaves at least as much of the port budget.
+logic to ``mask_o`` (+1,189.8 ps). The chunk read from ``q_chunk_sel_i`` into
+``q_chunk_o`` is its worst path (+664.9 ps from port to port).
 
 The worst register path of the output array runs from the probability
 register (``op_p_q``) into the multiply-add cells' ``p_i`` inputs (+1,642.2 ps
@@ -398,7 +400,10 @@ The query store was rearranged after its row above was measured (section 5.6).
 Each port's beats land in that port's half of every row, so a store bit has
 one write source instead of two, and its hold select is registered beside its
 write select, so that the bit maps to one AND-OR cell instead of three cells.
-``make synth`` has not been run on the new RTL. The change was estimated by a
+The row of ``ew_query_load`` above comes from ``make synth UNIT="ew_query_load
+ew_append" SYN_JOBS=2`` on ``9efa1d0``, after this change, and the flow counts
+219,744 cells and 41,973.0 um2 where the earlier RTL had 460,267 cells,
+59,671.3 um2 and 85.7 minutes of synthesis. The change was first estimated by a
 Yosys run on ``ew_query_load`` alone, outside the make targets, which reads the
 default build with ``read_slang``, runs ``synth -flatten`` and maps onto the
 flow's slow-corner ASAP7 cells with ``dfflibmap`` and ABC's default script at a
