@@ -264,7 +264,7 @@ failing the suite.
 10.3 Failing tests
 ------------------
 
-* ``top_fp8_meas_4k_p2`` takes 9,199 cycles and ``top_fp8_meas_4k_p1`` 9,699
+* ``top_fp8_meas_4k_p2`` takes 9,200 cycles and ``top_fp8_meas_4k_p1`` 9,700
   cycles for the FP8 4,096-token command at D = 128 with partitions of 2 and 1
   pages, against the limit of 9,197 (section 10.4). Their outputs match the
   model and the float64 bound.
@@ -286,15 +286,15 @@ failing the suite.
   section 8.4.1 counted at most 23 cycles for a command that section 3.7
   bounds.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
-  without a one-token append (1,418 in top_append_meas_256), and with an
-  eight-token append at G = 1 and D = 128 (1,433 cycles in BF16 and 1,381 in
+  without a one-token append (1,419 in top_append_meas_256), and with an
+  eight-token append at G = 1 and D = 128 (1,434 cycles in BF16 and 1,382 in
   FP8).
 * The FP8 throughput target of 9,197 cycles depends on the partition size,
   because each boundary holds the value stream for 4 cycles. It is met with
-  partitions of 4 and 3 pages (8,950 cycles in top_fp8_meas_4k_p4 and 9,035 in
-  top_fp8_meas_4k_p3) and missed with partitions of 2 and 1 pages (9,199 and
-  9,699 cycles, section 10.3), where the bounds of section 5.7 are 9,336 and
-  9,848 cycles.
+  partitions of 4 and 3 pages (8,951 cycles in top_fp8_meas_4k_p4 and 9,036 in
+  top_fp8_meas_4k_p3) and missed with partitions of 2 and 1 pages (9,200 and
+  9,700 cycles, section 10.3), where the bounds of section 5.7 are 9,337 and
+  9,849 cycles.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
@@ -388,8 +388,8 @@ failing the suite.
   that also holds a token outside them is, so at D = 64 in BF16 and in FP8 an
   append that does not start on a burst boundary still reads its first
   appended rows. The 256-token target with a one-token append is met with
-  1,418 cycles in top_append_meas_256, and with G = 1 and T = 8 it is met with
-  1,433 cycles in BF16 and 1,381 in FP8.
+  1,419 cycles in top_append_meas_256, and with G = 1 and T = 8 it is met with
+  1,434 cycles in BF16 and 1,382 in FP8.
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's

@@ -12,41 +12,41 @@ G = 8 and T = 1, in BF16 unless the row says otherwise. Each is printed as a
 =======================================================  ========  ========  ===================================
 figure                                                   limit     measured  test
 =======================================================  ========  ========  ===================================
-256 tokens, D = 128, acceptance to record AW             1,450     1,414     ``top_meas_256``
-4,096 tokens, D = 128                                    18,044    16,782    ``top_meas_4k_d128``
-4,096 tokens, D = 64                                     none      8,655     ``top_meas_4k_d64``
-4,096 tokens, D = 256                                    none      33,210    ``top_meas_4k_d256``
-256 tokens, D = 128, write-response latency 200          none      1,514     ``top_meas_256_b200``
-4,096 tokens, D = 128, partitions of 4 pages             18,044    16,784    ``top_splitk_meas_4k_p4``
-FP8, 256 tokens, D = 128                                 1,450     1,024     ``top_fp8_meas_256``
-FP8, 4,096 tokens, D = 128                               9,197     8,824     ``top_fp8_meas_4k_d128``
-FP8, 4,096 tokens, D = 128, partitions of 4 pages        9,197     8,950     ``top_fp8_meas_4k_p4``
-FP8, 4,096 tokens, D = 128, partitions of 3 pages        9,197     9,035     ``top_fp8_meas_4k_p3``
-FP8, 4,096 tokens, D = 128, partitions of 2 pages        9,197     9,199     ``top_fp8_meas_4k_p2``
-FP8, 4,096 tokens, D = 128, partitions of 1 page         9,197     9,699     ``top_fp8_meas_4k_p1``
-FP8, 4,096 tokens, D = 64                                none      4,866     ``top_fp8_meas_4k_d64``
+256 tokens, D = 128, acceptance to record AW             1,450     1,415     ``top_meas_256``
+4,096 tokens, D = 128                                    18,044    16,783    ``top_meas_4k_d128``
+4,096 tokens, D = 64                                     none      8,656     ``top_meas_4k_d64``
+4,096 tokens, D = 256                                    none      33,211    ``top_meas_4k_d256``
+256 tokens, D = 128, write-response latency 200          none      1,515     ``top_meas_256_b200``
+4,096 tokens, D = 128, partitions of 4 pages             18,044    16,785    ``top_splitk_meas_4k_p4``
+FP8, 256 tokens, D = 128                                 1,450     1,025     ``top_fp8_meas_256``
+FP8, 4,096 tokens, D = 128                               9,197     8,825     ``top_fp8_meas_4k_d128``
+FP8, 4,096 tokens, D = 128, partitions of 4 pages        9,197     8,951     ``top_fp8_meas_4k_p4``
+FP8, 4,096 tokens, D = 128, partitions of 3 pages        9,197     9,036     ``top_fp8_meas_4k_p3``
+FP8, 4,096 tokens, D = 128, partitions of 2 pages        9,197     9,200     ``top_fp8_meas_4k_p2``
+FP8, 4,096 tokens, D = 128, partitions of 1 page         9,197     9,700     ``top_fp8_meas_4k_p1``
+FP8, 4,096 tokens, D = 64                                none      4,867     ``top_fp8_meas_4k_d64``
 FP8, 4,096 tokens, D = 256                               none      17,027    ``top_fp8_meas_4k_d256``
 first high-priority key read, 15 normal queued           96        7         ``top_preempt_lat_*``
 256 tokens, D = 128, one-token append                    1,450     1,419     ``top_append_meas_256``
 4,096 tokens, D = 128, one-token append                  18,044    16,788    ``top_append_meas_4k_bf16``
 FP8, 4,096 tokens, D = 128, one-token append             9,197     8,825     ``top_append_meas_4k_fp8``
 first high key read, high command with append            96        7         ``top_append_preempt_lat``
-256 tokens, D = 128, G = 1, T = 8, no append             1,450     1,414     ``top_append_meas_256_t8_bf16``
-256 tokens, D = 128, G = 1, T = 8, with append           1,450     1,433     ``top_append_meas_256_t8_bf16``
-FP8, 256 tokens, D = 128, G = 1, T = 8, no append        1,450     1,024     ``top_append_meas_256_t8_fp8``
-FP8, 256 tokens, D = 128, G = 1, T = 8, with append      1,450     1,381     ``top_append_meas_256_t8_fp8``
-4,096 tokens, D = 128, alone                             none      16,782    ``top_preempt_cost_4k``
-4,096 tokens, D = 128, cut once by a high command        none      17,426    ``top_preempt_cost_4k``
-high command of that cut, 64 tokens, D = 128             none      685       ``top_preempt_cost_4k``
-4,096 tokens, D = 128, partitions of 4 pages, alone      none      16,784    ``top_preempt_cost_4k_p4``
-4,096 tokens, D = 128, partitions of 4 pages, cut once   none      17,581    ``top_preempt_cost_4k_p4``
-high command of that cut, 64 tokens, D = 128             none      667       ``top_preempt_cost_4k_p4``
-first output write, normal command, 16 tokens, idle      none      330       ``top_replay_busy``
-first output write, high command, 16 tokens, idle        none      336       ``top_replay_busy``
-first output write, high command, 16 tokens, cutting     none      366       ``top_replay_busy``
-first output write, normal command, 160 tokens, idle     none      890       ``top_replay_busy``
-first output write, high command, 160 tokens, idle       none      892       ``top_replay_busy``
-first output write, high command, 160 tokens, cutting    none      961       ``top_replay_busy``
+256 tokens, D = 128, G = 1, T = 8, no append             1,450     1,415     ``top_append_meas_256_t8_bf16``
+256 tokens, D = 128, G = 1, T = 8, with append           1,450     1,434     ``top_append_meas_256_t8_bf16``
+FP8, 256 tokens, D = 128, G = 1, T = 8, no append        1,450     1,025     ``top_append_meas_256_t8_fp8``
+FP8, 256 tokens, D = 128, G = 1, T = 8, with append      1,450     1,382     ``top_append_meas_256_t8_fp8``
+4,096 tokens, D = 128, alone                             none      16,783    ``top_preempt_cost_4k``
+4,096 tokens, D = 128, cut once by a high command        none      17,427    ``top_preempt_cost_4k``
+high command of that cut, 64 tokens, D = 128             none      686       ``top_preempt_cost_4k``
+4,096 tokens, D = 128, partitions of 4 pages, alone      none      16,785    ``top_preempt_cost_4k_p4``
+4,096 tokens, D = 128, partitions of 4 pages, cut once   none      17,582    ``top_preempt_cost_4k_p4``
+high command of that cut, 64 tokens, D = 128             none      668       ``top_preempt_cost_4k_p4``
+first output write, normal command, 16 tokens, idle      none      331       ``top_replay_busy``
+first output write, high command, 16 tokens, idle        none      337       ``top_replay_busy``
+first output write, high command, 16 tokens, cutting     none      367       ``top_replay_busy``
+first output write, normal command, 160 tokens, idle     none      891       ``top_replay_busy``
+first output write, high command, 160 tokens, idle       none      893       ``top_replay_busy``
+first output write, high command, 160 tokens, cutting    none      962       ``top_replay_busy``
 port 0 busy after the first key lands, 16 tokens         none      1         ``top_replay_busy``
 port 0 busy after the first key lands, 160 tokens        none      1         ``top_replay_busy``
 bits reached by the widest statistics counter (of 64)    none      21        ``top_stats_range``

@@ -734,9 +734,9 @@ cycle, so each of the 64 boundaries of the same command in FP8 adds 4 cycles,
 9,197, and ``top_fp8_meas_4k_p4`` measures 8,951 cycles, because part of each
 hold falls in cycles that the ports leave idle. The FP8 cost grows with the
 number of partitions. Partitions of 3, 2 and 1 pages give 86, 128 and 256
-boundaries and bounds of 9,168, 9,336 and 9,848 cycles, so the FP8
+boundaries and bounds of 9,169, 9,337 and 9,849 cycles, so the FP8
 4,096-token target is certain only for partitions of 3 pages or more. The
-same command measures 9,035, 9,199 and 9,699 cycles with them
+same command measures 9,036, 9,200 and 9,700 cycles with them
 (``top_fp8_meas_4k_p3``, ``top_fp8_meas_4k_p2`` and ``top_fp8_meas_4k_p1``),
 so partitions of 2 and 1 pages miss the target (section 10.4).
 
