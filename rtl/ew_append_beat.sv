@@ -226,6 +226,7 @@ module ew_append_beat
   logic                  p1_pair_q;
   logic [     OFS_W-1:0] p1_offset_q;
   logic [LAND_PTR_W-1:0] p1_entry_q;
+  logic                  p1_fp8_q;
 
   // Stage 2
   logic                  p2_valid_q;
@@ -236,6 +237,7 @@ module ew_append_beat
   logic [           2:0] p2_k_q;
   logic [ EW_ADDR_W-1:0] p2_addr_q;
   logic [LAND_PTR_W-1:0] p2_entry_q;
+  logic                  p2_fp8_q;
 
   // Stage 3
   logic                  p3_valid_q;
@@ -246,6 +248,7 @@ module ew_append_beat
   logic [           2:0] p3_tok_q;
   logic [           2:0] p3_k_q;
   logic [ EW_ADDR_W-1:0] p3_addr_q;
+  logic                  p3_fp8_q;
 
   logic                  advance;
   logic [   CLASSES-1:0] retire;
@@ -387,6 +390,7 @@ module ew_append_beat
       p1_k_q <= p0_k_q;
       p1_pair_q <= p0_pair_q;
       p1_offset_q <= row_offset | byte_offset;
+      p1_fp8_q <= p0_fp8;
 
       p2_cls_q <= p1_cls_q;
       p2_entry_q <= p1_entry_q;
@@ -395,12 +399,14 @@ module ew_append_beat
       p2_tok_q <= p1_tok_q;
       p2_k_q <= p1_k_q;
       p2_addr_q <= base_i[p1_cls_q][p1_side_q][p1_pair_q] + EW_ADDR_W'(p1_offset_q);
+      p2_fp8_q <= p1_fp8_q;
 
       p3_cls_q <= p2_cls_q;
       p3_side_q <= p2_side_q;
       p3_tok_q <= p2_tok_q;
       p3_k_q <= p2_k_q;
       p3_addr_q <= p2_addr_q;
+      p3_fp8_q <= p2_fp8_q;
     end
   end
 
@@ -477,7 +483,10 @@ module ew_append_beat
   logic [EW_DATA_W-1:0] out_data;
   logic [          1:0] out_half;
 
-  assign p3_fp8   = fp8_i[p3_cls_q];
+  // The format travels with the beat, because the class's format comes
+  // through the slot's descriptor fields and would set the select of every
+  // store write bit late in the cycle
+  assign p3_fp8   = p3_fp8_q;
   assign out_data = p3_fp8 ? {quant_y, quant_y} : read_data;
   assign out_half = p3_fp8 ? (p3_k_q[0] ? 2'b10 : 2'b01) : 2'b11;
 
@@ -567,6 +576,10 @@ module ew_append_beat
 
   a_base_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p1_valid_q |-> xlate_over_i[p1_cls_q]);
+
+  a_format_steady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p3_valid_q |-> (p3_fp8 == fp8_i[p3_cls_q]));
 `endif
 
 endmodule
