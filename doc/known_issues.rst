@@ -47,26 +47,22 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out seven units of the small build with a passing
-  report check or a listed failure (section 6.5.3): ``ew_out_mac``,
-  ``ew_sched``, ``ew_score_scale``, ``ew_stats``, ``ew_fp8_vscale``,
-  ``ew_merge_lane`` and ``ew_softmax_exp2``.
-  ``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``,
-  ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store`` have not been laid out,
-  nor have ``ew_out_bank``, ``ew_score_row``, ``ew_softmax_sum``,
-  ``ew_merge_prep`` or the query loader.
-  One run of about 18,000 cells took 110 minutes beside the other work, and
-  three runs fit at a time. A run of ``ew_write_path`` was ended in detailed
-  routing by the out-of-memory killer and gave no result. The layout of ``ew_out_mac`` was made on
-  ``e6d59eb``, before its lanes were restructured for simulation speed (proved
-  equivalent by eqy) and before the partition merge moved onto its adder, and
-  was not run again. The datapath units and the top have not been laid out
-  through their sub-blocks.
-* The layout of ``ew_sched`` on record was made on earlier RTL before the reset
-  port got its delays, so ``tools/pnr_check.py`` fails it on ``rst_ni`` alone.
-  The reset is a false path, so its timing does not change. A run on
-  ``e6d59eb`` with the present SDC was stopped in detailed routing, and the
-  scheduler has since changed by the two fixes of section 8.4.
+* ``make pnr`` has laid out eight units of the small build with a passing
+  report check (section 6.5.3): ``ew_out_mac``, ``ew_out_bank`` and
+  ``ew_sched`` on the present RTL, and ``ew_score_scale``, ``ew_stats``,
+  ``ew_fp8_vscale``, ``ew_merge_lane`` and ``ew_softmax_exp2`` on ``1ee77e4``,
+  whose RTL of those units has not changed since. ``ew_cmd_proc``,
+  ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``, ``ew_kv_stage``,
+  ``ew_append`` and ``ew_susp_store`` have no layout, nor have
+  ``ew_score_row``, ``ew_softmax_sum``, ``ew_merge_prep`` or the query loader.
+  Two runs of ``ew_write_path`` and one of ``ew_merge_prep`` were ended in
+  detailed routing by the out-of-memory killer while other work held the
+  machine's memory, and a second run of ``ew_merge_prep`` was stopped to free
+  memory, so they have no result. The first run of ``ew_bt_walker`` stopped at
+  the hold repair's buffer limit, before the port latency rule, and its
+  second run had not finished. Three runs of up to 9 GB each do not fit beside
+  the other work on the project's machine. The datapath units and the top have
+  not been laid out through their sub-blocks.
 * The layouts made before ``b9657b7`` took the minimum input delay from the
   ideal clock edge, while the unit's flops see the clock tree's insertion
   delay (69 to 139 ps in ``ew_sched``), so their hold repair buffered input
@@ -182,39 +178,19 @@ failing the suite.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row
   55), which moves the multiply but not the result's definition.
-* ``make synth`` of the top failed setup at WC on two paths between units,
-  from the suspend store's restore data into the output array (-1,957.3 ps
-  and -1,708.6 ps, section 6.5.2). The output array model's
-  ``restore_acc_i`` pins carried the unbuffered load of all 1,024 lane cells
-  (2,838.8 fF and 2,672.3 fF), and the suspend store's output flops drove it
-  directly. The output array now registers the restore beat at its input
-  (section 5.7), which leaves one flop input (0.52 fF) on each restore data
-  and index pin in the model written by ``make synth UNIT="ew_out_mac
-  ew_out_bank ew_out_array ew_susp_store"``, where the output array itself
-  passes (worst setup slack +377.0 ps), and in the model written again after
-  the partition merge moved onto the multiply-add adders (+1,642.2 ps,
-  section 6.5.2). The top has not been timed again
-  with the new models, so the failure is listed until ``make synth`` of the
-  top passes. The whole pass ran on the RTL before the softmax cut fix, the
-  query read abort, the descriptor credit fix and the output lane's 64-bit
-  rounding shift. A pass on ``e6d59eb`` (``make synth SYN_JOBS=2``) had
-  synthesized ``ew_query_load``, ``ew_kv_stage``, ``ew_append``,
-  ``ew_out_mac``, ``ew_out_bank`` and ``ew_score_scale`` and timed none of
-  them when these results were recorded, so the top was not timed again.
+* The synthesis figures of section 6.5 come from one pass on ``6dd30bb`` for
+  the units that have not changed since and from runs of single units on
+  their later RTL for the five that have (the append writer, the query
+  loader, the row sum and the softmax unit), with the top timed again on the
+  models of both. No single ``make synth`` run has covered the present RTL
+  whole. The append writer's area change made the top fail on its store write
+  (-205.1 ps), which the fix of ``27f312a`` removed, so a timing failure
+  between units can follow a change that passes inside its unit.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
-* The query loader keeps a cut flag per buffer and merge and finalize checks
-  for an earlier failed pass of the command. The synthesis rows of
-  ``ew_query_load`` and ``ew_merge_fin`` (section 6.5) come from their RTL
-  before these changes. The pass on ``e6d59eb`` synthesized ``ew_query_load``
-  again (466,667 cells and 60,063.5 um2, against 460,267 and 59,671.3) but had
-  not timed it, and had not reached ``ew_merge_fin``.
-* The query store now lands each port's beats in that port's half of every
-  row (section 5.6), and ``make synth`` has not been run on it, so the
-  ``ew_query_load`` row of section 6.5.2 still holds the earlier RTL. A Yosys
-  estimate outside the make targets gives 182,485 cells against 318,356
-  before. Its 68,295 flops alone are above the 60,000 cells that one layout
-  run can take, so the query loader cannot be laid out whole.
+* The query store lands each port's beats in that port's half of every row
+  (section 5.6). Its 68,295 flops alone are above the 60,000 cells that one
+  layout run can take, so the query loader cannot be laid out whole.
 * Timing before placement uses no wire parasitics, and the buffers that
   ``repair_design -pre_placement`` adds to runs with models leave slew
   violations (182 in the output array run) that placement would repair. The

@@ -160,19 +160,30 @@ information. Register-to-register setup paths at every level and every setup
 path group at the top must have no negative slack.
 
 Timing is taken before placement, with an ideal clock, without wire parasitics
-and with reset recovery checks off, so the setup slack is optimistic. The 50 ps
-clock uncertainty also applies to hold, so a register path with little logic
-has negative hold slack at BC before any hold buffer is inserted. Hold is
-repaired after clock tree synthesis in ``make pnr``, and the hold figures below
-are given for information. ABC buffers the fanout inside a netlist but sees a
+and with reset recovery checks off, so the setup slack is optimistic. Hold is
+checked with the SDC's 10 ps of hold uncertainty and repaired after clock tree
+synthesis in ``make pnr``, so the hold figures below are given for
+information. ABC buffers the fanout inside a netlist but sees a
 model cell as one load, so in a run that holds models the timing step first
 buffers the design with ``repair_design -pre_placement``.
 
 Run time is the elapsed time of a unit's synthesis and timing steps, and peak
 memory the largest resident size of any of those steps. They were measured
-with three units run at once (``make synth SYN_JOBS=3``) on a shared machine
-with eight cores, where a run got about 40% of one core, so they are upper
-bounds.
+with two units run at once (``make synth SYN_JOBS=2``) on a shared machine
+with six cores and a load of 20 to 30, so they are upper bounds.
+
+The figures below come from one pass of ``make synth SYN_JOBS=2`` over every
+leaf, parent and the top on ``6dd30bb``, in which every register path and
+every path group of the top had positive setup slack. Five units changed
+after that commit (the append writer and the query loader for their area, the
+row sum and its softmax row for the row sum's registered ports, and the
+append writer again for its store write), and each was run again on its new
+RTL, one unit at a time, as named in the commit column. The top was then timed
+again on the models of the present RTL, in a build that holds the models of
+the first pass for the units that did not change and the later models for the
+five that did. The whole design has 8,116,806 cells and 1,102,304.1 um2 with
+every model expanded, no register path or path group of any level has
+negative setup slack, and no port path of a leaf misses its budget.
 
 6.5.1 Leaves
 ~~~~~~~~~~~~
@@ -180,70 +191,40 @@ bounds.
 The leaf results are listed below. The four setup columns give the worst slack
 of each path group at WC, followed by the worst setup slack at BC and the
 worst hold slack at each corner, all in picoseconds ("none" marks a group
-without paths). They were measured by ``make synth SYN_JOBS=3`` on RTL
-older than ``e6d59eb`` (section 10.2), except the rows of ``ew_out_mac``,
-``ew_out_bank``, ``ew_susp_store``, ``ew_softmax_sum`` and the five control
-units named below.
-The rows of ``ew_cmd_proc``, ``ew_sched``, ``ew_bt_walker``, ``ew_kv_fetch``
-and ``ew_write_path`` come from ``make synth UNIT="ew_kv_fetch ew_sched
-ew_bt_walker ew_cmd_proc ew_write_path" SYN_JOBS=3`` on ``277b162`` with the
-present SDC, whose 10 ps hold uncertainty makes their hold columns larger than
-those of the older rows. ``ew_kv_fetch`` grew from 83,000 to 101,212 cells
-with the stale marking from the failing page on (section 5.4), whose page
-compare is made at every tracker entry of both ports. The growth was not
-broken down further. The rows of ``ew_out_mac`` and
-``ew_out_bank`` come from ``make synth UNIT="ew_out_mac ew_out_bank
-ew_out_array" SYN_JOBS=2`` on ``f52ffda``, where the partition merge runs on
-the multiply-add cell's adder and the bank cell has none. The rows marked
-"before" are the same cells on ``2c961be``, before that change, and they and the row of
-``ew_susp_store`` come from ``make synth UNIT="ew_out_mac ew_out_bank
-ew_out_array ew_susp_store" SYN_JOBS=1`` on a machine shared with about 20
-other busy processes, so their run times are longer than those of the other
-rows.
+without paths). The commit column names the RTL of each run. ``ew_kv_stage``
+grew from 138,482 to 175,718 cells with the landing register of each side
+(section 5.5), which holds two landed beats, and its worst input path runs
+from a landing beat through the beat's exponent maximum into a register file
+macro of the key exponents.
 
-========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
-========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-``ew_out_mac``            7,057    828.7     1,857.5     954.0      1,004.7     895.5      1,029.1   63.8     26.7     0.7      325
-``ew_out_bank``           2,356    298.2     2,317.8     1,478.7    1,836.6     937.0      1,048.7   102.8    46.9     0.4      300
-``ew_out_mac`` before     6,906    817.9     1,856.0     1,073.9    1,836.3     937.2      1,048.7   63.8     26.7     6.7      321
-``ew_out_bank`` before    5,190    584.7     840.6       31.8       1,836.6     937.0      1,048.7   122.2    54.0     14.6     317
-``ew_score_row``          70,043   8,391.4   1,586.4     805.5      1,949.7     none       1,457.7   49.0     -1.5     48.8     747
-``ew_score_scale``        10,804   1,308.6   1,615.9     747.4      1,949.6     none       1,426.3   49.0     -1.5     7.5      337
-``ew_softmax_exp2``       27,914   3,112.2   1,582.4     1,093.8    1,950.7     none       1,601.3   49.9     -3.9     n/a      n/a
-``ew_softmax_sum``        18,588   2,107.5   476.4       1,640.6    1,941.5     none       1,756.2   93.2     40.0     5.3      381
-``ew_fp8_vscale``         6,181    743.3     1,739.8     908.9      1,950.6     none       1,503.0   49.9     -1.1     n/a      n/a
-``ew_merge_lane``         15,803   1,872.6   1,295.9     280.9      740.1       none       1,204.8   23.8     -13.3    n/a      n/a
-``ew_merge_prep``         23,662   2,594.4   1,373.4     1,241.4    1,926.0     none       1,661.7   17.2     -19.2    22.9     449
-``ew_cmd_proc``           62,461   8,837.2   1,799.7     1,052.9    1,338.0     1,126.6    1,138.8   74.1     29.1     13.1     644
-``ew_sched``              14,872   2,207.0   1,734.5     972.8      1,749.5     1,033.7    1,097.0   73.5     28.7     7.0      392
-``ew_bt_walker``          39,298   5,064.5   2,028.4     1,275.3    1,505.1     793.9      981.2     66.8     25.3     23.2     542
-``ew_kv_fetch``           101,212  12,871.6  1,388.7     745.8      1,344.5     524.2      857.8     69.4     27.5     26.2     896
-``ew_kv_stage``           138,482  77,584.2  993.5       244.2      521.1       none       1,172.3   68.3     26.4     65.2     1,113
-``ew_susp_store``         54,046   44,656.1  1,463.1     1,667.6    1,705.4     none       1,849.3   70.2     27.1     18.0     692
-``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   67.1     25.6     4.6      428
-``ew_append``             54,180   8,404.1   830.7       988.5       339.9      none       1,226.7   68.2     26.5     4.9      594
-``ew_append`` before      171,607  21,719.3  1,329.4     1,244.1    1,545.0     none       1,659.2   27.6     -13.8    41.8     1,261
-``ew_stats``              14,718   2,108.6   1,707.0     1,425.5    1,699.2     709.3      940.8     33.5     -11.2    2.6      374
-``ew_fp8_scale``          20,236   2,512.8   2,246.2     1,226.6    1,589.5     666.5      923.1     49.4     -3.1     3.8      404
-``ew_csr``                4,354    578.0     2,175.9     1,361.2    1,330.5     none       1,714.0   34.1     -10.9    1.8      310
-``ew_score_convert_syn``  3,010    330.9     2,091.7     2,020.0    1,950.8     none       2,004.7   75.9     10.9     1.2      299
-========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-
-The run time of ``ew_softmax_exp2``, ``ew_fp8_vscale`` and ``ew_merge_lane``
-is not given, because their netlists come from a first pass in which the flow
-ran Yosys twice per unit (its rule for ``1_2_yosys.v`` and ``1_2_yosys.sdc``
-is not grouped, so it ran once per file under the job server). The flow now
-runs without the job server. Their slack was taken with the present timing
-script.
-
-The row of ``ew_kv_stage`` comes from a later run of that unit alone
-(``make synth UNIT=ew_kv_stage SYN_JOBS=1``) on the same shared machine. Its
-worst input path runs from a landing beat through the beat's exponent maximum
-into a register file macro of the key exponents.
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
+unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB  commit
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
+``ew_out_mac``            7,057    828.7     1,857.5     954.0      1,004.7     895.5      1,029.1   63.8     26.7     1.4      325      ``6dd30bb``
+``ew_out_bank``           2,356    298.2     2,317.8     1,478.7    1,836.6     937.0      1,048.7   102.8    46.9     0.8      300      ``6dd30bb``
+``ew_score_row``          70,043   8,391.4   1,586.4     805.5      1,949.7     none       1,457.7   89.0     38.5     29.9     749      ``6dd30bb``
+``ew_score_scale``        10,804   1,308.6   1,615.9     747.4      1,949.6     none       1,426.3   89.0     38.5     2.8      340      ``6dd30bb``
+``ew_softmax_exp2``       27,914   3,112.2   1,582.4     1,093.8    1,950.7     none       1,601.3   89.9     36.1     5.9      425      ``6dd30bb``
+``ew_softmax_sum``        18,588   2,107.5   476.4       1,640.6    1,941.5     none       1,756.2   93.2     40.0     5.3      381      ``b83a427``
+``ew_fp8_vscale``         6,181    743.3     1,739.8     908.9      1,950.6     none       1,503.0   89.9     38.9     2.6      317      ``6dd30bb``
+``ew_merge_lane``         15,749   1,869.5   1,260.5     245.5      740.1       none       1,189.8   63.8     26.7     6.6      379      ``6dd30bb``
+``ew_merge_prep``         23,662   2,594.4   1,373.4     1,241.4    1,926.0     none       1,661.7   57.2     20.8     17.5     447      ``6dd30bb``
+``ew_cmd_proc``           62,461   8,837.2   1,799.7     1,052.9    1,338.0     1,126.6    1,138.8   74.1     29.1     7.7      617      ``6dd30bb``
+``ew_sched``              14,872   2,207.0   1,734.5     972.8      1,749.5     1,033.7    1,097.0   73.5     28.7     5.6      393      ``6dd30bb``
+``ew_bt_walker``          39,298   5,064.5   2,028.4     1,275.3    1,505.1     793.9      981.2     66.8     25.3     14.9     543      ``6dd30bb``
+``ew_kv_fetch``           101,212  12,871.6  1,388.7     745.8      1,344.5     524.2      857.8     69.4     27.5     21.7     897      ``6dd30bb``
+``ew_kv_stage``           175,718  81,862.8  596.0       261.6      479.9       none       1,187.9   71.6     15.5     38.7     1,381    ``6dd30bb``
+``ew_susp_store``         55,469   44,937.8  1,443.3     1,651.3    1,706.4     none       1,838.7   70.3     27.1     8.5      705      ``6dd30bb``
+``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   67.1     25.6     2.5      429      ``6dd30bb``
+``ew_append``             54,313   8,425.4   833.3       1,067.3    800.6       none       1,452.9   68.2     26.5     2.9      599      ``27f312a``
+``ew_stats``              14,718   2,108.6   1,707.0     1,425.5    1,699.2     709.3      940.8     73.5     28.8     2.4      376      ``6dd30bb``
+``ew_fp8_scale``          20,236   2,512.8   2,246.2     1,226.6    1,589.5     666.5      923.1     89.4     36.9     2.6      405      ``6dd30bb``
+``ew_csr``                4,354    578.0     2,175.9     1,361.2    1,330.5     none       1,714.0   74.1     29.1     1.2      311      ``6dd30bb``
+``ew_score_convert_syn``  3,010    330.9     2,091.7     2,020.0    1,950.8     none       2,004.7   115.9    50.9     0.8      300      ``6dd30bb``
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
 
 ``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
-``ew_cmd_proc``. The timing wrapper is timed only. ``ew_score_convert_syn``
+``ew_cmd_proc``. The timing wrapper ``ew_score_convert_syn`` is timed only. It
 places the register-free score conversion between the product and plan
 registers of the score array's stage 6 and a register that stands for the
 FIFO write. The area of ``ew_kv_stage`` includes its 40 RAM macros and that of
@@ -253,21 +234,22 @@ register file macros (twenty ``fakeregfile_32x46`` of 82.4 um2 and two
 
 The row of ``ew_softmax_sum`` comes from ``make synth UNIT=ew_softmax
 SYN_JOBS=1`` on ``b83a427``, which synthesized it as a model of the softmax
-unit, one unit at a time on a machine shared with other work, with the
-present SDC. There the row
-sum takes its token into a register at its input and hands its sums out from
+unit. There the row sum takes its token into a register at its input and hands its sums out from
 registers (section 5.7), so its ports meet a register or a rescale. The worst
 input path runs from ``shift_i`` through the running sum's rescale into
 ``scaled_q`` (+1,640.6 ps), and the worst register path from the scaled bank
 sum (``bank_scaled_q``) through the merge adder into the bank register
-(+476.4 ps). Before that change the unit missed its port budget from ``p_i``
-through the first tree adder (-312.4 ps) and from the running sum and merge
-adders to ``l_o`` (-448.8 ps).
+(+476.4 ps). Before that change (the pass on ``6dd30bb``) the unit missed its
+port budget from ``p_i`` through the first tree adder (-312.4 ps) and from the
+running sum and merge adders to ``l_o`` (-448.8 ps), with 18,797 cells and
+2,116.5 um2.
 
 The staging buffer's 64 KB of key and value slots and its append store are 40
 macros (60,696 um2 of its 77,584.2 um2), and its page jobs and key exponents
-are 22 register file macros (2,107 um2). Of its 138,482 cells the two FP8
-converters take 3,894, and the rest is divided as listed below.
+are 22 register file macros (2,107 um2). The breakdown below was taken on the
+RTL before the landing register, when the unit had 138,482 cells and
+77,584.2 um2, and was not taken again. The two FP8 converters took 3,894
+cells, and the rest was divided as listed below.
 
 * The page records (32 records of 56 bits in flops, read at the issue pointer
   of each side and at the tags of the two scale responses) and the job
@@ -281,9 +263,12 @@ converters take 3,894, and the rest is divided as listed below.
 * The bank steering and output stage of each side take about 40,400 cells,
   and the scale store (``ew_fp8_scale``) 20,180.
 
-The row of ``ew_append`` comes from ``make synth UNIT="ew_query_load
-ew_append" SYN_JOBS=2`` on ``9efa1d0``, after four changes to its area, and
-the row marked "before" from the older pass. The landing FIFO keeps its beat data in two register files of eight words (24
+The append writer changed after the pass on ``6dd30bb``, where it had 171,456
+cells and 21,695.7 um2. ``make synth UNIT="ew_query_load ew_append"
+SYN_JOBS=2`` on ``9efa1d0``, after four changes to its area, gave 54,180 cells
+and 8,404.1 um2, and the row above comes from ``make synth UNIT=ew_append
+SYN_JOBS=1`` on ``27f312a``, where the beat's format also travels with the
+beat (section 6.5.2). The landing FIFO keeps its beat data in two register files of eight words (24
 ``fakeregfile_32x46`` macros) instead of 8,352 flops, and a BF16 beat reads
 its data there as it leaves, so the beat pipeline holds no data. The
 quantizer has eight lanes and takes an FP8 beat in four cycles. The
@@ -293,9 +278,9 @@ make targets by Yosys on ``ew_append`` alone (``synth``, then ``dfflibmap``
 and ``abc`` on the ASAP7 RVT slow-corner Liberty files with the flow's
 excluded cells left out), on the RTL before and after the changes, and is
 listed below. This mapping gives fewer cells and less area than the flow
-(125,027 cells and 18,131.8 um2 before the changes, against the 171,607 cells
-and 21,719.3 um2 of the row above), so its two columns compare only with each
-other. The flow itself counts 54,180 cells and 8,404.1 um2 on the new RTL.
+(125,027 cells and 18,131.8 um2 before the changes, against the flow's
+171,607 cells and 21,719.3 um2 on the same RTL), so its two columns compare
+only with each other.
 
 ==================================  ============  ==========  ===========  =========
 part                                cells before  um2 before  cells after  um2 after
@@ -321,16 +306,16 @@ The parent and top results are listed below in the same form. A parent's cell
 count holds each model instance as one cell, and its area includes the area of
 its models.
 
-==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-unit                cells      area um2   reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
-==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-``ew_score_array``  98,962     90,935.3   1,280.2     1,202.3     1,376.1     614.2      890.5     34.9     -10.4    17.8     984
-``ew_out_array``    137,410    591,161.3  1,642.2     1,139.4     1,146.1     359.2      780.2     61.9     23.1     10.4     1,514
-``ew_softmax``      146,393    68,501.0   1,211.6     1,153.6     1,628.9     704.2      937.1     61.9     23.1     54.8     1,207
-``ew_merge_fin``    57,328     130,564.2  977.9       1,428.2     1,592.5     758.8      963.2     23.8     -14.2    9.4      1,210
-``ew_query_load``   219,744    41,973.0   1,541.9     897.5       1,189.8     664.9      917.4     70.0     27.2     9.1      1,870
-``ew_top``          48         1,279,374  -1,957.3    648.3       1,686.5     none       481.5     17.0     -16.9    1.7      1,050
-==================  =========  =========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
+unit                cells    area um2     reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB  commit
+==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
+``ew_score_array``  98,962   90,935.3     1,280.2     1,202.3    1,376.1     614.2      890.5     74.9     29.6     9.5      983      ``6dd30bb``
+``ew_out_array``    137,410  591,161.3    1,642.2     1,139.4    1,146.1     359.2      780.2     61.9     23.1     16.8     1,519    ``6dd30bb``
+``ew_softmax``      146,393  68,501.0     1,211.6     1,153.6    1,628.9     704.2      937.1     61.9     23.1     54.8     1,207    ``b83a427``
+``ew_merge_fin``    57,359   130,360.4    942.4       1,342.2    1,602.0     843.2      1,008.0   63.8     25.8     4.8      1,205    ``6dd30bb``
+``ew_query_load``   219,744  41,973.0     1,541.9     897.5      1,189.8     664.9      917.4     70.0     27.2     9.1      1,870    ``9efa1d0``
+``ew_top``          121      1,102,304.1  275.6       727.0      1,699.8     none       1,026.0   57.0     23.1     1.0      1,053    ``27f312a``
+==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
 
 The query loader holds no models, so its run has no buffering step. Its worst
 register path runs from a landed beat (``land0_data_q``) through the beat's
@@ -347,49 +332,32 @@ score array from the stage 1 key register (``s1_key_q``) into the rows'
 significand inputs (+1,280.2 ps).
 
 The row of ``ew_softmax`` comes from ``make synth UNIT=ew_softmax
-SYN_JOBS=1`` on ``b83a427``, on the leaf models of the same run, with the
-present SDC, whose 10 ps hold uncertainty makes its hold columns larger than
-those of the older rows. Its worst register-to-port path runs from the row
-state sum store's pointer (``late_ptr_q``) to ``rowst_o`` (+1,628.9 ps). Before the row sum took its
-token into a register, the unit's worst register path ran from the token fill
-counter (``fill_tok_q``) through the row sum's first tree adder (+171.6 ps).
-The row of ``ew_top`` was not run again on these models.
+SYN_JOBS=1`` on ``b83a427``, on the leaf models of the same run. Its worst
+register-to-port path runs from the row state sum store's pointer
+(``late_ptr_q``) to ``rowst_o`` (+1,628.9 ps). In the pass on ``6dd30bb``,
+before the row sum took its token into a register, the unit's worst register
+path ran from the row's fill flag through the row sum's first tree adder
+(+150.4 ps).
 
-The top holds 48 cells, its 14 unit models and the wires between them, so its
-paths are the paths between units. With every model expanded the design has
-8,481,780 cells and 1,279,374 um2. Two register paths fail at WC, from the
-suspend store's restore data into the output array (``restore_acc_o[0]`` to
-``restore_acc_i[0]`` at -1,957.3 ps and ``restore_acc_o[1]`` at -1,708.6 ps).
-The whole delay is the suspend store model's arc from its clock to the output
-pin (4,661.3 ps into a fanout of one), with no cell between the two models, so
-the arc is driving the load that the output array model's input presents.
-Every other path between units passes, the next worst at +648.3 ps (from
-``m_axi_rd1_arready_i`` into the query loader) and +919.1 ps (the append
-writer's staging writes).
+The top holds 121 cells, its 14 unit models, the buffers that the timing step
+inserts and the wires between them, so its paths are the paths between
+units. Every path group passes at both corners. Its worst register path runs
+from the append writer's store ready (``app_ready_o``) through the abort of a
+failed append into the fetch engine's ``drop_pass_i`` (+275.6 ps), and its
+worst input path from ``m_axi_rd1_rid_i`` into the fetch engine (+727.0 ps).
 
-That load was the restore inputs of all 1,024 lane cells, 2,838.8 fF on
-``restore_acc_i[0]`` and 2,672.3 fF on ``restore_acc_i[1]`` in the output
-array model of that pass. The suspend store drives each restore output from
-the Q pin of a flop, and its model's arc at WC is 101.7 ps into 1.44 fF and
-250.9 ps into 92.2 fF. The output array now takes the restore beat into a
-register at its input (section 5.7). In the model written by
-``make synth UNIT="ew_out_mac ew_out_bank ew_out_array ew_susp_store"`` each
-``restore_acc_i`` and ``restore_data_i`` bit presents one flop input
-(0.52 fF), for which the suspend store's arc is below 102 ps. Synthesis merges
-the eight identical index registers into one, which the timing step buffers
-out to the rows. The top was not timed with the new models, so the top row
-is that of the earlier pass.
-
-The output array row above comes from ``make synth UNIT="ew_out_mac
-ew_out_bank ew_out_array" SYN_JOBS=2`` on ``f52ffda``, after the partition
-merge moved onto the multiply-add cells' adders. Before that change (the run
-named above, on ``2c961be``) the row was 136,108 cells, 732,289.6 um2 and
-+377.0 ps between registers, the worst path running from the merge flag
-(``merging_q``) into the banks' accumulator input. The lane pair of cells fell
-from 1,402.6 um2 to 1,126.9 um2 (section 6.5.1), which is 141,158 um2 over
-the 512 lanes, and the output array fell by 141,128.3 um2. Its restore inputs
-still present one flop input each (0.52 fF at WC). The top was not run again, so its area of 1,279,374 um2 still
-counts the earlier output array.
+In the pass on ``6dd30bb`` the top had 8,473,559 cells and 1,133,022.6 um2 and
+its worst register path (+911.6 ps) was the append writer's store write into
+the staging buffer. The append writer's area change then took that write from
+its register file's read through a select set by the class's format, which
+comes through the slot's descriptor fields, and the top failed on it
+(-205.1 ps at WC on ``app_wr_o`` into ``app_wr_i``). The format now travels
+with the beat through the append pipeline (``27f312a``), and the timing above
+is that of the top with the fixed model. The restore path from the suspend
+store into the output array, which failed in an earlier pass at -1,957.3 ps
+because its inputs carried the unbuffered load of all 1,024 lane cells, passes
+in both passes, since the output array takes the restore beat into a register
+at its input (section 5.7).
 
 The query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
 query store. Before the leaf cells had models, the flow's slang front end (run
@@ -471,7 +439,7 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  m
 ====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
 ``ew_out_mac``        7,380    850.6     +703.8    +51.2    +915.8    +36.7    17       2.9   pass          6dd30bb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
 ``ew_out_bank``       2,765    322.4     +702.0    +95.2    +954.1    +41.8    15       1.7   pass          b9657b7   ``make pnr UNIT=ew_out_bank PNR_CORES=2``
-``ew_sched``          19,270   2,563.2   +648.4    +67.0    +1,057.6  +32.8    162      5.8   fails         earlier   ``make pnr UNIT=ew_sched``
+``ew_sched``          18,971   2,541.2   +799.2    +63.6    +1,044.5  +29.7    94       5.8   pass          6dd30bb   ``make pnr UNIT=ew_sched PNR_CORES=2``
 ``ew_score_scale``    11,313   1,331.1   +625.0    +91.3    +1,404.9  +39.8    40       3.6   pass          1ee77e4   ``make pnr UNIT=ew_score_scale PNR_CORES=2``
 ``ew_stats``          17,910   2,305.0   +330.0    +63.2    +711.6    +29.5    110      5.6   pass          1ee77e4   ``make pnr UNIT=ew_stats PNR_CORES=2``
 ``ew_fp8_vscale``     6,422    751.0     +775.5    +91.1    +1,479.8  +39.6    61       2.4   pass          1ee77e4   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
@@ -488,12 +456,12 @@ without it on ``6dd30bb`` (+70.4 ps WC hold, otherwise the same). The earlier
 layout of ``ew_out_mac`` on ``e6d59eb`` (7,153 cells, +691.6 ps WC setup) took
 147 minutes on a more loaded machine.
 
-The ``ew_sched`` row comes from a run on earlier RTL, started before the reset
-port got its delays, so the check fails it on ``rst_ni``, its only port
-without delays. Every net was routed with no router DRC violation. Detailed
-routing took most of the time (its first pass 52 minutes). A run of
-``ew_sched`` on ``e6d59eb`` with the present SDC was stopped in detailed
-routing to free the machine for a CI run, and the scheduler has changed since.
+``ew_sched`` was laid out on the present RTL (``6dd30bb``), with the reset
+port's delays, before the port latency rule. Every net was routed with no
+router DRC violation, and all 2,173 of its port bits have a minimum and a
+maximum delay. Hold repair after the clock tree inserted 2,145 buffers, as in
+the earlier run on older RTL described next, whose row (19,270 cells,
++648.4 ps WC setup) failed the check on the reset port alone.
 
 Hold repair after the clock tree found 1,815 endpoints of ``ew_sched`` below
 the margin (the worst at -54.1 ps) and inserted 2,130 buffers, 6.4% of the
@@ -516,16 +484,29 @@ only the second run. Their RTL has not changed since ``1ee77e4``.
 A run of ``ew_write_path`` on ``1ee77e4`` reached the second optimization
 pass of detailed routing, with 308 violations left, after 113 minutes of
 routing, and was then ended by the kernel's out-of-memory killer at 7.5 GB,
-while other work held most of the machine's memory. It gave no result.
+while other work held most of the machine's memory. A second run on
+``6dd30bb`` was ended the same way in detailed routing at 6.9 GB. Neither gave
+a result. A run of ``ew_merge_prep`` on ``6dd30bb`` was ended by the
+out-of-memory killer in detailed routing (70%, 31 minutes), and its second run
+on ``e39cf7b`` was stopped in detailed routing to free memory, so it has no
+result either.
 
-The other control units (``ew_cmd_proc``, ``ew_bt_walker``, ``ew_kv_fetch``,
-``ew_write_path`` and ``ew_susp_store``) have not been laid out, and neither
-have the datapath units other than ``ew_out_mac``, ``ew_score_scale``,
-``ew_fp8_vscale``, ``ew_merge_lane`` and ``ew_softmax_exp2``, whose sizes need their sub-blocks (for example a lane group
-of a score row) to be laid out instead. A layout run of
-``ew_cmd_proc`` on ``e6d59eb`` was stopped in placement for the same reason.
-The ``ew_out_mac`` row comes from its RTL before its lanes were restructured
-for simulation speed, which eqy proved equivalent, and was not run again.
+The first run of ``ew_bt_walker`` (``6dd30bb``, before the port latency rule)
+stopped in hold repair after the clock tree at the repair's buffer limit
+(RSZ-0060), having inserted 8,382 buffers with the worst endpoint still at
+-98.3 ps. Nearly all of them were on the 4,096 flops of the block-table line
+store, which take their data straight from an input port while their clock
+arrives up to about 200 ps after the ideal edge. With the port latency rule
+(``b9657b7``) the earliest sink arrival was 197.4 ps and hold repair inserted
+42 buffers. That run had not finished detailed routing when this table was
+last written.
+
+The other control units (``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_kv_stage``,
+``ew_append`` and ``ew_susp_store``) have not been laid out, and neither have
+``ew_score_row``, ``ew_softmax_sum`` and the query loader, whose sizes need
+their sub-blocks (for example a lane group of a score row) to be laid out
+instead. A layout run of ``ew_cmd_proc`` on ``e6d59eb`` was stopped in
+placement to keep memory for other work.
 
 6.5.4 Gate level
 ~~~~~~~~~~~~~~~~

@@ -156,10 +156,11 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | first key read of a second high command accepted after the first one's replay, 15 normal commands queued | 96 | 7 | `make test` (`top_preempt_after_replay`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
-| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on RTL older than e6d59eb: every leaf and parent passes its register paths at both corners (worst +171.6 ps, the softmax unit); the top fails on two paths from the suspend store's restore data into the output array (-1,957.3 ps); the whole design has 8,481,780 cells and 1,279,374 um2 | `make synth` |
+| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on 6dd30bb and, for the five units changed since, on their present RTL (27f312a for the top): every register path and path group of every leaf, parent and the top passes at both corners (worst +275.6 ps, the top's path from the append writer into the fetch engine); the whole design has 8,116,806 cells and 1,102,304.1 um2 | `make synth` |
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5% (2,825 of 2,867); 173 of 181 points hit, the other 8 excluded or listed with reasons | `make coverage-check` |
-| layout of `ew_out_mac` (small build, e6d59eb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +691.6 and +65.4 ps at WC, +937.0 and +35.8 ps at BC, 200 of 200 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
-| layout of `ew_sched` (small build, earlier RTL): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +648.4 and +67.0 ps at WC, +1,057.6 and +32.8 ps at BC; check fails, the reset port had no delays in this run | `make pnr UNIT=ew_sched` |
+| layout of `ew_out_mac` (small build, 6dd30bb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +703.8 and +51.2 ps at WC, +915.8 and +36.7 ps at BC, 329 of 329 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
+| layout of `ew_out_bank` (small build, b9657b7): the same figures | clean, no negative slack, every port | all nets, 0, +702.0 and +95.2 ps at WC, +954.1 and +41.8 ps at BC, 268 of 268 port bits; check passes | `make pnr UNIT=ew_out_bank PNR_CORES=2` |
+| layout of `ew_sched` (small build, 6dd30bb): the same figures | clean, no negative slack, every port | all nets, 0, +799.2 and +63.6 ps at WC, +1,044.5 and +29.7 ps at BC, 2,173 of 2,173 port bits; check passes | `make pnr UNIT=ew_sched PNR_CORES=2` |
 | layout of `ew_score_scale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +625.0 and +91.3 ps at WC, +1,404.9 and +39.8 ps at BC, 161 of 161 port bits; check passes | `make pnr UNIT=ew_score_scale PNR_CORES=2` |
 | layout of `ew_stats` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +330.0 and +63.2 ps at WC, +711.6 and +29.5 ps at BC, 110 of 110 port bits; check passes | `make pnr UNIT=ew_stats PNR_CORES=2` |
 | layout of `ew_fp8_vscale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +775.5 and +91.1 ps at WC, +1,479.8 and +39.6 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
@@ -171,12 +172,13 @@ backpressure, G = 8, BF16 unless FP8 is named.
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information.
 The preemption, replay and statistics figures have no limit. Synthesis is timed
-in levels (the flat design does not fit one run), and the top misses its clock
-on the restore path between the suspend store and the output array.
+in levels (the flat design does not fit one run), and every level meets its
+clock.
 Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. `ew_out_mac`,
-`ew_sched`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane` and
-`ew_softmax_exp2` have been laid out, and no other unit. No build synthesizes whole, so the gate-level checks
+`ew_out_bank`, `ew_sched`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`,
+`ew_merge_lane` and `ew_softmax_exp2` have been laid out with a passing check,
+and no other unit (section 6.5.3 of the datasheet). No build synthesizes whole, so the gate-level checks
 stitch the netlists of the units that hold control state into `ew_top`. The
 top-level test passes with the nine control leaves and `ew_merge_prep`, the
 reset check on them has no result, and the five parents are in neither check
