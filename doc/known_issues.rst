@@ -24,8 +24,8 @@ failing the suite.
 -----------------------------------
 
 * ``make coverage-check`` runs in CI over the whole suite. In the ``.ci/run``
-  of ``0746d83`` the suite covered 2,825 of 2,867 line and branch points of
-  the RTL (98.5%, no exclusion) and hit 173 of the 181 cover points of
+  of ``27f312a`` the suite covered 2,889 of 2,931 line and branch points of
+  the RTL (98.6%, no exclusion) and hit 173 of the 181 cover points of
   section 8.6.1. The other eight are excluded as unreachable or listed, among
   them cp_full_tracker_port1, because the first-key burst, the only read that
   may take a port's last entry, always goes to port 0, and the row state FIFO

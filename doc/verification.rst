@@ -68,7 +68,12 @@ ones (section 8.4). The commits after ``277b162`` add suite lines, tests and
 RTL changes. A whole run of ``0746d83`` in the same way on all eight cores
 passed in 22 minutes and 5,100 CPU seconds (lint 156, elaboration 183, formal
 424, testbench builds 1,420, suite 2,230 with 267 lines, coverage check 1,
-mutants 683), and it was not repeated on two cores.
+mutants 683), and it was not repeated on two cores. A whole run of
+``27f312a`` on six cores shared with a layout run passed in 25 minutes and
+5,437 CPU seconds (lint 126, elaboration 149, formal 656, testbench builds
+1,110, suite 2,717 with 277 lines, coverage check 1, mutants 676). The
+formal step grew with the staging side and output array proofs (section
+8.4).
 
 In the first run the mutants were the largest step, because each row's copy of its testbench was rebuilt almost whole
 (345 CPU seconds for each output array row, against 0.1 to 8 seconds for its
@@ -942,8 +947,8 @@ that matches no point is reported. A cover point that no test reaches and
 that section 10 names is reported as known instead of failing the check, as a
 listed test is.
 
-The whole suite covered 2,825 of 2,867 line and branch points of the RTL
-(98.5%, no exclusion) in the ``.ci/run`` of ``0746d83``, and 173 of the 181
+The whole suite covered 2,889 of 2,931 line and branch points of the RTL
+(98.6%, no exclusion) in the ``.ci/run`` of ``27f312a``, and 173 of the 181
 cover points. The other eight are excluded as unreachable or listed, as
 section 8.6.1 describes.
 

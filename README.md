@@ -76,8 +76,10 @@ the whole run must stay under about 7,200 CPU seconds. The CPU times below
 `.ci/run` on `277b162` with `CI=true` in a clean clone with an empty `HOME`
 and compiler cache, held to two cores of the machine by `taskset -c 0,1`,
 where it passed in 38 minutes (`doc/verification.rst`, section 8.1). A whole
-run of the later `0746d83` on all eight cores passed in 22 minutes and 5,100
-CPU seconds.
+run of the later `27f312a`, which adds the staging side and output array
+proofs and ten suite lines, passed in 25 minutes and 5,437 CPU seconds on six
+cores shared with a layout run (lint 126, elaboration 149, formal 656,
+testbench builds 1,110, suite 2,717, coverage check 1, mutants 676).
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
@@ -157,7 +159,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
 | cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on 6dd30bb and, for the five units changed since, on their present RTL (27f312a for the top): every register path and path group of every leaf, parent and the top passes at both corners (worst +275.6 ps, the top's path from the append writer into the fetch engine); the whole design has 8,116,806 cells and 1,102,304.1 um2 | `make synth` |
-| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.5% (2,825 of 2,867); 173 of 181 points hit, the other 8 excluded or listed with reasons | `make coverage-check` |
+| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.6% (2,889 of 2,931, 27f312a); 173 of 181 points hit, the other 8 excluded or listed with reasons | `make coverage-check` |
 | layout of `ew_out_mac` (small build, 6dd30bb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +703.8 and +51.2 ps at WC, +915.8 and +36.7 ps at BC, 329 of 329 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
 | layout of `ew_out_bank` (small build, b9657b7): the same figures | clean, no negative slack, every port | all nets, 0, +702.0 and +95.2 ps at WC, +954.1 and +41.8 ps at BC, 268 of 268 port bits; check passes | `make pnr UNIT=ew_out_bank PNR_CORES=2` |
 | layout of `ew_sched` (small build, 6dd30bb): the same figures | clean, no negative slack, every port | all nets, 0, +799.2 and +63.6 ps at WC, +1,044.5 and +29.7 ps at BC, 2,173 of 2,173 port bits; check passes | `make pnr UNIT=ew_sched PNR_CORES=2` |
