@@ -47,12 +47,12 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out eight units of the small build with a passing
-  report check (section 6.5.3): ``ew_out_mac``, ``ew_out_bank`` and
-  ``ew_sched`` on the present RTL, and ``ew_score_scale``, ``ew_stats``,
+* ``make pnr`` has laid out nine units of the small build with a passing
+  report check (section 6.5.3): ``ew_out_mac``, ``ew_out_bank``, ``ew_sched``
+  and ``ew_bt_walker`` on the present RTL, and ``ew_score_scale``, ``ew_stats``,
   ``ew_fp8_vscale``, ``ew_merge_lane`` and ``ew_softmax_exp2`` on ``1ee77e4``,
   whose RTL of those units has not changed since. ``ew_cmd_proc``,
-  ``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path``, ``ew_kv_stage``,
+  ``ew_kv_fetch``, ``ew_write_path``, ``ew_kv_stage``,
   ``ew_append`` and ``ew_susp_store`` have no layout, nor have
   ``ew_score_row``, ``ew_softmax_sum``, ``ew_merge_prep`` or the query loader.
   Two runs of ``ew_write_path`` and one of ``ew_merge_prep`` were ended in
@@ -60,7 +60,7 @@ failing the suite.
   machine's memory, and a second run of ``ew_merge_prep`` was stopped to free
   memory, so they have no result. The first run of ``ew_bt_walker`` stopped at
   the hold repair's buffer limit, before the port latency rule, and its
-  second run had not finished. Three runs of up to 9 GB each do not fit beside
+  second run passed. Three runs of up to 9 GB each do not fit beside
   the other work on the project's machine. The datapath units and the top have
   not been laid out through their sub-blocks.
 * The layouts made before ``b9657b7`` took the minimum input delay from the

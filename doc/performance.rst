@@ -440,6 +440,7 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  m
 ``ew_out_mac``        7,380    850.6     +703.8    +51.2    +915.8    +36.7    17       2.9   pass          6dd30bb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
 ``ew_out_bank``       2,765    322.4     +702.0    +95.2    +954.1    +41.8    15       1.7   pass          b9657b7   ``make pnr UNIT=ew_out_bank PNR_CORES=2``
 ``ew_sched``          18,971   2,541.2   +799.2    +63.6    +1,044.5  +29.7    94       5.8   pass          6dd30bb   ``make pnr UNIT=ew_sched PNR_CORES=2``
+``ew_bt_walker``      41,946   5,354.8   +667.0    +75.4    +930.6    +28.3    141      12.4  pass          b9657b7   ``make pnr UNIT=ew_bt_walker PNR_CORES=2``
 ``ew_score_scale``    11,313   1,331.1   +625.0    +91.3    +1,404.9  +39.8    40       3.6   pass          1ee77e4   ``make pnr UNIT=ew_score_scale PNR_CORES=2``
 ``ew_stats``          17,910   2,305.0   +330.0    +63.2    +711.6    +29.5    110      5.6   pass          1ee77e4   ``make pnr UNIT=ew_stats PNR_CORES=2``
 ``ew_fp8_vscale``     6,422    751.0     +775.5    +91.1    +1,479.8  +39.6    61       2.4   pass          1ee77e4   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
@@ -498,8 +499,9 @@ stopped in hold repair after the clock tree at the repair's buffer limit
 store, which take their data straight from an input port while their clock
 arrives up to about 200 ps after the ideal edge. With the port latency rule
 (``b9657b7``) the earliest sink arrival was 197.4 ps and hold repair inserted
-42 buffers. That run had not finished detailed routing when this table was
-last written.
+42 buffers. That run routed every net with no router DRC violation, every one
+of its 2,082 port bits has a minimum and a maximum delay, and the check
+passes (the row). Its detailed routing peaked at 12.4 GB.
 
 The other control units (``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_kv_stage``,
 ``ew_append`` and ``ew_susp_store``) have not been laid out, and neither have

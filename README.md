@@ -163,6 +163,7 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | layout of `ew_out_mac` (small build, 6dd30bb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +703.8 and +51.2 ps at WC, +915.8 and +36.7 ps at BC, 329 of 329 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
 | layout of `ew_out_bank` (small build, b9657b7): the same figures | clean, no negative slack, every port | all nets, 0, +702.0 and +95.2 ps at WC, +954.1 and +41.8 ps at BC, 268 of 268 port bits; check passes | `make pnr UNIT=ew_out_bank PNR_CORES=2` |
 | layout of `ew_sched` (small build, 6dd30bb): the same figures | clean, no negative slack, every port | all nets, 0, +799.2 and +63.6 ps at WC, +1,044.5 and +29.7 ps at BC, 2,173 of 2,173 port bits; check passes | `make pnr UNIT=ew_sched PNR_CORES=2` |
+| layout of `ew_bt_walker` (small build, b9657b7): the same figures | clean, no negative slack, every port | all nets, 0, +667.0 and +75.4 ps at WC, +930.6 and +28.3 ps at BC, 2,082 of 2,082 port bits; check passes | `make pnr UNIT=ew_bt_walker PNR_CORES=2` |
 | layout of `ew_score_scale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +625.0 and +91.3 ps at WC, +1,404.9 and +39.8 ps at BC, 161 of 161 port bits; check passes | `make pnr UNIT=ew_score_scale PNR_CORES=2` |
 | layout of `ew_stats` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +330.0 and +63.2 ps at WC, +711.6 and +29.5 ps at BC, 110 of 110 port bits; check passes | `make pnr UNIT=ew_stats PNR_CORES=2` |
 | layout of `ew_fp8_vscale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +775.5 and +91.1 ps at WC, +1,479.8 and +39.6 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
@@ -178,7 +179,7 @@ in levels (the flat design does not fit one run), and every level meets its
 clock.
 Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. `ew_out_mac`,
-`ew_out_bank`, `ew_sched`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`,
+`ew_out_bank`, `ew_sched`, `ew_bt_walker`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`,
 `ew_merge_lane` and `ew_softmax_exp2` have been laid out with a passing check,
 and no other unit (section 6.5.3 of the datasheet). No build synthesizes whole, so the gate-level checks
 stitch the netlists of the units that hold control state into `ew_top`. The
