@@ -80,7 +80,12 @@ failing the suite.
   and ``make gate-reset`` with them has no result, because its Icarus
   compile was ended by the kernel's out-of-memory killer at 7.7 GB. The reset
   check must be split into smaller groups of netlists, which has not been
-  done, so no netlist has passed the reset check inside ``ew_top``.
+  done, so no netlist has passed the reset check inside ``ew_top``. A run
+  with the three netlists of ``ew_cmd_proc``, ``ew_kv_fetch`` and
+  ``ew_write_path`` stopped in Icarus elaboration because Yosys had merged
+  ``restore_rowst_valid``, a net between two RTL units that the testbench
+  reads, into another net, and a second run that kept every net of the shell
+  was stopped unfinished at the end of the working time.
   The parents are in neither check. The netlists of ``ew_score_array``,
   ``ew_softmax``, ``ew_out_array`` and ``ew_merge_fin`` were not finished in
   that run, so the rules that take a parent netlist with RTL leaf cells have
