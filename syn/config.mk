@@ -71,9 +71,6 @@ export MACRO_PLACE_HALO   = 2 2
 # repaired with a margin
 export HOLD_SLACK_MARGIN  = 30
 
-# Once the clock tree is built, the minimum input delay counts its latency
-export PRE_CTS_TCL        = $(REPO)/syn/port_latency.tcl
-
 # Floorplan and placement
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.45

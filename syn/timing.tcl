@@ -6,14 +6,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
-# Resets are not buffered before placement, so only data pins are timed
-set sta_recovery_removal_checks_enabled 0
-
-# ABC buffers the fanout inside a netlist but counts a model cell as one load,
-# so nets into model cells are buffered here, as placement would do
-if {[env_var_exists_and_non_empty EW_MODEL_CELLS]} {
-  repair_design -pre_placement
-}
+# ABC leaves the reset net unbuffered and counts a model cell as one load, so
+# the netlist is buffered here as placement would do, and recovery and removal
+# are timed with the data pins
+repair_design -pre_placement
 
 set registers [all_registers]
 set inputs    [all_inputs -no_clocks]
