@@ -510,8 +510,8 @@ here that is listed in section 10 does not yet pass.
        rescale code, and a NaN query on a row that sees no token.
      - low
      - ``mc = ceil(mx / 2^32)``, the fine-table index is ``h`` and the rescale
-       code ``g``, and a nonfinite query row is nonfinite whether or not it
-       sees a token, as the model does.
+       code ``g``, and a nonfinite query row is nonfinite only when it sees a
+       token, as the model does.
      - ``model_unit``
    * - 55
      - The requirements' unit list applies the softmax scale in the query

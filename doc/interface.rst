@@ -33,8 +33,10 @@ port                        dir    description
 The AXI4 managers use the signal names of the AXI4 specification with the port
 prefix and an ``_o`` or ``_i`` suffix (for example ``m_axi_rd0_arvalid_o``).
 Every burst is INCR with 64-byte beats (``ARSIZE`` and ``AWSIZE`` 6). Read
-bursts are four beats for keys, values and query rows, two for descriptors and
-one for block-table lines. A read goes to the manager selected by bit 8 of its
+bursts are four beats for keys and values, two for descriptors and one for
+block-table lines. A pass's query rows are read in four-beat bursts, and the
+last burst holds only the beats that remain, so at D = 64 a pass with an odd
+number of rows ends with a two-beat burst. A read goes to the manager selected by bit 8 of its
 address. Each outstanding read on a manager has its own ARID, so bursts may
 return in any order and beats of different IDs may interleave. ``RREADY`` of
 ``m_axi_rd1`` is high whenever the engine is out of reset, and ``RREADY`` of
@@ -53,7 +55,11 @@ OKAY.
 The registers are listed below. Addresses are byte offsets on the CSR port. RW
 registers read back what was written to their fields, RO registers ignore
 writes, WO registers read 0, and W1C bits are cleared by writing 1. The last
-column gives the outcome of a write while ``STATUS.busy`` is set.
+column gives the outcome of a write while ``STATUS.busy`` is set. Every
+register takes its new value in the cycle in which the write's B response is
+presented. A descriptor read that the engine requested before a write that
+clears ``CTRL.enable`` still issues its AR afterwards, and ``STATUS.busy`` is
+set from that request.
 
 ======  =================  ====  ==========  ============================================================  ==============================
 offset  name               type  reset       description                                                   write while busy
@@ -208,7 +214,8 @@ while the engine is idle.
 ``STAT_HIGH_LAT_MAX`` holds the largest latency seen since reset or the last
 clear, in cycles, and stops at 0xFFFFFFFF. The latency of a high-class command
 is the number of cycles from the R handshake of its descriptor's last beat (its
-acceptance) to the AR handshake, on either read port, of its first key burst. A
+acceptance) to the first AR handshake, on either read port, of any of its key
+bursts. A
 command that passes the checks of section 3.3 and completes without issuing a
 key burst (a read error on its first pages, for example) leaves the value
 unchanged, and key bursts issued after the command has failed do not count.
@@ -232,7 +239,7 @@ word   field                       description
 1      ``T[7:4]``                  query tokens, 1 to 8
 1      ``dcode[9:8]``              head dimension 64 << dcode (0, 1, 2)
 1      ``page_shift[21:16]``       log2 of the page stride of the K and V caches
-1      ``scale_shift[29:24]``      log2 of the scale-table stride
+1      ``scale_shift[29:24]``      log2 of the scale-table stride, at least 3
 2      ``L``                       context length in tokens, 1 to 131,072, including the new tokens
 3      ``first_page[15:0]``        logical index of the first page fetched
 3      ``part_pages[31:16]``       split-K partition size in pages, 0 for ``PART_DEFAULT``
@@ -363,10 +370,12 @@ read before the value block of the previous pass's last page, so that value
 block can return after the error response, and the previous pass still
 completes and writes its rows. Rows of passes already finished stay in
 memory. A
-command whose append fails writes no output or LSE. A source read error may
+command whose append fails writes no output or LSE. A command whose append
+succeeds and whose page, scale or query read fails later still writes every
+appended row, and its record keeps the saturation count and flag bit 1. A source read error may
 leave some of the appended cache rows written and others not (which is free),
 and a failed translation writes none of them. A write
-error is reported only when the command has no earlier read-side error. A read
+error is reported only when the command has no read-side error. A read
 error on a descriptor halts its ring (``STATUS`` bit 1 or 2, ``IRQ_STATUS[1]``,
 ``ERR_CODE``, ``ERR_ADDR``) at that descriptor, and writing ``RESUME`` fetches
 it again.
@@ -410,12 +419,13 @@ both command rings hold descriptors          the high ring is fetched first; wit
 completion ring full                         records wait in the engine; outputs of running commands still write
 records waiting and slots exhausted          no new descriptor is fetched until a record is written
 tracker entries or staging units exhausted   reads wait; no error and no reordering of pages
-two commands write the same bytes            writes land in command order (one AWID, issue order)
+two commands write the same bytes            writes land in issue order (one AWID); between a high command and the normal command it cuts the order is free
 a command reads bytes an earlier one wrote   the order is free; software waits for the earlier completion
 block table changed while in use             the order is free; software may change a table once no accepted command uses it
 table reused by the next command             the walker's cache is cleared at every command's first page, so new entries are seen
 append rows and the command's page reads     the command reads its appended tokens from the append store, whatever the page read returns; bursts wholly within appended rows are not read (below)
 append store and a later command of a slot   the store is released at its owner's done, before the slot can be reused, so no command reads another's rows
+another logical page maps to the tail page   that page's reads meet the command's own append writes at the appended positions; the order is free
 append rows and another command's reads      the order is free; software waits for the appending command's completion
 two append commands of one class             the second starts its append when the first command's record is queued
 preemption in mid-page                       the page whose values are being accumulated completes; later pages are refetched
@@ -452,7 +462,11 @@ later. It is not replayed, and ``RREADY`` stays high, when the first page
 carries an error, reads another address or has that burst skipped as appended
 rows. A high command accepted after the previous high command's first-key
 burst has landed and that burst's window, if any, has closed issues its first
-key read within the 96-cycle bound of the targets.
+key read within the 96-cycle bound of the targets. A high command accepted
+while the buffer is still busy has its first key burst read into the buffer
+once the buffer is free, and replayed, unless its first page has been given
+staging units by then. That page then reads every burst itself and nothing is
+replayed.
 
 A key or value block is read as 256-byte bursts at 256-byte offsets of the
 block. In a page that holds appended positions (L - T to L - 1), a burst whose

@@ -73,9 +73,11 @@ of tracker entries, at BF16 and FP8 with D = 64, 128 and 256 and with a
 window starting mid-page. It holds for a high command with no other high
 command running or queued (section 10.4).
 
-The 256-token limit of the specification applies to every shape, so the
-eight-token append at G = 1 is held to it, and both of its rows meet it. The
-same shape without append runs first in each test.
+The 1,450-cycle limit of the specification applies to the shapes of its
+targets: D = 128, BF16 and FP8, eight rows per pass (G = 8 with T = 1, and
+G = 1 with T = 8), with or without append. Other shapes have no limit. The
+eight-token append at G = 1 is held to it, and the same shape without append
+runs first in each test.
 
 The cost of a preemption is the difference between the completion times of a
 4,096-token command cut once and of the same shape alone. The high command

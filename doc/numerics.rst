@@ -63,7 +63,7 @@ The query loader keeps each element ``q[r][d]`` as the BF16 value read from
 memory. The softmax scale is not applied to the query. For each row it records
 ``Eq[r]``, the largest exponent field of ``q[r][d]`` over the row's D elements,
 which is 0 when every element is zero or flushed. A row with a BF16 NaN or
-infinity is a nonfinite row, whether or not it sees a token.
+infinity is a nonfinite row if it sees a token.
 
 The softmax scale c (the descriptor's FP32 value, which already includes
 log2 e) and, with FP8 keys, the page's K scale ks are combined into one scale
@@ -88,8 +88,8 @@ exactly. With FP8 keys the 48-bit product of the two significands is rounded to
 32 bits, and ``ecs`` lies between -283 and 224. The sign of cs is the sign of c,
 or the sign of c xor the sign of ks with FP8 keys.
 
-A nonfinite c makes every row of the command a nonfinite row, including a row
-that sees no token. A nonfinite ks makes every row that sees a token of the page
+A nonfinite c makes every row of the command that sees a token a nonfinite
+row. A nonfinite ks makes every row that sees a token of the page
 a nonfinite row. These rules take precedence over the zero rule, so a zero c
 with a NaN ks still gives nonfinite rows.
 
@@ -298,11 +298,11 @@ The log-sum-exp in natural log units comes from a log2 table::
    tl    = rnd32((m + e) + lg * 2^-30)
    lse   = rnd32(tl * ln2)                          ln2 = FP32 0x3F317218
 
-Special rows are handled first. A nonfinite row (a NaN or infinity in its
-query, a nonfinite c, or a nonfinite key element or K scale on a token the row
-sees) writes BF16 NaN in every column
-and an LSE of NaN. A row that saw no token writes +0 in every column and an LSE
-of minus infinity (``0xFF800000``). The completion record's nonfinite flag is
+Special rows are handled first. A row that saw no token writes +0 in every
+column and an LSE of minus infinity (``0xFF800000``), whatever its query and c.
+Only a row that sees a token can be nonfinite. Such a row (with a NaN or
+infinity in its query, a nonfinite c, or a nonfinite key element or K scale on
+a token it sees) writes BF16 NaN in every column and an LSE of NaN. The completion record's nonfinite flag is
 set when any output or LSE of the command is NaN.
 
 4.8 Masks

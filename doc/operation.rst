@@ -150,7 +150,9 @@ lands in (``k_inv[0]`` and ``v_inv[0]`` for the page of position L - T,
 ``k_inv[1]`` and ``v_inv[1]`` for the next page), with the FP32 product rounded
 to nearest even. The product is rounded to nearest even on the E4M3 grid. A
 product beyond 448 in magnitude, or infinite, becomes 448 with its sign and is
-counted as one saturation, a NaN becomes the E4M3 NaN and a zero keeps its sign.
+counted as one saturation, and a zero keeps its sign. A NaN source element
+becomes S.1111.111 with the element's sign, and a NaN that the product makes (a
+NaN inverse scale, or an infinity times a zero) becomes 0x7F.
 A BF16 cache takes the rows unchanged and never saturates. The count goes into
 the completion record (word 2 and flag bit 1) and into ``STAT_SAT`` and
 ``STAT_SAT_ELEMS``.
@@ -181,7 +183,10 @@ saturation count of 0. When a source beat fails, the rows whose source beats
 had already arrived may have been written to the cache. Which of them were is
 free, and software must treat the tail page rows as unknown. A failed
 translation writes no cache row. SLVERR or DECERR on an append write reports a
-write error, as for any other write of the command.
+write error, as for any other write of the command. An append that succeeds is
+kept when a page, scale or query read of the same command fails. Every
+appended row is written, and the record keeps the saturation count and flag
+bit 1.
 
 2.6 Errors
 ----------

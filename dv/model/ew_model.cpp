@@ -756,14 +756,15 @@ void Run::merge(RowState &rs) {
 }
 
 void Run::finalize(const RowState &rs, uint16_t *out, uint32_t *lse) {
-  if (rs.nonfinite) {
-    for (int e = 0; e < dim_; e++) out[e] = kNan16;
-    *lse = kNan32;
-    return;
-  }
+  // A row that sees no token is +0 whatever its query and c
   if (!rs.bank_seen) {
     for (int e = 0; e < dim_; e++) out[e] = 0;
     *lse = kNegInf32;
+    return;
+  }
+  if (rs.nonfinite) {
+    for (int e = 0; e < dim_; e++) out[e] = kNan16;
+    *lse = kNan32;
     return;
   }
   for (int e = 0; e < dim_; e++) {

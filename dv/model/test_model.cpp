@@ -1461,7 +1461,8 @@ void test_scales() {
     compare(sc, name[i]);
   }
 
-  // A nonfinite c makes every row NaN, also the rows that see nothing
+  // A nonfinite c makes every row that sees a token NaN. Rows 0 and 1 (token
+  // 0) see nothing and stay +0 with an LSE of minus infinity.
   Scene nf;
   nf.len = 2;
   nf.tokens = 2;
@@ -1470,15 +1471,44 @@ void test_scales() {
   nf.tree[0] = 0x00;
   nf.tree[1] = 0x03;
   setup(nf, 132);
-  for (uint32_t c : {0x7FC00000u, 0xFF800000u}) {
+  for (uint32_t c : {0x7FC00000u, 0xFF800000u, 0x7F800000u}) {
     nf.scale_c = c;
     check(run(nf) == 0, "nonfinite c status");
     bool all = true;
     for (int r = 0; r < 4; r++) {
-      for (int e = 0; e < nf.dim(); e++) all &= nf.out_bits(r, e) == 0x7FC0;
-      all &= nf.lse_bits(r) == 0x7FC00000u;
+      bool sees = r >= 2;
+      for (int e = 0; e < nf.dim(); e++) all &= nf.out_bits(r, e) == (sees ? 0x7FC0 : 0x0000);
+      all &= nf.lse_bits(r) == (sees ? 0x7FC00000u : 0xFF800000u);
     }
-    check(all && ((ew_model_record(0) >> 24) & 1) == 1, "nonfinite c " + hex(c) + " makes every row NaN");
+    check(all && ((ew_model_record(0) >> 24) & 1) == 1,
+          "nonfinite c " + hex(c) + " makes every row that sees a token NaN");
+  }
+
+  // A nonfinite query on a row that sees no token leaves the row +0. BF16,
+  // D = 128, G = 2, T = 2, L = 20, tree mask 0x01 with a one-token window:
+  // rows 2 and 3 see nothing, row 2 holds a NaN and row 3 minus infinity.
+  Scene nq;
+  nq.len = 20;
+  nq.tokens = 2;
+  nq.groups = 2;
+  nq.dcode = 1;
+  nq.mask = 2;
+  nq.tree[0] = 0x01;
+  nq.tree[1] = 0x01;
+  nq.window_en = 1;
+  nq.window = 1;
+  setup(nq, 134);
+  nq.q[2 * nq.dim() + 5] = 0x7FC0;
+  nq.q[3 * nq.dim() + 9] = 0xFF80;
+  nq.install();
+  check(run(nq) == 0, "unseen nonfinite query status");
+  {
+    bool all = true;
+    for (int r = 2; r < 4; r++) {
+      for (int e = 0; e < nq.dim(); e++) all &= nq.out_bits(r, e) == 0x0000;
+      all &= nq.lse_bits(r) == 0xFF800000u;
+    }
+    check(all, "a row that sees no token is +0 whatever its query");
   }
 
   // FP8: a zero K scale zeroes that page's scores, extreme scales stay exact
