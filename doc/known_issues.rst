@@ -47,30 +47,29 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out nine units of the small build with a passing
-  report check (section 6.5.3): ``ew_out_mac``, ``ew_out_bank``, ``ew_sched``
-  and ``ew_bt_walker`` on the present RTL, and ``ew_score_scale``, ``ew_stats``,
-  ``ew_fp8_vscale``, ``ew_merge_lane`` and ``ew_softmax_exp2`` on ``1ee77e4``,
-  whose RTL of those units has not changed since. ``ew_cmd_proc``,
-  ``ew_kv_fetch``, ``ew_write_path``, ``ew_kv_stage``,
-  ``ew_append`` and ``ew_susp_store`` have no layout, nor have
+* ``make pnr`` has laid out six units of the small build under the present
+  SDC with a passing report check (section 6.5.3): ``ew_out_mac``,
+  ``ew_out_bank``, ``ew_sched``, ``ew_score_scale``, ``ew_stats`` and
+  ``ew_fp8_vscale``. ``ew_bt_walker``, ``ew_merge_lane`` and
+  ``ew_softmax_exp2`` have layouts only under the earlier SDC, whose hold
+  budgets did not compose and whose reset port was not timed, so they need a
+  new run. ``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_write_path``,
+  ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store`` have no layout, nor have
   ``ew_score_row``, ``ew_softmax_sum``, ``ew_merge_prep`` or the query loader.
   Two runs of ``ew_write_path`` and one of ``ew_merge_prep`` were ended in
   detailed routing by the out-of-memory killer while other work held the
-  machine's memory, and a second run of ``ew_merge_prep`` was stopped to free
-  memory, so they have no result. The first run of ``ew_bt_walker`` stopped at
-  the hold repair's buffer limit, before the port latency rule, and its
-  second run passed. Three runs of up to 9 GB each do not fit beside
-  the other work on the project's machine. The datapath units and the top have
-  not been laid out through their sub-blocks.
-* The layouts made before ``b9657b7`` took the minimum input delay from the
-  ideal clock edge, while the unit's flops see the clock tree's insertion
-  delay (69 to 139 ps in ``ew_sched``), so their hold repair buffered input
-  paths that a neighbour on the same tree would not need (711 of the 2,130
-  hold buffers of ``ew_sched``). From ``b9657b7`` the minimum input delay
-  counts the unit's earliest sink arrival (section 6.5.3). That arrival stands
-  for the neighbour's launching flop, and the skew between units in the top's
-  tree is not modelled.
+  machine's memory. Three runs of up to 9 GB each do not fit beside the other
+  work on the project's machine. The datapath units and the top have not been
+  laid out through their sub-blocks.
+* The synthesis figures of section 6.5 were taken with reset recovery and
+  removal checks off. Since ``bdea50b`` the timing step buffers every unit's
+  reset net and checks both, and only ``ew_stats`` has been synthesized and
+  timed that way (no negative setup slack, its reset port paths within their
+  budget at both corners). The other units have not been run again.
+* The port hold budget (section 6.5.3) assumes that the top's clock tree
+  delivers the edge to every unit's clock pin at the same time, within the
+  10 ps of hold uncertainty. The top is not laid out, so that skew is not
+  checked.
 * No build synthesizes whole, so the gate-level checks stitch the netlists of
   the units that hold control state into ``ew_top`` (section 6.5.4). They ran
   on the ``make synth`` netlists of ``6dd30bb`` of the nine control leaves and

@@ -159,13 +159,15 @@ again through the unit's model one level up, so it is reported for
 information. Register-to-register setup paths at every level and every setup
 path group at the top must have no negative slack.
 
-Timing is taken before placement, with an ideal clock, without wire parasitics
-and with reset recovery checks off, so the setup slack is optimistic. Hold is
-checked with the SDC's 10 ps of hold uncertainty and repaired after clock tree
-synthesis in ``make pnr``, so the hold figures below are given for
-information. ABC buffers the fanout inside a netlist but sees a
-model cell as one load, so in a run that holds models the timing step first
-buffers the design with ``repair_design -pre_placement``.
+Timing is taken before placement, with an ideal clock and without wire
+parasitics, so the setup slack is optimistic. Hold is checked with the SDC's
+10 ps of hold uncertainty and repaired after clock tree synthesis in
+``make pnr``, so the hold figures below are given for information. ABC leaves
+the reset net unbuffered and sees a model cell as one load, so the timing step
+first buffers the design with ``repair_design -pre_placement``, and reset
+recovery and removal are timed with the data pins. The figures below were
+taken before that step ran in every unit and with recovery and removal checks
+off.
 
 Run time is the elapsed time of a unit's synthesis and timing steps, and peak
 memory the largest resident size of any of those steps. They were measured
@@ -412,103 +414,74 @@ parasitics and reports the worst setup and hold slack of each corner.
 incomplete detailed route, a router DRC violation, negative slack at either
 corner or a port bit without both a minimum and a maximum delay.
 
-The SDC places a maximum delay of 30% and a minimum delay of 5% of the period
-on every port except the clock. The clock uncertainty is 50 ps for setup and
-10 ps for hold, because cycle jitter does not enter a check made on one edge
-and the propagated clock carries the skew once the tree is built. The flow
-repairs hold to a margin of 30 ps (``HOLD_SLACK_MARGIN``), since routing
-changes the skew by a few picoseconds after the last repair.
+The SDC places a maximum delay of 30% of the period on every port except the
+clock. The clock uncertainty is 50 ps for setup and 10 ps for hold, because
+cycle jitter does not enter a check made on one edge and the propagated clock
+carries the skew once the tree is built. The flow repairs hold to a margin of
+30 ps (``HOLD_SLACK_MARGIN``), since routing changes the skew by a few
+picoseconds after the last repair.
 
-From ``b9657b7`` on, ``syn/port_latency.tcl`` raises the minimum input delay
-by the earliest clock arrival at any of the unit's sinks once the clock tree
-is built, before hold is repaired. The neighbours that drive a unit's inputs
-hang off the same tree, so their launching edge is not earlier than that
-arrival. Before it, the minimum input delay was taken from the ideal edge,
-and hold repair buffered input paths against the whole insertion delay of the
-unit's own tree. The maximum delays are unchanged.
+The hold budgets of two neighbouring units compose. A port changes no earlier
+than 200 ps after the clock edge at the unit's clock pin, counting the
+driving unit's own clock tree, so every input has a minimum delay of +200 ps
+and every output a minimum delay of -200 ps. A receiver may assume what the
+driver must show, and the two runs together check every hold path between
+units without a top-level layout. 200 ps is about the insertion delay of a
+unit's clock tree at the slow corner (69 to 139 ps in ``ew_sched``, 197 ps in
+``ew_bt_walker``), so a unit with a short tree pads its outputs and a unit
+with a long tree pads its inputs. The reset port is timed like any other input
+below the top, where it carries the synchronizer's output, and recovery and
+removal are checked at both corners. Only at the top, where ``rst_ni`` reaches
+nothing but the synchronizer's clear pins, is the port a false path.
+
+Layouts before ``bdea50b`` took the minimum output delay as +150 ps, which no
+hold check can fail, false-pathed the reset port in every run, and from
+``b9657b7`` raised the minimum input delay after the clock tree by the unit's
+earliest sink arrival (``syn/port_latency.tcl``, no longer part of the flow).
+Their hold results therefore do not compose and are superseded by the runs
+under the present SDC.
 
 The layout results are listed below, with the worst slack of each corner in
 picoseconds, the run time as the sum of the flow's steps in minutes, the memory
 as the largest peak of one step, the result of ``tools/pnr_check.py`` and the
-commit the run was made on. Every run used two cores of the shared machine.
-The runs on ``1ee77e4`` ran three at a time, at a lower priority than the
-other work on the machine, so their run times are upper bounds.
+commit the run was made on. Every run used two cores of the shared machine and
+ran beside two or three other layout runs and the testbench builds, at a lower
+priority than the builds, so the run times are upper bounds. The hold column
+counts the buffers that hold repair inserted after the clock tree and after
+global routing.
 
-====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
-unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  minutes  GB    check         commit    target
-====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
-``ew_out_mac``        7,380    850.6     +703.8    +51.2    +915.8    +36.7    17       2.9   pass          6dd30bb   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
-``ew_out_bank``       2,765    322.4     +702.0    +95.2    +954.1    +41.8    15       1.7   pass          b9657b7   ``make pnr UNIT=ew_out_bank PNR_CORES=2``
-``ew_sched``          18,971   2,541.2   +799.2    +63.6    +1,044.5  +29.7    94       5.8   pass          6dd30bb   ``make pnr UNIT=ew_sched PNR_CORES=2``
-``ew_bt_walker``      41,946   5,354.8   +667.0    +75.4    +930.6    +28.3    141      12.4  pass          b9657b7   ``make pnr UNIT=ew_bt_walker PNR_CORES=2``
-``ew_score_scale``    11,313   1,331.1   +625.0    +91.3    +1,404.9  +39.8    40       3.6   pass          1ee77e4   ``make pnr UNIT=ew_score_scale PNR_CORES=2``
-``ew_stats``          17,910   2,305.0   +330.0    +63.2    +711.6    +29.5    110      5.6   pass          1ee77e4   ``make pnr UNIT=ew_stats PNR_CORES=2``
-``ew_fp8_vscale``     6,422    751.0     +775.5    +91.1    +1,479.8  +39.6    61       2.4   pass          1ee77e4   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
-``ew_merge_lane``     15,958   1,875.0   +200.2    +63.0    +1,198.2  +28.6    37       5.3   pass          1ee77e4   ``make pnr UNIT=ew_merge_lane PNR_CORES=2``
-``ew_softmax_exp2``   27,712   3,087.7   +1,157.9  +77.1    +1,663.8  +36.1    98       8.9   pass          1ee77e4   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
-====================  =======  ========  ========  =======  ========  =======  =======  ====  ============  ========  ============================================
+====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
+unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  hold   minutes  GB    check  commit    target
+====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
+``ew_out_mac``        8,486    928.6     +531.1    +84.0    +863.1    +6.5     535    13       2.9   pass   bdea50b   ``make pnr UNIT=ew_out_mac PNR_CORES=2``
+``ew_out_bank``       4,091    419.6     +487.3    +94.7    +832.5    +15.3    328    6        1.8   pass   bdea50b   ``make pnr UNIT=ew_out_bank PNR_CORES=2``
+``ew_sched``          21,426   2,721.6   +762.6    +68.3    +1,044.4  +2.1     2,391  61       6.0   pass   bdea50b   ``make pnr UNIT=ew_sched PNR_CORES=2``
+``ew_score_scale``    11,959   1,378.2   +630.8    +91.7    +1,408.0  +7.6     201    34       3.6   pass   bdea50b   ``make pnr UNIT=ew_score_scale PNR_CORES=2``
+``ew_stats``          17,971   2,311.6   +365.4    +68.4    +743.2    +3.1     280    56       5.5   pass   bdea50b   ``make pnr UNIT=ew_stats PNR_CORES=2``
+``ew_fp8_vscale``     6,832    780.9     +773.9    +91.1    +1,477.3  +16.1    164    17       2.4   pass   bdea50b   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
+====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
 
-``ew_out_mac`` and ``ew_out_bank`` were laid out again on the present RTL, with
-the partition merge on the multiply-add cell's adder. Both routed every net
-with no router DRC violation, and every port bit of each (329 and 268) has a
-minimum and a maximum delay. The ``ew_out_mac`` run was made before the port
-latency rule above, and ``ew_out_bank`` passed both with it (the row) and
-without it on ``6dd30bb`` (+70.4 ps WC hold, otherwise the same). The earlier
-layout of ``ew_out_mac`` on ``e6d59eb`` (7,153 cells, +691.6 ps WC setup) took
-147 minutes on a more loaded machine.
+Every run in the table routed every net with no router DRC violation, and every
+port bit of each unit (329, 268, 2,173, 161, 110 and 114) has a minimum and a
+maximum delay, the reset port included. The composed hold budget costs area
+where a unit drives its outputs straight from flops with a short clock tree.
+``ew_out_bank`` grew from 2,765 cells and 322.4 um2 under the earlier SDC to
+4,091 cells and 419.6 um2, and ``ew_out_mac`` from 7,380 cells to 8,486.
 
-``ew_sched`` was laid out on the present RTL (``6dd30bb``), with the reset
-port's delays, before the port latency rule. Every net was routed with no
-router DRC violation, and all 2,173 of its port bits have a minimum and a
-maximum delay. Hold repair after the clock tree inserted 2,145 buffers, as in
-the earlier run on older RTL described next, whose row (19,270 cells,
-+648.4 ps WC setup) failed the check on the reset port alone.
-
-Hold repair after the clock tree found 1,815 endpoints of ``ew_sched`` below
-the margin (the worst at -54.1 ps) and inserted 2,130 buffers, 6.4% of the
-area. An earlier run, which applied the 50 ps uncertainty to hold as well,
-stopped at the repair's buffer limit (RSZ-0060) after finding 2,908 endpoints
-and inserting 3,327 buffers. An OpenSTA report of the present run's floorplan,
-taken outside the make targets, shows why. Of the 2,941 register endpoints with less than 200 ps
-of hold slack, 2,866 have 40 to 60 ps at 10 ps of uncertainty, which is 0 to 20
-ps at 50 ps and below the margin. The input paths have 140 to 200 ps before the
-clock tree. After it, the unit's flops see 69 to 139 ps of insertion delay
-while the port delays are still taken from the ideal edge, so 711 of the hold
-buffers are driven straight from an input port.
-
-``ew_score_scale``, ``ew_stats``, ``ew_fp8_vscale``, ``ew_merge_lane`` and
-``ew_softmax_exp2`` routed every net with no router DRC violation, and every
-port bit of each (161, 110, 114, 120 and 142) has a minimum and a maximum
-delay. The detailed routing of ``ew_merge_lane`` and ``ew_softmax_exp2`` was
-stopped once and run again from the global route, and their minutes count
-only the second run. Their RTL has not changed since ``1ee77e4``.
-A run of ``ew_write_path`` on ``1ee77e4`` reached the second optimization
-pass of detailed routing, with 308 violations left, after 113 minutes of
-routing, and was then ended by the kernel's out-of-memory killer at 7.5 GB,
-while other work held most of the machine's memory. A second run on
-``6dd30bb`` was ended the same way in detailed routing at 6.9 GB. Neither gave
-a result. A run of ``ew_merge_prep`` on ``6dd30bb`` was ended by the
-out-of-memory killer in detailed routing (70%, 31 minutes), and its second run
-on ``e39cf7b`` was stopped in detailed routing to free memory, so it has no
-result either.
-
-The first run of ``ew_bt_walker`` (``6dd30bb``, before the port latency rule)
-stopped in hold repair after the clock tree at the repair's buffer limit
-(RSZ-0060), having inserted 8,382 buffers with the worst endpoint still at
--98.3 ps. Nearly all of them were on the 4,096 flops of the block-table line
-store, which take their data straight from an input port while their clock
-arrives up to about 200 ps after the ideal edge. With the port latency rule
-(``b9657b7``) the earliest sink arrival was 197.4 ps and hold repair inserted
-42 buffers. That run routed every net with no router DRC violation, every one
-of its 2,082 port bits has a minimum and a maximum delay, and the check
-passes (the row). Its detailed routing peaked at 12.4 GB.
+Layouts under the earlier SDC exist for ``ew_bt_walker`` (``b9657b7``, 41,946
+cells, 141 minutes, 12.4 GB in detailed routing), ``ew_merge_lane`` and
+``ew_softmax_exp2`` (``1ee77e4``). They passed the check then, but their hold
+results rest on the earlier budgets and are superseded until they are laid
+out again.
 
 The other control units (``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_kv_stage``,
-``ew_append`` and ``ew_susp_store``) have not been laid out, and neither have
-``ew_score_row``, ``ew_softmax_sum`` and the query loader, whose sizes need
-their sub-blocks (for example a lane group of a score row) to be laid out
-instead. A layout run of ``ew_cmd_proc`` on ``e6d59eb`` was stopped in
-placement to keep memory for other work.
+``ew_write_path``, ``ew_append`` and ``ew_susp_store``) have not been laid
+out, and neither have ``ew_score_row``, ``ew_softmax_sum``, ``ew_merge_prep``
+and the query loader, whose sizes need their sub-blocks (for example a lane
+group of a score row) to be laid out instead. Two runs of ``ew_write_path``
+(``1ee77e4`` and ``6dd30bb``) and one of ``ew_merge_prep`` (``6dd30bb``) were
+ended in detailed routing by the kernel's out-of-memory killer at 6.9 to
+7.5 GB while other work held most of the machine's memory.
 
 6.5.4 Gate level
 ~~~~~~~~~~~~~~~~

@@ -160,15 +160,12 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
 | cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, timed in levels on 6dd30bb and, for the five units changed since, on their present RTL (27f312a for the top): every register path and path group of every leaf, parent and the top passes at both corners (worst +275.6 ps, the top's path from the append writer into the fetch engine); the whole design has 8,116,806 cells and 1,102,304.1 um2 | `make synth` |
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.6% (2,889 of 2,931, 27f312a); 173 of 181 points hit, the other 8 excluded or listed with reasons | `make coverage-check` |
-| layout of `ew_out_mac` (small build, 6dd30bb): routed, router DRC, worst setup and hold slack at WC and at BC, port delays | clean, no negative slack, every port | all nets, 0, +703.8 and +51.2 ps at WC, +915.8 and +36.7 ps at BC, 329 of 329 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
-| layout of `ew_out_bank` (small build, b9657b7): the same figures | clean, no negative slack, every port | all nets, 0, +702.0 and +95.2 ps at WC, +954.1 and +41.8 ps at BC, 268 of 268 port bits; check passes | `make pnr UNIT=ew_out_bank PNR_CORES=2` |
-| layout of `ew_sched` (small build, 6dd30bb): the same figures | clean, no negative slack, every port | all nets, 0, +799.2 and +63.6 ps at WC, +1,044.5 and +29.7 ps at BC, 2,173 of 2,173 port bits; check passes | `make pnr UNIT=ew_sched PNR_CORES=2` |
-| layout of `ew_bt_walker` (small build, b9657b7): the same figures | clean, no negative slack, every port | all nets, 0, +667.0 and +75.4 ps at WC, +930.6 and +28.3 ps at BC, 2,082 of 2,082 port bits; check passes | `make pnr UNIT=ew_bt_walker PNR_CORES=2` |
-| layout of `ew_score_scale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +625.0 and +91.3 ps at WC, +1,404.9 and +39.8 ps at BC, 161 of 161 port bits; check passes | `make pnr UNIT=ew_score_scale PNR_CORES=2` |
-| layout of `ew_stats` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +330.0 and +63.2 ps at WC, +711.6 and +29.5 ps at BC, 110 of 110 port bits; check passes | `make pnr UNIT=ew_stats PNR_CORES=2` |
-| layout of `ew_fp8_vscale` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +775.5 and +91.1 ps at WC, +1,479.8 and +39.6 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
-| layout of `ew_merge_lane` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +200.2 and +63.0 ps at WC, +1,198.2 and +28.6 ps at BC, 120 of 120 port bits; check passes | `make pnr UNIT=ew_merge_lane PNR_CORES=2` |
-| layout of `ew_softmax_exp2` (small build, 1ee77e4): the same figures | clean, no negative slack, every port | all nets, 0, +1,157.9 and +77.1 ps at WC, +1,663.8 and +36.1 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
+| layout of `ew_out_mac` (small build, bdea50b): routed, router DRC, worst setup and hold slack at WC and at BC, port delays, under the composed port hold budgets | clean, no negative slack, every port | all nets, 0, +531.1 and +84.0 ps at WC, +863.1 and +6.5 ps at BC, 329 of 329 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
+| layout of `ew_out_bank` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +487.3 and +94.7 ps at WC, +832.5 and +15.3 ps at BC, 268 of 268 port bits; check passes | `make pnr UNIT=ew_out_bank PNR_CORES=2` |
+| layout of `ew_sched` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +762.6 and +68.3 ps at WC, +1,044.4 and +2.1 ps at BC, 2,173 of 2,173 port bits; check passes | `make pnr UNIT=ew_sched PNR_CORES=2` |
+| layout of `ew_score_scale` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +630.8 and +91.7 ps at WC, +1,408.0 and +7.6 ps at BC, 161 of 161 port bits; check passes | `make pnr UNIT=ew_score_scale PNR_CORES=2` |
+| layout of `ew_stats` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +365.4 and +68.4 ps at WC, +743.2 and +3.1 ps at BC, 110 of 110 port bits; check passes | `make pnr UNIT=ew_stats PNR_CORES=2` |
+| layout of `ew_fp8_vscale` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +773.9 and +91.1 ps at WC, +1,477.3 and +16.1 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists (6dd30bb) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
 | gate level: `ew_top` with the same ten netlists from unknown state through reset in Icarus | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | no result, the Icarus compile was ended by the out-of-memory killer at 7.7 GB | `make gate-reset GATE_UNITS="<the same ten>"` |
 
@@ -178,10 +175,14 @@ The preemption, replay and statistics figures have no limit. Synthesis is timed
 in levels (the flat design does not fit one run), and every level meets its
 clock.
 Layout runs one unit of the small build at a time, because the design is far
-above the 40,000 cells of one run on the project's machine. `ew_out_mac`,
-`ew_out_bank`, `ew_sched`, `ew_bt_walker`, `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`,
-`ew_merge_lane` and `ew_softmax_exp2` have been laid out with a passing check,
-and no other unit (section 6.5.3 of the datasheet). No build synthesizes whole, so the gate-level checks
+above the 40,000 cells of one run on the project's machine. Under the present
+SDC, whose port hold budgets compose between neighbouring units and which
+times the reset port below the top, `ew_out_mac`, `ew_out_bank`, `ew_sched`,
+`ew_score_scale`, `ew_stats` and `ew_fp8_vscale` have been laid out with a
+passing check, and no other unit (section 6.5.3 of the datasheet).
+`syn/port_latency.tcl` is outside the flow. It raised the minimum input delay
+by the unit's earliest sink arrival in the layouts from `b9657b7` to
+`90453f5`, and runs with that flow at those commits. No build synthesizes whole, so the gate-level checks
 stitch the netlists of the units that hold control state into `ew_top`. The
 top-level test passes with the nine control leaves and `ew_merge_prep`, the
 reset check on them has no result, and the five parents are in neither check
