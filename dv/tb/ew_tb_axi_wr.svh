@@ -37,6 +37,8 @@ class ew_tb_axi_wr;
   int unsigned         latency          = 100;
   int unsigned         aw_stall_pct     = 0;
   int unsigned         w_stall_pct      = 0;
+  bit                  w_block          = 1'b0;  // WREADY held low
+  bit                  b_block          = 1'b0;  // BVALID held low
 
   aw_t                 awq         [$];
   w_t                  wq          [$];
@@ -120,8 +122,9 @@ class ew_tb_axi_wr;
     aw_hold = jitter.stall(0);
     w_hold  = jitter.stall(1);
     vif.awready <= ($urandom_range(99) >= aw_stall_pct) && !aw_hold;
-    vif.wready  <= ($urandom_range(99) >= w_stall_pct) && (wq.size() < WQ_DEPTH - 1) && !w_hold;
-    if (bq.size() > 0 && bq[0].due <= now) begin
+    vif.wready  <= ($urandom_range(99) >= w_stall_pct) && (wq.size() < WQ_DEPTH - 1) && !w_hold
+                   && !w_block;
+    if (bq.size() > 0 && bq[0].due <= now && !b_block) begin
       vif.bvalid <= 1'b1;
       vif.bid    <= bq[0].id;
       vif.bresp  <= bq[0].resp;

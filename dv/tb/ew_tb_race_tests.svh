@@ -24,6 +24,11 @@ class ew_tb_race_tests extends ew_tb_err_tests;
   localparam int unsigned AHEAD_LEN = 160;
   localparam int unsigned NEXT_LEN = 320;
 
+  // Kept cut of a resumed last page whose row state has left the softmax unit
+  localparam int unsigned DRAIN_LEN = 64;
+  localparam int unsigned WRITE_HOLD = 600;
+  localparam int unsigned RESTORE_WAIT = 400;
+
   function new(ew_tb_env environment);
     super.new(environment);
   endfunction
@@ -39,6 +44,7 @@ class ew_tb_race_tests extends ew_tb_err_tests;
       "race_restore_full": t_restore_cut(2);
       "race_restore_kept": t_restore_kept();
       "race_restore_next": t_restore_next();
+      "race_drain_kept":   t_drain_kept();
       default:             $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -247,6 +253,85 @@ class ew_tb_race_tests extends ew_tb_err_tests;
     env.set_latency(200, 100);
     setup(0, 1'b0, 4, 4, 2);
     for (int unsigned step = 0; step < NEXT_STEPS; step++) next_round(step * RESTORE_STEP);
+    check_latency("", 1'b0);
+    bound_checked = 1'b1;
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Kept cut after the row state has left
+  // ===========================================================================
+
+  // The task is cut on its last page but one and resumes on its last page.
+  // The resumed read of that page's last value burst is held, so the softmax
+  // unit ends the page and its row state goes on to merge and finalize while
+  // the output array waits for the last token's values. The second high
+  // command then takes the kept cut, which drops the page, and write
+  // responses (or WREADY in the second round) stay low for a while after it.
+  // The task resumes on its last page again and both commands must write
+  // their outputs.
+  task drain_round(bit w_side);
+    ew_tb_cmd        n = make(1'b0, 8, 1, 1, DRAIN_LEN);
+    ew_tb_cmd        h1 = make(1'b0, 4, 1, 1, 64);
+    ew_tb_cmd        h2 = make(1'b0, 4, 1, 0, 7);
+    int              cut;
+    int              hold;
+    int              tail_hold;
+    longint unsigned vb = n.value_block(n.last_page);
+    longint unsigned tail = vb + 64'(n.block_bytes) - 256;
+    longint unsigned start;
+    longint unsigned resumed;
+    longint unsigned begun;
+    kv_ar_t          list       [$];
+    stats_t          base_stats;
+
+    snapshot(1'b0, base_stats);
+    start = env.now();
+    tail_hold = env.mem.add_hold(tail, tail + 256, 1);
+    preempt_at(n, h1, n.last_page, 0, 0, 1'b0, cut);
+    submit_held_high(h2, hold);
+    wait_resumed(n, h1);
+    resumed = keys_issued(h1);
+
+    // Every resumed value burst of the page but the held one has landed
+    begun = env.now();
+    forever begin
+      int unsigned issued = 0;
+      int unsigned again = 0;
+      kv_reads(n, list);
+      foreach (list[i]) begin
+        if (!list[i].key && list[i].page == int'(n.last_page) && list[i].offset < bursts(n) - 1)
+        begin
+          issued++;
+          if (list[i].cycle > resumed) again++;
+        end
+      end
+      if (again == bursts(n) - 1 && landed_after(vb, tail, start) >= issued) break;
+      env.wait_cycles(2);
+      if (env.now() - begun > WAIT_LIMIT / 4) $fatal(1, "test: tag %0d values never landed", n.tag);
+    end
+    env.wait_cycles(RESTORE_WAIT);
+    if (n.record_aw_cycle != 0) error($sformatf("tag %0d finished with a value burst held", n.tag));
+
+    release_high(hold, h2);
+    if (w_side) env.wr.w_block = 1'b1;
+    else env.wr.b_block = 1'b1;
+    env.wait_cycles(WRITE_HOLD);
+    env.wr.w_block = 1'b0;
+    env.wr.b_block = 1'b0;
+    env.mem.release_hold(tail_hold);
+    env.wait_all();
+
+    cut = check_suspend(n, h1, cut);
+    void'(check_suspend(n, h2));
+    expect_counts(base_stats, $sformatf("kept cut with %s held", w_side ? "WREADY" : "B"), 2, 2);
+  endtask
+
+  task t_drain_kept();
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    drain_round(1'b0);
+    drain_round(1'b1);
     check_latency("", 1'b0);
     bound_checked = 1'b1;
     end_test();
