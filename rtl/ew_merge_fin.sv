@@ -14,6 +14,9 @@ module ew_merge_fin
     input logic clk_i,
     input logic rst_ni,
 
+    // Suspend point, which can withdraw the row state held here
+    input ew_cut_t cut_i,
+
     input  logic   drain_valid_i,
     output logic   drain_ready_o,
     input  drain_t drain_i,
@@ -105,6 +108,7 @@ module ew_merge_fin
   rowstate_t                    rs_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         rs_load;
+  logic                         drain_fire;
   logic        [ROWS-1:0]       rc_ok_q;
   logic        [ROWS-1:0][24:0] rc_q;
   logic        [ROWS-1:0][31:0] lse_q;
@@ -131,15 +135,31 @@ module ew_merge_fin
 
   // A row state marked susp goes to the suspend store and nowhere else
   logic rowst_susp;
+  logic rs_free;
+  logic rs_stale;
+  logic rs_taken_q;
+  logic rs_withdraw;
+  logic prep_busy_q;
 
   assign rowst_susp         = rowst_i.job.susp;
-  assign rowst_ready_o      = rowst_susp ? (live_q && susp_rowst_ready_i) : (live_q && !rs_valid_q);
   assign rs_load            = rowst_valid_i && rowst_ready_o && !rowst_susp;
   assign susp_rowst_valid_o = live_q && rowst_valid_i && rowst_susp;
   assign susp_rowst_o       = rowst_i;
   assign susp_bank_m_o      = rowst_bank_m_i;
   assign susp_bank_l_o      = rowst_bank_l_i;
   assign susp_bank_seen_o   = rowst_bank_seen_i;
+
+  assign rs_free            = !rs_valid_q && !prep_busy_q;
+  assign rowst_ready_o      = rowst_susp ? (live_q && susp_rowst_ready_i) : (live_q && rs_free);
+
+  // The row state arrives when the softmax unit has summed the pass's last
+  // page, which can be before the output array has taken that page's last
+  // token. A cut that makes the page stale drops it there, so no drain of
+  // the pass follows and the row state is withdrawn before the next pass's
+  // drain can meet it. The row sequence of a withdrawn row state runs on, so
+  // the next load waits for it to end.
+  assign rs_stale           = rowst_stale(cut_i, rs_q.job);
+  assign rs_withdraw        = rs_valid_q && !rs_taken_q && (tail_q == TAIL_IDLE) && rs_stale;
 
   // The row sequence starts in the cycle after the load, when rs_q holds the
   // new row state
@@ -159,16 +179,28 @@ module ew_merge_fin
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rs_valid_q <= 1'b0;
-      rc_ok_q    <= '0;
-      lse_ok_q   <= '0;
+      rs_valid_q  <= 1'b0;
+      rs_taken_q  <= 1'b0;
+      prep_busy_q <= 1'b0;
+      rc_ok_q     <= '0;
+      lse_ok_q    <= '0;
     end else begin
       if (rs_load) begin
         rs_valid_q <= 1'b1;
         rc_ok_q    <= '0;
         lse_ok_q   <= '0;
-      end else if (tail_done) begin
+      end else if (tail_done || rs_withdraw) begin
         rs_valid_q <= 1'b0;
+      end
+      if (rs_load) begin
+        rs_taken_q <= 1'b0;
+      end else if (drain_fire) begin
+        rs_taken_q <= 1'b1;
+      end
+      if (rs_load) begin
+        prep_busy_q <= 1'b1;
+      end else if (prep_lse_valid && (prep_lse_row == 3'(ROWS - 1))) begin
+        prep_busy_q <= 1'b0;
       end
       if (prep_rc_valid) begin
         rc_ok_q[prep_rc_row] <= 1'b1;
@@ -199,11 +231,10 @@ module ew_merge_fin
   logic       [WQ_CNT_W-1:0] reserved_q;
   logic       [  WQ_CNT_W:0] need;
   logic                      pass_err;
-  ew_status_e                slot_status_q    [SLOTS];
+  ew_status_e                slot_status_q[SLOTS];
   ew_status_e                pass_status;
   logic       [        31:0] pass_detail;
   logic                      produce;
-  logic                      drain_fire;
   logic                      wq_push;
   beat_meta_t                meta_in;
   logic       [         2:0] chunk;
@@ -423,6 +454,13 @@ module ew_merge_fin
     end
   end
 
+  // A pass's row state whose last page a cut has made stale. A cut with no
+  // page of its command in the output array can follow the command's last
+  // page by a cycle or two, and it leaves that pass's row state alone.
+  function automatic logic rowst_stale(input ew_cut_t cut, input ew_job_t pass_job);
+    return job_stale(cut, pass_job) && !cut.none && !pass_job.susp;
+  endfunction
+
   function automatic logic [ROWS-1:0] row_mask(input logic [3:0] rows);
     logic [ROWS-1:0] mask;
     for (int r = 0; r < ROWS; r++) begin
@@ -605,9 +643,20 @@ module ew_merge_fin
   a_drain_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (drain_valid_i && !drain_ready_o) |=> drain_valid_i);
+  // A row state waiting in merge and finalize belongs to the pass whose drain
+  // comes next
+  a_rowst_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (drain_valid_i && !drain_susp && rs_valid_q && (tail_q == TAIL_IDLE))
+    |-> (drain_i.job.cmd == rs_q.job.cmd) && (drain_i.job.pass == rs_q.job.pass));
+  a_rowst_withdrawn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rs_withdraw |=> !rs_valid_q && !drain_fire);
   a_rowst_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rowst_valid_i && !rowst_ready_o) |=> rowst_valid_i);
+    (rowst_valid_i && !rowst_ready_o && !rowst_stale(
+      cut_i, rowst_i.job
+  )) |=> rowst_valid_i);
   a_wr_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wr_valid_o && !wr_ready_i) |=> (wr_valid_o && $stable(

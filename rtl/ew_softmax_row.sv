@@ -426,6 +426,78 @@ module ew_softmax_row
   rowst_entry_t                          entry_out;
   logic                                  rowst_in_ready;
   logic         [$clog2(RS_DEPTH+1)-1:0] rowst_count;
+  logic                                  rowst_head;
+
+  // ===========================================================================
+  // Row states withdrawn by a cut
+  // ===========================================================================
+
+  // A pass's row state is pushed once its last page has been summed, while
+  // the output array can still be short of that page's last tokens. A later
+  // cut that makes the page stale drops it there, so its row state is
+  // withdrawn here as well, from the sum or from the FIFO. Each FIFO entry
+  // keeps its page for the check. Suspend images are never withdrawn.
+  typedef struct packed {
+    logic                  open;
+    logic [EW_CMD_W-1:0]   cmd;
+    logic [EW_PASS_W-1:0]  pass;
+    logic [EW_LPAGE_W-1:0] lpage;
+  } rs_page_t;
+
+  // A cut with no page of its command in the output array can follow the
+  // command's last page by a cycle or two, and it withdraws nothing
+  function automatic logic page_stale(input ew_cut_t cut, input rs_page_t page);
+    ew_job_t job;
+    job       = '0;
+    job.cmd   = page.cmd;
+    job.pass  = page.pass;
+    job.lpage = page.lpage;
+    return page.open && !cut.none && job_stale(cut, job);
+  endfunction
+
+  rs_page_t                sum_page;
+  logic                    sum_drop_q;
+  logic                    push_drop;
+  rs_page_t [RS_DEPTH-1:0] rs_page_q;
+  logic     [RS_DEPTH-1:0] rs_drop_q;
+  logic                    head_drop;
+
+  always_comb begin
+    sum_page       = '0;
+    sum_page.open  = !sum_meta_q.job.high;
+    sum_page.cmd   = sum_meta_q.job.cmd;
+    sum_page.pass  = sum_meta_q.job.pass;
+    sum_page.lpage = sum_meta_q.job.lpage;
+  end
+
+  assign push_drop = sum_drop_q || page_stale(cut_i, sum_page);
+  assign head_drop = rowst_head && rs_drop_q[rs_rd_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_drop_q <= 1'b0;
+      rs_page_q  <= '0;
+      rs_drop_q  <= '0;
+    end else begin
+      if (page_out_end_i) begin
+        sum_drop_q <= 1'b0;
+      end else if (page_stale(cut_i, sum_page)) begin
+        sum_drop_q <= 1'b1;
+      end
+      for (int s = 0; s < RS_DEPTH; s++) begin
+        if (page_stale(cut_i, rs_page_q[s])) begin
+          rs_drop_q[s] <= 1'b1;
+        end
+      end
+      if (rowst_push) begin
+        rs_page_q[rs_wr_ptr_q] <= sum_page;
+        rs_drop_q[rs_wr_ptr_q] <= push_drop;
+      end else if (save_push) begin
+        rs_page_q[rs_wr_ptr_q] <= '0;
+        rs_drop_q[rs_wr_ptr_q] <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     entry_new = '0;
@@ -463,11 +535,13 @@ module ew_softmax_row
       .in_valid_i (rowst_push || save_push),
       .in_ready_o (rowst_in_ready),
       .in_i       (entry_new),
-      .out_valid_o(rowst_valid_o),
-      .out_ready_i(rowst_ready_i),
+      .out_valid_o(rowst_head),
+      .out_ready_i(rowst_ready_i || head_drop),
       .out_o      (entry_out),
       .count_o    (rowst_count)
   );
+
+  assign rowst_valid_o = rowst_head && !head_drop;
 
   always_comb begin
     rowst_o   = entry_out.rowst;
@@ -483,8 +557,8 @@ module ew_softmax_row
   // ===========================================================================
 
   // A pass's last page may start only when its row state has a place to go
-  assign rs_room   = (rs_count_q != RS_CNT_W'(RS_DEPTH));
-  assign rowst_pop = rowst_valid_o && rowst_ready_i;
+  assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
+  assign rowst_pop = rowst_head && (rowst_ready_i || head_drop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -510,9 +584,15 @@ module ew_softmax_row
 `ifndef SYNTHESIS
   a_rowst_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rowst_valid_o && !rowst_ready_i) |=> (rowst_valid_o && $stable(
+    (rowst_valid_o && !rowst_ready_i) |=> head_drop || (rowst_valid_o && $stable(
       rowst_o
   )));
+  a_rowst_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rowst_valid_o |-> !page_stale(
+      cut_i, rs_page_q[rs_rd_ptr_q]
+  ) || $rose(
+      cut_i.valid
+  ));
   a_rowst_room_save :
   assert property (@(posedge clk_i) disable iff (!rst_ni) save_push |-> rowst_in_ready);
   a_fill_alone :
@@ -528,7 +608,7 @@ module ew_softmax_row
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rs_wr_ptr_q == rs_rd_ptr_q) == ((rowst_count == '0) || (rowst_count == RS_CNT_W'(RS_DEPTH))));
   a_late_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q |-> rowst_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q |-> rowst_head);
 `endif
 
 endmodule

@@ -720,6 +720,7 @@ module ew_top
   ) u_merge_fin (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
+      .cut_i             (cut),
       .drain_valid_i     (drain_valid),
       .drain_ready_o     (drain_ready),
       .drain_i           (drain),

@@ -204,6 +204,7 @@ module ew_out_cpl_fv
   ) u_fin (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .cut_i             (cut),
       .drain_valid_i     (drain_valid),
       .drain_ready_o     (drain_ready),
       .drain_i           (drain),

@@ -203,6 +203,7 @@ module tb_out_array;
   ) u_merge_fin (
       .clk_i             (clk),
       .rst_ni            (rst_n),
+      .cut_i             (cut),
       .drain_valid_i     (drain_valid),
       .drain_ready_o     (drain_ready),
       .drain_i           (drain),
