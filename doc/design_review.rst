@@ -28,7 +28,9 @@ eight-token append. Rows 78 and 79 are faults of the error paths found by
 reading the RTL of the fetch engine and the scheduler. A review of the
 partition merge on the multiply-add adders, by a reviewer given only the
 requirements, the revised section 5.7 and the accumulation, merge and
-finalize sections of chapter 4, added rows 80 to 88.
+finalize sections of chapter 4, added rows 80 to 88. Row 89 is a fault of
+the row state path found in a top-level run of the small build with write
+backpressure.
 Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
@@ -820,3 +822,19 @@ here that is listed in section 10 does not yet pass.
        merge issued after a later partition end.
      - ``unit_out_merge1`` to ``unit_out_merge3`` (reset with merge operations
        pending)
+   * - 89
+     - A resumed normal task on its last page: the softmax unit sums the page
+       and its row state reaches merge and finalize while the output array is
+       still short of the page's last token. A high command then takes a kept
+       cut, which drops the page, so the row state waits for a drain that never
+       comes and the high command's drain is paired with it
+       (``a_drain_pairs``). With assertions off the task reports success with
+       most of its outputs unwritten.
+     - high
+     - A row state whose last page a cut makes stale is withdrawn with the
+       page, from the sum, from the row state FIFO or from merge and finalize
+       before its first drain beat. ``a_rowst_next`` states that a row state
+       waiting in merge and finalize belongs to the pass whose drain comes
+       next.
+     - ``top_race_drain_kept`` (write responses and then WREADY held low for
+       600 cycles after the cut)

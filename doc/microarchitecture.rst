@@ -584,7 +584,14 @@ t + 8  row state at the FIFO's head after a merge, page record for the save
 The input register costs the row state and the save one cycle and the
 probability stream none. The row state and the probability stream are not
 ordered against each other, so a pass's row state can leave ahead of its last
-probabilities when FP8 pages or backpressure hold them.
+probabilities when FP8 pages or backpressure hold them. A cut can then make the
+pass's last page stale after its row state has left the sum, for example a kept
+cut of a resumed task whose output array is still short of that page's last
+token. The row state is then withdrawn with the page: the FIFO marks an entry
+whose page the cut makes stale and drops it at the head, and merge and finalize
+drops a loaded row state of a stale page before its first drain beat. A cut
+with ``none`` set withdraws nothing, because it can follow a command's last
+page by a cycle or two.
 
 The output array pairs each probability with the value chunks of the same token
 of the same page and accumulates (section 4.5). After the last token of a job
@@ -792,7 +799,8 @@ done (about ``4 x rows + 1`` cycles, or ``4 x rows + 5`` after a merge). Output 
 at 256-byte boundaries. Row r's LSE goes in the 4-byte lane ``lse_addr[5:2] + r``
 of its beat. In finalize a NaN row outranks a row that saw no token. Merge and
 finalize takes the next row state only after the previous pass's LSE and end
-requests are queued.
+requests are queued, and after the row sequence of a withdrawn row state has
+ended.
 
 Latencies with idle units are nine cycles from a page's last score to its first
 probability, one cycle from a pass's last value chunk to its first drain beat

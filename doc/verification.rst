@@ -1526,6 +1526,14 @@ test                           what it checks
                                pass. The first command is not cut again, the second resumes at its first
                                page, and ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by two each round
                                (``cp_cut_next_last_page``)
+``top_race_drain_kept``        a 4-page normal command at D = 128 cut at page 2 by a 64-token high command,
+                               so it resumes on its last page with the read of that page's last value burst
+                               held. Once its other values have landed and 400 cycles have passed, its row
+                               state has left the softmax unit while the output array waits for token 15. A
+                               7-token high command then takes the kept cut, which drops the page, and B
+                               (first round) or WREADY (second round) is held low for 600 cycles. Both
+                               commands write the model's outputs, and ``STAT_PREEMPT`` and ``STAT_RESUME``
+                               rise by two each round
 =============================  ==============================================================================
 
 The cover points of these tests observe the events listed below.
