@@ -280,6 +280,13 @@ failing the suite.
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
 
+* top_race_drain_kept withdraws a row state that merge and finalize has
+  already loaded. No test makes a cut while the stale row state is still in
+  the sum or in the row state FIFO, so that part of the withdrawal runs only
+  in reasoning. That a cut with ``none`` set never makes a summed last page
+  stale also rests on reasoning: the sum runs at most a few tokens ahead of
+  the output array, so the page is open there and the cut falls on it.
+
 * A probe fault that dropped the exponent raise of the first operand in
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a
   48-bit mantissa, which a BF16 output almost never shows, and no test looks at

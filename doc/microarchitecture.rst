@@ -587,7 +587,7 @@ ordered against each other, so a pass's row state can leave ahead of its last
 probabilities when FP8 pages or backpressure hold them. A cut can then make the
 pass's last page stale after its row state has left the sum, for example a kept
 cut of a resumed task whose output array is still short of that page's last
-token. The row state is then withdrawn with the page: the FIFO marks an entry
+token. The row state is then withdrawn with the page. The FIFO marks an entry
 whose page the cut makes stale and drops it at the head, and merge and finalize
 drops a loaded row state of a stale page before its first drain beat. A cut
 with ``none`` set withdraws nothing, because it can follow a command's last
