@@ -248,6 +248,7 @@ module ew_softmax_row
 
   logic [ROWS-1:0][SHIFT_W-1:0] ctl_shift;
   logic                         ctl_clear;
+  logic                         ctl_part_first;
   logic [ROWS-1:0]              ctl_part_seen;
   logic [ROWS-1:0]              ctl_bank_seen;
   logic [ROWS-1:0][SHIFT_W-1:0] ctl_bank_shift;
@@ -255,8 +256,9 @@ module ew_softmax_row
   logic                         ctl_merge_any;
 
   always_comb begin
-    ctl_clear     = sum_meta_q.job.part_last;
-    ctl_merge_any = ctl_clear && sum_code_q.merge_any;
+    ctl_clear      = sum_meta_q.job.part_last;
+    ctl_part_first = sum_meta_q.job.part_first;
+    ctl_merge_any  = ctl_clear && sum_code_q.merge_any;
     for (int r = 0; r < ROWS; r++) begin
       ctl_shift[r]      = sum_meta_q.shift[r];
       ctl_part_seen[r]  = ctl_clear ? sum_code_q.part_seen[r] : 1'b1;
@@ -266,6 +268,7 @@ module ew_softmax_row
     end
     if (ctl_fake_q) begin
       ctl_clear      = (ctl_kind_q != FILL_RUN);
+      ctl_part_first = 1'b0;
       ctl_merge_any  = 1'b0;
       ctl_shift      = '0;
       ctl_part_seen  = (ctl_kind_q == FILL_BANK) ? fill_bank_seen_q : '0;
@@ -284,6 +287,7 @@ module ew_softmax_row
         .p_i         (sum_p[r]),
         .shift_i     (ctl_shift[r]),
         .clear_i     (ctl_clear),
+        .part_first_i(ctl_part_first),
         .part_seen_i (ctl_part_seen[r]),
         .bank_seen_i (ctl_bank_seen[r]),
         .bank_shift_i(ctl_bank_shift[r]),
@@ -346,9 +350,11 @@ module ew_softmax_row
     end
   end
 
+  // A cut at a pass's last page saves nothing, so such a record is never the
+  // cut page's. It can be the last page of an earlier command in the slot.
   assign save_match = done_valid_q && (done_meta_q.job.cmd == cut_i.cmd)
                       && (done_meta_q.job.pass == cut_i.pass) && (done_meta_q.job.lpage == cut_i.lpage)
-                      && !done_meta_q.job.high;
+                      && !done_meta_q.job.high && !done_meta_q.job.pass_last;
   assign save_push = save_pend_q && save_match && rs_room && !rowst_push;
 
   // ===========================================================================
@@ -483,7 +489,7 @@ module ew_softmax_row
   // ===========================================================================
 
   // A pass's last page may start only when its row state has a place to go
-  assign rs_room   = (rs_count_q != RS_CNT_W'(RS_DEPTH));
+  assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
   assign rowst_pop = rowst_valid_o && rowst_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,6 +535,45 @@ module ew_softmax_row
     (rs_wr_ptr_q == rs_rd_ptr_q) == ((rowst_count == '0) || (rowst_count == RS_CNT_W'(RS_DEPTH))));
   a_late_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_q |-> rowst_valid_o);
+
+  // The saved row state is the cut page's own
+  a_save_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    save_push |-> (done_meta_q.job.cmd == cut_i.cmd) && (done_meta_q.job.pass == cut_i.pass)
+                  && (done_meta_q.job.lpage == cut_i.lpage) && !done_meta_q.job.high
+                  && !done_meta_q.job.pass_last && !cut_i.pass_last);
+
+  // Restore pages are fed once for each resume job, until that job reaches
+  // the sum or a cut makes it stale
+  logic    fed_q;
+  ew_job_t fed_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fed_q <= 1'b0;
+    end else begin
+      if (page_out_end_i && out_meta_i.job.resume) begin
+        fed_q <= 1'b0;
+      end
+      if (cut_rise_i && job_stale(cut_i, fed_job_q)) begin
+        fed_q <= 1'b0;
+      end
+      if (fill_start) begin
+        fed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_start) begin
+      fed_job_q <= fill_job_q;
+    end
+  end
+
+  a_fill_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_start && fed_q) |-> (fill_job_q.cmd != fed_job_q.cmd) || (fill_job_q.pass != fed_job_q.pass)
+                              || (fill_job_q.lpage != fed_job_q.lpage));
 `endif
 
 endmodule

@@ -11,6 +11,7 @@ module ew_softmax_sum (
     input  logic [31:0] p_i,
     input  logic [ 7:0] shift_i,
     input  logic        clear_i,
+    input  logic        part_first_i,
     input  logic        part_seen_i,
     input  logic        bank_seen_i,
     input  logic [ 7:0] bank_shift_i,
@@ -150,10 +151,12 @@ module ew_softmax_sum (
   logic [31:0] scaled_q;
   logic [31:0] updated;
 
-  // The sum restarts from +0 after reset and after every pass, so the
-  // register itself needs no reset.
+  // The sum restarts from +0 after reset, after every partition and at every
+  // partition's first page, so the register itself needs no reset. The first
+  // page's flag is needed because a page of another command can follow a cut
+  // page before the cut's flush page clears the sum.
   ew_fp_rescale u_rescale (
-      .x_i    (empty_q ? 32'd0 : sum_q),
+      .x_i    ((empty_q || part_first_i) ? 32'd0 : sum_q),
       .shift_i(shift_i),
       .y_o    (scaled)
   );
@@ -280,6 +283,9 @@ module ew_softmax_sum (
     (p_valid_i && (tok_i == LAST_TOK)) |-> ##LEVELS page_valid_q);
   a_p_positive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_valid_i |-> !p_i[31]);
+  a_first_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (valid3_q && index3_q && part_first_i) |=> (scaled_q == '0));
   a_merge_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (merge1_q || merge2_q) |-> !page_valid_q);
 

@@ -162,16 +162,21 @@ module ew_softmax_write
   logic        [      31:0] end2_vscale_q;
 
   // The next page's first score can arrive in the sample cycle, so the sticky
-  // pass state is restarted there and the new score merged on top.
+  // pass state is restarted there and the new score merged on top. A pass's
+  // first page restarts it too, because a page of another command can follow
+  // a cut page with no pass end between them.
+  logic                     pass_first;
   logic                     pass_restart;
   logic        [  ROWS-1:0] nan_base;
   ew_status_e               err_base;
   logic        [      31:0] detail_base;
 
-  assign pass_restart = end1_q && wjob_q.pass_last;
-  assign nan_base     = pass_restart ? '0 : pass_nan_q;
-  assign err_base     = pass_restart ? EW_ST_OK : pass_err_q;
-  assign detail_base  = pass_restart ? '0 : pass_detail_q;
+  assign pass_first = score_fire && (score_i.tok == '0) && score_i.job.part_first
+                      && (score_i.job.part == '0);
+  assign pass_restart = (end1_q && wjob_q.pass_last) || pass_first || dirty;
+  assign nan_base = pass_restart ? '0 : pass_nan_q;
+  assign err_base = pass_restart ? EW_ST_OK : pass_err_q;
+  assign detail_base = pass_restart ? '0 : pass_detail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,11 +215,6 @@ module ew_softmax_write
         end else if (!keep_next) begin
           wsel_q <= !rsel_i;
         end
-      end
-      if (dirty) begin
-        pass_nan_q    <= '0;
-        pass_err_q    <= EW_ST_OK;
-        pass_detail_q <= '0;
       end
       if (restore_due) begin
         pass_nan_q    <= restore_rowst_i.nan;
@@ -284,6 +284,10 @@ module ew_softmax_write
   ew_page_meta_t            meta_new;
   m_word_t                  m_next       [ROWS];
   logic          [ROWS-1:0] m_valid_next;
+  logic          [ROWS-1:0] m_valid_base;
+
+  // A partition's first page starts from no maximum, whatever page came before
+  assign m_valid_base = end2_job_q.part_first ? '0 : m_valid_q;
 
   always_comb begin
     meta_new        = '0;
@@ -294,8 +298,8 @@ module ew_softmax_write
       m_word_t rise;
       rise            = EW_M_W'(end2_ceil_q[r]) - m_q[r];
       m_next[r]       = m_q[r];
-      m_valid_next[r] = m_valid_q[r] || end2_seen_q[r];
-      if (end2_seen_q[r] && !m_valid_q[r]) begin
+      m_valid_next[r] = m_valid_base[r] || end2_seen_q[r];
+      if (end2_seen_q[r] && !m_valid_base[r]) begin
         m_next[r] = EW_M_W'(end2_ceil_q[r]);
       end else if (end2_seen_q[r] && (rise > 0)) begin
         m_next[r]         = EW_M_W'(end2_ceil_q[r]);
@@ -355,6 +359,7 @@ module ew_softmax_write
   logic           [ROWS-1:0] end3_seen_q;
   m_word_t                   bank_m_q         [ROWS];
   logic           [ROWS-1:0] bank_seen_q;
+  logic           [ROWS-1:0] bank_seen_base;
   ew_merge_code_t            code_new;
   ew_merge_code_t            code_q           [   2];
 
@@ -387,7 +392,9 @@ module ew_softmax_write
 
   // A row that saw no token in the partition keeps the bank. The first
   // partition that saw one is copied. Later ones are scaled to the larger
-  // maximum and added.
+  // maximum and added. A pass's first partition starts from an empty bank.
+  assign bank_seen_base = (end3_job_q.part == '0) ? '0 : bank_seen_q;
+
   always_comb begin
     code_new = '0;
     for (int r = 0; r < ROWS; r++) begin
@@ -396,10 +403,10 @@ module ew_softmax_write
       up                     = M_DIFF_W'(end3_m_q[r]) - M_DIFF_W'(bank_m_q[r]);
       down                   = M_DIFF_W'(bank_m_q[r]) - M_DIFF_W'(end3_m_q[r]);
       code_new.part_seen[r]  = end3_part_last_q && end3_seen_q[r];
-      code_new.bank_seen[r]  = bank_seen_q[r];
+      code_new.bank_seen[r]  = bank_seen_base[r];
       code_new.bank_m[r]     = bank_m_q[r];
-      code_new.bank_valid[r] = bank_seen_q[r] || code_new.part_seen[r];
-      if (code_new.part_seen[r] && !bank_seen_q[r]) begin
+      code_new.bank_valid[r] = bank_seen_base[r] || code_new.part_seen[r];
+      if (code_new.part_seen[r] && !bank_seen_base[r]) begin
         code_new.bank_m[r] = end3_m_q[r];
       end else if (code_new.part_seen[r] && (up > 0)) begin
         code_new.bank_m[r]     = end3_m_q[r];
@@ -408,7 +415,7 @@ module ew_softmax_write
         code_new.part_shift[r] = merge_shift(down);
       end
     end
-    code_new.merge_any = ((code_new.part_seen & bank_seen_q) != '0);
+    code_new.merge_any = ((code_new.part_seen & bank_seen_base) != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -448,7 +455,10 @@ module ew_softmax_write
   // ===========================================================================
 
   // The resume job's first score waits until the end steps of the page
-  // before it are done, since they write the same registers
+  // before it are done, since they write the same registers. Until the resume
+  // page is in, the last written job is the resume job, and only a cut that
+  // makes it stale drops the restore, so a cut of another command never feeds
+  // a second restore page into the sum.
   assign restore_need = live_q && score_valid_i && !score_stale && score_i.job.resume
                         && (!score_i.job.part_first || score_i.job.susp_bank) && !restored_q;
   assign restore_due = restore_need && !end1_q && !end2_q && !end3_q;
@@ -460,7 +470,7 @@ module ew_softmax_write
       if (restore_due) begin
         restored_q <= 1'b1;
       end
-      if ((page_in_end && score_i.job.resume) || cut_rise) begin
+      if ((page_in_end && score_i.job.resume) || (cut_rise && job_stale(cut_i, wstate_job_q))) begin
         restored_q <= 1'b0;
       end
     end
@@ -501,6 +511,23 @@ module ew_softmax_write
   assert property (@(posedge clk_i) disable iff (!rst_ni) restore_due |-> restore_valid_i);
   a_page_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) page_in_end |-> !end1_q && !end2_q);
+
+  // A partition's first page starts from no maximum and a pass's first
+  // partition from an empty bank
+  a_first_m :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (end2_q && end2_job_q.part_first) |-> (m_valid_next == end2_seen_q) && (meta_new.shift == '0));
+  a_first_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (end3_q && (end3_job_q.part == '0)) |-> (code_new.bank_seen == '0) && !code_new.merge_any);
+
+  // A pass's flags start from its first score
+  a_first_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_first |=> (pass_nan_q == $past(
+      score_i.vis & score_i.nonfinite
+  )) && (pass_err_q == $past(
+      score_i.job.err
+  )));
 `endif
 
 endmodule
