@@ -60,6 +60,7 @@ module ew_softmax
   logic                             cut_rise;
   logic                             keep_read;
   logic                             keep_next;
+  logic                             runout;
   logic                             page_in_end;
   logic                             marker_in;
   logic                             wsel;
@@ -104,6 +105,7 @@ module ew_softmax
       .cut_rise_o         (cut_rise),
       .keep_read_o        (keep_read),
       .keep_next_o        (keep_next),
+      .runout_o           (runout),
       .score_valid_i      (score_valid_i),
       .score_ready_o      (score_ready_o),
       .score_i            (score_i),
@@ -199,6 +201,7 @@ module ew_softmax
       .restore_bank_seen_i(restore_bank_seen_i),
       .rtok_i             (rtok),
       .issue_marker_i     (issue_marker),
+      .runout_i           (runout),
       .fill_go_i          (fill_go),
       .rs_claim_i         (rs_claim),
       .stage_idle_i       (stage_idle),

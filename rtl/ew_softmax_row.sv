@@ -31,6 +31,7 @@ module ew_softmax_row
     // Tokens from the read side
     input logic           [EW_TOK_W-1:0]       rtok_i,
     input logic                                issue_marker_i,
+    input logic                                runout_i,
     input logic                                fill_go_i,
     input logic                                rs_claim_i,
     input logic                                stage_idle_i,
@@ -167,7 +168,9 @@ module ew_softmax_row
       ctl_fake_q    <= 1'b0;
       ctl_kind_q    <= FILL_FLUSH;
     end else begin
-      if (issue_marker_i) begin
+      // A page that ran out leaves the sum partway through it, and the page
+      // after it may be of another command ahead of the cut's marker
+      if (issue_marker_i || runout_i) begin
         flush_pend_q <= 1'b1;
       end
       if (flush_start) begin

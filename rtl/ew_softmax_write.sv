@@ -18,6 +18,7 @@ module ew_softmax_write
     output logic    cut_rise_o,
     output logic    keep_read_o,
     output logic    keep_next_o,
+    output logic    runout_o,
 
     input  logic          score_valid_i,
     output logic          score_ready_o,
@@ -125,6 +126,7 @@ module ew_softmax_write
   logic    [1:0] full_now;
   logic          keep_read;
   logic          keep_next;
+  logic          runout;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +145,10 @@ module ew_softmax_write
   assign full_now = full_i | (page_in_end ? (2'b01 << wsel_q) : 2'b00);
   assign keep_read = full_now[rsel_i] && (!job_stale(cut_i, half_job_q[rsel_i]) || (rtok_i != '0));
   assign keep_next = keep_read && full_now[!rsel_i] && !job_stale(cut_i, half_job_q[!rsel_i]);
+
+  // A stale page in the middle of its issue runs out, and the tokens it had
+  // summed before the cut leave the sum partway through a page
+  assign runout = cut_rise && keep_read && job_stale(cut_i, half_job_q[rsel_i]);
 
   assign slot_free = (rsel_i == wsel_q) && meta_ok_i[wsel_q] && (rtok_i > wtok_q);
   assign score_ready_o = live_q && (score_stale || ((!full_i[wsel_q] || slot_free) && !restore_need));
@@ -483,6 +489,7 @@ module ew_softmax_write
   assign cut_rise_o    = cut_rise;
   assign keep_read_o   = keep_read;
   assign keep_next_o   = keep_next;
+  assign runout_o      = runout;
   assign page_in_end_o = page_in_end;
   assign marker_in_o   = marker_in;
   assign wsel_o        = wsel_q;
