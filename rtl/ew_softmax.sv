@@ -58,8 +58,7 @@ module ew_softmax
   end
 
   logic                             cut_rise;
-  logic                             keep_read;
-  logic                             keep_next;
+  logic                             rd_stale;
   logic                             runout;
   logic                             page_in_end;
   logic                             marker_in;
@@ -103,9 +102,7 @@ module ew_softmax
       .rst_ni             (rst_ni),
       .cut_i              (cut_i),
       .cut_rise_o         (cut_rise),
-      .keep_read_o        (keep_read),
-      .keep_next_o        (keep_next),
-      .runout_o           (runout),
+      .rd_stale_o         (rd_stale),
       .score_valid_i      (score_valid_i),
       .score_ready_o      (score_ready_o),
       .score_i            (score_i),
@@ -142,8 +139,8 @@ module ew_softmax
       .rst_ni         (rst_ni),
       .cut_i          (cut_i),
       .cut_rise_i     (cut_rise),
-      .keep_read_i    (keep_read),
-      .keep_next_i    (keep_next),
+      .rd_stale_i     (rd_stale),
+      .runout_o       (runout),
       .page_in_end_i  (page_in_end),
       .wsel_i         (wsel),
       .end2_live_i    (end2_live),

@@ -15,9 +15,9 @@ module ew_softmax_read
 
     // Suspend point
     input ew_cut_t cut_i,
-    input logic    cut_rise_i,
-    input logic    keep_read_i,
-    input logic    keep_next_i,
+    input  logic    cut_rise_i,
+    input  logic    rd_stale_i,
+    output logic    runout_o,
 
     // Pages from the write side
     input  logic                          page_in_end_i,
@@ -91,6 +91,8 @@ module ew_softmax_read
   logic                                   issue_any;
   logic                                   issue_marker;
   logic                                   issue_last;
+  logic                                   discard;
+  logic                                   page_leave;
   logic                                   issue_first;
   logic                                   page_hold;
   logic           [STAGES-1:0]            stage_valid_q;
@@ -130,6 +132,14 @@ module ew_softmax_read
   assign issue_first = issue && (rtok_q == '0);
   assign issue_last = issue && (rtok_q == LAST_TOK);
 
+  // Stale pages stay in the buffer, because a high page emitted ahead of the
+  // cut's marker can follow them, and one that has not started leaves its
+  // half without issue. A stale page in the middle of its issue runs out, so
+  // the tokens it summed before the cut leave the sum partway through a page.
+  assign discard = full_q[rsel_q] && (rtok_q == '0) && rd_stale_i;
+  assign runout_o = cut_rise_i && (rtok_q != '0) && job_stale(cut_i, issued_q[rsel_q].job);
+  assign page_leave = issue_last || discard;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsel_q         <= 1'b0;
@@ -151,20 +161,10 @@ module ew_softmax_read
       if (issue) begin
         rtok_q <= rtok_q + 1'b1;
       end
-      if (issue_last) begin
+      if (page_leave) begin
         full_q[rsel_q]    <= 1'b0;
         meta_ok_q[rsel_q] <= 1'b0;
         rsel_q            <= !rsel_q;
-      end
-      if (cut_rise_i) begin
-        if (!keep_read_i) begin
-          full_q[rsel_q]    <= 1'b0;
-          meta_ok_q[rsel_q] <= 1'b0;
-        end
-        if (!keep_next_i) begin
-          full_q[!rsel_q]    <= 1'b0;
-          meta_ok_q[!rsel_q] <= 1'b0;
-        end
       end
       if (advance) begin
         stage_valid_q  <= {stage_valid_q[STAGES-2:0], issue_any};
@@ -172,8 +172,8 @@ module ew_softmax_read
       end
       if (marker_in_i) begin
         marker_pend_q  <= 1'b1;
-        marker_ahead_q <= 2'(full_q[0]) + 2'(full_q[1]) - 2'(issue_last);
-      end else if (issue_last && (marker_ahead_q != '0)) begin
+        marker_ahead_q <= 2'(full_q[0]) + 2'(full_q[1]) - 2'(page_leave);
+      end else if (page_leave && (marker_ahead_q != '0)) begin
         marker_ahead_q <= marker_ahead_q - 1'b1;
       end
       if (issue_marker) begin
@@ -181,8 +181,8 @@ module ew_softmax_read
       end
       // The restore pages go in just ahead of the resume page
       if (restore_due_i) begin
-        fill_ahead_q <= 2'(full_q[0]) + 2'(full_q[1]) - 2'(issue_last);
-      end else if (issue_last && (fill_ahead_q != '0)) begin
+        fill_ahead_q <= 2'(full_q[0]) + 2'(full_q[1]) - 2'(page_leave);
+      end else if (page_leave && (fill_ahead_q != '0)) begin
         fill_ahead_q <= fill_ahead_q - 1'b1;
       end
     end

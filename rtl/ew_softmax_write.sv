@@ -16,9 +16,7 @@ module ew_softmax_write
     // Suspend point
     input  ew_cut_t cut_i,
     output logic    cut_rise_o,
-    output logic    keep_read_o,
-    output logic    keep_next_o,
-    output logic    runout_o,
+    output logic    rd_stale_o,
 
     input  logic          score_valid_i,
     output logic          score_ready_o,
@@ -123,10 +121,6 @@ module ew_softmax_write
   /* verilator lint_on UNUSEDSIGNAL */
   ew_job_t [1:0] half_job_q;
   logic          dirty;
-  logic    [1:0] full_now;
-  logic          keep_read;
-  logic          keep_next;
-  logic          runout;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,17 +133,6 @@ module ew_softmax_write
   assign cut_rise = cut_i.valid && !cut_seen_q;
   assign score_stale = job_stale(cut_i, score_i.job);
   assign dirty = cut_rise && (wstate_job_q.cmd == cut_i.cmd) && !wstate_job_q.high;
-  // A page whose last score is taken in the cycle of the cut is live, since a
-  // stale score is never taken into the buffer, so its half counts as full
-  // here. Without it a high page ending in that cycle would be dropped.
-  assign full_now = full_i | (page_in_end ? (2'b01 << wsel_q) : 2'b00);
-  assign keep_read = full_now[rsel_i] && (!job_stale(cut_i, half_job_q[rsel_i]) || (rtok_i != '0));
-  assign keep_next = keep_read && full_now[!rsel_i] && !job_stale(cut_i, half_job_q[!rsel_i]);
-
-  // A stale page in the middle of its issue runs out, and the tokens it had
-  // summed before the cut leave the sum partway through a page
-  assign runout = cut_rise && keep_read && job_stale(cut_i, half_job_q[rsel_i]);
-
   assign slot_free = (rsel_i == wsel_q) && meta_ok_i[wsel_q] && (rtok_i > wtok_q);
   assign score_ready_o = live_q && (score_stale || ((!full_i[wsel_q] || slot_free) && !restore_need));
   assign score_fire = score_valid_i && score_ready_o && !score_stale;
@@ -210,17 +193,9 @@ module ew_softmax_write
           wsel_q <= !wsel_q;
         end
       end
-      // Stale pages leave the buffer, and a stale page in the middle of its
-      // issue runs out so that its tokens stay in order
-      if (cut_rise) begin
-        if ((wtok_q != '0) && job_stale(cut_i, wjob_q)) begin
-          wtok_q <= '0;
-        end
-        if (!keep_read) begin
-          wsel_q <= rsel_i;
-        end else if (!keep_next) begin
-          wsel_q <= !rsel_i;
-        end
+      // A stale page being written restarts its half
+      if (cut_rise && (wtok_q != '0) && job_stale(cut_i, wjob_q)) begin
+        wtok_q <= '0;
       end
       if (restore_due) begin
         pass_nan_q    <= restore_rowst_i.nan;
@@ -487,9 +462,7 @@ module ew_softmax_write
   // ===========================================================================
 
   assign cut_rise_o    = cut_rise;
-  assign keep_read_o   = keep_read;
-  assign keep_next_o   = keep_next;
-  assign runout_o      = runout;
+  assign rd_stale_o    = job_stale(cut_i, half_job_q[rsel_i]);
   assign page_in_end_o = page_in_end;
   assign marker_in_o   = marker_in;
   assign wsel_o        = wsel_q;

@@ -487,8 +487,20 @@ module tb_softmax;
     end
   end
 
+  // With stall_armed set, the output is held at the last probability of page
+  // stall_lpage of the suspended command until stall_armed is cleared
+  bit stall_armed;
+  bit stall_on;
+  int stall_lpage;
+
   always @(posedge clk) begin
-    prob_ready  <= (int'($urandom_range(99)) < prob_ready_pct);
+    if (!stall_armed) begin
+      stall_on = 1'b0;
+    end else if (prob_valid && prob_ready && !prob.job.high && (int'(prob.job.cmd) == susp_cmd)
+                 && (int'(prob.job.lpage) == stall_lpage) && (prob.tok == 4'(TOKENS - 2))) begin
+      stall_on = 1'b1;
+    end
+    prob_ready  <= !stall_on && (int'($urandom_range(99)) < prob_ready_pct);
     rowst_ready <= (int'($urandom_range(99)) < rowst_ready_pct);
     cycle       <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -705,6 +717,7 @@ module tb_softmax;
   int   split_hits;
   bit   trig_score;
   int   cut_end_hits;
+  bit   foreign_cut;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -717,7 +730,7 @@ module tb_softmax;
         cut       <= '0;
         cut.valid <= 1'b1;
         cut.none  <= 1'b1;
-        cut.cmd   <= EW_CMD_W'(susp_cmd);
+        cut.cmd   <= EW_CMD_W'(foreign_cut ? (susp_cmd + 2) % 4 : susp_cmd);
         trig_hit  <= 1'b1;
       end else if (trig_armed && !trig_hit && trig_score && score_valid && score_ready
                    && (int'(score.job.lpage) == trig_lpage) && (int'(score.tok) == trig_tok)) begin
@@ -748,10 +761,54 @@ module tb_softmax;
     if (rst_n && dut.cut_rise && dut.page_in_end) cut_end_hits++;
   end
 
+  // Windows of the directed suspends: the page record at the sum is the last
+  // page of an earlier command on the cut's slot, pass and page; a high page
+  // was taken before the cut; a live page waits behind a stale one; a stale
+  // page runs out; a restored resume page is coming in when another command
+  // is cut; a running restore page ends
+  int reuse_hits;
+  int ahead_hits;
+  int runout_hits;
+  int behind_hits;
+  int other_hits;
+  int run_fills;
+  int high_page_ends;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.cut_rise) begin
+      if (dut.u_row.done_valid_q && (dut.u_row.done_meta_q.job.cmd == cut.cmd)
+          && (dut.u_row.done_meta_q.job.pass == cut.pass)
+          && (dut.u_row.done_meta_q.job.lpage == cut.lpage) && dut.u_row.done_meta_q.job.pass_last
+          && !cut.none)
+        reuse_hits++;
+      if (dut.u_write.wstate_job_q.high && !cut.none) ahead_hits++;
+      if ((dut.rtok != '0) && job_stale(cut, dut.u_read.issued_q[dut.rsel].job)) runout_hits++;
+      if (dut.full[dut.rsel] && (dut.rtok == '0) && job_stale(cut, dut.u_write.half_job_q[dut.rsel])
+          && dut.full[!dut.rsel] && !job_stale(cut, dut.u_write.half_job_q[!dut.rsel]))
+        behind_hits++;
+      if (dut.u_write.restored_q && !job_stale(cut, dut.u_write.wstate_job_q)) other_hits++;
+    end
+    if (rst_n && dut.u_row.fill_end && (int'(dut.u_row.fill_kind_q) == 2)) run_fills++;
+    if (rst_n && score_valid && score_ready && score.job.high && (score.tok == 4'(TOKENS - 1)))
+      high_page_ends++;
+  end
+
   // Trace of the suspend machinery, with +debug
   always @(posedge clk) begin
     if (debug && rst_n && (susp_cases >= debug_from)) begin
       if (dut.cut_rise) $display("%0d cut rise dirty %0d", cycle, dut.u_write.dirty);
+      if (dut.cut_rise)
+        $display(
+            "%0d cut rsel %0d rtok %0d full %b wsel %0d halves %0d/%0d %0d/%0d wtok %0d", cycle,
+            dut.rsel, dut.rtok, dut.full, dut.wsel, dut.u_write.half_job_q[0].cmd,
+            dut.u_write.half_job_q[0].lpage,
+            dut.u_write.half_job_q[1].cmd, dut.u_write.half_job_q[1].lpage, dut.u_write.wtok_q);
+      if (score_valid && score_ready && (score.tok == 0))
+        $display("%0d score in cmd %0d lpage %0d high %0d stale %0d", cycle, score.job.cmd,
+                 score.job.lpage, score.job.high, dut.u_write.score_stale);
+      if (dut.u_read.issue && (dut.rtok == 0))
+        $display("%0d issue cmd %0d lpage %0d", cycle, dut.u_read.rd_meta_i.job.cmd,
+                 dut.u_read.rd_meta_i.job.lpage);
       if (dut.issue_marker) $display("%0d marker issue", cycle);
       if (dut.u_row.flush_start)
         $display(
@@ -778,11 +835,18 @@ module tb_softmax;
     end
   end
 
+  // Suspend variants
+  localparam int SUSP_PLAIN = 0;
+  localparam int SUSP_REUSE = 1;  // the last command on the slot ended on the cut's pass and page
+  localparam int SUSP_AHEAD = 2;  // the high pass is emitted ahead of the marker
+  localparam int SUSP_OTHER = 3;  // another command is cut while the resume page comes in
+
   // A normal pass is cut for a high pass and resumed from the page after
   // the cut, with the row state the softmax unit saved
-  task automatic gen_susp(int pages, int part_size, bit none_case, bit split_next = 1'b0);
-    ew_score_t cq[$], hq[$];
-    logic [31:0] cvq[$], hvq[$];
+  task automatic gen_susp(int pages, int part_size, bit none_case, bit split_next = 1'b0,
+                          int mode = SUSP_PLAIN);
+    ew_score_t cq[$], hq[$], rq[$];
+    logic [31:0] cvq[$], hvq[$], rvq[$];
     ew_score_t marker;
     int        page;
     int        marks;
@@ -792,14 +856,23 @@ module tb_softmax;
     int        waited;
     bit        need;
     bit        first_set;
+    bit        ahead;
     int        first_lpage;
     ew_cut_t   seen;
     int        sent;
 
     wait_idle();
     susp_cmd = int'($urandom_range(3));
+
+    // A one-page pass on the same slot, whose pass and page the cut page reuses
+    if (mode == SUSP_REUSE) begin
+      gen_pass(1, 1'b0, 1'b0, K_ANY, 0, susp_cmd, 1'b0);
+      wait_idle();
+      pass_count--;
+      lpage_count--;
+    end
     hold_gen = 1'b1;
-    gen_pass(pages, 1'b0, 1'b0, K_ANY, part_size, susp_cmd, 1'b0);
+    gen_pass(pages, (mode == SUSP_AHEAD), (mode == SUSP_AHEAD), K_ANY, part_size, susp_cmd, 1'b0);
     cq  = hold_q;
     cvq = hold_vs_q;
     hold_q.delete();
@@ -810,32 +883,70 @@ module tb_softmax;
     hvq = hold_vs_q;
     hold_q.delete();
     hold_vs_q.delete();
-    hold_gen  = 1'b0;
-    defer_on  = 1'b1;
+    hold_gen = 1'b0;
+    defer_on = 1'b1;
     rows_seen = susp_rows_seen;
     ends_seen = susp_ends_seen;
 
+    // Ahead of the marker, the high pass either follows every page of the
+    // task or, taken before the cut, the page after the cut page
+    ahead = (mode == SUSP_AHEAD) && ($urandom_range(2) != 0);
     if (none_case) begin
       trig_now   = 1'b1;
       trig_armed = 1'b1;
     end else begin
-      page       = int'($urandom_range(pages - 2));
-      trig_tok   = int'($urandom_range(TOKENS - 1));
+      page     = int'($urandom_range(pages - 2));
+      trig_tok = int'($urandom_range(TOKENS - 1));
+      if (mode == SUSP_REUSE) begin
+        page     = 0;
+        trig_tok = int'($urandom_range(TOKENS - 2));
+      end
+      // An FP8 cut page before a BF16 page holds the next page's issue until
+      // the cut arrives, so the high page waits behind a stale page
+      if (ahead) begin
+        trig_tok = TOKENS - 1;
+        for (int n = 0; n <= pages - 2; n++) begin
+          if (cq[n*TOKENS].job.fp8 && !cq[(n+1)*TOKENS].job.fp8) page = n;
+        end
+      end
       trig_lpage = int'(cq[page*TOKENS].job.lpage);
       trig_armed = 1'b1;
     end
     // With split_next set, the first score of the page after the cut page is the
     // last one sent before the cut, and the rest follow once it is held
     sent = (split_next && !none_case) ? (page + 1) * TOKENS + 1 : cq.size();
+    if (ahead) sent = (page + 2) * TOKENS;
     for (int i = 0; i < sent; i++) begin
       in_q.push_back(cq[i]);
       in_vs_q.push_back(cvq[i]);
     end
+
+    // The output holds at the cut page's last probability until the high
+    // pass's first page is in
+    if (ahead) begin
+      int ends;
+      ends        = high_page_ends;
+      stall_lpage = trig_lpage;
+      stall_armed = 1'b1;
+      foreach (hq[i]) begin
+        in_q.push_back(hq[i]);
+        in_vs_q.push_back(hvq[i]);
+      end
+      waited = 0;
+      while (high_page_ends == ends) begin
+        @(posedge clk);
+        if (++waited > 20000) $fatal(1, "high page ahead of command %0d never taken", susp_cmd);
+      end
+      repeat (8) @(posedge clk);
+      stall_armed = 1'b0;
+    end
     while (!cut.valid) @(posedge clk);
     if (split_next && (in_q.size() == 0) && !score_valid) split_hits++;
-    for (int i = sent; i < cq.size(); i++) begin
-      in_q.push_back(cq[i]);
-      in_vs_q.push_back(cvq[i]);
+    if (!ahead) begin
+      for (int i = sent; i < cq.size(); i++) begin
+        in_q.push_back(cq[i]);
+        in_vs_q.push_back(cvq[i]);
+      end
     end
     seen            = cut;
     trig_armed      = 1'b0;
@@ -843,17 +954,26 @@ module tb_softmax;
     need            = !(seen.none || seen.pass_last || seen.cmd_last);
 
     // The marker follows every stale score, and the high pass follows it
+    // unless it was emitted ahead of it
     marker          = '0;
     marker.job      = cq[0].job;
     marker.job.susp = 1'b1;
     marker.tok      = 4'(TOKENS - 1);
     marks           = marker_probs;
     saves           = saves_seen;
+    if ((mode == SUSP_AHEAD) && !ahead) begin
+      foreach (hq[i]) begin
+        in_q.push_back(hq[i]);
+        in_vs_q.push_back(hvq[i]);
+      end
+    end
     in_q.push_back(marker);
     in_vs_q.push_back(32'h3F80_0000);
-    foreach (hq[i]) begin
-      in_q.push_back(hq[i]);
-      in_vs_q.push_back(hvq[i]);
+    if (mode != SUSP_AHEAD) begin
+      foreach (hq[i]) begin
+        in_q.push_back(hq[i]);
+        in_vs_q.push_back(hvq[i]);
+      end
     end
     waited = 0;
     while ((marker_probs == marks) || (need && (saves_seen == saves))) begin
@@ -899,8 +1019,56 @@ module tb_softmax;
         item.job.resume    = 1'b1;
         item.job.susp_bank = !seen.none && ((seen.part != '0) || seen.part_last);
       end
-      in_q.push_back(item);
-      in_vs_q.push_back(cvq[i]);
+      rq.push_back(item);
+      rvq.push_back(cvq[i]);
+    end
+
+    // Another command is cut, as none, once the resume page's restore pages
+    // have been fed and while the rest of the page is held back. Its marker
+    // follows the resumed pass.
+    if (mode == SUSP_OTHER) begin
+      int split;
+      int fills;
+      split = int'($urandom_range(1, TOKENS - 2));
+      fills = run_fills;
+      for (int i = 0; i < split; i++) begin
+        in_q.push_back(rq.pop_front());
+        in_vs_q.push_back(rvq.pop_front());
+      end
+      waited = 0;
+      while (run_fills == fills) begin
+        @(posedge clk);
+        if (++waited > 20000) $fatal(1, "restore of command %0d never fed", susp_cmd);
+      end
+      foreign_cut = 1'b1;
+      trig_now    = 1'b1;
+      trig_armed  = 1'b1;
+      while (!cut.valid) @(posedge clk);
+      trig_armed  = 1'b0;
+      trig_now    = 1'b0;
+      foreign_cut = 1'b0;
+    end
+    while (rq.size() != 0) begin
+      in_q.push_back(rq.pop_front());
+      in_vs_q.push_back(rvq.pop_front());
+    end
+    if (mode == SUSP_OTHER) begin
+      marker          = '0;
+      marker.job.cmd  = EW_CMD_W'((susp_cmd + 2) % 4);
+      marker.job.susp = 1'b1;
+      marker.tok      = 4'(TOKENS - 1);
+      marks           = marker_probs;
+      in_q.push_back(marker);
+      in_vs_q.push_back(32'h3F80_0000);
+      waited = 0;
+      while (marker_probs == marks) begin
+        @(posedge clk);
+        if (++waited > 40000) $fatal(1, "marker of the other command never left");
+      end
+      @(posedge clk);
+      #1 cut_clear = 1'b1;
+      @(posedge clk);
+      #1 cut_clear = 1'b0;
     end
 
     // The high pass's results are checked once the resumed pass is done. Its
@@ -917,6 +1085,24 @@ module tb_softmax;
     end
     while (defer_rowst_q.size() != 0) check_rowst(defer_rowst_q.pop_front());
     wait_idle();
+  endtask
+
+  // Suspends in the windows of the running state: a slot reused on the cut's
+  // pass and page, a high pass ahead of the marker, and another command's cut
+  // while a restored page comes in
+  task automatic directed_susp(int mode, int count);
+    gap_pct         = 10;
+    prob_ready_pct  = 80;
+    rowst_ready_pct = 70;
+    fp8_pct         = 50;
+    for (int n = 0; n < count; n++) begin
+      case (mode)
+        SUSP_REUSE: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_REUSE);
+        SUSP_AHEAD:
+        gen_susp(int'($urandom_range(3, 8)), int'($urandom_range(0, 3)), 1'b0, 1'b0, SUSP_AHEAD);
+        default: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_OTHER);
+      endcase
+    end
   endtask
 
   // A normal command is cut before any page, in the cycle in which the last
@@ -1034,8 +1220,23 @@ module tb_softmax;
     end
   endtask
 
+  // Each directed window must have been reached
+  task automatic check_windows(string name);
+    $display(
+        "windows: %0d pass-end records on a reused slot, %0d high pages ahead of a cut, %0d live pages behind a stale one, %0d run-outs, %0d other cuts in a restored page",
+        reuse_hits, ahead_hits, behind_hits, runout_hits, other_hits);
+    if ((((name == "") || (name == "reuse")) && (reuse_hits == 0))
+        || (((name == "") || (name == "ahead"))
+            && ((ahead_hits == 0) || (behind_hits == 0) || (runout_hits == 0)))
+        || (((name == "") || (name == "other")) && (other_hits == 0))) begin
+      $display("ERROR: a directed suspend window was not reached");
+      errors++;
+    end
+  endtask
+
   initial begin
-    int seed;
+    int    seed;
+    string directed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
@@ -1047,6 +1248,15 @@ module tb_softmax;
     trig_now         = 1'b0;
     trig_score       = 1'b0;
     cut_end_hits     = 0;
+    foreign_cut      = 1'b0;
+    stall_armed      = 1'b0;
+    reuse_hits       = 0;
+    ahead_hits       = 0;
+    runout_hits      = 0;
+    behind_hits      = 0;
+    other_hits       = 0;
+    run_fills        = 0;
+    high_page_ends   = 0;
     cut_clear        = 1'b0;
     held_valid       = 1'b0;
     stale_probs      = 0;
@@ -1077,6 +1287,20 @@ module tb_softmax;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
+
+    // One directed suspend variant alone, with +directed=reuse, ahead or other
+    if ($value$plusargs("directed=%s", directed)) begin
+      case (directed)
+        "reuse": directed_susp(SUSP_REUSE, 24);
+        "ahead": directed_susp(SUSP_AHEAD, 24);
+        "other": directed_susp(SUSP_OTHER, 24);
+        default: $fatal(1, "unknown directed test %s", directed);
+      endcase
+      check_windows(directed);
+      if (errors != 0) $fatal(1, "%0d mismatches", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Back-to-back pages, no gaps and no backpressure
     gen_pass(8, 1'b0, 1'b0);
@@ -1243,6 +1467,11 @@ module tb_softmax;
     rowst_ready_pct = 100;
     for (int n = 0; n < 4; n++) cut_at_page_end();
     $display("cuts with the last score of a live page in the same cycle: %0d", cut_end_hits);
+
+    directed_susp(SUSP_REUSE, 4);
+    directed_susp(SUSP_AHEAD, 6);
+    directed_susp(SUSP_OTHER, 4);
+    check_windows("");
 
     $display("checked %0d probabilities and %0d row states", probs_checked, rows_checked);
     $display("covered: %0d flushed p, %0d rescales, %0d clearing rescales, %0d row states with NaN",
