@@ -28,7 +28,10 @@ eight-token append. Rows 78 and 79 are faults of the error paths found by
 reading the RTL of the fetch engine and the scheduler. A review of the
 partition merge on the multiply-add adders, by a reviewer given only the
 requirements, the revised section 5.7 and the accumulation, merge and
-finalize sections of chapter 4, added rows 80 to 88.
+finalize sections of chapter 4, added rows 80 to 88. Rows 89 to 92 are faults
+of the softmax unit's running state under preemption, the first three
+reported from top-level runs and the fourth found by the unit test of the
+second.
 Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
@@ -820,3 +823,56 @@ here that is listed in section 10 does not yet pass.
        merge issued after a later partition end.
      - ``unit_out_merge1`` to ``unit_out_merge3`` (reset with merge operations
        pending)
+   * - 89
+     - A normal FP8 task (D = 256, G = 4) resumed at page 7 while another
+       normal command that had not started was cut as none. The cut cleared
+       the softmax unit's restored flag while the resume page was still
+       coming in, so its next score asked for the restore again, and a second
+       running-sum restore page added the saved l onto the restored one. The
+       task's l doubled from page 7 on, every output was halved and every
+       LSE was ln 2 too large, with status 0.
+     - high
+     - Only a cut that makes the resume job stale clears the restored flag.
+       ``a_fill_once`` checks that restore pages are fed once for each resume
+       job until it reaches the sum or a cut makes it stale.
+     - ``unit_softmax_cut_other``, ``unit_softmax``
+   * - 90
+     - A normal BF16 task was cut at page 8 while a high command's passes had
+       been emitted behind the task's later pages and ahead of the cut's
+       marker. The high command's first page reached the row sum after the
+       cut page and before the marker's flush page, so it started from the
+       task's running sum (18.28), and row 0 of the high command's first pass,
+       which sees only token 0, was divided by 29.4 with status 0. When the
+       high page had been taken before the cut, its maximum, NaN and error
+       flags and split-K bank continued the task's in the same way.
+     - high
+     - A partition's first page starts from l = 0 (a new ``part_first_i`` of
+       ``ew_softmax_sum``) and no running maximum, a pass's first partition
+       from an empty bank and its first page from clear flags.
+       ``a_first_zero``, ``a_first_m``, ``a_first_bank`` and
+       ``a_first_flags`` check these starts.
+     - ``unit_softmax_high_ahead``, ``unit_softmax``
+   * - 91
+     - Normal A (BF16, D = 128, L = 16) ran alone, and normal B took the same
+       command slot. A high command cut B while B's page 0 was still in the
+       row sum. The save matched the page record of A's last page, which had
+       the same slot, pass 0 and page 0, and saved l = 0 and A's maximum as
+       B's state, so every output of B was wrong and its LSE was 5.840
+       against 5.613, with status 0.
+     - high
+     - The save never takes the record of a pass's last page, because a cut
+       there saves nothing, so it waits for the cut page's own record.
+       ``a_save_own`` checks that the saved record is the cut page's.
+     - ``unit_softmax_slot_reuse``, ``unit_softmax``
+   * - 92
+     - In the window of row 90, with the high page taken before the cut
+       behind the task's next page, the cut discarded the stale page and the
+       live high page behind it, so the high command lost a page. When the
+       stale page had started its issue, the tokens it summed before the cut
+       stayed in the row sum's tree, and the high page's tokens could follow
+       them out of order (``a_tok_order`` fails).
+     - high
+     - Stale pages stay in the buffer and leave it one at a time at the read
+       position, in order. A stale page that runs out requests a flush page,
+       as the marker does, before the next page is issued.
+     - ``unit_softmax_high_ahead``, ``unit_softmax``

@@ -850,25 +850,31 @@ store returns (``restore_err`` and ``restore_detail``), so a value-block error
 before the cut stays the pass's first error. A job that starts a partition without a bank image starts
 fresh and needs no restore.
 
-**Softmax unit.** The softmax unit drops scores of stale jobs. A stale page in
-its buffer that has not started is discarded, and a stale page that is partly
-issued runs out and its probabilities are dropped by the output array. Every
-other page is kept, including a high command's page whose last score is taken
-in the cycle the cut arrives. Running
-state that belongs to the cut command returns to its fresh value at the cut,
-which is the state every following command starts from. State loaded by a
-restore belongs to its command even when the buffer was full and none of its
-scores was taken. The marker leaves as one probability
+**Softmax unit.** The softmax unit drops scores of stale jobs. A stale page
+stays in its buffer half and is discarded when it reaches the read position, so
+a high command's page emitted ahead of the cut's marker keeps its place behind
+it. A stale page that is partly issued runs out and its probabilities are
+dropped by the output array. Every other page is kept, including a high
+command's page whose last score is taken in the cycle the cut arrives. Running
+state that belongs to the cut command returns to its fresh value at the cut.
+Every partition's first page starts from l = 0 and no running maximum, and
+every pass starts with an empty bank and clear NaN and error flags, whatever
+page came before it. State loaded by a restore belongs to its command even when
+the buffer was full and none of its scores was taken, and only a cut that makes
+the resume job stale drops it. The marker leaves as one probability
 (p = 0, no visible row, no rescale) after the pages ahead of it. Stale tokens and
 the marker are not added to the running sum.
 
 The running sum has no load port, so the unit sets it with pages of its own,
 fed into the sum between pages while issue waits. A flush page follows every
-marker. It completes a page cut short with zeros and clears the sum. The row
+marker and every stale page that ran out. It completes a page cut short with
+zeros and clears the sum. The row
 state to save is taken at the end of the cut page's sum: m, valid and the
 pass's NaN and error flags from the page record, l from the sum's running value
 at that page end (zero after a partition end), and the split-K bank terms (bank
-maximum, bank seen and bank sum). It leaves on the row state stream with
+maximum, bank seen and bank sum). A record of a pass's last page is never
+taken, because a cut there saves nothing and the record can belong to an
+earlier command in the same slot. It leaves on the row state stream with
 ``job.susp`` set and the bank terms on ``rowst_bank_m``, ``rowst_bank_l`` and
 ``rowst_bank_seen``. Before the first score of a ``resume`` job that continues a
 partition or names a bank image, the unit loads m, valid, the flags and the
