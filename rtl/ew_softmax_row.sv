@@ -492,7 +492,7 @@ module ew_softmax_row
   // ===========================================================================
 
   // A pass's last page may start only when its row state has a place to go
-  assign rs_room = (rs_count_q != RS_CNT_W'(RS_DEPTH));
+  assign rs_room   = (rs_count_q != RS_CNT_W'(RS_DEPTH));
   assign rowst_pop = rowst_valid_o && rowst_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
