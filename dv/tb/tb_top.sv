@@ -18,6 +18,7 @@ module tb_top;
   `include "ew_tb_ver_tests.svh"
   `include "ew_tb_err_tests.svh"
   `include "ew_tb_race_tests.svh"
+  `include "ew_tb_state_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -142,7 +143,7 @@ module tb_top;
 
   initial begin
     ew_tb_env                env;
-    ew_tb_race_tests         tests;
+    ew_tb_state_tests        tests;
     string                   name;
     int unsigned             seed;
     int unsigned             latency;
