@@ -28,8 +28,9 @@ class ew_tb_state_tests extends ew_tb_race_tests;
   localparam int unsigned GUARD_LIMIT = 600;
   localparam int unsigned GUARD_PAGES = 5;
   localparam int unsigned GUARD_CUT_PAGE = 2;
-  localparam int unsigned GUARD_STEPS = 50;
-  localparam int unsigned GUARD_STEP = 12;
+  localparam int unsigned GUARD_LEAD = 80;
+  localparam int unsigned GUARD_STEPS = 63;
+  localparam int unsigned GUARD_STEP = 24;
 
   // Slot reuse sweep at the default latency
   localparam int unsigned REUSE_FROM = 120;
@@ -215,16 +216,19 @@ class ew_tb_state_tests extends ew_tb_race_tests;
   // High command behind the guaranteed pages
   // ===========================================================================
 
-  // A 23-page normal command (BF16, D = 64, G = 7) is cut at page 2 by a high
-  // command that outlasts the starvation limit, so the task resumes on the
-  // limit and reads its guaranteed pages. A four-pass high command (G = 4,
-  // T = 8, L = 8, causal) is let in as the task resumes, and its jobs follow
-  // the guaranteed pages. A second high command (D = 256, G = 5, T = 6) is
-  // let in `delay` cycles after the first one and cuts the task, whose
-  // marker may then trail the first one's jobs. Every pass of the first one
-  // starts from a sum of 0.
-  task guard_round(int unsigned delay, output string summary);
+  // A 23-page normal command (BF16, D = 64, G = 7) takes slot 1 behind a
+  // short one and is cut at page 2 by a high command that outlasts the
+  // starvation limit, so the task resumes on the limit and reads its
+  // guaranteed pages, with another normal command queued behind it. A
+  // four-pass high command (G = 4, T = 8, L = 8, causal) is let in `lead`
+  // cycles after the resume, and its jobs follow the guaranteed pages. A
+  // second high command (D = 256, G = 5, T = 6) is let in `delay` cycles
+  // after the first one and cuts the task, whose marker may then trail the
+  // first one's jobs. Every pass of the first one starts from a sum of 0.
+  task guard_round(int unsigned lead, int unsigned delay, output string summary);
+    ew_tb_cmd        ahead = shaped(1'b0, 2, 1, 0, 40);
     ew_tb_cmd        n = shaped(1'b0, 7, 1, 0, 359);
+    ew_tb_cmd        behind = shaped(1'b1, 2, 3, 1, 200, int'(EW_MASK_TREE));
     ew_tb_cmd        h0 = shaped(1'b0, 8, 1, 0, 420);
     ew_tb_cmd        h1 = shaped(1'b0, 4, 8, 0, 8, int'(EW_MASK_CAUSAL));
     ew_tb_cmd        h2 = shaped(1'b0, 5, 6, 2, 14);
@@ -232,22 +236,29 @@ class ew_tb_state_tests extends ew_tb_race_tests;
     int              hold1;
     int              hold2;
     longint unsigned resumed;
-    longint unsigned desc;
+    stats_t          base_stats;
+    stats_t          end_stats;
 
     mark_round();
+    snapshot(1'b0, base_stats);
+    submit_normal(ahead);
     preempt_at(n, h0, GUARD_CUT_PAGE, 1, 0, 1'b0, cut);
+    submit_normal(behind);
     submit_held_high(h1, hold1);
-    desc = next_high_desc();
     submit_held_high(h2, hold2);
     wait_resume(n, h0, resumed);
+    wait_until(resumed + 64'(lead));
     release_high(hold1, h1);
     wait_until(h1.accept_cycle + 64'(delay));
     release_high(hold2, h2);
     env.wait_all();
-    summary = $sformatf("delay %0d, tag %0d resumed at %0d, high tags %0d and %0d accepted at %0d and %0d",
-                        delay, n.tag, resumed, h1.tag, h2.tag, h1.accept_cycle, h2.accept_cycle);
-    $display("test: %s, descriptor read at %0d, records at %0d, %0d, %0d and %0d", summary,
-             first_ar(desc, round_begun), h0.record_aw_cycle, n.record_aw_cycle,
+    snapshot(1'b0, end_stats);
+    summary = $sformatf("lead %0d delay %0d, tag %0d resumed at %0d, high tags %0d and %0d accepted at %0d and %0d",
+                        lead, delay, n.tag, resumed, h1.tag, h2.tag, h1.accept_cycle,
+                        h2.accept_cycle);
+    $display("test: %s, %0d suspends, %0d resumes, records at %0d, %0d and %0d", summary,
+             end_stats[EW_STAT_PREEMPT] - base_stats[EW_STAT_PREEMPT],
+             end_stats[EW_STAT_RESUME] - base_stats[EW_STAT_RESUME], n.record_aw_cycle,
              h1.record_aw_cycle, h2.record_aw_cycle);
   endtask
 
@@ -257,7 +268,7 @@ class ew_tb_state_tests extends ew_tb_race_tests;
     for (int unsigned step = 0; step < GUARD_STEPS; step++) begin
       int unsigned bad_before = env.sb.mismatches;
       string       summary;
-      guard_round(step * GUARD_STEP, summary);
+      guard_round((step % 3) * GUARD_LEAD, (step / 3) * GUARD_STEP, summary);
       close_round(summary, bad_before);
     end
     end_sweep(GUARD_STEPS);
