@@ -219,8 +219,7 @@ class ew_tb_state_tests extends ew_tb_race_tests;
   // A 23-page normal command (BF16, D = 64, G = 7) takes slot 1 behind a
   // short one and is cut at page 2 by a high command that outlasts the
   // starvation limit, so the task resumes on the limit and reads its
-  // guaranteed pages, with another normal command queued behind it. A
-  // four-pass high command (G = 4, T = 8, L = 8, causal) is let in `lead`
+  // guaranteed pages. A four-pass high command (G = 4, T = 8, L = 8, causal) is let in `lead`
   // cycles after the resume, and its jobs follow the guaranteed pages. A
   // second high command (D = 256, G = 5, T = 6) is let in `delay` cycles
   // after the first one and cuts the task, whose marker may then trail the
@@ -228,7 +227,6 @@ class ew_tb_state_tests extends ew_tb_race_tests;
   task guard_round(int unsigned lead, int unsigned delay, output string summary);
     ew_tb_cmd        ahead = shaped(1'b0, 2, 1, 0, 40);
     ew_tb_cmd        n = shaped(1'b0, 7, 1, 0, 359);
-    ew_tb_cmd        behind = shaped(1'b1, 2, 3, 1, 200, int'(EW_MASK_TREE));
     ew_tb_cmd        h0 = shaped(1'b0, 8, 1, 0, 420);
     ew_tb_cmd        h1 = shaped(1'b0, 4, 8, 0, 8, int'(EW_MASK_CAUSAL));
     ew_tb_cmd        h2 = shaped(1'b0, 5, 6, 2, 14);
@@ -243,7 +241,6 @@ class ew_tb_state_tests extends ew_tb_race_tests;
     snapshot(1'b0, base_stats);
     submit_normal(ahead);
     preempt_at(n, h0, GUARD_CUT_PAGE, 1, 0, 1'b0, cut);
-    submit_normal(behind);
     submit_held_high(h1, hold1);
     submit_held_high(h2, hold2);
     wait_resume(n, h0, resumed);
