@@ -241,6 +241,19 @@ failing the suite.
 * Mutant 5 is waived as equivalent. Its proof (equiv_mutant_05) is a k-induction
   on a miter of the scheduler with and without the fault, not an eqy or mcy
   run, because eqy compares the changed register itself.
+* A high command whose first pass added onto a suspended task's running sum,
+  because the task's marker trailed that command's jobs behind the task's
+  guaranteed pages, is not reached by top_state_guard_high. On the RTL before
+  the softmax fix none of its 63 rounds differed from the model and each
+  counted two suspends, so no top-level test is known to catch that fault.
+  top_state_restore_other and top_state_slot_reuse reached their faults in 5
+  of 80 and 5 of 48 rounds on that RTL, and a change of timing can move their
+  windows away from the rounds.
+* The top-level testbench builds the default configuration only, so the
+  reuse of a slot by the next normal command in the small build (two command
+  slots, read latency 40) is not simulated at the top level.
+* top_state_random1 passed on the RTL before the softmax fix, as did seeds 2
+  to 4, so it is not known to catch any of the three state faults.
 
 10.3 Failing tests
 ------------------

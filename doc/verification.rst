@@ -344,6 +344,8 @@ test                     what it checks
                          (``_bf16``) and FP8 with unit key scales (``_fp8``) at D = 64, 128 and 256, bit for
                          bit with the model and within the float64 bound
 ``top_preempt_*``        preemption, suspend points, starvation and the first key read bound (section 8.7)
+``top_state_*``          row state across suspends at short read latency, swept over the high command's
+                         arrival, and a random stress of short high commands (section 8.11)
 ``top_append_*``         appends with BF16 and FP8 caches, their errors, saturation and targets (section 8.8)
 ``top_rule_*``           write error details when append rows and outputs fail with different codes
                          (``_wrerr_mix``), a failing key row written after a failing value row because
@@ -1526,7 +1528,33 @@ test                           what it checks
                                pass. The first command is not cut again, the second resumes at its first
                                page, and ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by two each round
                                (``cp_cut_next_last_page``)
+``top_state_restore_other``    an FP8 command (D = 256, G = 4, 10 pages) cut at page 6 with its images saved
+                               and resumed at page 7, with an FP8 command (D = 128, G = 2, T = 3, tree mask)
+                               queued behind it, at a read latency of 1 with out-of-order interleaved returns
+                               and B after 1 to 2 cycles. A second high command is let in 0 to 390 cycles
+                               after the resumed key read in 80 rounds, every other one with the resumed
+                               page's keys 400 cycles late, so it can cut the queued command before it starts
+                               while the resumed job waits for its scores. Failing rounds are printed
+``top_state_guard_high``       a BF16 command (D = 64, G = 7, 23 pages) in slot 1, cut at page 2 by a
+                               420-token high command, resumes on the starvation limit (600 cycles, 5 pages)
+                               at a read latency of 1 to 12. A four-pass high command (G = 4, T = 8, L = 8,
+                               causal) is let in 0, 80 or 160 cycles after the resume and a second one (D =
+                               256, G = 5, T = 6) 0 to 480 cycles after that, in 63 rounds, so the second can
+                               cut the task behind the first one's jobs
+``top_state_slot_reuse``       a one-page command (BF16, D = 128, G = 1) runs alone, then a ten-page one of
+                               the same shape takes its slot and is cut by a one-page high command let in 120
+                               to 496 cycles after its first key read, in 48 rounds at a read latency of 200,
+                               so the cut falls on or around page 0
+``top_state_random1``          three batches of four normal commands (BF16 or FP8, drawn partitions, masks
+                               and appends), each with 8 to 16 high commands of up to 64 tokens arriving 50 to
+                               400 cycles apart, a read latency of 1 to 12, B after 1 to 2 cycles and drawn
+                               starvation settings down to 0. At least one suspend must be counted
 =============================  ==============================================================================
+
+The ``top_state_*`` tests name no cover point and take 30 to 120 CPU seconds
+each. A sweep reaches its case only when a round's arrival lands in the window,
+which the ports do not show, so each round prints its arrival and every round
+that differs from the model is listed at the end.
 
 The cover points of these tests observe the events listed below.
 
