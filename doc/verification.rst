@@ -1551,7 +1551,7 @@ test                           what it checks
                                starvation settings down to 0. At least one suspend must be counted
 =============================  ==============================================================================
 
-The ``top_state_*`` tests name no cover point and take 30 to 120 CPU seconds
+The ``top_state_*`` tests name no cover point and take 30 to 131 CPU seconds
 each. A sweep reaches its case only when a round's arrival lands in the window,
 which the ports do not show, so each round prints its arrival and every round
 that differs from the model is listed at the end.

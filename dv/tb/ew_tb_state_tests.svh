@@ -43,7 +43,7 @@ class ew_tb_state_tests extends ew_tb_race_tests;
 
   int unsigned     rounds_failed;
   string           failed_list;
-  int unsigned     mark        [2];
+  int unsigned     mark          [2];
   longint unsigned round_begun;
 
   function new(ew_tb_env environment);
@@ -81,7 +81,7 @@ class ew_tb_state_tests extends ew_tb_race_tests;
 
   // A command of a given shape and mask, built and kept for the end checks
   function ew_tb_cmd shaped(bit fp8, int unsigned groups, int unsigned tokens, int unsigned dcode,
-                            int unsigned len, int unsigned mask = 0, int unsigned pages = 0);
+                            int unsigned len, int unsigned mask = 0, bit [15:0] pages = 0);
     ew_tb_cmd c;
     if (fp8) begin
       ew_tb_fp8_cmd f = fcmd(groups, tokens, dcode, len);
@@ -92,7 +92,7 @@ class ew_tb_state_tests extends ew_tb_race_tests;
     end
     c.mask_mode = mask;
     if (mask == int'(EW_MASK_TREE)) foreach (c.tree[i]) c.tree[i] = 8'(stim_next()) | 8'(1 << i);
-    c.part_pages = 16'(pages);
+    c.part_pages = pages;
     build_app(c);
     return c;
   endfunction
@@ -109,8 +109,9 @@ class ew_tb_state_tests extends ew_tb_race_tests;
     foreach (env.rd[p]) begin
       for (int unsigned i = mark[p]; i < env.rd[p].ar_log.size(); i++) begin
         ew_tb_axi_rd::xfer_t x = env.rd[p].ar_log[i];
-        if (x.cycle > after && c.page_of(x.addr, x.len, 1'b1) >= 0 &&
-            (best == 0 || x.cycle < best)) begin
+        if (x.cycle > after && c.page_of(
+                x.addr, x.len, 1'b1
+            ) >= 0 && (best == 0 || x.cycle < best)) begin
           best = x.cycle;
         end
       end
@@ -193,11 +194,18 @@ class ew_tb_state_tests extends ew_tb_race_tests;
     wait_until(resumed + 64'(delay));
     release_high(hold, h2);
     env.wait_all();
-    summary = $sformatf("delay %0d%s, tag %0d resumed at %0d, high tag %0d accepted at %0d",
-                      delay, late_keys ? " late keys" : "", n0.tag, resumed, h2.tag,
-                      h2.accept_cycle);
-    $display("test: %s, descriptor read at %0d, records at %0d, %0d and %0d", summary,
-             first_ar(desc, round_begun), h1.record_aw_cycle, n0.record_aw_cycle, n1.record_aw_cycle);
+    summary = $sformatf(
+        "delay %0d%s, tag %0d resumed at %0d, high tag %0d accepted at %0d",
+        delay,
+        late_keys ? " late keys" : "",
+        n0.tag,
+        resumed,
+        h2.tag,
+        h2.accept_cycle
+    );
+    $display("test: %s, cut at %s or before, descriptor read at %0d, records at %0d, %0d and %0d",
+             summary, where(n0, cut), first_ar(desc, round_begun), h1.record_aw_cycle,
+             n0.record_aw_cycle, n1.record_aw_cycle);
   endtask
 
   task t_restore_other();
@@ -250,13 +258,22 @@ class ew_tb_state_tests extends ew_tb_race_tests;
     release_high(hold2, h2);
     env.wait_all();
     snapshot(1'b0, end_stats);
-    summary = $sformatf("lead %0d delay %0d, tag %0d resumed at %0d, high tags %0d and %0d accepted at %0d and %0d",
-                        lead, delay, n.tag, resumed, h1.tag, h2.tag, h1.accept_cycle,
-                        h2.accept_cycle);
-    $display("test: %s, %0d suspends, %0d resumes, records at %0d, %0d and %0d", summary,
-             end_stats[EW_STAT_PREEMPT] - base_stats[EW_STAT_PREEMPT],
-             end_stats[EW_STAT_RESUME] - base_stats[EW_STAT_RESUME], n.record_aw_cycle,
-             h1.record_aw_cycle, h2.record_aw_cycle);
+    summary = $sformatf(
+        "lead %0d delay %0d, tag %0d resumed at %0d, high tags %0d and %0d accepted at %0d and %0d",
+        lead,
+        delay,
+        n.tag,
+        resumed,
+        h1.tag,
+        h2.tag,
+        h1.accept_cycle,
+        h2.accept_cycle
+    );
+    $display(
+        "test: %s, first cut at %s or before, %0d suspends, %0d resumes, records at %0d, %0d and %0d",
+        summary, where(n, cut), end_stats[EW_STAT_PREEMPT] - base_stats[EW_STAT_PREEMPT],
+        end_stats[EW_STAT_RESUME] - base_stats[EW_STAT_RESUME], n.record_aw_cycle,
+        h1.record_aw_cycle, h2.record_aw_cycle);
   endtask
 
   task t_guard_high();
@@ -297,8 +314,14 @@ class ew_tb_state_tests extends ew_tb_race_tests;
     wait_until(first + 64'(delay));
     release_high(hold, h);
     env.wait_all();
-    summary = $sformatf("delay %0d, tag %0d first key at %0d, high tag %0d accepted at %0d", delay,
-                      b.tag, first, h.tag, h.accept_cycle);
+    summary = $sformatf(
+        "delay %0d, tag %0d first key at %0d, high tag %0d accepted at %0d",
+        delay,
+        b.tag,
+        first,
+        h.tag,
+        h.accept_cycle
+    );
     $display("test: %s, records at %0d and %0d", summary, b.record_aw_cycle, h.record_aw_cycle);
   endtask
 
@@ -323,8 +346,9 @@ class ew_tb_state_tests extends ew_tb_race_tests;
   // the short memory timing and drawn starvation settings down to 0
   function ew_tb_cmd short_high();
     int unsigned tokens = stim_range(8, 1);
-    ew_tb_cmd    c = acmd(1'(stim_range(1)), stim_range(8, 1), tokens, stim_range(2),
-                          stim_range(64, tokens));
+    ew_tb_cmd c = acmd(
+        1'(stim_range(1)), stim_range(8, 1), tokens, stim_range(2), stim_range(64, tokens)
+    );
     c.append    = stim_range(3) == 0;
     c.mask_mode = stim_range(2);
     foreach (c.tree[i]) c.tree[i] = 8'(stim_next());
