@@ -7,6 +7,13 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
 
   localparam longint unsigned LIMIT_256 = 1450;
 
+  // Long read latency: the 4,096-token limit holds at 200 cycles, and every
+  // cycle of latency beyond that may add one cycle, not one per burst
+  localparam int unsigned LONG_LEN = 4096;
+  localparam int unsigned BASE_LATENCY = 200;
+  localparam int unsigned LONG_LATENCY = 250;
+  localparam longint unsigned LIMIT_4K = 18044;
+
   // Preemption cost: the high command is let in when the normal command's
   // key burst of this page issues
   localparam int unsigned COST_LEN = 4096;
@@ -45,6 +52,10 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
       "append_meas_256_t8_fp8": begin
         open_test(test_name);
         t_append_t8("append_fp8_256_g1_t8_d128", 1'b1);
+      end
+      "meas_4k_lat250": begin
+        open_test(test_name);
+        t_long_latency();
       end
       "preempt_cost_4k": begin
         open_test(test_name);
@@ -141,6 +152,32 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
       end
     end
     if (over != 0) $fatal(1, "test: %0d of 2 commands over the 256-token limit", over);
+  endtask
+
+  // ===========================================================================
+  // 4,096 tokens at a long read latency
+  // ===========================================================================
+
+  // +READ_LATENCY runs the same check at another latency of 200 or more
+  task t_long_latency();
+    ew_tb_cmd        c;
+    longint unsigned cycles;
+    longint unsigned limit;
+    int unsigned     latency = LONG_LATENCY;
+    string           label;
+    if ($value$plusargs("READ_LATENCY=%d", latency) && latency < BASE_LATENCY) begin
+      $fatal(1, "test: read latency %0d is below %0d", latency, BASE_LATENCY);
+    end
+    limit = LIMIT_4K + longint'(latency - BASE_LATENCY);
+    label = $sformatf("bf16_%0d_g8_d128_lat%0d", LONG_LEN, latency);
+    env.set_latency(latency, 100);
+    setup(0, 1'b0);
+    c = cmd(8, 1, 1, LONG_LEN);
+    run_one(c);
+    cycles = c.record_aw_cycle - c.accept_cycle;
+    $display("MEASURE %s %0d %0d", label, cycles, limit);
+    env.finish();
+    if (cycles > limit) $fatal(1, "test: %s took %0d cycles, limit %0d", label, cycles, limit);
   endtask
 
   // ===========================================================================
