@@ -198,7 +198,7 @@ The three stall counters look inside the engine and cannot be derived from the
 ports. ``STAT_STALL_TRACKER`` counts a cycle when, on either read port, the AR
 register is free and a client read or page burst is waiting but the tracker has
 no entry that the read may take (in the default build a normal-class read may
-hold at most 56 of the 64 entries of a port). ``STAT_STALL_STAGING`` counts a cycle when a translated
+hold at most 60 of the 64 entries of a port). ``STAT_STALL_STAGING`` counts a cycle when a translated
 page job is offered to the fetch engine and not taken while the key or value
 side of the staging buffer has fewer free 256-byte units than one block of
 that job needs. ``STAT_STALL_OUTPUT`` counts a cycle when the staging buffer

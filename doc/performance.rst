@@ -18,9 +18,24 @@ BF16 context at D = 128 therefore needs 16,384 cycles of streaming, and the
 limit of 1.08 x 16,384 + 350 = 18,044 cycles leaves about 1,300 cycles for the
 start, the block-table reads and the finish.
 
-Sixty-four bursts of 256 bytes in flight per manager cover 256 cycles of that
-manager's data, above the 200-cycle memory latency plus the issue and return
-pipeline. The normal class may hold 56 of them, which still covers 224 cycles.
+A tracker entry is held from the cycle its burst issues to the cycle after its
+last beat, which is the read latency plus 5 cycles (the AR register and four
+beats). Each entry carries 4 cycles of its manager's data, so a manager runs at
+the full rate while 4 times its entries reach the read latency plus 5. The 64
+entries of a manager cover 256 cycles, or a read latency of up to 251 cycles.
+
+The normal class may hold 60 entries per manager, which cover 240 cycles and
+keep the full rate up to a read latency of 235 cycles. At 250 cycles a manager
+runs at 240/255 of its rate, and the 4,096-token context above takes 17,877
+cycles against the limit plus the 50 added cycles of latency, 18,094
+(``make test`` (``top_meas_4k_lat250``)). The share is not larger because every
+entry beyond the 205 cycles of a 200-cycle latency adds a burst to the memory's
+queue and 4 cycles to every client read issued behind it. The append source
+takes four such round trips, so the 256-token context with an eight-token
+append at G = 1 and D = 128 (``top_append_meas_256_t8_bf16``) took 1,455 cycles
+with a share of 61, against the limit of 1,450, and 1,439 with 60. One of
+the four entries left is kept for the first key read of a high command
+(section 5.4.2), and high page data may take the other three.
 
 6.2 Latency of a 256-token context
 ----------------------------------

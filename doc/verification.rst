@@ -278,8 +278,9 @@ test                     what it checks
                          cycles after a partition's last chunk, a resumed page that ends a partition,
                          reset with merge operations pending
 ``unit_kv_fetch``        tracker, out-of-order and interleaved returns, AR backpressure, error responses
-                         and stale discard, K one page ahead of V, port by address bit 8, reset in
-                         mid-traffic, in the default and small builds. ``_drop*`` drives the aborts of
+                         and stale discard, K one page ahead of V (a value block may go first only
+                         while the next job waits for staging units), port by address bit 8, reset
+                         in mid-traffic, in the default and small builds. ``_drop*`` drives the aborts of
                          the other units for commands of up to four passes, from a drawn pass on: jobs
                          taken after the abort from that pass on carry the abort's code and no units,
                          and jobs of earlier passes are read. A stale burst must lie at or after the

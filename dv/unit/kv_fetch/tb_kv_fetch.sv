@@ -381,6 +381,16 @@ module tb_kv_fetch;
   // First AR of each block per port, for the order checks
   longint          first_ar              [int]   [   2] [2];
 
+  // Value blocks sent ahead of the next page's key block while that job
+  // waited for staging units, by job. The fetch engine counts a free two
+  // cycles after the testbench pops the block, so the next job is still
+  // short for it two cycles later.
+  localparam int   FREE_LAG = 2;
+  int              v_waiting             [    $];
+  bit              v_early_ok            [int];
+  int              short_job;
+  longint          short_last;
+
   int              rec_idx;
   int              k_head;
   int              v_head;
@@ -1417,6 +1427,7 @@ module tb_kv_fetch;
         k_head = (k_head + t.unit_count) % RING;
         v_head = (v_head + t.unit_count) % RING;
         jobs[rec_idx].issued = 1'b1;
+        if (strict_order) v_waiting.push_back(rec_idx);
       end
     end
     if (r.job != e) fail($sformatf("record %0d job fields differ", rec_idx));
@@ -1534,6 +1545,10 @@ module tb_kv_fetch;
       rec_idx = 0;
       k_head  = 0;
       v_head  = 0;
+      v_waiting.delete();
+      v_early_ok.delete();
+      short_job  = -1;
+      short_last = 0;
       stage_page_ready <= 1'b0;
       stage_free_valid <= '0;
       stage_free_units <= '0;
@@ -1648,6 +1663,28 @@ module tb_kv_fetch;
           end
         end
       end
+
+      // Next job short of staging units, and value blocks sent before it
+      if (strict_order) begin
+        if (rec_idx < jobs.size()) begin
+          int unsigned held[2];
+          foreach (blocks[s]) begin
+            held[s] = 0;
+            foreach (blocks[s][b]) held[s] += blocks[s][b].unit_count;
+          end
+          if (RING - held[0] < jobs[rec_idx].unit_count ||
+              RING - held[1] < jobs[rec_idx].unit_count) begin
+            short_job  = rec_idx;
+            short_last = cycle;
+          end
+        end
+        if (u_dut.blk_valid && (&u_dut.blk_ready) && u_dut.blk.side && v_waiting.size() > 0) begin
+          int j;
+          j = v_waiting.pop_front();
+          v_early_ok[j] = (rec_idx == j + 1) && (short_job == j + 1) &&
+                          (short_last + longint'(FREE_LAG) >= cycle);
+        end
+      end
     end
   end
 
@@ -1674,7 +1711,8 @@ module tb_kv_fetch;
           v1 = first_ar[need[i+1]][1][p];
           if (k0 >= 0 && k1 >= 0 && k1 < k0) fail("K blocks out of job order");
           if (v0 >= 0 && v1 >= 0 && v1 < v0) fail("V blocks out of job order");
-          if (strict_order && k1 >= 0 && v0 >= 0 && v0 < k1) begin
+          if (strict_order && k1 >= 0 && v0 >= 0 && v0 < k1 &&
+              !(v_early_ok.exists(need[i]) && v_early_ok[need[i]])) begin
             fail($sformatf("job %0d: V issued before the next page's K", need[i]));
           end
         end
