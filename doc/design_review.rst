@@ -28,7 +28,9 @@ eight-token append. Rows 78 and 79 are faults of the error paths found by
 reading the RTL of the fetch engine and the scheduler. A review of the
 partition merge on the multiply-add adders, by a reviewer given only the
 requirements, the revised section 5.7 and the accumulation, merge and
-finalize sections of chapter 4, added rows 80 to 88.
+finalize sections of chapter 4, added rows 80 to 88. Row 89 is a shortfall of
+the normal share of tracker entries found by measuring at a longer read
+latency.
 Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
@@ -820,3 +822,18 @@ here that is listed in section 10 does not yet pass.
        merge issued after a later partition end.
      - ``unit_out_merge1`` to ``unit_out_merge3`` (reset with merge operations
        pending)
+   * - 89
+     - 4,096 tokens, BF16, D = 128, G = 8, T = 1 at a read latency of 250: the
+       normal class held 56 entries per port, 224 cycles of a port's data
+       against the 255 that an entry is held, so each port ran at 224/255 of
+       its rate and the command took 19,120 cycles against 18,094 (18,044 plus
+       the 50 added cycles of latency).
+     - medium
+     - The normal share is 60 of 64 entries (section 6.1), which holds the
+       rate up to 235 cycles and gives 17,877 cycles at 250. A larger share
+       queues the append source reads behind more page bursts at 200 cycles,
+       and 61 put the 256-token context with an eight-token append over
+       1,450. The full rate at 250 needs all 64 entries (section 10.4).
+     - ``top_meas_4k_lat250``, ``top_append_meas_256_t8_bf16`` (1,439),
+       ``top_preempt_lat_*``, ``top_append_preempt_lat`` and
+       ``top_preempt_after_replay`` (7 cycles against 96), ``unit_kv_fetch``

@@ -268,8 +268,16 @@ failing the suite.
   bounds.
 * The 256-token target of 1,450 cycles: met with G = 8 and T = 1, with or
   without a one-token append (1,419 in top_append_meas_256), and with an
-  eight-token append at G = 1 and D = 128 (1,434 cycles in BF16 and 1,382 in
+  eight-token append at G = 1 and D = 128 (1,439 cycles in BF16 and 1,395 in
   FP8).
+* Requirement 3 sizes the ports for 250 cycles of memory latency. The 64
+  entries of a port cover up to 251 cycles, but the normal class may hold 60
+  of them (section 6.1), which keep the full rate only up to 235 cycles. At
+  250 cycles a port runs at 240/255 of its rate, and the 4,096-token BF16
+  context at D = 128 takes 17,877 cycles in top_meas_4k_lat250, within its
+  limit of 18,094. A larger share delays the client reads queued behind page
+  bursts at 200 cycles (section 6.1), and the one entry kept for a high
+  command's first key read leaves at most 63.
 * The FP8 throughput target of 9,197 cycles depends on the partition size,
   because each boundary holds the value stream for 4 cycles. It is met with
   partitions of 4 and 3 pages (8,951 cycles in top_fp8_meas_4k_p4 and 9,036 in
@@ -321,7 +329,17 @@ failing the suite.
   is at 2^45 or more, and no test forces that.
 * High-class client reads (query and scale) are counted in the normal share of
   tracker entries, because a client request carries no class. Only the
-  first-key burst has an entry of its own on each port.
+  first-key burst has an entry of its own on each port. They also queue at the
+  memory behind the page bursts that the normal task has in flight, so a
+  16-token high command that cuts a streaming command writes its first output
+  383 cycles after acceptance, against 337 on an idle engine
+  (top_replay_busy).
+* A value block may go ahead of the next page's key block while that job waits
+  for staging units, and unit_kv_fetch accepts that order only then. With the
+  share of 60 the staging ring fills in that test, because its memory returns
+  ready bursts in random order. A probe fault that sent the value block
+  whenever both managers were idle failed unit_kv_fetch with a share of 56 but
+  passed it with 60.
 * The bound of the first-key replay window (section 3.7) is checked against
   the AR of the page's next key burst by the fetch engine's unit tests
   (the replay and preemption cases of the fetch engine's testbench). The top-level
@@ -339,9 +357,9 @@ failing the suite.
   pipeline, up to 16 cycles per suspend and 32 per resume. These parts are
   not measured apart. In top_preempt_cost_4k a 4,096-token command (BF16,
   D = 128, G = 8) cut once by a 64-token high command, and resumed at page
-  127, completes 644 cycles later than alone, while the high command takes 686
+  127, completes 644 cycles later than alone, while the high command takes 702
   cycles. With partitions of 4 pages, where the merge bank is saved as well,
-  it completes 797 cycles later and the high command takes 668
+  it completes 813 cycles later and the high command takes 684
   (top_preempt_cost_4k_p4).
 * The preemption tests bound the suspend cut from above only (section 8.7),
   by the held page and its pass, and take the cut from the resumed reads. A
@@ -370,7 +388,7 @@ failing the suite.
   append that does not start on a burst boundary still reads its first
   appended rows. The 256-token target with a one-token append is met with
   1,419 cycles in top_append_meas_256, and with G = 1 and T = 8 it is met with
-  1,434 cycles in BF16 and 1,382 in FP8.
+  1,439 cycles in BF16 and 1,395 in FP8.
 * The append writer reads its source in parallel with the translation, with
   at most 16 beats in flight, so 64 source beats take four read round trips,
   or five when the source does not start on a 256-byte boundary. A class's

@@ -37,10 +37,10 @@ row sum's input register added one cycle to this figure and to every other
 end-to-end figure of section 6.4 except the FP8 4,096-token figure at
 D = 256.
 
-The same context at G = 1 with an append of eight tokens takes 1,434 cycles in
-BF16 and 1,382 in FP8 (``top_append_meas_256_t8_bf16`` and
+The same context at G = 1 with an append of eight tokens takes 1,439 cycles in
+BF16 and 1,395 in FP8 (``top_append_meas_256_t8_bf16`` and
 ``top_append_meas_256_t8_fp8``, which also measure 1,415 and 1,025 for the
 same shapes without append). The appended tokens are the last eight of the
 last page, and their 16 value chunks leave the append store after the page's
-eight read tokens, one chunk per cycle. The difference of 19 cycles in BF16
+eight read tokens, one chunk per cycle. The difference of 24 cycles in BF16
 was not broken down by stage.

@@ -729,8 +729,8 @@ partitions of 4 pages (64 partitions) is therefore slowed only by the 4 cycles
 of its pass end, against the limit of 18,044 cycles (measured by
 ``top_splitk_meas_4k_p4``, section 6.4). In FP8 the array takes a chunk in every
 cycle, so each of the 64 boundaries of the same command in FP8 adds 4 cycles,
-256 in all. Added to the 8,825 cycles measured without partitions by
-``top_fp8_meas_4k_d128``, this gives at most 9,081 cycles against the limit of
+256 in all. Added to the 8,823 cycles measured without partitions by
+``top_fp8_meas_4k_d128``, this gives at most 9,079 cycles against the limit of
 9,197, and ``top_fp8_meas_4k_p4`` measures 8,951 cycles, because part of each
 hold falls in cycles that the ports leave idle. The FP8 cost grows with the
 number of partitions. Partitions of 3, 2 and 1 pages give 86, 128 and 256

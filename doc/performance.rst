@@ -310,9 +310,8 @@ descriptor fields and sequencers    15,128        2,018.8     21,387       2,900
 
 The descriptor fields of the four slots (495 bits each) and their selection by
 each class's current slot are now the largest part. The FP8 append of eight
-tokens at D = 128 takes 1,382 cycles (``top_append_meas_256_t8_fp8``), 46 more
-than before the changes, because its last landed beats leave the FIFO one per
-four cycles.
+tokens at D = 128 takes 1,395 cycles (``top_append_meas_256_t8_fp8``), in part
+because its last landed beats leave the FIFO one per four cycles.
 
 6.5.2 Parents and top
 ~~~~~~~~~~~~~~~~~~~~~

@@ -119,8 +119,8 @@ the mutants then run two at a time.
 
 ## Measured results
 
-Memory read latency 200 cycles, write-response latency 100 cycles, no
-backpressure, G = 8, BF16 unless FP8 is named.
+Memory read latency 200 cycles unless another is named, write-response latency
+100 cycles, no backpressure, G = 8, BF16 unless FP8 is named.
 
 | figure                                         | limit  | measured | target |
 |------------------------------------------------|--------|----------|--------|
@@ -128,32 +128,33 @@ backpressure, G = 8, BF16 unless FP8 is named.
 | 4,096-token context, D = 128                   | 18,044 | 16,783   | `make test` (`top_meas_4k_d128`) |
 | 4,096-token context, D = 64                    | none   | 8,656    | `make test` (`top_meas_4k_d64`) |
 | 4,096-token context, D = 256                   | none   | 33,211   | `make test` (`top_meas_4k_d256`) |
+| 4,096-token context, D = 128, read latency 250 | 18,094 | 17,877   | `make test` (`top_meas_4k_lat250`) |
 | 256-token context, write-response latency 200  | none   | 1,515    | `make test` (`top_meas_256_b200`) |
 | 4,096-token context, D = 128, partitions of 4 pages | 18,044 | 16,785 | `make test` (`top_splitk_meas_4k_p4`) |
 | FP8, 256-token context, D = 128                | 1,450  | 1,025    | `make test` (`top_fp8_meas_256`) |
-| FP8, 4,096-token context, D = 128              | 9,197  | 8,825    | `make test` (`top_fp8_meas_4k_d128`) |
+| FP8, 4,096-token context, D = 128              | 9,197  | 8,823    | `make test` (`top_fp8_meas_4k_d128`) |
 | FP8, 4,096-token context, D = 128, partitions of 4 pages | 9,197 | 8,951 | `make test` (`top_fp8_meas_4k_p4`) |
 | FP8, 4,096-token context, D = 128, partitions of 3 pages | 9,197 | 9,036 | `make test` (`top_fp8_meas_4k_p3`) |
 | FP8, 4,096-token context, D = 128, partitions of 2 pages | 9,197 | 9,200 | `make test` (`top_fp8_meas_4k_p2`) |
 | FP8, 4,096-token context, D = 128, partitions of 1 page | 9,197 | 9,700 | `make test` (`top_fp8_meas_4k_p1`) |
-| FP8, 4,096-token context, D = 64               | none   | 4,867    | `make test` (`top_fp8_meas_4k_d64`) |
+| FP8, 4,096-token context, D = 64               | none   | 4,776    | `make test` (`top_fp8_meas_4k_d64`) |
 | FP8, 4,096-token context, D = 256              | none   | 17,027   | `make test` (`top_fp8_meas_4k_d256`) |
 | first high-priority key read, 15 normal commands queued, BF16 and FP8, D = 64 to 256 | 96 | 7 | `make test` (`top_preempt_lat_*`) |
 | 256-token context with a one-token append, D = 128 | 1,450 | 1,419 | `make test` (`top_append_meas_256`) |
 | 4,096-token context with a one-token append, D = 128 | 18,044 | 16,788 | `make test` (`top_append_meas_4k_bf16`) |
-| FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,825 | `make test` (`top_append_meas_4k_fp8`) |
+| FP8, 4,096-token context with a one-token append, D = 128 | 9,197 | 8,823 | `make test` (`top_append_meas_4k_fp8`) |
 | first key read of a high command with append, D = 256, 15 normal commands queued | 96 | 7 | `make test` (`top_append_preempt_lat`) |
 | 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,415 | `make test` (`top_append_meas_256_t8_bf16`) |
-| 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,434 | `make test` (`top_append_meas_256_t8_bf16`) |
+| 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,439 | `make test` (`top_append_meas_256_t8_bf16`) |
 | FP8, 256-token context, D = 128, G = 1, T = 8, no append | 1,450 | 1,025 | `make test` (`top_append_meas_256_t8_fp8`) |
-| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,382 | `make test` (`top_append_meas_256_t8_fp8`) |
+| FP8, 256-token context with an eight-token append, D = 128, G = 1 | 1,450 | 1,395 | `make test` (`top_append_meas_256_t8_fp8`) |
 | 4,096-token context, D = 128, alone and cut once by a 64-token high command | none | 16,783 and 17,427 | `make test` (`top_preempt_cost_4k`) |
-| the same in partitions of 4 pages, alone and cut once | none | 16,785 and 17,582 | `make test` (`top_preempt_cost_4k_p4`) |
-| the 64-token high command of each cut | none | 686 and 668 | `make test` (`top_preempt_cost_4k`, `top_preempt_cost_4k_p4`) |
+| the same in partitions of 4 pages, alone and cut once | none | 16,785 and 17,598 | `make test` (`top_preempt_cost_4k_p4`) |
+| the 64-token high command of each cut | none | 702 and 684 | `make test` (`top_preempt_cost_4k`, `top_preempt_cost_4k_p4`) |
 | first output write of a 16-token normal command, idle | none | 331 | `make test` (`top_replay_busy`) |
-| first output write of a 16-token high command, idle and cutting a streaming command | none | 337 and 367 | `make test` (`top_replay_busy`) |
+| first output write of a 16-token high command, idle and cutting a streaming command | none | 337 and 383 | `make test` (`top_replay_busy`) |
 | first output write of a 160-token normal command, idle | none | 891 | `make test` (`top_replay_busy`) |
-| first output write of a 160-token high command, idle and cutting a streaming command | none | 893 and 962 | `make test` (`top_replay_busy`) |
+| first output write of a 160-token high command, idle and cutting a streaming command | none | 893 and 978 | `make test` (`top_replay_busy`) |
 | R beats on read port 0 after a high command's first key burst lands, 16 and 160 tokens | none | 1 and 1 | `make test` (`top_replay_busy`) |
 | first key read of a second high command accepted after the first one's replay, 15 normal commands queued | 96 | 7 | `make test` (`top_preempt_after_replay`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
