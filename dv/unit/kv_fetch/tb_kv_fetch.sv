@@ -378,14 +378,15 @@ module tb_kv_fetch;
   logic    [  1:0] d_resp                [    2] [RING];
   bit              d_stale               [    2] [RING];
 
+  // The fetch engine counts a free two cycles after the testbench pops the
+  // block, so the next job is still short of units for it two cycles later
+  localparam int FREE_LAG = 2;
+
   // First AR of each block per port, for the order checks
   longint          first_ar              [int]   [   2] [2];
 
   // Value blocks sent ahead of the next page's key block while that job
-  // waited for staging units, by job. The fetch engine counts a free two
-  // cycles after the testbench pops the block, so the next job is still
-  // short for it two cycles later.
-  localparam int   FREE_LAG = 2;
+  // waited for staging units, by job
   int              v_waiting             [    $];
   bit              v_early_ok            [int];
   int              short_job;
