@@ -168,7 +168,7 @@ class ew_tb_meas_tests extends ew_tb_append_tests;
     if ($value$plusargs("READ_LATENCY=%d", latency) && latency < BASE_LATENCY) begin
       $fatal(1, "test: read latency %0d is below %0d", latency, BASE_LATENCY);
     end
-    limit = LIMIT_4K + longint'(latency - BASE_LATENCY);
+    limit = LIMIT_4K + 64'(latency - BASE_LATENCY);
     label = $sformatf("bf16_%0d_g8_d128_lat%0d", LONG_LEN, latency);
     env.set_latency(latency, 100);
     setup(0, 1'b0);
