@@ -32,7 +32,8 @@ finalize sections of chapter 4, added rows 80 to 88. Rows 89 to 92 are faults
 of the softmax unit's running state under preemption, the first three
 reported from top-level runs and the fourth found by the unit test of the
 second. Row 93 is a fault of the row state path found in a top-level run of
-the small build with write backpressure.
+the small build with write backpressure, and row 94 a shortfall of the
+normal share of tracker entries found by measuring at a longer read latency.
 Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
@@ -893,3 +894,18 @@ here that is listed in section 10 does not yet pass.
        next.
      - ``top_race_drain_kept`` (write responses and then WREADY held low for
        600 cycles after the cut)
+   * - 94
+     - 4,096 tokens, BF16, D = 128, G = 8, T = 1 at a read latency of 250: the
+       normal class held 56 entries per port, 224 cycles of a port's data
+       against the 255 that an entry is held, so each port ran at 224/255 of
+       its rate and the command took 19,120 cycles against 18,094 (18,044 plus
+       the 50 added cycles of latency).
+     - medium
+     - The normal share is 60 of 64 entries (section 6.1), which holds the
+       rate up to 235 cycles and gives 17,877 cycles at 250. A larger share
+       queues the append source reads behind more page bursts at 200 cycles,
+       and 61 put the 256-token context with an eight-token append over
+       1,450. The full rate at 250 needs all 64 entries (section 10.4).
+     - ``top_meas_4k_lat250``, ``top_append_meas_256_t8_bf16`` (1,439),
+       ``top_preempt_lat_*``, ``top_append_preempt_lat`` and
+       ``top_preempt_after_replay`` (7 cycles against 96), ``unit_kv_fetch``
