@@ -26,6 +26,13 @@ class ew_tb_axi_wr;
     bit               record;
   } b_t;
 
+  // Cycles [start, stop) with BVALID low (b set) or WREADY low
+  typedef struct {
+    bit              b;
+    longint unsigned start;
+    longint unsigned stop;
+  } hold_t;
+
   localparam int unsigned WQ_DEPTH = 32;
 
   virtual ew_tb_axi_if vif;
@@ -37,6 +44,17 @@ class ew_tb_axi_wr;
   int unsigned         latency          = 100;
   int unsigned         aw_stall_pct     = 0;
   int unsigned         w_stall_pct      = 0;
+
+  // Write holds, set windows and drawn ones. A drawn hold lasts 1 to
+  // hold_max cycles on B or W and the next one starts 0 to hold_gap cycles
+  // after it ends. Draws come from a stream of their own.
+  hold_t               holds       [$];
+  int unsigned         hold_max         = 0;
+  int unsigned         hold_gap         = 0;
+  ew_tb_jitter         hold_draws;
+  longint unsigned     hold_next;
+  longint unsigned     held_cycles [2];
+  int unsigned         drawn_holds;
 
   aw_t                 awq         [$];
   w_t                  wq          [$];
@@ -76,6 +94,7 @@ class ew_tb_axi_wr;
     longint unsigned now = vif.cycle;
     bit              aw_hold;
     bit              w_hold;
+    bit              b_held;
 
     if (!vif.rst_n) begin
       awq.delete();
@@ -117,17 +136,55 @@ class ew_tb_axi_wr;
     end
 
     // Drive
+    draw_hold(now);
     aw_hold = jitter.stall(0);
-    w_hold  = jitter.stall(1);
+    w_hold  = jitter.stall(1) | held(1'b0, now + 1);
+    b_held  = held(1'b1, now + 1);
     vif.awready <= ($urandom_range(99) >= aw_stall_pct) && !aw_hold;
     vif.wready  <= ($urandom_range(99) >= w_stall_pct) && (wq.size() < WQ_DEPTH - 1) && !w_hold;
-    if (bq.size() > 0 && bq[0].due <= now) begin
+    if (bq.size() > 0 && bq[0].due <= now && !b_held) begin
       vif.bvalid <= 1'b1;
       vif.bid    <= bq[0].id;
       vif.bresp  <= bq[0].resp;
     end else begin
       vif.bvalid <= 1'b0;
     end
+  endfunction
+
+  // ===========================================================================
+  // Write holds
+  // ===========================================================================
+
+  // BREADY is always high, so a BVALID driven in one cycle is taken at the
+  // next edge and can be lowered from any cycle on
+  function void add_hold(bit b, longint unsigned start, longint unsigned cycles);
+    holds.push_back('{b: b, start: start, stop: start + cycles});
+  endfunction
+
+  // Whether the channel is held in a cycle. Windows that have ended are
+  // counted and dropped.
+  function bit held(bit b, longint unsigned cycle);
+    bit on = 1'b0;
+    for (int i = holds.size() - 1; i >= 0; i--) begin
+      if (holds[i].stop <= cycle) begin
+        held_cycles[holds[i].b] += holds[i].stop - holds[i].start;
+        holds.delete(i);
+      end else if (holds[i].b == b && holds[i].start <= cycle) begin
+        on = 1'b1;
+      end
+    end
+    return on;
+  endfunction
+
+  function void draw_hold(longint unsigned now);
+    int unsigned cycles;
+    bit          b;
+    if (hold_max == 0 || now < hold_next) return;
+    b      = 1'(hold_draws.upto(1));
+    cycles = 1 + hold_draws.upto(hold_max - 1);
+    add_hold(b, now + 1, 64'(cycles));
+    hold_next = now + 1 + 64'(cycles) + 64'(hold_draws.upto(hold_gap));
+    drawn_holds++;
   endfunction
 
   function void accept_aw(longint unsigned now);

@@ -52,6 +52,7 @@ class ew_tb_env;
     rd[1] = new(rd1_vif, mem, sb, 1, jitter[1]);
     wr    = new(wr_vif, mem, sb, jitter[2]);
     csr   = new(csr_vif);
+    init_write_holds();
     tb_model_reset();
   endfunction
 
@@ -83,6 +84,16 @@ class ew_tb_env;
       if ($value$plusargs("JITTER_B=%d", value)) jitter[i].b_max = value;
     end
     if (jitter[0].active()) $display("env: memory jitter %s", jitter[0].describe());
+  endfunction
+
+  // Drawn write holds, off unless +WR_HOLD_MAX is given or a test sets them
+  function void init_write_holds();
+    int unsigned seed;
+    int unsigned value;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    wr.hold_draws = new(seed, 3);
+    if ($value$plusargs("WR_HOLD_MAX=%d", value)) wr.hold_max = value;
+    if ($value$plusargs("WR_HOLD_GAP=%d", value)) wr.hold_gap = value;
   endfunction
 
   task start();

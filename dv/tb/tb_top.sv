@@ -18,6 +18,7 @@ module tb_top;
   `include "ew_tb_ver_tests.svh"
   `include "ew_tb_err_tests.svh"
   `include "ew_tb_race_tests.svh"
+  `include "ew_tb_wbp_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -141,12 +142,12 @@ module tb_top;
   // ===========================================================================
 
   initial begin
-    ew_tb_env                env;
-    ew_tb_race_tests         tests;
-    string                   name;
-    int unsigned             seed;
-    int unsigned             latency;
-    bit               [31:0] build;
+    ew_tb_env              env;
+    ew_tb_wbp_tests        tests;
+    string                 name;
+    int unsigned           seed;
+    int unsigned           latency;
+    bit             [31:0] build;
 
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=name given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
