@@ -401,6 +401,9 @@ plusarg                     effect                                              
                             ``WREADY`` starts a low run, each channel on its own
 ``+JITTER_STALL_MAX=n``     longest low run, drawn from 1 to n cycles                             16
 ``+JITTER_B=n``             extra delay of each B response, drawn from 0 to n cycles              200
+``+WR_HOLD_MAX=n``          holds ``BVALID`` or ``WREADY`` low for runs drawn from 1 to n cycles,
+                            one channel at a time, off at 0 and not set by ``+MEM_JITTER``
+``+WR_HOLD_GAP=n``          cycles between two drawn write holds, drawn from 0 to n
 ==========================  ====================================================================  ======
 
 The knobs add to the latency, backpressure and hooks that the test sets. With
@@ -408,7 +411,9 @@ the drawn latency, bursts of a port return out of the order of their AR
 handshakes, which the engine allows because every outstanding burst has its
 own ARID. The beats of one burst always return in order, and a gap keeps the
 burst on R. B responses return in AW order, as one AWID requires, so a short
-delay drawn behind a long one waits for it.
+delay drawn behind a long one waits for it. A test can also hold ``BVALID`` or
+``WREADY`` low over a set window of cycles. The write holds draw from a
+generator of their own (stream 3 of ``+SEED``), so they change no other draw.
 
 The ``top_*_jit*`` lines of the suite run seeds of the random tests with the
 preset, and some of them with a read latency of up to 600 extra cycles, R gaps
@@ -1526,6 +1531,19 @@ test                           what it checks
                                pass. The first command is not cut again, the second resumes at its first
                                page, and ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by two each round
                                (``cp_cut_next_last_page``)
+``top_wbp_kept_b``             a six-row D = 128 command with a causal window of 11 tokens (pages 2 and 3),
+                               cut at page 2 with a save and resumed at page 3, then cut again by a second
+                               high command let in 150 to 1,050 cycles after the resumed key burst (16 steps
+                               of 60), with the first high command's or the task's last value block 1,000 or
+                               700 cycles late and ``BVALID`` low for 600, 900 or 400 cycles around the
+                               acceptance, 96 rounds and 141 CPU seconds. At least one round must cut the
+                               task again, kept at page 2, after page 3's keys have landed, which only the
+                               rounds with late high values do (42 of 96 on ``bdea50b``, ``cp_cut_kept``)
+``top_wbp_kept_w``             as ``top_wbp_kept_b`` with ``WREADY`` held low instead of ``BVALID``
+``top_wbp_random*``            short normal commands (often windowed, some with partitions of one to three
+                               pages and late last value blocks) under high commands that come singly or in
+                               pairs 200 to 900 cycles apart, a drawn low starvation limit, and drawn write
+                               holds of up to 900 cycles on B or W throughout, 40 CPU seconds per seed
 =============================  ==============================================================================
 
 The cover points of these tests observe the events listed below.
