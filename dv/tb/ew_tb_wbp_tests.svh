@@ -5,16 +5,18 @@
 
 class ew_tb_wbp_tests extends ew_tb_race_tests;
 
-  // Kept cut sweep. Either the first high command's last value block or the
-  // resumed task's last value block comes back late. In the first case the
+  // Kept cut sweep. Either the first high command's last value block comes
+  // back late, or the resumed read of the burst that holds the task's last
+  // token is held until the write hold has ended. In the first case the
   // output array stays on the high command's last page while the resumed
   // task's restore and last page go through the softmax unit, in the second
-  // it waits for the task's values. The second high command is let in
+  // it waits for the task's last token. The second high command is let in
   // KEPT_STEP cycles later from round to round, counted from the resumed
   // task's first key burst, and the write side is held around its acceptance
   // for each hold window in turn.
   localparam int unsigned VALUE_DELAY_HIGH = 1000;
-  localparam int unsigned VALUE_DELAY_TASK = 700;
+  localparam int unsigned TAIL_RELEASE = 100;
+  localparam int unsigned SLOW_KINDS = 3;
   localparam int unsigned KEPT_FIRST = 150;
   localparam int unsigned KEPT_STEP = 60;
   localparam int unsigned KEPT_STEPS = 16;
@@ -29,7 +31,8 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
 
   int unsigned reached;
   int unsigned high_delay;
-  int unsigned task_delay;
+  bit          windowed;
+  bit          tail_held;
 
   function new(ew_tb_env environment);
     super.new(environment);
@@ -66,16 +69,16 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     return count;
   endfunction
 
-  // The task (six rows, a window of 11 tokens starting in its page 2, so two
-  // pages) is cut at page 2 with a save by the first high command and resumes
-  // at page 3. The second high command arrives `delay` cycles after the
-  // resumed key burst. While nothing of the task has finished since the
-  // resume, the cut is kept and page 3 is dropped, although its scores may
-  // have gone through the softmax unit. BVALID (b set) or WREADY is low for
-  // `length` cycles from `start` cycles after the acceptance, or from
-  // `-start` cycles before the descriptor is let go.
+  // The task (six rows and a causal window of 11 tokens starting in its page
+  // 2, or eight rows of 64 tokens) is cut at page 2 with a save by the first
+  // high command and resumes at page 3. The second high command arrives
+  // `delay` cycles after the resumed key burst. While nothing of the task has
+  // finished since the resume, the cut is kept and page 3 is dropped,
+  // although its scores may have gone through the softmax unit. BVALID (b
+  // set) or WREADY is low for `length` cycles from `start` cycles after the
+  // acceptance, or from `-start` cycles before the descriptor is let go.
   task kept_round(bit b, int unsigned delay, int start, int unsigned length);
-    ew_tb_cmd        n = cmd(6, 1, 1, 57);
+    ew_tb_cmd        n = windowed ? cmd(6, 1, 1, 57) : cmd(8, 1, 1, 64);
     ew_tb_cmd        h1 = make(1'b0, 3, 1, 1, 49);
     ew_tb_cmd        h2 = cmd(3, 1, 0, 7);
     int              cut;
@@ -86,6 +89,8 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     longint unsigned kb;
     longint unsigned slow;
     longint unsigned vb;
+    longint unsigned tail;
+    int              tail_hold;
     int unsigned     keys;
     bit              late;
     stats_t          base_stats;
@@ -93,9 +98,11 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     longint unsigned suspends;
     bit              shape;
 
-    n.mask_mode = int'(EW_MASK_CAUSAL);
-    n.window_en = 1'b1;
-    n.window    = 11;
+    if (windowed) begin
+      n.mask_mode = int'(EW_MASK_CAUSAL);
+      n.window_en = 1'b1;
+      n.window    = 11;
+    end
     env.build(n);
     h2.window_en = 1'b1;
     h2.window    = 5;
@@ -104,7 +111,11 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     slow = h1.value_block(h1.last_page);
     if (high_delay != 0) env.mem.add_read_delay(slow, slow + 64'(h1.block_bytes), high_delay);
     vb = n.value_block(n.last_page);
-    if (task_delay != 0) env.mem.add_read_delay(vb, vb + 64'(n.block_bytes), task_delay);
+    tail_hold = -1;
+    if (tail_held) begin
+      tail = vb + 64'((n.len - 1) % EW_TOKENS * 2 * n.dim / 256 * 256);
+      tail_hold = env.mem.add_hold(tail, tail + 256, 1);
+    end
 
     // Saved cut at page 2, resumed at page 3
     snapshot(1'b0, base_stats);
@@ -123,6 +134,12 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
       env.wr.add_hold(b, h2.accept_cycle + 64'(start), 64'(length));
     end
     keys = landed_between(kb, kb + 64'(n.block_bytes), resumed, h2.accept_cycle);
+    if (tail_hold >= 0) begin
+      while (env.now() < h2.accept_cycle + 64'(start + int'(length) + int'(TAIL_RELEASE))) begin
+        env.wait_cycles(1);
+      end
+      env.mem.release_hold(tail_hold);
+    end
     late = !last_value_landed(h1, h2.accept_cycle + CUT_SLACK);
     env.wait_all();
 
@@ -134,7 +151,8 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     end else begin
       cut2 = check_suspend(n, h2);
     end
-    shape = page == int'(n.last_page) && cut == 0 && suspends == 2 && cut2 == cut &&
+    shape = page == int'(n.last_page) && cut == int'(n.last_page - n.first_page) - 1 &&
+        suspends == 2 && cut2 == cut &&
         keys == bursts(n);
     if (shape) reached++;
     $display(
@@ -171,10 +189,16 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     bit          one_delay = $value$plusargs("WBP_DELAY=%d", only_delay);
     env.set_latency(200, 100);
     setup(0, 1'b0, 4, 4, 2);
-    for (int unsigned slow = 0; slow < 2; slow++) begin
+    for (int unsigned slow = 0; slow < SLOW_KINDS; slow++) begin
+      string what[SLOW_KINDS] = '{
+          "high command's last values",
+          "task's last token",
+          "task's last token"
+      };
       if (one_slow && slow != only_slow) continue;
       high_delay = (slow == 0) ? VALUE_DELAY_HIGH : 0;
-      task_delay = (slow == 1) ? VALUE_DELAY_TASK : 0;
+      windowed   = (slow != 2);
+      tail_held  = (slow != 0);
       for (int unsigned hold = 0; hold < HOLD_WINDOWS; hold++) begin
         if (one_hold && hold != only_hold) continue;
         start  = HOLD_START[hold];
@@ -184,7 +208,7 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
         for (int unsigned step = 0; step < KEPT_STEPS; step++) begin
           int unsigned delay = KEPT_FIRST + step * KEPT_STEP;
           if (one_delay && delay != only_delay) continue;
-          $display("test: round with the %s last values late", slow ? "task's" : "high command's");
+          $display("test: round with the %s late", what[slow]);
           kept_round(b, delay, start, length);
           rounds++;
         end
