@@ -249,6 +249,10 @@ failing the suite.
   cycles for the FP8 4,096-token command at D = 128 with partitions of 2 and 1
   pages, against the limit of 9,197 (section 10.4). Their outputs match the
   model and the float64 bound.
+* ``top_wbp_random5`` stops at cycle 88,235 when the engine's own assertion
+  ``a_tok_order`` of ``ew_softmax_sum`` (row 7) fires, during random
+  preemption with drawn write holds. The fault has not been isolated, and the
+  test stays in the suite to hold it.
 
 10.4 Targets
 ------------
@@ -279,6 +283,13 @@ failing the suite.
 
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
+
+* top_race_drain_kept withdraws a row state that merge and finalize has
+  already loaded. No test makes a cut while the stale row state is still in
+  the sum or in the row state FIFO, so that part of the withdrawal runs only
+  in reasoning. That a cut with ``none`` set never makes a summed last page
+  stale also rests on reasoning: the sum runs at most a few tokens ahead of
+  the output array, so the page is open there and the cut falls on it.
 
 * A probe fault that dropped the exponent raise of the first operand in
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a

@@ -1531,14 +1531,23 @@ test                           what it checks
                                pass. The first command is not cut again, the second resumes at its first
                                page, and ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by two each round
                                (``cp_cut_next_last_page``)
-``top_wbp_kept_b``             a six-row D = 128 command with a causal window of 11 tokens (pages 2 and 3),
-                               cut at page 2 with a save and resumed at page 3, then cut again by a second
-                               high command let in 150 to 1,050 cycles after the resumed key burst (16 steps
-                               of 60), with the first high command's or the task's last value block 1,000 or
-                               700 cycles late and ``BVALID`` low for 600, 900 or 400 cycles around the
-                               acceptance, 96 rounds and 141 CPU seconds. At least one round must cut the
-                               task again, kept at page 2, after page 3's keys have landed, which only the
-                               rounds with late high values do (42 of 96 on ``bdea50b``, ``cp_cut_kept``)
+``top_race_drain_kept``        a 4-page normal command at D = 128 cut at page 2 by a 64-token high command,
+                               so it resumes on its last page with the read of that page's last value burst
+                               held. Once its other values have landed and 400 cycles have passed, its row
+                               state has left the softmax unit while the output array waits for token 15. A
+                               7-token high command then takes the kept cut, which drops the page, and B
+                               (first round) or WREADY (second round) is held low for 600 cycles. Both
+                               commands write the model's outputs, and ``STAT_PREEMPT`` and ``STAT_RESUME``
+                               rise by two each round
+``top_wbp_kept_b``             a D = 128 command (six rows with a causal window of 11 tokens over pages 2 and
+                               3, or eight rows of 64 tokens) cut at page 2 with a save and resumed at page 3,
+                               then cut again by a second high command let in 150 to 1,050 cycles after the
+                               resumed key burst (16 steps of 60). Either the first high command's last value
+                               block returns 1,000 cycles late, or the resumed read of the task's last token
+                               is held until 100 cycles after the write hold. ``BVALID`` is low for 600, 900
+                               or 400 cycles around the acceptance, 144 rounds in 215 CPU seconds. At least
+                               one round must show a kept cut at the ports (42 do, all with late high values,
+                               ``cp_cut_kept``)
 ``top_wbp_kept_w``             as ``top_wbp_kept_b`` with ``WREADY`` held low instead of ``BVALID``
 ``top_wbp_random*``            short normal commands (often windowed, some with partitions of one to three
                                pages and late last value blocks) under high commands that come singly or in
