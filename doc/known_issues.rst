@@ -261,6 +261,10 @@ failing the suite.
   cycles for the FP8 4,096-token command at D = 128 with partitions of 2 and 1
   pages, against the limit of 9,197 (section 10.4). Their outputs match the
   model and the float64 bound.
+* ``top_wbp_random5`` stops at cycle 88,235 when the engine's own assertion
+  ``a_tok_order`` of ``ew_softmax_sum`` (row 7) fires, during random
+  preemption with drawn write holds. The fault has not been isolated, and the
+  test stays in the suite to hold it.
 
 10.4 Targets
 ------------

@@ -409,6 +409,9 @@ plusarg                     effect                                              
                             ``WREADY`` starts a low run, each channel on its own
 ``+JITTER_STALL_MAX=n``     longest low run, drawn from 1 to n cycles                             16
 ``+JITTER_B=n``             extra delay of each B response, drawn from 0 to n cycles              200
+``+WR_HOLD_MAX=n``          holds ``BVALID`` or ``WREADY`` low for runs drawn from 1 to n cycles,
+                            one channel at a time, off at 0 and not set by ``+MEM_JITTER``
+``+WR_HOLD_GAP=n``          cycles between two drawn write holds, drawn from 0 to n
 ==========================  ====================================================================  ======
 
 The knobs add to the latency, backpressure and hooks that the test sets. With
@@ -416,7 +419,9 @@ the drawn latency, bursts of a port return out of the order of their AR
 handshakes, which the engine allows because every outstanding burst has its
 own ARID. The beats of one burst always return in order, and a gap keeps the
 burst on R. B responses return in AW order, as one AWID requires, so a short
-delay drawn behind a long one waits for it.
+delay drawn behind a long one waits for it. A test can also hold ``BVALID`` or
+``WREADY`` low over a set window of cycles. The write holds draw from a
+generator of their own (stream 3 of ``+SEED``), so they change no other draw.
 
 The ``top_*_jit*`` lines of the suite run seeds of the random tests with the
 preset, and some of them with a read latency of up to 600 extra cycles, R gaps
@@ -1563,6 +1568,20 @@ test                           what it checks
                                and appends), each with 8 to 16 high commands of up to 64 tokens arriving 50 to
                                400 cycles apart, a read latency of 1 to 12, B after 1 to 2 cycles and drawn
                                starvation settings down to 0. At least one suspend must be counted
+``top_wbp_kept_b``             a D = 128 command (six rows with a causal window of 11 tokens over pages 2 and
+                               3, or eight rows of 64 tokens) cut at page 2 with a save and resumed at page 3,
+                               then cut again by a second high command let in 150 to 1,050 cycles after the
+                               resumed key burst (16 steps of 60). Either the first high command's last value
+                               block returns 1,000 cycles late, or the resumed read of the task's last token
+                               is held until 100 cycles after the write hold. ``BVALID`` is low for 600, 900
+                               or 400 cycles around the acceptance, 144 rounds in 215 CPU seconds. At least
+                               one round must show a kept cut at the ports (42 do, all with late high values,
+                               ``cp_cut_kept``)
+``top_wbp_kept_w``             as ``top_wbp_kept_b`` with ``WREADY`` held low instead of ``BVALID``
+``top_wbp_random*``            short normal commands (often windowed, some with partitions of one to three
+                               pages and late last value blocks) under high commands that come singly or in
+                               pairs 200 to 900 cycles apart, a drawn low starvation limit, and drawn write
+                               holds of up to 900 cycles on B or W throughout, 40 CPU seconds per seed
 =============================  ==============================================================================
 
 The ``top_state_*`` tests name no cover point and take 30 to 131 CPU seconds

@@ -3,7 +3,7 @@
 // Row state across suspends at short latency
 // =============================================================================
 
-class ew_tb_state_tests extends ew_tb_race_tests;
+class ew_tb_state_tests extends ew_tb_wbp_tests;
 
   // Short memory timing
   localparam int unsigned SHORT_READ = 1;

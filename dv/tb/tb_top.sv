@@ -18,6 +18,7 @@ module tb_top;
   `include "ew_tb_ver_tests.svh"
   `include "ew_tb_err_tests.svh"
   `include "ew_tb_race_tests.svh"
+  `include "ew_tb_wbp_tests.svh"
   `include "ew_tb_state_tests.svh"
 
   logic            clk;
