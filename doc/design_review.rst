@@ -877,7 +877,8 @@ here that is listed in section 10 does not yet pass.
      - Stale pages stay in the buffer and leave it one at a time at the read
        position, in order. A stale page that runs out requests a flush page,
        as the marker does, before the next page is issued.
-     - ``unit_softmax_high_ahead``, ``unit_softmax``
+     - ``unit_softmax_high_ahead``, ``unit_softmax``, ``top_wbp_random5``
+       (``a_tok_order`` during random preemption with write holds)
    * - 93
      - A resumed normal task on its last page: the softmax unit sums the page
        and its row state reaches merge and finalize while the output array is

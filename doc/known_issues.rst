@@ -245,6 +245,7 @@ failing the suite.
   guaranteed pages, is not reached by top_state_guard_high. On the RTL before
   the softmax fix none of its 63 rounds differed from the model and each
   counted two suspends, so no top-level test is known to catch that fault.
+  The unit test unit_softmax_high_ahead reaches it in the softmax unit.
   top_state_restore_other and top_state_slot_reuse reached their faults in 5
   of 80 and 5 of 48 rounds on that RTL, and a change of timing can move their
   windows away from the rounds.
@@ -261,10 +262,6 @@ failing the suite.
   cycles for the FP8 4,096-token command at D = 128 with partitions of 2 and 1
   pages, against the limit of 9,197 (section 10.4). Their outputs match the
   model and the float64 bound.
-* ``top_wbp_random5`` stops at cycle 88,235 when the engine's own assertion
-  ``a_tok_order`` of ``ew_softmax_sum`` (row 7) fires, during random
-  preemption with drawn write holds. The fault has not been isolated, and the
-  test stays in the suite to hold it.
 
 10.4 Targets
 ------------
