@@ -91,6 +91,7 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     longint unsigned vb;
     longint unsigned tail;
     int              tail_hold;
+    int              tail_burst;
     int unsigned     keys;
     bit              late;
     stats_t          base_stats;
@@ -113,7 +114,8 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     vb = n.value_block(n.last_page);
     tail_hold = -1;
     if (tail_held) begin
-      tail = vb + 64'((n.len - 1) % EW_TOKENS * 2 * n.dim / 256 * 256);
+      tail_burst = (int'(n.len) - 1) % int'(EW_TOKENS) * 2 * int'(n.dim) / 256;
+      tail = vb + 64'(unsigned'(tail_burst * 256));
       tail_hold = env.mem.add_hold(tail, tail + 256, 1);
     end
 
@@ -122,7 +124,7 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     preempt_at(n, h1, n.last_page, 0, 0, 1'b0, cut);
     submit_held_high(h2, hold);
     wait_resume(n, h1, resumed, page);
-    while (env.now() + 64'((start < 0) ? -start : 0) < resumed + 64'(delay)) env.wait_cycles(1);
+    while (env.now() + 64'(unsigned'((start < 0) ? -start : 0)) < resumed + 64'(delay)) env.wait_cycles(1);
 
     // Second cut with the write side held
     if (start < 0) begin
@@ -135,7 +137,7 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     end
     keys = landed_between(kb, kb + 64'(n.block_bytes), resumed, h2.accept_cycle);
     if (tail_hold >= 0) begin
-      while (env.now() < h2.accept_cycle + 64'(start + int'(length) + int'(TAIL_RELEASE))) begin
+      while (env.now() < h2.accept_cycle + 64'(unsigned'(start + int'(length) + int'(TAIL_RELEASE)))) begin
         env.wait_cycles(1);
       end
       env.mem.release_hold(tail_hold);
@@ -246,7 +248,10 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
   endfunction
 
   task t_wbp_random();
+    // The snapshot only marks the start of the counters' window
+    /* verilator lint_off UNUSEDSIGNAL */
     stats_t stats;
+    /* verilator lint_on UNUSEDSIGNAL */
     setup(15, 1'b1, 4, 4, 3);
     env.set_latency(200, 100);
     env.service_delay = stim_range(150);
