@@ -63,9 +63,11 @@ failing the suite.
   laid out through their sub-blocks.
 * The synthesis figures of section 6.5 were taken with reset recovery and
   removal checks off. Since ``bdea50b`` the timing step buffers every unit's
-  reset net and checks both, and only ``ew_stats`` has been synthesized and
-  timed that way (no negative setup slack, its reset port paths within their
-  budget at both corners). The other units have not been run again.
+  reset net and checks both. Only ``ew_stats``, ``ew_softmax_sum`` and
+  ``ew_merge_fin`` have been synthesized and timed that way, with no negative
+  setup slack. The softmax unit's parent (``ew_softmax``, whose write, read
+  and row parts changed at ``b7257eb``) and the top have not been synthesized
+  again, so their rows predate those changes.
 * The port hold budget (section 6.5.3) assumes that the top's clock tree
   delivers the edge to every unit's clock pin at the same time, within the
   10 ps of hold uncertainty. The top is not laid out, so that skew is not

@@ -222,7 +222,7 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_score_row``          70,043   8,391.4   1,586.4     805.5      1,949.7     none       1,457.7   89.0     38.5     29.9     749      ``6dd30bb``
 ``ew_score_scale``        10,804   1,308.6   1,615.9     747.4      1,949.6     none       1,426.3   89.0     38.5     2.8      340      ``6dd30bb``
 ``ew_softmax_exp2``       27,914   3,112.2   1,582.4     1,093.8    1,950.7     none       1,601.3   89.9     36.1     5.9      425      ``6dd30bb``
-``ew_softmax_sum``        18,588   2,107.5   476.4       1,640.6    1,941.5     none       1,756.2   93.2     40.0     5.3      381      ``b83a427``
+``ew_softmax_sum``        18,629   2,111.9   205.6       1,565.0    1,947.4     none       1,644.3   -129.7   -171.5   1.2      390      ``b7257eb``
 ``ew_fp8_vscale``         6,181    743.3     1,739.8     908.9      1,950.6     none       1,503.0   89.9     38.9     2.6      317      ``6dd30bb``
 ``ew_merge_lane``         15,749   1,869.5   1,260.5     245.5      740.1       none       1,189.8   63.8     26.7     6.6      379      ``6dd30bb``
 ``ew_merge_prep``         23,662   2,594.4   1,373.4     1,241.4    1,926.0     none       1,661.7   57.2     20.8     17.5     447      ``6dd30bb``
@@ -249,7 +249,16 @@ FIFO write. The area of ``ew_kv_stage`` includes its 40 RAM macros and that of
 register file macros (twenty ``fakeregfile_32x46`` of 82.4 um2 and two
 ``fakeregfile_64x64`` of 229.4 um2).
 
-The row of ``ew_softmax_sum`` comes from ``make synth UNIT=ew_softmax
+The rows of ``ew_softmax_sum`` and ``ew_merge_fin`` come from ``make synth
+UNIT="ew_softmax_sum ew_merge_fin" SYN_JOBS=2`` on ``b7257eb``, after the
+row sum's partition start and the withdrawal of a stale row state (section
+5.7). That run buffers the reset net and times recovery and removal, and its
+outputs carry the minimum delay of -200 ps of section 6.5.3, so its hold
+columns are negative before the clock tree and are given for information. The
+worst register path of the row sum now runs from the scaled sum
+(``scaled_q``) into the bank sum register (+205.6 ps), and that of merge and
+finalize from a stage's job fields into the lanes' ``dcode_i`` (+735.0 ps).
+The earlier row of ``ew_softmax_sum`` came from ``make synth UNIT=ew_softmax
 SYN_JOBS=1`` on ``b83a427``, which synthesized it as a model of the softmax
 unit. There the row sum takes its token into a register at its input and hands its sums out from
 registers (section 5.7), so its ports meet a register or a rescale. The worst
@@ -328,7 +337,7 @@ unit                cells    area um2     reg to reg  in to reg  reg to out  in 
 ``ew_score_array``  98,962   90,935.3     1,280.2     1,202.3    1,376.1     614.2      890.5     74.9     29.6     9.5      983      ``6dd30bb``
 ``ew_out_array``    137,410  591,161.3    1,642.2     1,139.4    1,146.1     359.2      780.2     61.9     23.1     16.8     1,519    ``6dd30bb``
 ``ew_softmax``      146,393  68,501.0     1,211.6     1,153.6    1,628.9     704.2      937.1     61.9     23.1     54.8     1,207    ``b83a427``
-``ew_merge_fin``    57,359   130,360.4    942.4       1,342.2    1,602.0     843.2      1,008.0   63.8     25.8     4.8      1,205    ``6dd30bb``
+``ew_merge_fin``    58,734   131,476.6    735.0       1,370.9    1,544.0     794.4      978.6     -121.8   -166.6   3.5      1,211    ``b7257eb``
 ``ew_query_load``   219,744  41,973.0     1,541.9     897.5      1,189.8     664.9      917.4     70.0     27.2     9.1      1,870    ``9efa1d0``
 ``ew_top``          121      1,102,304.1  275.6       727.0      1,699.8     none       1,026.0   57.0     23.1     1.0      1,053    ``27f312a``
 ==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
