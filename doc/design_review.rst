@@ -32,8 +32,10 @@ finalize sections of chapter 4, added rows 80 to 88. Rows 89 to 92 are faults
 of the softmax unit's running state under preemption, the first three
 reported from top-level runs and the fourth found by the unit test of the
 second. Row 93 is a fault of the row state path found in a top-level run of
-the small build with write backpressure, and row 94 a shortfall of the
-normal share of tracker entries found by measuring at a longer read latency.
+the small build with write backpressure, row 94 a shortfall of the normal
+share of tracker entries found by measuring at a longer read latency, and row
+95 a fault that the restore assertion of row 89 found in an existing top-level
+test.
 Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
@@ -910,3 +912,13 @@ here that is listed in section 10 does not yet pass.
      - ``top_meas_4k_lat250``, ``top_append_meas_256_t8_bf16`` (1,439),
        ``top_preempt_lat_*``, ``top_append_preempt_lat`` and
        ``top_preempt_after_replay`` (7 cycles against 96), ``unit_kv_fetch``
+   * - 95
+     - A resumed task's restore page was due to start in the cycle in which a
+       kept cut made the resume page stale. The cut dropped only a restore
+       page that had not started, so the stale restore page entered the row
+       sum, and the task's next resume fed a second one for the same page
+       (``a_fill_once`` in ``top_race_restore_kept_jit2``).
+     - medium
+     - A cut that makes the resume page stale also holds back a restore page
+       due to start in the same cycle.
+     - ``top_race_restore_kept_jit2``

@@ -137,6 +137,7 @@ module ew_softmax_row
   logic                    sum_empty_q;
   logic                    pipe_empty;
   logic                    flush_start;
+  logic                    fill_drop;
   logic                    fill_start;
   logic                    fill_end;
   fill_e                   ctl_kind_q;
@@ -145,16 +146,19 @@ module ew_softmax_row
   logic  [TOK_W-1:0]       sum_tok;
   logic  [ ROWS-1:0][31:0] sum_p;
 
-  assign pipe_empty = stage_idle_i && !sum_event_q;
-  assign flush_start = flush_pend_q && !fill_active_q && pipe_empty;
-  assign fill_start  = fill_go_i && !flush_pend_q && !fill_active_q && pipe_empty
-                       && (rtok_i == '0) && (sum_tok_q == '0);
-  assign fill_end = fill_active_q && (fill_tok_q == LAST_TOK);
-
   // Only the command fields of the resume job are read
   /* verilator lint_off UNUSEDSIGNAL */
   ew_job_t fill_job_q;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pipe_empty = stage_idle_i && !sum_event_q;
+  assign flush_start = flush_pend_q && !fill_active_q && pipe_empty;
+  // A cut that makes the resume page stale in the cycle the restore page would
+  // start drops it as well, so a stale restore never enters the sum
+  assign fill_drop   = cut_rise_i && job_stale(cut_i, fill_job_q);
+  assign fill_start  = fill_go_i && !flush_pend_q && !fill_active_q && pipe_empty
+                       && (rtok_i == '0) && (sum_tok_q == '0) && !fill_drop;
+  assign fill_end = fill_active_q && (fill_tok_q == LAST_TOK);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,7 +191,7 @@ module ew_softmax_row
       // A cut that makes the resume page stale drops a restore page that has
       // not started, because the sum would otherwise carry the saved value
       // into the pages of the command that preempted it.
-      if (cut_rise_i && fill_req_q && job_stale(cut_i, fill_job_q)) begin
+      if (fill_req_q && fill_drop) begin
         fill_req_q <= 1'b0;
       end
       if (fill_start) begin
