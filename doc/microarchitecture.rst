@@ -891,9 +891,11 @@ issued, it feeds a bank page, which carries the bank sum
 as its first token and clears, and a running page, which carries the running
 sum as its first token. Both sums are positive or zero and every other token is
 an exact zero, so the tree returns them unchanged. A cut that makes the resume
-page stale before these pages have started drops them, because the command
-that preempted the task would otherwise start from the task's saved sum. A
-restore page already started is cleared by the flush page of the cut's marker.
+page stale before these pages have started, or in the cycle the first of them
+would start, drops them, because the command that preempted the task would
+otherwise start from the task's saved sum and its next resume would feed the
+pages again. A restore page already started is cleared by the flush page of
+the cut's marker.
 
 **Merge and finalize.** Drain beats and row states marked ``susp`` go to the
 suspend store on ``susp_*`` and ``susp_rowst_*``, and nothing is written for
