@@ -252,6 +252,13 @@ failing the suite.
   top_state_restore_other and top_state_slot_reuse reached their faults in 5
   of 80 and 5 of 48 rounds on that RTL, and a change of timing can move their
   windows away from the rounds.
+* The cover point ``cp_full_scale_queue`` (the FP8 scale read queue of the
+  staging buffer full) is no longer hit by the suite. It was hit before the
+  normal class's tracker share rose from 56 to 60 entries and the softmax and
+  merge and finalize repairs of the same revision. Which change moved it, and
+  a test that fills the queue again, were not found. A run of
+  top_fp8_meas_4k_d64 with ``+READ_LATENCY`` set did not reach it, because
+  that test sets its own latency.
 * The top-level testbench builds the default configuration only, so the
   reuse of a slot by the next normal command in the small build (two command
   slots, read latency 40) is not simulated at the top level.
