@@ -71,15 +71,15 @@ passed in 22 minutes and 5,100 CPU seconds (lint 156, elaboration 183, formal
 mutants 683), and it was not repeated on two cores. A whole run of
 ``27f312a`` on six cores shared with a layout run passed in 25 minutes and
 5,437 CPU seconds (lint 126, elaboration 149, formal 656, testbench builds
-1,110, suite 2,717 with 277 lines, coverage check 1, mutants 676). A whole run
+1,110, suite 2,717 with 277 lines, coverage check 1, mutants 676). The
+formal step grew with the staging side and output array proofs (section
+8.4). A whole run
 of ``43e4f69`` on the eight cores shared with a layout run passed in 17
 minutes and 6,583 CPU seconds (lint 125, elaboration 140, formal 682,
 testbench builds 1,257, suite 3,612 with 291 lines, coverage check 1, mutants
 764). The suite grew with the top-level preemption sweeps under short
 latency and write holds (``top_state_*`` and ``top_wbp_*``, about 1,000 CPU
-seconds together), and it was not repeated on two cores. The
-formal step grew with the staging side and output array proofs (section
-8.4).
+seconds together), and it was not repeated on two cores.
 
 In the first run the mutants were the largest step, because each row's copy of its testbench was rebuilt almost whole
 (345 CPU seconds for each output array row, against 0.1 to 8 seconds for its
