@@ -47,13 +47,12 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out seven units of the small build under the present
+* ``make pnr`` has laid out eight units of the small build under the present
   SDC with a passing report check (section 6.5.3): ``ew_out_mac``,
   ``ew_out_bank``, ``ew_sched``, ``ew_score_scale``, ``ew_stats``,
-  ``ew_fp8_vscale`` and ``ew_merge_lane``. ``ew_bt_walker`` and
-  ``ew_softmax_exp2`` have layouts only under the earlier SDC, whose hold
-  budgets did not compose and whose reset port was not timed, so they need a
-  new run. A run of ``ew_bt_walker`` under the present SDC was stopped in
+  ``ew_fp8_vscale``, ``ew_merge_lane`` and ``ew_softmax_exp2``.
+  ``ew_bt_walker`` has a layout only under the earlier SDC, whose hold budgets
+  did not compose and whose reset port was not timed, so it needs a new run. A run of ``ew_bt_walker`` under the present SDC was stopped in
   detailed routing to free memory, with no result. ``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_write_path``,
   ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store`` have no layout, nor have
   ``ew_score_row``, ``ew_softmax_sum``, ``ew_merge_prep`` or the query loader.

@@ -483,19 +483,20 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  h
 ``ew_stats``          17,971   2,311.6   +365.4    +68.4    +743.2    +3.1     280    56       5.5   pass   bdea50b   ``make pnr UNIT=ew_stats PNR_CORES=2``
 ``ew_fp8_vscale``     6,832    780.9     +773.9    +91.1    +1,477.3  +16.1    164    17       2.4   pass   bdea50b   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
 ``ew_merge_lane``     16,040   1,880.4   +201.3    +65.5    +1,161.6  +3.6     134    37       5.1   pass   bdea50b   ``make pnr UNIT=ew_merge_lane PNR_CORES=2``
+``ew_softmax_exp2``   28,034   3,112.8   +1,196.9  +90.8    +1,681.5  +0.5     268    106      8.9   pass   bdea50b   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
 ====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
 
 Every run in the table routed every net with no router DRC violation, and every
-port bit of each unit (329, 268, 2,173, 161, 110, 114 and 120) has a minimum and a
+port bit of each unit (329, 268, 2,173, 161, 110, 114, 120 and 142) has a minimum and a
 maximum delay, the reset port included. The composed hold budget costs area
 where a unit drives its outputs straight from flops with a short clock tree.
 ``ew_out_bank`` grew from 2,765 cells and 322.4 um2 under the earlier SDC to
 4,091 cells and 419.6 um2, and ``ew_out_mac`` from 7,380 cells to 8,486.
 
-Layouts under the earlier SDC exist for ``ew_bt_walker`` (``b9657b7``, 41,946
-cells, 141 minutes, 12.4 GB in detailed routing) and ``ew_softmax_exp2``
-(``1ee77e4``). They passed the check then, but their hold results rest on the
-earlier budgets and are superseded until they are laid out again. A run of
+A layout under the earlier SDC exists for ``ew_bt_walker`` (``b9657b7``,
+41,946 cells, 141 minutes, 12.4 GB in detailed routing). It passed the check
+then, but its hold results rest on the earlier budgets and are superseded
+until it is laid out again. A run of
 ``ew_bt_walker`` under the present SDC on ``bdea50b`` was stopped in detailed
 routing, at 12.5 GB, to free memory for a CI run, so it has no result.
 

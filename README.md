@@ -167,6 +167,7 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | layout of `ew_stats` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +365.4 and +68.4 ps at WC, +743.2 and +3.1 ps at BC, 110 of 110 port bits; check passes | `make pnr UNIT=ew_stats PNR_CORES=2` |
 | layout of `ew_fp8_vscale` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +773.9 and +91.1 ps at WC, +1,477.3 and +16.1 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
 | layout of `ew_merge_lane` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +201.3 and +65.5 ps at WC, +1,161.6 and +3.6 ps at BC, 120 of 120 port bits; check passes | `make pnr UNIT=ew_merge_lane PNR_CORES=2` |
+| layout of `ew_softmax_exp2` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +1,196.9 and +90.8 ps at WC, +1,681.5 and +0.5 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists (6dd30bb) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
 | gate level: `ew_top` with the same ten netlists from unknown state through reset in Icarus | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | no result, the Icarus compile was ended by the out-of-memory killer at 7.7 GB | `make gate-reset GATE_UNITS="<the same ten>"` |
 
@@ -179,9 +180,9 @@ Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. Under the present
 SDC, whose port hold budgets compose between neighbouring units and which
 times the reset port below the top, `ew_out_mac`, `ew_out_bank`, `ew_sched`,
-`ew_score_scale`, `ew_stats`, `ew_fp8_vscale` and `ew_merge_lane` have been
-laid out with a passing check, and no other unit (section 6.5.3 of the
-datasheet).
+`ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane` and
+`ew_softmax_exp2` have been laid out with a passing check, and no other unit
+(section 6.5.3 of the datasheet).
 `syn/port_latency.tcl` is outside the flow. It raised the minimum input delay
 by the unit's earliest sink arrival in the layouts from `b9657b7` to
 `90453f5`, and runs with that flow at those commits. No build synthesizes whole, so the gate-level checks
