@@ -61,13 +61,6 @@ failing the suite.
   machine's memory. Three runs of up to 9 GB each do not fit beside the other
   work on the project's machine. The datapath units and the top have not been
   laid out through their sub-blocks.
-* The synthesis figures of section 6.5 were taken with reset recovery and
-  removal checks off. Since ``bdea50b`` the timing step buffers every unit's
-  reset net and checks both. Only ``ew_stats``, ``ew_softmax_sum`` and
-  ``ew_merge_fin`` have been synthesized and timed that way, with no negative
-  setup slack. The softmax unit's parent (``ew_softmax``, whose write, read
-  and row parts changed at ``b7257eb``) and the top have not been synthesized
-  again, so their rows predate those changes.
 * The port hold budget (section 6.5.3) assumes that the top's clock tree
   delivers the edge to every unit's clock pin at the same time, within the
   10 ps of hold uncertainty. The top is not laid out, so that skew is not
@@ -184,14 +177,6 @@ failing the suite.
   The query loader now keeps the BF16 query and the score array applies the
   scale once per score after the exact sum (section 4.2, design review row
   55), which moves the multiply but not the result's definition.
-* The synthesis figures of section 6.5 come from one pass on ``6dd30bb`` for
-  the units that have not changed since and from runs of single units on
-  their later RTL for the five that have (the append writer, the query
-  loader, the row sum and the softmax unit), with the top timed again on the
-  models of both. No single ``make synth`` run has covered the present RTL
-  whole. The append writer's area change made the top fail on its store write
-  (-205.1 ps), which the fix of ``27f312a`` removed, so a timing failure
-  between units can follow a change that passes inside its unit.
 * The score conversion has no register and is timed only inside
   ``ew_score_convert_syn``, whose registers stand for those of the score array.
 * The query store lands each port's beats in that port's half of every row

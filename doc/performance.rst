@@ -180,27 +180,29 @@ parasitics, so the setup slack is optimistic. Hold is checked with the SDC's
 ``make pnr``, so the hold figures below are given for information. ABC leaves
 the reset net unbuffered and sees a model cell as one load, so the timing step
 first buffers the design with ``repair_design -pre_placement``, and reset
-recovery and removal are timed with the data pins. The figures below were
-taken before that step ran in every unit and with recovery and removal checks
-off.
+recovery and removal are timed with the data pins. Every output carries the
+minimum output delay of -200 ps of section 6.5.3, so before the clock tree the
+worst hold slack of nearly every unit is about -120 ps at WC and -170 ps at
+BC.
+
+A leaf's row gives the cells and area of its synthesis. Its Liberty model
+also holds the buffers of its timing step, so a parent's area counts each
+model instance at the model's area, and the area of the design with every
+model expanded is larger than the sum of the synthesis areas (the 512
+``ew_out_mac`` models of the output array take 866.7 um2 each against the
+828.7 um2 of the leaf's row).
 
 Run time is the elapsed time of a unit's synthesis and timing steps, and peak
 memory the largest resident size of any of those steps. They were measured
-with two units run at once (``make synth SYN_JOBS=2``) on a shared machine
-with six cores and a load of 20 to 30, so they are upper bounds.
+with three units run at once (``make synth SYN_JOBS=3``) on a shared machine
+with eight cores, beside a layout run and testbench builds at a load of 10 to
+17, so they are upper bounds.
 
-The figures below come from one pass of ``make synth SYN_JOBS=2`` over every
-leaf, parent and the top on ``6dd30bb``, in which every register path and
-every path group of the top had positive setup slack. Five units changed
-after that commit (the append writer and the query loader for their area, the
-row sum and its softmax row for the row sum's registered ports, and the
-append writer again for its store write), and each was run again on its new
-RTL, one unit at a time, as named in the commit column. The top was then timed
-again on the models of the present RTL, in a build that holds the models of
-the first pass for the units that did not change and the later models for the
-five that did. The whole design has 8,116,806 cells and 1,102,304.1 um2 with
-every model expanded, no register path or path group of any level has
-negative setup slack, and no port path of a leaf misses its budget.
+The figures below come from one pass of ``make synth SYN_JOBS=3`` over every
+leaf, parent and the top on ``4f6fe49``. No register path or path group of any
+level has negative setup slack at either corner, and no port path of a leaf
+misses its budget one level up. The whole design has 8,117,695 cells and
+1,134,274.9 um2 with every model expanded.
 
 6.5.1 Leaves
 ~~~~~~~~~~~~
@@ -208,37 +210,36 @@ negative setup slack, and no port path of a leaf misses its budget.
 The leaf results are listed below. The four setup columns give the worst slack
 of each path group at WC, followed by the worst setup slack at BC and the
 worst hold slack at each corner, all in picoseconds ("none" marks a group
-without paths). The commit column names the RTL of each run. ``ew_kv_stage``
-grew from 138,482 to 175,718 cells with the landing register of each side
-(section 5.5), which holds two landed beats, and its worst input path runs
-from a landing beat through the beat's exponent maximum into a register file
-macro of the key exponents.
+without paths). The landing register of each side of ``ew_kv_stage`` holds
+two landed beats (section 5.5). Its worst input path runs from the append
+writer's store write (``stage_wr_i``) into a register file macro of the key
+exponents (+279.8 ps).
 
-========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
-unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB  commit
-========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
-``ew_out_mac``            7,057    828.7     1,857.5     954.0      1,004.7     895.5      1,029.1   63.8     26.7     1.4      325      ``6dd30bb``
-``ew_out_bank``           2,356    298.2     2,317.8     1,478.7    1,836.6     937.0      1,048.7   102.8    46.9     0.8      300      ``6dd30bb``
-``ew_score_row``          70,043   8,391.4   1,586.4     805.5      1,949.7     none       1,457.7   89.0     38.5     29.9     749      ``6dd30bb``
-``ew_score_scale``        10,804   1,308.6   1,615.9     747.4      1,949.6     none       1,426.3   89.0     38.5     2.8      340      ``6dd30bb``
-``ew_softmax_exp2``       27,914   3,112.2   1,582.4     1,093.8    1,950.7     none       1,601.3   89.9     36.1     5.9      425      ``6dd30bb``
-``ew_softmax_sum``        18,629   2,111.9   205.6       1,565.0    1,947.4     none       1,644.3   -129.7   -171.5   1.2      390      ``b7257eb``
-``ew_fp8_vscale``         6,181    743.3     1,739.8     908.9      1,950.6     none       1,503.0   89.9     38.9     2.6      317      ``6dd30bb``
-``ew_merge_lane``         15,749   1,869.5   1,260.5     245.5      740.1       none       1,189.8   63.8     26.7     6.6      379      ``6dd30bb``
-``ew_merge_prep``         23,662   2,594.4   1,373.4     1,241.4    1,926.0     none       1,661.7   57.2     20.8     17.5     447      ``6dd30bb``
-``ew_cmd_proc``           62,461   8,837.2   1,799.7     1,052.9    1,338.0     1,126.6    1,138.8   74.1     29.1     7.7      617      ``6dd30bb``
-``ew_sched``              14,872   2,207.0   1,734.5     972.8      1,749.5     1,033.7    1,097.0   73.5     28.7     5.6      393      ``6dd30bb``
-``ew_bt_walker``          39,298   5,064.5   2,028.4     1,275.3    1,505.1     793.9      981.2     66.8     25.3     14.9     543      ``6dd30bb``
-``ew_kv_fetch``           101,212  12,871.6  1,388.7     745.8      1,344.5     524.2      857.8     69.4     27.5     21.7     897      ``6dd30bb``
-``ew_kv_stage``           175,718  81,862.8  596.0       261.6      479.9       none       1,187.9   71.6     15.5     38.7     1,381    ``6dd30bb``
-``ew_susp_store``         55,469   44,937.8  1,443.3     1,651.3    1,706.4     none       1,838.7   70.3     27.1     8.5      705      ``6dd30bb``
-``ew_write_path``         20,605   2,862.1   2,062.0     1,356.2    1,657.6     1,030.1    1,090.6   67.1     25.6     2.5      429      ``6dd30bb``
-``ew_append``             54,313   8,425.4   833.3       1,067.3    800.6       none       1,452.9   68.2     26.5     2.9      599      ``27f312a``
-``ew_stats``              14,718   2,108.6   1,707.0     1,425.5    1,699.2     709.3      940.8     73.5     28.8     2.4      376      ``6dd30bb``
-``ew_fp8_scale``          20,236   2,512.8   2,246.2     1,226.6    1,589.5     666.5      923.1     89.4     36.9     2.6      405      ``6dd30bb``
-``ew_csr``                4,354    578.0     2,175.9     1,361.2    1,330.5     none       1,714.0   74.1     29.1     1.2      311      ``6dd30bb``
-``ew_score_convert_syn``  3,010    330.9     2,091.7     2,020.0    1,950.8     none       2,004.7   115.9    50.9     0.8      300      ``6dd30bb``
-========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+``ew_out_mac``            7,057    828.7     1,755.0     862.8      932.6       874.2      1,020.3   -119.5   -165.1   1.0      328
+``ew_out_bank``           2,356    298.2     2,274.7     1,399.0    1,820.4     913.4      1,038.5   -122.2   -166.8   0.4      311
+``ew_score_row``          70,043   8,391.4   1,511.8     703.9      1,950.6     none       1,411.7   -121.8   -166.6   10.4     772
+``ew_score_scale``        10,804   1,308.6   1,530.5     531.6      1,950.7     none       1,324.9   -121.8   -166.6   1.3      343
+``ew_softmax_exp2``       27,914   3,112.2   1,430.0     1,103.0    1,950.7     none       1,606.2   -121.7   -166.5   2.4      437
+``ew_softmax_sum``        18,629   2,111.9   205.6       1,565.0    1,947.4     none       1,644.3   -129.7   -171.5   1.5      390
+``ew_fp8_vscale``         6,181    743.3     1,717.6     783.7      1,950.6     none       1,448.3   -121.7   -166.5   0.9      322
+``ew_merge_lane``         15,749   1,869.5   1,078.9     43.7       638.3       none       1,094.3   -95.9    -154.8   3.0      386
+``ew_merge_prep``         23,662   2,594.4   1,303.7     1,201.1    1,926.0     none       1,640.4   -129.7   -171.5   7.5      465
+``ew_cmd_proc``           62,461   8,837.2   1,680.8     946.8      1,267.5     1,126.6    1,138.8   -129.7   -171.5   4.7      666
+``ew_sched``              14,872   2,207.0   1,660.7     888.9      1,696.3     1,037.7    1,099.4   -129.7   -171.5   2.4      401
+``ew_bt_walker``          39,298   5,064.5   1,910.5     1,228.4    1,462.8     805.4      985.3     -129.7   -171.5   11.5     558
+``ew_kv_fetch``           101,433  12,878.1  1,317.2     598.7      1,349.2     518.4      850.1     -129.7   -171.5   16.0     932
+``ew_kv_stage``           175,718  81,862.8  744.4       279.8      1,425.9     none       1,182.7   -129.7   -171.5   25.6     1,480
+``ew_susp_store``         55,469   44,937.8  2,368.7     1,644.2    1,685.9     none       1,831.5   -129.7   -171.5   6.3      731
+``ew_write_path``         20,605   2,862.1   1,991.7     1,260.4    1,599.1     977.0      1,064.7   -129.7   -171.5   2.2      437
+``ew_append``             54,313   8,425.4   721.2       1,166.8    867.1       none       1,473.6   -129.7   -171.5   4.4      619
+``ew_stats``              14,718   2,108.6   1,626.3     1,325.9    1,705.9     635.2      909.3     -61.9    -138.1   1.7      382
+``ew_fp8_scale``          20,236   2,512.8   2,165.0     1,126.1    1,610.1     685.4      931.2     -96.4    -154.5   1.8      414
+``ew_csr``                4,354    578.0     2,164.1     1,307.6    1,274.2     none       1,688.4   -129.7   -171.5   0.9      320
+``ew_score_convert_syn``  3,010    330.9     2,003.5     2,020.0    1,950.8     none       2,004.7   -121.6   -166.5   0.5      314
+========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 
 ``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
 ``ew_cmd_proc``. The timing wrapper ``ew_score_convert_syn`` is timed only. It
@@ -249,26 +250,13 @@ FIFO write. The area of ``ew_kv_stage`` includes its 40 RAM macros and that of
 register file macros (twenty ``fakeregfile_32x46`` of 82.4 um2 and two
 ``fakeregfile_64x64`` of 229.4 um2).
 
-The rows of ``ew_softmax_sum`` and ``ew_merge_fin`` come from ``make synth
-UNIT="ew_softmax_sum ew_merge_fin" SYN_JOBS=2`` on ``b7257eb``, after the
-row sum's partition start and the withdrawal of a stale row state (section
-5.7). That run buffers the reset net and times recovery and removal, and its
-outputs carry the minimum delay of -200 ps of section 6.5.3, so its hold
-columns are negative before the clock tree and are given for information. The
-worst register path of the row sum now runs from the scaled sum
+The worst register path of the row sum runs from the scaled sum
 (``scaled_q``) into the bank sum register (+205.6 ps), and that of merge and
 finalize from a stage's job fields into the lanes' ``dcode_i`` (+735.0 ps).
-The earlier row of ``ew_softmax_sum`` came from ``make synth UNIT=ew_softmax
-SYN_JOBS=1`` on ``b83a427``, which synthesized it as a model of the softmax
-unit. There the row sum takes its token into a register at its input and hands its sums out from
-registers (section 5.7), so its ports meet a register or a rescale. The worst
-input path runs from ``shift_i`` through the running sum's rescale into
-``scaled_q`` (+1,640.6 ps), and the worst register path from the scaled bank
-sum (``bank_scaled_q``) through the merge adder into the bank register
-(+476.4 ps). Before that change (the pass on ``6dd30bb``) the unit missed its
-port budget from ``p_i`` through the first tree adder (-312.4 ps) and from the
-running sum and merge adders to ``l_o`` (-448.8 ps), with 18,797 cells and
-2,116.5 um2.
+The row sum takes its token into a register at its input and hands its sums
+out from registers (section 5.7), so its ports meet a register or a rescale,
+and its worst input path runs from ``part_shift_i`` through the partition
+sum's rescale into ``part_scaled_q`` (+1,565.0 ps).
 
 The staging buffer's 64 KB of key and value slots and its append store are 40
 macros (60,696 um2 of its 77,584.2 um2), and its page jobs and key exponents
@@ -289,12 +277,8 @@ cells, and the rest was divided as listed below.
 * The bank steering and output stage of each side take about 40,400 cells,
   and the scale store (``ew_fp8_scale``) 20,180.
 
-The append writer changed after the pass on ``6dd30bb``, where it had 171,456
-cells and 21,695.7 um2. ``make synth UNIT="ew_query_load ew_append"
-SYN_JOBS=2`` on ``9efa1d0``, after four changes to its area, gave 54,180 cells
-and 8,404.1 um2, and the row above comes from ``make synth UNIT=ew_append
-SYN_JOBS=1`` on ``27f312a``, where the beat's format also travels with the
-beat (section 6.5.2). The landing FIFO keeps its beat data in two register files of eight words (24
+The append writer had 171,456 cells and 21,695.7 um2 in the pass on
+``6dd30bb``, before four changes to its area. The landing FIFO keeps its beat data in two register files of eight words (24
 ``fakeregfile_32x46`` macros) instead of 8,352 flops, and a BF16 beat reads
 its data there as it leaves, so the beat pipeline holds no data. The
 quantizer has eight lanes and takes an FP8 beat in four cycles. The
@@ -331,72 +315,54 @@ The parent and top results are listed below in the same form. A parent's cell
 count holds each model instance as one cell, and its area includes the area of
 its models.
 
-==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
-unit                cells    area um2     reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB  commit
-==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
-``ew_score_array``  98,962   90,935.3     1,280.2     1,202.3    1,376.1     614.2      890.5     74.9     29.6     9.5      983      ``6dd30bb``
-``ew_out_array``    137,410  591,161.3    1,642.2     1,139.4    1,146.1     359.2      780.2     61.9     23.1     16.8     1,519    ``6dd30bb``
-``ew_softmax``      146,393  68,501.0     1,211.6     1,153.6    1,628.9     704.2      937.1     61.9     23.1     54.8     1,207    ``b83a427``
-``ew_merge_fin``    58,734   131,476.6    735.0       1,370.9    1,544.0     794.4      978.6     -121.8   -166.6   3.5      1,211    ``b7257eb``
-``ew_query_load``   219,744  41,973.0     1,541.9     897.5      1,189.8     664.9      917.4     70.0     27.2     9.1      1,870    ``9efa1d0``
-``ew_top``          121      1,102,304.1  275.6       727.0      1,699.8     none       1,026.0   57.0     23.1     1.0      1,053    ``27f312a``
-==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======  ===========
+==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+unit                cells    area um2     reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
+==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+``ew_score_array``  98,962   91,402.3     1,197.5     1,159.2    1,376.1     614.2      890.5     -121.5   -166.4   11.2     984
+``ew_out_array``    137,410  612,982.7    1,597.6     1,139.4    1,146.1     359.2      780.2     -129.7   -171.5   16.1     1,526
+``ew_softmax``      145,358  71,173.5     1,111.6     1,146.0    1,595.6     643.9      909.1     -98.2    -155.8   15.9     1,224
+``ew_merge_fin``    58,734   131,476.6    735.0       1,370.9    1,544.0     794.4      978.6     -121.8   -166.6   7.2      1,215
+``ew_query_load``   219,744  41,973.0     1,405.4     959.2      1,058.0     577.0      876.4     -129.7   -171.5   10.3     1,897
+``ew_top``          121      1,134,274.9  203.3       687.8      1,670.6     none       1,023.0   -127.5   -127.5   0.8      1,052
+==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 
-The query loader holds no models, so its run has no buffering step. Its worst
-register path runs from a landed beat (``land0_data_q``) through the beat's
-exponent maximum into ``land1_exp_q`` (+1,541.9 ps), and its worst
-register-to-port path from the buffer pointer (``cur_ptr_q``) through the mask
-logic to ``mask_o`` (+1,189.8 ps). The chunk read from ``q_chunk_sel_i`` into
-``q_chunk_o`` is its worst path (+664.9 ps from port to port).
+The query loader's worst register path runs from a landed beat
+(``land0_data_q``) through the beat's exponent maximum into ``land1_exp_q``
+(+1,405.4 ps), and its worst register-to-port path from the buffer pointer
+(``cur_ptr_q``) through the mask logic to ``mask_o`` (+1,058.0 ps). The chunk
+read from ``q_chunk_sel_i`` into ``q_chunk_o`` is its worst path (+577.0 ps
+from port to port).
 
-The worst register path of the output array runs from the probability
-register (``op_p_q``) into the multiply-add cells' ``p_i`` inputs (+1,642.2 ps
-after buffering), that of the softmax unit from the read side's buffer half
-(``rsel_q``) into an exp2 row's score input (+1,211.6 ps), and that of the
-score array from the stage 1 key register (``s1_key_q``) into the rows'
-significand inputs (+1,280.2 ps).
-
-The row of ``ew_softmax`` comes from ``make synth UNIT=ew_softmax
-SYN_JOBS=1`` on ``b83a427``, on the leaf models of the same run. Its worst
-register-to-port path runs from the row state sum store's pointer
-(``late_ptr_q``) to ``rowst_o`` (+1,628.9 ps). In the pass on ``6dd30bb``,
-before the row sum took its token into a register, the unit's worst register
-path ran from the row's fill flag through the row sum's first tree adder
-(+150.4 ps).
+The worst register path of the output array runs from a cell's staged
+accumulator (``stage_acc_q``) into the multiply-add cells' ``read_acc_i``
+inputs (+1,597.6 ps after buffering), that of the softmax unit from the read
+side's buffer half (``rsel_o``) into an exp2 row's score input (+1,111.6 ps),
+and that of the score array from the stage 1 key register (``s1_key_q``) into
+the rows' significand inputs (+1,197.5 ps). The softmax unit's worst port path
+runs from ``cut_i`` to ``score_ready_o`` (+643.9 ps), because a score that a
+cut makes stale is taken and dropped at the unit's input in the same cycle.
 
 The top holds 121 cells, its 14 unit models, the buffers that the timing step
 inserts and the wires between them, so its paths are the paths between
 units. Every path group passes at both corners. Its worst register path runs
 from the append writer's store ready (``app_ready_o``) through the abort of a
-failed append into the fetch engine's ``drop_pass_i`` (+275.6 ps), and its
-worst input path from ``m_axi_rd1_rid_i`` into the fetch engine (+727.0 ps).
-
-In the pass on ``6dd30bb`` the top had 8,473,559 cells and 1,133,022.6 um2 and
-its worst register path (+911.6 ps) was the append writer's store write into
-the staging buffer. The append writer's area change then took that write from
-its register file's read through a select set by the class's format, which
-comes through the slot's descriptor fields, and the top failed on it
-(-205.1 ps at WC on ``app_wr_o`` into ``app_wr_i``). The format now travels
-with the beat through the append pipeline (``27f312a``), and the timing above
-is that of the top with the fixed model. The restore path from the suspend
-store into the output array, which failed in an earlier pass at -1,957.3 ps
-because its inputs carried the unbuffered load of all 1,024 lane cells, passes
-in both passes, since the output array takes the restore beat into a register
-at its input (section 5.7).
+failed append into the fetch engine's ``drop_pass_i`` (+203.3 ps), and its
+worst input path from ``m_axi_rd1_rid_i`` into the fetch engine (+687.8 ps).
+The restore path from the suspend store into the output array meets a
+register at the output array's input (section 5.7), so it does not carry the
+load of the 1,024 lane cells.
 
 The query loader holds 67,897 flops (24,700 um2), of which 65,536 form the
 query store. Before the leaf cells had models, the flow's slang front end (run
 with ``--keep-hierarchy``) made every instance of a replicated cell a module
 of its own and mapped each one separately, about one minute per merge lane.
 
-The query store was rearranged after its row above was measured (section 5.6).
-Each port's beats land in that port's half of every row, so a store bit has
-one write source instead of two, and its hold select is registered beside its
-write select, so that the bit maps to one AND-OR cell instead of three cells.
-The row of ``ew_query_load`` above comes from ``make synth UNIT="ew_query_load
-ew_append" SYN_JOBS=2`` on ``9efa1d0``, after this change, and the flow counts
-219,744 cells and 41,973.0 um2 where the earlier RTL had 460,267 cells,
-59,671.3 um2 and 85.7 minutes of synthesis. The change was first estimated by a
+Each port's beats land in that port's half of every query store row (section
+5.6), so a store bit has one write source instead of two, and its hold select
+is registered beside its write select, so that the bit maps to one AND-OR cell
+instead of three cells. The flow counts 219,744 cells and 41,973.0 um2 for the
+unit, where the RTL before this arrangement had 460,267 cells, 59,671.3 um2 and
+85.7 minutes of synthesis. The change was first estimated by a
 Yosys run on ``ew_query_load`` alone, outside the make targets, which reads the
 default build with ``read_slang``, runs ``synth -flatten`` and maps onto the
 flow's slow-corner ASAP7 cells with ``dfflibmap`` and ABC's default script at a
