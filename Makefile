@@ -158,13 +158,26 @@ $(BUILD)/tb/Vtb_top: $(wildcard rtl/*.sv) $(wildcard dv/tb/*) $(MODEL_SRC) tools
 	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC) tools/tb_top_main.cpp) \
 	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
 
+# The same testbench on the small build. Coverage is taken from the default
+# build only, so this one has no instrumentation and no cover bind, whose
+# scale queue point reads an FP8 block that the small build leaves out.
+SMALL_TB_SRC := $(filter-out dv/tb/ew_tb_cover.sv,$(filter %.sv,$(shell cat dv/tb/ew_tb.f)))
+
+$(BUILD)/tb_small/Vtb_top: $(wildcard rtl/*.sv) rtl/ew_small.f $(wildcard dv/tb/*) $(MODEL_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	  -f rtl/ew_small.f $(SIM_MODELS) -Idv/tb $(SMALL_TB_SRC) \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) \
+	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
+
 # =============================================================================
 # Test suite
 # =============================================================================
 
 TEST_BINS := $(BUILD)/model/test_model $(BUILD)/model/libewmodel.so \
              $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u)) \
-             $(BUILD)/unit/kv_fetch_small/Vtb_kv_fetch $(BUILD)/tb/Vtb_top
+             $(BUILD)/unit/kv_fetch_small/Vtb_kv_fetch $(BUILD)/tb/Vtb_top \
+             $(BUILD)/tb_small/Vtb_top
 
 COV_DATA   := $(BUILD)/cov/data
 COV_EXCL   := dv/tests/coverage_exclusions.txt

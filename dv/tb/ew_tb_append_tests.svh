@@ -625,7 +625,7 @@ class ew_tb_append_tests extends ew_tb_preempt_tests;
     foreach (in_flight[p]) in_flight[p] = env.rd[p].outstanding();
     release_high(hold, h);
     $display("test: %0d and %0d reads in flight at the acceptance", in_flight[0], in_flight[1]);
-    if (in_flight[0] + in_flight[1] < 96) begin
+    if (in_flight[0] + in_flight[1] < SHARE_TAKEN) begin
       error($sformatf(
             "only %0d reads in flight, the normal share was not taken", in_flight[0] + in_flight[1]
             ));

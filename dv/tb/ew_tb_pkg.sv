@@ -54,6 +54,13 @@ package ew_tb_pkg;
   // Types and constants
   // ===========================================================================
 
+  // The engine's sizes come from the file list of the build under test, since
+  // BUILD reports only the three options
+`ifndef EW_TOP_CFG
+  `define EW_TOP_CFG EW_CFG_DEFAULT
+`endif
+  localparam ew_cfg_t TB_CFG = `EW_TOP_CFG;
+
   typedef bit [EW_DATA_W-1:0] line_t;
   typedef bit [EW_STRB_W-1:0] strb_t;
   typedef bit [41:0] line_idx_t;

@@ -7,10 +7,13 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
 
   localparam longint unsigned HIGH_BOUND = 96;
   localparam int unsigned QUEUED_NORMAL = 15;
-  localparam int unsigned NORMAL_SLOTS = 3;
+  localparam int unsigned NORMAL_SLOTS = TB_CFG.cmd_slots - 1;
   localparam int unsigned STARVE_LIMIT_RESET = 10000;
   localparam int unsigned STARVE_PAGES_RESET = 16;
   localparam longint unsigned WAIT_LIMIT = 400_000;
+
+  // Reads in flight that show the normal class holds most of its share
+  localparam int unsigned SHARE_TAKEN = 2 * TB_CFG.trk_normal * 4 / 5;
 
   // The suspend point is fixed when the scheduler takes the high command, a
   // few cycles after its descriptor lands, so normal reads issued in this
@@ -734,7 +737,7 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     foreach (in_flight[p]) in_flight[p] = env.rd[p].outstanding();
     release_high(hold, h);
     $display("test: %0d and %0d reads in flight at the acceptance", in_flight[0], in_flight[1]);
-    if (in_flight[0] + in_flight[1] < 96) begin
+    if (in_flight[0] + in_flight[1] < SHARE_TAKEN) begin
       error($sformatf(
             "only %0d reads in flight, the normal share was not taken", in_flight[0] + in_flight[1]
             ));

@@ -269,8 +269,10 @@ class ew_tb_race_tests extends ew_tb_err_tests;
   // command then takes the kept cut, which drops the page, and write
   // responses (or WREADY in the second round) stay low for a while after it.
   // The task resumes on its last page again and both commands must write
-  // their outputs.
-  task drain_round(bit w_side);
+  // their outputs. The second high command is let in `settle` cycles after
+  // the landing, and the write side is held for `hold` cycles.
+  task drain_round(bit w_side, int unsigned settle = RESTORE_WAIT,
+                   int unsigned hold_cycles = WRITE_HOLD);
     ew_tb_cmd        n = make(1'b0, 8, 1, 1, DRAIN_LEN);
     ew_tb_cmd        h1 = make(1'b0, 4, 1, 1, 64);
     ew_tb_cmd        h2 = make(1'b0, 4, 1, 0, 7);
@@ -289,6 +291,13 @@ class ew_tb_race_tests extends ew_tb_err_tests;
     start = env.now();
     tail_hold = env.mem.add_hold(tail, tail + 256, 1);
     preempt_at(n, h1, n.last_page, 0, 0, 1'b0, cut);
+
+    // With few tracker entries the burst can still be unread at the cut, and
+    // its first read is then the resumed one
+    if (env.mem.holds[tail_hold].skip != 0) begin
+      $display("test: tag %0d reads its last value burst first after the cut", n.tag);
+      env.mem.holds[tail_hold].skip = 0;
+    end
     submit_held_high(h2, hold);
     wait_resumed(n, h1);
     resumed = keys_issued(h1);
@@ -310,13 +319,13 @@ class ew_tb_race_tests extends ew_tb_err_tests;
       env.wait_cycles(2);
       if (env.now() - begun > WAIT_LIMIT / 4) $fatal(1, "test: tag %0d values never landed", n.tag);
     end
-    env.wait_cycles(RESTORE_WAIT);
+    env.wait_cycles(settle);
     if (n.record_aw_cycle != 0) error($sformatf("tag %0d finished with a value burst held", n.tag));
 
     release_high(hold, h2);
     if (w_side) env.wr.w_block = 1'b1;
     else env.wr.b_block = 1'b1;
-    env.wait_cycles(WRITE_HOLD);
+    env.wait_cycles(hold_cycles);
     env.wr.w_block = 1'b0;
     env.wr.b_block = 1'b0;
     env.mem.release_hold(tail_hold);
@@ -324,6 +333,10 @@ class ew_tb_race_tests extends ew_tb_err_tests;
 
     cut = check_suspend(n, h1, cut);
     void'(check_suspend(n, h2));
+    $display(
+        "test: high tag %0d accepted at %0d, records of tags %0d, %0d and %0d at %0d, %0d and %0d",
+        h2.tag, h2.accept_cycle, n.tag, h1.tag, h2.tag, n.record_aw_cycle, h1.record_aw_cycle,
+        h2.record_aw_cycle);
     expect_counts(base_stats, $sformatf("kept cut with %s held", w_side ? "WREADY" : "B"), 2, 2);
   endtask
 

@@ -418,7 +418,9 @@ class ew_tb_tests;
     int unsigned tokens = stim_range(8, 1);
     int unsigned len = (stim_range(1) == 1) ? stim_range(64, tokens) : stim_range(700, tokens);
     ew_tb_cmd c = cmd(stim_range(8, 1), tokens, stim_range(2), len);
-    c.mask_mode = stim_range(2);
+
+    // Tree masks only where BUILD offers them, with the same number of draws
+    c.mask_mode = stim_range(env.build_reg[2] ? 2 : 1);
     foreach (c.tree[i]) c.tree[i] = 8'(stim_next());
     if (stim_range(3) == 0) begin
       c.window_en = 1'b1;

@@ -23,7 +23,7 @@ class ew_tb_verif_tests extends ew_tb_num_tests;
 
   // Tracker of port 1
   localparam int unsigned TRACKER_LATENCY = 600;
-  localparam int unsigned TRACKER_ENTRIES = 64;
+  localparam int unsigned TRACKER_ENTRIES = TB_CFG.trk_entries;
 
   // Scale table held, with more pages than the staging slots hold
   localparam int unsigned SCALE_HOLD = 1500;

@@ -247,7 +247,7 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     return c;
   endfunction
 
-  task t_wbp_random();
+  task t_wbp_random(int unsigned batches = STRESS_BATCHES);
     // The snapshot only marks the start of the counters' window
     /* verilator lint_off UNUSEDSIGNAL */
     stats_t stats;
@@ -258,7 +258,7 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
     set_starve(stim_range(3000, 400), stim_range(3, 1));
     env.wr.hold_max = STRESS_HOLD_MAX;
     env.wr.hold_gap = STRESS_HOLD_GAP;
-    for (int b = 0; b < STRESS_BATCHES; b++) begin
+    for (int unsigned b = 0; b < batches; b++) begin
       int unsigned count = stim_range(3, 1);
       for (int i = 0; i < count; i++) begin
         ew_tb_cmd c = stress_cmd(1'b0);
