@@ -258,11 +258,17 @@ failing the suite.
   a test that fills the queue again, were not found. A run of
   top_fp8_meas_4k_d64 with ``+READ_LATENCY`` set did not reach it, because
   that test sets its own latency.
-* The top-level testbench builds the default configuration only, so the
-  reuse of a slot by the next normal command in the small build (two command
-  slots, read latency 40) is not simulated at the top level.
+* The small build runs at the top level in the four top_small lines only
+  (section 8.12). The other top-level tests are not run on it, for their
+  CPU time, and those that send FP8, append or tree-mask commands cannot run
+  on it, because its ``BUILD`` reads 0. It is built without coverage or the
+  cover bind, so its runs add nothing to the figures of section 8.6.
 * top_state_random1 passed on the RTL before the softmax fix, as did seeds 2
   to 4, so it is not known to catch any of the three state faults.
+* top_small_slot_reuse and top_small_kept_b pass on the present RTL and were
+  not run against the slot reuse fault or the kept-cut fault of the small
+  build that they are aimed at, so it is not known whether they would catch
+  them.
 
 10.3 Failing tests
 ------------------
@@ -486,3 +492,14 @@ failing the suite.
   places its cut while the restore waits behind the first high command's late
   values, which the ports show, and none of its rounds cuts while images move
   (cp_cut_next_restore), a case that top_cut_behind_resume reaches.
+
+* The datasheet gives the number of commands the engine holds (four, at most
+  three of them normal) for the default build only. On the small build a
+  second normal command is accepted only after the first one's record, and a
+  second high command only after the first high command has freed its slot
+  (section 8.12), which no document states.
+* On the small build the sweeps of top_wbp_kept_b and top_wbp_kept_w do not
+  sweep, because the second high command waits for the first one's slot.
+  top_small_kept_b steps the release from the landing of the resumed values, but the ports do not show whether the task's row state had
+  left the softmax unit at the cut, and its first three rounds give the same
+  acceptance cycle relative to the first high command's record.

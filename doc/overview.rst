@@ -89,7 +89,7 @@ build          file list             setting
 =============  ====================  ==========================================================
 default        ``rtl/ew_default.f``  every size of this datasheet, FP8, append and tree options on
 minimal        ``rtl/ew_minimal.f``  default sizes, the three build options off
-small          ``rtl/ew_small.f``    8 tracker entries per port, 16 KB staging, 2 command slots, for proofs and layout trials
+small          ``rtl/ew_small.f``    8 tracker entries per port, 16 KB staging, 2 command slots, for proofs, layout trials and the ``top_small_*`` tests
 =============  ====================  ==========================================================
 
 The build options select what descriptors may ask for (section 3.3), and

@@ -358,6 +358,8 @@ test                     what it checks
 ``top_preempt_*``        preemption, suspend points, starvation and the first key read bound (section 8.7)
 ``top_state_*``          row state across suspends at short read latency, swept over the high command's
                          arrival, and a random stress of short high commands (section 8.11)
+``top_small_*``          the small build at the top level: a BF16 case, slot reuse and kept-cut sweeps with
+                         two command slots, and a write-hold stress (section 8.12)
 ``top_append_*``         appends with BF16 and FP8 caches, their errors, saturation and targets (section 8.8)
 ``top_rule_*``           write error details when append rows and outputs fail with different codes
                          (``_wrerr_mix``), a failing key row written after a failing value row because
@@ -1626,3 +1628,77 @@ of it are dropped by the fetch engine. The point therefore takes the first cycle
 of the cut as the release of a stale page that is already the oldest on its side.
 ``cp_err_lead_behind`` and ``cp_err_app_unstaged_*`` are reached only by
 ``top_err_pass_lead`` and ``top_err_app_queued``.
+
+8.12 Small build at the top level
+---------------------------------
+
+The top-level testbench is also built on the small build (``rtl/ew_small.f``).
+Its two command slots, two descriptor queue entries per class, eight tracker
+entries per port (six for the normal class) and 16 KB of staging per side make
+slot reuse and the tracker limits occur with short commands. The testbench
+takes the engine's sizes from the build's ``EW_TOP_CFG`` (``TB_CFG`` in
+``ew_tb_pkg``) and its options from ``BUILD``, which reads 0 on this build, so
+no FP8, append or tree-mask command is sent to it. The two top-level builds
+are listed below.
+
+=========  ===========================  ====================  ==================================  ======================
+build      make target                  file list             instrumentation                     suite lines
+=========  ===========================  ====================  ==================================  ======================
+default    ``build/tb/Vtb_top``         ``rtl/ew_default.f``  line and user coverage, cover bind  every other ``top_*``
+small      ``build/tb_small/Vtb_top``   ``rtl/ew_small.f``    none, no cover bind                 ``top_small_*``
+=========  ===========================  ====================  ==================================  ======================
+
+The cover bind is left out of the small build, because its scale queue point
+reads a block of the FP8 path that this build does not have. Coverage and the
+cover points of section 8.6 come from the default build only. The property
+module is bound in both.
+
+The small build's lines are listed below with the CPU time of one run of each,
+two at a time through ``tools/run_suite.sh`` on the shared machine. Every
+record, output and LSE is compared with the model, and the outputs go to the
+float64 check.
+
+========================  ====================  ========================================================  =====
+line                      test                  what it checks                                            CPU
+========================  ====================  ========================================================  =====
+``top_small_bf16_d128``   ``bf16_d128``         the three BF16 commands of ``top_bf16_d128``              5 s
+``top_small_slot_reuse``  ``small_slot_reuse``  two normal commands (BF16, D = 128, 48 tokens at G = 2    21 s
+                                                and 96 tokens at G = 3) on one doorbell, so the second
+                                                takes the first one's slot. A one-page high command is
+                                                let in 440 to 752 cycles after the first command's first
+                                                key read in 40 steps of 8, at a read latency of 40 and a
+                                                write latency of 20, so it cuts the first command near
+                                                its end, arrives between the first record and the second
+                                                acceptance, or cuts the second command's first pages.
+                                                At least one round must accept the high command while
+                                                the second command holds the slot (22 of 40 do)
+``top_small_kept_b``      ``small_kept_b``      the round of ``top_race_drain_kept`` with ``BVALID`` low  19 s
+                                                for 600 cycles, at a read latency of 200 and a write
+                                                latency of 100. The second high command is let go 0 to
+                                                420 cycles after the resumed values land, in 8 steps of
+                                                60. ``STAT_PREEMPT`` and ``STAT_RESUME`` must rise by
+                                                two each round
+``top_small_random1``     ``small_random``      four batches of the write-hold stress of                  20 s
+                                                ``top_wbp_random*``, at least one suspend counted
+========================  ====================  ========================================================  =====
+
+``make -j2 VJOBS=2 build/tb_small/Vtb_top`` took 375 CPU seconds with the
+compiler cache off, at a load average of about 11. The build and the four
+lines therefore add about 440 CPU seconds to a CI run.
+
+With two slots the normal class holds one command. The second normal command
+of ``top_small_slot_reuse`` is accepted 65 cycles after the first one's record
+AW, and a second high command is accepted only once the first one has freed
+its slot. The sweeps of ``top_wbp_kept_b`` and ``top_wbp_kept_w`` step the
+second high command's release from the resume, so on this build its acceptance
+does not follow the step. ``top_small_kept_b`` steps the release from the
+landing of the resumed values instead, and in its first three rounds the
+acceptance still falls 305 cycles after the first high command's record. With
+eight tracker entries the task's last value burst is still unread at the cut
+in every round, so the round holds the first read of that burst after the cut,
+which on the default build is its second read.
+
+The other top-level tests are not run on the small build, for their CPU time.
+On it, ``random`` (seed 1) passed in 90 CPU seconds, ``state_slot_reuse`` in
+117, and ``wbp_kept_b`` with ``+WBP_HOLD=0`` in 128, with 16 of its 48 rounds
+making the kept cut.
