@@ -503,3 +503,12 @@ failing the suite.
   top_small_kept_b steps the release from the landing of the resumed values, but the ports do not show whether the task's row state had
   left the softmax unit at the cut, and its first three rounds give the same
   acceptance cycle relative to the first high command's record.
+* Four tests of the default build stop on the small build on a premise of
+  their own (section 8.12). cring_full stops because its four-entry
+  completion ring never filled, since the small build's records did not
+  arrive faster than the test's software drained them. preempt_errors,
+  preempt_reset and preempt_restore hold a page's value bursts and wait for
+  the next page's keys, which never land. By the sizes of the small build
+  (six normal tracker entries per port, 16 KB of staging per side) the held
+  bursts leave no room for those reads, but this was reasoned and not
+  traced. None of the four is in the suite on that build.

@@ -1699,6 +1699,13 @@ in every round, so the round holds the first read of that burst after the cut,
 which on the default build is its second read.
 
 The other top-level tests are not run on the small build, for their CPU time.
-On it, ``random`` (seed 1) passed in 90 CPU seconds, ``state_slot_reuse`` in
-117, and ``wbp_kept_b`` with ``+WBP_HOLD=0`` in 128, with 16 of its 48 rounds
-making the kept cut.
+Some were run on it once, on seed 1. ``random`` passed in 90 CPU seconds,
+``state_slot_reuse`` in 117, and ``wbp_kept_b`` with ``+WBP_HOLD=0`` in 128,
+with 16 of its 48 rounds making the kept cut. ``back2back``, ``page_fault``,
+``read_error``, ``write_error``, ``reset_mid``, ``ctx_one``, ``tail_one``,
+``window_mid``, ``causal``, ``shapes``, ``preempt_phases`` and
+``preempt_starve_stream`` passed. ``preempt_lat_bf16_d128`` passed with the
+first key read 7 cycles after the acceptance, against 96, with 6 reads in
+flight on each port. ``cring_full``, ``preempt_errors``, ``preempt_reset`` and
+``preempt_restore`` stopped on a premise of the test (section 10.5), with no
+record or output differing from the model before the stop.
