@@ -6,7 +6,9 @@
 module ew_tb_cover
   import ew_pkg::*;
 #(
-    parameter ew_cfg_t CFG = EW_CFG_DEFAULT
+    parameter ew_cfg_t CFG      = EW_CFG_DEFAULT,
+    parameter int      RS_DEPTH,
+    parameter int      RS_PTR_W = (RS_DEPTH > 1) ? $clog2(RS_DEPTH) : 1
 ) (
     // verilator lint_off UNUSEDSIGNAL
     input logic clk_i,
@@ -112,7 +114,12 @@ module ew_tb_cover
     input logic                                      aw_queue_ready,
     input logic                                      w_queue_ready,
     input logic                                      b_queue_ready,
-    input logic [2:0]                                susp_used
+    input logic [2:0]                                susp_used,
+    input logic                                      rs_push,
+    input logic                                      rs_push_drop,
+    input logic                                      rs_head_drop,
+    input logic [RS_DEPTH-1:0]                       rs_drop,
+    input logic [RS_PTR_W-1:0]                       rs_wr_ptr
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -538,6 +545,51 @@ module ew_tb_cover
   end
 
   // ===========================================================================
+  // Row state FIFO of the softmax unit
+  // ===========================================================================
+
+  // Entries held, from the pushes and from the head leaving to merge and
+  // finalize or being dropped. A row state marked susp is the save's and
+  // leaves on the same handshake without a push, so it is not counted. A cut
+  // marks entries that have already left as well, so a mark counts only on a
+  // held entry.
+  localparam int RS_COUNT_W = $clog2(RS_DEPTH + 1);
+
+  logic [RS_COUNT_W-1:0] rs_count_q;
+  logic [  RS_PTR_W-1:0] rs_rd_ptr_q;
+  logic [  RS_DEPTH-1:0] rs_held;
+  logic [  RS_DEPTH-1:0] rs_held_q;
+  logic [  RS_DEPTH-1:0] rs_written_q;
+  logic [  RS_DEPTH-1:0] rs_drop_q;
+  logic                  rs_pop;
+
+  assign rs_pop = (rowst_valid && rowst_ready && !rowst.job.susp) || rs_head_drop;
+
+  always_comb begin
+    for (int s = 0; s < RS_DEPTH; s++) begin
+      int offset;
+      offset     = (s >= int'(rs_rd_ptr_q)) ? s - int'(rs_rd_ptr_q) : s + RS_DEPTH - int'(rs_rd_ptr_q);
+      rs_held[s] = offset < int'(rs_count_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_count_q   <= '0;
+      rs_rd_ptr_q  <= '0;
+      rs_held_q    <= '0;
+      rs_written_q <= '0;
+      rs_drop_q    <= '0;
+    end else begin
+      rs_count_q <= rs_count_q + RS_COUNT_W'(rs_push) - RS_COUNT_W'(rs_pop);
+      if (rs_pop) rs_rd_ptr_q <= (rs_rd_ptr_q == RS_PTR_W'(RS_DEPTH - 1)) ? '0 : rs_rd_ptr_q + 1'b1;
+      rs_held_q    <= rs_held;
+      rs_written_q <= rs_push ? RS_DEPTH'(1) << rs_wr_ptr : '0;
+      rs_drop_q    <= rs_drop;
+    end
+  end
+
+  // ===========================================================================
   // Mask modes and shapes
   // ===========================================================================
 
@@ -700,6 +752,15 @@ module ew_tb_cover
     val_valid && val_ready && val.tok_end && (val.tok == 4'(EW_TOKENS - 1)) && !val.job.susp
     && val.job.cmd_last && resumed_q[val.job.cmd] && cut.valid && (cut.cmd != val.job.cmd));
 
+  // A row state withdrawn while still in the sum (marked as it is pushed), one
+  // marked while the FIFO holds it, and a withdrawn entry leaving the FIFO
+  cp_rowst_drop_sum : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rs_push && rs_push_drop);
+  cp_rowst_drop_fifo : cover property (@(posedge clk_i) disable iff (!rst_n)
+    (rs_drop & ~rs_drop_q & rs_held_q & ~rs_written_q) != '0);
+  cp_rowst_drop_head : cover property (@(posedge clk_i) disable iff (!rst_n)
+    rs_head_drop);
+
   // A done record arriving as its stale page is released, and a stale FP8
   // page retired before its scale entry has landed
   cp_stale_done_release : cover property (@(posedge clk_i) disable iff (!rst_n)
@@ -842,7 +903,8 @@ module ew_tb_cover
 endmodule
 
 bind ew_top ew_tb_cover #(
-    .CFG(CFG)
+    .CFG     (CFG),
+    .RS_DEPTH($bits(u_softmax.u_row.rs_drop_q))
 ) u_cover (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -944,5 +1006,10 @@ bind ew_top ew_tb_cover #(
     .aw_queue_ready     (u_write_path.u_aw_fifo.in_ready_o),
     .w_queue_ready      (u_write_path.u_w_fifo.in_ready_o),
     .b_queue_ready      (u_write_path.u_b_fifo.in_ready_o),
-    .susp_used          (u_susp_store.used_q)
+    .susp_used          (u_susp_store.used_q),
+    .rs_push            (u_softmax.u_row.rowst_push),
+    .rs_push_drop       (u_softmax.u_row.push_drop),
+    .rs_head_drop       (u_softmax.u_row.head_drop),
+    .rs_drop            (u_softmax.u_row.rs_drop_q),
+    .rs_wr_ptr          (u_softmax.u_row.rs_wr_ptr_q)
 );
