@@ -24,6 +24,14 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
   localparam int unsigned HOLD_LENGTH[HOLD_WINDOWS] = '{600, 900, 400};
   localparam int HOLD_START[HOLD_WINDOWS] = '{0, -200, 300};
 
+  // Withdrawal sweep. The second high command is let in WITHDRAW_FIRST
+  // cycles after the resumed task's last key burst and WITHDRAW_STEP cycles
+  // later from round to round.
+  localparam int unsigned WITHDRAW_LEN = 64;
+  localparam int WITHDRAW_FIRST = 36;
+  localparam int unsigned WITHDRAW_STEP = 2;
+  localparam int unsigned WITHDRAW_STEPS = 13;
+
   // Random stress
   localparam int unsigned STRESS_BATCHES = 20;
   localparam int unsigned STRESS_HOLD_MAX = 900;
@@ -48,6 +56,7 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
       "wbp_kept_b": t_kept_sweep(1'b1);
       "wbp_kept_w": t_kept_sweep(1'b0);
       "wbp_random": t_wbp_random();
+      "wbp_withdraw": t_withdraw();
       default:      $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -220,6 +229,109 @@ class ew_tb_wbp_tests extends ew_tb_race_tests;
              rounds);
     $display("test: %s held for %0d cycles", b ? "BVALID" : "WREADY", env.wr.held_cycles[b]);
     if (reached == 0) error("no round reached a kept cut of the task resumed at its last page");
+    check_latency("", 1'b0);
+    bound_checked = 1'b1;
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Withdrawal of a row state still in the row sum
+  // ===========================================================================
+
+  // The task is cut on its last page but one and resumes on its last page.
+  // The resumed reads of that page's last key burst and last value burst are
+  // held, so the output array stays short of the page's last token and the
+  // second high command takes a kept cut. The key burst is let go and the
+  // second high command follows `offset` cycles later, or comes first for a
+  // negative offset, so that from round to round the cut moves across the
+  // cycles in which the page's last scores go through the row sum.
+  task withdraw_round(int offset);
+    ew_tb_cmd        n = make(1'b0, 8, 1, 1, WITHDRAW_LEN);
+    ew_tb_cmd        h1 = make(1'b0, 4, 1, 1, 64);
+    ew_tb_cmd        h2 = make(1'b0, 4, 1, 0, 7);
+    int              cut;
+    int              hold;
+    int              key_hold;
+    int              value_hold;
+    longint unsigned kb = n.key_block(n.last_page);
+    longint unsigned vb = n.value_block(n.last_page);
+    longint unsigned key_tail = kb + 64'(n.block_bytes) - 256;
+    longint unsigned value_tail = vb + 64'(n.block_bytes) - 256;
+    longint unsigned start;
+    longint unsigned resumed;
+    longint unsigned let_go;
+    longint unsigned begun;
+    stats_t          base_stats;
+
+    snapshot(1'b0, base_stats);
+    start      = env.now();
+    key_hold   = env.mem.add_hold(key_tail, key_tail + 256, 1);
+    value_hold = env.mem.add_hold(value_tail, value_tail + 256, 1);
+    preempt_at(n, h1, n.last_page, 0, 0, 1'b0, cut);
+    submit_held_high(h2, hold);
+    wait_resumed(n, h1);
+    resumed = keys_issued(h1);
+
+    // Every resumed burst of the page but the two held ones has landed
+    begun = env.now();
+    forever begin
+      int unsigned issued = 0;
+      int unsigned again = 0;
+      kv_ar_t      list   [$];
+      kv_reads(n, list);
+      foreach (list[i]) begin
+        if (list[i].page == int'(n.last_page) && list[i].offset < bursts(n) - 1) begin
+          issued++;
+          if (list[i].cycle > resumed) again++;
+        end
+      end
+      if (again == 2 * (bursts(n) - 1)
+          && landed_after(kb, key_tail, start) + landed_after(vb, value_tail, start) >= issued) begin
+        break;
+      end
+      env.wait_cycles(2);
+      if (env.now() - begun > WAIT_LIMIT / 4) begin
+        $fatal(1, "test: tag %0d page never landed, %0d of %0d bursts read again", n.tag, again,
+               2 * (bursts(n) - 1));
+      end
+    end
+    env.wait_cycles(RESTORE_WAIT);
+    if (n.record_aw_cycle != 0) error($sformatf("tag %0d finished with two bursts held", n.tag));
+
+    // Last key burst and second high command
+    let_go = env.now();
+    if (offset >= 0) begin
+      env.mem.release_hold(key_hold);
+      env.wait_cycles(offset);
+    end else begin
+      env.mem.release_hold(hold);
+      env.wait_cycles(-offset);
+      env.mem.release_hold(key_hold);
+    end
+    release_high(hold, h2);
+    env.wait_cycles(RESTORE_WAIT);
+    env.mem.release_hold(value_hold);
+    env.wait_all();
+
+    $display(
+        "test: round offset %0d: tag %0d last key burst landed at cycle %0d, high tag %0d accepted at %0d",
+        offset, n.tag, ring_landed(key_tail, let_go), h2.tag, h2.accept_cycle);
+    cut = check_suspend(n, h1, cut);
+    void'(check_suspend(n, h2));
+    expect_counts(base_stats, $sformatf("withdrawal round with offset %0d", offset), 2, 2);
+  endtask
+
+  // +WD_FIRST, +WD_STEP and +WD_STEPS replace the sweep
+  task t_withdraw();
+    int          first = WITHDRAW_FIRST;
+    int unsigned step = WITHDRAW_STEP;
+    int unsigned steps = WITHDRAW_STEPS;
+    void'($value$plusargs("WD_FIRST=%d", first));
+    void'($value$plusargs("WD_STEP=%d", step));
+    void'($value$plusargs("WD_STEPS=%d", steps));
+    env.set_latency(200, 100);
+    setup(0, 1'b0, 4, 4, 2);
+    for (int unsigned i = 0; i < steps; i++) withdraw_round(first + int'(i * step));
     check_latency("", 1'b0);
     bound_checked = 1'b1;
     end_test();
