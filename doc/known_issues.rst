@@ -257,7 +257,18 @@ failing the suite.
   merge and finalize repairs of the same revision. Which change moved it, and
   a test that fills the queue again, were not found. A run of
   top_fp8_meas_4k_d64 with ``+READ_LATENCY`` set did not reach it, because
-  that test sets its own latency.
+  that test sets its own latency. The datasheet does not say what the queue
+  holds, and none of the following FP8 runs at D = 64 (19 to 256 pages, G = 8)
+  reached it: a read latency of 600 cycles on both ports, or on port 0 alone,
+  a scale table 600 cycles late with one line per page or eight entries to a
+  line, key and value blocks 800 cycles late, a scale table held for 1,500
+  cycles and then let go with a stride of 64 or 256 bytes (entries on both
+  ports), extra read latency of up to 400 cycles per burst, ``ARREADY`` low in
+  80% to 95% of cycles, and high FP8 commands cutting a long FP8 or BF16
+  command at 600 cycles. In these runs temporary cover points, not committed, counted up to
+  32 scale reads in flight and scale requests refused for over 32 cycles at a
+  time. top_verif_fetch_records, with its scale table held, does not reach it
+  either.
 * The top-level testbench builds the default configuration only, so the
   reuse of a slot by the next normal command in the small build (two command
   slots, read latency 40) is not simulated at the top level.
@@ -311,11 +322,22 @@ failing the suite.
 -------------------------------------------
 
 * top_race_drain_kept withdraws a row state that merge and finalize has
-  already loaded. No test makes a cut while the stale row state is still in
-  the sum or in the row state FIFO, so that part of the withdrawal runs only
-  in reasoning. That a cut with ``none`` set never makes a summed last page
-  stale also rests on reasoning: the sum runs at most a few tokens ahead of
-  the output array, so the page is open there and the cut falls on it.
+  already loaded, and top_wbp_withdraw one that is still in the row sum (3 of
+  its 13 rounds on the suite's seed, ``cp_rowst_drop_sum`` and
+  ``cp_rowst_drop_head``). No test makes the cut while the stale row state
+  waits in the row state FIFO (``cp_rowst_drop_fifo``), so that part of the
+  withdrawal runs only in reasoning. Three ways to hold merge and finalize on
+  the first high command's pass were run with that test's timing and did not
+  reach it. With ``WREADY`` held from the resume, or with the first high
+  command's last values 1,000 cycles late, a temporary trace of the FIFO showed
+  no push of the task's row state before the cut, which fits the output array
+  staying on that command's pass. With ``AWREADY`` held merge and finalize took
+  the task's row state in the cycle after its push. With ``WREADY`` held, first
+  high commands of 1, 2, 4 and 8 rows at D = 64, 128 and 256 made no
+  difference. That a cut with ``none`` set never makes
+  a summed last page stale also rests on reasoning: the sum runs at most a few
+  tokens ahead of the output array, so the page is open there and the cut
+  falls on it.
 
 * A probe fault that dropped the exponent raise of the first operand in
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a

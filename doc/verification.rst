@@ -1584,6 +1584,14 @@ test                           what it checks
                                one round must show a kept cut at the ports (42 do, all with late high values,
                                ``cp_cut_kept``)
 ``top_wbp_kept_w``             as ``top_wbp_kept_b`` with ``WREADY`` held low instead of ``BVALID``
+``top_wbp_withdraw``           the task and first high command of ``top_race_drain_kept``, with the resumed
+                               reads of both the last key burst and the last value burst of the task's last
+                               page held. Once the other bursts have landed, the key burst is let go and the
+                               7-token high command 36 to 60 cycles later (13 rounds 2 cycles apart), so the
+                               kept cut falls while the page's last scores are in the row sum in some rounds.
+                               Both cuts are checked as in section 8.7, both commands write the model's
+                               outputs, and ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by two each round,
+                               15 CPU seconds (``cp_rowst_drop_sum`` and ``cp_rowst_drop_head`` in 3 rounds)
 ``top_wbp_random*``            short normal commands (often windowed, some with partitions of one to three
                                pages and late last value blocks) under high commands that come singly or in
                                pairs 200 to 900 cycles apart, a drawn low starvation limit, and drawn write
@@ -1613,6 +1621,11 @@ point                          event
                                buffer releases in that cycle
 ``cp_stale_scale_open``        the token that retires a stale FP8 page, taken while a scale read of the
                                page's scale line has not returned
+``cp_rowst_drop_sum``          a row state pushed into the softmax unit's row state FIFO already marked for
+                               withdrawal, because the cut came while it was in the row sum
+``cp_rowst_drop_fifo``         the withdrawal mark of a row state FIFO entry rising while the FIFO holds it
+                               and no push writes it (not reached, section 10.5)
+``cp_rowst_drop_head``         a withdrawn entry leaving the row state FIFO at its head
 =============================  ==============================================================================
 
 The staging units are followed as rings of 128 units per side (section 5.4),
@@ -1626,3 +1639,9 @@ of it are dropped by the fetch engine. The point therefore takes the first cycle
 of the cut as the release of a stale page that is already the oldest on its side.
 ``cp_err_lead_behind`` and ``cp_err_app_unstaged_*`` are reached only by
 ``top_err_pass_lead`` and ``top_err_app_queued``.
+
+The entries of the row state FIFO are followed from its pushes, its head drops
+and the row state handshakes without ``susp``. The bind takes the FIFO depth
+from the width of the softmax unit's withdrawal marks, which a cut also sets on
+entries that have already left, so ``cp_rowst_drop_fifo`` counts a mark only on
+an entry held in the cycle before.
