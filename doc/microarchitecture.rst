@@ -424,7 +424,11 @@ completed first, and a page whose 16 tokens were all delivered on a side gets
 nothing more on that side. The units are freed when the single token is taken,
 so frees stay in ring order behind the live pages ahead. A done record that was
 already on its way when the cut came and that names a unit released in the
-same cycle is ignored. FP8 scale reads of stale pages are not waited for. Their
+same cycle is ignored. Every FP8 page record pushed into the staging buffer
+queues one read of the 64-byte line that holds the page's scale entry, in a
+queue of four requests ahead of the fetch engine's scale client, and a page
+record is not taken while that queue is full or while the record slot's
+earlier scale read is out. FP8 scale reads of stale pages are not waited for. Their
 responses are still accepted, and a page record slot is not reused until its
 scale read has returned. An error response to a scale read of a page that is
 not stale pulses ``scale_abort_o`` for the page's command one cycle later, which

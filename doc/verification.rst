@@ -1586,6 +1586,14 @@ test                           what it checks
                                one round must show a kept cut at the ports (42 do, all with late high values,
                                ``cp_cut_kept``)
 ``top_wbp_kept_w``             as ``top_wbp_kept_b`` with ``WREADY`` held low instead of ``BVALID``
+``top_wbp_withdraw``           the task and first high command of ``top_race_drain_kept``, with the resumed
+                               reads of both the last key burst and the last value burst of the task's last
+                               page held. Once the other bursts have landed, the key burst is let go and the
+                               7-token high command 36 to 60 cycles later (13 rounds 2 cycles apart), so the
+                               kept cut falls while the page's last scores are in the row sum in some rounds.
+                               Both cuts are checked as in section 8.7, both commands write the model's
+                               outputs, and ``STAT_PREEMPT`` and ``STAT_RESUME`` rise by two each round,
+                               15 CPU seconds (``cp_rowst_drop_sum`` and ``cp_rowst_drop_head`` in 3 rounds)
 ``top_wbp_random*``            short normal commands (often windowed, some with partitions of one to three
                                pages and late last value blocks) under high commands that come singly or in
                                pairs 200 to 900 cycles apart, a drawn low starvation limit, and drawn write
@@ -1615,6 +1623,11 @@ point                          event
                                buffer releases in that cycle
 ``cp_stale_scale_open``        the token that retires a stale FP8 page, taken while a scale read of the
                                page's scale line has not returned
+``cp_rowst_drop_sum``          a row state pushed into the softmax unit's row state FIFO already marked for
+                               withdrawal, because the cut came while it was in the row sum
+``cp_rowst_drop_fifo``         the withdrawal mark of a row state FIFO entry rising while the FIFO holds it
+                               and no push writes it (not reached, section 10.5)
+``cp_rowst_drop_head``         a withdrawn entry leaving the row state FIFO at its head
 =============================  ==============================================================================
 
 The staging units are followed as rings of 128 units per side (section 5.4),
@@ -1629,19 +1642,6 @@ of the cut as the release of a stale page that is already the oldest on its side
 ``cp_err_lead_behind`` and ``cp_err_app_unstaged_*`` are reached only by
 ``top_err_pass_lead`` and ``top_err_app_queued``.
 
-8.12 Small build at the top level
----------------------------------
-
-The top-level testbench is also built on the small build (``rtl/ew_small.f``).
-Its two command slots, two descriptor queue entries per class, eight tracker
-entries per port (six for the normal class) and 16 KB of staging per side make
-slot reuse and the tracker limits occur with short commands. The testbench
-takes the engine's sizes from the build's ``EW_TOP_CFG`` (``TB_CFG`` in
-``ew_tb_pkg``) and its options from ``BUILD``, which reads 0 on this build, so
-no FP8, append or tree-mask command is sent to it. The two top-level builds
-are listed below.
-
-=========  ===========================  ====================  ==================================  ======================
 build      make target                  file list             instrumentation                     suite lines
 =========  ===========================  ====================  ==================================  ======================
 default    ``build/tb/Vtb_top``         ``rtl/ew_default.f``  line and user coverage, cover bind  every other ``top_*``
@@ -1709,3 +1709,23 @@ first key read 7 cycles after the acceptance, against 96, with 6 reads in
 flight on each port. ``cring_full``, ``preempt_errors``, ``preempt_reset`` and
 ``preempt_restore`` stopped on a premise of the test (section 10.5), with no
 record or output differing from the model before the stop.
+=======
+The entries of the row state FIFO are followed from its pushes, its head drops
+and the row state handshakes without ``susp``. The bind takes the FIFO depth
+from the width of the softmax unit's withdrawal marks, which a cut also sets on
+entries that have already left, so ``cp_rowst_drop_fifo`` counts a mark only on
+an entry held in the cycle before.
+
+8.12 Small build at the top level
+---------------------------------
+
+The top-level testbench is also built on the small build (``rtl/ew_small.f``).
+Its two command slots, two descriptor queue entries per class, eight tracker
+entries per port (six for the normal class) and 16 KB of staging per side make
+slot reuse and the tracker limits occur with short commands. The testbench
+takes the engine's sizes from the build's ``EW_TOP_CFG`` (``TB_CFG`` in
+``ew_tb_pkg``) and its options from ``BUILD``, which reads 0 on this build, so
+no FP8, append or tree-mask command is sent to it. The two top-level builds
+are listed below.
+
+=========  ===========================  ====================  ==================================  ===============
