@@ -896,7 +896,8 @@ here that is listed in section 10 does not yet pass.
        waiting in merge and finalize belongs to the pass whose drain comes
        next.
      - ``top_race_drain_kept`` (write responses and then WREADY held low for
-       600 cycles after the cut)
+       600 cycles after the cut, withdrawal from merge and finalize),
+       ``top_wbp_withdraw`` (withdrawal from the sum), ``top_small_kept_b``
    * - 94
      - 4,096 tokens, BF16, D = 128, G = 8, T = 1 at a read latency of 250: the
        normal class held 56 entries per port, 224 cycles of a port's data
