@@ -398,6 +398,14 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     foreach (ends[p]) if (ends[p] == 0) ends[p] = first;
   endfunction
 
+  // First key burst of a command on either port, 0 when none
+  function longint unsigned first_key_of(ew_tb_cmd c);
+    kv_ar_t list[$];
+    kv_reads(c, list);
+    foreach (list[i]) if (list[i].key) return list[i].cycle;
+    return 0;
+  endfunction
+
   // ===========================================================================
   // Cut positions
   // ===========================================================================
@@ -506,6 +514,8 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     kv_ar_t          list                                          [$];
     longint unsigned from = h.accept_cycle + CUT_SLACK;
     longint unsigned streams_to                                    [2];
+    longint unsigned resume_after                                  [2];
+    longint unsigned first_key;
     int              next = -1;
     int              pass = 0;
     int              resumed = int'(pass_pages(n) * pass_count(n));
@@ -515,17 +525,26 @@ class ew_tb_preempt_tests extends ew_tb_splitk_tests;
     high_key_ends(h, streams_to);
     kv_reads(n, list);
 
-    // Resume point
+    // Resume point. A stale burst can follow the first-key burst, which
+    // issues out of job order, but never a later key burst of the high
+    // command on the same port. A short high command ends its key bursts
+    // within CUT_SLACK and the task can resume before that time is up.
+    resume_after = streams_to;
+    first_key = first_key_of(h);
+    foreach (resume_after[p]) begin
+      if (resume_after[p] <= first_key && resume_after[p] < from) resume_after[p] = from;
+    end
     resume_cycle = 0;
     foreach (list[i]) begin
-      if (list[i].key && list[i].cycle > from && list[i].cycle > streams_to[list[i].port]) begin
+      if (list[i].key && list[i].cycle > resume_after[list[i].port]) begin
         next = list[i].page;
         resume_cycle = list[i].cycle;
         break;
       end
     end
     if (next >= 0) begin
-      if (pass_count(n) > 1) pass = query_pass_after(n, from);
+      longint unsigned query_from = (resume_cycle > from) ? from : first_key;
+      if (pass_count(n) > 1) pass = query_pass_after(n, query_from);
       if (pass < 0) begin
         error($sformatf("tag %0d resumed at page %0d without reading a query", n.tag, next));
         pass = 0;
