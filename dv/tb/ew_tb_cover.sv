@@ -112,7 +112,12 @@ module ew_tb_cover
     input logic                                      aw_queue_ready,
     input logic                                      w_queue_ready,
     input logic                                      b_queue_ready,
-    input logic [2:0]                                susp_used
+    input logic [2:0]                                susp_used,
+    input logic                                      first_live_sum,
+    input logic                                      row_sum_event,
+    input logic                                      row_fill,
+    input ew_job_t                                   row_sum_job,
+    input logic                                      row_sum_empty
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -538,6 +543,52 @@ module ew_tb_cover
   end
 
   // ===========================================================================
+  // Live sum at a first page
+  // ===========================================================================
+
+  // The row sum's token index trails its page record by one event, so
+  // cp_first_page_live_sum is also hit at the second token of every
+  // partition's first page, once the first token is in the sum. The open
+  // point takes a page's first event from a change of the page record
+  // instead, with the sum's state before that event.
+  typedef struct packed {
+    logic [EW_CMD_W-1:0]   cmd;
+    logic                  high;
+    logic [EW_PASS_W-1:0]  pass;
+    logic [EW_LPAGE_W-1:0] lpage;
+  } sum_page_t;
+
+  sum_page_t   sum_page;
+  sum_page_t   sum_page_q;
+  logic        sum_page_valid_q;
+  logic        sum_page_start;
+  logic        first_open_sum;
+  int unsigned first_live_hits;
+  int unsigned first_open_hits;
+
+  assign sum_page       = '{cmd: row_sum_job.cmd, high: row_sum_job.high, pass: row_sum_job.pass,
+                            lpage: row_sum_job.lpage};
+  assign sum_page_start = row_sum_event && !row_fill && (!sum_page_valid_q || (sum_page != sum_page_q));
+  assign first_open_sum = sum_page_start && row_sum_job.part_first && !row_sum_job.susp
+                        && !row_sum_empty;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_page_q       <= '0;
+      sum_page_valid_q <= 1'b0;
+      first_live_hits  <= 0;
+      first_open_hits  <= 0;
+    end else begin
+      if (row_sum_event) begin
+        sum_page_q       <= sum_page;
+        sum_page_valid_q <= !row_fill;
+      end
+      if (first_live_sum) first_live_hits <= first_live_hits + 1;
+      if (first_open_sum) first_open_hits <= first_open_hits + 1;
+    end
+  end
+
+  // ===========================================================================
   // Mask modes and shapes
   // ===========================================================================
 
@@ -699,6 +750,13 @@ module ew_tb_cover
   cp_cut_next_last_page : cover property (@(posedge clk_i) disable iff (!rst_n)
     val_valid && val_ready && val.tok_end && (val.tok == 4'(EW_TOKENS - 1)) && !val.job.susp
     && val.job.cmd_last && resumed_q[val.job.cmd] && cut.valid && (cut.cmd != val.job.cmd));
+
+  // A partition's first page entering the row sum while the sum still holds
+  // a running value
+  cp_first_page_live_sum : cover property (@(posedge clk_i) disable iff (!rst_n)
+    first_live_sum);
+  cp_first_page_open_sum : cover property (@(posedge clk_i) disable iff (!rst_n)
+    first_open_sum);
 
   // A done record arriving as its stale page is released, and a stale FP8
   // page retired before its scale entry has landed
@@ -944,5 +1002,12 @@ bind ew_top ew_tb_cover #(
     .aw_queue_ready     (u_write_path.u_aw_fifo.in_ready_o),
     .w_queue_ready      (u_write_path.u_w_fifo.in_ready_o),
     .b_queue_ready      (u_write_path.u_b_fifo.in_ready_o),
-    .susp_used          (u_susp_store.used_q)
+    .susp_used          (u_susp_store.used_q),
+    .first_live_sum     (u_softmax.u_row.sum_event_q && !u_softmax.u_row.fill_active_q &&
+                         (u_softmax.u_row.out_tok_i == '0) && u_softmax.u_row.sum_meta_q.job.part_first &&
+                         !u_softmax.u_row.sum_empty_q),
+    .row_sum_event      (u_softmax.u_row.sum_event_q),
+    .row_fill           (u_softmax.u_row.fill_active_q),
+    .row_sum_job        (u_softmax.u_row.sum_meta_q.job),
+    .row_sum_empty      (u_softmax.u_row.sum_empty_q)
 );

@@ -32,6 +32,19 @@ class ew_tb_state_tests extends ew_tb_wbp_tests;
   localparam int unsigned GUARD_STEPS = 63;
   localparam int unsigned GUARD_STEP = 24;
 
+  // Live sum sweep. The task resumes after a short high command, well before
+  // its starvation limit, so the limit runs out while it completes its
+  // STARVE_PAGES pages and it cannot be suspended. The next high command's
+  // jobs then follow the task's without a suspend, and the one after that
+  // suspends the task with its marker behind the first one's first jobs.
+  localparam int unsigned LIVE_LIMIT = 400;
+  localparam int unsigned LIVE_PAGES = 16;
+  localparam int unsigned LIVE_SHORT = 32;
+  localparam int unsigned LIVE_FROM = 320;
+  localparam int unsigned LIVE_STEP = 20;
+  localparam int unsigned LIVE_STEPS = 12;
+  localparam int unsigned LIVE_GAP = 360;
+
   // Slot reuse sweep at the default latency
   localparam int unsigned REUSE_FROM = 120;
   localparam int unsigned REUSE_STEPS = 48;
@@ -61,6 +74,7 @@ class ew_tb_state_tests extends ew_tb_wbp_tests;
       "state_guard_high":    t_guard_high();
       "state_slot_reuse":    t_slot_reuse();
       "state_random":        t_state_random();
+      "state_first_live":    t_first_live();
       default:               $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -289,6 +303,89 @@ class ew_tb_state_tests extends ew_tb_wbp_tests;
   endtask
 
   // ===========================================================================
+  // High command's first page behind an open running sum
+  // ===========================================================================
+
+  // Hits of cp_first_page_live_sum and cp_first_page_open_sum so far
+  function void sum_hits(output int unsigned live, output int unsigned open);
+`ifndef SYNTHESIS
+    live = u_dut.u_cover.first_live_hits;
+    open = u_dut.u_cover.first_open_hits;
+`else
+    $fatal(1, "test: the cover bind is not in this build");
+`endif
+  endfunction
+
+  // A 23-page normal command (BF16, D = 64, G = 7) is cut at page 2 by a
+  // two-page high command. The four-pass high command (G = 4, T = 8, L = 8,
+  // causal) is let in `lead` cycles after that one's acceptance and the
+  // D = 256 one (G = 5, T = 6) LIVE_GAP cycles after the four-pass one.
+  task live_round(int unsigned lead, output string summary, output int unsigned open);
+    ew_tb_cmd    n = shaped(1'b0, 7, 1, 0, 359);
+    ew_tb_cmd    h0 = shaped(1'b0, 8, 1, 0, LIVE_SHORT);
+    ew_tb_cmd    h1 = shaped(1'b0, 4, 8, 0, 8, int'(EW_MASK_CAUSAL));
+    ew_tb_cmd    h2 = shaped(1'b0, 5, 6, 2, 14);
+    int          cut;
+    int          hold1;
+    int          hold2;
+    stats_t      base_stats;
+    stats_t      end_stats;
+    int unsigned live_before;
+    int unsigned open_before;
+    int unsigned live;
+
+    mark_round();
+    snapshot(1'b0, base_stats);
+    sum_hits(live_before, open_before);
+    preempt_at(n, h0, GUARD_CUT_PAGE, 1, 0, 1'b0, cut);
+    submit_held_high(h1, hold1);
+    submit_held_high(h2, hold2);
+    wait_until(h0.accept_cycle + 64'(lead));
+    release_high(hold1, h1);
+    wait_until(h1.accept_cycle + 64'(LIVE_GAP));
+    release_high(hold2, h2);
+    env.wait_all();
+    snapshot(1'b0, end_stats);
+    sum_hits(live, open);
+    live -= live_before;
+    open -= open_before;
+    summary = $sformatf(
+        "lead %0d, tag %0d, high tags %0d, %0d and %0d accepted at %0d, %0d and %0d",
+        lead,
+        n.tag,
+        h0.tag,
+        h1.tag,
+        h2.tag,
+        h0.accept_cycle,
+        h1.accept_cycle,
+        h2.accept_cycle
+    );
+    $display("test: %s, %0d suspends, %0d resumes, records at %0d, %0d, %0d and %0d", summary,
+             end_stats[EW_STAT_PREEMPT] - base_stats[EW_STAT_PREEMPT],
+             end_stats[EW_STAT_RESUME] - base_stats[EW_STAT_RESUME], h0.record_aw_cycle,
+             h1.record_aw_cycle, h2.record_aw_cycle, n.record_aw_cycle);
+    $display("test: cp_first_page_live_sum hit %0d times, cp_first_page_open_sum %0d times", live,
+             open);
+  endtask
+
+  task t_first_live();
+    int unsigned reached = 0;
+    setup_short(READ_SPREAD);
+    set_starve(LIVE_LIMIT, LIVE_PAGES);
+    for (int unsigned step = 0; step < LIVE_STEPS; step++) begin
+      int unsigned bad_before = env.sb.mismatches;
+      int unsigned open;
+      string       summary;
+      live_round(LIVE_FROM + step * LIVE_STEP, summary, open);
+      if (open != 0) reached++;
+      close_round(summary, bad_before);
+    end
+    $display("test: %0d of %0d rounds reach cp_first_page_open_sum", reached, LIVE_STEPS);
+    if (reached == 0) error("no round started a high command's first page on a running sum");
+    end_sweep(LIVE_STEPS);
+  endtask
+
+  // ===========================================================================
   // Suspend of a reused slot
   // ===========================================================================
 
@@ -376,6 +473,13 @@ class ew_tb_state_tests extends ew_tb_wbp_tests;
         submit_checked(c, 1'b1, 1'b1, EW_ST_OK);
       end
       env.wait_all(3_000_000);
+    end
+    begin
+      int unsigned live;
+      int unsigned open;
+      sum_hits(live, open);
+      $display("test: cp_first_page_live_sum hit %0d times, cp_first_page_open_sum %0d times",
+               live, open);
     end
     check_latency("", 1'b0);
     bound_checked = 1'b1;
