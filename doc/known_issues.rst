@@ -246,8 +246,16 @@ failing the suite.
   because the task's marker trailed that command's jobs behind the task's
   guaranteed pages, is not reached by top_state_guard_high. On the RTL before
   the softmax fix none of its 63 rounds differed from the model and each
-  counted two suspends, so no top-level test is known to catch that fault.
-  The unit test unit_softmax_high_ahead reaches it in the softmax unit.
+  counted two suspends. top_state_first_live reaches the window in 11 of its
+  12 rounds (``cp_first_page_open_sum``) and failed those 11 rounds on the
+  RTL before the softmax fix, where the four-pass high command's outputs and
+  LSE differed from the model with status 0. It reaches the window only
+  through the starvation limit running out inside the task's guaranteed
+  pages, which the ports do not show, and it fails when no round reaches the
+  point. The unit test unit_softmax_high_ahead reaches it in the softmax unit.
+  ``cp_first_page_live_sum`` is hit by every partition's first page, because
+  the row sum's token index trails its page record by one event, so it does
+  not show that window.
   top_state_restore_other and top_state_slot_reuse reached their faults in 5
   of 80 and 5 of 48 rounds on that RTL, and a change of timing can move their
   windows away from the rounds.

@@ -986,6 +986,13 @@ point                                  outcome
                                        records together, so the planner stops before its FIFO fills.
                                        A cut before any page is accumulated frees the units of the
                                        stale pages while their records wait for the held scale reads
+``cp_first_page_live_sum``             added after that run. The row sum's token index trails its page
+                                       record by one event, so the point is hit at the second token of
+                                       every partition's first page (9 times in ``top_back2back``) and
+                                       does not show a first page started on a running sum.
+                                       ``cp_first_page_open_sum``, also added after that run, shows it
+                                       and is reached only by ``top_state_first_live`` among the lines
+                                       run with it
 ``cp_full_rowstate_queue``             excluded as unreachable. Finalize takes a pass's drain only with
                                        its row state and takes the next row state only after the
                                        previous pass's LSE and end requests are queued, and the output
@@ -1133,7 +1140,11 @@ following at the ports:
   follow the high command's reads in job order on each port only, and a
   resumed task's first bursts on one port can issue before the high command's
   last bursts on the other. A port on which the high command issued no key
-  burst ends its window at the high command's first key burst.
+  burst ends its window at the high command's first key burst. When the
+  high command's last key burst on a port, other than its first-key burst,
+  comes earlier than 64 cycles after the acceptance, the resumed key burst is
+  taken from after that burst, and the resumed pass from the first query read
+  after the high command's first key burst.
 * The cut given by the resumed reads lies at or before the bound above, and
   a task cut on its last page issues no page read after its window. Value
   bursts are compared with the cut by page index, so a value burst of a later
@@ -1574,6 +1585,16 @@ test                           what it checks
                                and appends), each with 8 to 16 high commands of up to 64 tokens arriving 50 to
                                400 cycles apart, a read latency of 1 to 12, B after 1 to 2 cycles and drawn
                                starvation settings down to 0. At least one suspend must be counted
+``top_state_first_live``       a BF16 command (D = 64, G = 7, 23 pages) cut at page 2 by a 32-token high
+                               command, with ``STARVE_LIMIT`` 400 and ``STARVE_PAGES`` 16 and the timing of
+                               ``top_state_guard_high``. The task resumes before its limit, which runs out
+                               while it completes its 16 pages. A four-pass high command (G = 4, T = 8,
+                               L = 8, causal) is let in 320 to 540 cycles after the first acceptance in 12
+                               rounds, and a D = 256 one (G = 5, T = 6) 360 cycles after it, so the four-pass
+                               command's jobs follow the task's without a suspend and the second one
+                               suspends the task behind them. At least one round must reach
+                               ``cp_first_page_open_sum``, and each round prints the hits of both live sum
+                               points (11 of 12 rounds reach it, 17 CPU seconds)
 ``top_wbp_kept_b``             a D = 128 command (six rows with a causal window of 11 tokens over pages 2 and
                                3, or eight rows of 64 tokens) cut at page 2 with a save and resumed at page 3,
                                then cut again by a second high command let in 150 to 1,050 cycles after the
@@ -1590,8 +1611,8 @@ test                           what it checks
                                holds of up to 900 cycles on B or W throughout, 40 CPU seconds per seed
 =============================  ==============================================================================
 
-The ``top_state_*`` tests name no cover point and take 30 to 131 CPU seconds
-each. A sweep reaches its case only when a round's arrival lands in the window,
+The other ``top_state_*`` tests name no cover point and take 30 to 131 CPU
+seconds each. A sweep reaches its case only when a round's arrival lands in the window,
 which the ports do not show, so each round prints its arrival and every round
 that differs from the model is listed at the end.
 
@@ -1613,6 +1634,10 @@ point                          event
                                buffer releases in that cycle
 ``cp_stale_scale_open``        the token that retires a stale FP8 page, taken while a scale read of the
                                page's scale line has not returned
+``cp_first_page_live_sum``     a sum event of the softmax row sum, not a fill, at token 0 of a partition's
+                               first page with the sum not empty
+``cp_first_page_open_sum``     the first sum event of a partition's first page, taken from a change of
+                               the page record, with the sum not empty
 =============================  ==============================================================================
 
 The staging units are followed as rings of 128 units per side (section 5.4),

@@ -360,10 +360,11 @@ class ew_tb_state_tests extends ew_tb_wbp_tests;
         h1.accept_cycle,
         h2.accept_cycle
     );
-    $display("test: %s, %0d suspends, %0d resumes, records at %0d, %0d, %0d and %0d", summary,
-             end_stats[EW_STAT_PREEMPT] - base_stats[EW_STAT_PREEMPT],
-             end_stats[EW_STAT_RESUME] - base_stats[EW_STAT_RESUME], h0.record_aw_cycle,
-             h1.record_aw_cycle, h2.record_aw_cycle, n.record_aw_cycle);
+    $display(
+        "test: %s, first cut at %s or before, %0d suspends, %0d resumes, records at %0d, %0d, %0d and %0d",
+        summary, where(n, cut), end_stats[EW_STAT_PREEMPT] - base_stats[EW_STAT_PREEMPT],
+        end_stats[EW_STAT_RESUME] - base_stats[EW_STAT_RESUME], h0.record_aw_cycle,
+        h1.record_aw_cycle, h2.record_aw_cycle, n.record_aw_cycle);
     $display("test: cp_first_page_live_sum hit %0d times, cp_first_page_open_sum %0d times", live,
              open);
   endtask
