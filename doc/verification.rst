@@ -974,8 +974,9 @@ section 8.6.1 describes.
 8.6.1 Cover points
 ~~~~~~~~~~~~~~~~~~
 
-The two points that no test reached in that run and that were not excluded are
-listed below with their outcome.
+The two points that no test reached in that run and that were not excluded,
+and the point added since that needs a note, are listed below with their
+outcome.
 
 =====================================  =================================================================
 point                                  outcome
@@ -990,9 +991,10 @@ point                                  outcome
                                        record by one event, so the point is hit at the second token of
                                        every partition's first page (9 times in ``top_back2back``) and
                                        does not show a first page started on a running sum.
-                                       ``cp_first_page_open_sum``, also added after that run, shows it
-                                       and is reached only by ``top_state_first_live`` among the lines
-                                       run with it
+                                       ``cp_first_page_open_sum``, also added after that run, shows it.
+                                       It is reached by ``top_state_first_live`` and by none of the 11
+                                       preemption lines run with it, and the whole suite has not been
+                                       run with either point
 ``cp_full_rowstate_queue``             excluded as unreachable. Finalize takes a pass's drain only with
                                        its row state and takes the next row state only after the
                                        previous pass's LSE and end requests are queued, and the output
