@@ -165,7 +165,7 @@ SMALL_TB_SRC := $(filter-out dv/tb/ew_tb_cover.sv,$(filter %.sv,$(shell cat dv/t
 
 $(BUILD)/tb_small/Vtb_top: $(wildcard rtl/*.sv) rtl/ew_small.f $(wildcard dv/tb/*) $(MODEL_SRC)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	$(VERILATOR) $(VFLAGS) +define+EW_TB_NO_COVER -Mdir $(@D) -o Vtb_top --top-module tb_top \
 	  -f rtl/ew_small.f $(SIM_MODELS) -Idv/tb $(SMALL_TB_SRC) \
 	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) \
 	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)

@@ -119,7 +119,11 @@ module ew_tb_cover
     input logic                                      rs_push_drop,
     input logic                                      rs_head_drop,
     input logic [RS_DEPTH-1:0]                       rs_drop,
-    input logic [RS_PTR_W-1:0]                       rs_wr_ptr
+    input logic [RS_PTR_W-1:0]                       rs_wr_ptr,
+    input logic                                      row_sum_event,
+    input logic                                      row_fill,
+    input ew_job_t                                   row_sum_job,
+    input logic                                      row_sum_empty
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -546,8 +550,7 @@ module ew_tb_cover
 
   // ===========================================================================
   // Row state FIFO of the softmax unit
-  // ===========================================================================
-
+  // ====================================================================
   // Entries held, from the pushes and from the head leaving to merge and
   // finalize or being dropped. A row state marked susp is the save's and
   // leaves on the same handshake without a push, so it is not counted. A cut
@@ -586,6 +589,44 @@ module ew_tb_cover
       rs_held_q    <= rs_held;
       rs_written_q <= rs_push ? RS_DEPTH'(1) << rs_wr_ptr : '0;
       rs_drop_q    <= rs_drop;
+=======
+  // Live sum at a first page
+  // ===========================================================================
+
+  // The row sum's token index trails its page record by one event, so a
+  // page's first event is taken from a change of the page record, with the
+  // sum's state before that event
+  typedef struct packed {
+    logic [EW_CMD_W-1:0]   cmd;
+    logic                  high;
+    logic [EW_PASS_W-1:0]  pass;
+    logic [EW_LPAGE_W-1:0] lpage;
+  } sum_page_t;
+
+  sum_page_t   sum_page;
+  sum_page_t   sum_page_q;
+  logic        sum_page_valid_q;
+  logic        sum_page_start;
+  logic        first_open_sum;
+  int unsigned first_open_hits;
+
+  assign sum_page       = '{cmd: row_sum_job.cmd, high: row_sum_job.high, pass: row_sum_job.pass,
+                            lpage: row_sum_job.lpage};
+  assign sum_page_start = row_sum_event && !row_fill && (!sum_page_valid_q || (sum_page != sum_page_q));
+  assign first_open_sum = sum_page_start && row_sum_job.part_first && !row_sum_job.susp
+                        && !row_sum_empty;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_page_q       <= '0;
+      sum_page_valid_q <= 1'b0;
+      first_open_hits  <= 0;
+    end else begin
+      if (row_sum_event) begin
+        sum_page_q       <= sum_page;
+        sum_page_valid_q <= !row_fill;
+      end
+      if (first_open_sum) first_open_hits <= first_open_hits + 1;
     end
   end
 
@@ -760,6 +801,10 @@ module ew_tb_cover
     (rs_drop & ~rs_drop_q & rs_held_q & ~rs_written_q) != '0);
   cp_rowst_drop_head : cover property (@(posedge clk_i) disable iff (!rst_n)
     rs_head_drop);
+  // A partition's first page entering the row sum while the sum still holds
+  // a running value
+  cp_first_page_open_sum : cover property (@(posedge clk_i) disable iff (!rst_n)
+    first_open_sum);
 
   // A done record arriving as its stale page is released, and a stale FP8
   // page retired before its scale entry has landed
@@ -1012,4 +1057,8 @@ bind ew_top ew_tb_cover #(
     .rs_head_drop       (u_softmax.u_row.head_drop),
     .rs_drop            (u_softmax.u_row.rs_drop_q),
     .rs_wr_ptr          (u_softmax.u_row.rs_wr_ptr_q)
+    .row_sum_event      (u_softmax.u_row.sum_event_q),
+    .row_fill           (u_softmax.u_row.fill_active_q),
+    .row_sum_job        (u_softmax.u_row.sum_meta_q.job),
+    .row_sum_empty      (u_softmax.u_row.sum_empty_q)
 );
