@@ -375,7 +375,7 @@ GATE_TB_SRC := $(filter-out dv/tb/ew_tb_cover.sv dv/tb/ew_tb_props.sv,$(filter %
 IVERILOG    ?= iverilog
 VVP         ?= vvp
 
-.PHONY: gate gate-test gate-reset gate-cells
+.PHONY: gate gate-test gate-reset gate-reset-group gate-cells
 .PRECIOUS: $(SYN_WORK)/netlist/% $(GATE)/net/%.v $(GATE)/func/%.v $(GATE)/lib/%/done
 
 gate: gate-reset gate-test
@@ -384,8 +384,15 @@ gate-cells:
 	@test -n "$(CELL_MODELS)" -a "$(words $(CELL_LIBS))" = 5 || \
 	  (echo "no ASAP7 cell models or Liberty files, FLOW_HOME is '$(FLOW_HOME)'"; exit 1)
 
+# A netlist that is missing or older than the RTL is synthesized first.
+# GATE_SYNTH=no takes the netlists as they are, for example those of a make
+# synth that is still running on the same commit, through a link to its
+# folder. A missing netlist then stops the check.
+GATE_SYNTH  ?= yes
+ifeq ($(GATE_SYNTH),yes)
 $(SYN_WORK)/netlist/%: $(wildcard rtl/*.sv) rtl/ew_default.f syn/config.mk syn/units.mk
 	$(MAKE) -C syn $@ EW_BUILD=default BUILD=$(SYN_WORK)
+endif
 
 # Clock gates have no Liberty function and must not be in a netlist. Mapping
 # adds the unused inverted state of each Liberty flop, which is removed again.
@@ -451,26 +458,58 @@ gate-test: $(GATE_TB)/Vtb_top
 # units. Yosys writes the rest of the top from the RTL as plain Verilog, with
 # ew_rst_sync, the units left in RTL and the leaf cells of the parents. The
 # netlist ports are plain vectors, so the parameter overrides of ew_top and
-# its enum-typed connections to them are let through.
+# its enum-typed connections to them are let through. The nets of ew_top keep
+# their names, because the testbench reads them and opt_clean would otherwise
+# keep one name of two joined nets.
+#
+# The replicated datapath cells of the parents (GATE_EMPTY) hold no reset
+# state, but in RTL they were most of what Icarus elaborated, so they are left
+# as empty modules. Their outputs float, which can only add unknown bits.
+#
+# Icarus holds every cell instance of one run in memory, so make gate-reset
+# runs one Icarus build per group of GATE_GROUPS (units joined by +), each
+# with the rest of ew_top from the RTL, and fails if any group fails.
+# GATE_UNITS names the units of one group for gate-reset-group. Each group's
+# folder keeps the wall, CPU and peak memory figures of its build and run.
+GATE_GROUPS ?= ew_cmd_proc+ew_sched+ew_bt_walker+ew_write_path+ew_stats+ew_merge_prep \
+               ew_kv_fetch+ew_susp_store ew_kv_stage+ew_append \
+               ew_query_load ew_score_array ew_softmax ew_out_array ew_merge_fin
+GATE_EMPTY  := ew_score_row ew_score_scale ew_softmax_exp2 ew_fp8_vscale ew_out_bank ew_out_mac ew_merge_lane
 GATE_RESET  := $(GATE)/reset/$(shell echo $(GATE_UNITS) | tr ' ' '-')
-GATE_LEAVES := $(filter-out $(GATE_UNITS),$(strip $(foreach unit,$(GATE_UNITS),$(MODELS_$(unit)))))
+GATE_LEAVES := $(filter-out $(GATE_UNITS) $(GATE_EMPTY),$(strip $(foreach unit,$(GATE_UNITS),$(MODELS_$(unit)))))
 GATE_SHELL  := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_UNITS)),$(shell cat $(RTL_F))) $(SIM_MODELS)
+GATE_FILLED := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_EMPTY)),$(GATE_SHELL))
+GATE_TIME    = /usr/bin/time -f '%e s wall, %U s user, %S s system, %M KB peak' -o $(1)
 
 $(GATE_RESET)/shell.v: $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) $(shell cat $(RTL_F))
 	@mkdir -p $(@D)
+	TMPDIR=/tmp $(YOSYS) -q -l $(@D)/empty.log -p "\
+	  read_slang -DSYNTHESIS $(GATE_SHELL) $(addprefix --top ,$(GATE_EMPTY)); \
+	  blackbox $(GATE_EMPTY); write_verilog -noattr -blackboxes $(@D)/empty.v"
 	TMPDIR=/tmp $(YOSYS) -q -l $(@D)/shell.log -p "\
-	  read_verilog -lib $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)); \
-	  read_slang -DSYNTHESIS -Wno-undefined-param-override --relax-enum-conversions $(GATE_SHELL) --top ew_top; \
+	  read_verilog -lib $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) $(@D)/empty.v; \
+	  read_slang -DSYNTHESIS -Wno-undefined-param-override --relax-enum-conversions --best-effort-hierarchy $(GATE_FILLED) --top ew_top; \
 	  hierarchy -top ew_top; \
-	  $(if $(GATE_LEAVES),read_slang -DSYNTHESIS $(GATE_SHELL) $(addprefix --top ,$(GATE_LEAVES));) \
-	  proc; bwmuxmap; opt_clean; write_verilog -noattr $@"
+	  $(if $(GATE_LEAVES),read_slang -DSYNTHESIS $(GATE_FILLED) $(addprefix --top ,$(GATE_LEAVES));) \
+	  setattr -set keep 1 ew_top/w:* ew_top/w:*.* %d; proc; bwmuxmap; opt_clean; write_verilog -noattr $@"
 
-gate-reset: $(GATE_RESET)/shell.v $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) dv/gate/tb_gate_reset.sv | gate-cells
-	$(IVERILOG) -g2012 -o $(GATE_RESET)/reset.vvp -s tb_gate_reset $(CELL_MODELS) $(SIM_MODELS) \
-	  $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) $(GATE_RESET)/shell.v dv/gate/tb_gate_reset.sv \
-	  > $(GATE_RESET)/build.txt 2>&1 || (tail -20 $(GATE_RESET)/build.txt; exit 1)
-	$(VVP) -n $(GATE_RESET)/reset.vvp | tee $(GATE_RESET)/reset.log
-	@grep -q "^gate reset: pass" $(GATE_RESET)/reset.log
+gate-reset:
+	@failed=; for group in $(GATE_GROUPS); do \
+	  $(MAKE) --no-print-directory gate-reset-group GATE_UNITS="$${group//+/ }" || failed="$$failed $$group"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate reset: no pass for$$failed"; exit 1; fi
+	@echo "gate reset: every group passed"
+
+gate-reset-group: $(GATE_RESET)/shell.v $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) dv/gate/tb_gate_reset.sv | gate-cells
+	$(call GATE_TIME,$(GATE_RESET)/build.time) $(IVERILOG) -g2012 -o $(GATE_RESET)/reset.vvp -s tb_gate_reset \
+	  $(CELL_MODELS) $(SIM_MODELS) $(patsubst %,$(GATE)/net/%.v,$(GATE_UNITS)) $(GATE_RESET)/empty.v \
+	  $(GATE_RESET)/shell.v \
+	  dv/gate/tb_gate_reset.sv > $(GATE_RESET)/build.txt 2>&1 || \
+	  (tail -20 $(GATE_RESET)/build.txt; cat $(GATE_RESET)/build.time; exit 1)
+	$(call GATE_TIME,$(GATE_RESET)/run.time) $(VVP) -n $(GATE_RESET)/reset.vvp > $(GATE_RESET)/reset.log 2>&1; \
+	  rc=$$?; tail -40 $(GATE_RESET)/reset.log; \
+	  echo "build: $$(tail -1 $(GATE_RESET)/build.time)"; echo "run: $$(tail -1 $(GATE_RESET)/run.time)"; \
+	  [ $$rc -eq 0 ] && grep -q "^gate reset: pass" $(GATE_RESET)/reset.log
 
 clean:
 	rm -rf $(BUILD)

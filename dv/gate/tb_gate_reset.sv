@@ -127,6 +127,13 @@ module tb_gate_reset;
   `define LOW(sig) check_bits(`"sig`", u_top.sig, $bits(u_top.sig), 1'b1)
   // A ready between units is known in reset and after it
   `define KNOWN(sig) check_bits(`"sig`", u_top.sig, $bits(u_top.sig), 1'b0)
+  // A ready formed from its sender's unreset payload must be known only while
+  // its valid is not low, because a stream puts no condition on it before
+  `define KNOWN_WITH(sig, valid) \
+    check_bits(`"sig`", u_top.valid !== 1'b0 ? u_top.sig : 1'b0, $bits(u_top.sig), 1'b0)
+  // A statistics flag held in a payload register counts only with its handshake
+  `define LOW_WITH(sig, qualifier) \
+    check_bits(`"sig`", u_top.qualifier & u_top.sig, $bits(u_top.sig), 1'b1)
 
   task automatic check_ports;
     check_bits("AXI valid", {axil_bvalid, axil_rvalid, arvalid, awvalid, wvalid}, 7, 1'b1);
@@ -184,8 +191,8 @@ module tb_gate_reset;
     `KNOWN(score_ready);
     `KNOWN(prob_ready);
     `KNOWN(rowst_ready);
-    `KNOWN(drain_ready);
-    `KNOWN(wr_ready);
+    `KNOWN_WITH(drain_ready, drain_valid);
+    `KNOWN_WITH(wr_ready, wr_valid);
     `KNOWN(done_ready);
     `KNOWN(rec_ready);
     `KNOWN(app_req_ready);
@@ -216,8 +223,8 @@ module tb_gate_reset;
     `LOW(stat_slot_free);
     `LOW(stat_snapshot);
     `LOW(stat_clear);
-    `LOW(stat_ar_page);
-    `LOW(stat_ar_key);
+    `LOW_WITH(stat_ar_page, ar_handshake);
+    `LOW_WITH(stat_ar_key, ar_handshake);
     `LOW(stat_trk_stall);
     `LOW(stat_stage_stall);
   endtask
