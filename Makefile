@@ -464,7 +464,9 @@ gate-test: $(GATE_TB)/Vtb_top
 #
 # The replicated datapath cells of the parents (GATE_EMPTY) hold no reset
 # state, but in RTL they were most of what Icarus elaborated, so they are left
-# as empty modules. Their outputs float, which can only add unknown bits.
+# as empty modules. Their outputs float, which can only add unknown bits. A
+# group's shell is not written again when GATE_EMPTY changes, so remove it
+# first.
 #
 # Icarus holds every cell instance of one run in memory, so make gate-reset
 # runs one Icarus build per group of GATE_GROUPS (units joined by +), each
@@ -472,9 +474,9 @@ gate-test: $(GATE_TB)/Vtb_top
 # GATE_UNITS names the units of one group for gate-reset-group. Each group's
 # folder keeps the wall, CPU and peak memory figures of its build and run.
 GATE_GROUPS ?= ew_cmd_proc+ew_sched+ew_bt_walker+ew_write_path+ew_stats+ew_merge_prep \
-               ew_kv_fetch+ew_susp_store ew_kv_stage+ew_append \
-               ew_query_load ew_score_array ew_softmax ew_out_array ew_merge_fin
-GATE_EMPTY  := ew_score_row ew_score_scale ew_softmax_exp2 ew_fp8_vscale ew_out_bank ew_out_mac ew_merge_lane
+               ew_kv_fetch+ew_susp_store ew_kv_stage+ew_append ew_query_load ew_out_array \
+               ew_score_array+ew_softmax+ew_merge_fin
+GATE_EMPTY  ?= ew_score_row ew_score_scale ew_softmax_exp2 ew_fp8_vscale ew_out_bank ew_out_mac ew_merge_lane
 GATE_RESET  := $(GATE)/reset/$(shell echo $(GATE_UNITS) | tr ' ' '-')
 GATE_LEAVES := $(filter-out $(GATE_UNITS) $(GATE_EMPTY),$(strip $(foreach unit,$(GATE_UNITS),$(MODELS_$(unit)))))
 GATE_SHELL  := $(filter-out $(patsubst %,rtl/%.sv,$(GATE_UNITS)),$(shell cat $(RTL_F))) $(SIM_MODELS)

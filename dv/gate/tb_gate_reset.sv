@@ -190,7 +190,7 @@ module tb_gate_reset;
     `KNOWN(val_ready);
     `KNOWN(score_ready);
     `KNOWN(prob_ready);
-    `KNOWN(rowst_ready);
+    `KNOWN_WITH(rowst_ready, rowst_valid);
     `KNOWN_WITH(drain_ready, drain_valid);
     `KNOWN_WITH(wr_ready, wr_valid);
     `KNOWN(done_ready);
