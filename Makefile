@@ -445,7 +445,8 @@ $(GATE_TB)/Vtb_top: $(patsubst %,$(GATE)/func/%.v,$(GATE_UNITS)) $(patsubst %,$(
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS -Wno-PINNOTFOUND -Mdir $(@D) -o Vtb_top --top-module tb_top \
 	  $(GATE_RTL) $(SIM_MODELS) $(foreach unit,$(GATE_UNITS),$(GATE)/lib/$(unit)/$(unit).sv) -Idv/tb $(GATE_TB_SRC) \
-	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC) $(foreach unit,$(GATE_UNITS),$(call GATE_LIB,$(unit)))) \
+	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) \
+	  $(foreach unit,$(GATE_UNITS),$(abspath $(call GATE_LIB,$(unit)))) \
 	  > $(@D)/build.txt 2>&1 || (tail -40 $(@D)/build.txt; exit 1)
 
 gate-test: $(GATE_TB)/Vtb_top
