@@ -74,36 +74,33 @@ failing the suite.
   checked.
 * No build synthesizes whole, so the gate-level checks stitch the netlists of
   the units that hold control state into ``ew_top`` (section 6.5.4). They ran
-  on the ``make synth`` netlists of ``6dd30bb`` of the nine control leaves and
-  ``ew_merge_prep``. The netlist of ``ew_append`` predates the append writer's
-  area change (section 6.5.1), so that unit was checked on its earlier RTL.
-  ``make gate-test`` passes with those ten netlists,
-  and ``make gate-reset`` with them has no result, because its Icarus
-  compile was ended by the kernel's out-of-memory killer at 7.7 GB. The reset
-  check must be split into smaller groups of netlists, which has not been
-  done, so no netlist has passed the reset check inside ``ew_top``. A run
-  with the three netlists of ``ew_cmd_proc``, ``ew_kv_fetch`` and
-  ``ew_write_path`` stopped in Icarus elaboration because Yosys had merged
-  ``restore_rowst_valid``, a net between two RTL units that the testbench
-  reads, into another net, and a second run that kept every net of the shell
-  was stopped unfinished at the end of the working time.
-  The parents are in neither check. The netlists of ``ew_score_array``,
-  ``ew_softmax``, ``ew_out_array`` and ``ew_merge_fin`` were not finished in
-  that run, so the rules that take a parent netlist with RTL leaf cells have
-  not run on one. The netlist of ``ew_query_load`` (460,267 cells) was kept
-  out of the Icarus run of the other ten, because by its cell count the two
-  together would pass the 8 GB allowed to one process on the project's
-  machine. Its reset check alone and its top-level test were not run.
-  The replicated datapath cells of the parents stay RTL, among them the row
-  sum with its reset valid flags.
+  on the ``make synth`` netlists of ``4f6fe49``. ``make gate-reset`` fails,
+  because the netlist of ``ew_merge_fin`` does not leave reset with every
+  control output known in simulation. Its lane pipeline flag
+  ``stage_valid_q[2]`` takes the next value of a mux of two low flags whose
+  select is decoded from unreset metadata, and the cell models carry the
+  unknown select into the flag and on to ``wr_valid`` and the write port's AW
+  and W valids. A circuit leaves reset with the flag low. The nine control
+  leaves, ``ew_merge_prep``, the query loader and ``ew_out_array`` pass the
+  reset check in their groups. ``ew_score_array`` and ``ew_softmax`` were
+  checked only in the group with ``ew_merge_fin``, where no reported bit came
+  from them, so they have no pass.
+  ``make gate-test`` passes with the netlists of the nine control leaves
+  and ``ew_merge_prep``. The five parents were not run in the top-level
+  test, so their netlists have passed no top-level test.
+  The replicated datapath cells of the parents are empty modules with
+  floating outputs in the reset check, and the row sum with its reset valid
+  flags stays RTL in both checks.
   The top-level test simulates the Liberty function of every cell instead of
   the ASAP7 cell models, and it reads the RTL without its assertions, the
   cover bind and the property bind, since the binds read names inside the
   replaced units.
   In the reset check the units left in RTL are simulated as Yosys writes them
   from the RTL, so an unknown value that RTL semantics resolve is not seen
-  there. The write path's ``wr_ready_o`` follows the unreset payload of merge
-  and finalize while its valid is low, which the specification allows.
+  there. The write path's ``wr_ready_o`` and the drain and row state readies
+  of merge and finalize follow unreset payload while their valid is low,
+  which the specification allows, so the check requires them known only while
+  their valid is not low.
 * ``make synth`` times the design in levels before placement, without wire
   parasitics (section 6.5).
 * Formal proofs of the acceptance properties are split over units (section

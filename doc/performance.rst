@@ -540,10 +540,11 @@ busy flag and row state, so it is checked as a netlist of its own, in place of
 its RTL inside merge and finalize. The query loader has no leaf cells, so its
 netlist is the whole unit.
 
-``make gate`` synthesizes any netlist that is missing or older than the RTL.
-Yosys flattens each netlist without changing a cell, and the RAM macros and
-the leaf cells of a parent stay instances. The two checks then read the
-netlists in two forms:
+``make gate`` synthesizes any netlist that is missing or older than the RTL,
+and ``GATE_SYNTH=no`` takes the netlists as they are (for example those of a
+``make synth`` of the same commit in another folder). Yosys flattens each
+netlist without changing a cell, and the RAM macros and the leaf cells of a
+parent stay instances. The two checks then read the netlists in two forms:
 
 * The reset check runs ``ew_top`` in Icarus with the flat netlists on the
   ASAP7 standard-cell models of the platform
@@ -551,7 +552,8 @@ netlists in two forms:
   values. Yosys reads the netlists as black boxes and the rest of ``ew_top``
   from the RTL (the reset synchronizer, the units left in RTL, the leaf cells
   of a parent netlist and the RAM simulation models) and writes it out as
-  plain Verilog, so the units are wired exactly as in ``ew_top``.
+  plain Verilog with its module hierarchy, so the units are wired exactly as
+  in ``ew_top`` and every net of ``ew_top`` keeps its name.
 * The top-level test replaces every cell by the function of its Liberty cell,
   read from the slow-corner Liberty files that synthesis used
   (``asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm``). A logic cell becomes
@@ -582,57 +584,85 @@ that run twice side by side under the make job server (the rule of its
 generated makefile names two targets), each at 2.2 GB. A library holds one
 netlist per front end, and its C++ is compiled at ``-O0``.
 
-The netlists come from one ``make synth`` run on ``6dd30bb`` (section 6.5.1),
-copied into the build folder as each unit finished. The netlists of the four
-parents with leaf cells were not finished when the checks ran, so those
-parents stayed RTL in both checks, and the rules that take a parent's netlist
-with its leaf cells as RTL have not yet run on a parent netlist. The query
-loader's netlist (460,267 cells, more than two thirds of the other ten
-together) was not run in either check. Icarus reached 7.7 GB while
-compiling the ten netlists, so the query loader must be checked alone
-(``make gate-reset GATE_UNITS=ew_query_load``), which was not run. The checks
-that were run are listed below, where the ten netlists are those of the nine
-control leaves and ``ew_merge_prep``.
+The reset check runs in groups of netlists (``GATE_GROUPS``, the units of a
+group joined by ``+``), one Icarus build per group with the rest of ``ew_top``
+from the RTL, and ``make gate-reset`` fails if any group fails. Icarus holds
+every cell instance of a run in memory, and the groups keep each build below
+6 GB. The replicated datapath cells of the parents (``ew_score_row``,
+``ew_score_scale``, ``ew_softmax_exp2``, ``ew_fp8_vscale``, ``ew_out_bank``,
+``ew_out_mac`` and ``ew_merge_lane``) hold no reset state and are left as
+empty modules in every group, so their outputs float, which can only add
+unknown bits. The row sum and ``ew_merge_prep`` stay RTL wherever their parent
+is a netlist. The shell keeps its module hierarchy because Icarus looks up a
+signal by a linear search of its scope, and a shell written as one flat
+module held it in code generation for many CPU minutes.
 
-The largest Verilator front end of the top-level test was that of the
-``ew_kv_stage`` library (2,384 MB allocated, 150 CPU seconds), followed by
-``ew_append`` (1,931 MB) and ``ew_kv_fetch`` (1,172 MB). The build of
-``tb_top`` with the ten libraries allocated 503 MB, and the test ran for 17.6
-CPU seconds.
+The netlists of both checks come from one ``make synth`` run of the default
+build on ``4f6fe49``, taken as each unit had finished its timing, with
+``GATE_SYNTH=no``. Every Icarus and Verilator step ran under a 6 GB limit of
+virtual memory. Groups 1 to 4 below ran as one ``make gate-reset`` with those
+groups in ``GATE_GROUPS``, groups 6 and 5 as a second, and group 7 as ``make
+gate-reset-group GATE_UNITS=ew_merge_fin`` with ``ew_merge_lane`` left out of
+``GATE_EMPTY``. Groups 1 to 6 ran with the row state ready required known in
+reset and after it, as every other ready, which is stricter than the check
+described below.
 
-The reset check with the ten netlists has no result. Its Icarus compile was
-ended by the kernel's out-of-memory killer after 14 CPU minutes at 7.7 GB, on
-a machine shared with other runs, so the check must be split into smaller
-groups of netlists, each run with the rest of ``ew_top`` from the RTL. A run with six of the netlists
-(``ew_cmd_proc``, ``ew_sched``, ``ew_kv_stage`` of ``6dd30bb`` and
-``ew_bt_walker``, ``ew_kv_fetch``, ``ew_write_path`` of ``277b162``) compiled
-and stopped in elaboration on a testbench reference to a net that Yosys had
-merged away between two RTL units, which the ten-netlist run does not meet.
+The reset check results are listed below, with the standard cells of each
+group's netlists, the number of unknown or wrong bits where a group fails, and
+the CPU seconds (user and system) and peak resident memory of the Icarus build
+and of the run. Each run makes 3,403 checks.
 
-===========================  ======================================================  ==========  =====================================================
-check                        what runs                                               result      target
-===========================  ======================================================  ==========  =====================================================
-top-level test ``bf16_d64``  ``tb_top`` in Verilator with the Liberty form of the    pass        ``make gate-test GATE_UNITS="<the ten>"``
-                             ten netlists and the RTL of every other unit, seed 1
-reset from unknown state     Icarus, ``ew_top`` with the ten flat netlists on the    no result   ``make gate-reset GATE_UNITS="<the ten>"``
-                             cell models and the rest from the RTL
-===========================  ======================================================  ==========  =====================================================
+=====  ======================================  =======  =========  =======  ========  =====  ======
+group  netlists                                cells    result     build s  build MB  run s  run MB
+=====  ======================================  =======  =========  =======  ========  =====  ======
+1      ``ew_cmd_proc``, ``ew_sched``,          175,616  pass       131.8    2,912     17.4   947
+       ``ew_bt_walker``, ``ew_write_path``,
+       ``ew_stats``, ``ew_merge_prep``
+2      ``ew_kv_fetch``, ``ew_susp_store``      156,878  pass       98.4     2,472     15.4   837
+3      ``ew_kv_stage``, ``ew_append``          229,945  pass       71.8     3,306     18.3   1,095
+4      ``ew_query_load``                       219,744  pass       235.7    3,168     21.2   1,110
+5      ``ew_out_array``                        136,386  pass       75.6     2,706     15.0   838
+6      ``ew_score_array``, ``ew_softmax``,     302,949  203 bits   78.9     4,023     24.8   1,340
+       ``ew_merge_fin``
+7      ``ew_merge_fin``, merge lanes in RTL    58,669   173 bits   71.0     1,898     11.3   567
+=====  ======================================  =======  =========  =======  ========  =====  ======
 
-The earlier results of section 6.5 are listed below. The top-level test passed
-with the ``ew_write_path`` netlist of ``277b162`` through its library, and
-before the libraries it had passed with the netlists of ``ew_write_path``
-alone and of ``ew_cmd_proc`` with ``ew_write_path``, both of ``277b162``. The
-reset check then covered ``ew_cmd_proc``, ``ew_kv_fetch`` and
-``ew_write_path`` side by side, without ``ew_top`` and its reset synchronizer.
+Groups 6 and 7 fail on the netlist of merge and finalize. In the first cycle
+out of reset the lane pipeline's valid flag ``stage_valid_q[2]`` of
+``ew_merge_fin`` becomes unknown, and the write queue, ``wr_valid``, the
+completion and the write port's AW and W valids follow within five cycles. The
+flag's next value is ``second_sum ? stage_valid_q[1] : stage_valid_q[0]``, and
+``second_sum`` is decoded from the head-dimension code of the stage's
+metadata (``stage_meta_q``), which is not reset. Both flags are low after
+reset, so the next value is low for either value of the select, and a circuit
+leaves reset correctly. The cell models propagate the unknown select through
+the logic that forms the next value, so the netlist does not leave reset with
+every control output known in simulation. The other bits reported in
+group 6 are the row state ready and signals that turn unknown after
+``wr_valid`` (the write request ready, the completion and record streams and
+the AXI valids). None is driven by ``ew_score_array`` or ``ew_softmax``, but
+those two netlists have no pass of their own.
 
-===========================  ======================================================  ==========
-check                        what ran                                                result
-===========================  ======================================================  ==========
-top-level test ``bf16_d64``  ``ew_write_path`` (``277b162``) as a library            pass
-top-level test ``bf16_d64``  ``ew_write_path``, and ``ew_cmd_proc`` with                pass
-                             ``ew_write_path`` (``277b162``), in one Verilator build
-reset from unknown state     Icarus, the three netlists side by side, 173 checks      pass
-===========================  ======================================================  ==========
+The top-level test ran with the netlists of the nine control leaves and
+``ew_merge_prep`` in place of their RTL, as ``make gate-test GATE_UNITS="<the
+ten>"``, and the five parents stayed RTL. Its results are listed below. The
+first make built the ten libraries one at a time and stopped at the link of
+``tb_top``, whose library paths were wrong for an absolute ``BUILD``, and a
+second make after the fix built and ran ``tb_top``. The largest Verilator
+front end was that of the ``ew_kv_stage`` library (2,384 MB allocated, 110.5
+CPU seconds), followed by ``ew_kv_fetch`` (1,174 MB) and ``ew_append``
+(706 MB).
+
+===========================  ======================================================  ======
+step                         what ran                                                result
+===========================  ======================================================  ======
+ten libraries                Verilator front ends and C++ at ``-O0``, with the       built
+                             first ``tb_top`` build up to its link, 952.6 CPU s and
+                             2,384 MB peak resident
+``tb_top`` and the test      build with the ten libraries (562 MB allocated) and     pass
+                             ``bf16_d64`` with seed 1 (5.8 CPU s), 45.2 CPU s and
+                             562 MB peak resident in all
+===========================  ======================================================  ======
 
 The top-level test compares every output and log-sum-exp with the C++ model
 and passes the float64 accuracy check, as in the suite. The testbench's own
@@ -649,17 +679,21 @@ units (read requests and responses, commands, passes, page jobs, staging
 writes and pages, key and value chunks, scores, probabilities, row states,
 drains, suspend and restore streams, write requests, completions, append
 streams, abort, cut and drop strobes and the statistics strobes) must be low.
-The AXI readies must be low in reset and known after it, and every ready
-between units must be known in both. The units left in RTL are simulated as
-Yosys writes them, so an unknown value that RTL semantics resolve (an ``if`` on
-an unknown condition) is not seen there.
+The fetch engine's page and key flags for the statistics unit are held in the
+AR payload registers, which are not reset, and ``ew_top`` counts them only
+with the AR handshake, so the check takes them through that handshake. The
+AXI readies must be low in reset and known after it, and every ready between
+units must be known in both, except the three readies below. The units left in
+RTL are simulated as Yosys writes them, so an unknown value that RTL semantics
+resolve (an ``if`` on an unknown condition) is not seen there.
 
-The write path's ``wr_ready_o`` is driven from the request's ``first`` flag and
-its end marker whenever the unit is live, without looking at ``wr_valid_i``.
-Those flags are payload of merge and finalize, which is not reset (section
-3.8), so after reset the ready can be unknown in a netlist while the valid is
-low. The interface section states the reset rule for the engine's ports only,
-and the stream rule of section 5 puts no condition on a ready between units
-while its valid is low, so the specification allows it, and a handshake needs
-both. The check still requires ``wr_ready`` to be known after reset, so it
-will report those bits, and each such report must be matched to this cause.
+Three readies between units are formed from their sender's payload, which is
+not reset (section 3.8). The write path's ``wr_ready_o`` follows the request's
+``first`` flag and end marker whenever the unit is live. The drain ready and
+the row state ready of merge and finalize (``drain_ready_o`` and
+``rowst_ready_o``) follow the suspend flag of the drain and of the row state,
+and the drain ready also its row. After reset each can be unknown in a netlist
+while its valid is low. The stream rule of section 5 puts no condition on a
+ready between units while its valid is low, and a handshake needs both, so
+the specification allows it. The check requires these three readies to be
+known only while their valid is not low.
