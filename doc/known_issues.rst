@@ -81,10 +81,8 @@ failing the suite.
   select is decoded from unreset metadata, and the cell models carry the
   unknown select into the flag and on to ``wr_valid`` and the write port's AW
   and W valids. A circuit leaves reset with the flag low. The nine control
-  leaves, ``ew_merge_prep``, the query loader and ``ew_out_array`` pass the
-  reset check in their groups. ``ew_score_array`` and ``ew_softmax`` were
-  checked only in the group with ``ew_merge_fin``, where no reported bit came
-  from them, so they have no pass.
+  leaves, ``ew_merge_prep`` and the other four parents pass the reset check
+  in groups without ``ew_merge_fin``.
   ``make gate-test`` passes with the netlists of the nine control leaves
   and ``ew_merge_prep``. The five parents were not run in the top-level
   test, so their netlists have passed no top-level test.

@@ -601,9 +601,9 @@ The netlists of both checks come from one ``make synth`` run of the default
 build on ``4f6fe49``, taken as each unit had finished its timing, with
 ``GATE_SYNTH=no``. Every Icarus and Verilator step ran under a 6 GB limit of
 virtual memory. Groups 1 to 4 below ran as one ``make gate-reset`` with those
-groups in ``GATE_GROUPS``, groups 6 and 5 as a second, and group 7 as ``make
+groups in ``GATE_GROUPS``, groups 6 and 5 as a second, group 7 as ``make
 gate-reset-group GATE_UNITS=ew_merge_fin`` with ``ew_merge_lane`` left out of
-``GATE_EMPTY``. Groups 1 to 6 ran with the row state ready required known in
+``GATE_EMPTY``, and group 8 as a third ``make gate-reset``. Groups 1 to 6 ran with the row state ready required known in
 reset and after it, as every other ready, which is stricter than the check
 described below.
 
@@ -625,6 +625,7 @@ group  netlists                                cells    result     build s  buil
 6      ``ew_score_array``, ``ew_softmax``,     302,949  203 bits   78.9     4,023     24.8   1,340
        ``ew_merge_fin``
 7      ``ew_merge_fin``, merge lanes in RTL    58,669   173 bits   71.0     1,898     11.3   567
+8      ``ew_score_array``, ``ew_softmax``      244,280  pass       72.3     3,495     20.1   1,150
 =====  ======================================  =======  =========  =======  ========  =====  ======
 
 Groups 6 and 7 fail on the netlist of merge and finalize. In the first cycle
@@ -640,8 +641,8 @@ the logic that forms the next value, so the netlist does not leave reset with
 every control output known in simulation. The other bits reported in
 group 6 are the row state ready and signals that turn unknown after
 ``wr_valid`` (the write request ready, the completion and record streams and
-the AXI valids). None is driven by ``ew_score_array`` or ``ew_softmax``, but
-those two netlists have no pass of their own.
+the AXI valids). None is driven by ``ew_score_array`` or ``ew_softmax``, and
+those two netlists pass without ``ew_merge_fin`` in group 8.
 
 The top-level test ran with the netlists of the nine control leaves and
 ``ew_merge_prep`` in place of their RTL, as ``make gate-test GATE_UNITS="<the
