@@ -432,7 +432,7 @@ $(foreach i,$(shell seq 2 $(words $(GATE_UNITS))),$(eval \
 GATE_CELLS   = $(filter $(MODELS_$(1)),$(GATE_UNITS))
 
 .SECONDEXPANSION:
-$(GATE)/lib/%/done: $(GATE)/func/%.v $$(patsubst %,$(GATE)/func/%.v,$$(call GATE_CELLS,$$*))
+$(GATE)/lib/%/done: $(GATE)/func/%.v $$(addprefix $(GATE)/func/,$$(addsuffix .v,$$(call GATE_CELLS,$$*)))
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(VERILATOR) $(GATE_VFLAGS) --lib-create $* --top-module $* -Mdir $(@D) \
 	  $(filter-out $(patsubst %,rtl/%.sv,$* $(call GATE_CELLS,$*)),$(shell cat $(RTL_F))) $(SIM_MODELS) $^ \
