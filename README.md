@@ -191,5 +191,5 @@ reset check runs in groups of netlists. Every netlist passes except that of
 merge and finalize, whose unknown select of a valid flag the cell models do
 not cancel.
 The top-level test passes with the nine control leaves and
-`ew_merge_prep`, and the parents have not been in it (section 6.5.4 of the
-datasheet).
+`ew_merge_prep`, and a run with the parents as well has no result (section
+6.5.4 of the datasheet).
