@@ -84,8 +84,7 @@ failing the suite.
   leaves, ``ew_merge_prep`` and the other four parents pass the reset check
   in groups without ``ew_merge_fin``.
   ``make gate-test`` passes with the netlists of the nine control leaves
-  and ``ew_merge_prep``. A run with the five parents as well has no
-  result (section 6.5.4), so their netlists have passed no top-level test.
+  and ``ew_merge_prep``, and with the five parents as well.
   The replicated datapath cells of the parents are empty modules with
   floating outputs in the reset check, and the row sum with its reset valid
   flags stays RTL in both checks.

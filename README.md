@@ -169,6 +169,7 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | layout of `ew_merge_lane` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +201.3 and +65.5 ps at WC, +1,161.6 and +3.6 ps at BC, 120 of 120 port bits; check passes | `make pnr UNIT=ew_merge_lane PNR_CORES=2` |
 | layout of `ew_softmax_exp2` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +1,196.9 and +90.8 ps at WC, +1,681.5 and +0.5 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists (4f6fe49) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
+| gate level: the same test with the netlists of the five parents as well, their leaf cells in RTL | pass | pass (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="<the ten> ew_merge_fin ew_score_array ew_softmax ew_out_array ew_query_load"` |
 | gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists (4f6fe49) of the nine control leaves, `ew_merge_prep` and the five parents, in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | fail: the groups of the nine control leaves, `ew_merge_prep` and the parents other than `ew_merge_fin` pass, and every group with `ew_merge_fin` fails (203 unknown bits with `ew_score_array` and `ew_softmax`), because its netlist leaves a lane pipeline valid flag unknown after reset (section 6.5.4 of the datasheet) | `make gate-reset` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
@@ -191,5 +192,5 @@ reset check runs in groups of netlists. Every netlist passes except that of
 merge and finalize, whose unknown select of a valid flag the cell models do
 not cancel.
 The top-level test passes with the nine control leaves and
-`ew_merge_prep`, and a run with the parents as well has no result (section
-6.5.4 of the datasheet).
+`ew_merge_prep`, and with the five parents as well (section 6.5.4 of the
+datasheet).
