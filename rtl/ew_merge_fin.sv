@@ -308,17 +308,22 @@ module ew_merge_fin
   logic       [ LANES-1:0][15:0] lane_out;
   logic       [ LANES-1:0]       lane_nan;
 
+  logic       [       1:0]       stage_dcode_q;
   logic                          second_sum;
 
   // Only D = 64 has a second level of partial sums. Other head dimensions skip
   // its stage, which is safe because a pass leaves the pipeline before the
-  // next pass's first drain beat is taken.
-  assign second_sum = (stage_meta_q[0].dcode == 2'd0);
+  // next pass's first drain beat is taken. The select keeps its own reset copy
+  // of the first stage's code, so the valid flags leave reset known in a
+  // netlist simulation, where an unknown select of two zero flags is unknown.
+  assign second_sum = (stage_dcode_q == 2'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      stage_dcode_q <= '0;
     end else begin
+      stage_dcode_q <= meta_in.dcode;
       stage_valid_q <= {
         stage_valid_q[STAGES-2:2],
         second_sum ? stage_valid_q[1] : stage_valid_q[0],
@@ -629,6 +634,10 @@ module ew_merge_fin
   a_one_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stage_valid_q[0] && stage_valid_q[1]) |-> (stage_meta_q[0].dcode == stage_meta_q[1].dcode));
+  a_dcode_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> (stage_dcode_q == stage_meta_q[0].dcode));
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wq_push |-> wq_in_ready);
   a_reserved :
