@@ -1662,6 +1662,25 @@ of the cut as the release of a stale page that is already the oldest on its side
 ``cp_err_lead_behind`` and ``cp_err_app_unstaged_*`` are reached only by
 ``top_err_pass_lead`` and ``top_err_app_queued``.
 
+The entries of the row state FIFO are followed from its pushes, its head drops
+and the row state handshakes without ``susp``. The bind takes the FIFO depth
+from the width of the softmax unit's withdrawal marks, which a cut also sets on
+entries that have already left, so ``cp_rowst_drop_fifo`` counts a mark only on
+an entry held in the cycle before.
+
+8.12 Small build at the top level
+---------------------------------
+
+The top-level testbench is also built on the small build (``rtl/ew_small.f``).
+Its two command slots, two descriptor queue entries per class, eight tracker
+entries per port (six for the normal class) and 16 KB of staging per side make
+slot reuse and the tracker limits occur with short commands. The testbench
+takes the engine's sizes from the build's ``EW_TOP_CFG`` (``TB_CFG`` in
+``ew_tb_pkg``) and its options from ``BUILD``, which reads 0 on this build, so
+no FP8, append or tree-mask command is sent to it. The two top-level builds
+are listed below.
+
+=========  ===========================  ====================  ==================================  ======================
 build      make target                  file list             instrumentation                     suite lines
 =========  ===========================  ====================  ==================================  ======================
 default    ``build/tb/Vtb_top``         ``rtl/ew_default.f``  line and user coverage, cover bind  every other ``top_*``
@@ -1729,23 +1748,3 @@ first key read 7 cycles after the acceptance, against 96, with 6 reads in
 flight on each port. ``cring_full``, ``preempt_errors``, ``preempt_reset`` and
 ``preempt_restore`` stopped on a premise of the test (section 10.5), with no
 record or output differing from the model before the stop.
-=======
-The entries of the row state FIFO are followed from its pushes, its head drops
-and the row state handshakes without ``susp``. The bind takes the FIFO depth
-from the width of the softmax unit's withdrawal marks, which a cut also sets on
-entries that have already left, so ``cp_rowst_drop_fifo`` counts a mark only on
-an entry held in the cycle before.
-
-8.12 Small build at the top level
----------------------------------
-
-The top-level testbench is also built on the small build (``rtl/ew_small.f``).
-Its two command slots, two descriptor queue entries per class, eight tracker
-entries per port (six for the normal class) and 16 KB of staging per side make
-slot reuse and the tracker limits occur with short commands. The testbench
-takes the engine's sizes from the build's ``EW_TOP_CFG`` (``TB_CFG`` in
-``ew_tb_pkg``) and its options from ``BUILD``, which reads 0 on this build, so
-no FP8, append or tree-mask command is sent to it. The two top-level builds
-are listed below.
-
-=========  ===========================  ====================  ==================================  ===============

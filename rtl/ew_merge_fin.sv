@@ -313,9 +313,10 @@ module ew_merge_fin
 
   // Only D = 64 has a second level of partial sums. Other head dimensions skip
   // its stage, which is safe because a pass leaves the pipeline before the
-  // next pass's first drain beat is taken. The select keeps its own reset copy
-  // of the first stage's code, so the valid flags leave reset known in a
-  // netlist simulation, where an unknown select of two zero flags is unknown.
+  // next pass's first drain beat is taken. The select takes the code of the
+  // last beat taken, from a register of its own with a reset, so an idle drain
+  // input cannot steer a beat in the second stage, and the valid flags leave
+  // reset known in a netlist simulation.
   assign second_sum = (stage_dcode_q == 2'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -323,7 +324,9 @@ module ew_merge_fin
       stage_valid_q <= '0;
       stage_dcode_q <= '0;
     end else begin
-      stage_dcode_q <= meta_in.dcode;
+      if (drain_fire) begin
+        stage_dcode_q <= meta_in.dcode;
+      end
       stage_valid_q <= {
         stage_valid_q[STAGES-2:2],
         second_sum ? stage_valid_q[1] : stage_valid_q[0],
@@ -635,9 +638,8 @@ module ew_merge_fin
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stage_valid_q[0] && stage_valid_q[1]) |-> (stage_meta_q[0].dcode == stage_meta_q[1].dcode));
   a_dcode_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) |-> (stage_dcode_q == stage_meta_q[0].dcode));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_valid_q[0] |-> (stage_dcode_q == stage_meta_q[0].dcode));
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wq_push |-> wq_in_ready);
   a_reserved :

@@ -550,7 +550,8 @@ module ew_tb_cover
 
   // ===========================================================================
   // Row state FIFO of the softmax unit
-  // ====================================================================
+  // ===========================================================================
+
   // Entries held, from the pushes and from the head leaving to merge and
   // finalize or being dropped. A row state marked susp is the save's and
   // leaves on the same handshake without a push, so it is not counted. A cut
@@ -589,7 +590,10 @@ module ew_tb_cover
       rs_held_q    <= rs_held;
       rs_written_q <= rs_push ? RS_DEPTH'(1) << rs_wr_ptr : '0;
       rs_drop_q    <= rs_drop;
-=======
+    end
+  end
+
+  // ===========================================================================
   // Live sum at a first page
   // ===========================================================================
 
@@ -1056,7 +1060,7 @@ bind ew_top ew_tb_cover #(
     .rs_push_drop       (u_softmax.u_row.push_drop),
     .rs_head_drop       (u_softmax.u_row.head_drop),
     .rs_drop            (u_softmax.u_row.rs_drop_q),
-    .rs_wr_ptr          (u_softmax.u_row.rs_wr_ptr_q)
+    .rs_wr_ptr          (u_softmax.u_row.rs_wr_ptr_q),
     .row_sum_event      (u_softmax.u_row.sum_event_q),
     .row_fill           (u_softmax.u_row.fill_active_q),
     .row_sum_job        (u_softmax.u_row.sum_meta_q.job),
