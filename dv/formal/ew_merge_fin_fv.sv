@@ -1,0 +1,617 @@
+// =============================================================================
+// ew_merge_fin_fv.sv
+// Formal wrapper for row state pairing in merge and finalize
+// =============================================================================
+
+module ew_merge_fin_fv
+  import ew_pkg::*;
+#(
+    parameter ew_cfg_t CFG = EW_CFG_SMALL
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass ends in the order of the page jobs, with free fields
+    input logic                new_i,
+    input logic [EW_CMD_W-1:0] new_cmd_i,
+    input logic                new_pass_i,
+    input logic [         1:0] new_lpage_i,
+    input logic                new_high_i,
+    input logic                new_cmd_last_i,
+    input logic                new_rowst_err_i,
+    input logic                new_drain_err_i,
+    input logic [         1:0] new_dcode_i,
+    input logic [         3:0] new_rows_i,
+
+    // Row state stream of the softmax unit
+    input logic                rowst_valid_i,
+    input logic                rowst_susp_i,
+    input logic [EW_CMD_W-1:0] rowst_susp_cmd_i,
+
+    // Drain stream of the output array
+    input logic                drain_valid_i,
+    input logic                drain_susp_i,
+    input logic [EW_CMD_W-1:0] drain_susp_cmd_i,
+    input logic [         2:0] drain_row_i,
+    input logic [         1:0] drain_acc_i,
+    input logic                drain_last_i,
+
+    input ew_cut_t cut_i,
+
+    input logic susp_ready_i,
+    input logic susp_rowst_ready_i,
+    input logic wr_ready_i
+);
+
+  localparam int PQ_DEPTH = 2;
+  localparam int PQ_CNT_W = $clog2(PQ_DEPTH + 1);
+  localparam int EQ_DEPTH = 8;
+  localparam int EQ_PTR_W = $clog2(EQ_DEPTH);
+  localparam int SLOTS = 1 << EW_CMD_W;
+
+  // ===========================================================================
+  // Pass records
+  // ===========================================================================
+
+  // The tag numbers the passes and rides in job.ppage, which merge and
+  // finalize carries without reading
+  typedef struct packed {
+    logic [1:0]          tag;
+    logic [EW_CMD_W-1:0] cmd;
+    logic                pass;
+    logic [1:0]          lpage;
+    logic                high;
+    logic                cmd_last;
+    logic                rowst_err;
+    logic                drain_err;
+    logic [1:0]          dcode;
+    logic [3:0]          rows;
+  } pass_t;
+
+  function automatic ew_job_t job_of(input pass_t item, input logic drain_side);
+    ew_job_t job;
+    job             = '0;
+    job.cmd         = item.cmd;
+    job.pass        = EW_PASS_W'(item.pass);
+    job.lpage       = EW_LPAGE_W'(item.lpage);
+    job.ppage       = 32'(item.tag);
+    job.part_last   = 1'b1;
+    job.pass_last   = 1'b1;
+    job.cmd_last    = item.cmd_last;
+    job.high        = item.high;
+    job.dcode       = item.dcode;
+    job.rows        = item.rows;
+    job.err         = (drain_side ? item.drain_err : item.rowst_err) ? EW_ST_PAGEFAULT : EW_ST_OK;
+    return job;
+  endfunction
+
+  // A pass end whose last page the cut makes stale, by the rule of the unit
+  function automatic logic withdrawn_by(input ew_cut_t cut, input pass_t item);
+    return job_stale(cut, job_of(item, 1'b0)) && !cut.none;
+  endfunction
+
+  // ===========================================================================
+  // Unit under test
+  // ===========================================================================
+
+  logic                                   drain_valid;
+  logic                                   drain_ready;
+  ew_drain_t                              drain;
+  logic                                   rowst_valid;
+  logic                                   rowst_ready;
+  ew_rowstate_t                           rowst;
+  logic                                   wr_valid;
+  ew_wr_req_t                             wr;
+  logic                                   susp_valid;
+  ew_drain_t                              susp;
+  logic                                   susp_rowst_valid;
+  ew_rowstate_t                           susp_rowst;
+  logic         [EW_ROWS-1:0][EW_M_W-1:0] susp_bank_m;
+  logic         [EW_ROWS-1:0][      31:0] susp_bank_l;
+  logic         [EW_ROWS-1:0]             susp_bank_seen;
+
+  ew_merge_fin #(
+      .CFG(CFG)
+  ) u_fin (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cut_i             (cut_i),
+      .drain_valid_i     (drain_valid),
+      .drain_ready_o     (drain_ready),
+      .drain_i           (drain),
+      .rowst_valid_i     (rowst_valid),
+      .rowst_ready_o     (rowst_ready),
+      .rowst_i           (rowst),
+      .rowst_bank_m_i    ('0),
+      .rowst_bank_l_i    ('0),
+      .rowst_bank_seen_i ('0),
+      .wr_valid_o        (wr_valid),
+      .wr_ready_i        (wr_ready_i),
+      .wr_o              (wr),
+      .susp_valid_o      (susp_valid),
+      .susp_ready_i      (susp_ready_i),
+      .susp_o            (susp),
+      .susp_rowst_valid_o(susp_rowst_valid),
+      .susp_rowst_ready_i(susp_rowst_ready_i),
+      .susp_rowst_o      (susp_rowst),
+      .susp_bank_m_o     (susp_bank_m),
+      .susp_bank_l_o     (susp_bank_l),
+      .susp_bank_seen_o  (susp_bank_seen)
+  );
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb if (init_q) assume (!rst_ni);
+`endif
+
+  // ===========================================================================
+  // Pass queue
+  // ===========================================================================
+
+  pass_t [PQ_DEPTH-1:0] pq_q;
+  logic  [PQ_DEPTH-1:0] stale_q;
+  logic  [PQ_CNT_W-1:0] pq_count_q;
+  logic  [PQ_CNT_W-1:0] rs_ptr_q;
+  logic  [         1:0] tag_q;
+  logic  [PQ_DEPTH-1:0] stale_now;
+  logic                 pq_push;
+  logic                 pq_pop;
+  pass_t                new_item;
+  pass_t                head;
+  pass_t                rs_item;
+
+  ew_cut_t              cut_prev_q;
+  logic                 cut_prev2_q;
+  logic                 cut_rise;
+
+  assign cut_rise = cut_i.valid && !cut_prev_q.valid;
+  assign head     = pq_q[0];
+  assign rs_item  = pq_q[rs_ptr_q[0]];
+
+  always_comb begin
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      stale_now[e] = (PQ_CNT_W'(e) < pq_count_q) && withdrawn_by(cut_i, pq_q[e]);
+    end
+  end
+
+  always_comb begin
+    new_item           = '0;
+    new_item.tag       = tag_q;
+    new_item.cmd       = new_cmd_i;
+    new_item.pass      = new_pass_i;
+    new_item.lpage     = new_lpage_i;
+    new_item.high      = new_high_i;
+    new_item.cmd_last  = new_cmd_last_i;
+    new_item.rowst_err = new_rowst_err_i;
+    new_item.drain_err = new_drain_err_i;
+    new_item.dcode     = new_dcode_i;
+    new_item.rows      = new_rows_i;
+  end
+
+  // ===========================================================================
+  // Row state stream
+  // ===========================================================================
+
+  // A row state is offered in pass order and held until taken. One whose
+  // last page is stale is dropped, and it can be offered only in the cycle
+  // the cut arrives, before the softmax unit has marked it.
+  logic rs_avail;
+  logic rs_offer_ok;
+  logic rs_skip;
+  logic rs_take;
+  logic rs_load;
+  logic rs_hold_q;
+  logic rs_hold_susp_q;
+  logic [EW_CMD_W-1:0] rs_hold_cmd_q;
+
+  assign rs_avail    = rs_ptr_q < pq_count_q;
+  assign rs_offer_ok = rs_avail && !stale_q[rs_ptr_q[0]] && (!stale_now[rs_ptr_q[0]] || cut_rise);
+  assign rs_skip     = rs_avail && stale_q[rs_ptr_q[0]];
+  assign rowst_valid = rowst_valid_i && (rowst_susp_i || rs_offer_ok);
+  assign rs_take     = rowst_valid && rowst_ready;
+  assign rs_load     = rs_take && !rowst_susp_i;
+
+  always_comb begin
+    rowst = '0;
+    if (rowst_susp_i) begin
+      rowst.job.cmd  = rowst_susp_cmd_i;
+      rowst.job.susp = 1'b1;
+      rowst.job.rows = 4'd8;
+    end else begin
+      rowst.job = job_of(rs_item, 1'b0);
+    end
+  end
+
+  // ===========================================================================
+  // Drain stream
+  // ===========================================================================
+
+  // The head pass drains once, unless the cut made its last page stale
+  // before its first beat. Saves come between drains.
+  logic d_open_q;
+  logic d_fired_q;
+  logic save_open_q;
+  logic d_ok;
+  logic seg_susp;
+  logic drain_take;
+  logic drain_fire;
+  logic drain_end;
+  logic dr_hold_q;
+  logic dr_hold_susp_q;
+  logic [EW_CMD_W-1:0] dr_hold_cmd_q;
+  logic [2:0] dr_hold_row_q;
+  logic [1:0] dr_hold_acc_q;
+  logic dr_hold_last_q;
+
+  assign d_ok        = (pq_count_q != '0) && !stale_q[0] && !stale_now[0];
+  assign seg_susp    = save_open_q || (!d_open_q && drain_susp_i);
+  assign drain_valid = drain_valid_i && (seg_susp || d_ok);
+  assign drain_take  = drain_valid && drain_ready;
+  assign drain_fire  = drain_take && !seg_susp;
+  assign drain_end   = drain_fire && drain_last_i;
+
+  always_comb begin
+    drain = '0;
+    if (seg_susp) begin
+      drain.job.cmd  = drain_susp_cmd_i;
+      drain.job.susp = 1'b1;
+      drain.job.rows = 4'd8;
+    end else begin
+      drain.job = job_of(head, 1'b1);
+    end
+    drain.row  = drain_row_i;
+    drain.acc  = drain_acc_i;
+    drain.last = drain_last_i;
+  end
+
+  // ===========================================================================
+  // Queue steps
+  // ===========================================================================
+
+  logic [PQ_CNT_W-1:0] rs_ptr_next;
+  logic [PQ_CNT_W-1:0] pq_count_next;
+  logic [PQ_CNT_W-2:0] pq_free;
+
+  assign pq_free = (PQ_CNT_W - 1)'(pq_count_q - PQ_CNT_W'(pq_pop));
+
+  assign pq_pop  = drain_end || ((pq_count_q != '0) && stale_q[0] && (rs_ptr_q != '0));
+  assign pq_push = new_i && (pq_count_q != PQ_CNT_W'(PQ_DEPTH));
+
+  always_comb begin
+    rs_ptr_next = rs_ptr_q + PQ_CNT_W'(rs_load || rs_skip) - PQ_CNT_W'(pq_pop);
+    pq_count_next = pq_count_q + PQ_CNT_W'(pq_push) - PQ_CNT_W'(pq_pop);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pq_q           <= '0;
+      stale_q        <= '0;
+      pq_count_q     <= '0;
+      rs_ptr_q       <= '0;
+      tag_q          <= '0;
+      cut_prev_q     <= '0;
+      cut_prev2_q    <= 1'b0;
+      d_open_q       <= 1'b0;
+      d_fired_q      <= 1'b0;
+      save_open_q    <= 1'b0;
+      rs_hold_q      <= 1'b0;
+      rs_hold_susp_q <= 1'b0;
+      rs_hold_cmd_q  <= '0;
+      dr_hold_q      <= 1'b0;
+      dr_hold_susp_q <= 1'b0;
+      dr_hold_cmd_q  <= '0;
+      dr_hold_row_q  <= '0;
+      dr_hold_acc_q  <= '0;
+      dr_hold_last_q <= 1'b0;
+    end else begin
+      cut_prev_q  <= cut_i;
+      cut_prev2_q <= cut_prev_q.valid;
+
+      // Entries move up at a pop, and the new pass takes the free place
+      if (pq_pop) begin
+        for (int e = 0; e < PQ_DEPTH - 1; e++) begin
+          pq_q[e]    <= pq_q[e+1];
+          stale_q[e] <= stale_q[e+1] || stale_now[e+1];
+        end
+        pq_q[PQ_DEPTH-1]    <= '0;
+        stale_q[PQ_DEPTH-1] <= 1'b0;
+      end else begin
+        stale_q <= stale_q | stale_now;
+      end
+      if (pq_push) begin
+        pq_q[pq_free]    <= new_item;
+        stale_q[pq_free] <= 1'b0;
+        tag_q            <= tag_q + 2'd1;
+      end
+      pq_count_q <= pq_count_next;
+      rs_ptr_q   <= rs_ptr_next;
+
+      // Segments
+      if (drain_end) begin
+        d_open_q  <= 1'b0;
+        d_fired_q <= 1'b0;
+      end else if (drain_valid && !seg_susp) begin
+        d_open_q <= 1'b1;
+        if (drain_fire) begin
+          d_fired_q <= 1'b1;
+        end
+      end
+      if (drain_take && seg_susp) begin
+        save_open_q <= !drain_last_i;
+      end
+
+      // Held offers
+      rs_hold_q      <= rowst_valid && !rowst_ready;
+      rs_hold_susp_q <= rowst_susp_i;
+      rs_hold_cmd_q  <= rowst_susp_cmd_i;
+      dr_hold_q      <= drain_valid && !drain_ready;
+      dr_hold_susp_q <= seg_susp;
+      dr_hold_cmd_q  <= drain_susp_cmd_i;
+      dr_hold_row_q  <= drain_row_i;
+      dr_hold_acc_q  <= drain_acc_i;
+      dr_hold_last_q <= drain_last_i;
+    end
+  end
+
+  // ===========================================================================
+  // Paired row state
+  // ===========================================================================
+
+  // The row state merge and finalize holds for the head pass, until the
+  // pass's last drain beat or its withdrawal
+  logic                paired_q;
+  logic [         1:0] paired_tag_q;
+  logic                paired_gone;
+  logic                gone_seen_q;
+
+  always_comb begin
+    paired_gone = 1'b0;
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      if (paired_q && stale_now[e] && (pq_q[e].tag == paired_tag_q)) begin
+        paired_gone = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paired_q     <= 1'b0;
+      paired_tag_q <= '0;
+      gone_seen_q  <= 1'b0;
+    end else begin
+      if (paired_gone) begin
+        gone_seen_q <= 1'b1;
+      end
+      if (rs_load) begin
+        paired_q     <= 1'b1;
+        paired_tag_q <= rs_item.tag;
+      end else if (drain_end || paired_gone) begin
+        paired_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Expected write records
+  // ===========================================================================
+
+  // A pass writes its outputs and LSE beat when neither it nor an earlier
+  // pass of its command failed, and the last pass of a command writes one
+  // END with the command's first error
+  typedef struct packed {
+    logic [EW_CMD_W-1:0] cmd;
+    logic                lse;
+    logic                fin;
+    logic                err;
+  } rec_t;
+
+  rec_t [EQ_DEPTH-1:0] eq_q;
+  logic [EQ_PTR_W-1:0] eq_head_q;
+  logic [  EQ_PTR_W:0] eq_count_q;
+  logic                lse_seen_q;
+  logic [   SLOTS-1:0] failed_q;
+  logic                pass_failed;
+  logic                eq_push;
+  logic                eq_pop;
+  rec_t                eq_item;
+  rec_t                eq_head;
+  logic                wr_fire;
+  logic                wr_end;
+  logic                wr_lse;
+  logic                wr_data;
+
+  assign pass_failed = head.rowst_err || head.drain_err || failed_q[head.cmd];
+  assign eq_push     = drain_fire && !d_fired_q && (!pass_failed || head.cmd_last);
+  assign eq_head     = eq_q[eq_head_q];
+
+  always_comb begin
+    eq_item     = '0;
+    eq_item.cmd = head.cmd;
+    eq_item.lse = !pass_failed;
+    eq_item.fin = head.cmd_last;
+    eq_item.err = pass_failed;
+  end
+
+  // The LSE beat is the only data beat without every strobe, and LSE bytes
+  // of at most eight rows at lse_addr 0 leave the top byte clear
+  assign wr_fire = wr_valid && wr_ready_i;
+  assign wr_end  = wr_fire && (wr.kind == EW_WR_END);
+  assign wr_lse  = wr_fire && (wr.kind == EW_WR_DATA) && !wr.strb[EW_STRB_W-1];
+  assign wr_data = wr_fire && (wr.kind == EW_WR_DATA) && wr.strb[EW_STRB_W-1];
+  assign eq_pop  = wr_end || (wr_lse && !eq_head.fin);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_q       <= '0;
+      eq_head_q  <= '0;
+      eq_count_q <= '0;
+      lse_seen_q <= 1'b0;
+      failed_q   <= '0;
+    end else begin
+      if (eq_push) begin
+        eq_q[eq_head_q+EQ_PTR_W'(eq_count_q)] <= eq_item;
+      end
+      if (eq_pop) begin
+        eq_head_q <= eq_head_q + 1'b1;
+      end
+      eq_count_q <= eq_count_q + (EQ_PTR_W + 1)'(eq_push) - (EQ_PTR_W + 1)'(eq_pop);
+      if (eq_pop) begin
+        lse_seen_q <= 1'b0;
+      end else if (wr_lse) begin
+        lse_seen_q <= 1'b1;
+      end
+      if (drain_fire && !d_fired_q) begin
+        failed_q[head.cmd] <= !head.cmd_last && pass_failed;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic reset_legal;
+  logic new_legal;
+  logic cut_legal;
+  logic hold_legal;
+
+  assign reset_legal = rst_ni || (!rowst_valid_i && !drain_valid_i && !cut_i.valid);
+  assign new_legal = !new_i || ((new_rows_i != 4'd0) && (new_rows_i <= 4'd8)
+                                && (new_dcode_i != 2'd3));
+
+  // The cut is held from its arrival for two cycles at least, names pages of
+  // the small ranges used here, and never makes stale the last page of a
+  // pass whose drain has begun
+  assign cut_legal = (!cut_prev_q.valid || !cut_i.valid || (cut_i == cut_prev_q))
+                     && (!cut_prev_q.valid || cut_prev2_q || cut_i.valid)
+                     && (cut_i.pass[EW_PASS_W-1:1] == '0) && (cut_i.lpage[EW_LPAGE_W-1:2] == '0)
+                     && (cut_i.part == '0) && !cut_i.kept && !cut_i.part_last && !cut_i.pass_last
+                     && !cut_i.cmd_last && !(d_open_q && stale_now[0]);
+
+  assign hold_legal = (!rs_hold_q || (rs_hold_susp_q ? (rowst_valid_i && rowst_susp_i
+                                                        && (rowst_susp_cmd_i == rs_hold_cmd_q))
+                                                     : (!rs_offer_ok || (rowst_valid_i
+                                                                         && !rowst_susp_i))))
+                      && (!dr_hold_q || (drain_valid_i && (seg_susp == dr_hold_susp_q)
+                                         && (drain_row_i == dr_hold_row_q)
+                                         && (drain_acc_i == dr_hold_acc_q)
+                                         && (drain_last_i == dr_hold_last_q)
+                                         && (!seg_susp || (drain_susp_cmd_i == dr_hold_cmd_q))));
+
+`ifdef FORMAL
+  always_comb begin
+    m_reset_legal : assume (reset_legal);
+    m_new_legal : assume (new_legal);
+    m_cut_legal : assume (cut_legal);
+    m_hold_legal : assume (hold_legal);
+  end
+`else
+  m_reset_legal :
+  assume property (@(posedge clk_i) reset_legal);
+  m_new_legal :
+  assume property (@(posedge clk_i) new_legal);
+  m_cut_legal :
+  assume property (@(posedge clk_i) cut_legal);
+  m_hold_legal :
+  assume property (@(posedge clk_i) hold_legal);
+`endif
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic reset_quiet;
+  logic drain_pairs;
+  logic load_free;
+  logic withdraw_right;
+  logic end_right;
+  logic lse_right;
+  logic data_right;
+  logic kind_right;
+  logic room_right;
+
+  assign reset_quiet = !wr_valid && !drain_ready && !rowst_ready && !susp_valid
+                       && !susp_rowst_valid;
+
+  // A drain beat is taken only while its own pass's row state is held, in
+  // the reference and in the unit
+  assign drain_pairs = !drain_fire || (paired_q && (paired_tag_q == head.tag)
+                                       && (u_fin.rs_q.job.ppage[1:0] == head.tag)
+                                       && (u_fin.rs_q.job.cmd == head.cmd)
+                                       && (u_fin.rs_q.job.pass == EW_PASS_W'(head.pass)));
+
+  // A row state is taken only after the one before has drained or been
+  // withdrawn
+  assign load_free = !rs_load || !paired_q;
+
+  // The unit withdraws exactly the row state whose pass the cut made stale
+  assign withdraw_right = u_fin.rs_withdraw == paired_gone;
+
+  assign end_right = !wr_end || ((eq_count_q != '0) && eq_head.fin && (eq_head.cmd == wr.cmd)
+                                 && (lse_seen_q == eq_head.lse)
+                                 && ((wr.status != EW_ST_OK) == eq_head.err));
+  assign lse_right = !wr_lse || ((eq_count_q != '0) && eq_head.lse && !lse_seen_q
+                                 && (eq_head.cmd == wr.cmd));
+  assign data_right = !wr_data || ((eq_count_q != '0) && eq_head.lse && !lse_seen_q
+                                   && (eq_head.cmd == wr.cmd));
+  assign kind_right = !wr_valid || (wr.kind == EW_WR_DATA) || (wr.kind == EW_WR_END);
+  assign room_right = !(eq_push && (eq_count_q == (EQ_PTR_W + 1)'(EQ_DEPTH)));
+
+`ifdef FORMAL
+  always_comb begin
+    if (!rst_ni) begin
+      f_reset_quiet : assert (reset_quiet);
+    end else begin
+      f_drain_pairs : assert (drain_pairs);
+      f_load_free : assert (load_free);
+      f_withdraw_right : assert (withdraw_right);
+`ifdef MERGE_FIN_RECORDS
+      f_end_right : assert (end_right);
+      f_lse_right : assert (lse_right);
+      f_data_right : assert (data_right);
+      f_kind_right : assert (kind_right);
+      f_room_right : assert (room_right);
+`endif
+    end
+  end
+`else
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> reset_quiet);
+  a_drain_pairs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_pairs);
+  a_load_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_free);
+  a_withdraw_right :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) withdraw_right);
+  a_end_right :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_right);
+  a_lse_right :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lse_right);
+  a_data_right :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_right);
+  a_kind_right :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kind_right);
+  a_room_right :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) room_right);
+`endif
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      c_withdraw : cover (paired_gone);
+      c_drain_after_withdraw : cover (drain_end && gone_seen_q);
+      c_error_end : cover (wr_end && (wr.status != EW_ST_OK));
+      c_lse_end : cover (wr_end && lse_seen_q);
+      c_save_between : cover (drain_take && seg_susp && drain_last_i && paired_q);
+    end
+  end
+`endif
+
+endmodule
