@@ -236,6 +236,11 @@ FV_OUT_CPL := rtl/ew_pkg.sv rtl/ew_fifo.sv dv/formal/abstract/ew_merge_prep.sv \
               dv/formal/abstract/ew_out_mac.sv dv/formal/abstract/ew_out_bank.sv \
               dv/formal/abstract/ew_merge_lane.sv rtl/ew_out_array.sv rtl/ew_merge_fin.sv \
               dv/formal/ew_out_cpl_fv.sv
+
+# Merge and finalize alone, over the same stand-ins
+FV_MERGE_FIN := rtl/ew_pkg.sv rtl/ew_fifo.sv dv/formal/abstract/ew_merge_prep.sv \
+                dv/formal/abstract/ew_merge_lane.sv rtl/ew_merge_fin.sv \
+                dv/formal/ew_merge_fin_fv.sv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -251,6 +256,7 @@ FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_or
 FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
+FV_RUNS    += ew_merge_fin.prove ew_merge_fin.records ew_merge_fin.cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -308,6 +314,10 @@ formal-lint:
 	    +define+OUT_CPL_ARRAY+OUT_CPL_BOUND +define+OUT_CPL_FIN +define+OUT_CPL_FIN+OUT_CPL_NOERR; do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
+	done
+	for d in "" +define+MERGE_FIN_RECORDS; do \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	    --assert $$d $(FV_MERGE_FIN) --top-module ew_merge_fin_fv || exit 1; \
 	done
 
 # =============================================================================

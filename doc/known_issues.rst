@@ -117,16 +117,36 @@ failing the suite.
   (``ew_out_cpl`` ``array``) shows that every pass end gives exactly one
   drain, in order, with its command end, and ``array_bound`` that the drain's
   last beat is taken within 68 cycles of the pass end while the drain's ready
-  is low for at most one cycle at a time. Merge and finalize is in no passing
-  proof. ``ew_out_cpl.prove``, ``ew_out_cpl.bound``, ``ew_out_cpl.fin``,
-  ``ew_out_cpl.fin_ok``, ``ew_out_cpl.array_err``, ``ew_out_cpl.bmc``,
-  ``ew_out_cpl.fin_bmc`` and ``ew_out_cpl.cover`` take in merge and
-  finalize or the drain's error state and ended undecided at the 900-second
-  time-out of their sby file, so they are listed in ``FV_OPEN`` (``make
-  formal-open``, outside CI). The end records at the write path, their error
-  states and the bound to the write path are therefore not proved. Beyond
-  the drain bound, no proof shows that a command completes at all, only that
-  it completes at most once and at its last page.
+  is low for at most one cycle at a time. Merge and finalize is proved alone
+  (``ew_merge_fin.prove`` and ``ew_merge_fin.records``, unbounded) over
+  free drain, row state and cut inputs: every drain beat pairs with the row
+  state of its own pass, a withdrawn row state is never paired and queues
+  nothing, every other row state taken pairs with one drain in order, a
+  command's END is queued at most once, with its error state, and no later
+  pass's drain is taken before it has been queued. The records are checked
+  where they enter the write queue and where the queue head becomes a
+  request, not at the write path. That a record is queued at all when no
+  later drain follows, and that every output chunk is written, are not
+  proved. The rules of the output array and the softmax unit
+  that this proof assumes are proved only for the drain order
+  (``dv/formal/README.rst`` section 3.7). ``ew_out_cpl.prove``,
+  ``ew_out_cpl.bound``, ``ew_out_cpl.fin``, ``ew_out_cpl.fin_ok``,
+  ``ew_out_cpl.array_err``, ``ew_out_cpl.bmc``, ``ew_out_cpl.fin_bmc`` and
+  ``ew_out_cpl.cover`` take in merge and finalize or the drain's error state
+  and ended undecided at the 900-second time-out of their sby file, so they
+  are listed in ``FV_OPEN`` (``make formal-open``, outside CI). The two units
+  are therefore in no proof together, and the drain's error state and the
+  bound to the write path are not proved. Beyond the drain bound, no proof
+  shows that a command completes at all, only that it completes at most once
+  and at its last page.
+* Merge and finalize reads the drain input's head dimension code in every
+  cycle, taken or not, to route the lane pipeline's second partial-sum
+  stage, which only D = 64 uses. A D = 64 beat in that stage is lost when the
+  untaken drain input of the next cycle names another head dimension. The
+  output array keeps the job of its last drain on its output and its saves
+  carry code 0, so this is not reached in the design, but no proof or
+  assertion checks it. A probe cover in the merge and finalize proof, whose
+  drain input is free between drains, reached the loss at step 10.
   Page order is proved in ``make formal`` on
   the scheduler, the walker, the fetch plan and one staging side, each unit
   alone with abstract neighbours. Their assumptions on each other are matched

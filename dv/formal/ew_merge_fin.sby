@@ -1,28 +1,24 @@
 [tasks]
 prove
 records
-records_ind
 cover
 
 [options]
 prove: mode prove
 records: mode prove
-records_ind: mode prove
-records_ind: depth 4
+records: depth 3
 cover: mode cover
-cover: depth 40
+cover: depth 27
 timeout 900
 
 [engines]
 prove: abc pdr
-records: abc pdr
-records_ind: smtbmc yices
-cover: smtbmc boolector
+records: smtbmc yices
+cover: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_merge_lane.sv ew_merge_fin.sv ew_merge_fin_fv.sv --top ew_merge_fin_fv
 records: read_slang -D FORMAL -D SYNTHESIS -D MERGE_FIN_RECORDS ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_merge_lane.sv ew_merge_fin.sv ew_merge_fin_fv.sv --top ew_merge_fin_fv
-records_ind: read_slang -D FORMAL -D SYNTHESIS -D MERGE_FIN_RECORDS ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_merge_lane.sv ew_merge_fin.sv ew_merge_fin_fv.sv --top ew_merge_fin_fv
 cover: read_slang -D FORMAL -D SYNTHESIS -D MERGE_FIN_RECORDS ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_merge_lane.sv ew_merge_fin.sv ew_merge_fin_fv.sv --top ew_merge_fin_fv
 prep -top ew_merge_fin_fv
 memory_map

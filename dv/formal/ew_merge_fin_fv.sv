@@ -24,15 +24,15 @@ module ew_merge_fin_fv
     input logic [         3:0] new_rows_i,
 
     // Row state stream of the softmax unit
-    input logic                rowst_valid_i,
-    input logic                rowst_susp_i,
+    input logic rowst_valid_i,
+    input logic rowst_susp_i,
 
     // Drain stream of the output array
-    input logic                drain_valid_i,
-    input logic                drain_susp_i,
-    input logic [         2:0] drain_row_i,
-    input logic [         1:0] drain_acc_i,
-    input logic                drain_last_i,
+    input logic       drain_valid_i,
+    input logic       drain_susp_i,
+    input logic [2:0] drain_row_i,
+    input logic [1:0] drain_acc_i,
+    input logic       drain_last_i,
 
     input ew_cut_t cut_i,
 
@@ -68,18 +68,18 @@ module ew_merge_fin_fv
 
   function automatic ew_job_t job_of(input pass_t item, input logic drain_side);
     ew_job_t job;
-    job             = '0;
-    job.cmd         = item.cmd;
-    job.pass        = EW_PASS_W'(item.pass);
-    job.lpage       = EW_LPAGE_W'(item.lpage);
-    job.ppage       = 32'(item.tag);
-    job.part_last   = 1'b1;
-    job.pass_last   = 1'b1;
-    job.cmd_last    = item.cmd_last;
-    job.high        = item.high;
-    job.dcode       = item.dcode;
-    job.rows        = item.rows;
-    job.err         = (drain_side ? item.drain_err : item.rowst_err) ? EW_ST_PAGEFAULT : EW_ST_OK;
+    job           = '0;
+    job.cmd       = item.cmd;
+    job.pass      = EW_PASS_W'(item.pass);
+    job.lpage     = EW_LPAGE_W'(item.lpage);
+    job.ppage     = 32'(item.tag);
+    job.part_last = 1'b1;
+    job.pass_last = 1'b1;
+    job.cmd_last  = item.cmd_last;
+    job.high      = item.high;
+    job.dcode     = item.dcode;
+    job.rows      = item.rows;
+    job.err       = (drain_side ? item.drain_err : item.rowst_err) ? EW_ST_PAGEFAULT : EW_ST_OK;
     return job;
   endfunction
 
@@ -149,21 +149,21 @@ module ew_merge_fin_fv
   // Pass queue
   // ===========================================================================
 
-  pass_t [PQ_DEPTH-1:0] pq_q;
-  logic  [PQ_DEPTH-1:0] stale_q;
-  logic  [PQ_CNT_W-1:0] pq_count_q;
-  logic  [PQ_CNT_W-1:0] rs_ptr_q;
-  logic  [         1:0] tag_q;
-  logic  [PQ_DEPTH-1:0] stale_now;
-  logic                 pq_push;
-  logic                 pq_pop;
-  pass_t                new_item;
-  pass_t                head;
-  pass_t                rs_item;
+  pass_t   [PQ_DEPTH-1:0] pq_q;
+  logic    [PQ_DEPTH-1:0] stale_q;
+  logic    [PQ_CNT_W-1:0] pq_count_q;
+  logic    [PQ_CNT_W-1:0] rs_ptr_q;
+  logic    [         1:0] tag_q;
+  logic    [PQ_DEPTH-1:0] stale_now;
+  logic                   pq_push;
+  logic                   pq_pop;
+  pass_t                  new_item;
+  pass_t                  head;
+  pass_t                  rs_item;
 
-  ew_cut_t              cut_prev_q;
-  logic                 cut_prev2_q;
-  logic                 cut_rise;
+  ew_cut_t                cut_prev_q;
+  logic                   cut_prev2_q;
+  logic                   cut_rise;
 
   assign cut_rise = cut_i.valid && !cut_prev_q.valid;
   assign head     = pq_q[0];
@@ -275,7 +275,7 @@ module ew_merge_fin_fv
   assign pq_push = new_i && (pq_count_q != PQ_CNT_W'(PQ_DEPTH));
 
   always_comb begin
-    rs_ptr_next = rs_ptr_q + PQ_CNT_W'(rs_load || rs_skip) - PQ_CNT_W'(pq_pop);
+    rs_ptr_next   = rs_ptr_q + PQ_CNT_W'(rs_load || rs_skip) - PQ_CNT_W'(pq_pop);
     pq_count_next = pq_count_q + PQ_CNT_W'(pq_push) - PQ_CNT_W'(pq_pop);
   end
 
@@ -352,10 +352,10 @@ module ew_merge_fin_fv
 
   // The row state merge and finalize holds for the head pass, until the
   // pass's last drain beat or its withdrawal
-  logic                paired_q;
-  logic [         1:0] paired_tag_q;
-  logic                paired_gone;
-  logic                gone_seen_q;
+  logic       paired_q;
+  logic [1:0] paired_tag_q;
+  logic       paired_gone;
+  logic       gone_seen_q;
 
   always_comb begin
     paired_gone = 1'b0;
@@ -446,9 +446,9 @@ module ew_merge_fin_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eq_q       <= '0;
-      eq_head_q  <= '0;
-      eq_count_q <= '0;
+      eq_q         <= '0;
+      eq_head_q    <= '0;
+      eq_count_q   <= '0;
       lse_seen_q   <= 1'b0;
       failed_q     <= '0;
       cur_failed_q <= 1'b0;
@@ -547,16 +547,16 @@ module ew_merge_fin_fv
   // Properties
   // ===========================================================================
 
-  logic reset_quiet;
-  logic drain_pairs;
-  logic load_free;
-  logic withdraw_right;
-  logic end_right;
-  logic lse_right;
-  logic data_right;
-  logic kind_right;
-  logic room_right;
-  logic hold_right;
+  logic       reset_quiet;
+  logic       drain_pairs;
+  logic       load_free;
+  logic       withdraw_right;
+  logic       end_right;
+  logic       lse_right;
+  logic       data_right;
+  logic       kind_right;
+  logic       room_right;
+  logic       hold_right;
   logic       wr_hold_q;
   ew_wr_req_t wr_held_q;
 
@@ -658,26 +658,26 @@ module ew_merge_fin_fv
   localparam logic [1:0] TAIL_IDLE = 2'd0;
   localparam logic [1:0] TAIL_END = 2'd3;
 
-  logic                model_ok;
-  logic                pair_held;
-  logic                pair_at;
-  logic                pair_state;
-  logic                pair_taken;
-  logic                rec_ok;
-  logic                slot_ok;
-  logic                pipe_ok;
-  logic                cur;
-  logic [PQ_CNT_W-1:0] paired_at;
-  pass_t               paired_item;
-  ew_rowstate_t        paired_rowst;
-  logic [         1:0] tail;
-  logic [EW_CMD_W-1:0] cur_cmd;
+  logic                        model_ok;
+  logic                        pair_held;
+  logic                        pair_at;
+  logic                        pair_state;
+  logic                        pair_taken;
+  logic                        rec_ok;
+  logic                        slot_ok;
+  logic                        pipe_ok;
+  logic                        cur;
+  logic         [PQ_CNT_W-1:0] paired_at;
+  pass_t                       paired_item;
+  ew_rowstate_t                paired_rowst;
+  logic         [         1:0] tail;
+  logic         [EW_CMD_W-1:0] cur_cmd;
 
-  assign tail         = u_fin.tail_q;
-  assign cur_cmd      = u_fin.rs_q.job.cmd;
-  assign cur          = (paired_q && d_fired_q) || (tail != TAIL_IDLE);
-  assign paired_at    = PQ_CNT_W'(paired_tag_q - pq_q[0].tag);
-  assign paired_item  = pq_q[paired_at[0]];
+  assign tail        = u_fin.tail_q;
+  assign cur_cmd     = u_fin.rs_q.job.cmd;
+  assign cur         = (paired_q && d_fired_q) || (tail != TAIL_IDLE);
+  assign paired_at   = PQ_CNT_W'(paired_tag_q - pq_q[0].tag);
+  assign paired_item = pq_q[paired_at[0]];
 
   always_comb begin
     paired_rowst     = '0;
