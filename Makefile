@@ -315,7 +315,7 @@ formal-lint:
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
 	done
-	for d in "" +define+MERGE_FIN_RECORDS; do \
+	for d in +define+MERGE_FIN_PASSES=4 +define+MERGE_FIN_RECORDS; do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $$d $(FV_MERGE_FIN) --top-module ew_merge_fin_fv || exit 1; \
 	done

@@ -17,7 +17,7 @@ records: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_merge_lane.sv ew_merge_fin.sv ew_merge_fin_fv.sv --top ew_merge_fin_fv
+prove: read_slang -D FORMAL -D SYNTHESIS -D MERGE_FIN_PASSES=4 ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_merge_lane.sv ew_merge_fin.sv ew_merge_fin_fv.sv --top ew_merge_fin_fv
 records: read_slang -D FORMAL -D SYNTHESIS -D MERGE_FIN_RECORDS ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_merge_lane.sv ew_merge_fin.sv ew_merge_fin_fv.sv --top ew_merge_fin_fv
 cover: read_slang -D FORMAL -D SYNTHESIS -D MERGE_FIN_RECORDS ew_pkg.sv ew_fifo.sv ew_merge_prep.sv ew_merge_lane.sv ew_merge_fin.sv ew_merge_fin_fv.sv --top ew_merge_fin_fv
 prep -top ew_merge_fin_fv

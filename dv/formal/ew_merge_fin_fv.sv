@@ -41,11 +41,21 @@ module ew_merge_fin_fv
     input logic wr_ready_i
 );
 
+  // Pass ends held by the reference, two for the induction
+`ifdef MERGE_FIN_PASSES
+  localparam int PQ_DEPTH = `MERGE_FIN_PASSES;
+`else
   localparam int PQ_DEPTH = 2;
+`endif
   localparam int PQ_CNT_W = $clog2(PQ_DEPTH + 1);
+  localparam int PQ_IDX_W = $clog2(PQ_DEPTH);
   localparam int EQ_DEPTH = 2;
   localparam int EQ_PTR_W = $clog2(EQ_DEPTH);
   localparam int SLOTS = 1 << EW_CMD_W;
+
+  if (PQ_DEPTH > 4) begin : g_tag_check
+    $error("ew_merge_fin_fv: the two-bit pass tag numbers four pass ends at most");
+  end
 
   // ===========================================================================
   // Pass records
@@ -160,6 +170,7 @@ module ew_merge_fin_fv
   pass_t                  new_item;
   pass_t                  head;
   pass_t                  rs_item;
+  logic    [PQ_IDX_W-1:0] rs_idx;
 
   ew_cut_t                cut_prev_q;
   logic                   cut_prev2_q;
@@ -167,7 +178,8 @@ module ew_merge_fin_fv
 
   assign cut_rise = cut_i.valid && !cut_prev_q.valid;
   assign head     = pq_q[0];
-  assign rs_item  = pq_q[rs_ptr_q[0]];
+  assign rs_idx   = PQ_IDX_W'(rs_ptr_q);
+  assign rs_item  = pq_q[rs_idx];
 
   always_comb begin
     for (int e = 0; e < PQ_DEPTH; e++) begin
@@ -205,8 +217,8 @@ module ew_merge_fin_fv
   logic rs_hold_susp_q;
 
   assign rs_avail    = rs_ptr_q < pq_count_q;
-  assign rs_offer_ok = rs_avail && !stale_q[rs_ptr_q[0]] && (!stale_now[rs_ptr_q[0]] || cut_rise);
-  assign rs_skip     = rs_avail && stale_q[rs_ptr_q[0]];
+  assign rs_offer_ok = rs_avail && !stale_q[rs_idx] && (!stale_now[rs_idx] || cut_rise);
+  assign rs_skip     = rs_avail && stale_q[rs_idx];
   assign rowst_valid = rowst_valid_i && (rowst_susp_i || rs_offer_ok);
   assign rs_take     = rowst_valid && rowst_ready;
   assign rs_load     = rs_take && !rowst_susp_i;
@@ -267,9 +279,9 @@ module ew_merge_fin_fv
 
   logic [PQ_CNT_W-1:0] rs_ptr_next;
   logic [PQ_CNT_W-1:0] pq_count_next;
-  logic [PQ_CNT_W-2:0] pq_free;
+  logic [PQ_IDX_W-1:0] pq_free;
 
-  assign pq_free = (PQ_CNT_W - 1)'(pq_count_q - PQ_CNT_W'(pq_pop));
+  assign pq_free = PQ_IDX_W'(pq_count_q - PQ_CNT_W'(pq_pop));
 
   assign pq_pop  = drain_end || ((pq_count_q != '0) && stale_q[0] && (rs_ptr_q != '0));
   assign pq_push = new_i && (pq_count_q != PQ_CNT_W'(PQ_DEPTH));
@@ -510,12 +522,15 @@ module ew_merge_fin_fv
 
   // The cut is held from its arrival for two cycles at least, names pages of
   // the small ranges used here, and never makes stale the last page of a
-  // pass whose drain has begun
+  // pass whose drain has begun. Fields the unit does not read are tied low.
   assign cut_legal = (!cut_prev_q.valid || !cut_i.valid || (cut_i == cut_prev_q))
                      && (!cut_prev_q.valid || cut_prev2_q || cut_i.valid)
-                     && (cut_i.pass[EW_PASS_W-1:1] == '0) && (cut_i.lpage[EW_LPAGE_W-1:2] == '0)
-                     && (cut_i.part == '0) && (32'(cut_i.cmd) < CFG.cmd_slots) && !cut_i.kept && !cut_i.part_last && !cut_i.pass_last
-                     && !cut_i.cmd_last && !(d_open_q && stale_now[0]);
+                     && (cut_i.pass[EW_PASS_W-1:1] == '0)
+                     && (cut_i.lpage[EW_LPAGE_W-1:2] == '0)
+                     && (32'(cut_i.cmd) < CFG.cmd_slots)
+                     && (cut_i.part == '0) && !cut_i.kept && !cut_i.part_last
+                     && !cut_i.pass_last && !cut_i.cmd_last
+                     && !(d_open_q && stale_now[0]);
 
   assign hold_legal = (!rs_hold_q || (rs_hold_susp_q ? (rowst_valid_i && rowst_susp_i)
                                                      : (!rs_offer_ok || (rowst_valid_i
@@ -658,6 +673,10 @@ module ew_merge_fin_fv
   localparam logic [1:0] TAIL_IDLE = 2'd0;
   localparam logic [1:0] TAIL_END = 2'd3;
 
+  if (PQ_DEPTH != 2) begin : g_depth_check
+    $error("ew_merge_fin_fv: the invariants are written for two pass ends");
+  end
+
   logic                        model_ok;
   logic                        pair_held;
   logic                        pair_at;
@@ -725,18 +744,25 @@ module ew_merge_fin_fv
                           || (paired_q && (paired_at == PQ_CNT_W'(1))));
 
   // Records of the pass being finalized
-  assign rec_ok = (cur || ((eq_count_q == '0) && !lse_seen_q))
-                  && (!cur || ((eq_count_q == (EQ_PTR_W + 1)'(!cur_failed_q || u_fin.rs_q.job.cmd_last))
-                               && (eq_count_q == '0 || ((eq_head.cmd == cur_cmd)
-                                                        && (eq_head.fin == u_fin.rs_q.job.cmd_last)
-                                                        && (eq_head.lse == !cur_failed_q)
-                                                        && (eq_head.err == cur_failed_q)))
-                               && (lse_seen_q == ((tail == TAIL_END) && !cur_failed_q))))
-                  && ((tail == TAIL_IDLE) || (u_fin.rs_valid_q && (u_fin.tail_err_q == cur_failed_q)
-                                             && (!u_fin.tail_err_q
-                                                 || (u_fin.slot_status_q[cur_cmd] != EW_ST_OK)
-                                                 || (u_fin.tail_status_q != EW_ST_OK))))
-                  && ((tail != TAIL_END) || u_fin.rs_q.job.cmd_last);
+  logic cur_last;
+  logic recs_due;
+  logic head_ok;
+  logic tail_ok;
+
+  assign cur_last = u_fin.rs_q.job.cmd_last;
+  assign recs_due = !cur_failed_q || cur_last;
+  assign head_ok  = (eq_count_q == '0) || ((eq_head.cmd == cur_cmd) && (eq_head.fin == cur_last)
+                                          && (eq_head.lse == !cur_failed_q)
+                                          && (eq_head.err == cur_failed_q));
+  assign tail_ok  = (tail == TAIL_IDLE)
+                    || (u_fin.rs_valid_q && (u_fin.tail_err_q == cur_failed_q)
+                        && (!u_fin.tail_err_q || (u_fin.slot_status_q[cur_cmd] != EW_ST_OK)
+                            || (u_fin.tail_status_q != EW_ST_OK))
+                        && ((tail != TAIL_END) || cur_last));
+  assign rec_ok   = (cur || ((eq_count_q == '0) && !lse_seen_q))
+                    && (!cur || ((eq_count_q == (EQ_PTR_W + 1)'(recs_due)) && head_ok
+                                 && (lse_seen_q == ((tail == TAIL_END) && !cur_failed_q))))
+                    && tail_ok;
 
   // Sticky command errors agree with the reference, which takes a pass's
   // error at its first drain beat and the unit at its tail
