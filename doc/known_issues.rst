@@ -145,8 +145,9 @@ failing the suite.
   untaken drain input of the next cycle names another head dimension. The
   output array keeps the job of its last drain on its output and its saves
   carry code 0, so this is not reached in the design, but no proof or
-  assertion checks it. A probe cover in the merge and finalize proof, whose
-  drain input is free between drains, reached the loss at step 10.
+  assertion checks it. A cover point added to a copy of the merge and
+  finalize wrapper, whose drain input is free between drains, reached the
+  loss at step 10.
   Page order is proved in ``make formal`` on
   the scheduler, the walker, the fetch plan and one staging side, each unit
   alone with abstract neighbours. Their assumptions on each other are matched
