@@ -126,15 +126,6 @@ failing the suite.
   bound to the write path are not proved. Beyond the drain bound, no proof
   shows that a command completes at all, only that it completes at most once
   and at its last page.
-* Merge and finalize reads the drain input's head dimension code in every
-  cycle, taken or not, to route the lane pipeline's second partial-sum
-  stage, which only D = 64 uses. A D = 64 beat in that stage is lost when the
-  untaken drain input of the next cycle names another head dimension. The
-  output array keeps the job of its last drain on its output and its saves
-  carry code 0, so this is not reached in the design, but no proof or
-  assertion checks it. A cover point added to a copy of the merge and
-  finalize wrapper, whose drain input is free between drains, reached the
-  loss at step 10.
   Page order is proved in ``make formal`` on
   the scheduler, the walker, the fetch plan and one staging side, each unit
   alone with abstract neighbours. Their assumptions on each other are matched

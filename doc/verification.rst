@@ -734,9 +734,20 @@ shared machine at a load average of about 25. The drain bound of 68 cycles holds
 most one cycle at a time. Copies of the RTL with a fault were not run. The
 runs that take in merge and finalize, and the error state of the drain,
 ended undecided at the 900-second time-out of their sby files (``make
-formal-open``, ``doc/known_issues.rst``), so the end records at the write
-path, their error states and the 220-cycle bound to the write path are not
-proved. No proof found a fault in either unit.
+formal-open``, ``doc/known_issues.rst``).
+
+Merge and finalize is proved alone in the ``ew_merge_fin`` wrapper
+(``dv/formal/README.rst`` section 3.7), over free drain, row state and cut
+inputs held to the rules of the output array and the softmax unit. ``prove``
+(abc pdr) shows that every drain beat meets the row state of its own pass,
+that a row state is taken only after the one before it has drained or been
+withdrawn, and that a row state is withdrawn exactly when a cut makes its
+pass stale before its first drain beat. ``records`` (k-induction at depth 3)
+shows that every END record is queued once, in order and with its error
+status, before any later pass's drain is taken, and that the records reach
+the write port unchanged. The two runs and ``cover`` take 143 CPU seconds.
+The drain's error state, the two units together and the 220-cycle bound to
+the write path are not proved. No proof found a fault in either unit.
 
 8.4.1 Top-level properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
