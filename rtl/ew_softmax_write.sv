@@ -409,6 +409,8 @@ module ew_softmax_write
       if (dirty) begin
         bank_seen_q <= '0;
       end
+      // Not gated by susp_bank as the row sum is. A resume job without a bank
+      // image continues partition 0, which reads no bank (a_restore_no_bank).
       if (restore_due) begin
         bank_seen_q <= restore_bank_seen_i;
       end
@@ -500,6 +502,13 @@ module ew_softmax_write
   a_first_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (end3_q && (end3_job_q.part == '0)) |-> (code_new.bank_seen == '0) && !code_new.merge_any);
+
+  // A resume job without a bank image continues the pass's first partition,
+  // and its row state was saved with no bank row seen
+  a_restore_no_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (restore_due && !score_i.job.susp_bank) |-> (score_i.job.part == '0)
+                                                && (restore_bank_seen_i == '0));
 
   // A pass's flags start from its first score
   a_first_flags :
