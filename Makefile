@@ -236,6 +236,11 @@ FV_OUT_CPL := rtl/ew_pkg.sv rtl/ew_fifo.sv dv/formal/abstract/ew_merge_prep.sv \
               dv/formal/abstract/ew_out_mac.sv dv/formal/abstract/ew_out_bank.sv \
               dv/formal/abstract/ew_merge_lane.sv rtl/ew_out_array.sv rtl/ew_merge_fin.sv \
               dv/formal/ew_out_cpl_fv.sv
+
+# Softmax row over a formal stand-in of the row sum (dv/formal/abstract), so
+# it is compiled apart from FV_RTL
+FV_SMX     := rtl/ew_pkg.sv rtl/ew_fifo.sv rtl/ew_softmax_pkg.sv dv/formal/abstract/ew_softmax_sum.sv \
+              rtl/ew_softmax_row.sv dv/formal/ew_softmax_row_fv.sv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -251,6 +256,9 @@ FV_RUNS    += ew_bt_order.prove ew_bt_order.cover ew_plan_order.prove ew_plan_or
 FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
+FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first
+FV_COVERS  += ew_softmax_row.cover
+FV_OPEN    += ew_softmax_row.save ew_softmax_row.room
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -309,6 +317,8 @@ formal-lint:
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
 	done
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	  --assert $(FV_SMX) --top-module ew_softmax_row_fv
 
 # =============================================================================
 # Coverage
