@@ -767,6 +767,7 @@ module tb_softmax;
   // page runs out; a restored resume page is coming in when another command
   // is cut; a running restore page ends
   int reuse_hits;
+  int late_hits;
   int ahead_hits;
   int runout_hits;
   int behind_hits;
@@ -781,6 +782,10 @@ module tb_softmax;
           && (dut.u_row.done_meta_q.job.lpage == cut.lpage) && dut.u_row.done_meta_q.job.pass_last
           && !cut.none)
         reuse_hits++;
+      if (dut.u_row.done_valid_q && (dut.u_row.done_pipe_q != '0)
+          && (dut.u_row.done_meta_q.job.cmd == cut.cmd) && (dut.u_row.done_meta_q.job.pass == cut.pass)
+          && (dut.u_row.done_meta_q.job.lpage == cut.lpage) && !cut.none)
+        late_hits++;
       if (dut.u_write.wstate_job_q.high && !cut.none) ahead_hits++;
       if ((dut.rtok != '0) && job_stale(cut, dut.u_read.issued_q[dut.rsel].job)) runout_hits++;
       if (dut.full[dut.rsel] && (dut.rtok == '0) && job_stale(cut, dut.u_write.half_job_q[dut.rsel])
@@ -840,6 +845,7 @@ module tb_softmax;
   localparam int SUSP_REUSE = 1;  // the last command on the slot ended on the cut's pass and page
   localparam int SUSP_AHEAD = 2;  // the high pass is emitted ahead of the marker
   localparam int SUSP_OTHER = 3;  // another command is cut while the resume page comes in
+  localparam int SUSP_LATE = 4;  // the cut page follows an earlier command's page of its pass and page
 
   // A normal pass is cut for a high pass and resumed from the page after
   // the cut, with the row state the softmax unit saved
@@ -871,6 +877,15 @@ module tb_softmax;
       pass_count--;
       lpage_count--;
     end
+
+    // A two-page pass on the same slot, whose first page the cut page reuses.
+    // The cut page follows its last page at once, so the cut arrives while
+    // that last page's record is still on its way to the save.
+    if (mode == SUSP_LATE) begin
+      gen_pass(2, 1'b0, 1'b0, K_ANY, 0, susp_cmd, 1'b0);
+      pass_count--;
+      lpage_count -= 2;
+    end
     hold_gen = 1'b1;
     gen_pass(pages, (mode == SUSP_AHEAD), (mode == SUSP_AHEAD), K_ANY, part_size, susp_cmd, 1'b0);
     cq  = hold_q;
@@ -901,6 +916,10 @@ module tb_softmax;
         page     = 0;
         trig_tok = int'($urandom_range(TOKENS - 2));
       end
+      if (mode == SUSP_LATE) begin
+        page     = 0;
+        trig_tok = int'($urandom_range(1));
+      end
       // An FP8 cut page before a BF16 page holds the next page's issue until
       // the cut arrives, so the high page waits behind a stale page
       if (ahead) begin
@@ -919,6 +938,18 @@ module tb_softmax;
     for (int i = 0; i < sent; i++) begin
       in_q.push_back(cq[i]);
       in_vs_q.push_back(cvq[i]);
+    end
+
+    // The earlier command's first page has the cut page's fields, so the
+    // trigger waits for that command's last page
+    if (mode == SUSP_LATE) begin
+      trig_armed = 1'b0;
+      waited     = 0;
+      while (!(prob_valid && prob_ready && (int'(prob.job.lpage) == trig_lpage + 1))) begin
+        @(posedge clk);
+        if (++waited > 20000) $fatal(1, "last page of the earlier command never left");
+      end
+      trig_armed = 1'b1;
     end
 
     // The output holds at the cut page's last probability until the high
@@ -1098,6 +1129,7 @@ module tb_softmax;
     for (int n = 0; n < count; n++) begin
       case (mode)
         SUSP_REUSE: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_REUSE);
+        SUSP_LATE: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_LATE);
         SUSP_AHEAD:
         gen_susp(int'($urandom_range(3, 8)), int'($urandom_range(0, 3)), 1'b0, 1'b0, SUSP_AHEAD);
         default: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_OTHER);
@@ -1223,9 +1255,10 @@ module tb_softmax;
   // Each directed window must have been reached
   task automatic check_windows(string name);
     $display(
-        "windows: %0d pass-end records on a reused slot, %0d high pages ahead of a cut, %0d live pages behind a stale one, %0d run-outs, %0d other cuts in a restored page",
-        reuse_hits, ahead_hits, behind_hits, runout_hits, other_hits);
+        "windows: %0d pass-end records on a reused slot, %0d cuts behind a record on its way, %0d high pages ahead of a cut, %0d live pages behind a stale one, %0d run-outs, %0d other cuts in a restored page",
+        reuse_hits, late_hits, ahead_hits, behind_hits, runout_hits, other_hits);
     if ((((name == "") || (name == "reuse")) && (reuse_hits == 0))
+        || ((name == "late") && (late_hits == 0))
         || (((name == "") || (name == "ahead"))
             && ((ahead_hits == 0) || (behind_hits == 0) || (runout_hits == 0)))
         || (((name == "") || (name == "other")) && (other_hits == 0))) begin
@@ -1251,6 +1284,7 @@ module tb_softmax;
     foreign_cut      = 1'b0;
     stall_armed      = 1'b0;
     reuse_hits       = 0;
+    late_hits        = 0;
     ahead_hits       = 0;
     runout_hits      = 0;
     behind_hits      = 0;
@@ -1292,6 +1326,7 @@ module tb_softmax;
     if ($value$plusargs("directed=%s", directed)) begin
       case (directed)
         "reuse": directed_susp(SUSP_REUSE, 24);
+        "late": directed_susp(SUSP_LATE, 24);
         "ahead": directed_susp(SUSP_AHEAD, 24);
         "other": directed_susp(SUSP_OTHER, 24);
         default: $fatal(1, "unknown directed test %s", directed);
