@@ -257,8 +257,6 @@ FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
 FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first
-FV_COVERS  += ew_softmax_row.cover
-FV_OPEN    += ew_softmax_row.save ew_softmax_row.room
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -276,6 +274,8 @@ FV_KNOWN   :=
 FV_OPEN    := ew_out_cpl.prove ew_out_cpl.bound ew_out_cpl.fin \
               ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover \
               ew_out_cpl.fin_bmc
+FV_OPEN    += ew_softmax_row.save ew_softmax_row.room
+FV_COVERS  += ew_softmax_row.cover
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"
