@@ -254,6 +254,11 @@ FV_OUT_CPL := rtl/ew_pkg.sv rtl/ew_fifo.sv dv/formal/abstract/ew_merge_prep.sv \
 FV_MERGE_FIN := rtl/ew_pkg.sv rtl/ew_fifo.sv dv/formal/abstract/ew_merge_prep.sv \
                 dv/formal/abstract/ew_merge_lane.sv rtl/ew_merge_fin.sv \
                 dv/formal/ew_merge_fin_fv.sv
+
+# Softmax row over a formal stand-in of the row sum (dv/formal/abstract), so
+# it is compiled apart from FV_RTL
+FV_SMX     := rtl/ew_pkg.sv rtl/ew_fifo.sv rtl/ew_softmax_pkg.sv dv/formal/abstract/ew_softmax_sum.sv \
+              rtl/ew_softmax_row.sv dv/formal/ew_softmax_row_fv.sv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -270,6 +275,7 @@ FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
 FV_RUNS    += ew_merge_fin.prove ew_merge_fin.records ew_merge_fin.cover
+FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -287,6 +293,8 @@ FV_KNOWN   :=
 FV_OPEN    := ew_out_cpl.prove ew_out_cpl.bound ew_out_cpl.fin \
               ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover \
               ew_out_cpl.fin_bmc
+FV_OPEN    += ew_softmax_row.save ew_softmax_row.room
+FV_COVERS  += ew_softmax_row.cover
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"
@@ -332,6 +340,8 @@ formal-lint:
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	    --assert $$d $(FV_MERGE_FIN) --top-module ew_merge_fin_fv || exit 1; \
 	done
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	  --assert $(FV_SMX) --top-module ew_softmax_row_fv
 
 # =============================================================================
 # Coverage
