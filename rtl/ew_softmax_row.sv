@@ -359,10 +359,13 @@ module ew_softmax_row
 
   // A cut at a pass's last page saves nothing, so such a record is never the
   // cut page's. It can be the last page of an earlier command in the slot.
-  // The save also waits while a page end is on its way to the record, since
-  // the record held then can be that command's earlier page with the cut
-  // page's pass and page.
-  assign save_match = done_valid_q && (done_pipe_q == '0) && (done_meta_q.job.cmd == cut_i.cmd)
+  // The save also waits while a page end of the cut's command slot is on its
+  // way to the record, since the record held then is older and can be an
+  // earlier command's page with the cut page's pass and page. Page ends of
+  // other slots do not hold it, because they would overwrite the cut page's
+  // record while the save waited.
+  assign save_match = done_valid_q && !((done_pipe_q != '0) && (sum_meta_q.job.cmd == cut_i.cmd))
+                      && (done_meta_q.job.cmd == cut_i.cmd)
                       && (done_meta_q.job.pass == cut_i.pass) && (done_meta_q.job.lpage == cut_i.lpage)
                       && !done_meta_q.job.high && !done_meta_q.job.pass_last;
   assign save_push = save_pend_q && save_match && rs_room && !rowst_push;
