@@ -923,3 +923,28 @@ here that is listed in section 10 does not yet pass.
      - A cut that makes the resume page stale also holds back a restore page
        due to start in the same cycle.
      - ``top_race_restore_kept_jit2``
+   * - 96
+     - Command A in a slot runs a two-page pass and command B then takes the
+       slot with the same pass. A saving cut falls on B's first page while A's
+       last page end is still on its way to the row sum's page record, which
+       holds A's first page, with B's pass and page. The save took A's row
+       state as B's saved state.
+     - high
+     - The save waits while a page end of the cut's slot is on its way to the
+       record. Page ends of other slots do not hold it, since they would
+       overwrite the cut page's record while the save waited.
+     - ``unit_softmax_late_record`` (fails, section 10.3), proof
+       ``ew_softmax_row.save`` (``save_own``, open)
+   * - 97
+     - Merge and finalize chose whether a beat in the lane pipeline takes the
+       second partial-sum stage from the drain input's head dimension code,
+       whether or not a beat was taken. An idle drain input naming another
+       head dimension in the cycle after a D = 64 beat would skip the stage
+       and lose the beat, and the select was unknown after reset in a netlist
+       simulation.
+     - low
+     - The select takes the code of the last beat taken, from a register with
+       a reset. The output array holds its last drain's job on its output, so
+       the design did not reach the loss.
+     - proof ``ew_merge_fin`` (a cover on a copy of the wrapper reached the
+       loss before the change), ``make gate-reset``

@@ -47,20 +47,23 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out eight units of the small build under the present
+* ``make pnr`` has laid out nine units of the small build under the present
   SDC with a passing report check (section 6.5.3): ``ew_out_mac``,
   ``ew_out_bank``, ``ew_sched``, ``ew_score_scale``, ``ew_stats``,
-  ``ew_fp8_vscale``, ``ew_merge_lane`` and ``ew_softmax_exp2``.
-  ``ew_bt_walker`` has a layout only under the earlier SDC, whose hold budgets
-  did not compose and whose reset port was not timed, so it needs a new run. A run of ``ew_bt_walker`` under the present SDC was stopped in
-  detailed routing to free memory, with no result. ``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_write_path``,
-  ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store`` have no layout, nor have
-  ``ew_score_row``, ``ew_softmax_sum``, ``ew_merge_prep`` or the query loader.
-  Two runs of ``ew_write_path`` and one of ``ew_merge_prep`` were ended in
-  detailed routing by the out-of-memory killer while other work held the
-  machine's memory. Three runs of up to 9 GB each do not fit beside the other
-  work on the project's machine. The datapath units and the top have not been
-  laid out through their sub-blocks.
+  ``ew_fp8_vscale``, ``ew_merge_lane``, ``ew_softmax_exp2`` and
+  ``ew_softmax_sum``. The layout of ``ew_bt_walker`` fails the check with a
+  hold slack of -5.9 ps at BC on its ``job_o`` outputs, because the 30 ps
+  margin of hold repair after global routing is not kept after detailed
+  routing, and a run with a 50 ps margin stopped at the resizer's buffer
+  limit. The walker's sign-off is therefore not met. ``ew_cmd_proc``,
+  ``ew_kv_fetch``, ``ew_write_path``, ``ew_kv_stage``, ``ew_append`` and
+  ``ew_susp_store`` have no layout, nor have ``ew_score_row``,
+  ``ew_merge_prep`` or the query loader. Two runs of ``ew_write_path`` and
+  one of ``ew_merge_prep`` were ended in detailed routing by the
+  out-of-memory killer while other work held the machine's memory. Three
+  runs of up to 9 GB each do not fit beside the other work on the project's
+  machine. The datapath units and the top have not been laid out through
+  their sub-blocks.
 * The port hold budget (section 6.5.3) assumes that the top's clock tree
   delivers the edge to every unit's clock pin at the same time, within the
   10 ps of hold uncertainty. The top is not laid out, so that skew is not
@@ -93,6 +96,18 @@ failing the suite.
   their valid is not low.
 * ``make synth`` times the design in levels before placement, without wire
   parasitics (section 6.5).
+* The softmax row's control is proved over a stand-in of the row sum
+  without arithmetic (``dv/formal/ew_softmax_row_fv.sv``).
+  ``ew_softmax_row.fill`` (k-induction) shows that a restore feeds at most
+  one restore page and that a dropped or stale restore feeds none, and
+  ``ew_softmax_row.first`` (abc pdr) that a partition's first page enters
+  the sum with a zero running sum. ``ew_softmax_row.save`` and
+  ``ew_softmax_row.room`` check that a save pushes the row state of the cut
+  page itself and that the page record is not overwritten while the save
+  waits. They ended undecided at their 600-second time-out and are in
+  ``FV_OPEN``. ``save`` assumes that no later page ends at the sum before the
+  save, which the depth argument of section 8.6.1 gives and no proof shows,
+  and ``room`` drops that assumption.
 * Formal proofs of the acceptance properties are split over units (section
   8.4). The scheduler proof is unbounded but uses two slots,
   shapes of at most three pages and two passes, and an abstract output array
@@ -279,6 +294,15 @@ failing the suite.
 
 10.3 Failing tests
 ------------------
+
+* ``unit_softmax_late_record`` fails. It cuts a command on its first page
+  while the last page end of the slot's previous command is on its way to
+  the row sum's page record (design review row 96). On the RTL before the
+  save waited for that page end, 43 row state fields differed from the
+  testbench's reference. With the wait, the previous command's pass-end row
+  state arrives where the testbench expects the saved row state, 18 fields
+  differ and one expected row state never arrives. Whether the testbench's
+  expected order or the save is wrong was not found.
 
 * ``top_fp8_meas_4k_p2`` takes 9,200 cycles and ``top_fp8_meas_4k_p1`` 9,700
   cycles for the FP8 4,096-token command at D = 128 with partitions of 2 and 1

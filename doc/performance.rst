@@ -450,25 +450,33 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  h
 ``ew_fp8_vscale``     6,832    780.9     +773.9    +91.1    +1,477.3  +16.1    164    17       2.4   pass   bdea50b   ``make pnr UNIT=ew_fp8_vscale PNR_CORES=2``
 ``ew_merge_lane``     16,040   1,880.4   +201.3    +65.5    +1,161.6  +3.6     134    37       5.1   pass   bdea50b   ``make pnr UNIT=ew_merge_lane PNR_CORES=2``
 ``ew_softmax_exp2``   28,034   3,112.8   +1,196.9  +90.8    +1,681.5  +0.5     268    106      8.9   pass   bdea50b   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
+``ew_softmax_sum``    19,178   2,131.0   +77.8     +72.0    +1,618.5  +10.1    169    40       6.0   pass   4f6fe49   ``make pnr UNIT=ew_softmax_sum PNR_CORES=2``
+``ew_bt_walker``      49,660   5,922.7   +664.9    +76.2    +928.4    -5.9     7,601  114      13.1  fail   4f6fe49   ``make pnr UNIT=ew_bt_walker PNR_CORES=2``
 ====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
 
 Every run in the table routed every net with no router DRC violation, and every
-port bit of each unit (329, 268, 2,173, 161, 110, 114, 120 and 142) has a minimum and a
-maximum delay, the reset port included. The composed hold budget costs area
+port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132 and 2,082)
+has a minimum and a maximum delay, the reset port included. The worst setup
+path of ``ew_softmax_sum`` leaves 77.8 ps at WC. The composed hold budget costs area
 where a unit drives its outputs straight from flops with a short clock tree.
 ``ew_out_bank`` grew from 2,765 cells and 322.4 um2 under the earlier SDC to
 4,091 cells and 419.6 um2, and ``ew_out_mac`` from 7,380 cells to 8,486.
 
-A layout under the earlier SDC exists for ``ew_bt_walker`` (``b9657b7``,
-41,946 cells, 141 minutes, 12.4 GB in detailed routing). It passed the check
-then, but its hold results rest on the earlier budgets and are superseded
-until it is laid out again. A run of
-``ew_bt_walker`` under the present SDC on ``bdea50b`` was stopped in detailed
-routing, at 12.5 GB, to free memory for a CI run, so it has no result.
+The layout of ``ew_bt_walker`` fails the check on hold at BC. Its worst hold
+paths run from the job output flops (``job_o``) through one hold buffer and
+the output buffer to the port, which they reach 204.1 ps after the edge
+against the 210 ps that the minimum output delay of -200 ps and the 10 ps of
+uncertainty require (-5.9 ps on ``job_o[89]``, with seven more bits of
+``job_o`` between -5.8 and -4.8 ps). Hold repair after global routing leaves
+a margin of 30 ps (``HOLD_SLACK_MARGIN``), which the extracted parasitics of
+the routed layout do not keep on these paths. A run with a margin of 50 ps
+(``make pnr UNIT=ew_bt_walker PNR_CORES=2 HOLD_SLACK_MARGIN=50``) stopped
+after the clock tree, because hold repair reached the resizer's limit on
+inserted buffers (RSZ-0060).
 
 The other control units (``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_kv_stage``,
 ``ew_write_path``, ``ew_append`` and ``ew_susp_store``) have not been laid
-out, and neither have ``ew_score_row``, ``ew_softmax_sum``, ``ew_merge_prep``
+out, and neither have ``ew_score_row``, ``ew_merge_prep``
 and the query loader, whose sizes need their sub-blocks (for example a lane
 group of a score row) to be laid out instead. Two runs of ``ew_write_path``
 (``1ee77e4`` and ``6dd30bb``) and one of ``ew_merge_prep`` (``6dd30bb``) were

@@ -313,6 +313,7 @@ module ew_softmax_row
   localparam int DONE_STEPS = 8;
 
   logic           [DONE_STEPS-1:0]       done_pipe_q;
+  logic           [  EW_CMD_W-1:0]       done_pipe_cmd_q;
   logic                                  done_valid_q;
   // Only the row state fields of the page records are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -326,13 +327,17 @@ module ew_softmax_row
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_pipe_q  <= '0;
-      done_valid_q <= 1'b0;
-      save_pend_q  <= 1'b0;
+      done_pipe_q     <= '0;
+      done_pipe_cmd_q <= '0;
+      done_valid_q    <= 1'b0;
+      save_pend_q     <= 1'b0;
     end else begin
       done_pipe_q <= {
         done_pipe_q[DONE_STEPS-2:0], sum_valid && !fill_active_q && (sum_tok == LAST_TOK)
       };
+      if (sum_valid && !fill_active_q && (sum_tok == LAST_TOK)) begin
+        done_pipe_cmd_q <= sum_meta_q.job.cmd;
+      end
       if (done_pipe_q[DONE_STEPS-1]) begin
         done_valid_q <= 1'b1;
       end
@@ -364,7 +369,7 @@ module ew_softmax_row
   // earlier command's page with the cut page's pass and page. Page ends of
   // other slots do not hold it, because they would overwrite the cut page's
   // record while the save waited.
-  assign save_match = done_valid_q && !((done_pipe_q != '0) && (sum_meta_q.job.cmd == cut_i.cmd))
+  assign save_match = done_valid_q && !((done_pipe_q != '0) && (done_pipe_cmd_q == cut_i.cmd))
                       && (done_meta_q.job.cmd == cut_i.cmd)
                       && (done_meta_q.job.pass == cut_i.pass) && (done_meta_q.job.lpage == cut_i.lpage)
                       && !done_meta_q.job.high && !done_meta_q.job.pass_last;

@@ -168,6 +168,8 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | layout of `ew_fp8_vscale` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +773.9 and +91.1 ps at WC, +1,477.3 and +16.1 ps at BC, 114 of 114 port bits; check passes | `make pnr UNIT=ew_fp8_vscale PNR_CORES=2` |
 | layout of `ew_merge_lane` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +201.3 and +65.5 ps at WC, +1,161.6 and +3.6 ps at BC, 120 of 120 port bits; check passes | `make pnr UNIT=ew_merge_lane PNR_CORES=2` |
 | layout of `ew_softmax_exp2` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +1,196.9 and +90.8 ps at WC, +1,681.5 and +0.5 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
+| layout of `ew_softmax_sum` (small build, 4f6fe49): the same figures | clean, no negative slack, every port | all nets, 0, +77.8 and +72.0 ps at WC, +1,618.5 and +10.1 ps at BC, 132 of 132 port bits; check passes | `make pnr UNIT=ew_softmax_sum PNR_CORES=2` |
+| layout of `ew_bt_walker` (small build, 4f6fe49): the same figures | clean, no negative slack, every port | all nets, 0, +664.9 and +76.2 ps at WC, +928.4 and -5.9 ps at BC (outputs `job_o`), 2,082 of 2,082 port bits; check fails | `make pnr UNIT=ew_bt_walker PNR_CORES=2` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists (4f6fe49) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
 | gate level: the same test with the netlists of the five parents as well, their leaf cells in RTL | pass | pass (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="<the ten> ew_merge_fin ew_score_array ew_softmax ew_out_array ew_query_load"` |
 | gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists (4f6fe49) of the nine control leaves, `ew_merge_prep` and the five parents, in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | fail: the groups of the nine control leaves, `ew_merge_prep` and the parents other than `ew_merge_fin` pass, and every group with `ew_merge_fin` fails (203 unknown bits with `ew_score_array` and `ew_softmax`), because its netlist leaves a lane pipeline valid flag unknown after reset (section 6.5.4 of the datasheet) | `make gate-reset` |
@@ -181,9 +183,10 @@ Layout runs one unit of the small build at a time, because the design is far
 above the 40,000 cells of one run on the project's machine. Under the present
 SDC, whose port hold budgets compose between neighbouring units and which
 times the reset port below the top, `ew_out_mac`, `ew_out_bank`, `ew_sched`,
-`ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane` and
-`ew_softmax_exp2` have been laid out with a passing check, and no other unit
-(section 6.5.3 of the datasheet).
+`ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane`,
+`ew_softmax_exp2` and `ew_softmax_sum` have been laid out with a passing check.
+The layout of `ew_bt_walker` misses hold at BC by 5.9 ps on its outputs, and
+no other unit has been laid out (section 6.5.3 of the datasheet).
 `syn/port_latency.tcl` is outside the flow. It raised the minimum input delay
 by the unit's earliest sink arrival in the layouts from `b9657b7` to
 `90453f5`, and runs with that flow at those commits. No build synthesizes whole, so the gate-level checks
