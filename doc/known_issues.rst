@@ -70,15 +70,13 @@ failing the suite.
   checked.
 * No build synthesizes whole, so the gate-level checks stitch the netlists of
   the units that hold control state into ``ew_top`` (section 6.5.4). They ran
-  on the ``make synth`` netlists of ``4f6fe49``. ``make gate-reset`` fails,
-  because the netlist of ``ew_merge_fin`` does not leave reset with every
-  control output known in simulation. Its lane pipeline flag
-  ``stage_valid_q[2]`` takes the next value of a mux of two low flags whose
-  select is decoded from unreset metadata, and the cell models carry the
-  unknown select into the flag and on to ``wr_valid`` and the write port's AW
-  and W valids. A circuit leaves reset with the flag low. The nine control
-  leaves, ``ew_merge_prep`` and the other four parents pass the reset check
-  in groups without ``ew_merge_fin``.
+  on the ``make synth`` netlists of ``4f6fe49``, except that of
+  ``ew_merge_fin``, which failed the reset check there with an unknown lane
+  pipeline flag and passes it alone on its netlist of ``b0d0330`` (design
+  review row 97). The nine control leaves, ``ew_merge_prep`` and the other
+  four parents pass the reset check in groups. The five parents have not
+  been run together with the present netlist of ``ew_merge_fin``, and
+  ``make gate-test`` has not run with it.
   ``make gate-test`` passes with the netlists of the nine control leaves
   and ``ew_merge_prep``, and with the five parents as well.
   The replicated datapath cells of the parents are empty modules with

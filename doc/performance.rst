@@ -600,23 +600,24 @@ group  netlists                                cells    result     build s  buil
        ``ew_merge_fin``
 7      ``ew_merge_fin``, merge lanes in RTL    58,669   173 bits   71.0     1,898     11.3   567
 8      ``ew_score_array``, ``ew_softmax``      244,280  pass       72.3     3,495     20.1   1,150
+9      ``ew_merge_fin`` of ``b0d0330``         58,700   pass       72.9     1,857     10.1   546
 =====  ======================================  =======  =========  =======  ========  =====  ======
 
-Groups 6 and 7 fail on the netlist of merge and finalize. In the first cycle
-out of reset the lane pipeline's valid flag ``stage_valid_q[2]`` of
-``ew_merge_fin`` becomes unknown, and the write queue, ``wr_valid``, the
-completion and the write port's AW and W valids follow within five cycles. The
-flag's next value is ``second_sum ? stage_valid_q[1] : stage_valid_q[0]``, and
-``second_sum`` is decoded from the head-dimension code of the stage's
-metadata (``stage_meta_q``), which is not reset. Both flags are low after
-reset, so the next value is low for either value of the select, and a circuit
-leaves reset correctly. The cell models propagate the unknown select through
-the logic that forms the next value, so the netlist does not leave reset with
-every control output known in simulation. The other bits reported in
-group 6 are the row state ready and signals that turn unknown after
-``wr_valid`` (the write request ready, the completion and record streams and
-the AXI valids). None is driven by ``ew_score_array`` or ``ew_softmax``, and
-those two netlists pass without ``ew_merge_fin`` in group 8.
+Groups 6 and 7 failed on the netlist of merge and finalize of ``4f6fe49``. In
+the first cycle out of reset the lane pipeline's valid flag
+``stage_valid_q[2]`` became unknown, and the write queue, ``wr_valid``, the
+completion and the write port's AW and W valids followed within five cycles.
+The flag's next value selects between two flags that are low after reset, so
+a circuit left reset correctly, but the select was decoded from the
+unreset head-dimension code of the stage's metadata, and the cell models
+carried the unknown select into the flag. The select now takes the code of
+the last beat taken from a register with a reset (design review row 97).
+Group 9 is ``make gate-reset GATE_GROUPS=ew_merge_fin`` on a ``make synth
+UNIT=ew_merge_fin`` netlist of ``b0d0330``, which has that register, with the
+merge lanes empty, and it passes. The other bits reported in group 6 were the
+row state ready and signals that turn unknown after ``wr_valid``, and
+``ew_score_array`` and ``ew_softmax`` pass without ``ew_merge_fin`` in group
+8. The five parents have not been checked together on the present netlist.
 
 The top-level test ran with the netlists of the nine control leaves and
 ``ew_merge_prep`` in place of their RTL, as ``make gate-test GATE_UNITS="<the

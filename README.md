@@ -172,7 +172,7 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | layout of `ew_bt_walker` (small build, 4f6fe49): the same figures | clean, no negative slack, every port | all nets, 0, +664.9 and +76.2 ps at WC, +928.4 and -5.9 ps at BC (outputs `job_o`), 2,082 of 2,082 port bits; check fails | `make pnr UNIT=ew_bt_walker PNR_CORES=2` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists (4f6fe49) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
 | gate level: the same test with the netlists of the five parents as well, their leaf cells in RTL | pass | pass (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="<the ten> ew_merge_fin ew_score_array ew_softmax ew_out_array ew_query_load"` |
-| gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists (4f6fe49) of the nine control leaves, `ew_merge_prep` and the five parents, in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | fail: the groups of the nine control leaves, `ew_merge_prep` and the parents other than `ew_merge_fin` pass, and every group with `ew_merge_fin` fails (203 unknown bits with `ew_score_array` and `ew_softmax`), because its netlist leaves a lane pipeline valid flag unknown after reset (section 6.5.4 of the datasheet) | `make gate-reset` |
+| gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists of the nine control leaves, `ew_merge_prep` and the five parents (4f6fe49, and b0d0330 for `ew_merge_fin`), in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | pass in every group; the netlist of `ew_merge_fin` of 4f6fe49 failed (an unknown lane pipeline flag) and that of b0d0330 passes alone (section 6.5.4 of the datasheet) | `make gate-reset` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information.
