@@ -310,6 +310,11 @@ failing the suite.
 10.4 Targets
 ------------
 
+* A whole CI run must stay under about 7,200 CPU seconds, so that it finishes
+  in 120 minutes on two cores. The run of ``5125b60`` took 9,130 CPU seconds
+  beside a layout run, with the testbench builds at 2,554 against 1,257 in
+  the run before, for a reason not found. It was not run on two cores.
+
 * First high-priority key read within 96 cycles: met (7 cycles in every
   ``top_preempt_lat_*`` case run) for a high command with no other high
   command running or queued, and for one accepted after the previous high

@@ -80,6 +80,14 @@ testbench builds 1,257, suite 3,612 with 291 lines, coverage check 1, mutants
 764). The suite grew with the top-level preemption sweeps under short
 latency and write holds (``top_state_*`` and ``top_wbp_*``, about 1,000 CPU
 seconds together), and it was not repeated on two cores.
+A whole run of ``5125b60`` on the eight cores shared with a layout run
+passed in 31 minutes and 9,130 CPU seconds (lint 123, elaboration 137,
+formal 915, testbench builds 2,554, suite 4,335 with 298 lines, coverage
+check 2, mutants 1,061), over the budget of 7,200. The formal step grew with
+the merge and finalize and softmax row proofs and the suite with the
+small-build lines. The testbench builds took twice the CPU time of the run
+of ``43e4f69``, more than the small build's testbench adds, and the cause
+was not found. The run was not repeated on two cores.
 
 In the first run the mutants were the largest step, because each row's copy of its testbench was rebuilt almost whole
 (345 CPU seconds for each output array row, against 0.1 to 8 seconds for its

@@ -73,23 +73,26 @@ Python 3.11.
 A CI run must finish in 120 minutes on a machine that may have two cores, so
 the whole run must stay under about 7,200 CPU seconds. The CPU times below
 (user plus system, as `make ci` prints them) come from one whole run of
-`.ci/run` on `43e4f69` with `CI=true` in a clean clone with an empty `HOME`
+`.ci/run` on `5125b60` with `CI=true` in a clean clone with an empty `HOME`
 and compiler cache, on the eight cores of the machine shared with a layout
-run, where it passed in 17 minutes. Its suite has 291 lines, of which two are
-listed failures. The last whole run held to two cores (`taskset -c 0,1`, on
+run, where it passed in 31 minutes. Its suite has 298 lines, of which three
+are listed failures. At 9,130 CPU seconds the run is over that budget, and
+the testbench builds took twice the CPU time of the run before (1,257 s),
+which the small build's testbench (about 375 s) does not explain. The cause
+was not found. The last whole run held to two cores (`taskset -c 0,1`, on
 `277b162`, 4,455 CPU seconds) passed in 38 minutes
 (`doc/verification.rst`, section 8.1).
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
-| lint                                  | `make lint`            | 125 s      |
-| elaboration of the three builds       | `make elab`            | 140 s      |
-| formal proofs                         | `make formal`          | 682 s      |
-| testbench builds, empty cache         | `make ci`              | 1,257 s    |
-| suite, with coverage                  | `make test`            | 3,612 s    |
-| coverage check                        | `make coverage-check`  | 1 s        |
-| mutants                               | `make mutants`         | 764 s      |
-| whole run                             | `.ci/run`              | 6,583 s    |
+| lint                                  | `make lint`            | 123 s      |
+| elaboration of the three builds       | `make elab`            | 137 s      |
+| formal proofs                         | `make formal`          | 915 s      |
+| testbench builds, empty cache         | `make ci`              | 2,554 s    |
+| suite, with coverage                  | `make test`            | 4,335 s    |
+| coverage check                        | `make coverage-check`  | 2 s        |
+| mutants                               | `make mutants`         | 1,061 s    |
+| whole run                             | `.ci/run`              | 9,130 s    |
 
 The mutant copies hit the main builds' entries in the compiler cache because
 the Makefile fixes the locale, which ccache hashes. The open items are listed
@@ -159,7 +162,7 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
 | cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, one pass over every level on 4f6fe49 with reset recovery and removal timed: every register path and path group of every leaf, parent and the top passes setup at both corners (worst +203.3 ps, the top's path from the append writer into the fetch engine); the whole design has 8,117,695 cells and 1,134,274.9 um2 | `make synth SYN_JOBS=3` |
-| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.6% (2,913 of 2,955, 43e4f69); 172 of 181 points hit, the other 9 excluded or listed with reasons | `make coverage-check` |
+| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.6% (2,917 of 2,959, 5125b60); 175 of 185 points hit, the other 10 excluded or listed with reasons | `make coverage-check` |
 | layout of `ew_out_mac` (small build, bdea50b): routed, router DRC, worst setup and hold slack at WC and at BC, port delays, under the composed port hold budgets | clean, no negative slack, every port | all nets, 0, +531.1 and +84.0 ps at WC, +863.1 and +6.5 ps at BC, 329 of 329 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
 | layout of `ew_out_bank` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +487.3 and +94.7 ps at WC, +832.5 and +15.3 ps at BC, 268 of 268 port bits; check passes | `make pnr UNIT=ew_out_bank PNR_CORES=2` |
 | layout of `ew_sched` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +762.6 and +68.3 ps at WC, +1,044.4 and +2.1 ps at BC, 2,173 of 2,173 port bits; check passes | `make pnr UNIT=ew_sched PNR_CORES=2` |
