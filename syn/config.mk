@@ -74,3 +74,8 @@ export HOLD_SLACK_MARGIN  = 30
 # Floorplan and placement
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.45
+
+# After detailed routing, hold is timed again on the extracted parasitics and
+# repaired to a small margin (syn/route_hold.tcl)
+export POST_DETAIL_ROUTE_TCL = $(REPO)/syn/route_hold.tcl
+export ROUTE_HOLD_MARGIN     ?= 10
