@@ -365,13 +365,11 @@ command to issue within 200 cycles of the error response
 
 When a pass stops, its in-flight reads land and are dropped, and nothing of it
 or of a later pass is written. A page fault, or a read error on a page's key
-block or value block, does not affect the passes before it. The first key block of a pass is
-read before the value block of the previous pass's last page, so that value
-block can return after the error response, and the previous pass still
-completes and writes its rows. Rows of passes already finished stay in
-memory. A
-command whose append fails writes no output or LSE. A command whose append
-succeeds and whose page, scale or query read fails later still writes every
+block or value block, does not affect the passes before it. The value block
+of the previous pass's last page can return after the error response, and the
+previous pass still completes and writes its rows. Rows of passes already
+finished stay in memory. A command whose append fails writes no output or LSE.
+A command whose append succeeds and whose page, scale or query read fails later still writes every
 appended row, and its record keeps the saturation count and flag bit 1. A source read error may
 leave some of the appended cache rows written and others not (which is free),
 and a failed translation writes none of them. A write

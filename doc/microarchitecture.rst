@@ -221,8 +221,9 @@ For each translated job without an error, the fetch engine reads the page's key
 block from ``k_base + (ppage << page_shift)`` and its value block from
 ``v_base + (ppage << page_shift)``. A block is ``16 x D x 2`` bytes at BF16,
 read as INCR bursts of four 64-byte beats. Key blocks run one page ahead of
-value blocks (K0, K1, V0, K2, V1, ...). When no next job is waiting, the value
-block of the current page is issued without waiting.
+value blocks (K0, K1, V0, K2, V1, ...). When no next job is waiting, or the
+next job waits for staging units, the value block of the current page is
+issued without waiting.
 
 Each burst goes to the read port selected by bit 8 of its address, so a port
 writes only its own half of the staging banks. A burst issues only when its port

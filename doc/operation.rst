@@ -197,10 +197,9 @@ The walker forwards every later job of the command without translation, the
 fetch engine marks stale the outstanding bursts of the failing page and of the
 command's later pages, and the staging buffer delivers the remaining tokens of
 the pass as empty tokens so that every unit reaches the pass end in step.
-Bursts of earlier pages are still used. Because key blocks run one page ahead,
-the value block of a pass's last page can still be in flight when the first
-key block of the next pass fails, and that pass then completes and writes its
-rows. Merge and finalize writes nothing for a failed pass. A write error does
+Bursts of earlier pages are still used. The value block of a pass's last page
+can still be in flight when the first key block of the next pass fails, and
+that pass then completes and writes its rows. Merge and finalize writes nothing for a failed pass. A write error does
 not stop the command's other writes.
 
 A scale read error, a failed append and a read error on a query row stop the
