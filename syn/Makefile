@@ -11,6 +11,7 @@ UNIT       ?=
 PYTHON     ?= python3
 SYN_CORES  ?= 1
 PNR_CORES  ?= $(shell nproc)
+OUT_HOLD_MARGIN ?= 40
 SYN_LIMIT  ?= 4h
 # The flow makes 1_2_yosys.v and 1_2_yosys.sdc in one rule that is not
 # grouped, so it runs without the job server to avoid synthesizing twice
@@ -88,7 +89,7 @@ $(foreach unit,$(PARENT_UNITS) $(TOP_UNITS),$(eval $(DONE)/$(unit): $(addprefix 
 # The flow's reports give the worst slack over both corners, so the slack of
 # each corner is reported from the routed layout before the check
 pnr: flow-home
-	$(FLOW) NUM_CORES=$(PNR_CORES) DESIGN_NAME=$(or $(UNIT),ew_top) finish
+	$(FLOW) NUM_CORES=$(PNR_CORES) DESIGN_NAME=$(or $(UNIT),ew_top) OUT_HOLD_MARGIN=$(OUT_HOLD_MARGIN) finish
 	rm -f $(BUILD)/reports/asap7/englewood/$(or $(UNIT),ew_top)/ew_corners.rpt
 	$(FLOW) DESIGN_NAME=$(or $(UNIT),ew_top) run RUN_SCRIPT=$(CURDIR)/corners.tcl \
 	  RUN_LOG_NAME_STEM=ew_corners > /dev/null

@@ -68,14 +68,14 @@ export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
 # Routing adds a few ps of skew after the last hold repair, so hold is
-# repaired with a margin
+# repaired with a margin. The routed clock tree reaches the flops earlier than
+# the global route's estimate, by 23 to 36 ps at BC in ew_out_bank and
+# ew_bt_walker, which an output path carries whole, so the layout repairs the
+# outputs against a minimum output delay made earlier by OUT_HOLD_MARGIN. The
+# sign-off report (corners.tcl) times the constraint without it.
 export HOLD_SLACK_MARGIN  = 30
+export OUT_HOLD_MARGIN    ?= 0
 
 # Floorplan and placement
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.45
-
-# After detailed routing, hold is timed again on the extracted parasitics and
-# repaired to a small margin (syn/route_hold.tcl)
-export POST_DETAIL_ROUTE_TCL = $(REPO)/syn/route_hold.tcl
-export ROUTE_HOLD_MARGIN     ?= 10

@@ -7,6 +7,9 @@ set clk_period   3000
 set io_max       [expr {$clk_period * 0.30}]
 set io_hold      200
 
+# Layout only: extra hold repair margin of the outputs (syn/config.mk)
+set out_hold_margin [expr {[info exists ::env(OUT_HOLD_MARGIN)] ? $::env(OUT_HOLD_MARGIN) : 0}]
+
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 
@@ -25,7 +28,7 @@ set inputs       [all_inputs -no_clocks]
 set_input_delay  -max $io_max -clock core_clock $inputs
 set_input_delay  -min $io_hold -clock core_clock $inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min [expr {-$io_hold}] -clock core_clock [all_outputs]
+set_output_delay -min [expr {-$io_hold - $out_hold_margin}] -clock core_clock [all_outputs]
 
 # At the top the reset port reaches only the synchronizer's clear pins, whose
 # release is synchronized. Below the top the port carries the synchronizer's

@@ -5,6 +5,11 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+
+# The layout's SDC carries the outputs' repair margin, so the constraint is
+# read again without it
+set ::env(OUT_HOLD_MARGIN) 0
+read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
