@@ -10,7 +10,9 @@ fill: mode prove
 fill: depth 2
 first: mode prove
 save: mode prove
-room: mode prove
+save: depth 2
+room: mode bmc
+room: depth 50
 cover: mode cover
 cover: depth 40
 timeout 600
@@ -18,8 +20,8 @@ timeout 600
 [engines]
 fill: smtbmc bitwuzla
 first: abc pdr
-save: abc pdr
-room: abc pdr
+save: smtbmc bitwuzla
+room: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -459,13 +459,58 @@ module ew_softmax_row_fv
     end
   end
 
+  // Cycles since the last page end at the sum, held at 15
+  logic [3:0] gap_q;
+  logic       ended_q;
+  logic       gap_pipe;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q   <= 4'd15;
+      ended_q <= 1'b0;
+    end else if (page_out_end) begin
+      gap_q   <= 4'd1;
+      ended_q <= 1'b1;
+    end else if (gap_q != 4'd15) begin
+      gap_q <= gap_q + 4'd1;
+    end
+  end
+
+  // The page end is on its way to the record
+  assign gap_pipe = (gap_q != '0) && (gap_q <= 4'd9);
+
+  // Markers issued under the present cut, and whether one of them has left
+  // the output stage
+  logic [STAGES-1:0] st_cut_marker_q;
+  logic              marker_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_cut_marker_q <= '0;
+      marker_out_q    <= 1'b0;
+    end else begin
+      if (advance_i) begin
+        st_cut_marker_q <= {st_cut_marker_q[STAGES-2:0], issue_marker};
+      end
+      if (advance_i && st_valid_q[STAGES-1] && st_marker_q[STAGES-1]
+          && st_cut_marker_q[STAGES-1]) begin
+        marker_out_q <= 1'b1;
+      end
+      if (cut_rise) begin
+        st_cut_marker_q <= {{(STAGES - 1) {1'b0}}, issue_marker};
+        marker_out_q    <= 1'b0;
+      end
+    end
+  end
+
   // ===========================================================================
   // Environment
   // ===========================================================================
 
   // The output array holds the cut unchanged from susp_req to cut_clear.
-  // The scheduler clears a saving cut only once the suspend store reports
-  // the save, which waits for the saved row state.
+  // The scheduler clears a cut only once its marker has reached the output
+  // array, and a saving cut only once the suspend store reports the save,
+  // which waits for the saved row state.
   ew_cut_t cut_q;
   logic    cut_legal;
 
@@ -474,7 +519,8 @@ module ew_softmax_row_fv
   end
 
   assign cut_legal = (!(cut_i.valid && cut_seen_q) || (cut_q == cut_i))
-                     && (!save_pend || cut_i.valid);
+                     && (!save_pend || cut_i.valid)
+                     && (!(cut_seen_q && !cut_i.valid) || marker_out_q);
 
   // The write side loads a restore at the first score of a resume job that
   // continues a partition or names a bank image, never of a stale job. It
@@ -618,12 +664,173 @@ module ew_softmax_row_fv
                               && (u_dut.done_meta_q.job.pass == watch_pass_q)
                               && (u_dut.done_meta_q.job.lpage == watch_lpage_q)
                               && !u_dut.done_meta_q.job.high);
+  // A record of another page with the watched page's slot, pass and page
+  // can be held only while a page end of that slot is on its way to the
+  // record, or after a later page has ended
   assign inv_done_other = !(u_dut.done_valid_q && !done_watch_q && watch_started_q
-                            && !watch_dropped_q && !u_dut.done_meta_q.job.high
+                            && !watch_dropped_q && !later_ended_q && !u_dut.done_meta_q.job.high
                             && !u_dut.done_meta_q.job.pass_last
                             && (u_dut.done_meta_q.job.cmd == watch_cmd_q)
                             && (u_dut.done_meta_q.job.pass == watch_pass_q)
-                            && (u_dut.done_meta_q.job.lpage == watch_lpage_q));
+                            && (u_dut.done_meta_q.job.lpage == watch_lpage_q))
+                          || (gap_pipe && !sum_watch_q && (u_dut.sum_meta_q.job.cmd == watch_cmd_q));
+
+  // Stage tokens follow the read position in issue order, and after a page
+  // end the next one is at least 16 tokens away
+  logic [STAGES-1:0] st_real;
+  logic [STAGES-1:0] st_cut_mark;
+  logic [STAGES-1:0] st_watch;
+  logic [STAGES-1:0] st_watch_last;
+  logic              inv_read_seq;
+  logic              inv_read_gap;
+  logic              inv_read_page;
+
+  assign st_real       = st_valid_q & ~st_marker_q;
+  assign st_cut_mark   = st_valid_q & st_marker_q & st_cut_marker_q;
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    assign st_watch[s]      = st_real[s] && st_page_q[s].watch;
+    assign st_watch_last[s] = st_watch[s] && (st_tok_q[s] == LAST_TOK);
+  end
+
+  assign inv_read_seq = (rd_full_q || (rd_tok_q == '0))
+                        && (!st_real[0] || (TOK_W'(st_tok_q[0] + 1'b1) == rd_tok_q))
+                        && (!st_real[1]
+                            || (TOK_W'(st_tok_q[1] + 1'b1 + TOK_W'(st_real[0])) == rd_tok_q))
+                        && (!st_real[2]
+                            || (TOK_W'(st_tok_q[2] + 1'b1 + TOK_W'(st_real[0]) + TOK_W'(st_real[1]))
+                                == rd_tok_q));
+
+  // Tokens below the read position are of the page held there, and a token
+  // above an older one is of the same page
+  assign inv_read_page = (!(st_real[0] && (st_tok_q[0] < rd_tok_q)) || (st_page_q[0] == rd_page_q))
+                         && (!(st_real[1] && (st_tok_q[1] < rd_tok_q)) || (st_page_q[1] == rd_page_q))
+                         && (!(st_real[2] && (st_tok_q[2] < rd_tok_q)) || (st_page_q[2] == rd_page_q))
+                         && (!(st_real[0] && st_real[1] && (st_tok_q[0] > st_tok_q[1]))
+                             || (st_page_q[0] == st_page_q[1]))
+                         && (!(st_real[1] && st_real[2] && (st_tok_q[1] > st_tok_q[2]))
+                             || (st_page_q[1] == st_page_q[2]))
+                         && (!(st_real[0] && st_real[2] && (st_tok_q[0] > st_tok_q[2]))
+                             || (st_page_q[0] == st_page_q[2]));
+
+  assign inv_read_gap = (gap_q > 4'd12)
+                        || (({1'b0, rd_tok_q} <= ({1'b0, gap_q} + 5'd2))
+                            && (!st_real[0] || (st_tok_q[0] < rd_tok_q))
+                            && (!st_real[1] || (st_tok_q[1] < rd_tok_q))
+                            && (!st_real[2] || (st_tok_q[2] < rd_tok_q)));
+
+  // No token reaches the sum during a fill: the tokens in flight then are
+  // those of a page that ran out, stale under a cut that stays until a
+  // marker issued after them has left
+  function automatic logic cut_holds(input page_t page);
+    return cut_seen_q && job_stale(cut_q, page_job(page)) && !marker_out_q;
+  endfunction
+
+  logic inv_fill_stale;
+  logic inv_runout;
+
+  assign inv_fill_stale = !fill_active
+                          || ((!st_real[0] || (cut_holds(st_page_q[0]) && !st_cut_mark[1]
+                                               && !st_cut_mark[2]))
+                              && (!st_real[1] || (cut_holds(st_page_q[1]) && !st_cut_mark[2]))
+                              && (!st_real[2] || cut_holds(st_page_q[2])));
+  assign inv_runout = !((fill_active || flush_pend) && (rd_tok_q != '0))
+                      || (cut_holds(rd_page_q) && (st_cut_mark == '0));
+
+  // Each page end reaches the record nine cycles later, and the last page
+  // end of each slot is held in the end table
+  logic inv_sum_pipe;
+  logic inv_sum_table;
+  logic inv_done_fresh;
+  logic inv_done_table;
+
+  assign inv_sum_pipe = ((u_dut.sum_event_q && (out_tok_q == LAST_TOK)) == (gap_q == 4'd1))
+                        && !((gap_q == 4'd1) && fill_active)
+                        && (u_dut.done_pipe_q == ((gap_pipe && (gap_q != 4'd1))
+                                                  ? (8'd1 << (gap_q - 4'd2)) : 8'd0))
+                        && (!(gap_pipe && (gap_q != 4'd1))
+                            || (u_dut.done_pipe_cmd_q == u_dut.sum_meta_q.job.cmd))
+                        && (!u_dut.done_valid_q || ended_q) && (ended_q || (gap_q == 4'd15))
+                        && (!(ended_q && !gap_pipe) || u_dut.done_valid_q);
+  assign inv_sum_table = !(ended_q && !u_dut.sum_meta_q.job.high)
+                         || (end_seen_q[u_dut.sum_meta_q.job.cmd]
+                             && (end_pass_q[u_dut.sum_meta_q.job.cmd] == u_dut.sum_meta_q.job.pass)
+                             && (end_lpage_q[u_dut.sum_meta_q.job.cmd] == u_dut.sum_meta_q.job.lpage)
+                             && (end_last_q[u_dut.sum_meta_q.job.cmd]
+                                 == u_dut.sum_meta_q.job.pass_last));
+  assign inv_done_fresh = !(u_dut.done_valid_q && !gap_pipe)
+                          || ((u_dut.done_meta_q.job.cmd == u_dut.sum_meta_q.job.cmd)
+                              && (u_dut.done_meta_q.job.pass == u_dut.sum_meta_q.job.pass)
+                              && (u_dut.done_meta_q.job.lpage == u_dut.sum_meta_q.job.lpage)
+                              && (u_dut.done_meta_q.job.high == u_dut.sum_meta_q.job.high)
+                              && (u_dut.done_meta_q.job.pass_last == u_dut.sum_meta_q.job.pass_last)
+                              && (done_watch_q == sum_watch_q));
+  assign inv_done_table = !(u_dut.done_valid_q && !u_dut.done_meta_q.job.high)
+                          || (gap_pipe && (u_dut.sum_meta_q.job.cmd == u_dut.done_meta_q.job.cmd))
+                          || (end_seen_q[u_dut.done_meta_q.job.cmd]
+                              && (end_pass_q[u_dut.done_meta_q.job.cmd] == u_dut.done_meta_q.job.pass)
+                              && (end_lpage_q[u_dut.done_meta_q.job.cmd] == u_dut.done_meta_q.job.lpage)
+                              && (end_last_q[u_dut.done_meta_q.job.cmd]
+                                  == u_dut.done_meta_q.job.pass_last));
+
+  // The watched page: its flags, its tokens in flight and the cut on it
+  logic watch_flight;
+  logic inv_watch_flags;
+  logic inv_watch_pages;
+  logic inv_watch_flight;
+  logic inv_watch_after;
+  logic inv_watch_cut;
+  logic inv_watch_later;
+
+  assign watch_flight = watch_started_q && !watch_ended_q && !watch_dropped_q;
+
+  assign inv_watch_flags = (!watch_started_q || watch_used_q) && (!watch_ended_q || watch_used_q)
+                           && (!sum_watch_q || watch_ended_q) && (!done_watch_q || watch_ended_q)
+                           && (!cut_watch_q || watch_started_q);
+
+  function automatic logic watch_page(input page_t page);
+    return watch_used_q && (page.cmd == watch_cmd_q) && (page.pass == watch_pass_q)
+           && (page.lpage == watch_lpage_q) && (page.pass_last == watch_pass_last_q) && !page.high;
+  endfunction
+
+  assign inv_watch_pages = (!st_watch[0] || watch_page(st_page_q[0]))
+                           && (!st_watch[1] || watch_page(st_page_q[1]))
+                           && (!st_watch[2] || watch_page(st_page_q[2]))
+                           && (!(rd_full_q && rd_page_q.watch) || watch_page(rd_page_q));
+
+  // While the watched page is in flight every token ahead of its last one
+  // is its own, so no other page ends, and it entered after the last page
+  // of its slot
+  assign inv_watch_flight = !watch_flight
+                            || ((!end_seen_q[watch_cmd_q] || end_last_q[watch_cmd_q]
+                                 || page_after(watch_pass_q, watch_lpage_q,
+                                               end_pass_q[watch_cmd_q], end_lpage_q[watch_cmd_q]))
+                                && (!st_real[0] || st_watch[0] || st_watch_last[1]
+                                    || st_watch_last[2])
+                                && (!st_real[1] || st_watch[1] || st_watch_last[2])
+                                && (!st_real[2] || st_watch[2])
+                                && (((rd_tok_q != '0) && rd_page_q.watch)
+                                    || (st_watch_last != '0)));
+  assign inv_watch_after = (!watch_ended_q || ((st_watch == '0) && !(rd_full_q && rd_page_q.watch)))
+                           && (!st_watch_last[2] || ((st_watch[1:0] == '0)
+                                                    && !(rd_full_q && rd_page_q.watch)))
+                           && (!st_watch_last[1] || (!st_watch[0]
+                                                    && !(rd_full_q && rd_page_q.watch)))
+                           && (!st_watch_last[0] || !(rd_full_q && rd_page_q.watch));
+
+  assign inv_watch_cut = (!cut_watch_q
+                          || (cut_seen_q && !watch_dropped_q && !watch_pass_last_q
+                              && (cut_q.cmd == watch_cmd_q) && (cut_q.pass == watch_pass_q)
+                              && (cut_q.lpage == watch_lpage_q) && !cut_q.none && !cut_q.kept
+                              && !cut_q.cmd_last && !cut_q.pass_last))
+                         && (!save_pend || (cut_seen_q && !cut_q.none && !cut_q.kept
+                                            && !cut_q.cmd_last && !cut_q.pass_last));
+
+  // A page end after the watched page has started and is not its own is a
+  // later one
+  assign inv_watch_later = (!(((gap_q == 4'd1) || watch_ended_q) && watch_started_q && !sum_watch_q)
+                            || later_ended_q)
+                           && (!(done_watch_q && watch_started_q && gap_pipe) || later_ended_q)
+                           && (!(cut_watch_q && save_pend) || !later_ended_q);
 
 `ifdef FORMAL
   always_comb begin
@@ -645,12 +852,31 @@ module ew_softmax_row_fv
 `endif
 `ifndef FIRST
 `ifndef FILL
+`ifndef ROOM
       f_save_own : assert (save_own);
       f_save_page : assert (save_page);
+`endif
       f_save_kept : assert (save_kept);
+`ifndef ROOM
       f_inv_sum_watch : assert (inv_sum_watch);
       f_inv_done_watch : assert (inv_done_watch);
       f_inv_done_other : assert (inv_done_other);
+      f_inv_read_seq : assert (inv_read_seq);
+      f_inv_read_gap : assert (inv_read_gap);
+      f_inv_read_page : assert (inv_read_page);
+      f_inv_fill_stale : assert (inv_fill_stale);
+      f_inv_runout : assert (inv_runout);
+      f_inv_sum_pipe : assert (inv_sum_pipe);
+      f_inv_sum_table : assert (inv_sum_table);
+      f_inv_done_fresh : assert (inv_done_fresh);
+      f_inv_done_table : assert (inv_done_table);
+      f_inv_watch_flags : assert (inv_watch_flags);
+      f_inv_watch_pages : assert (inv_watch_pages);
+      f_inv_watch_flight : assert (inv_watch_flight);
+      f_inv_watch_after : assert (inv_watch_after);
+      f_inv_watch_cut : assert (inv_watch_cut);
+      f_inv_watch_later : assert (inv_watch_later);
+`endif
 `endif
 `endif
     end
@@ -682,6 +908,36 @@ module ew_softmax_row_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_done_watch);
   a_inv_done_other :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_done_other);
+  a_inv_read_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_read_seq);
+  a_inv_read_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_read_gap);
+  a_inv_read_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_read_page);
+  a_inv_fill_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_fill_stale);
+  a_inv_runout :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_runout);
+  a_inv_sum_pipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_sum_pipe);
+  a_inv_sum_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_sum_table);
+  a_inv_done_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_done_fresh);
+  a_inv_done_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_done_table);
+  a_inv_watch_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_flags);
+  a_inv_watch_pages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_pages);
+  a_inv_watch_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_flight);
+  a_inv_watch_after :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_after);
+  a_inv_watch_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_cut);
+  a_inv_watch_later :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_later);
 `endif
 
   // ===========================================================================
