@@ -333,11 +333,11 @@ formal-lint:
 	for d in "" +define+OUT_CPL_BOUND +define+OUT_CPL_NOERR +define+OUT_CPL_ARRAY \
 	    +define+OUT_CPL_ARRAY+OUT_CPL_BOUND +define+OUT_CPL_FIN +define+OUT_CPL_FIN+OUT_CPL_NOERR; do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-	    --assert $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
+	    --assert -Idv/formal $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
 	done
 	for d in +define+MERGE_FIN_PASSES=4 +define+MERGE_FIN_RECORDS; do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-	    --assert $$d $(FV_MERGE_FIN) --top-module ew_merge_fin_fv || exit 1; \
+	    --assert -Idv/formal $$d $(FV_MERGE_FIN) --top-module ew_merge_fin_fv || exit 1; \
 	done
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	  --assert $(FV_SMX) --top-module ew_softmax_row_fv

@@ -30,4 +30,5 @@ rtl/ew_fifo.sv
 dv/formal/abstract/ew_merge_prep.sv
 dv/formal/abstract/ew_merge_lane.sv
 rtl/ew_merge_fin.sv
+dv/formal/ew_merge_fin_ports.svh
 dv/formal/ew_merge_fin_fv.sv

@@ -72,4 +72,5 @@ dv/formal/abstract/ew_out_bank.sv
 dv/formal/abstract/ew_merge_lane.sv
 rtl/ew_out_array.sv
 rtl/ew_merge_fin.sv
+dv/formal/ew_merge_fin_ports.svh
 dv/formal/ew_out_cpl_fv.sv
