@@ -275,7 +275,7 @@ FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
 FV_RUNS    += ew_merge_fin.prove ew_merge_fin.records ew_merge_fin.cover
-FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first ew_softmax_row.save
+FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first ew_softmax_row.save ew_softmax_row.kept
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover

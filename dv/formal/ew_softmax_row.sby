@@ -2,6 +2,7 @@
 fill
 first
 save
+kept
 room
 cover
 
@@ -11,6 +12,8 @@ fill: depth 2
 first: mode prove
 save: mode prove
 save: depth 2
+kept: mode prove
+kept: depth 2
 room: mode bmc
 room: depth 50
 cover: mode cover
@@ -21,14 +24,16 @@ timeout 600
 fill: smtbmc bitwuzla
 first: abc pdr
 save: smtbmc bitwuzla
+kept: smtbmc bitwuzla
 room: smtbmc yices
 cover: smtbmc yices
 
 [script]
 fill: read_slang -D FORMAL -D SYNTHESIS -D FILL ew_pkg.sv ew_fifo.sv ew_softmax_pkg.sv ew_softmax_sum.sv ew_softmax_row.sv ew_softmax_row_fv.sv --top ew_softmax_row_fv
 first: read_slang -D FORMAL -D SYNTHESIS -D FIRST ew_pkg.sv ew_fifo.sv ew_softmax_pkg.sv ew_softmax_sum.sv ew_softmax_row.sv ew_softmax_row_fv.sv --top ew_softmax_row_fv
-save: read_slang -D FORMAL -D SYNTHESIS -D SAVE ew_pkg.sv ew_fifo.sv ew_softmax_pkg.sv ew_softmax_sum.sv ew_softmax_row.sv ew_softmax_row_fv.sv --top ew_softmax_row_fv
-room: read_slang -D FORMAL -D SYNTHESIS -D SAVE -D ROOM ew_pkg.sv ew_fifo.sv ew_softmax_pkg.sv ew_softmax_sum.sv ew_softmax_row.sv ew_softmax_row_fv.sv --top ew_softmax_row_fv
+save: read_slang -D FORMAL -D SYNTHESIS -D SAVE -D NO_HOLD ew_pkg.sv ew_fifo.sv ew_softmax_pkg.sv ew_softmax_sum.sv ew_softmax_row.sv ew_softmax_row_fv.sv --top ew_softmax_row_fv
+kept: read_slang -D FORMAL -D SYNTHESIS -D SAVE -D KEPT ew_pkg.sv ew_fifo.sv ew_softmax_pkg.sv ew_softmax_sum.sv ew_softmax_row.sv ew_softmax_row_fv.sv --top ew_softmax_row_fv
+room: read_slang -D FORMAL -D SYNTHESIS -D SAVE -D KEPT -D NO_HOLD -D ROOM ew_pkg.sv ew_fifo.sv ew_softmax_pkg.sv ew_softmax_sum.sv ew_softmax_row.sv ew_softmax_row_fv.sv --top ew_softmax_row_fv
 cover: read_slang -D FORMAL -D SYNTHESIS ew_pkg.sv ew_fifo.sv ew_softmax_pkg.sv ew_softmax_sum.sv ew_softmax_row.sv ew_softmax_row_fv.sv --top ew_softmax_row_fv
 prep -top ew_softmax_row_fv
 memory_map

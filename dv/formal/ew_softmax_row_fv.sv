@@ -580,10 +580,10 @@ module ew_softmax_row_fv
   // until the save has left. The output array finishes the cut page, then
   // holds its inputs until its save is taken, which merge and finalize
   // takes with the row state, and the skid between the units holds fewer
-  // than 16 tokens. Task room drops this rule.
+  // than 16 tokens. Only task kept relies on this rule.
   logic hold_legal;
 
-`ifdef ROOM
+`ifdef NO_HOLD
   assign hold_legal = 1'b1;
 `else
   assign hold_legal = !(cut_watch_q && save_pend && page_out_end && !out_page.watch);
@@ -725,8 +725,22 @@ module ew_softmax_row_fv
     return cut_seen_q && job_stale(cut_q, page_job(page)) && !marker_out_q;
   endfunction
 
+  function automatic logic cut_stale(input page_t page);
+    return cut_seen_q && job_stale(cut_q, page_job(page));
+  endfunction
+
   logic inv_fill_stale;
   logic inv_runout;
+  logic inv_stale_flight;
+
+  // A token stale under the present cut is ahead of every marker of it
+  assign inv_stale_flight = (!(st_real[0] && cut_stale(st_page_q[0]))
+                             || (!marker_out_q && !st_cut_mark[1] && !st_cut_mark[2]))
+                            && (!(st_real[1] && cut_stale(st_page_q[1]))
+                                || (!marker_out_q && !st_cut_mark[2]))
+                            && (!(st_real[2] && cut_stale(st_page_q[2])) || !marker_out_q)
+                            && (!((rd_tok_q != '0) && cut_stale(rd_page_q))
+                                || (!marker_out_q && (st_cut_mark == '0)));
 
   assign inv_fill_stale = !fill_active
                           || ((!st_real[0] || (cut_holds(st_page_q[0]) && !st_cut_mark[1]
@@ -785,7 +799,7 @@ module ew_softmax_row_fv
 
   assign inv_watch_flags = (!watch_started_q || watch_used_q) && (!watch_ended_q || watch_used_q)
                            && (!sum_watch_q || watch_ended_q) && (!done_watch_q || watch_ended_q)
-                           && (!cut_watch_q || watch_started_q);
+                           && (!cut_watch_q || watch_started_q) && (!later_ended_q || watch_started_q);
 
   function automatic logic watch_page(input page_t page);
     return watch_used_q && (page.cmd == watch_cmd_q) && (page.pass == watch_pass_q)
@@ -830,7 +844,55 @@ module ew_softmax_row_fv
   assign inv_watch_later = (!(((gap_q == 4'd1) || watch_ended_q) && watch_started_q && !sum_watch_q)
                             || later_ended_q)
                            && (!(done_watch_q && watch_started_q && gap_pipe) || later_ended_q)
-                           && (!(cut_watch_q && save_pend) || !later_ended_q);
+                           && (!(watch_started_q && !watch_dropped_q && later_ended_q)
+                               || watch_ended_q);
+
+  // The hold before the save, as the environment rule gives it
+  logic inv_watch_hold;
+
+  assign inv_watch_hold = !(cut_watch_q && save_pend) || !later_ended_q;
+
+  // Under a cut on the watched page no later page of its slot ends: a page
+  // of the slot whose first token has left since is after the watched page,
+  // so stale under the cut, or was stale at that token and stays so. The
+  // slot's end table entry and every record of the slot then stay the
+  // watched page's.
+  logic [STAGES-1:0] st_entered;
+  logic              rd_entered;
+  logic              inv_cut_stale;
+  logic              inv_cut_table;
+
+  assign st_entered[2] = st_tok_q[2] != '0;
+  assign st_entered[1] = st_tok_q[1] > TOK_W'(st_real[2]);
+  assign st_entered[0] = st_tok_q[0] > (TOK_W'(st_real[2]) + TOK_W'(st_real[1]));
+  assign rd_entered    = rd_tok_q > (TOK_W'(st_real[2]) + TOK_W'(st_real[1]) + TOK_W'(st_real[0]));
+
+  function automatic logic slot_after(input page_t page);
+    return (page.cmd != watch_cmd_q) || page.high
+           || page_after(page.pass, page.lpage, watch_pass_q, watch_lpage_q);
+  endfunction
+
+  assign inv_cut_stale = !((cut_watch_q || (watch_started_q && !later_ended_q && !watch_pass_last_q))
+                           && watch_ended_q)
+                         || ((!(st_real[0] && st_entered[0]) || slot_after(st_page_q[0])
+                              || (cut_holds(st_page_q[0]) && !st_cut_mark[1] && !st_cut_mark[2]))
+                             && (!(st_real[1] && st_entered[1]) || slot_after(st_page_q[1])
+                                 || (cut_holds(st_page_q[1]) && !st_cut_mark[2]))
+                             && (!(st_real[2] && st_entered[2]) || slot_after(st_page_q[2])
+                                 || cut_holds(st_page_q[2]))
+                             && (!(rd_full_q && (rd_tok_q != '0) && rd_entered)
+                                 || slot_after(rd_page_q)
+                                 || (cut_holds(rd_page_q) && (st_cut_mark == '0))));
+  assign inv_cut_table = !((cut_watch_q || (watch_started_q && !later_ended_q)) && watch_ended_q)
+                         || (end_seen_q[watch_cmd_q] && (end_last_q[watch_cmd_q] == watch_pass_last_q)
+                             && (end_pass_q[watch_cmd_q] == watch_pass_q)
+                             && (end_lpage_q[watch_cmd_q] == watch_lpage_q)
+                             && (!(!u_dut.sum_meta_q.job.high
+                                   && (u_dut.sum_meta_q.job.cmd == watch_cmd_q))
+                                 || sum_watch_q)
+                             && (!(u_dut.done_valid_q && !u_dut.done_meta_q.job.high
+                                   && (u_dut.done_meta_q.job.cmd == watch_cmd_q))
+                                 || done_watch_q || (gap_pipe && sum_watch_q)));
 
 `ifdef FORMAL
   always_comb begin
@@ -852,11 +914,12 @@ module ew_softmax_row_fv
 `endif
 `ifndef FIRST
 `ifndef FILL
-`ifndef ROOM
+`ifdef KEPT
+      f_save_kept : assert (save_kept);
+`else
       f_save_own : assert (save_own);
       f_save_page : assert (save_page);
 `endif
-      f_save_kept : assert (save_kept);
 `ifndef ROOM
       f_inv_sum_watch : assert (inv_sum_watch);
       f_inv_done_watch : assert (inv_done_watch);
@@ -866,6 +929,7 @@ module ew_softmax_row_fv
       f_inv_read_page : assert (inv_read_page);
       f_inv_fill_stale : assert (inv_fill_stale);
       f_inv_runout : assert (inv_runout);
+      f_inv_stale_flight : assert (inv_stale_flight);
       f_inv_sum_pipe : assert (inv_sum_pipe);
       f_inv_sum_table : assert (inv_sum_table);
       f_inv_done_fresh : assert (inv_done_fresh);
@@ -876,6 +940,11 @@ module ew_softmax_row_fv
       f_inv_watch_after : assert (inv_watch_after);
       f_inv_watch_cut : assert (inv_watch_cut);
       f_inv_watch_later : assert (inv_watch_later);
+      f_inv_cut_stale : assert (inv_cut_stale);
+      f_inv_cut_table : assert (inv_cut_table);
+`ifndef NO_HOLD
+      f_inv_watch_hold : assert (inv_watch_hold);
+`endif
 `endif
 `endif
 `endif
@@ -918,6 +987,8 @@ module ew_softmax_row_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_fill_stale);
   a_inv_runout :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_runout);
+  a_inv_stale_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_stale_flight);
   a_inv_sum_pipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_sum_pipe);
   a_inv_sum_table :
@@ -938,6 +1009,12 @@ module ew_softmax_row_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_cut);
   a_inv_watch_later :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_later);
+  a_inv_watch_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_watch_hold);
+  a_inv_cut_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_cut_stale);
+  a_inv_cut_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_cut_table);
 `endif
 
   // ===========================================================================
