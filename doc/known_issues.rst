@@ -100,22 +100,25 @@ failing the suite.
   one restore page and that a dropped or stale restore feeds none,
   ``ew_softmax_row.first`` (abc pdr) that a partition's first page enters
   the sum with a zero running sum, and ``ew_softmax_row.save`` (k-induction)
-  that a save pushes the row state of the cut page itself and that the page
-  record is not overwritten while the save waits. ``save`` assumes that no
-  later page ends at the sum between a saving cut and its save. The output
-  array gives this by holding its inputs after the cut page until the save
-  (datasheet section 5.7), and no proof shows it.
-* ``ew_softmax_row.room`` drops that assumption and fails at step 46, so it
-  is a known failure (``FV_KNOWN``). Two pass-last pages issued after the
-  cut page claim both row state places, the save waits for room, and a page
-  that had 15 tokens in the sum when the cut arrived ends and its record
-  replaces the cut page's. The row keeps one page record and a save can
-  wait for room, so the save depends on the output array's hold. The
-  wrapper also lets the sum run 15 tokens past the cut page, while the read
-  side of ``ew_softmax`` advances only as the output array takes its
-  probabilities, so that page cannot be in the sum when the cut names the
-  page before it. This was read from the RTL and is not proved, and the
-  failure shows no RTL fault.
+  that a save pushes the row state of the cut page itself.
+  ``ew_softmax_row.kept`` (k-induction) shows that the page record is not
+  overwritten while the save waits, and it assumes that no later page ends
+  at the sum between a saving cut and its save. The output array gives this
+  by holding its inputs after the cut page until the save (datasheet
+  section 5.7), and no proof shows it.
+* ``ew_softmax_row.room`` is ``kept`` without that assumption. It fails at
+  step 46, so it is a known failure (``FV_KNOWN``). Two pass-last pages
+  issued after the cut page claim both row state places, the save waits for
+  room, and a page that had 15 tokens in the sum when the cut arrived ends
+  and its record replaces the cut page's. The row keeps one page record and
+  a save can wait for room, so keeping the record depends on the output
+  array's hold. The wrapper also lets the sum run 15 tokens past the cut
+  page, while the read side of ``ew_softmax`` advances only as the output
+  array takes its probabilities, so that page cannot be in the sum when the
+  cut names the page before it. This was read from the RTL and is not
+  proved, and the failure shows no RTL fault. ``save`` holds without the
+  assumption: once the record is replaced, the save waits and never takes
+  another page's record.
 * Formal proofs of the acceptance properties are split over units (section
   8.4). The scheduler proof is unbounded but uses two slots,
   shapes of at most three pages and two passes, and an abstract output array

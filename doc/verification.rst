@@ -616,11 +616,11 @@ slots)                         class, within the slots, one
                                cycle after each page end,
                                across cuts, saves, restores,
                                aborts and errors
-``ew_softmax_row``             a save pushes the cut page's      smtbmc bitwuzla     proved unbounded,         6 s
+``ew_softmax_row``             a save pushes the cut page's      smtbmc bitwuzla     proved unbounded,         12 s
 (``fill``, ``first``,          own row state, never another      (first abc pdr)     k-induction, k = 2,
-``save``)                      page's record with its slot,                          ``first`` by pdr
-                               pass and page, the record kept
-                               while the save waits, one
+``save``, ``kept``)            page's record with its slot,                          ``first`` by pdr,
+                               pass and page, the record kept                        ``kept`` with the output
+                               while the save waits, one                             array's hold assumed
                                restore page per restore and
                                none for a stale one, a
                                partition's first page added
@@ -770,16 +770,19 @@ The softmax row is proved in the ``ew_softmax_row`` wrapper over a stand-in of
 the row sum that keeps its control and latency (``dv/formal/README.rst``
 section 3.8). ``save`` shows that a save pushes the row state of the cut page
 itself, never the record of an earlier page with the same slot, pass and page,
-and that the cut page's record is not replaced while the save waits. It
-assumes that no later page ends at the sum before the save, which the output
-array gives by holding its inputs after the cut page (section 5.7). ``room``
-drops that assumption and fails at step 46 (BMC to depth 50, 53 CPU seconds),
-so it runs in ``make formal`` as a known failure (``doc/known_issues.rst``).
-The cover run (``make formal-covers``, 22 CPU seconds) reaches a restore page
-at step 2, a partition's first page at its add at step 26, a save of the
-watched page at step 30 and a save waiting for room at step 33. The five runs
-were made one at a time with ``make`` on a shared machine, not as part of a
-run of the whole target.
+also when a later page ends before the save. ``kept`` shows that the cut
+page's record is not replaced while the save waits. It assumes that no later
+page ends at the sum before the save, which the output array gives by holding
+its inputs after the cut page (section 5.7). ``room`` is ``kept`` without that
+assumption and fails at step 46 (BMC to depth 50, 67 CPU seconds), so it runs
+in ``make formal`` as a known failure (``doc/known_issues.rst``). The cover run
+(``make formal-covers``, 22 CPU seconds) reaches a restore page at step 2, a
+partition's first page at its add at step 26, a save of the watched page at
+step 30 and a save waiting for room at step 33. Two copies of the row outside
+the tree with one fault each in the save's record match did not pass ``save``,
+and a search from reset reached each fault (``dv/formal/README.rst`` section
+3.8). The six runs were made with ``make -j2`` on a shared machine, not as
+part of a run of the whole target.
 
 8.4.1 Top-level properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
