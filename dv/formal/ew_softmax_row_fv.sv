@@ -718,15 +718,15 @@ module ew_softmax_row_fv
                             && (!st_real[1] || (st_tok_q[1] < rd_tok_q))
                             && (!st_real[2] || (st_tok_q[2] < rd_tok_q)));
 
-  // No token reaches the sum during a fill: the tokens in flight then are
-  // those of a page that ran out, stale under a cut that stays until a
-  // marker issued after them has left
-  function automatic logic cut_holds(input page_t page);
-    return cut_seen_q && job_stale(cut_q, page_job(page)) && !marker_out_q;
-  endfunction
-
+  // No token reaches the sum during a fill. The tokens in flight then belong
+  // to a page that ran out, stale under a cut that stays until a marker
+  // issued after them has left.
   function automatic logic cut_stale(input page_t page);
     return cut_seen_q && job_stale(cut_q, page_job(page));
+  endfunction
+
+  function automatic logic cut_holds(input page_t page);
+    return cut_stale(page) && !marker_out_q;
   endfunction
 
   logic inv_fill_stale;
@@ -786,7 +786,7 @@ module ew_softmax_row_fv
                               && (end_last_q[u_dut.done_meta_q.job.cmd]
                                   == u_dut.done_meta_q.job.pass_last));
 
-  // The watched page: its flags, its tokens in flight and the cut on it
+  // Watched page flags, tokens and cut
   logic watch_flight;
   logic inv_watch_flags;
   logic inv_watch_pages;
@@ -852,7 +852,7 @@ module ew_softmax_row_fv
 
   assign inv_watch_hold = !(cut_watch_q && save_pend) || !later_ended_q;
 
-  // Under a cut on the watched page no later page of its slot ends: a page
+  // Under a cut on the watched page no later page of its slot ends. A page
   // of the slot whose first token has left since is after the watched page,
   // so stale under the cut, or was stale at that token and stays so. The
   // slot's end table entry and every record of the slot then stay the
