@@ -275,7 +275,7 @@ FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
 FV_RUNS    += ew_merge_fin.prove ew_merge_fin.records ew_merge_fin.cover
-FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first
+FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first ew_softmax_row.save ew_softmax_row.kept
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -286,14 +286,13 @@ FV_COVERS  += ew_high_cmd.slots4 ew_high_cmd.cover
 FV_COVERS  += ew_kv_fetch.bmc ew_kv_fetch.hoist ew_kv_fetch.cut
 
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
-FV_KNOWN   :=
+FV_KNOWN   := ew_softmax_row.room
 
 # Runs that end undecided at their time-out, each listed in
 # doc/known_issues.rst. make formal-open fails while any of them does.
 FV_OPEN    := ew_out_cpl.prove ew_out_cpl.bound ew_out_cpl.fin \
               ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover \
               ew_out_cpl.fin_bmc
-FV_OPEN    += ew_softmax_row.save ew_softmax_row.room
 FV_COVERS  += ew_softmax_row.cover
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
@@ -334,11 +333,11 @@ formal-lint:
 	for d in "" +define+OUT_CPL_BOUND +define+OUT_CPL_NOERR +define+OUT_CPL_ARRAY \
 	    +define+OUT_CPL_ARRAY+OUT_CPL_BOUND +define+OUT_CPL_FIN +define+OUT_CPL_FIN+OUT_CPL_NOERR; do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-	    --assert $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
+	    --assert -Idv/formal $$d $(FV_OUT_CPL) --top-module ew_out_cpl_fv || exit 1; \
 	done
 	for d in +define+MERGE_FIN_PASSES=4 +define+MERGE_FIN_RECORDS; do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-	    --assert $$d $(FV_MERGE_FIN) --top-module ew_merge_fin_fv || exit 1; \
+	    --assert -Idv/formal $$d $(FV_MERGE_FIN) --top-module ew_merge_fin_fv || exit 1; \
 	done
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	  --assert $(FV_SMX) --top-module ew_softmax_row_fv
