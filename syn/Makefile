@@ -11,7 +11,7 @@ UNIT       ?=
 PYTHON     ?= python3
 SYN_CORES  ?= 1
 PNR_CORES  ?= $(shell nproc)
-OUT_HOLD_MARGIN ?= 40
+OUT_HOLD_MARGIN ?= 0
 SYN_LIMIT  ?= 4h
 # The flow makes 1_2_yosys.v and 1_2_yosys.sdc in one rule that is not
 # grouped, so it runs without the job server to avoid synthesizing twice

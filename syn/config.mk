@@ -68,10 +68,10 @@ export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
 # Routing adds a few ps of skew after the last hold repair, so hold is
-# repaired with a margin. The routed clock tree reaches the flops earlier than
-# the global route's estimate, by 23 to 36 ps at BC in ew_out_bank and
-# ew_bt_walker, which an output path carries whole, so the layout repairs the
-# outputs against a minimum output delay made earlier by OUT_HOLD_MARGIN. The
+# repaired with a margin. The routed clock tree can reach the flops earlier
+# than the global route's estimate (by 36 ps at BC in ew_bt_walker), which an
+# output path carries whole, so a unit can be laid out with its outputs
+# repaired against a minimum output delay made earlier by OUT_HOLD_MARGIN. The
 # sign-off report (corners.tcl) times the constraint without it.
 export HOLD_SLACK_MARGIN  = 30
 export OUT_HOLD_MARGIN    ?= 0
