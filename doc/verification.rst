@@ -1681,11 +1681,11 @@ of the cut as the release of a stale page that is already the oldest on its side
 ``cp_err_lead_behind`` and ``cp_err_app_unstaged_*`` are reached only by
 ``top_err_pass_lead`` and ``top_err_app_queued``.
 
-The entries of the row state FIFO are followed from its pushes, its head drops
-and the row state handshakes without ``susp``. The bind takes the FIFO depth
-from the width of the softmax unit's withdrawal marks, which a cut also sets on
-entries that have already left, so ``cp_rowst_drop_fifo`` counts a mark only on
-an entry held in the cycle before.
+The entries of the row state FIFO are followed from its pushes, the save's
+among them, its head drops and every row state handshake. The bind takes the
+FIFO depth from the width of the softmax unit's withdrawal marks, which a cut
+also sets on entries that have already left, so ``cp_rowst_drop_fifo`` counts a
+mark only on an entry held in the cycle before.
 
 8.12 Small build at the top level
 ---------------------------------

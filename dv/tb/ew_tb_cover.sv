@@ -116,6 +116,7 @@ module ew_tb_cover
     input logic                                      b_queue_ready,
     input logic [2:0]                                susp_used,
     input logic                                      rs_push,
+    input logic                                      rs_save_push,
     input logic                                      rs_push_drop,
     input logic                                      rs_head_drop,
     input logic [RS_DEPTH-1:0]                       rs_drop,
@@ -552,11 +553,11 @@ module ew_tb_cover
   // Row state FIFO of the softmax unit
   // ===========================================================================
 
-  // Entries held, from the pushes and from the head leaving to merge and
-  // finalize or being dropped. A row state marked susp is the save's and
-  // leaves on the same handshake without a push, so it is not counted. A cut
-  // marks entries that have already left as well, so a mark counts only on a
-  // held entry.
+  // Entries held, from the pushes and from the head leaving or being
+  // dropped. The save's row state takes a slot of the same FIFO, so its push
+  // and its handshake are counted too, or the read pointer would fall one
+  // slot behind after every save. A cut marks entries that have already left
+  // as well, so a mark counts only on a held entry.
   localparam int RS_COUNT_W = $clog2(RS_DEPTH + 1);
 
   logic [RS_COUNT_W-1:0] rs_count_q;
@@ -565,9 +566,11 @@ module ew_tb_cover
   logic [  RS_DEPTH-1:0] rs_held_q;
   logic [  RS_DEPTH-1:0] rs_written_q;
   logic [  RS_DEPTH-1:0] rs_drop_q;
+  logic                  rs_in;
   logic                  rs_pop;
 
-  assign rs_pop = (rowst_valid && rowst_ready && !rowst.job.susp) || rs_head_drop;
+  assign rs_in  = rs_push || rs_save_push;
+  assign rs_pop = (rowst_valid && rowst_ready) || rs_head_drop;
 
   always_comb begin
     for (int s = 0; s < RS_DEPTH; s++) begin
@@ -585,10 +588,10 @@ module ew_tb_cover
       rs_written_q <= '0;
       rs_drop_q    <= '0;
     end else begin
-      rs_count_q <= rs_count_q + RS_COUNT_W'(rs_push) - RS_COUNT_W'(rs_pop);
+      rs_count_q <= rs_count_q + RS_COUNT_W'(rs_in) - RS_COUNT_W'(rs_pop);
       if (rs_pop) rs_rd_ptr_q <= (rs_rd_ptr_q == RS_PTR_W'(RS_DEPTH - 1)) ? '0 : rs_rd_ptr_q + 1'b1;
       rs_held_q    <= rs_held;
-      rs_written_q <= rs_push ? RS_DEPTH'(1) << rs_wr_ptr : '0;
+      rs_written_q <= rs_in ? RS_DEPTH'(1) << rs_wr_ptr : '0;
       rs_drop_q    <= rs_drop;
     end
   end
@@ -1057,6 +1060,7 @@ bind ew_top ew_tb_cover #(
     .b_queue_ready      (u_write_path.u_b_fifo.in_ready_o),
     .susp_used          (u_susp_store.used_q),
     .rs_push            (u_softmax.u_row.rowst_push),
+    .rs_save_push       (u_softmax.u_row.save_push),
     .rs_push_drop       (u_softmax.u_row.push_drop),
     .rs_head_drop       (u_softmax.u_row.head_drop),
     .rs_drop            (u_softmax.u_row.rs_drop_q),
