@@ -21,6 +21,7 @@ module tb_top;
   `include "ew_tb_wbp_tests.svh"
   `include "ew_tb_state_tests.svh"
   `include "ew_tb_small_tests.svh"
+  `include "ew_tb_cover_tests.svh"
 
   logic            clk;
   longint unsigned cycle;
@@ -145,7 +146,7 @@ module tb_top;
 
   initial begin
     ew_tb_env                env;
-    ew_tb_small_tests        tests;
+    ew_tb_cover_tests        tests;
     string                   name;
     int unsigned             seed;
     int unsigned             latency;
