@@ -260,24 +260,6 @@ failing the suite.
   top_state_restore_other and top_state_slot_reuse reached their faults in 5
   of 80 and 5 of 48 rounds on that RTL, and a change of timing can move their
   windows away from the rounds.
-* The cover point ``cp_full_scale_queue`` (the FP8 scale read queue of the
-  staging buffer full) is no longer hit by the suite. It was hit before the
-  normal class's tracker share rose from 56 to 60 entries and the softmax and
-  merge and finalize repairs of the same revision. Which change moved it, and
-  a test that fills the queue again, were not found. A run of
-  top_fp8_meas_4k_d64 with ``+READ_LATENCY`` set did not reach it, because
-  that test sets its own latency. The queue (section 5.5) holds scale
-  requests not yet taken by the scale client, and none of the following FP8 runs at D = 64 (19 to 256 pages, G = 8)
-  reached it: a read latency of 600 cycles on both ports, or on port 0 alone,
-  a scale table 600 cycles late with one line per page or eight entries to a
-  line, key and value blocks 800 cycles late, a scale table held for 1,500
-  cycles and then let go with a stride of 64 or 256 bytes (entries on both
-  ports), extra read latency of up to 400 cycles per burst, ``ARREADY`` low in
-  80% to 95% of cycles, and high FP8 commands cutting a long FP8 or BF16
-  command at 600 cycles. In these runs temporary cover points, not committed, counted up to
-  32 scale reads in flight and scale requests refused for over 32 cycles at a
-  time. top_verif_fetch_records, with its scale table held, does not reach it
-  either.
 * The small build runs at the top level in the four top_small lines only
   (section 8.12). The other top-level tests are not run on it, for their
   CPU time, and those that send FP8, append or tree-mask commands cannot run
@@ -353,20 +335,20 @@ failing the suite.
 * top_race_drain_kept withdraws a row state that merge and finalize has
   already loaded, and top_wbp_withdraw one that is still in the row sum (3 of
   its 13 rounds on the suite's seed, ``cp_rowst_drop_sum`` and
-  ``cp_rowst_drop_head``). No test makes the cut while the stale row state
-  waits in the row state FIFO (``cp_rowst_drop_fifo``), so that part of the
-  withdrawal runs only in reasoning. Three ways to hold merge and finalize on
-  the first high command's pass were run with that test's timing and did not
-  reach it. With ``WREADY`` held from the resume, or with the first high
-  command's last values 1,000 cycles late, a temporary trace of the FIFO showed
-  no push of the task's row state before the cut, which fits the output array
-  staying on that command's pass. With ``AWREADY`` held merge and finalize took
-  the task's row state in the cycle after its push. With ``WREADY`` held, first
-  high commands of 1, 2, 4 and 8 rows at D = 64, 128 and 256 made no
-  difference. That a cut with ``none`` set never makes
-  a summed last page stale also rests on reasoning: the sum runs at most a few
-  tokens ahead of the output array, so the page is open there and the cut
-  falls on it.
+  ``cp_rowst_drop_head``). top_cover_rowst_fifo raises the mark of a row state
+  held in the row state FIFO (cp_rowst_drop_fifo) in one round, in the cycle
+  in which merge and finalize takes that row state, so the row state is
+  withdrawn by merge and finalize. That no row state waits longer in the FIFO,
+  so that no entry marked there is ever dropped at the FIFO's head, rests on
+  reasoning (section 8.6.1), and the head drop of such an entry runs in no
+  test. The round that reaches the point is the one whose cut is first seen
+  in the cycle after the push (53 cycles on the present RTL). A change of
+  more than three cycles in the path from the key burst to the push, or in
+  the path from the descriptor to the cut, moves that round out of the sweep,
+  and the test then fails.
+* That a cut with ``none`` set never makes a summed last page stale rests on
+  reasoning: the sum runs at most a few tokens ahead of the output array, so
+  the page is open there and the cut falls on it.
 
 * A probe fault that dropped the exponent raise of the first operand in
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a

@@ -995,9 +995,8 @@ section 8.6.1 describes.
 8.6.1 Cover points
 ~~~~~~~~~~~~~~~~~~
 
-The two points that no test reached in that run and that were not excluded,
-and the point added since that needs a note, are listed below with their
-outcome.
+The points that needed a directed test, a run of their own, an exclusion or a
+note are listed below with their outcome.
 
 =====================================  =================================================================
 point                                  outcome
@@ -1011,6 +1010,28 @@ point                                  outcome
 ``cp_first_page_open_sum``             added after that run. It is reached by ``top_state_first_live``
                                        and by none of the 11 preemption lines run with it, and the
                                        whole suite has not been run with it
+``cp_full_scale_queue``                reached by ``top_cover_scale_queue`` (section 8.11). A longer
+                                       read latency alone does not fill the queue, because a page burst
+                                       frees its tracker entry at its last beat and the waiting scale read,
+                                       a client read, takes the next free entry ahead of page data. The
+                                       test holds a normal command's page bursts in memory, so the normal
+                                       class keeps its 60 entries on both ports and every client read is
+                                       refused, while the FP8 high command's page bursts use the entries
+                                       above the share and land. Its page records keep entering the
+                                       staging buffer and the fourth fills the queue
+``cp_rowst_drop_fifo``                 reached by ``top_cover_rowst_fifo`` (section 8.11), in one round.
+                                       A row state leaves the FIFO in the cycle after its push, so the
+                                       mark rises on a held entry only when the cut is first seen in that
+                                       cycle. Merge and finalize takes the row state in the same cycle
+                                       and withdraws it in the next. It is free by then because it takes
+                                       the next row state once the previous pass's LSE and end requests
+                                       are queued, which follows that pass's last drain beat within
+                                       about eight cycles (the write queue reserves both with that beat),
+                                       while the output array takes no probability of the next pass before
+                                       the drain is done and the sum ends a page only after most of its
+                                       16 tokens have passed to the output array. An entry marked while
+                                       it waits longer, and dropped at the FIFO's head by that mark, is
+                                       therefore not reached, and this rests on reasoning
 ``cp_full_rowstate_queue``             excluded as unreachable. Finalize takes a pass's drain only with
                                        its row state and takes the next row state only after the
                                        previous pass's LSE and end requests are queued, and the output
@@ -1635,6 +1656,21 @@ test                           what it checks
                                pages and late last value blocks) under high commands that come singly or in
                                pairs 200 to 900 cycles apart, a drawn low starvation limit, and drawn write
                                holds of up to 900 cycles on B or W throughout, 40 CPU seconds per seed
+``top_cover_scale_queue``      a 32-page BF16 command (D = 64, G = 1) whose key and value bursts are held in
+                               memory until 60 reads are in flight on each port, so the normal class holds
+                               its share, then a four-page FP8 high command (D = 64, G = 1) whose page bursts
+                               land after 40 cycles. The scale reads wait while the high command's page
+                               records fill the queue, and the holds are let go once it has been full for 50
+                               cycles. The queue must fill, the task resumes at its first page, both commands
+                               write the model's outputs, and ``STAT_PREEMPT`` and ``STAT_RESUME`` are 1,
+                               3 CPU seconds (``cp_full_scale_queue``)
+``top_cover_rowst_fifo``       the rounds of ``top_wbp_withdraw`` with the second high command let in 50 to 56
+                               cycles after the last key burst is let go, one cycle apart. The task's row
+                               state is pushed 57 cycles after that burst lands, so the kept cut is first
+                               seen in the cycle after the push in the round at 53 and the mark rises on the
+                               held entry. At least one round must reach it, with the checks of
+                               ``top_wbp_withdraw`` in every round, 25 CPU seconds against 52 for
+                               ``top_wbp_withdraw`` in the same run (``cp_rowst_drop_fifo``)
 =============================  ==============================================================================
 
 The other ``top_state_*`` tests name no cover point and take 30 to 131 CPU
@@ -1663,7 +1699,7 @@ point                          event
 ``cp_rowst_drop_sum``          a row state pushed into the softmax unit's row state FIFO already marked for
                                withdrawal, because the cut came while it was in the row sum
 ``cp_rowst_drop_fifo``         the withdrawal mark of a row state FIFO entry rising while the FIFO holds it
-                               and no push writes it (not reached, section 10.5)
+                               and no push writes it
 ``cp_rowst_drop_head``         a withdrawn entry leaving the row state FIFO at its head
 ``cp_first_page_open_sum``     the first sum event of a partition's first page, taken from a change of
                                the page record, with the sum not empty
