@@ -341,7 +341,11 @@ failing the suite.
   withdrawn by merge and finalize. That no row state waits longer in the FIFO,
   so that no entry marked there is ever dropped at the FIFO's head, rests on
   reasoning (section 8.6.1), and the head drop of such an entry runs in no
-  test. The round that reaches the point is the one whose cut is first seen
+  test. A temporary cover point, not committed, counted no cycle in which
+  merge and finalize refused the row state at the FIFO's head over ten
+  top-level lines (top_random, top_preempt_random_jit1, top_splitk_random3,
+  top_preempt_backpressure, top_race_restore_kept, top_race_drain_kept,
+  top_wbp_random1, top_state_random1 and the two top_cover lines). The round that reaches the point is the one whose cut is first seen
   in the cycle after the push (53 cycles on the present RTL). A change of
   more than three cycles in the path from the key burst to the push, or in
   the path from the descriptor to the cut, moves that round out of the sweep,
