@@ -18,10 +18,13 @@ module ew_susp_store
     input ew_cut_t cut_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Images from merge and finalize, one row and accumulator a beat
+    // Images from merge and finalize, one row and accumulator a beat. Of the
+    // beat's job only the fields of the first beat of an image are read.
     input  logic   save_valid_i,
     output logic   save_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  drain_t save_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Row state and split-K bank terms from merge and finalize
     input  logic                                rowst_valid_i,
@@ -170,35 +173,38 @@ module ew_susp_store
   // Save
   // ===========================================================================
 
-  logic         save_busy_q;
-  logic   [1:0] save_quarter_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  drain_t       save_beat_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         save_fire;
-  logic         save_write;
-  logic         save_word_last;
-  slot_t        image_slot_q;
-  slot_t        save_slot_q;
-  slot_t        save_bank_slot_q;
-  logic         save_bank_q;
-  logic         images_done_q;
-  logic         rowst_done_q;
-  logic         done_q;
-  logic         rowst_fire;
-  word_t        save_word;
+  // A beat is written straight from save_i over four cycles and taken with its
+  // last word. The producer must hold it unchanged until then.
+  logic        save_busy_q;
+  logic  [1:0] save_quarter_q;
+  logic  [1:0] save_quarter;
+  logic        save_start;
+  logic        save_write;
+  logic        save_word_last;
+  slot_t       image_slot_q;
+  slot_t       write_slot;
+  slot_t       save_slot_q;
+  slot_t       save_bank_slot_q;
+  logic        save_bank_q;
+  logic        images_done_q;
+  logic        rowst_done_q;
+  logic        done_q;
+  logic        rowst_fire;
+  word_t       save_word;
 
-  assign save_ready_o   = live_q && (!save_busy_q || (save_quarter_q == 2'd3)) && !restoring_q;
-  assign save_fire      = save_valid_i && save_ready_o;
-  assign save_write     = save_busy_q;
-  assign save_word_last = save_busy_q && (save_quarter_q == 2'd3) && save_beat_q.last;
-  assign alloc          = save_fire && (save_i.row == 3'd0) && (save_i.acc == 2'd0);
+  assign save_start     = live_q && save_valid_i && !save_busy_q && !restoring_q;
+  assign save_write     = save_start || save_busy_q;
+  assign save_quarter   = save_busy_q ? save_quarter_q : 2'd0;
+  assign save_ready_o   = save_busy_q && (save_quarter_q == 2'd3);
+  assign save_word_last = save_ready_o && save_i.last;
+  assign alloc          = save_start && (save_i.row == 3'd0) && (save_i.acc == 2'd0);
+  assign write_slot     = alloc ? alloc_slot : image_slot_q;
   assign rowst_ready_o  = live_q;
   assign rowst_fire     = rowst_valid_i && rowst_ready_o;
 
   always_comb begin
     for (int n = 0; n < QLANES; n++) begin
-      save_word[n] = ENTRY_W'(save_beat_q.data[int'(save_quarter_q)*QLANES+n]);
+      save_word[n] = ENTRY_W'(save_i.data[int'(save_quarter)*QLANES+n]);
     end
   end
 
@@ -216,15 +222,9 @@ module ew_susp_store
     end else begin
       cut_seen_q <= cut_i.valid;
       done_q     <= 1'b0;
-      if (save_busy_q) begin
-        save_quarter_q <= save_quarter_q + 1'b1;
-        if (save_quarter_q == 2'd3) begin
-          save_busy_q <= 1'b0;
-        end
-      end
-      if (save_fire) begin
-        save_busy_q    <= 1'b1;
-        save_quarter_q <= '0;
+      if (save_write) begin
+        save_quarter_q <= save_quarter + 1'b1;
+        save_busy_q    <= (save_quarter != 2'd3);
       end
       if (release_images) begin
         used_q <= '0;
@@ -258,9 +258,6 @@ module ew_susp_store
   // The pass error seen by the output array up to the cut travels with the
   // images and is restored with them
   always_ff @(posedge clk_i) begin
-    if (save_fire) begin
-      save_beat_q <= save_i;
-    end
     if (alloc) begin
       restore_err_o    <= save_i.job.err;
       restore_detail_o <= save_i.job.err_detail;
@@ -320,14 +317,13 @@ module ew_susp_store
   logic                 ptr_last;
   logic                 read_issue;
   logic                 land_q;
+  logic                 land_take;
   logic                 land_bank_q;
   logic                 land_last_q;
   logic  [         2:0] land_row_q;
   logic  [         1:0] land_acc_q;
   logic  [         1:0] land_quarter_q;
-  word_t [QUARTERS-2:0] gather_q;
   logic                 out_valid_q;
-  logic                 out_free;
   logic                 move;
   logic                 abort;
   logic                 req_fire;
@@ -339,14 +335,14 @@ module ew_susp_store
   // output array. The next normal command can be cut while the command
   // before it still restores.
   assign abort = cut_i.valid && !cut_seen_q && (cut_i.cmd == restore_cmd_q);
-  assign out_free = !out_valid_q || restore_ready_i;
-  assign move = land_q && (land_quarter_q == 2'd3);
-  assign ptr_last = ({ptr_row_q, ptr_acc_q, ptr_quarter_q} == '1) && (ptr_bank_q || !do_bank_q);
 
-  // A beat is read as four words and leaves with its last one, so that word
-  // issues only when the output register will be free as it lands
-  assign read_issue = restoring_q && !read_done_q && !abort
-                      && ((ptr_quarter_q != 2'd3) || out_free);
+  // Words land straight in the output register. A word whose place is still
+  // on offer waits at the RAM output, which holds it because no further read
+  // issues until it is taken.
+  assign land_take = land_q && (!out_valid_q || restore_ready_i);
+  assign move = land_take && (land_quarter_q == 2'd3);
+  assign ptr_last = ({ptr_row_q, ptr_acc_q, ptr_quarter_q} == '1) && (ptr_bank_q || !do_bank_q);
+  assign read_issue = restoring_q && !read_done_q && !abort && (!land_q || land_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,7 +352,7 @@ module ew_susp_store
       out_valid_q   <= 1'b0;
       restore_cmd_q <= '0;
     end else begin
-      land_q <= read_issue;
+      land_q <= read_issue || (land_q && !land_take);
       if (req_fire) begin
         restoring_q   <= !restore_req_i.part_first || restore_req_i.susp_bank;
         read_done_q   <= 1'b0;
@@ -403,20 +399,16 @@ module ew_susp_store
       land_acc_q     <= ptr_acc_q;
       land_quarter_q <= ptr_quarter_q;
     end
-    if (land_q && (land_quarter_q != 2'd3)) begin
-      gather_q[land_quarter_q] <= read_word;
+    if (land_take) begin
+      for (int n = 0; n < QLANES; n++) begin
+        restore_data_o[int'(land_quarter_q)*QLANES+n] <= EW_WACC_W'(read_word[n]);
+      end
     end
     if (move) begin
       restore_bank_o <= land_bank_q;
       restore_last_o <= land_last_q;
       restore_row_o  <= land_row_q;
       restore_acc_o  <= land_acc_q;
-      for (int q = 0; q < QUARTERS; q++) begin
-        for (int n = 0; n < QLANES; n++) begin
-          restore_data_o[q*QLANES+n] <= (q == QUARTERS - 1) ? EW_WACC_W'(read_word[n])
-                                        : EW_WACC_W'(gather_q[q][n]);
-        end
-      end
     end
   end
 
@@ -432,7 +424,7 @@ module ew_susp_store
   assign ram_en = save_write || read_issue;
   assign ram_we = save_write;
   assign ram_addr = save_write ? word_addr(
-      image_slot_q, save_beat_q.row, save_beat_q.acc, save_quarter_q
+      write_slot, save_i.row, save_i.acc, save_quarter
   ) : word_addr(
       read_slot, ptr_row_q, ptr_acc_q, ptr_quarter_q
   );
@@ -461,7 +453,7 @@ module ew_susp_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (save_valid_i |-> save_i.job.susp) and (rowst_valid_i |-> rowst_i.job.susp));
   a_save_during_cut :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (save_fire || rowst_fire) |-> cut_i.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (save_write || rowst_fire) |-> cut_i.valid);
   a_save_or_restore :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(save_write && read_issue));
   a_restore_held :
@@ -478,9 +470,11 @@ module ew_susp_store
   a_save_needed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     save_valid_i |-> !(cut_i.none || cut_i.kept || cut_i.pass_last || cut_i.cmd_last));
-  a_beat_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (save_fire && save_busy_q) |-> (save_quarter_q == 2'd3));
+  // The store keeps no copy of the beat it is writing
+  a_save_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) save_busy_q |-> save_valid_i && $stable(
+      save_i
+  ));
 `endif
 
 endmodule

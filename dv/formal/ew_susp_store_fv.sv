@@ -350,6 +350,7 @@ module ew_susp_store_fv
   logic page_legal;
   logic cut_legal;
   logic save_legal;
+  logic save_hold_legal;
   logic rowst_legal;
   logic restore_legal;
   logic reset_legal;
@@ -450,6 +451,32 @@ module ew_susp_store_fv
                           (restore_req_i.susp_slot == rest_task.slot) &&
                           (restore_req_i.susp_bank_slot == rest_task.bank_slot));
 
+  // A beat on offer stays unchanged until it is taken
+  logic          save_wait_q;
+  logic    [2:0] save_row_q;
+  logic    [1:0] save_acc_q;
+  logic          save_last_q;
+  ew_job_t       save_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      save_wait_q <= 1'b0;
+    end else begin
+      save_wait_q <= save_valid_i && !save_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    save_row_q  <= save_row_i;
+    save_acc_q  <= save_acc_i;
+    save_last_q <= save_last_i;
+    save_job_q  <= save_job_i;
+  end
+
+  assign save_hold_legal = !save_wait_q ||
+                           (save_valid_i && (save_row_i == save_row_q) && (save_acc_i == save_acc_q) &&
+                            (save_last_i == save_last_q) && (save_job_i == save_job_q));
+
   assign reset_legal = rst_ni || (!cut_i.valid && !save_valid_i && !rowst_valid_i &&
                                   !page_done_i && !restore_req_valid_i && !start_i);
 
@@ -459,6 +486,7 @@ module ew_susp_store_fv
     m_page_legal : assume (page_legal);
     m_cut_legal : assume (cut_legal);
     m_save_legal : assume (save_legal);
+    m_save_hold_legal : assume (save_hold_legal);
     m_rowst_legal : assume (rowst_legal);
     m_restore_legal : assume (restore_legal);
     m_reset_legal : assume (reset_legal);
@@ -472,6 +500,8 @@ module ew_susp_store_fv
   assume property (@(posedge clk_i) cut_legal);
   m_save_legal :
   assume property (@(posedge clk_i) save_legal);
+  m_save_hold_legal :
+  assume property (@(posedge clk_i) save_hold_legal);
   m_rowst_legal :
   assume property (@(posedge clk_i) rowst_legal);
   m_restore_legal :
@@ -563,7 +593,8 @@ module ew_susp_store_fv
                         !save_done && !rowst_valid;
   assign alloc_free = !u_dut.alloc || !ref_used_q[u_dut.alloc_slot];
   assign one_owner = !(u_dut.alloc && (ref_used_q != '0)) || (save_job_i.cmd == ref_owner_q);
-  assign write_held = !u_dut.save_write || ref_used_q[u_dut.image_slot_q];
+  assign write_held = !u_dut.save_write || (u_dut.alloc ? (u_dut.write_slot == u_dut.alloc_slot)
+                                                         : ref_used_q[u_dut.write_slot]);
   assign release_held = u_dut.release_images == ref_release;
   assign restore_held = !restore_fire ||
                         ((ref_used_q != '0) && (restore_req_i.cmd == ref_owner_q) &&
