@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_susp_store.sv
-// Unit testbench of the suspend store's slots
+// Unit testbench of the suspend store's slots and images
 // =============================================================================
 
 module tb_susp_store;
@@ -10,40 +10,47 @@ module tb_susp_store;
   localparam logic [EW_CMD_W-1:0] CMD_OLD = 2'd0;
   localparam logic [EW_CMD_W-1:0] CMD_NEW = 2'd1;
 
-  logic                                    clk;
-  logic                                    rst_n;
-  ew_cut_t                                 cut;
-  logic                                    save_valid;
-  logic                                    save_ready;
-  ew_drain_t                               save;
-  logic                                    rowst_valid;
-  logic                                    rowst_ready;
-  ew_rowstate_t                            rowst;
-  logic                                    save_done;
-  logic         [         1:0]             save_slot;
-  logic                                    save_bank;
-  logic         [         1:0]             save_bank_slot;
-  logic                                    page_done;
-  ew_job_t                                 page_done_job;
-  logic                                    restore_req_valid;
-  logic                                    restore_req_ready;
-  ew_job_t                                 restore_req;
-  logic                                    restore_valid;
-  logic                                    restore_ready;
-  logic                                    restore_bank;
-  logic                                    restore_last;
-  logic         [         2:0]             restore_row;
-  logic         [         1:0]             restore_acc;
-  ew_wacc_t     [EW_LANES-1:0]             restore_data;
-  ew_status_e                              restore_err;
-  logic         [        31:0]             restore_detail;
-  logic                                    rowst_held_valid;
-  ew_rowstate_t                            rowst_held;
-  logic         [ EW_ROWS-1:0][EW_M_W-1:0] bank_m;
-  logic         [ EW_ROWS-1:0][      31:0] bank_l;
-  logic         [ EW_ROWS-1:0]             bank_seen;
+  logic                                                  clk;
+  logic                                                  rst_n;
+  ew_cut_t                                               cut;
+  logic                                                  save_valid;
+  logic                                                  save_ready;
+  ew_drain_t                                             save;
+  logic                                                  rowst_valid;
+  logic                                                  rowst_ready;
+  ew_rowstate_t                                          rowst;
+  logic                                                  save_done;
+  logic         [         1:0]                           save_slot;
+  logic                                                  save_bank;
+  logic         [         1:0]                           save_bank_slot;
+  logic                                                  page_done;
+  ew_job_t                                               page_done_job;
+  logic                                                  restore_req_valid;
+  logic                                                  restore_req_ready;
+  ew_job_t                                               restore_req;
+  logic                                                  restore_valid;
+  logic                                                  restore_ready;
+  logic                                                  restore_bank;
+  logic                                                  restore_last;
+  logic         [         2:0]                           restore_row;
+  logic         [         1:0]                           restore_acc;
+  ew_wacc_t     [EW_LANES-1:0]                           restore_data;
+  ew_status_e                                            restore_err;
+  logic         [        31:0]                           restore_detail;
+  logic                                                  rowst_held_valid;
+  ew_rowstate_t                                          rowst_held;
+  logic         [ EW_ROWS-1:0][EW_M_W-1:0]               bank_m;
+  logic         [ EW_ROWS-1:0][      31:0]               bank_l;
+  logic         [ EW_ROWS-1:0]                           bank_seen;
 
-  int                                      errors;
+  int                                                    errors;
+
+  // Images as sent, accumulators first, and the restore's progress
+  ew_wacc_t     [         1:0][      31:0][EW_LANES-1:0] sent;
+  int                                                    restore_count;
+  int                                                    restore_expect;
+  logic                                                  restore_end;
+  logic                                                  restore_random;
 
   ew_susp_store #(
       .CFG(EW_CFG_DEFAULT)
@@ -91,6 +98,30 @@ module tb_susp_store;
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "watchdog after %0d cycles", WATCHDOG);
+  end
+
+  // ===========================================================================
+  // Restore check
+  // ===========================================================================
+
+  // Every restore beat is compared with the beat sent for the same image,
+  // row and accumulator, in save order
+  always @(posedge clk) begin
+    if (rst_n && restore_valid && restore_ready) begin
+      if ((restore_bank != (restore_count >= 32)) || (restore_row != 3'(restore_count[4:2]))
+          || (restore_acc != 2'(restore_count)) || (restore_last != (restore_count == restore_expect - 1)))
+      begin
+        $display("restore beat %0d came as bank %0d, row %0d, accumulator %0d, last %0d",
+                 restore_count, restore_bank, restore_row, restore_acc, restore_last);
+        errors++;
+      end else if (restore_data != sent[restore_count>>5][restore_count[4:0]]) begin
+        $display("restore beat %0d (row %0d, accumulator %0d) differs from the saved beat",
+                 restore_count, restore_row, restore_acc);
+        errors++;
+      end
+      restore_count <= restore_count + 1;
+      restore_end   <= restore_last;
+    end
   end
 
   // ===========================================================================
@@ -143,6 +174,10 @@ module tb_susp_store;
         beat.row           = 3'(index >> 2);
         beat.acc           = 2'(index);
         beat.last          = (image == 1) && (index == 31);
+        for (int n = 0; n < EW_LANES; n++) begin
+          beat.data[n] = EW_WACC_W'({$urandom(), $urandom()});
+        end
+        sent[image][index] = beat.data;
         send_beat(beat);
       end
     end
@@ -168,8 +203,12 @@ module tb_susp_store;
     end
   endtask
 
+  // With restore_random set, the output array takes about three beats in four
   task automatic restore_images(input logic [EW_CMD_W-1:0] cmd);
     @(negedge clk);
+    restore_count              = 0;
+    restore_expect             = 64;
+    restore_end                = 1'b0;
     restore_req                = '0;
     restore_req.cmd            = cmd;
     restore_req.resume         = 1'b1;
@@ -185,9 +224,51 @@ module tb_susp_store;
     @(negedge clk);
     restore_req_valid = 1'b0;
     restore_ready     = 1'b1;
-    while (!(restore_valid && restore_last)) @(negedge clk);
-    @(negedge clk);
+    while (!restore_end) begin
+      @(negedge clk);
+      restore_ready = !restore_random || ($urandom_range(3) != 0);
+    end
     restore_ready = 1'b0;
+    if (restore_count != restore_expect) begin
+      $display("restore of command %0d ended after %0d beats", cmd, restore_count);
+      errors++;
+    end
+  endtask
+
+  // A new cut of the restoring command abandons its restore after some beats
+  task automatic abandon_restore(input logic [EW_CMD_W-1:0] cmd, input int beats);
+    @(negedge clk);
+    restore_count              = 0;
+    restore_expect             = 64;
+    restore_end                = 1'b0;
+    restore_req                = '0;
+    restore_req.cmd            = cmd;
+    restore_req.resume         = 1'b1;
+    restore_req.susp_slot      = save_slot;
+    restore_req.susp_bank      = 1'b1;
+    restore_req.susp_bank_slot = save_bank_slot;
+    restore_req_valid          = 1'b1;
+    #1;
+    while (!restore_req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    restore_req_valid = 1'b0;
+    while (restore_count < beats) begin
+      restore_ready = ($urandom_range(3) != 0);
+      @(negedge clk);
+    end
+    restore_ready = 1'b0;
+    cut           = '0;
+    cut.valid     = 1'b1;
+    cut.cmd       = cmd;
+    cut.kept      = 1'b1;
+    @(negedge clk);
+    if (u_dut.restoring_q || restore_valid) begin
+      $display("restore of command %0d still runs after a new cut", cmd);
+      errors++;
+    end
   endtask
 
   task automatic finish_page(input logic [EW_CMD_W-1:0] cmd);
@@ -220,6 +301,10 @@ module tb_susp_store;
     restore_req_valid = 1'b0;
     restore_req       = '0;
     restore_ready     = 1'b0;
+    restore_random    = 1'b0;
+    restore_count     = 0;
+    restore_expect    = 0;
+    restore_end       = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
     wait_cycles(2);
@@ -255,6 +340,16 @@ module tb_susp_store;
     save_images(CMD_NEW);
     wait_cycles(2);
     clear_cut();
+    wait_cycles(4);
+
+    // Its restore is abandoned by a new cut that keeps the images, then runs
+    // again from the first beat with the output array stalling
+    abandon_restore(CMD_NEW, 9);
+    wait_cycles(2);
+    clear_cut();
+    wait_cycles(4);
+    restore_random = 1'b1;
+    restore_images(CMD_NEW);
     wait_cycles(4);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
