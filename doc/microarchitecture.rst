@@ -937,6 +937,17 @@ of its image at address ``128 x s`` onward. A drain beat is written in four
 cycles and a restore beat is read in four, so an image moves in 128 cycles. The
 row state and the split-K bank terms are held in flops.
 
+The store keeps no copy of a save beat. It writes the four words straight from
+``save_i`` and raises ``save_ready`` with the last one, so the beat must stay
+unchanged from the cycle it is offered until it is taken. The output array
+holds its drain outputs while a beat waits, and ``a_save_held`` checks the rule
+in every simulation.
+
+Restore words land directly in the output register, each in its quarter of the
+beat. A word whose quarter still belongs to a beat on offer waits at the macro
+output, and no further read issues until it is placed. The restore therefore
+runs at one beat per four cycles while ``restore_ready`` stays set.
+
 A save takes the lowest free slot for each image at the image's first beat (row
 0, accumulator 0) and records the owning command slot. ``save_done`` pulses once
 the beat marked ``last`` is written and the row state has arrived, and

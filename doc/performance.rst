@@ -232,7 +232,7 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_bt_walker``          39,298   5,064.5   1,910.5     1,228.4    1,462.8     805.4      985.3     -129.7   -171.5   11.5     558
 ``ew_kv_fetch``           101,433  12,878.1  1,317.2     598.7      1,349.2     518.4      850.1     -129.7   -171.5   16.0     932
 ``ew_kv_stage``           175,718  81,862.8  744.4       279.8      1,425.9     none       1,182.7   -129.7   -171.5   25.6     1,480
-``ew_susp_store``         55,469   44,937.8  2,368.7     1,644.2    1,685.9     none       1,831.5   -129.7   -171.5   6.3      731
+``ew_susp_store``         36,542   41,048.0  2,357.9     1,597.8    1,771.0     none       1,810.8   -129.7   -171.5   6.9      622
 ``ew_write_path``         20,605   2,862.1   1,991.7     1,260.4    1,599.1     977.0      1,064.7   -129.7   -171.5   2.2      437
 ``ew_append``             54,313   8,425.4   721.2       1,166.8    867.1       none       1,473.6   -129.7   -171.5   4.4      619
 ``ew_stats``              14,718   2,108.6   1,626.3     1,325.9    1,705.9     635.2      909.3     -61.9    -138.1   1.7      382
@@ -240,6 +240,14 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_csr``                4,354    578.0     2,164.1     1,307.6    1,274.2     none       1,688.4   -129.7   -171.5   0.9      320
 ``ew_score_convert_syn``  3,010    330.9     2,003.5     2,020.0    1,950.8     none       2,004.7   -121.6   -166.5   0.5      314
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+
+The ``ew_susp_store`` row comes from ``make synth UNIT=ew_susp_store
+SYN_JOBS=1`` on ``15a0e09``, after the store stopped copying save beats and
+gathering restore words (section 5.9). The pass on ``4f6fe49`` gave it 55,469
+cells and 44,937.8 um2, and the whole-design total above was taken before the
+change. Its 24 macros take 36,417.6 um2, so the logic outside them went from
+8,520.2 um2 with 12,108 flops to 4,630.4 um2 with 5,270 flops, of which the
+restore beat's output register holds 3,904 and the row state 1,264.
 
 ``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
 ``ew_cmd_proc``. The timing wrapper ``ew_score_convert_syn`` is timed only. It
