@@ -302,6 +302,11 @@ failing the suite.
   not run against the slot reuse fault or the kept-cut fault of the small
   build that they are aimed at, so it is not known whether they would catch
   them.
+* The suspend store writes a save beat straight from ``save_i`` over four
+  cycles (section 5.9), so the beat must stay unchanged until it is taken.
+  The store's proof assumes this (``m_save_hold_legal``). No proof shows that
+  the output array and merge and finalize keep the rule, and ``a_save_held``
+  checks it in simulation only.
 
 10.3 Failing tests
 ------------------
