@@ -762,10 +762,11 @@ module tb_softmax;
   end
 
   // Windows of the directed suspends: the page record at the sum is the last
-  // page of an earlier command on the cut's slot, pass and page; a high page
-  // was taken before the cut; a live page waits behind a stale one; a stale
-  // page runs out; a restored resume page is coming in when another command
-  // is cut; a running restore page ends
+  // page of an earlier command on the cut's slot, pass and page; it is the
+  // last page, after the cut page, of an earlier command on the cut's slot and
+  // pass; a high page was taken before the cut; a live page waits behind a
+  // stale one; a stale page runs out; a restored resume page is coming in
+  // when another command is cut; a running restore page ends
   int reuse_hits;
   int late_hits;
   int ahead_hits;
@@ -782,9 +783,10 @@ module tb_softmax;
           && (dut.u_row.done_meta_q.job.lpage == cut.lpage) && dut.u_row.done_meta_q.job.pass_last
           && !cut.none)
         reuse_hits++;
-      if (dut.u_row.done_valid_q && (dut.u_row.done_pipe_q != '0)
-          && (dut.u_row.done_meta_q.job.cmd == cut.cmd) && (dut.u_row.done_meta_q.job.pass == cut.pass)
-          && (dut.u_row.done_meta_q.job.lpage == cut.lpage) && !cut.none)
+      if (dut.u_row.done_valid_q && (dut.u_row.done_meta_q.job.cmd == cut.cmd)
+          && (dut.u_row.done_meta_q.job.pass == cut.pass)
+          && (dut.u_row.done_meta_q.job.lpage > cut.lpage) && dut.u_row.done_meta_q.job.pass_last
+          && !cut.none)
         late_hits++;
       if (dut.u_write.wstate_job_q.high && !cut.none) ahead_hits++;
       if ((dut.rtok != '0) && job_stale(cut, dut.u_read.issued_q[dut.rsel].job)) runout_hits++;
@@ -845,7 +847,7 @@ module tb_softmax;
   localparam int SUSP_REUSE = 1;  // the last command on the slot ended on the cut's pass and page
   localparam int SUSP_AHEAD = 2;  // the high pass is emitted ahead of the marker
   localparam int SUSP_OTHER = 3;  // another command is cut while the resume page comes in
-  localparam int SUSP_LATE = 4;  // the cut page follows an earlier command's page of its pass and page
+  localparam int SUSP_LATE = 4;  // the slot is reused once an earlier two-page pass has left
 
   // A normal pass is cut for a high pass and resumed from the page after
   // the cut, with the row state the softmax unit saved
@@ -866,6 +868,8 @@ module tb_softmax;
     int        first_lpage;
     ew_cut_t   seen;
     int        sent;
+    int        late_probs;
+    int        late_rows;
 
     wait_idle();
     susp_cmd = int'($urandom_range(3));
@@ -879,10 +883,18 @@ module tb_softmax;
     end
 
     // A two-page pass on the same slot, whose first page the cut page reuses.
-    // The cut page follows its last page at once, so the cut arrives while
-    // that last page's record is still on its way to the save.
+    // The next command follows as soon as the pass's probabilities and row
+    // state have been taken, because a slot is freed only at its command's
+    // completion.
     if (mode == SUSP_LATE) begin
+      late_probs = probs_checked + 2 * TOKENS;
+      late_rows  = rows_checked + 1;
       gen_pass(2, 1'b0, 1'b0, K_ANY, 0, susp_cmd, 1'b0);
+      waited = 0;
+      while ((probs_checked < late_probs) || (rows_checked < late_rows)) begin
+        @(posedge clk);
+        if (++waited > 20000) $fatal(1, "earlier command on slot %0d never finished", susp_cmd);
+      end
       pass_count--;
       lpage_count -= 2;
     end
@@ -938,18 +950,6 @@ module tb_softmax;
     for (int i = 0; i < sent; i++) begin
       in_q.push_back(cq[i]);
       in_vs_q.push_back(cvq[i]);
-    end
-
-    // The earlier command's first page has the cut page's fields, so the
-    // trigger waits for that command's last page
-    if (mode == SUSP_LATE) begin
-      trig_armed = 1'b0;
-      waited     = 0;
-      while (!(prob_valid && prob_ready && (int'(prob.job.lpage) == trig_lpage + 1))) begin
-        @(posedge clk);
-        if (++waited > 20000) $fatal(1, "last page of the earlier command never left");
-      end
-      trig_armed = 1'b1;
     end
 
     // The output holds at the cut page's last probability until the high
@@ -1255,7 +1255,7 @@ module tb_softmax;
   // Each directed window must have been reached
   task automatic check_windows(string name);
     $display(
-        "windows: %0d pass-end records on a reused slot, %0d cuts behind a record on its way, %0d high pages ahead of a cut, %0d live pages behind a stale one, %0d run-outs, %0d other cuts in a restored page",
+        "windows: %0d pass-end records on a reused slot, %0d cuts behind a later pass end of the slot, %0d high pages ahead of a cut, %0d live pages behind a stale one, %0d run-outs, %0d other cuts in a restored page",
         reuse_hits, late_hits, ahead_hits, behind_hits, runout_hits, other_hits);
     if ((((name == "") || (name == "reuse")) && (reuse_hits == 0))
         || ((name == "late") && (late_hits == 0))
