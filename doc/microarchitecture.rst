@@ -886,7 +886,13 @@ pass's NaN and error flags from the page record, l from the sum's running value
 at that page end (zero after a partition end), and the split-K bank terms (bank
 maximum, bank seen and bank sum). A record of a pass's last page is never
 taken, because a cut there saves nothing and the record can belong to an
-earlier command in the same slot. It leaves on the row state stream with
+earlier command in the same slot. The save also waits while a page end of the
+cut's slot is on its way to the record. The unit tells pages apart by command
+slot, pass and page, as the other units do. A slot is given to a new command
+only after the completion record of the one before it (section 5.1), and that
+record follows the command's last drain and row state, so every probability
+and row state of the earlier command has left the unit before the first score
+of the new one arrives. The saved row state leaves on the row state stream with
 ``job.susp`` set and the bank terms on ``rowst_bank_m``, ``rowst_bank_l`` and
 ``rowst_bank_seen``. Before the first score of a ``resume`` job that continues a
 partition or names a bank image, the unit loads m, valid, the flags and the

@@ -365,10 +365,11 @@ module ew_softmax_row
   // A cut at a pass's last page saves nothing, so such a record is never the
   // cut page's. It can be the last page of an earlier command in the slot.
   // The save also waits while a page end of the cut's command slot is on its
-  // way to the record, since the record held then is older and can be an
-  // earlier command's page with the cut page's pass and page. Page ends of
-  // other slots do not hold it, because they would overwrite the cut page's
-  // record while the save waited.
+  // way to the record, since the record held then is older. A slot is reused
+  // only after its command completes, so that record is not another
+  // command's page, but the wait keeps the save right even for a slot reused
+  // at once. Page ends of other slots do not hold it, because they would
+  // overwrite the cut page's record while the save waited.
   assign save_match = done_valid_q && !((done_pipe_q != '0) && (done_pipe_cmd_q == cut_i.cmd))
                       && (done_meta_q.job.cmd == cut_i.cmd)
                       && (done_meta_q.job.pass == cut_i.pass) && (done_meta_q.job.lpage == cut_i.lpage)
