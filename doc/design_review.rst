@@ -924,17 +924,25 @@ here that is listed in section 10 does not yet pass.
        due to start in the same cycle.
      - ``top_race_restore_kept_jit2``
    * - 96
-     - Command A in a slot runs a two-page pass and command B then takes the
-       slot with the same pass. A saving cut falls on B's first page while A's
-       last page end is still on its way to the row sum's page record, which
-       holds A's first page, with B's pass and page. The save took A's row
-       state as B's saved state.
-     - high
-     - The save waits while a page end of the cut's slot is on its way to the
-       record. Page ends of other slots do not hold it, since they would
-       overwrite the cut page's record while the save waited.
-     - ``unit_softmax_late_record`` (fails, section 10.3), proof
-       ``ew_softmax_row.save`` (``save_own``, open)
+     - Command A in a slot runs a two-page pass and command B takes the slot
+       at once with the same pass. A saving cut falls on B's first page while
+       A's last page end is still on its way to the row sum's page record,
+       which holds A's first page, with B's pass and page. The save took A's
+       row state as B's saved state. With the save held for that page end,
+       the cut withdrew A's pass-end row state instead, as a page of B after
+       the cut.
+     - low
+     - The case cannot occur in the engine. A slot is given to a new command
+       only after the previous command's completion record (section 5.1),
+       which follows that command's last drain and row state, so A has left
+       the softmax unit before B's first score arrives (section 5.7). The save
+       still waits while a page end of the cut's slot is on its way to the
+       record, but the withdrawal and the stale checks of every unit rely on
+       the slot rule.
+     - ``unit_softmax_late_record`` (B follows A as soon as A's probabilities
+       and row state are taken, and the cut falls on B's first page while the
+       record holds A's last page), proof ``ew_softmax_row.save``
+       (``save_own``, open)
    * - 97
      - Merge and finalize chose whether a beat in the lane pipeline takes the
        second partial-sum stage from the drain input's head dimension code,

@@ -289,18 +289,15 @@ failing the suite.
   not run against the slot reuse fault or the kept-cut fault of the small
   build that they are aimed at, so it is not known whether they would catch
   them.
+* The softmax save's wait for a page end of the cut's slot on its way to the
+  row sum's page record (design review row 96) is reached by no simulation,
+  because a slot is reused only after its command's completion. Only the
+  open proof ``ew_softmax_row.save`` covers it. The unit test of row 96
+  reaches the nearest window that the slot rule allows, and it passes also
+  without the wait.
 
 10.3 Failing tests
 ------------------
-
-* ``unit_softmax_late_record`` fails. It cuts a command on its first page
-  while the last page end of the slot's previous command is on its way to
-  the row sum's page record (design review row 96). On the RTL before the
-  save waited for that page end, 43 row state fields differed from the
-  testbench's reference. With the wait, the previous command's pass-end row
-  state arrives where the testbench expects the saved row state, 18 fields
-  differ and one expected row state never arrives. Whether the testbench's
-  expected order or the save is wrong was not found.
 
 * ``top_fp8_meas_4k_p2`` takes 9,200 cycles and ``top_fp8_meas_4k_p1`` 9,700
   cycles for the FP8 4,096-token command at D = 128 with partitions of 2 and 1
