@@ -293,8 +293,7 @@ failing the suite.
   row sum's page record (design review row 96) is reached by no simulation,
   because a slot is reused only after its command's completion. Only the
   open proof ``ew_softmax_row.save`` covers it. The unit test of row 96
-  reaches the nearest window that the slot rule allows, and it passes also
-  without the wait.
+  reaches only the nearest window that the slot rule allows.
 
 10.3 Failing tests
 ------------------
