@@ -69,16 +69,11 @@ failing the suite.
   10 ps of hold uncertainty. The top is not laid out, so that skew is not
   checked.
 * No build synthesizes whole, so the gate-level checks stitch the netlists of
-  the units that hold control state into ``ew_top`` (section 6.5.4). They ran
-  on the ``make synth`` netlists of ``4f6fe49``, except that of
-  ``ew_merge_fin``, which failed the reset check there with an unknown lane
-  pipeline flag and passes it alone on its netlist of ``b0d0330`` (design
-  review row 97). The nine control leaves, ``ew_merge_prep`` and the other
-  four parents pass the reset check in groups. The five parents have not
-  been run together with the present netlist of ``ew_merge_fin``, and
-  ``make gate-test`` has not run with it.
-  ``make gate-test`` passes with the netlists of the nine control leaves
-  and ``ew_merge_prep``, and with the five parents as well.
+  the units that hold control state into ``ew_top`` (section 6.5.4). On the
+  ``make synth`` netlists of ``fb7a6d7``, the nine control leaves,
+  ``ew_merge_prep`` and the five parents pass the reset check in its six
+  groups, and ``make gate-test`` passes with those fifteen netlists and with
+  the ten netlists other than the parents'.
   The replicated datapath cells of the parents are empty modules with
   floating outputs in the reset check, and the row sum with its reset valid
   flags stays RTL in both checks.

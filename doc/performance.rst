@@ -571,87 +571,56 @@ is a netlist. The shell keeps its module hierarchy because Icarus looks up a
 signal by a linear search of its scope, and a shell written as one flat
 module held it in code generation for many CPU minutes.
 
-The netlists of both checks come from one ``make synth`` run of the default
-build on ``4f6fe49``, taken as each unit had finished its timing, with
-``GATE_SYNTH=no``. Every Icarus and Verilator step ran under a 6 GB limit of
-virtual memory. Groups 1 to 4 below ran as one ``make gate-reset`` with those
-groups in ``GATE_GROUPS``, groups 6 and 5 as a second, group 7 as ``make
-gate-reset-group GATE_UNITS=ew_merge_fin`` with ``ew_merge_lane`` left out of
-``GATE_EMPTY``, and group 8 as a third ``make gate-reset``. Groups 1 to 6 ran with the row state ready required known in
-reset and after it, as every other ready, which is stricter than the check
-described below.
+The netlists of both checks were synthesized on ``fb7a6d7`` by the netlist
+rule of ``syn/Makefile``, the rule that ``make gate`` calls for a missing
+netlist, run at two jobs for the fifteen units with ``EW_BUILD=default``. It
+also synthesized and timed the leaf cells whose Liberty models the parents
+read. The checks then ran with ``GATE_SYNTH=no``, and every Icarus and
+Verilator step ran under a 6 GB limit of virtual memory. Groups 1 to 4 below
+ran as one ``make gate-reset`` with those groups in ``GATE_GROUPS``, and
+groups 5 and 6 as a second. The machine was shared with other builds and a
+layout run at a load average of 9 to 18 on its eight cores, so the CPU
+seconds below are those of a loaded machine.
 
 The reset check results are listed below, with the standard cells of each
-group's netlists, the number of unknown or wrong bits where a group fails, and
-the CPU seconds (user and system) and peak resident memory of the Icarus build
-and of the run. Each run makes 3,403 checks.
+group's netlists and the CPU seconds (user and system) and peak resident
+memory of the Icarus build and of the run. Each run makes 3,403 checks.
 
-=====  ======================================  =======  =========  =======  ========  =====  ======
-group  netlists                                cells    result     build s  build MB  run s  run MB
-=====  ======================================  =======  =========  =======  ========  =====  ======
-1      ``ew_cmd_proc``, ``ew_sched``,          175,616  pass       131.8    2,912     17.4   947
+=====  ======================================  =======  ======  =======  ========  =====  ======
+group  netlists                                cells    result  build s  build MB  run s  run MB
+=====  ======================================  =======  ======  =======  ========  =====  ======
+1      ``ew_cmd_proc``, ``ew_sched``,          175,616  pass    252.3    2,912     31.7   947
        ``ew_bt_walker``, ``ew_write_path``,
        ``ew_stats``, ``ew_merge_prep``
-2      ``ew_kv_fetch``, ``ew_susp_store``      156,878  pass       98.4     2,472     15.4   837
-3      ``ew_kv_stage``, ``ew_append``          229,945  pass       71.8     3,306     18.3   1,095
-4      ``ew_query_load``                       219,744  pass       235.7    3,168     21.2   1,110
-5      ``ew_out_array``                        136,386  pass       75.6     2,706     15.0   838
-6      ``ew_score_array``, ``ew_softmax``,     302,949  203 bits   78.9     4,023     24.8   1,340
+2      ``ew_kv_fetch``, ``ew_susp_store``      156,878  pass    270.5    2,472     28.9   838
+3      ``ew_kv_stage``, ``ew_append``          229,945  pass    246.2    3,305     36.6   1,094
+4      ``ew_query_load``                       219,744  pass    418.3    3,168     40.2   1,110
+5      ``ew_score_array``, ``ew_softmax``,     303,185  pass    336.8    4,024     45.9   1,339
        ``ew_merge_fin``
-7      ``ew_merge_fin``, merge lanes in RTL    58,669   173 bits   71.0     1,898     11.3   567
-8      ``ew_score_array``, ``ew_softmax``      244,280  pass       72.3     3,495     20.1   1,150
-9      ``ew_merge_fin`` of ``b0d0330``         58,700   pass       72.9     1,857     10.1   546
-=====  ======================================  =======  =========  =======  ========  =====  ======
+6      ``ew_out_array``                        136,386  pass    374.1    2,705     29.9   837
+=====  ======================================  =======  ======  =======  ========  =====  ======
 
-Groups 6 and 7 failed on the netlist of merge and finalize of ``4f6fe49``. In
-the first cycle out of reset the lane pipeline's valid flag
-``stage_valid_q[2]`` became unknown, and the write queue, ``wr_valid``, the
-completion and the write port's AW and W valids followed within five cycles.
-The flag's next value selects between two flags that are low after reset, so
-a circuit left reset correctly, but the select was decoded from the
-unreset head-dimension code of the stage's metadata, and the cell models
-carried the unknown select into the flag. The select now takes the code of
-the last beat taken from a register with a reset (design review row 97).
-Group 9 is ``make gate-reset GATE_GROUPS=ew_merge_fin`` on a ``make synth
-UNIT=ew_merge_fin`` netlist of ``b0d0330``, which has that register, with the
-merge lanes empty, and it passes. The other bits reported in group 6 were the
-row state ready and signals that turn unknown after ``wr_valid``, and
-``ew_score_array`` and ``ew_softmax`` pass without ``ew_merge_fin`` in group
-8. The five parents have not been checked together on the present netlist.
+The top-level test ran twice, each time as ``bf16_d64`` with seed 1. Run 1
+took the netlists of the nine control leaves and ``ew_merge_prep`` in place of
+their RTL, as ``make gate-test GATE_UNITS="<the ten>"``, and the five parents
+stayed RTL. Run 2 took all fifteen netlists, with the leaf cells of the
+parents in RTL. Its libraries of ``ew_query_load``, ``ew_score_array``,
+``ew_softmax`` and ``ew_merge_fin`` were built by a make of their library
+targets, and ``make gate-test`` with the default ``GATE_UNITS`` then built
+the library of ``ew_out_array`` and ``tb_top`` and ran the test. The makes
+are listed below with the CPU seconds and peak resident memory of each.
 
-The top-level test ran with the netlists of the nine control leaves and
-``ew_merge_prep`` in place of their RTL, as ``make gate-test GATE_UNITS="<the
-ten>"``, and the five parents stayed RTL. Its results are listed below. The
-first make built the ten libraries one at a time and stopped at the link of
-``tb_top``, whose library paths were wrong for an absolute ``BUILD``, and a
-second make after the fix built and ran ``tb_top``. The largest Verilator
-front end was that of the ``ew_kv_stage`` library (2,384 MB allocated, 110.5
-CPU seconds), followed by ``ew_kv_fetch`` (1,174 MB) and ``ew_append``
-(706 MB).
+===  ==============================================  ======  =====  =======
+run  make                                            result  CPU s  peak MB
+===  ==============================================  ======  =====  =======
+1    ten libraries, ``tb_top`` and the test          pass    1,744  2,384
+     (16.7 CPU s)
+2    four parent libraries                           built   1,254  4,868
+2    library of ``ew_out_array``, ``tb_top`` and     pass    1,396  3,858
+     the test (40.8 CPU s)
+===  ==============================================  ======  =====  =======
 
-===========================  ======================================================  ======
-step                         what ran                                                result
-===========================  ======================================================  ======
-ten libraries                Verilator front ends and C++ at ``-O0``, with the       built
-                             first ``tb_top`` build up to its link, 952.6 CPU s and
-                             2,384 MB peak resident
-``tb_top`` and the test      build with the ten libraries (562 MB allocated) and     pass
-                             ``bf16_d64`` with seed 1 (5.8 CPU s), 45.2 CPU s and
-                             562 MB peak resident in all
-===========================  ======================================================  ======
-
-The test also ran with the five parents as well, as ``make gate-test
-GATE_UNITS="<the ten> ew_merge_fin ew_score_array ew_softmax ew_out_array
-ew_query_load"``, with their leaf cells in RTL, and passed. A first make built
-the libraries of ``ew_score_array``, ``ew_softmax``, ``ew_out_array`` and
-``ew_query_load`` (front ends of 1,196, 1,354, 2,300 and 2,249 MB allocated)
-and stopped at the build of ``tb_top``, because a fault in the library rule of
-a parent with a leaf-cell netlist left the library of ``ew_merge_fin``
-unbuilt. It took 1,329.0 CPU seconds with a peak of 4,868 MB resident. After
-the rule was corrected, a second make built that library (908 MB allocated)
-and ``tb_top`` and ran ``bf16_d64`` with seed 1 (28.9 CPU s) in 283.4 CPU
-seconds with a peak of 908 MB resident. Every output was within 1 ULP of
-float64.
+In both runs every output was within 1 ULP of float64.
 
 The top-level test compares every output and log-sum-exp with the C++ model
 and passes the float64 accuracy check, as in the suite. The testbench's own
