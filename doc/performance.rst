@@ -630,6 +630,11 @@ run  make                                            result  CPU s  peak MB
 
 In both runs every output was within 1 ULP of float64.
 
+The suspend store changed after ``fb7a6d7`` (section 5.9). Its netlist of
+``15a0e09`` passes the reset check alone (``make gate-reset-group
+GATE_UNITS=ew_susp_store``, 3,403 checks). Group 2 and the top-level test
+have not been run with it.
+
 The top-level test compares every output and log-sum-exp with the C++ model
 and passes the float64 accuracy check, as in the suite. The testbench's own
 port checks stay on, but the RTL is read without its assertions and without

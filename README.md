@@ -173,9 +173,9 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | layout of `ew_softmax_exp2` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +1,196.9 and +90.8 ps at WC, +1,681.5 and +0.5 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
 | layout of `ew_softmax_sum` (small build, 4f6fe49): the same figures | clean, no negative slack, every port | all nets, 0, +77.8 and +72.0 ps at WC, +1,618.5 and +10.1 ps at BC, 132 of 132 port bits; check passes | `make pnr UNIT=ew_softmax_sum PNR_CORES=2` |
 | layout of `ew_bt_walker` (small build, 4f6fe49): the same figures | clean, no negative slack, every port | all nets, 0, +664.9 and +76.2 ps at WC, +928.4 and -5.9 ps at BC (outputs `job_o`), 2,082 of 2,082 port bits; check fails | `make pnr UNIT=ew_bt_walker PNR_CORES=2` |
-| gate level: top-level test `bf16_d64` with the `make synth` netlists (4f6fe49) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
-| gate level: the same test with the netlists of the five parents as well, their leaf cells in RTL | pass | pass (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="<the ten> ew_merge_fin ew_score_array ew_softmax ew_out_array ew_query_load"` |
-| gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists of the nine control leaves, `ew_merge_prep` and the five parents (4f6fe49, and b0d0330 for `ew_merge_fin`), in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | pass in every group; the netlist of `ew_merge_fin` of 4f6fe49 failed (an unknown lane pipeline flag) and that of b0d0330 passes alone (section 6.5.4 of the datasheet) | `make gate-reset` |
+| gate level: top-level test `bf16_d64` with the `make synth` netlists (fb7a6d7) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass, 1,088 of 1,088 outputs within 1 ULP; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
+| gate level: the same test with the netlists of the five parents as well, their leaf cells in RTL | pass | pass, 1,088 of 1,088 within 1 ULP (section 6.5.4 of the datasheet) | `make gate-test` |
+| gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists (fb7a6d7) of the nine control leaves, `ew_merge_prep` and the five parents, in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | pass in every group (section 6.5.4 of the datasheet) | `make gate-reset` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information.
@@ -194,9 +194,7 @@ no other unit has been laid out (section 6.5.3 of the datasheet).
 by the unit's earliest sink arrival in the layouts from `b9657b7` to
 `90453f5`, and runs with that flow at those commits. No build synthesizes whole, so the gate-level checks
 stitch the netlists of the units that hold control state into `ew_top`. The
-reset check runs in groups of netlists. Every netlist passes except that of
-merge and finalize, whose unknown select of a valid flag the cell models do
-not cancel.
-The top-level test passes with the nine control leaves and
-`ew_merge_prep`, and with the five parents as well (section 6.5.4 of the
+reset check, run in groups of netlists, and the top-level test pass with the
+netlists of `fb7a6d7`. The suspend store changed after that commit, and its
+new netlist has passed the reset check alone (section 6.5.4 of the
 datasheet).
