@@ -35,7 +35,8 @@ second. Row 93 is a fault of the row state path found in a top-level run of
 the small build with write backpressure, row 94 a shortfall of the normal
 share of tracker entries found by measuring at a longer read latency, and row
 95 a fault that the restore assertion of row 89 found in an existing top-level
-test.
+test. Row 98 is a fault of the softmax unit's running sum found by a seeded
+top-level run with random memory timing.
 Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
@@ -956,3 +957,21 @@ here that is listed in section 10 does not yet pass.
        the design did not reach the loss.
      - proof ``ew_merge_fin`` (a cover on a copy of the wrapper reached the
        loss before the change), ``make gate-reset``
+   * - 98
+     - A resumed normal task was cut at page 1, and its marker reached the
+       softmax unit behind the first pass and three of the four pages of the
+       second pass of the high command tag 351 (G = 5, T = 2, D = 256, L =
+       51), which the scheduler had emitted ahead of it (seed 2128 of
+       wbp_random with read, R gap and B jitter). The marker's flush page
+       followed the third page and cleared the row sum, so the second pass's l
+       held only its last page (positions 48 to 50) while the output array
+       kept all four. Rows 8 and 9 were written about 10.9 and 19.7 times too
+       large, with LSE values 2.39 and 2.98 too small and status 0.
+     - high
+     - The flush page runs only when the sum holds a page cut short or the
+       running sum of the cut command (section 5.7), so a high command's open
+       partition keeps its running sum. ``a_sum_continues`` checks that every
+       page that continues a partition finds the running sum of its own
+       command in the sum.
+     - ``unit_softmax_marker_mid``, ``unit_softmax``,
+       ``top_wbp_random_jit2128``

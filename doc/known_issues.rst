@@ -301,18 +301,6 @@ failing the suite.
   pages, against the limit of 9,197 (section 10.4). Their outputs match the
   model and the float64 bound.
 
-* ``top_wbp_random_jit2128`` fails. It runs seed 2128 of wbp_random with
-  the read, R gap and B jitter of section 8.2.1, and the high command tag
-  351 (G = 5, T = 2, D = 256, L = 51, causal), accepted behind another high
-  command, writes its second pass (rows 8 and 9) with LSE values 2.39 and
-  2.98 below the model's and every output of a row larger by one common
-  factor (about 10.9 in row 8). The model agrees with the float64 reference.
-  Both LSE values equal, within 10^-5, the float64 sum over the last page
-  alone (positions 48 to 50), so that pass's running sum held the last page
-  only, while the accumulator kept all four pages. The same seed passes
-  without the jitter and with the read jitter or the B jitter alone. The
-  cause was not found.
-
 * ``top_append_random_hold2138`` fails. It runs seed 2138 of append_random
   with drawn write holds of up to 2,000 cycles, 0 to 400 cycles apart. The
   high append command tag 287 (G = 1, T = 7, D = 128, L = 55, causal) has no

@@ -879,9 +879,12 @@ the resume job stale drops it. The marker leaves as one probability
 the marker are not added to the running sum.
 
 The running sum has no load port, so the unit sets it with pages of its own,
-fed into the sum between pages while issue waits. A flush page follows every
-marker and every stale page that ran out. It completes a page cut short with
-zeros and clears the sum. The row
+fed into the sum between pages while issue waits. A flush page follows a
+marker or a stale page that ran out when the sum holds a page cut short or the
+running sum of the cut command. It completes the page with zeros and clears the
+sum. A high command's pages emitted ahead of the marker can leave a partition
+of that command open in the sum, and its running sum is kept, so the
+partition's later pages add to it. The row
 state to save is taken at the end of the cut page's sum: m, valid and the
 pass's NaN and error flags from the page record, l from the sum's running value
 at that page end (zero after a partition end), and the split-K bank terms (bank

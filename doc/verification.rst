@@ -280,12 +280,13 @@ test                     what it checks
                          of q x c), mask bits against section 4.8
 ``unit_softmax``         p, p24, rescales and row state against the model kernels, x on integer
                          boundaries, f all ones, i = -64 and -65, rounding ties and carries, m rising by
-                         0 to 256 or more, a cut that arrives with the last score of a high page. Three
-                         suspend windows also run alone: ``_slot_reuse`` cuts a page whose slot, pass
+                         0 to 256 or more, a cut that arrives with the last score of a high page.
+                         Suspend windows also run alone: ``_slot_reuse`` cuts a page whose slot, pass
                          and page match the last page of the command before it, ``_high_ahead`` sends
                          the high pass ahead of the marker (behind the task's stale pages, or taken
                          before the cut behind one), ``_cut_other`` cuts another command as none while
-                         a restored resume page comes in
+                         a restored resume page comes in, ``_marker_mid`` sends the marker between two
+                         pages of one partition of the high pass
 ``unit_out_array``       every drain image and write request bit for bit against the model kernels,
                          extreme exponents, the big and zero rules, the exponent floor, rescales of 254
                          and 255, exact cancellation, BF16 rounding ties, NaN values, suspend cuts and

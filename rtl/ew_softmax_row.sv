@@ -135,6 +135,10 @@ module ew_softmax_row
   logic  [ ROWS-1:0][31:0] fill_l_q;
   logic  [TOK_W-1:0]       sum_tok_q;
   logic                    sum_empty_q;
+  logic  [EW_CMD_W-1:0]    sum_cmd_q;
+  logic                    sum_high_q;
+  logic  [EW_CMD_W-1:0]    flush_cmd_q;
+  logic                    sum_cut_own;
   logic                    pipe_empty;
   logic                    flush_start;
   logic                    fill_drop;
@@ -152,6 +156,7 @@ module ew_softmax_row
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pipe_empty = stage_idle_i && !sum_event_q;
+  assign sum_cut_own = !sum_high_q && (sum_cmd_q == flush_cmd_q);
   assign flush_start = flush_pend_q && !fill_active_q && pipe_empty;
   // A cut that makes the resume page stale in the cycle the restore page would
   // start drops it as well, so a stale restore never enters the sum
@@ -169,6 +174,9 @@ module ew_softmax_row
       fill_kind_q   <= FILL_FLUSH;
       sum_tok_q     <= '0;
       sum_empty_q   <= 1'b1;
+      sum_cmd_q     <= '0;
+      sum_high_q    <= 1'b0;
+      flush_cmd_q   <= '0;
       ctl_fake_q    <= 1'b0;
       ctl_kind_q    <= FILL_FLUSH;
     end else begin
@@ -176,10 +184,14 @@ module ew_softmax_row
       // after it may be of another command ahead of the cut's marker
       if (issue_marker_i || runout_i) begin
         flush_pend_q <= 1'b1;
+        flush_cmd_q  <= cut_i.cmd;
       end
+      // A high command's pages emitted ahead of the marker can leave an open
+      // pass in the sum. Its running sum is kept, and only a page cut short or
+      // the cut command's own running sum is flushed.
       if (flush_start) begin
         flush_pend_q <= 1'b0;
-        if ((sum_tok_q != '0) || !sum_empty_q) begin
+        if ((sum_tok_q != '0) || (!sum_empty_q && sum_cut_own)) begin
           fill_active_q <= 1'b1;
           fill_kind_q   <= FILL_FLUSH;
           fill_tok_q    <= sum_tok_q;
@@ -219,6 +231,8 @@ module ew_softmax_row
         sum_tok_q <= sum_tok + 1'b1;
         if (sum_tok == LAST_TOK) begin
           sum_empty_q <= fill_active_q ? (fill_kind_q != FILL_RUN) : sum_meta_q.job.part_last;
+          sum_cmd_q   <= fill_active_q ? fill_job_q.cmd : sum_meta_q.job.cmd;
+          sum_high_q  <= !fill_active_q && sum_meta_q.job.high;
         end
       end
     end
@@ -622,6 +636,15 @@ module ew_softmax_row
   assert property (@(posedge clk_i) disable iff (!rst_ni) save_push |-> rowst_in_ready);
   a_fill_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_active_q && sum_event_q));
+  a_flush_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_marker_i || runout_i) |-> cut_i.valid);
+
+  // A page that continues a partition finds the running sum of its own
+  // command, left by the page before it or by a restore page
+  a_sum_continues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (page_out_end_i && !out_meta_i.job.part_first)
+    |-> !sum_empty_q && (sum_cmd_q == out_meta_i.job.cmd) && (sum_high_q == out_meta_i.job.high));
   a_rowst_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rowst_push |-> rowst_in_ready);
   a_rs_count :

@@ -766,13 +766,15 @@ module tb_softmax;
   // last page, after the cut page, of an earlier command on the cut's slot and
   // pass; a high page was taken before the cut; a live page waits behind a
   // stale one; a stale page runs out; a restored resume page is coming in
-  // when another command is cut; a running restore page ends
+  // when another command is cut; a running restore page ends; the marker
+  // follows a high page that leaves its partition open in the sum
   int reuse_hits;
   int late_hits;
   int ahead_hits;
   int runout_hits;
   int behind_hits;
   int other_hits;
+  int mid_hits;
   int run_fills;
   int high_page_ends;
 
@@ -796,6 +798,9 @@ module tb_softmax;
       if (dut.u_write.restored_q && !job_stale(cut, dut.u_write.wstate_job_q)) other_hits++;
     end
     if (rst_n && dut.u_row.fill_end && (int'(dut.u_row.fill_kind_q) == 2)) run_fills++;
+    if (rst_n && dut.u_row.flush_start && (dut.u_row.sum_tok_q == '0) && !dut.u_row.sum_empty_q
+        && dut.u_row.sum_meta_q.job.high)
+      mid_hits++;
     if (rst_n && score_valid && score_ready && score.job.high && (score.tok == 4'(TOKENS - 1)))
       high_page_ends++;
   end
@@ -848,6 +853,7 @@ module tb_softmax;
   localparam int SUSP_AHEAD = 2;  // the high pass is emitted ahead of the marker
   localparam int SUSP_OTHER = 3;  // another command is cut while the resume page comes in
   localparam int SUSP_LATE = 4;  // the slot is reused once an earlier two-page pass has left
+  localparam int SUSP_MID = 5;  // the marker comes between two pages of one high partition
 
   // A normal pass is cut for a high pass and resumed from the page after
   // the cut, with the row state the softmax unit saved
@@ -870,6 +876,9 @@ module tb_softmax;
     int        sent;
     int        late_probs;
     int        late_rows;
+    int        high_pages;
+    int        high_part;
+    int        mid_split;
 
     wait_idle();
     susp_cmd = int'($urandom_range(3));
@@ -904,8 +913,13 @@ module tb_softmax;
     cvq = hold_vs_q;
     hold_q.delete();
     hold_vs_q.delete();
-    gen_pass(int'($urandom_range(1, 3)), 1'b0, 1'b0, K_ANY, int'($urandom_range(0, 2)),
-             (susp_cmd + 1) % 4, 1'b1);
+    high_pages = int'($urandom_range(1, 3));
+    high_part  = int'($urandom_range(0, 2));
+    if (mode == SUSP_MID) begin
+      high_pages = int'($urandom_range(2, 4));
+      high_part  = ($urandom_range(1) == 0) ? 0 : 2;
+    end
+    gen_pass(high_pages, 1'b0, 1'b0, K_ANY, high_part, (susp_cmd + 1) % 4, 1'b1);
     hq  = hold_q;
     hvq = hold_vs_q;
     hold_q.delete();
@@ -984,6 +998,20 @@ module tb_softmax;
     trig_now        = 1'b0;
     need            = !(seen.none || seen.pass_last || seen.cmd_last);
 
+    // With SUSP_MID the marker follows a high page that does not end its
+    // partition, as when the scheduler emits it behind part of a high command
+    mid_split = 0;
+    if (mode == SUSP_MID) begin
+      do begin
+        mid_split = int'($urandom_range(high_pages - 2));
+      end while ((high_part != 0) && (mid_split % high_part == high_part - 1));
+      mid_split = (mid_split + 1) * TOKENS;
+      for (int i = 0; i < mid_split; i++) begin
+        in_q.push_back(hq[i]);
+        in_vs_q.push_back(hvq[i]);
+      end
+    end
+
     // The marker follows every stale score, and the high pass follows it
     // unless it was emitted ahead of it
     marker          = '0;
@@ -1001,7 +1029,7 @@ module tb_softmax;
     in_q.push_back(marker);
     in_vs_q.push_back(32'h3F80_0000);
     if (mode != SUSP_AHEAD) begin
-      foreach (hq[i]) begin
+      for (int i = mid_split; i < hq.size(); i++) begin
         in_q.push_back(hq[i]);
         in_vs_q.push_back(hvq[i]);
       end
@@ -1132,6 +1160,8 @@ module tb_softmax;
         SUSP_LATE: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_LATE);
         SUSP_AHEAD:
         gen_susp(int'($urandom_range(3, 8)), int'($urandom_range(0, 3)), 1'b0, 1'b0, SUSP_AHEAD);
+        SUSP_MID:
+        gen_susp(int'($urandom_range(3, 6)), int'($urandom_range(0, 2)), 1'b0, 1'b0, SUSP_MID);
         default: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_OTHER);
       endcase
     end
@@ -1255,13 +1285,14 @@ module tb_softmax;
   // Each directed window must have been reached
   task automatic check_windows(string name);
     $display(
-        "windows: %0d pass-end records on a reused slot, %0d cuts behind a later pass end of the slot, %0d high pages ahead of a cut, %0d live pages behind a stale one, %0d run-outs, %0d other cuts in a restored page",
-        reuse_hits, late_hits, ahead_hits, behind_hits, runout_hits, other_hits);
+        "windows: %0d pass-end records on a reused slot, %0d cuts behind a later pass end of the slot, %0d high pages ahead of a cut, %0d live pages behind a stale one, %0d run-outs, %0d other cuts in a restored page, %0d markers in an open high partition",
+        reuse_hits, late_hits, ahead_hits, behind_hits, runout_hits, other_hits, mid_hits);
     if ((((name == "") || (name == "reuse")) && (reuse_hits == 0))
         || ((name == "late") && (late_hits == 0))
         || (((name == "") || (name == "ahead"))
             && ((ahead_hits == 0) || (behind_hits == 0) || (runout_hits == 0)))
-        || (((name == "") || (name == "other")) && (other_hits == 0))) begin
+        || (((name == "") || (name == "other")) && (other_hits == 0))
+        || (((name == "") || (name == "mid")) && (mid_hits == 0))) begin
       $display("ERROR: a directed suspend window was not reached");
       errors++;
     end
@@ -1289,6 +1320,7 @@ module tb_softmax;
     runout_hits      = 0;
     behind_hits      = 0;
     other_hits       = 0;
+    mid_hits         = 0;
     run_fills        = 0;
     high_page_ends   = 0;
     cut_clear        = 1'b0;
@@ -1322,13 +1354,15 @@ module tb_softmax;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // One directed suspend variant alone, with +directed=reuse, ahead or other
+    // One directed suspend variant alone, with +directed=reuse, late, ahead,
+    // other or mid
     if ($value$plusargs("directed=%s", directed)) begin
       case (directed)
         "reuse": directed_susp(SUSP_REUSE, 24);
         "late": directed_susp(SUSP_LATE, 24);
         "ahead": directed_susp(SUSP_AHEAD, 24);
         "other": directed_susp(SUSP_OTHER, 24);
+        "mid": directed_susp(SUSP_MID, 24);
         default: $fatal(1, "unknown directed test %s", directed);
       endcase
       check_windows(directed);
@@ -1506,6 +1540,7 @@ module tb_softmax;
     directed_susp(SUSP_REUSE, 4);
     directed_susp(SUSP_AHEAD, 6);
     directed_susp(SUSP_OTHER, 4);
+    directed_susp(SUSP_MID, 4);
     check_windows("");
 
     $display("checked %0d probabilities and %0d row states", probs_checked, rows_checked);
