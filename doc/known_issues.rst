@@ -368,6 +368,12 @@ failing the suite.
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
 
+* Some random top-level tests set memory knobs of their own over those given
+  on the command line, without a message. wbp_random and small_random
+  replace ``+READ_LATENCY``, ``+WRITE_LATENCY``, ``+WR_HOLD_MAX`` and
+  ``+WR_HOLD_GAP``, and state_random replaces the latencies and the read and
+  B jitter, so a suite line that names those knobs for these tests does not
+  run with them.
 * top_race_drain_kept withdraws a row state that merge and finalize has
   already loaded, and top_wbp_withdraw one that is still in the row sum (3 of
   its 13 rounds on the suite's seed, ``cp_rowst_drop_sum`` and
