@@ -35,7 +35,11 @@ VFLAGS     := --binary $(VCOMMON) $(VOPT)
 # compiled wholly at -O0. That halves their build from an empty cache and
 # costs a few seconds over all their lines. The runtime library keeps -O1, so
 # every build shares its cached objects.
-UNIT_QUICK := cmd_write query_load sched_walker
+#
+# The softmax testbench is compiled at -O0 as well. Its tasks are inlined into
+# one coroutine of 16 MB of C++, which took g++ 725 CPU seconds at -O1 and 30
+# at -O0. Its suite lines take about 60 CPU seconds more in all.
+UNIT_QUICK := cmd_write query_load sched_walker softmax
 VQUICK     := --binary $(VCOMMON) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Compiler cache for the Verilator C++. Paths are hashed relative to the
@@ -195,8 +199,8 @@ accuracy: $(BUILD)/model/libewmodel.so
 # Elaboration checks
 # =============================================================================
 
-# Each shipped build is elaborated on its own. The runs are single-threaded,
-# so in make ci they overlap the testbench builds.
+# Each shipped build is elaborated on its own, in one single-threaded Yosys
+# run per build.
 elab: $(addprefix elab-,$(BUILDS))
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and
