@@ -85,9 +85,59 @@ passed in 31 minutes and 9,130 CPU seconds (lint 123, elaboration 137,
 formal 915, testbench builds 2,554, suite 4,335 with 298 lines, coverage
 check 2, mutants 1,061), over the budget of 7,200. The formal step grew with
 the merge and finalize and softmax row proofs and the suite with the
-small-build lines. The testbench builds took twice the CPU time of the run
-of ``43e4f69``, more than the small build's testbench adds, and the cause
-was not found. The run was not repeated on two cores.
+small-build lines. The run was not repeated on two cores.
+
+Its testbench builds took twice the CPU time of the run of ``43e4f69``,
+because of two builds. The small build's testbench is new, and the softmax
+unit testbench's initial block grew into one generated C++ function that g++
+compiles slowly at ``-O1``. In the measurement below the two took 621 and
+1,100 CPU seconds, and the softmax build of ``43e4f69`` took 350 under the
+same load. The other builds of ``43e4f69`` were not measured again. The
+softmax testbench is now compiled at ``-O0``. No whole run has been made
+since.
+
+The table below gives each build of ``make -j2 $(TEST_BINS)`` (with
+``VJOBS=2``) on ``fb7a6d7``, whose build inputs are those of ``5125b60``,
+from an empty compiler cache of its own. The machine was shared with other
+builds and a layout run at a load average of about 13 on its eight cores, so
+the builds took 3,419 CPU seconds in all against 2,554 in the run above. The
+CPU time is that of the whole build, Verilator's own time is its front end,
+and the cache hits are the runtime library and model objects that an
+earlier build had compiled with the same flags.
+
+==========================  ==========  ==========  ===================
+build                       CPU time    Verilator   compiles, hits
+==========================  ==========  ==========  ===================
+``unit/softmax``            1,100 s     177 s       42, 6
+``tb`` (coverage)           751 s       47 s        212, 0
+``tb_small``                621 s       49 s        171, 7
+``unit/out_array``          282 s       39 s        83, 6
+``unit/score_array``        170 s       35 s        42, 3
+``unit/kv_stage``           142 s       9 s         31, 5
+``unit/cmd_write``          83 s        8 s         40, 7
+``unit/query_load``         81 s        6 s         23, 1
+``unit/sched_walker``       48 s        4 s         26, 6
+``unit/append``             43 s        2 s         18, 6
+``unit/kv_fetch``           39 s        3 s         19, 5
+``unit/kv_fetch_small``     36 s        3 s         20, 5
+``unit/susp_store``         4 s         1 s         6, 5
+==========================  ==========  ==========  ===================
+
+The softmax testbench calls ``directed_susp`` from seven places, and each
+call holds four calls of ``gen_susp``, each with four calls of ``gen_pass``.
+Verilator inlines a task into every call site, so the initial block is one
+coroutine with 34 copies of ``gen_susp`` and 136 of ``gen_pass`` in a file of
+16.3 MB, on which g++ took 725 CPU seconds at ``-O1``. At ``43e4f69``, before
+the late-record case added the fourth call, the file was 7.3 MB and took 120
+CPU seconds (g++ ``-ftime-report`` put 54% of it in the incremental SSA
+update), and the whole build took 350 CPU seconds on the loaded machine with
+``VJOBS=1``. Compiled at ``-O0`` the file takes 30 CPU seconds and the
+softmax build 292, of which
+Verilator's own front end is still 177 (63 at ``43e4f69``). The front end
+runs again for each of the three mutant rows of the softmax unit. On a copy
+of the testbench whose ``directed_susp`` draws its arguments in the case and
+calls ``gen_susp`` once, the coroutine was 3.9 MB and the build took 211 CPU
+seconds at ``-O1``, with 39 in Verilator.
 
 In the first run the mutants were the largest step, because each row's copy of its testbench was rebuilt almost whole
 (345 CPU seconds for each output array row, against 0.1 to 8 seconds for its
@@ -187,8 +237,11 @@ Every generated C++ file includes a precompiled header, which takes about one
 CPU second per file to load in the top-level build. The unit testbenches whose
 suite lines each run for a second or less (``UNIT_QUICK`` in the Makefile:
 the command processor with the write path, the query loader, and the scheduler
-with the walker) are compiled wholly at ``-O0``. The table below gives their
-C++ compile from an empty cache and the CPU time of all their suite lines.
+with the walker) are compiled wholly at ``-O0``, and so is the softmax
+testbench for the size of its initial block (above). The table below gives
+their C++ compile from an empty cache and the CPU time of all their suite
+lines. The softmax row was measured on ``fb7a6d7`` on the loaded machine, and
+its compile at ``-O0`` took the runtime library from the cache.
 
 ======================  ========================  ========================
 testbench               compile, -O1 and -O0      suite lines, -O1 and -O0
@@ -199,10 +252,14 @@ testbench               compile, -O1 and -O0      suite lines, -O1 and -O0
 ``append``              69 s and 49 s             2.0 s and 20.5 s
 ``kv_fetch``            77 s and 51 s             9.7 s and 164.7 s
 ``score_array``         183 s and 120 s           3.2 s and 27.9 s
+``softmax``             922 s and 113 s           19 s and 79 s
 ======================  ========================  ========================
 
-The last three stay at ``-O1``, because the slower runs would cost about as
-much as the build saves, or more.
+The append, fetch engine and score array testbenches stay at ``-O1``,
+because the slower runs would cost about as much as the build saves, or more.
+The small build's top-level testbench stays at ``-O1`` as well. At ``-O0`` its
+build took 429 CPU seconds instead of 621, but its four suite lines took 573
+instead of 155, and two of them ran into their time-outs.
 
 The output array testbench builds its test plan as a list of steps and runs it
 from one loop, so each task that generates passes has one call site. Verilator
@@ -210,10 +267,9 @@ inlines a task into every call site, and when the plan called the pass tasks
 from each of its groups, the build was dominated by one generated C++ function
 of about 100,000 lines. With the compiler cache off and the machine shared with
 other jobs, ``make build/unit/out_array/Vtb_out_array`` took 543 CPU seconds,
-and the earlier testbench, built the same way under the same load, 917. The
-online softmax testbench took 142 CPU seconds (132 before its new suspend case
-and the unit's fix). A run of a ``unit_out_array`` line took 140 to 190 CPU
-seconds.
+and the earlier testbench, built the same way under the same load, 917. A run
+of a ``unit_out_array`` line took 140 to 190 CPU seconds. The softmax
+testbench still calls its pass tasks from many sites (above).
 
 Before ``check``, the elaboration rewrites the table reads as ``$pmux`` cells
 and splits bitwise cells and muxes of 1,024 bits or more into one-bit gates,

@@ -76,12 +76,15 @@ the whole run must stay under about 7,200 CPU seconds. The CPU times below
 `.ci/run` on `5125b60` with `CI=true` in a clean clone with an empty `HOME`
 and compiler cache, on the eight cores of the machine shared with a layout
 run, where it passed in 31 minutes. Its suite has 298 lines, of which three
-are listed failures. At 9,130 CPU seconds the run is over that budget, and
-the testbench builds took twice the CPU time of the run before (1,257 s),
-which the small build's testbench (about 375 s) does not explain. The cause
-was not found. The last whole run held to two cores (`taskset -c 0,1`, on
-`277b162`, 4,455 CPU seconds) passed in 38 minutes
-(`doc/verification.rst`, section 8.1).
+are listed failures. At 9,130 CPU seconds the run is over that budget. Its
+testbench builds took twice the CPU time of the run before (1,257 s), because
+of the new small-build testbench and the softmax unit testbench, whose inlined
+tasks make one 16 MB C++ function that took g++ 725 CPU seconds at `-O1`. That
+testbench is now compiled at `-O0`, which brought its build from 1,100 to 292
+CPU seconds on the loaded machine (`make -j2` of the testbench builds,
+`doc/verification.rst`, section 8.1). No whole run has been made since. The
+last whole run held to two cores (`taskset -c 0,1`, on `277b162`, 4,455 CPU
+seconds) passed in 38 minutes.
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
