@@ -139,6 +139,16 @@ of the testbench whose ``directed_susp`` draws its arguments in the case and
 calls ``gen_susp`` once, the coroutine was 3.9 MB and the build took 211 CPU
 seconds at ``-O1``, with 39 in Verilator.
 
+The suite of ``fb7a6d7``, with the softmax testbench at ``-O0``, was run with
+``make test JOBS=2`` on the same loaded machine and stopped after 214 of its
+298 lines, which had taken 7,529 CPU seconds. Its longest lines were
+``top_wbp_kept_b`` (417 CPU seconds when its time-out of 420 ended it, still
+making progress), the state and race sweeps (``top_state_guard_high``,
+``top_state_restore_other``, ``top_race_restore_kept`` and
+``top_race_restore_next`` with their jittered runs) and the preemption random
+runs, at 132 to 367 CPU seconds each. Time-outs under eight times a line's CPU
+time in that run were raised to it.
+
 In the first run the mutants were the largest step, because each row's copy of its testbench was rebuilt almost whole
 (345 CPU seconds for each output array row, against 0.1 to 8 seconds for its
 test). The cause was the locale. ccache hashes ``LANG``, ``LC_ALL``,
