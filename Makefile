@@ -35,11 +35,7 @@ VFLAGS     := --binary $(VCOMMON) $(VOPT)
 # compiled wholly at -O0. That halves their build from an empty cache and
 # costs a few seconds over all their lines. The runtime library keeps -O1, so
 # every build shares its cached objects.
-#
-# The softmax testbench is compiled at -O0 as well. Its tasks are inlined into
-# one coroutine of 16 MB of C++, which took g++ 725 CPU seconds at -O1 and 30
-# at -O0. Its suite lines take about 60 CPU seconds more in all.
-UNIT_QUICK := cmd_write query_load sched_walker softmax
+UNIT_QUICK := cmd_write query_load sched_walker
 VQUICK     := --binary $(VCOMMON) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Compiler cache for the Verilator C++. Paths are hashed relative to the

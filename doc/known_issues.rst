@@ -332,12 +332,10 @@ failing the suite.
   in 120 minutes on two cores. The run of ``5125b60`` took 9,130 CPU seconds
   beside a layout run, with the testbench builds at 2,554 against 1,257 in
   the run before, because of the new small-build testbench and the softmax
-  unit testbench (section 8.1). The softmax testbench is now compiled at
-  ``-O0``, which took about 800 CPU seconds off its build on a loaded machine.
-  Verilator's own front end still takes 177 CPU seconds on it, in the main
-  build and again in each of its three mutant rows, because every call site
-  of its suspend tasks is inlined. No whole run has been made since, on two
-  cores or on eight.
+  unit testbench (section 8.1). The softmax testbench's suspend task now has
+  one call site, which took its build from 1,100 to 176 CPU seconds on a
+  loaded machine. No whole run has been made since, on two cores or on
+  eight.
 
 * First high-priority key read within 96 cycles: met (7 cycles in every
   ``top_preempt_lat_*`` case run) for a high command with no other high

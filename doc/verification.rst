@@ -92,9 +92,7 @@ because of two builds. The small build's testbench is new, and the softmax
 unit testbench's initial block grew into one generated C++ function that g++
 compiles slowly at ``-O1``. In the measurement below the two took 621 and
 1,100 CPU seconds, and the softmax build of ``43e4f69`` took 350 under the
-same load. The other builds of ``43e4f69`` were not measured again. The
-softmax testbench is now compiled at ``-O0``. No whole run has been made
-since.
+same load. The other builds of ``43e4f69`` were not measured again.
 
 The table below gives each build of ``make -j2 $(TEST_BINS)`` (with
 ``VJOBS=2``) on ``fb7a6d7``, whose build inputs are those of ``5125b60``,
@@ -137,9 +135,12 @@ Verilator's own front end is still 177 (63 at ``43e4f69``). The front end
 runs again for each of the three mutant rows of the softmax unit. On a copy
 of the testbench whose ``directed_susp`` draws its arguments in the case and
 calls ``gen_susp`` once, the coroutine was 3.9 MB and the build took 211 CPU
-seconds at ``-O1``, with 39 in Verilator.
+seconds at ``-O1``, with 39 in Verilator. The testbench now does so, and
+its build from an empty cache takes 176 CPU seconds at ``-O1``
+(``make build/unit/softmax/Vtb_softmax VJOBS=2``, same loaded machine), with
+the same output on its seven suite lines as before.
 
-The suite of ``fb7a6d7``, with the softmax testbench at ``-O0``, was run with
+The suite of ``fb7a6d7``, with the softmax testbench then at ``-O0``, was run with
 ``make test JOBS=2`` on the same loaded machine and stopped after 214 of its
 298 lines, which had taken 7,529 CPU seconds. Its longest lines were
 ``top_wbp_kept_b`` (417 CPU seconds when its time-out of 420 ended it, still
@@ -247,11 +248,9 @@ Every generated C++ file includes a precompiled header, which takes about one
 CPU second per file to load in the top-level build. The unit testbenches whose
 suite lines each run for a second or less (``UNIT_QUICK`` in the Makefile:
 the command processor with the write path, the query loader, and the scheduler
-with the walker) are compiled wholly at ``-O0``, and so is the softmax
-testbench for the size of its initial block (above). The table below gives
+with the walker) are compiled wholly at ``-O0``. The table below gives
 their C++ compile from an empty cache and the CPU time of all their suite
-lines. The softmax row was measured on ``fb7a6d7`` on the loaded machine, and
-its compile at ``-O0`` took the runtime library from the cache.
+lines, with three testbenches kept at ``-O1`` for comparison.
 
 ======================  ========================  ========================
 testbench               compile, -O1 and -O0      suite lines, -O1 and -O0
@@ -262,7 +261,6 @@ testbench               compile, -O1 and -O0      suite lines, -O1 and -O0
 ``append``              69 s and 49 s             2.0 s and 20.5 s
 ``kv_fetch``            77 s and 51 s             9.7 s and 164.7 s
 ``score_array``         183 s and 120 s           3.2 s and 27.9 s
-``softmax``             922 s and 113 s           19 s and 79 s
 ======================  ========================  ========================
 
 The append, fetch engine and score array testbenches stay at ``-O1``,

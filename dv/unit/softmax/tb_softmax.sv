@@ -1121,19 +1121,22 @@ module tb_softmax;
   // Suspends in the windows of the running state: a slot reused on the cut's
   // pass and page, a high pass ahead of the marker, and another command's cut
   // while a restored page comes in
+  // One call site only: Verilator inlines every call of gen_susp into the
+  // test's initial block, whose C++ then takes g++ minutes at -O1.
   task automatic directed_susp(int mode, int count);
+    int kind;
+    int pages;
+    int part_size;
+
     gap_pct         = 10;
     prob_ready_pct  = 80;
     rowst_ready_pct = 70;
     fp8_pct         = 50;
+    kind            = (mode inside {SUSP_REUSE, SUSP_LATE, SUSP_AHEAD}) ? mode : SUSP_OTHER;
     for (int n = 0; n < count; n++) begin
-      case (mode)
-        SUSP_REUSE: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_REUSE);
-        SUSP_LATE: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_LATE);
-        SUSP_AHEAD:
-        gen_susp(int'($urandom_range(3, 8)), int'($urandom_range(0, 3)), 1'b0, 1'b0, SUSP_AHEAD);
-        default: gen_susp(int'($urandom_range(3, 6)), 0, 1'b0, 1'b0, SUSP_OTHER);
-      endcase
+      pages     = int'($urandom_range(3, (kind == SUSP_AHEAD) ? 8 : 6));
+      part_size = (kind == SUSP_AHEAD) ? int'($urandom_range(0, 3)) : 0;
+      gen_susp(pages, part_size, 1'b0, 1'b0, kind);
     end
   endtask
 

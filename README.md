@@ -79,10 +79,9 @@ run, where it passed in 31 minutes. Its suite has 298 lines, of which three
 are listed failures. At 9,130 CPU seconds the run is over that budget. Its
 testbench builds took twice the CPU time of the run before (1,257 s), because
 of the new small-build testbench and the softmax unit testbench, whose inlined
-tasks make one 16 MB C++ function that took g++ 725 CPU seconds at `-O1`. That
-testbench is now compiled at `-O0`, which brought its build from 1,100 to 292
-CPU seconds on the loaded machine (`make -j2` of the testbench builds,
-`doc/verification.rst`, section 8.1). No whole run has been made since. The
+tasks made one 16 MB C++ function that took g++ 725 CPU seconds at `-O1`. Its
+suspend task now has one call site, which brought its build from 1,100 to 176
+CPU seconds on a loaded machine (`doc/verification.rst`, section 8.1). The
 last whole run held to two cores (`taskset -c 0,1`, on `277b162`, 4,455 CPU
 seconds) passed in 38 minutes.
 
