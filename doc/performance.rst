@@ -418,6 +418,21 @@ carries the skew once the tree is built. The flow repairs hold to a margin of
 30 ps (``HOLD_SLACK_MARGIN``), since routing changes the skew by a few
 picoseconds after the last repair.
 
+The routed clock tree can reach the flops earlier than the estimate of the
+global route on which hold was last repaired, and an output path carries that
+difference whole, while a path between two flops of the unit sees only the
+difference of two branches. ``make pnr`` therefore takes ``OUT_HOLD_MARGIN``
+(0 unless given), by which the layout's minimum output delay is made earlier
+for the repairs. The report of ``syn/corners.tcl`` reads the SDC again
+without it, so the sign-off figures below are timed on the constraint itself.
+A run of ``ew_out_bank`` with a margin of 40 ps stopped after global routing
+at the resizer's limit on inserted buffers (RSZ-0060), so the margin is given
+only to a unit whose outputs need it. A repair after detailed routing on the
+extracted parasitics was tried on ``ew_out_bank`` and is not part of the
+flow, because the resizer's update of the routed design crashed the router
+with two threads, and the incremental detailed route that followed with one
+thread left broken nets.
+
 The hold budgets of two neighbouring units compose. A port changes no earlier
 than 200 ps after the clock edge at the unit's clock pin, counting the
 driving unit's own clock tree, so every input has a minimum delay of +200 ps
@@ -459,11 +474,12 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  h
 ``ew_merge_lane``     16,040   1,880.4   +201.3    +65.5    +1,161.6  +3.6     134    37       5.1   pass   bdea50b   ``make pnr UNIT=ew_merge_lane PNR_CORES=2``
 ``ew_softmax_exp2``   28,034   3,112.8   +1,196.9  +90.8    +1,681.5  +0.5     268    106      8.9   pass   bdea50b   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
 ``ew_softmax_sum``    19,178   2,131.0   +77.8     +72.0    +1,618.5  +10.1    169    40       6.0   pass   4f6fe49   ``make pnr UNIT=ew_softmax_sum PNR_CORES=2``
+``ew_csr``            7,798    810.0     +926.5    +48.2    +1,531.8  +11.9    253    64       2.5   pass   95fa440   ``make pnr UNIT=ew_csr PNR_CORES=2``
 ``ew_bt_walker``      49,660   5,922.7   +664.9    +76.2    +928.4    -5.9     7,601  114      13.1  fail   4f6fe49   ``make pnr UNIT=ew_bt_walker PNR_CORES=2``
 ====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
 
 Every run in the table routed every net with no router DRC violation, and every
-port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132 and 2,082)
+port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132, 460 and 2,082)
 has a minimum and a maximum delay, the reset port included. The worst setup
 path of ``ew_softmax_sum`` leaves 77.8 ps at WC. The composed hold budget costs area
 where a unit drives its outputs straight from flops with a short clock tree.
@@ -482,9 +498,10 @@ the routed layout do not keep on these paths. A run with a margin of 50 ps
 after the clock tree, because hold repair reached the resizer's limit on
 inserted buffers (RSZ-0060).
 
-The other control units (``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_kv_stage``,
-``ew_write_path``, ``ew_append`` and ``ew_susp_store``) have not been laid
-out, and neither have ``ew_score_row``, ``ew_merge_prep``
+Of the command processor only its register block ``ew_csr`` has been laid
+out. The other control units (``ew_cmd_proc``, ``ew_kv_fetch``,
+``ew_kv_stage``, ``ew_write_path``, ``ew_append`` and ``ew_susp_store``) have
+not been laid out, and neither have ``ew_score_row``, ``ew_merge_prep``
 and the query loader, whose sizes need their sub-blocks (for example a lane
 group of a score row) to be laid out instead. Two runs of ``ew_write_path``
 (``1ee77e4`` and ``6dd30bb``) and one of ``ew_merge_prep`` (``6dd30bb``) were
