@@ -186,9 +186,9 @@ module ew_softmax_row
         flush_pend_q <= 1'b1;
         flush_cmd_q  <= cut_i.cmd;
       end
-      // A high command's pages emitted ahead of the marker can leave an open
-      // pass in the sum. Its running sum is kept, and only a page cut short or
-      // the cut command's own running sum is flushed.
+      // A high command's pages emitted ahead of the marker can leave one of
+      // its partitions open in the sum. That running sum is kept, and only a
+      // page cut short or the cut command's own running sum is flushed.
       if (flush_start) begin
         flush_pend_q <= 1'b0;
         if ((sum_tok_q != '0) || (!sum_empty_q && sum_cut_own)) begin
@@ -638,6 +638,10 @@ module ew_softmax_row
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_active_q && sum_event_q));
   a_flush_cut :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_marker_i || runout_i) |-> cut_i.valid);
+
+  // A restore page adds its saved sum to +0, so it starts on an empty sum
+  a_fill_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_start |-> sum_empty_q);
 
   // A page that continues a partition finds the running sum of its own
   // command, left by the page before it or by a restore page
