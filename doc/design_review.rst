@@ -969,9 +969,13 @@ here that is listed in section 10 does not yet pass.
        large, with LSE values 2.39 and 2.98 too small and status 0.
      - high
      - The flush page runs only when the sum holds a page cut short or the
-       running sum of the cut command (section 5.7), so a high command's open
-       partition keeps its running sum. ``a_sum_continues`` checks that every
-       page that continues a partition finds the running sum of its own
-       command in the sum.
+       running sum of the cut command (section 5.7), so a partition of any
+       other command that is open in the sum keeps its running sum.
+       ``a_sum_continues`` checks that every page that continues a partition
+       finds the running sum of its own command in the sum, and
+       ``a_fill_empty`` that a restore page starts on an empty sum. The
+       maximum, flags and bank of the write side were already cleared only
+       for a cut of the command whose score was taken last, and the flush
+       page writes no page record, so the save is not affected.
      - ``unit_softmax_marker_mid``, ``unit_softmax``,
        ``top_wbp_random_jit2128``
