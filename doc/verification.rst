@@ -349,8 +349,10 @@ test                     what it checks
                          and page match the last page of the command before it, ``_high_ahead`` sends
                          the high pass ahead of the marker (behind the task's stale pages, or taken
                          before the cut behind one), ``_cut_other`` cuts another command as none while
-                         a restored resume page comes in, ``_marker_mid`` sends the marker between two
-                         pages of one partition of the high pass
+                         a restored resume page comes in, ``_late_record`` cuts a command's first page
+                         while the page record still holds the last page of the slot's previous command,
+                         ``_marker_mid`` sends the marker between two pages of one partition of the
+                         high pass
 ``unit_out_array``       every drain image and write request bit for bit against the model kernels,
                          extreme exponents, the big and zero rules, the exponent floor, rescales of 254
                          and 255, exact cancellation, BF16 rounding ties, NaN values, suspend cuts and
