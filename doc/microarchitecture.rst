@@ -347,7 +347,9 @@ replay. The done record carries the burst's response, and an error response
 aborts the command as on any page burst. A first job whose key block skips its
 first burst as appended rows does not need the buffer, so the request is
 dropped. A replay of a command aborted before it is replayed writes no
-data and reports a stale done.
+data and reports a stale done. Only an abort of the command whose burst the
+buffer holds marks it, so a request kept in the cycle in which the previous
+replay's error aborts that replay's command starts unmarked.
 
 The buffer is released after its replay. A request whose first job needs no
 read or has a different address is dropped when the burst has landed, and the

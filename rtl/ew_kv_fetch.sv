@@ -276,7 +276,11 @@ module ew_kv_fetch
       if (hoist_unbind) begin
         hoist_drop_q <= 1'b1;
       end
-      if ((hoist_bound_q || hoist_bind) && abort_o[hoist_cmd_q]) begin
+      // Only a held burst takes an abort. The bound flag and command of a
+      // freed burst stay behind, and the kill of a failed replay arrives in
+      // the cycle after its last beat, which is when a waiting request is
+      // kept, so without the busy term that kill would mark the new burst.
+      if (hoist_busy_q && (hoist_bound_q || hoist_bind) && abort_o[hoist_cmd_q]) begin
         hoist_stale_q <= 1'b1;
       end
       if (replay_valid && replay_ready) begin
@@ -487,6 +491,8 @@ module ew_kv_fetch
   a_hoist_bind_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (hoist_bind || hoist_unbind) |->
     !hoist_bound_q && !hoist_drop_q);
+  a_hoist_stale_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hoist_stale_q |-> hoist_bound_q);
   a_hoist_unused_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !port_hoist_beat[1] && !port_hoist_ready[1]);

@@ -543,6 +543,7 @@ module ew_kv_hoist_fv
       f_buf_ok : assert (buf_ok);
       f_slot_ok : assert (!ORDER || slot_ok);
       f_pend_ok : assert (pend_ok);
+      f_stale_bound : assert (!u_dut.hoist_stale_q || u_dut.hoist_bound_q);
     end
   end
 `else
@@ -565,6 +566,9 @@ module ew_kv_hoist_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_ok);
   a_pend_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pend_ok);
+  a_stale_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_dut.hoist_stale_q |-> u_dut.hoist_bound_q);
 `endif
 
 endmodule
