@@ -307,7 +307,10 @@ test                     what it checks
                          pass, or a second page's key block, while the value block before it is in
                          flight, and that block must land unmarked. ``_queued*`` drops every second
                          command between its acceptance and its first job, whose jobs then get no
-                         units
+                         units. ``_chain*`` and ``_smchain*`` follow a high command whose first
+                         key burst fails with a second high command whose request waits for the
+                         buffer and is taken in the cycle of the first one's abort, and the second
+                         burst must replay unmarked
 ``unit_kv_stage``        staged data and key exponents, token order, bank conflicts, empty and failed
                          pages, frees in order, FP8 conversion, backpressure, reset in mid-traffic
 ``unit_sched_walker``    job stream, passes, inline pages, translations, faults, line errors, aborts,

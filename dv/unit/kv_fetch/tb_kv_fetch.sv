@@ -46,6 +46,7 @@ module tb_kv_fetch;
   bit          serial_cmds;
   bit          pass_err;
   bit          queued_drop;
+  bit          chain;
   longint      reset_at;
   longint      reset_release;
 
@@ -82,6 +83,7 @@ module tb_kv_fetch;
     serial_cmds    = 1'b0;
     pass_err       = 1'b0;
     queued_drop    = 1'b0;
+    chain          = 1'b0;
     max_cycles     = 1000000;
     case (test_name)
       "main": begin
@@ -158,10 +160,14 @@ module tb_kv_fetch;
         dcode_fixed  = -1;
       end
       // Suspend cuts with reads outstanding, then a high command whose first
-      // key burst is read ahead
-      "preempt", "preempt_rand", "preempt_skip", "replay": begin
+      // key burst is read ahead. In hoist_chain two high commands follow each
+      // other with no cut, the first one's read-ahead burst fails, and the
+      // second one's request waits for the buffer, so it is taken in the cycle
+      // of the first one's abort.
+      "preempt", "preempt_rand", "preempt_skip", "replay", "hoist_chain": begin
         preempt      = 1'b1;
-        episodes     = 24;
+        chain        = (test_name == "hoist_chain");
+        episodes     = chain ? 12 : 24;
         strict_order = 1'b0;
         n_jobs     = 1000000;
         held_limit = CFG.trk_entries;
@@ -616,6 +622,7 @@ module tb_kv_fetch;
     EP_HIGH,
     EP_CLEAR,
     EP_RESUME,
+    EP_CHAIN,
     EP_END
   } ep_state_e;
 
@@ -663,6 +670,16 @@ module tb_kv_fetch;
   int          replay_windows;
   int          replay_wait_max;
   int          replay_busy;
+
+  // Second high command of a hoist_chain episode
+  int          chain_h;
+  int          chain_h0;
+  logic [47:0] chain_addr;
+  bit          chain_pending;
+  bit          chain_out;
+  bit          chain_first;  // the first command's burst is still tracked
+  longint      chain_accept;
+  int          n_chain_met;
 
   function automatic bit all_complete();
     foreach (jobs[j]) if (!jobs[j].complete) return 1'b0;
@@ -762,7 +779,8 @@ module tb_kv_fetch;
            && ep_h0 < jobs.size() && !unit_skipped(jobs[ep_h0].job, 0);
   endfunction
 
-  function automatic void end_episode();
+  // Checks of one read-ahead burst, then its tracking is cleared
+  function automatic void end_hoist();
     int reads_expected;
     reads_expected = (!unit_skipped(jobs[ep_h0].job, 0) ||
                       (hoist_ar_seen && ep_hoist != HOIST_WRONG)) ? 1 : 0;
@@ -780,8 +798,90 @@ module tb_kv_fetch;
     hoist_ar_seen   = 1'b0;
     if ((ep_hoist == HOIST_LATE || ep_hoist == HOIST_NONE) && hoist_ar_seen)
       fail("read-ahead burst for a late request");
+  endfunction
+
+  function automatic void end_episode();
+    end_hoist();
+    if (chain && cmds[ep_h].abort_cycle >= 0 && cmds[ep_h].abort_cycle == chain_accept)
+      n_chain_met++;
     err_addr = '1;
     ep_h0    = -1;
+  endfunction
+
+  function automatic logic [47:0] first_key_addr(input int c, input int j);
+    logic [31:0] ppage;
+    ppage = ((32'(j) * 32'd40503) + 32'(seed) * 32'd7) & 32'hf_ffff;
+    return cmds[c].kbase + (48'(ppage) << cmds[c].shift);
+  endfunction
+
+  // The first command's replay window has opened, so the burst tracked from
+  // here on is the second command's
+  function automatic void chain_switch();
+    end_hoist();
+    chain_first     = 1'b0;
+    ep_h0           = chain_h0;
+    ep_hoist        = HOIST_NORMAL;
+    hoist_addr      = chain_addr;
+    first_kaddr     = chain_addr;
+    first_kaddr_ars = 0;
+    hoist_accept    = chain_accept;
+    hoist_sent      = 1'b1;
+  endfunction
+
+  // Two high commands, the first one's read-ahead burst failing. The second
+  // one's request is shown once the first one's is taken, and its jobs wait
+  // until its request is taken.
+  function automatic void start_chain();
+    ep_h            = new_cmd((2 * ep_count) % SLOTS, 1'b1, 1 + $urandom_range(3));
+    ep_h0           = jobs.size();
+    hoist_addr      = first_key_addr(ep_h, ep_h0);
+    first_kaddr     = hoist_addr;
+    first_kaddr_ars = 0;
+    hoist_ar_seen   = 1'b0;
+    hoist_accept    = -1;
+    ep_hoist        = HOIST_ERROR;
+    err_addr        = hoist_addr;
+    hoist_pending   = 1'b1;
+    hoist_sent      = 1'b0;
+    chain_h         = -1;
+    chain_pending   = 1'b0;
+    chain_first     = 1'b1;
+    chain_accept    = -1;
+    ep_next         = 0;
+    ep_wait         = $urandom_range(400);
+    ep_state        = EP_CHAIN;
+  endfunction
+
+  function automatic void chain_step();
+    int n_first;
+    n_first = cmds[ep_h].n_jobs;
+    if (chain_h < 0) begin
+      chain_h                = new_cmd((2 * ep_count + 1) % SLOTS, 1'b1, 1 + $urandom_range(3));
+      chain_h0               = ep_h0 + n_first;
+      cmds[chain_h].first_job = chain_h0;
+      chain_addr             = first_key_addr(chain_h, chain_h0);
+      chain_pending          = 1'b1;
+    end else if (ep_next < n_first) begin
+      if (ep_wait > 0) begin
+        ep_wait--;
+      end else if (hoist_accept >= 0) begin
+        push_job(ep_h, ep_next, ep_next == 0, ep_next == n_first - 1, 1'b0, 1'b0);
+        if (ep_next == 0 && jobs[ep_h0].kaddr != hoist_addr)
+          fail("first key address of the high command mispredicted");
+        ep_next++;
+      end
+    end else if (chain_accept >= 0) begin
+      int k;
+      k = ep_next - n_first;
+      push_job(chain_h, k, k == 0, k == cmds[chain_h].n_jobs - 1, 1'b0, 1'b0);
+      if (k == 0 && jobs[chain_h0].kaddr != chain_addr)
+        fail("first key address of the second high command mispredicted");
+      ep_next++;
+      if (k == cmds[chain_h].n_jobs - 1) begin
+        ep_count++;
+        ep_state = EP_START;
+      end
+    end
   endfunction
 
   function automatic void raise_cut();
@@ -808,6 +908,8 @@ module tb_kv_fetch;
         if (ep_count == int'(episodes) && ep_h0 < 0) begin
           ep_state = EP_END;
           n_jobs   = jobs.size();
+        end else if (chain && all_complete() && !hoist_pending && ep_h0 < 0) begin
+          start_chain();
         end else if (all_complete() && !hoist_pending && ep_h0 < 0) begin
           ep_x        = new_cmd((2 * ep_count) % SLOTS, 1'b0, 4 + $urandom_range(16));
           ep_pages    = cmds[ep_x].n_jobs;
@@ -883,6 +985,7 @@ module tb_kv_fetch;
           ep_state  = EP_RESUME;
         end
       end
+      EP_CHAIN: chain_step();
       EP_RESUME: begin
         push_job(ep_x, ep_next, 1'b0, ep_next == ep_pages - 1, 1'b0, ep_next == ep_cut_page + 1);
         ep_next++;
@@ -902,8 +1005,14 @@ module tb_kv_fetch;
       hoist_valid <= 1'b0;
     end else begin
       if (hoist_valid && hoist_ready) begin
-        hoist_valid  <= 1'b0;
-        hoist_accept = cycle;
+        hoist_valid <= 1'b0;
+        if (chain_out) begin
+          chain_accept = cycle;
+          chain_out    = 1'b0;
+          if (!chain_first) hoist_accept = cycle;
+        end else begin
+          hoist_accept = cycle;
+        end
         n_hoists++;
       end
       if (hoist_pending && !hoist_sent &&
@@ -913,6 +1022,12 @@ module tb_kv_fetch;
         hoist.addr     <= hoist_addr;
         hoist_sent     = 1'b1;
         hoist_pending  = 1'b0;
+      end else if (chain_pending && hoist_accept >= 0 && hoist_accept < cycle) begin
+        hoist_valid   <= 1'b1;
+        hoist.cmd     <= EW_CMD_W'(cmds[chain_h].slot);
+        hoist.addr    <= chain_addr;
+        chain_pending = 1'b0;
+        chain_out     = 1'b1;
       end
     end
   end
@@ -933,6 +1048,8 @@ module tb_kv_fetch;
       ep_count       = 0;
       ep_marker      = -1;
       hoist_pending  = 1'b0;
+      chain_pending  = 1'b0;
+      chain_out      = 1'b0;
       if (preempt) begin
         job_valid <= 1'b0;
       end else begin
@@ -1273,6 +1390,7 @@ module tb_kv_fetch;
           replay_wait_max = int'(cycle - (hoist_last_beat + 2));
         if (rvalid[0]) replay_busy++;
         replay_windows++;
+        if (chain && chain_first) chain_switch();
       end
       if (preempt && replay_expected() && replay_windows == 0 && hoist_last_beat >= 0
           && hoist_other_ar >= 0 && cycle > hoist_last_beat + 2 && cycle > hoist_other_ar - 1
@@ -1795,7 +1913,13 @@ module tb_kv_fetch;
           $display("replay windows opened at most %0d cycles after t + 2, %0d with an R beat waiting",
                    replay_wait_max, replay_busy);
           if (ep_count != int'(episodes)) fail("episodes not all run");
-          if (n_stale_units == 0 || n_stale_late == 0) fail("no cut with reads outstanding");
+          if (chain) begin
+            $display("second first key requests taken in the cycle of the first one's abort %0d",
+                     n_chain_met);
+            if (n_chain_met != ep_count) fail("a second request missed the first one's abort");
+          end else if (n_stale_units == 0 || n_stale_late == 0) begin
+            fail("no cut with reads outstanding");
+          end
           if (n_hoist_replays == 0) fail("no first key burst replayed");
           if (ar_ready_pct == 100 && hoist_lat_max > 4) fail("first key AR later than 4 cycles");
         end
@@ -1845,6 +1969,10 @@ module tb_kv_fetch;
     beats_window[1]       = 0;
     n_early_drops         = 0;
     n_kept_after          = 0;
+    n_chain_met           = 0;
+    chain_h               = -1;
+    chain_first           = 1'b0;
+    chain_accept          = -1;
   end
 
 endmodule
