@@ -35,7 +35,8 @@ second. Row 93 is a fault of the row state path found in a top-level run of
 the small build with write backpressure, row 94 a shortfall of the normal
 share of tracker entries found by measuring at a longer read latency, and row
 95 a fault that the restore assertion of row 89 found in an existing top-level
-test.
+test. Row 98 is a fault of the first-key buffer found in a top-level run with
+drawn write holds.
 Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
@@ -956,3 +957,20 @@ here that is listed in section 10 does not yet pass.
        the design did not reach the loss.
      - proof ``ew_merge_fin`` (a cover on a copy of the wrapper reached the
        loss before the change), ``make gate-reset``
+   * - 98
+     - A high command's first-key burst returned SLVERR, and the next high
+       command's request waited for the buffer. The replay's abort of the
+       first command arrives in the cycle after the replay's last beat, which
+       is the cycle in which the waiting request is kept, and the buffer still
+       named the first command and its binding then. The abort marked the new
+       burst stale, so the second command's first key unit held no data and
+       the command completed with status 3 and detail 0 and wrote no output
+       (``top_append_random_hold2138``, tags 285 and 287).
+     - high
+     - Only a held burst takes an abort of its command, and a stale mark
+       requires a bound burst (``a_hoist_stale_bound``).
+     - ``unit_kv_fetch_chain1``, ``unit_kv_fetch_chain2``,
+       ``unit_kv_fetch_smchain3`` (every episode keeps the second request in
+       the cycle of the first command's abort, and all three failed on the
+       RTL before the fix), proof ``ew_kv_hoist.prove`` (``f_stale_bound``),
+       ``top_append_random_hold2138``

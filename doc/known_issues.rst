@@ -313,18 +313,6 @@ failing the suite.
   without the jitter and with the read jitter or the B jitter alone. The
   cause was not found.
 
-* ``top_append_random_hold2138`` fails. It runs seed 2138 of append_random
-  with drawn write holds of up to 2,000 cycles, 0 to 400 cycles apart. The
-  high append command tag 287 (G = 1, T = 7, D = 128, L = 55, causal) has no
-  injected fault, follows the high append command tag 285, whose drawn read
-  error completes it with status 3, and reads its first key 9,643 cycles
-  after acceptance behind another high command. It completes with status 3
-  and detail 0 and writes no output, where the model gives status 0, and
-  ``STAT_ERR`` then reads 4 against 3. Section 3.5 affects only the command
-  concerned and gives a read error the response code as its detail. The same
-  seed passes without the holds and with holds of up to 900 cycles. The
-  cause was not found.
-
 10.4 Targets
 ------------
 
