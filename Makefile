@@ -195,8 +195,8 @@ accuracy: $(BUILD)/model/libewmodel.so
 # Elaboration checks
 # =============================================================================
 
-# Each shipped build is elaborated on its own. The runs are single-threaded,
-# so in make ci they overlap the testbench builds.
+# Each shipped build is elaborated on its own, in one single-threaded Yosys
+# run per build.
 elab: $(addprefix elab-,$(BUILDS))
 
 # check -assert fails on undriven or multiply driven nets and logic loops, and

@@ -319,7 +319,11 @@ failing the suite.
 * A whole CI run must stay under about 7,200 CPU seconds, so that it finishes
   in 120 minutes on two cores. The run of ``5125b60`` took 9,130 CPU seconds
   beside a layout run, with the testbench builds at 2,554 against 1,257 in
-  the run before, for a reason not found. It was not run on two cores.
+  the run before, because of the new small-build testbench and the softmax
+  unit testbench (section 8.1). The softmax testbench's suspend task now has
+  one call site, which took its build from 1,100 to 176 CPU seconds on a
+  loaded machine. No whole run has been made since, on two cores or on
+  eight.
 
 * First high-priority key read within 96 cycles: met (7 cycles in every
   ``top_preempt_lat_*`` case run) for a high command with no other high
@@ -356,6 +360,12 @@ failing the suite.
 10.5 Weaknesses found by probes and reviews
 -------------------------------------------
 
+* Some random top-level tests set memory knobs of their own over those given
+  on the command line, without a message. wbp_random and small_random
+  replace ``+READ_LATENCY``, ``+WRITE_LATENCY``, ``+WR_HOLD_MAX`` and
+  ``+WR_HOLD_GAP``, and state_random replaces the latencies and the read and
+  B jitter, so a suite line that names those knobs for these tests does not
+  run with them.
 * top_race_drain_kept withdraws a row state that merge and finalize has
   already loaded, and top_wbp_withdraw one that is still in the row sum (3 of
   its 13 rounds on the suite's seed, ``cp_rowst_drop_sum`` and
