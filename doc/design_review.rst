@@ -968,9 +968,12 @@ here that is listed in section 10 does not yet pass.
        (``top_append_random_hold2138``, tags 285 and 287).
      - high
      - Only a held burst takes an abort of its command, and a stale mark
-       requires a bound burst (``a_hoist_stale_bound``).
+       requires a bound burst (``a_hoist_stale_bound``). The same rule covers
+       an abort from a later page burst of the freed burst's command, which
+       can meet a keep at any time.
      - ``unit_kv_fetch_chain1``, ``unit_kv_fetch_chain2``,
        ``unit_kv_fetch_smchain3`` (every episode keeps the second request in
        the cycle of the first command's abort, and all three failed on the
-       RTL before the fix), proof ``ew_kv_hoist.prove`` (``f_stale_bound``),
+       RTL before the fix), proof ``ew_kv_hoist.prove`` (``f_stale_bound``,
+       and ``f_stale_cause`` for an abort of any timing),
        ``top_append_random_hold2138``

@@ -608,7 +608,10 @@ bound)                         into a free buffer, kept unless   (cover boolecto
                                its command's first job has left
                                the planner, its AR presented
                                two cycles later with ARREADY
-                               high
+                               high, a held burst marked stale
+                               only by an abort of its own
+                               command after its request was
+                               kept
 ``ew_cmd_cpl``                 slots given once, one record      abc pdr             proved unbounded          4 s
                                per command and per invalid
                                descriptor, sent and retired
@@ -738,6 +741,14 @@ of the line, the value block taking the key address, the record error set over
 an earlier error, a token read when only its first unit had landed) did not
 pass their proofs. In each the induction step failed, and no counterexample
 from reset was produced within the proof depth.
+
+The ``ew_kv_hoist`` tasks were run again one task at a time with ``make``
+after ``f_stale_bound`` and ``f_stale_cause`` were added, and took 25 CPU
+seconds together (prove 7 s, bound 6 s, cover 13 s). A copy of the fetch
+engine outside the tree without the held-burst term of the stale mark failed
+the induction step of ``ew_kv_hoist.prove``, and a BMC of the same wrapper
+reached both properties from reset at step 15, where a request is kept in the
+cycle after a failed replay.
 
 The CPU column includes each task's cover run, except the append writer's
 cover, which is kept out of ``make formal`` for its CPU time. It holds every

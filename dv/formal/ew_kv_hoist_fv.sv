@@ -415,6 +415,33 @@ module ew_kv_hoist_fv
     end
   end
 
+  // Command of the kept request and whether it was aborted after the keep
+  logic                kept_abort_q;
+  logic [EW_CMD_W-1:0] kept_cmd_q;
+  logic                stale_cause;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_abort_q <= 1'b0;
+    end else if (u_dut.hoist_keep) begin
+      kept_abort_q <= 1'b0;
+    end else if (abort[kept_cmd_q]) begin
+      kept_abort_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.hoist_keep) begin
+      kept_cmd_q <= hoist_i.cmd;
+    end
+  end
+
+  // A held burst is marked stale only by an abort of its own command after
+  // its request was kept
+  assign stale_cause = !u_dut.hoist_busy_q ||
+                       ((u_dut.hoist_cmd_q == kept_cmd_q) &&
+                        (!u_dut.hoist_stale_q || kept_abort_q));
+
   // A free buffer takes a request at once, and a request taken before its
   // command's first job has left the planner is kept
   assign hoist_free = !live_q || u_dut.hoist_busy_q || hoist_ready;
@@ -544,6 +571,7 @@ module ew_kv_hoist_fv
       f_slot_ok : assert (!ORDER || slot_ok);
       f_pend_ok : assert (pend_ok);
       f_stale_bound : assert (!u_dut.hoist_stale_q || u_dut.hoist_bound_q);
+      f_stale_cause : assert (stale_cause);
     end
   end
 `else
@@ -569,6 +597,8 @@ module ew_kv_hoist_fv
   a_stale_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     u_dut.hoist_stale_q |-> u_dut.hoist_bound_q);
+  a_stale_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale_cause);
 `endif
 
 endmodule
