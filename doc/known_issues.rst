@@ -47,23 +47,21 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out nine units of the small build under the present
+* ``make pnr`` has laid out eleven units of the small build under the present
   SDC with a passing report check (section 6.5.3): ``ew_out_mac``,
   ``ew_out_bank``, ``ew_sched``, ``ew_score_scale``, ``ew_stats``,
-  ``ew_fp8_vscale``, ``ew_merge_lane``, ``ew_softmax_exp2`` and
-  ``ew_softmax_sum``. The layout of ``ew_bt_walker`` fails the check with a
-  hold slack of -5.9 ps at BC on its ``job_o`` outputs, because the 30 ps
-  margin of hold repair after global routing is not kept after detailed
-  routing, and a run with a 50 ps margin stopped at the resizer's buffer
-  limit. The walker's sign-off is therefore not met. ``ew_cmd_proc``,
-  ``ew_kv_fetch``, ``ew_write_path``, ``ew_kv_stage``, ``ew_append`` and
-  ``ew_susp_store`` have no layout, nor have ``ew_score_row``,
-  ``ew_merge_prep`` or the query loader. Two runs of ``ew_write_path`` and
-  one of ``ew_merge_prep`` were ended in detailed routing by the
-  out-of-memory killer while other work held the machine's memory. Three
-  runs of up to 9 GB each do not fit beside the other work on the project's
-  machine. The datapath units and the top have not been laid out through
-  their sub-blocks.
+  ``ew_fp8_vscale``, ``ew_merge_lane``, ``ew_softmax_exp2``,
+  ``ew_softmax_sum``, ``ew_csr`` and ``ew_bt_walker`` (the last with an
+  output hold repair margin of 40 ps). ``ew_cmd_proc``, ``ew_kv_fetch``,
+  ``ew_write_path``, ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store``
+  have no layout, nor have ``ew_score_row``, ``ew_merge_prep``,
+  ``ew_fp8_scale`` or the query loader. Runs of ``ew_write_path`` and
+  ``ew_fp8_scale`` were ended in detailed routing to keep the machine's
+  memory for the walker's run, earlier runs of ``ew_write_path`` and
+  ``ew_merge_prep`` by the out-of-memory killer. Three runs of up to 9 GB
+  each do not fit beside the other work on the project's machine. The
+  datapath units and the top have not been laid out through their
+  sub-blocks.
 * The port hold budget (section 6.5.3) assumes that the top's clock tree
   delivers the edge to every unit's clock pin at the same time, within the
   10 ps of hold uncertainty. The top is not laid out, so that skew is not

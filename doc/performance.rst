@@ -475,7 +475,7 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  h
 ``ew_softmax_exp2``   28,034   3,112.8   +1,196.9  +90.8    +1,681.5  +0.5     268    106      8.9   pass   bdea50b   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
 ``ew_softmax_sum``    19,178   2,131.0   +77.8     +72.0    +1,618.5  +10.1    169    40       6.0   pass   4f6fe49   ``make pnr UNIT=ew_softmax_sum PNR_CORES=2``
 ``ew_csr``            7,798    810.0     +926.5    +48.2    +1,531.8  +11.9    253    64       2.5   pass   95fa440   ``make pnr UNIT=ew_csr PNR_CORES=2``
-``ew_bt_walker``      49,660   5,922.7   +664.9    +76.2    +928.4    -5.9     7,601  114      13.1  fail   4f6fe49   ``make pnr UNIT=ew_bt_walker PNR_CORES=2``
+``ew_bt_walker``      51,533   6,059.2   +620.4    +75.7     +908.8    +28.2    1,717  108      13.2  pass   907edc3   ``make pnr UNIT=ew_bt_walker PNR_CORES=2 OUT_HOLD_MARGIN=40``
 ====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
 
 Every run in the table routed every net with no router DRC violation, and every
@@ -486,17 +486,16 @@ where a unit drives its outputs straight from flops with a short clock tree.
 ``ew_out_bank`` grew from 2,765 cells and 322.4 um2 under the earlier SDC to
 4,091 cells and 419.6 um2, and ``ew_out_mac`` from 7,380 cells to 8,486.
 
-The layout of ``ew_bt_walker`` fails the check on hold at BC. Its worst hold
-paths run from the job output flops (``job_o``) through one hold buffer and
-the output buffer to the port, which they reach 204.1 ps after the edge
-against the 210 ps that the minimum output delay of -200 ps and the 10 ps of
-uncertainty require (-5.9 ps on ``job_o[89]``, with seven more bits of
-``job_o`` between -5.8 and -4.8 ps). Hold repair after global routing leaves
-a margin of 30 ps (``HOLD_SLACK_MARGIN``), which the extracted parasitics of
-the routed layout do not keep on these paths. A run with a margin of 50 ps
-(``make pnr UNIT=ew_bt_walker PNR_CORES=2 HOLD_SLACK_MARGIN=50``) stopped
-after the clock tree, because hold repair reached the resizer's limit on
-inserted buffers (RSZ-0060).
+``ew_bt_walker`` is laid out with ``OUT_HOLD_MARGIN=40``. Its worst hold
+paths run from the job output flops (``job_o``) to the ports, and a run
+without the margin on ``4f6fe49`` missed hold at BC by 5.9 ps on them
+(49,660 cells, 7,601 hold buffers), because the clock tree of the routed
+layout reaches those flops earlier than the global route's estimate on which
+hold was repaired. With the margin, hold repair inserted 1,717 buffers and
+the routed layout keeps +28.2 ps at BC against the SDC itself. The flow's own
+report times the outputs 40 ps earlier and gives -6.7 ps, so
+``tools/pnr_check.py`` takes hold from the corner report alone when a margin
+is given.
 
 Of the command processor only its register block ``ew_csr`` has been laid
 out. The other control units (``ew_cmd_proc``, ``ew_kv_fetch``,

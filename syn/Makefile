@@ -93,4 +93,4 @@ pnr: flow-home
 	rm -f $(BUILD)/reports/asap7/englewood/$(or $(UNIT),ew_top)/ew_corners.rpt
 	$(FLOW) DESIGN_NAME=$(or $(UNIT),ew_top) run RUN_SCRIPT=$(CURDIR)/corners.tcl \
 	  RUN_LOG_NAME_STEM=ew_corners > /dev/null
-	$(PYTHON) $(CURDIR)/../tools/pnr_check.py $(BUILD) $(or $(UNIT),ew_top)
+	$(PYTHON) $(CURDIR)/../tools/pnr_check.py $(BUILD) $(or $(UNIT),ew_top) $(OUT_HOLD_MARGIN)

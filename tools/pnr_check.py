@@ -100,9 +100,10 @@ def corner_slacks(path, corners):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: pnr_check.py WORK_HOME DESIGN_NAME")
+    if len(sys.argv) not in (3, 4):
+        fail("usage: pnr_check.py WORK_HOME DESIGN_NAME [OUT_HOLD_MARGIN]")
     work, design = Path(sys.argv[1]), sys.argv[2]
+    margin = float(sys.argv[3]) if len(sys.argv) == 4 else 0.0
     logs = work / "logs" / "asap7" / "englewood" / design
     reports = work / "reports" / "asap7" / "englewood" / design
     results = work / "results" / "asap7" / "englewood" / design
@@ -143,6 +144,9 @@ def main():
     print(f"{design}: cells {cells}, area {area:.1f} um2, setup ws {setup:.1f} ps, "
           f"hold ws {hold:.1f} ps, route DRC {drc}, {seconds / 60:.1f} min, "
           f"peak {peak_kb / 1e6:.1f} GB")
+    if margin != 0:
+        print(f"{design}: the flow's hold ws has outputs {margin:g} ps earlier than the SDC, "
+              f"so hold is checked on the corners only")
     for corner, (corner_setup, corner_hold) in slacks.items():
         print(f"{design}: {corner} setup ws {corner_setup:.1f} ps, hold ws {corner_hold:.1f} ps")
     print(f"{design}: {ports - len(undelayed)} of {ports} port bits have minimum and maximum delays")
@@ -154,7 +158,9 @@ def main():
         problems.append(f"{drc} router DRC violations")
     if setup < 0 or any(corner_setup < 0 for corner_setup, _ in slacks.values()):
         problems.append("negative setup slack")
-    if hold < 0 or any(corner_hold < 0 for _, corner_hold in slacks.values()):
+    # With a repair margin the flow's own report times the outputs against a
+    # tighter minimum delay than the SDC, so only the corners sign off hold
+    if (margin == 0 and hold < 0) or any(corner_hold < 0 for _, corner_hold in slacks.values()):
         problems.append("negative hold slack")
     if undelayed:
         problems.append(f"no minimum and maximum delay on {', '.join(undelayed[:4])}")
