@@ -275,7 +275,8 @@ FV_RUNS    += ew_kv_hoist.prove ew_kv_hoist.bound ew_kv_hoist.cover
 FV_RUNS    += ew_stage_order.keys ew_stage_order.values ew_stage_order.cover
 FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_out_cpl.fin_cover
 FV_RUNS    += ew_merge_fin.prove ew_merge_fin.records ew_merge_fin.cover
-FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first ew_softmax_row.save ew_softmax_row.kept
+FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first ew_softmax_row.save ew_softmax_row.kept \
+              ew_softmax_row.room
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -286,14 +287,14 @@ FV_COVERS  += ew_high_cmd.slots4 ew_high_cmd.cover
 FV_COVERS  += ew_kv_fetch.bmc ew_kv_fetch.hoist ew_kv_fetch.cut
 
 # Runs that fail on the present RTL, each listed in doc/known_issues.rst
-FV_KNOWN   := ew_softmax_row.room
+FV_KNOWN   :=
 
 # Runs that end undecided at their time-out, each listed in
 # doc/known_issues.rst. make formal-open fails while any of them does.
 FV_OPEN    := ew_out_cpl.prove ew_out_cpl.bound ew_out_cpl.fin \
               ew_out_cpl.fin_ok ew_out_cpl.array_err ew_out_cpl.bmc ew_out_cpl.cover \
               ew_out_cpl.fin_bmc
-FV_COVERS  += ew_softmax_row.cover
+FV_COVERS  += ew_softmax_row.cover ew_softmax_row.room_cover
 
 formal: $(addprefix formal-run-,$(FV_RUNS)) $(addprefix formal-known-,$(FV_KNOWN)) formal-lint
 	@echo "formal: all proofs passed"

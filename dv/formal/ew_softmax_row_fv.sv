@@ -577,10 +577,10 @@ module ew_softmax_row_fv
   assign code_legal = !merge_any_i || out_page.part_last;
 
   // After a saving cut on the watched page, no later page ends at the sum
-  // until the save has left. The output array finishes the cut page, then
-  // holds its inputs until its save is taken, which merge and finalize
-  // takes with the row state, and the skid between the units holds fewer
-  // than 16 tokens. Only task kept relies on this rule.
+  // until the save has left. The output array finishes the cut page and
+  // then holds its inputs only until its own images have left, which the
+  // suspend store takes whatever the row state does, so this rule is
+  // stronger than the array gives. Only task kept relies on it.
   logic hold_legal;
 
 `ifdef NO_HOLD
@@ -588,6 +588,72 @@ module ew_softmax_row_fv
 `else
   assign hold_legal = !(cut_watch_q && save_pend && page_out_end && !out_page.watch);
 `endif
+
+  // Reference state of the lead and drain rules: tokens summed after the
+  // watched page's end (held at 31), row state places held by a save or by
+  // a page issued before the watched page, and whether a cut has been held
+  // since that page was issued
+  logic [4:0] past_q;
+  logic [1:0] other_q;
+  logic [1:0] release_now;
+  logic [1:0] other_left;
+  logic       watch_issue;
+  logic       watch_issued_q;
+  logic       cut_since_q;
+
+  assign release_now = 2'(u_dut.rowst_pop) + 2'(stale_out_end && !watch_started_q);
+  assign watch_issue = issue && (rd_tok_q == '0) && rd_page_q.watch;
+  assign other_left  = watch_issue ? u_dut.rs_count_q : other_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_q         <= '0;
+      other_q        <= '0;
+      watch_issued_q <= 1'b0;
+      cut_since_q    <= 1'b0;
+    end else begin
+      if (page_out_end && out_page.watch) begin
+        past_q <= '0;
+      end else if (out_real && watch_ended_q && (past_q != '1)) begin
+        past_q <= past_q + 5'd1;
+      end
+      if (watch_issue) begin
+        watch_issued_q <= 1'b1;
+      end
+      if ((watch_issue || watch_issued_q) && cut_i.valid) begin
+        cut_since_q <= 1'b1;
+      end
+      other_q <= ((other_left > release_now) ? (other_left - release_now) : 2'd0)
+                 + 2'(save_push);
+    end
+  end
+
+  // At a saving cut the output array is on the cut page, or between pages
+  // with the cut page the last it finished, so it has taken no token of a
+  // later page. The read side sums a token as it enters its output stage
+  // and holds it there, and in the three FP8 V scale stages, until the
+  // array takes it, so at most four tokens past the cut page are summed.
+  logic lead_legal;
+
+  assign lead_legal = !cut_on_watch || (past_q <= 5'd4);
+
+  // The array takes the first token of a page only after the drain of every
+  // earlier pass, and merge and finalize takes a drain beat only with its
+  // pass's row state, so the row states of pages before the cut page have
+  // left when the cut names it. Merge and finalize passes a saved row state
+  // to the suspend store, which takes it at once. Only places claimed by
+  // pages issued after the cut page are then held.
+  logic drain_legal;
+
+  assign drain_legal = !cut_on_watch || (other_q == '0);
+
+  // A task's jobs are emitted only while no cut of it is held, and a later
+  // cut of the task names its last cut page with kept set until a later
+  // page has finished. A saving cut on the watched page is therefore the
+  // first cut held since that page was issued.
+  logic first_legal;
+
+  assign first_legal = !cut_on_watch || !cut_since_q;
 
 `ifdef FORMAL
   always_comb begin
@@ -597,6 +663,11 @@ module ew_softmax_row_fv
     m_watch_legal : assume (watch_legal);
     m_code_legal : assume (code_legal);
     m_hold_legal : assume (hold_legal);
+`ifdef ROOM
+    m_lead_legal : assume (lead_legal);
+    m_drain_legal : assume (drain_legal);
+    m_first_legal : assume (first_legal);
+`endif
   end
 `else
   m_cut_legal :
@@ -611,6 +682,12 @@ module ew_softmax_row_fv
   assume property (@(posedge clk_i) disable iff (!rst_ni) code_legal);
   m_hold_legal :
   assume property (@(posedge clk_i) disable iff (!rst_ni) hold_legal);
+  m_lead_legal :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) lead_legal);
+  m_drain_legal :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) drain_legal);
+  m_first_legal :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) first_legal);
 `endif
 
   // ===========================================================================
@@ -894,6 +971,15 @@ module ew_softmax_row_fv
                                    && (u_dut.done_meta_q.job.cmd == watch_cmd_q))
                                  || done_watch_q || (gap_pipe && sum_watch_q)));
 
+  logic pend;
+
+  assign pend = cut_watch_q && save_pend;
+
+  // The save never waits for room once the cut page's record is in
+  logic room_free;
+
+  assign room_free = !(pend && done_watch_q && !rs_room);
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
@@ -920,7 +1006,9 @@ module ew_softmax_row_fv
       f_save_own : assert (save_own);
       f_save_page : assert (save_page);
 `endif
-`ifndef ROOM
+`ifdef ROOM
+      f_room_free : assert (room_free);
+`else
       f_inv_sum_watch : assert (inv_sum_watch);
       f_inv_done_watch : assert (inv_done_watch);
       f_inv_done_other : assert (inv_done_other);
@@ -1015,6 +1103,8 @@ module ew_softmax_row_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_cut_stale);
   a_inv_cut_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_cut_table);
+  a_room_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) room_free);
 `endif
 
   // ===========================================================================
@@ -1029,13 +1119,36 @@ module ew_softmax_row_fv
   assign cover_full  = cut_watch_q && save_pend && done_watch_q && !rs_room;
   assign cover_first = first_pipe_q[4];
 
+  // Cases of the save under the lead and drain rules: the cut comes with
+  // tokens past the cut page in the sum, the save waits with a later page
+  // in the sum and with a place claimed by it, and a pass's last page waits
+  // for room while the saving cut is held
+  logic cover_lead;
+  logic cover_wait;
+  logic cover_claim;
+  logic cover_room;
+
+  assign cover_lead  = cut_on_watch && (past_q != '0);
+  assign cover_wait  = cut_watch_q && save_pend && (past_q != '0);
+  assign cover_claim = cut_watch_q && save_pend && (u_dut.rs_count_q != '0);
+  assign cover_room  = cut_watch_q && rd_full_q && (rd_tok_q == '0) && rd_page_q.pass_last
+                       && !rs_room && issue_go_i && advance_i && !hold && !rd_stale;
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
       c_save : cover (cover_save);
+`ifndef ROOM
       c_full : cover (cover_full);
+`endif
       c_fill : cover (fill_start);
       c_first : cover (cover_first);
+`ifdef ROOM
+      c_lead : cover (cover_lead);
+      c_wait : cover (cover_wait);
+      c_claim : cover (cover_claim);
+      c_room : cover (cover_room);
+`endif
     end
   end
 `else
@@ -1047,6 +1160,14 @@ module ew_softmax_row_fv
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_start);
   c_first :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cover_first);
+  c_lead :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cover_lead);
+  c_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cover_wait);
+  c_claim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cover_claim);
+  c_room :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cover_room);
 `endif
 
 endmodule
