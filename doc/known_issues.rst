@@ -100,22 +100,19 @@ failing the suite.
   that a save pushes the row state of the cut page itself.
   ``ew_softmax_row.kept`` (k-induction) shows that the page record is not
   overwritten while the save waits, and it assumes that no later page ends
-  at the sum between a saving cut and its save. The output array gives this
-  by holding its inputs after the cut page until the save (datasheet
-  section 5.7), and no proof shows it.
-* ``ew_softmax_row.room`` is ``kept`` without that assumption. It fails at
-  step 46, so it is a known failure (``FV_KNOWN``). Two pass-last pages
-  issued after the cut page claim both row state places, the save waits for
-  room, and a page that had 15 tokens in the sum when the cut arrived ends
-  and its record replaces the cut page's. The row keeps one page record and
-  a save can wait for room, so keeping the record depends on the output
-  array's hold. The wrapper also lets the sum run 15 tokens past the cut
-  page, while the read side of ``ew_softmax`` advances only as the output
-  array takes its probabilities, so that page cannot be in the sum when the
-  cut names the page before it. This was read from the RTL and is not
-  proved, and the failure shows no RTL fault. ``save`` holds without the
-  assumption: once the record is replaced, the save waits and never takes
-  another page's record.
+  at the sum between a saving cut and its save. The output array holds its
+  inputs after the cut page only until its own images have left, and merge
+  and finalize and the suspend store take those images whatever the row
+  state does, so this assumption is stronger than the output array gives
+  (read from ``ew_out_array``, ``ew_merge_fin`` and ``ew_susp_store``).
+* ``ew_softmax_row.room`` checks the same property without that assumption,
+  under three rules of the output array, merge and finalize and the
+  scheduler (``dv/formal/README.rst`` section 3.8), which are read from the
+  datasheet and the RTL and not proved. It passes only as a BMC to depth 40,
+  so its unbounded proof is not met. A k-induction failed on the row state
+  place count, which no invariant yet ties to the pass-last pages between
+  issue and the row state push, and an abc pdr run did not end within 600
+  seconds.
 * Formal proofs of the acceptance properties are split over units (section
   8.4). The scheduler proof is unbounded but uses two slots,
   shapes of at most three pages and two passes, and an abstract output array

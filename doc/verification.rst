@@ -681,7 +681,7 @@ slots)                         class, within the slots, one
                                cycle after each page end,
                                across cuts, saves, restores,
                                aborts and errors
-``ew_softmax_row``             a save pushes the cut page's      smtbmc bitwuzla     proved unbounded,         12 s
+``ew_softmax_row``             a save pushes the cut page's      smtbmc bitwuzla     proved unbounded,          6 s
 (``fill``, ``first``,          own row state, never another      (first abc pdr)     k-induction, k = 2,
 ``save``, ``kept``)            page's record with its slot,                          ``first`` by pdr,
                                pass and page, the record kept                        ``kept`` with the output
@@ -690,6 +690,9 @@ slots)                         class, within the slots, one
                                none for a stale one, a
                                partition's first page added
                                to a zero sum
+``ew_softmax_row``             the record kept while the save    smtbmc yices        BMC to depth 40 only,     192 s
+(``room``)                     waits, without the hold, and the                      unbounded proof not met
+                               save never waiting for room
 =============================  ================================  ==================  ========================  ======
 
 The rows of ``ew_sched`` and ``ew_high_cmd`` come from a
@@ -837,17 +840,28 @@ section 3.8). ``save`` shows that a save pushes the row state of the cut page
 itself, never the record of an earlier page with the same slot, pass and page,
 also when a later page ends before the save. ``kept`` shows that the cut
 page's record is not replaced while the save waits. It assumes that no later
-page ends at the sum before the save, which the output array gives by holding
-its inputs after the cut page (section 5.7). ``room`` is ``kept`` without that
-assumption and fails at step 46 (BMC to depth 50, 67 CPU seconds), so it runs
-in ``make formal`` as a known failure (``doc/known_issues.rst``). The cover run
-(``make formal-covers``, 22 CPU seconds) reaches a restore page at step 2, a
-partition's first page at its add at step 26, a save of the watched page at
-step 30 and a save waiting for room at step 33. Two copies of the row outside
-the tree with one fault each in the save's record match did not pass ``save``,
-and a search from reset reached each fault (``dv/formal/README.rst`` section
-3.8). The six runs were made with ``make -j2`` on a shared machine, not as
-part of a run of the whole target.
+page ends at the sum before the save. The output array holds its inputs after
+the cut page only until its own images have left (section 5.7), so this is
+more than the array gives. ``room`` drops that assumption and takes instead
+three rules of the neighbours (``dv/formal/README.rst`` section 3.8): at a
+saving cut at most four tokens past the cut page are in the sum, no row state
+place is held by a save or by a page issued before the cut page, and no
+other cut has been held since the cut page was issued. Under them the record
+is kept and the save never waits for room once the cut page's record is in.
+``room`` passes as a BMC to depth 40 (192 CPU seconds), and its unbounded
+proof is not met (``doc/known_issues.rst``). The cover runs (``make
+formal-covers``) reach a restore page at step 2, a partition's first page at
+its add at step 26, a save of the watched page at step 30 and, without the
+three rules, a save waiting for room at step 33 (``cover``, 11 CPU
+seconds). Under the rules ``room_cover`` (181 CPU seconds) reaches a
+place claimed by a later page while the save waits at step 20, a cut with a
+later page's token in the sum and a save waiting with it at step 23, and a
+pass's last page waiting for room under the saving cut at step 36. Two copies
+of the row outside the tree with one fault each in the save's record match
+did not pass ``save``, and a search from reset reached each fault
+(``dv/formal/README.rst`` section
+3.8). The seven runs were made with ``make`` on a shared machine, at most two
+at a time, not as part of a run of the whole target.
 
 8.4.1 Top-level properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
