@@ -357,6 +357,17 @@ failing the suite.
   the record of ``top_wbp_random_jit2128`` with R gaps alone. The same seed
   passes without the gaps.
 
+* ``top_state_random_11112`` fails. It runs seed 11112 of state_random with
+  no memory knob beyond the test's own short timing. The high command tag
+  292 (G = 3, T = 7, D = 256, L = 22, no mask), accepted behind another high
+  command, writes its third pass (rows 16 to 20) with LSE values 1.11 to
+  1.66 below the model's and outputs larger by the same factors, while its
+  first two passes match. The model agrees with the float64 reference, and
+  each of the five LSE values equals, within 10^-7, the float64 value over
+  the last page alone (positions 16 to 21). This is the record of
+  ``top_wbp_random_jit2128`` at a read latency of 1 to 12 cycles without
+  drawn jitter.
+
 10.4 Targets
 ------------
 
