@@ -368,6 +368,17 @@ failing the suite.
   ``top_wbp_random_jit2128`` at a read latency of 1 to 12 cycles without
   drawn jitter.
 
+* ``top_append_random_hold9031`` fails. It runs seed 9031 of append_random
+  with drawn write holds of up to 150 cycles, 0 to 100 cycles apart, and no
+  other knob. The high command tag 287 (G = 1, T = 7, D = 128, L = 313, no
+  mask) has no injected fault, is accepted after the high append command tag
+  281 (G = 6, T = 4, D = 128, L = 34), whose drawn read error completes it
+  with status 3, and reads its first key 30 cycles after acceptance behind
+  another high command. It completes with status 3 and detail 0 and writes
+  no output, where the model gives status 0, and ``STAT_ERR`` then reads 2
+  against 1. This is the record of ``top_append_random_hold2138`` with short
+  holds. The same seed passes without the holds.
+
 10.4 Targets
 ------------
 
