@@ -349,7 +349,7 @@ failing the suite.
 * ``top_wbp_random_gap10013`` fails. It runs seed 10013 of wbp_random with
   R gaps in 40% of cycles and no other knob. The high command tag 264
   (G = 7, T = 2, D = 128, L = 52, causal), accepted behind another high
-  command, writes its second pass (rows 8 to 13) with LSE values 2.46 to
+  command, writes its second pass (rows 8 to 13) with LSE values 2.18 to
   2.96 below the model's, and every output of a row is larger by the factor
   that its LSE lacks (about 11.7 in row 8). The model agrees with the
   float64 reference, and each of the six LSE values equals, within 10^-7,
