@@ -13,7 +13,11 @@ bit-accurate software model stands between the requirements and the RTL, and
 fixed-point results are compared with a floating-point reference in units of
 the last place. The model and the top-level testbench were written from this
 datasheet without reading the RTL. Every expected value comes from the model or
-from float64, never from the design.
+from float64, never from the design. The float64 check of a dumped command
+(``dv/tb/ew_tb_accuracy.py``) counts every output inside the accuracy domain
+of section 4.9. An output whose float64 value is nonzero and below 2\
+:sup:`-126` in magnitude is listed and not counted, while the engine's output
+there is at most 2\ :sup:`-126`, and a zero reference stays in the count.
 
 8.1 Checks in CI
 ----------------

@@ -170,10 +170,17 @@ def check(cmd, lib=None):
         dist = np.abs(out - exp_out) / ulp
     dist = np.where(np.isnan(dist), np.inf, dist)
 
+    # Outputs below 2^-126 are flushed and lie outside the accuracy domain.
+    # A zero reference (a fully masked row) and an engine output above the
+    # smallest normal stay in the count.
+    tiny = (exp_out != 0) & (np.abs(exp_out) < 2.0 ** -126) & (np.abs(out) <= 2.0 ** -126)
+    inside = ~tiny
+
     seen = np.isfinite(exp_lse)
     lse_ok = np.all(np.isneginf(lse[~seen])) if (~seen).any() else True
     lse_err = np.abs(lse[seen] - exp_lse[seen]) / np.maximum(np.abs(exp_lse[seen]), 1e-30)
-    return out, exp_out, dist, lse_ok, (float(lse_err.max()) if lse_err.size else 0.0)
+    return (out, exp_out, dist, inside, lse_ok,
+            (float(lse_err.max()) if lse_err.size else 0.0))
 
 
 def main():
@@ -193,16 +200,22 @@ def main():
 
     total = 0
     within = 0
+    outside = 0
     worst = 0.0
     ok = True
     for cmd in cmds:
-        out, exp_out, dist, lse_ok, lse_err = check(cmd, lib)
-        total += dist.size
-        within += int(np.count_nonzero(dist <= 1.0))
+        out, exp_out, dist, inside, lse_ok, lse_err = check(cmd, lib)
+        outside += int(np.count_nonzero(~inside))
+        dist = np.where(inside, dist, 0.0)
+        total += int(np.count_nonzero(inside))
+        within += int(np.count_nonzero(inside & (dist <= 1.0)))
         worst = max(worst, float(dist.max()))
         print(f"accuracy: tag {cmd['tag']} G {cmd['groups']} T {cmd['tokens']} D {cmd['dim']} "
               f"L {cmd['len']}  max ULP {float(dist.max()):.3f}  "
               f"LSE max relative error {lse_err:.3e}")
+        for r, col in np.argwhere(~inside):
+            print(f"  outside the domain tag {cmd['tag']} row {r} col {col}: "
+                  f"engine {out[r, col]:.9e} float64 {exp_out[r, col]:.9e}")
         if not lse_ok:
             print(f"accuracy: tag {cmd['tag']} a row that sees nothing has a finite LSE")
             ok = False
@@ -210,9 +223,12 @@ def main():
             print(f"  miss tag {cmd['tag']} row {r} col {col}: engine {out[r, col]:.9e} "
                   f"float64 {exp_out[r, col]:.9e} ULP {dist[r, col]:.3f}")
 
+    if total == 0:
+        print("accuracy: no element inside the domain")
+        return 1
     fraction = within / total
     print(f"accuracy: {total} elements, {within} within 1 ULP ({100.0 * fraction:.4f} %), "
-          f"max {worst:.3f} ULP")
+          f"max {worst:.3f} ULP, {outside} below 2^-126 not counted")
     ok = ok and fraction >= WITHIN_ONE_MIN and worst <= MAX_ULP
     print("accuracy: PASS" if ok else "accuracy: FAIL")
     return 0 if ok else 1
