@@ -29,11 +29,10 @@ package ew_kv_fetch_pkg;
     logic [5:0]            skip_hi;
   } ew_fetch_blk_t;
 
-  // Landing place of one outstanding burst
+  // Landing place of one outstanding burst. A client read keeps its client
+  // and tag in the lpage bits, which only page bursts use.
   typedef struct packed {
     logic                  page;
-    logic [EW_CL_W-1:0]    client;
-    logic [EW_TAG_W-1:0]   tag;
     logic                  high;
     logic                  side;
     logic [EW_UNIT_W-1:0]  unit;
@@ -43,10 +42,26 @@ package ew_kv_fetch_pkg;
     logic                  hoist;   // first key burst into the read-ahead buffer
     logic [EW_PASS_W-1:0]  pass;
     logic [EW_LPAGE_W-1:0] lpage;
-    logic [1:0]            len;
     logic [1:0]            beat;
     logic [1:0]            resp;
   } ew_trk_entry_t;
+
+  localparam int EW_TRK_CLIENT_W = EW_CL_W + EW_TAG_W;
+
+  function automatic logic [EW_LPAGE_W-1:0] trk_client_bits(input logic [EW_CL_W-1:0] client,
+                                                            input logic [EW_TAG_W-1:0] tag);
+    return EW_LPAGE_W'({client, tag});
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [EW_CL_W-1:0] trk_client(input ew_trk_entry_t entry);
+    return entry.lpage[EW_TAG_W+:EW_CL_W];
+  endfunction
+
+  function automatic logic [EW_TAG_W-1:0] trk_tag(input ew_trk_entry_t entry);
+    return entry.lpage[EW_TAG_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Page data of a job after the cut
   function automatic logic cut_drop(
@@ -68,6 +83,16 @@ package ew_kv_fetch_pkg;
       input logic [EW_CMD_W-1:0] cmd, input logic [EW_PASS_W-1:0] pass,
       input logic [EW_LPAGE_W-1:0] lpage);
     return abort[cmd] && ({pass, lpage} >= abort_pos[cmd]);
+  endfunction
+
+  // The same test against the two ports' failing pages. Only two pages can
+  // fail in one cycle, so a burst compares with one of them, chosen by its
+  // command, instead of with one position per command.
+  function automatic logic kill_hit(
+      input logic [EW_SLOTS-1:0] abort, input logic [EW_SLOTS-1:0] abort_port,
+      input logic [1:0][EW_POS_W-1:0] kill_pos, input logic [EW_CMD_W-1:0] cmd,
+      input logic [EW_PASS_W-1:0] pass, input logic [EW_LPAGE_W-1:0] lpage);
+    return abort[cmd] && ({pass, lpage} >= kill_pos[abort_port[cmd]]);
   endfunction
 
   // ===========================================================================

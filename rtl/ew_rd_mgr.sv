@@ -30,7 +30,8 @@ module ew_rd_mgr
     output logic                  cl_ready_o,
 
     input logic    [EW_SLOTS-1:0]               abort_i,
-    input logic    [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic    [EW_SLOTS-1:0]               abort_port_i,
+    input logic    [         1:0][EW_POS_W-1:0] kill_pos_i,
     input logic    [EW_SLOTS-1:0][         1:0] abort_code_i,
     input ew_cut_t                              cut_i,
 
@@ -146,15 +147,16 @@ module ew_rd_mgr
     for (int i = 0; i < int'(QDEPTH); i++) begin
       if (queue_push && (queue_wr_q == i[0])) begin
         queue_q[i] <= blk_i;
-        queue_q[i].stale <= blk_i.stale || abort_hit(
-            abort_i, abort_pos_i, blk_i.cmd, blk_i.pass, blk_i.lpage
+        queue_q[i].stale <= blk_i.stale || kill_hit(
+            abort_i, abort_port_i, kill_pos_i, blk_i.cmd, blk_i.pass, blk_i.lpage
         );
         queue_q[i].drop <= blk_i.drop || cut_drop(
             cut_i, blk_i.high, blk_i.cmd, blk_i.pass, blk_i.lpage
         );
       end else begin
-        if (abort_hit(
-                abort_i, abort_pos_i, queue_q[i].cmd, queue_q[i].pass, queue_q[i].lpage
+        if (kill_hit(
+                abort_i, abort_port_i, kill_pos_i, queue_q[i].cmd, queue_q[i].pass,
+                queue_q[i].lpage
             )) begin
           queue_q[i].stale <= 1'b1;
         end
@@ -213,9 +215,10 @@ module ew_rd_mgr
   // staging buffer frees its units without waiting for data.
   assign gen_drop  = gen_valid_q && (gen_drop_q ||
                      cut_drop(cut_i, gen_high_q, gen_cmd_q, gen_pass_q, gen_lpage_q));
-  assign gen_abort = abort_hit(abort_i, abort_pos_i, gen_cmd_q, gen_pass_q, gen_lpage_q);
-  assign head_abort = abort_hit(
-      abort_i, abort_pos_i, queue_head.cmd, queue_head.pass, queue_head.lpage
+  assign gen_abort = kill_hit(abort_i, abort_port_i, kill_pos_i, gen_cmd_q, gen_pass_q,
+                              gen_lpage_q);
+  assign head_abort = kill_hit(
+      abort_i, abort_port_i, kill_pos_i, queue_head.cmd, queue_head.pass, queue_head.lpage
   );
   assign gen_skip  = queue_head.skip && (PORT == 0);
   assign head_rel  = port_unit(7'(PORT) + (gen_skip ? 7'd2 : 7'd0), 7'(queue_head.skip_lo),
@@ -275,6 +278,7 @@ module ew_rd_mgr
   logic                        trk_normal_ok;
   logic                        trk_high_ok;
   ew_trk_entry_t               alloc_entry;
+  logic          [        1:0] alloc_len;
   logic                        ar_valid_q;
   logic                        hoist_go;
 
@@ -292,17 +296,16 @@ module ew_rd_mgr
     alloc_entry        = '0;
     alloc_entry.page   = page_go;
     alloc_entry.hoist  = hoist_go;
-    alloc_entry.client = cl_client_i;
-    alloc_entry.tag    = cl_req_i.tag;
     alloc_entry.high   = hoist_go || (page_go && gen_high_q);
     alloc_entry.side   = gen_side_q;
     alloc_entry.unit   = gen_unit_q;
     alloc_entry.cmd    = hoist_go ? hoist_ar_cmd_i : gen_cmd_q;
     alloc_entry.pass   = gen_pass_q;
-    alloc_entry.lpage  = gen_lpage_q;
+    alloc_entry.lpage  = client_go ? trk_client_bits(cl_client_i, cl_req_i.tag) : gen_lpage_q;
     alloc_entry.stale  = page_go && gen_stale_q;
-    alloc_entry.len    = client_go ? cl_req_i.len : PAGE_LEN;
   end
+
+  assign alloc_len = client_go ? cl_req_i.len : PAGE_LEN;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,7 +323,7 @@ module ew_rd_mgr
     if (hoist_go || client_go || page_go) begin
       arid_o    <= trk_free_idx;
       araddr_o  <= hoist_go ? hoist_ar_addr_i : (client_go ? cl_req_i.addr : gen_addr_q);
-      arlen_o   <= 8'(alloc_entry.len);
+      arlen_o   <= 8'(alloc_len);
       ar_page_q <= hoist_go || page_go;
       ar_key_q  <= hoist_go || (page_go && !gen_side_q && !gen_stale_q && !gen_abort);
       ar_cmd_q  <= alloc_entry.cmd;
@@ -372,7 +375,8 @@ module ew_rd_mgr
       .last_i       (rlast_i),
       .resp_i       (resp_all),
       .abort_i      (abort_i),
-      .abort_pos_i  (abort_pos_i),
+      .abort_port_i (abort_port_i),
+      .kill_pos_i   (kill_pos_i),
       .cut_i        (cut_i)
   );
 
@@ -401,8 +405,8 @@ module ew_rd_mgr
 
   // DECERR outranks SLVERR, which outranks OKAY
   assign resp_all  = (rresp_i > rd_entry.resp) ? rresp_i : rd_entry.resp;
-  assign stale_now = rd_entry.page && (rd_entry.stale || abort_hit(
-      abort_i, abort_pos_i, rd_entry.cmd, rd_entry.pass, rd_entry.lpage
+  assign stale_now = rd_entry.page && (rd_entry.stale || kill_hit(
+      abort_i, abort_port_i, kill_pos_i, rd_entry.cmd, rd_entry.pass, rd_entry.lpage
   ));
   assign drop_now  = rd_entry.page && (rd_entry.drop ||
                      cut_drop(cut_i, rd_entry.high, rd_entry.cmd, rd_entry.pass, rd_entry.lpage));
@@ -433,7 +437,7 @@ module ew_rd_mgr
       kill_q       <= '0;
       hoist_q      <= beat && rd_entry.hoist;
       if (beat && !rd_entry.page && !rd_entry.hoist) begin
-        rsp_valid_q[rd_entry.client] <= 1'b1;
+        rsp_valid_q[trk_client(rd_entry)] <= 1'b1;
       end
       if (beat && rd_entry.page && rlast_i && !stale_now && !drop_now && resp_all[1]) begin
         kill_q[rd_entry.cmd] <= 1'b1;
@@ -454,7 +458,7 @@ module ew_rd_mgr
       beat_resp_q <= rresp_i;
       stale_q     <= stale_now;
       last_q      <= rlast_i;
-      tag_q       <= rd_entry.tag;
+      tag_q       <= trk_tag(rd_entry);
       kill_pos_q  <= {rd_entry.pass, rd_entry.lpage};
     end else if (replay_go) begin
       data_q      <= replay_data_i;
@@ -519,9 +523,18 @@ module ew_rd_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni) arvalid_o |-> (araddr_o[8] == PORT[0]));
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat |-> rd_held);
+  // Burst lengths, kept for this check only
+  logic [1:0] len_q[1 << EW_ID_W];
+
+  always_ff @(posedge clk_i) begin
+    if (hoist_go || client_go || page_go) begin
+      len_q[trk_free_idx] <= alloc_len;
+    end
+  end
+
   a_r_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat |-> (rlast_i == (rd_entry.beat == rd_entry.len)));
+    beat |-> (rlast_i == (rd_entry.beat == len_q[rid_i])));
   a_done_with_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (stage_done_valid_o && !stage_done_o.stale) |-> stage_wr_valid_o);

@@ -30,7 +30,8 @@ module ew_rd_tracker
 
     // Stale marking
     input logic    [EW_SLOTS-1:0]               abort_i,
-    input logic    [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic    [EW_SLOTS-1:0]               abort_port_i,
+    input logic    [         1:0][EW_POS_W-1:0] kill_pos_i,
     input ew_cut_t                              cut_i
 );
 
@@ -105,8 +106,9 @@ module ew_rd_tracker
     for (int e = 0; e < int'(ENTRIES); e++) begin
       if (alloc_hot[e]) begin
         entry_q[e] <= alloc_entry_i;
-        entry_q[e].stale <= alloc_entry_i.stale || (alloc_entry_i.page && abort_hit(
-            abort_i, abort_pos_i, alloc_entry_i.cmd, alloc_entry_i.pass, alloc_entry_i.lpage
+        entry_q[e].stale <= alloc_entry_i.stale || (alloc_entry_i.page && kill_hit(
+            abort_i, abort_port_i, kill_pos_i, alloc_entry_i.cmd, alloc_entry_i.pass,
+            alloc_entry_i.lpage
         ));
         entry_q[e].drop <= alloc_entry_i.drop || (alloc_entry_i.page && cut_drop(
             cut_i, alloc_entry_i.high, alloc_entry_i.cmd, alloc_entry_i.pass, alloc_entry_i.lpage
@@ -118,8 +120,9 @@ module ew_rd_tracker
           entry_q[e].beat <= entry_q[e].beat + 2'd1;
           entry_q[e].resp <= resp_i;
         end
-        if (entry_q[e].page && abort_hit(
-                abort_i, abort_pos_i, entry_q[e].cmd, entry_q[e].pass, entry_q[e].lpage
+        if (entry_q[e].page && kill_hit(
+                abort_i, abort_port_i, kill_pos_i, entry_q[e].cmd, entry_q[e].pass,
+                entry_q[e].lpage
             )) begin
           entry_q[e].stale <= 1'b1;
         end
@@ -197,7 +200,8 @@ module ew_rd_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i && alloc_entry_i.hoist |-> alloc_entry_i.high && !alloc_entry_i.page);
   a_size :
-  assert property (@(posedge clk_i) ENTRIES <= (1 << EW_ID_W) && CFG.trk_normal <= ENTRIES);
+  assert property (@(posedge clk_i)
+    ENTRIES <= (1 << EW_ID_W) && CFG.trk_normal <= ENTRIES && EW_TRK_CLIENT_W <= EW_LPAGE_W);
 `endif
 
 endmodule

@@ -572,7 +572,7 @@ module ew_kv_fetch_fv
         end
         if (held[e] && !u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].page &&
             !u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].hoist &&
-            (32'(u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].client) >= EW_CLIENTS)) begin
+            (32'(trk_client(u_dut.g_port[p].u_mgr.u_tracker.entry_q[e])) >= EW_CLIENTS)) begin
           bad[1] = 1'b1;
         end
         if (held[e] && u_dut.g_port[p].u_mgr.u_tracker.entry_q[e].page &&

@@ -23,7 +23,8 @@ module ew_rd_mgr_fv
     input logic       [EW_CL_W-1:0] cl_client_i,
 
     input logic    [EW_SLOTS-1:0]               abort_i,
-    input logic    [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos_i,
+    input logic    [EW_SLOTS-1:0]               abort_port_i,
+    input logic    [         1:0][EW_POS_W-1:0] kill_pos_i,
     input logic    [EW_SLOTS-1:0][         1:0] abort_code_i,
     input ew_cut_t                              cut_i,
 
@@ -58,6 +59,16 @@ module ew_rd_mgr_fv
   localparam int unsigned NORMAL = CFG.trk_normal;
   localparam int unsigned IDX_W = $clog2(ENTRIES);
   localparam int unsigned CNT_W = EW_ID_W + 1;
+
+  // Failing page of each command, as the fetch engine picks it from the two
+  // ports' kill positions
+  logic [EW_SLOTS-1:0][EW_POS_W-1:0] abort_pos;
+
+  always_comb begin
+    for (int s = 0; s < EW_SLOTS; s++) begin
+      abort_pos[s] = kill_pos_i[abort_port_i[s]];
+    end
+  end
   localparam int unsigned RING_UNITS = CFG.stage_bytes / EW_BURST_B;
   localparam logic [EW_UNIT_W-1:0] RING_MASK = EW_UNIT_W'(RING_UNITS - 1);
   localparam int unsigned BLOCKS = 4;
@@ -112,7 +123,8 @@ module ew_rd_mgr_fv
       .cl_client_i       (cl_client_i),
       .cl_ready_o        (cl_ready),
       .abort_i           (abort_i),
-      .abort_pos_i       (abort_pos_i),
+      .abort_port_i      (abort_port_i),
+      .kill_pos_i        (kill_pos_i),
       .abort_code_i      (abort_code_i),
       .cut_i             (cut_i),
       .hoist_ar_valid_i  (1'b0),
@@ -325,7 +337,7 @@ module ew_rd_mgr_fv
     blk_new.cmd   = blk_i.cmd;
     blk_new.high  = blk_i.high;
     blk_new.side  = blk_i.side;
-    blk_new.stale = blk_i.stale || abort_hit(abort_i, abort_pos_i, blk_i.cmd, blk_i.pass, blk_i.lpage);
+    blk_new.stale = blk_i.stale || abort_hit(abort_i, abort_pos, blk_i.cmd, blk_i.pass, blk_i.lpage);
     blk_new.pass  = blk_i.pass;
     blk_new.lpage = blk_i.lpage;
     blk_new.base  = blk_i.addr;
@@ -363,7 +375,7 @@ module ew_rd_mgr_fv
     for (int b = 0; b < BLOCKS; b++) begin
       if ((3'(b) < blocks_shift_count) && !ref_named(cut_i, blocks_shift[b])) begin
         blocks_pop[blocks_pop_count[1:0]] = blocks_shift[b];
-        if (abort_hit(abort_i, abort_pos_i, blocks_shift[b].cmd, blocks_shift[b].pass,
+        if (abort_hit(abort_i, abort_pos, blocks_shift[b].cmd, blocks_shift[b].pass,
                       blocks_shift[b].lpage)) begin
           blocks_pop[blocks_pop_count[1:0]].stale = 1'b1;
         end
@@ -431,7 +443,7 @@ module ew_rd_mgr_fv
       ar_fresh.addr   = cl_req_q.addr;
     end
     ar_burst = ar_new ? ar_fresh : ar_burst_q;
-    if (ar_burst.page && abort_hit(abort_i, abort_pos_i, ar_burst.cmd, ar_burst.pass, ar_burst.lpage)) begin
+    if (ar_burst.page && abort_hit(abort_i, abort_pos, ar_burst.cmd, ar_burst.pass, ar_burst.lpage)) begin
       ar_burst.stale = 1'b1;
     end
     if (burst_named(cut_i, ar_burst)) begin
@@ -463,7 +475,7 @@ module ew_rd_mgr_fv
         bursts_q[e] <= ar_burst;
         beats_q[e]  <= '0;
       end else begin
-        if (bursts_q[e].page && abort_hit(abort_i, abort_pos_i, bursts_q[e].cmd, bursts_q[e].pass,
+        if (bursts_q[e].page && abort_hit(abort_i, abort_pos, bursts_q[e].cmd, bursts_q[e].pass,
                                           bursts_q[e].lpage)) begin
           bursts_q[e].stale <= 1'b1;
         end
@@ -500,7 +512,7 @@ module ew_rd_mgr_fv
   always_ff @(posedge clk_i) begin
     land_burst_q       <= rid_burst;
     land_burst_q.stale <= rid_burst.stale || (rid_burst.page && abort_hit(
-        abort_i, abort_pos_i, rid_burst.cmd, rid_burst.pass, rid_burst.lpage
+        abort_i, abort_pos, rid_burst.cmd, rid_burst.pass, rid_burst.lpage
     ));
     land_burst_q.drop  <= rid_burst.drop || burst_named(cut_i, rid_burst);
     land_beat_q        <= beats_q[rid_slot];
@@ -584,13 +596,14 @@ module ew_rd_mgr_fv
   endfunction
 
   function automatic logic entry_match(ref_burst_t ref_burst, ew_trk_entry_t entry);
-    return (ref_burst.page == entry.page) && (ref_burst.len == entry.len) &&
+    return (ref_burst.page == entry.page) &&
            (ref_burst.high == entry.high) && !entry.hoist &&
            (ref_burst.page ? ((ref_burst.cmd == entry.cmd) && (ref_burst.side == entry.side) &&
                               (ref_burst.unit == entry.unit) && (ref_burst.stale == entry.stale) &&
                               (ref_burst.drop == entry.drop) && (ref_burst.pass == entry.pass) &&
                               (ref_burst.lpage == entry.lpage))
-                           : ((ref_burst.client == entry.client) && (ref_burst.tag == entry.tag)));
+                           : ((ref_burst.client == trk_client(entry)) &&
+                              (ref_burst.tag == trk_tag(entry))));
   endfunction
 
   function automatic logic ref_legal(ref_blk_t blk);
