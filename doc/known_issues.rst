@@ -589,3 +589,9 @@ failing the suite.
   (six normal tracker entries per port, 16 KB of staging per side) the held
   bursts leave no room for those reads, but this was reasoned and not
   traced. None of the four is in the suite on that build.
+* The read trackers of ``ew_kv_fetch`` still take 2,878.7 and 2,807.5 um2, of
+  which 848.7 um2 each are flops (section 6.5.1).
+  Every entry keeps its 16-bit page position and compares it with the failing
+  page of an abort and with the suspend cut in every cycle, so that the stale
+  and drop marks are set in the cycle the event is seen. A scheme with fewer
+  compares would change how stale bursts are marked and was not attempted.

@@ -240,6 +240,13 @@ one entry free at all times, and only the first key read of a high command
 (below) may take it. Client reads are counted in the normal class, so they
 never hold a reserved entry.
 
+An entry holds the burst's class, its landing place (side, unit and beat
+count), the running response, the stale and drop marks, and the command, pass
+and page that the marks are tested against. A client read keeps its client
+number and tag in the page field, which only page data uses. At most two pages
+fail in one cycle, one per port, so every entry compares its position with the
+failing page of the port that the fetch engine chose for its command.
+
 Client reads (descriptors, block-table lines, query rows) win over page data at
 the port their address selects. A client response is delivered on the port it
 returned on (``cl_rsp_valid[client][port]``). A client must accept every beat

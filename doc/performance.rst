@@ -230,7 +230,7 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_cmd_proc``           62,461   8,837.2   1,680.8     946.8      1,267.5     1,126.6    1,138.8   -129.7   -171.5   4.7      666
 ``ew_sched``              14,872   2,207.0   1,660.7     888.9      1,696.3     1,037.7    1,099.4   -129.7   -171.5   2.4      401
 ``ew_bt_walker``          39,298   5,064.5   1,910.5     1,228.4    1,462.8     805.4      985.3     -129.7   -171.5   11.5     558
-``ew_kv_fetch``           101,433  12,878.1  1,317.2     598.7      1,349.2     518.4      850.1     -129.7   -171.5   16.0     932
+``ew_kv_fetch``           85,838   11,100.1  1,295.0     639.6      1,319.5     616.9      899.6     -129.7   -171.5   12.0     844
 ``ew_kv_stage``           175,718  81,862.8  744.4       279.8      1,425.9     none       1,182.7   -129.7   -171.5   25.6     1,480
 ``ew_susp_store``         36,542   41,048.0  2,357.9     1,597.8    1,771.0     none       1,810.8   -129.7   -171.5   6.9      622
 ``ew_write_path``         20,605   2,862.1   1,991.7     1,260.4    1,599.1     977.0      1,064.7   -129.7   -171.5   2.2      437
@@ -248,6 +248,55 @@ cells and 44,937.8 um2, and the whole-design total above was taken before the
 change. Its 24 macros take 36,417.6 um2, so the logic outside them went from
 8,520.2 um2 with 12,108 flops to 4,630.4 um2 with 5,270 flops, of which the
 restore beat's output register holds 3,904 and the row state 1,264.
+
+The ``ew_kv_fetch`` row comes from ``make synth UNIT=ew_kv_fetch SYN_JOBS=1``
+on ``11671b5``, after the read trackers were narrowed. The same target on
+``907edc3``, before the change, gave 101,433 cells and 12,878.1 um2 and the
+same setup slacks as the pass on ``4f6fe49`` (reg to reg +1,317.2 ps, in to reg
++598.7 ps, reg to out +1,349.2 ps, in to out +518.4 ps, BC +850.1 ps), and the
+whole-design total above was taken before the change. The flow keeps the
+unit's hierarchy, and its cells and area per part are listed below.
+
+====================================  ============  ==========  ===========  =========
+part                                  cells before  um2 before  cells after  um2 after
+====================================  ============  ==========  ===========  =========
+read trackers (two)                   61,206        7,413.1     46,235       5,686.2
+read managers without trackers (two)  15,148        1,890.9     14,548       1,843.0
+planner and its intake register       13,397        1,936.7     13,397       1,936.7
+first-key buffer and top level        10,923        1,556.9     10,899       1,553.6
+client arbiter                        759           80.6        759          80.6
+``ew_kv_fetch``                       101,433       12,878.1    85,838       11,100.1
+====================================  ============  ==========  ===========  =========
+
+A tracker entry held 48 bits, although a page burst needs 35 (class, side,
+unit, beat count, response, the stale and drop marks, and command, pass and
+page for the marks) and a client read needs its client and tag, which now
+share the page bits. The burst length was stored only for an assertion. Each
+entry also compared its position with a failing page chosen by its command
+from four, where only two pages (one per port) can fail in one cycle. The
+parts were estimated outside the make targets by Yosys on ``ew_rd_tracker``
+alone (``synth``, then ``dfflibmap`` and ``abc`` on the ASAP7 RVT slow-corner
+Liberty files), which maps one tracker to 22,899 cells and 3,133.0 um2 before
+the change and 17,174 cells and 2,356.5 um2 after it, so these figures compare
+only with each other. Removing a part from a copy of the tracker saved the
+amounts listed below.
+
+==========================================  ======  =======
+part removed                                cells   um2
+==========================================  ======  =======
+per-entry abort compare                     7,165   714.9
+per-entry suspend cut compare               2,740   301.7
+client and tag fields                       2,743   447.3
+burst length field                          363     74.2
+abort compare with two positions, not four  2,480   242.2
+==========================================  ======  =======
+
+After the change the entry flops of a tracker are 2,240 (848.7 um2 with the
+85 other flops). The two per-entry position compares remain the largest logic
+of the tracker, because an abort or a cut marks every outstanding burst of
+its command at or after a page in the cycle it is seen. The 13-bit page
+numbers and the compares that use them take about 1,300 um2 per tracker in the
+estimate above, and a cheaper scheme would change how stale bursts are marked.
 
 ``ew_fp8_scale`` and ``ew_csr`` are parts of ``ew_kv_stage`` and
 ``ew_cmd_proc``. The timing wrapper ``ew_score_convert_syn`` is timed only. It
