@@ -979,7 +979,8 @@ here that is listed in section 10 does not yet pass.
        for a cut of the command whose score was taken last, and the flush
        page writes no page record, so the save is not affected.
      - ``unit_softmax_marker_mid``, ``unit_softmax``,
-       ``top_wbp_random_jit2128``
+       ``top_wbp_random_jit2128``, ``top_wbp_random_gap10013`` (R gaps
+       alone), ``top_state_random_11112`` (read latency 1 to 12)
    * - 99
      - A high command's first-key burst returned SLVERR, and the next high
        command's request waited for the buffer. The replay's abort of the
@@ -999,4 +1000,5 @@ here that is listed in section 10 does not yet pass.
        the cycle of the first command's abort, and all three failed on the
        RTL before the fix), proof ``ew_kv_hoist.prove`` (``f_stale_bound``,
        and ``f_stale_cause`` for an abort of any timing),
-       ``top_append_random_hold2138``
+       ``top_append_random_hold2138``, ``top_append_random_hold9031`` (holds
+       of up to 150 cycles), ``top_append_random_stall9017`` (no write hold)

@@ -304,52 +304,6 @@ failing the suite.
   it fires at cycle 34,567, and with R gaps of 15% alone or ready-low runs of
   3% alone the seed passes. The cause was not found.
 
-* ``top_append_random_stall9017`` fails. It runs seed 9017 of append_random
-  at read latency 150 and write-response latency 200 with ready-low runs on
-  AR, AW and W (8% of cycles, 1 to 40 cycles). The high append command tag
-  291 (G = 3, T = 4, D = 128, L = 9, no mask) has no injected fault, follows
-  the high append command tag 289 (G = 5, T = 6, D = 128, L = 530, causal,
-  window 207), whose drawn read error completes it with status 3, and reads
-  its first key 10 cycles after acceptance behind another high command. It
-  completes with status 3 and detail 0 and writes no output, where the
-  model gives status 0, and ``STAT_ERR`` then reads 3 against 2. This is the
-  record of ``top_append_random_hold2138`` without any write hold. The same
-  seed passes without the knobs, with the latencies alone and with the
-  ready-low runs alone.
-
-* ``top_wbp_random_gap10013`` fails. It runs seed 10013 of wbp_random with
-  R gaps in 40% of cycles and no other knob. The high command tag 264
-  (G = 7, T = 2, D = 128, L = 52, causal), accepted behind another high
-  command, writes its second pass (rows 8 to 13) with LSE values 2.18 to
-  2.96 below the model's, and every output of a row is larger by the factor
-  that its LSE lacks (about 11.7 in row 8). The model agrees with the
-  float64 reference, and each of the six LSE values equals, within 10^-7,
-  the float64 value over the last page alone (positions 48 to 51). This is
-  the record of ``top_wbp_random_jit2128`` with R gaps alone. The same seed
-  passes without the gaps.
-
-* ``top_state_random_11112`` fails. It runs seed 11112 of state_random with
-  no memory knob beyond the test's own short timing. The high command tag
-  292 (G = 3, T = 7, D = 256, L = 22, no mask), accepted behind another high
-  command, writes its third pass (rows 16 to 20) with LSE values 1.11 to
-  1.66 below the model's and outputs larger by the same factors, while its
-  first two passes match. The model agrees with the float64 reference, and
-  each of the five LSE values equals, within 10^-7, the float64 value over
-  the last page alone (positions 16 to 21). This is the record of
-  ``top_wbp_random_jit2128`` at a read latency of 1 to 12 cycles without
-  drawn jitter.
-
-* ``top_append_random_hold9031`` fails. It runs seed 9031 of append_random
-  with drawn write holds of up to 150 cycles, 0 to 100 cycles apart, and no
-  other knob. The high command tag 287 (G = 1, T = 7, D = 128, L = 313, no
-  mask) has no injected fault, is accepted after the high append command tag
-  281 (G = 6, T = 4, D = 128, L = 34), whose drawn read error completes it
-  with status 3, and reads its first key 30 cycles after acceptance behind
-  another high command. It completes with status 3 and detail 0 and writes
-  no output, where the model gives status 0, and ``STAT_ERR`` then reads 2
-  against 1. This is the record of ``top_append_random_hold2138`` with short
-  holds. The same seed passes without the holds.
-
 10.4 Targets
 ------------
 
