@@ -47,18 +47,18 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out eleven units of the small build under the present
+* ``make pnr`` has laid out twelve units of the small build under the present
   SDC with a passing report check (section 6.5.3): ``ew_out_mac``,
   ``ew_out_bank``, ``ew_sched``, ``ew_score_scale``, ``ew_stats``,
   ``ew_fp8_vscale``, ``ew_merge_lane``, ``ew_softmax_exp2``,
-  ``ew_softmax_sum``, ``ew_csr`` and ``ew_bt_walker`` (the last with an
-  output hold repair margin of 40 ps). ``ew_cmd_proc``, ``ew_kv_fetch``,
-  ``ew_write_path``, ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store``
-  have no layout, nor have ``ew_score_row``, ``ew_merge_prep``,
-  ``ew_fp8_scale`` or the query loader. Runs of ``ew_write_path`` and
-  ``ew_fp8_scale`` were ended in detailed routing to keep the machine's
-  memory for the walker's run, earlier runs of ``ew_write_path`` and
-  ``ew_merge_prep`` by the out-of-memory killer. Three runs of up to 9 GB
+  ``ew_softmax_sum``, ``ew_csr``, ``ew_fp8_scale`` and ``ew_bt_walker`` (the
+  last with an output hold repair margin of 40 ps). ``ew_cmd_proc``,
+  ``ew_kv_fetch``, ``ew_write_path``, ``ew_kv_stage``, ``ew_append`` and
+  ``ew_susp_store`` have no layout, nor have ``ew_score_row``,
+  ``ew_merge_prep`` or the query loader. A run of ``ew_write_path`` was
+  ended in detailed routing to keep the machine's memory for the walker's
+  run, and earlier runs of ``ew_write_path`` and ``ew_merge_prep`` by the
+  out-of-memory killer. Three runs of up to 9 GB
   each do not fit beside the other work on the project's machine. The
   datapath units and the top have not been laid out through their
   sub-blocks.

@@ -524,11 +524,12 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  h
 ``ew_softmax_exp2``   28,034   3,112.8   +1,196.9  +90.8    +1,681.5  +0.5     268    106      8.9   pass   bdea50b   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
 ``ew_softmax_sum``    19,178   2,131.0   +77.8     +72.0    +1,618.5  +10.1    169    40       6.0   pass   4f6fe49   ``make pnr UNIT=ew_softmax_sum PNR_CORES=2``
 ``ew_csr``            7,798    810.0     +926.5    +48.2    +1,531.8  +11.9    253    64       2.5   pass   95fa440   ``make pnr UNIT=ew_csr PNR_CORES=2``
+``ew_fp8_scale``      21,660   2,659.6   +291.9    +72.4     +720.4    +6.3     231    68       6.9   pass   907edc3   ``make pnr UNIT=ew_fp8_scale PNR_CORES=2``
 ``ew_bt_walker``      51,533   6,059.2   +620.4    +75.7     +908.8    +28.2    1,717  108      13.2  pass   907edc3   ``make pnr UNIT=ew_bt_walker PNR_CORES=2 OUT_HOLD_MARGIN=40``
 ====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
 
 Every run in the table routed every net with no router DRC violation, and every
-port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132, 460 and 2,082)
+port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132, 460, 1,285 and 2,082)
 has a minimum and a maximum delay, the reset port included. The worst setup
 path of ``ew_softmax_sum`` leaves 77.8 ps at WC. The composed hold budget costs area
 where a unit drives its outputs straight from flops with a short clock tree.

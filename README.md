@@ -175,6 +175,7 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | layout of `ew_softmax_exp2` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +1,196.9 and +90.8 ps at WC, +1,681.5 and +0.5 ps at BC, 142 of 142 port bits; check passes | `make pnr UNIT=ew_softmax_exp2 PNR_CORES=2` |
 | layout of `ew_softmax_sum` (small build, 4f6fe49): the same figures | clean, no negative slack, every port | all nets, 0, +77.8 and +72.0 ps at WC, +1,618.5 and +10.1 ps at BC, 132 of 132 port bits; check passes | `make pnr UNIT=ew_softmax_sum PNR_CORES=2` |
 | layout of `ew_csr` (small build, 95fa440): the same figures | clean, no negative slack, every port | all nets, 0, +926.5 and +48.2 ps at WC, +1,531.8 and +11.9 ps at BC, 460 of 460 port bits; check passes | `make pnr UNIT=ew_csr PNR_CORES=2` |
+| layout of `ew_fp8_scale` (small build, 907edc3): the same figures | clean, no negative slack, every port | all nets, 0, +291.9 and +72.4 ps at WC, +720.4 and +6.3 ps at BC, 1,285 of 1,285 port bits; check passes | `make pnr UNIT=ew_fp8_scale PNR_CORES=2` |
 | layout of `ew_bt_walker` (small build, 907edc3, outputs repaired for hold 40 ps early): the same figures | clean, no negative slack, every port | all nets, 0, +620.4 and +75.7 ps at WC, +908.8 and +28.2 ps at BC, 2,082 of 2,082 port bits; check passes | `make pnr UNIT=ew_bt_walker PNR_CORES=2 OUT_HOLD_MARGIN=40` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists (fb7a6d7) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass, 1,088 of 1,088 outputs within 1 ULP; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
 | gate level: the same test with the netlists of the five parents as well, their leaf cells in RTL | pass | pass, 1,088 of 1,088 within 1 ULP (section 6.5.4 of the datasheet) | `make gate-test` |
@@ -190,8 +191,8 @@ above the 40,000 cells of one run on the project's machine. Under the present
 SDC, whose port hold budgets compose between neighbouring units and which
 times the reset port below the top, `ew_out_mac`, `ew_out_bank`, `ew_sched`,
 `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane`,
-`ew_softmax_exp2`, `ew_softmax_sum`, `ew_csr` and `ew_bt_walker` have been
-laid out with a passing check, and no other unit has been laid out (section
+`ew_softmax_exp2`, `ew_softmax_sum`, `ew_csr`, `ew_fp8_scale` and
+`ew_bt_walker` have been laid out with a passing check, and no other unit has been laid out (section
 6.5.3 of the datasheet).
 `syn/port_latency.tcl` is outside the flow. It raised the minimum input delay
 by the unit's earliest sink arrival in the layouts from `b9657b7` to
