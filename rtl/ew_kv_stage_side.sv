@@ -350,10 +350,25 @@ module ew_kv_stage_side
     for (int p = 0; p < 2; p++) begin
       if (defer[p]) begin
         hold_beat_q[p]     <= land_beat[p];
-        hold_data_q[p]     <= wr_i[p].data;
         hold_done_rec_q[p] <= done_i[p];
       end
     end
+  end
+
+  // Beat data by half of the banks (beat bit 2). Two beats landing on this
+  // side together are in different halves, and a held beat is written the
+  // next cycle, so one data register per half serves both ports. It loads
+  // every cycle to avoid an enable on 1,024 flops.
+  logic [1:0][EW_DATA_W-1:0] land_data;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      land_data[h] = (land[1] && (land_beat[1][2] == 1'(h))) ? wr_i[1].data : wr_i[0].data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hold_data_q <= land_data;
   end
 
   // A done travels with its burst's last beat, so a held beat holds it too
@@ -368,27 +383,31 @@ module ew_kv_stage_side
     end
   end
 
+  // A held beat takes its banks from the landing beat of its half, so the
+  // data select depends on the hold registers only
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
       logic [3:0] bank;
+      logic       held;
       bank = 4'(k);
+      held = 1'b0;
       bank_write[k] = 1'b0;
       bank_addr[k] = WORD_W'(read_beat[BEAT_W-1:3]);
-      bank_wdata[k] = wr_i[0].data[bank[0]*BANK_BITS+:BANK_BITS];
       bank_read[k]  = bank_read_go && (bank[3:2] == read_beat[2:1]) &&
                       (!fp8 || (bank[1] == read_beat[0]));
       for (int p = 0; p < 2; p++) begin
         if (land_write[p] && (land_beat[p][2:0] == bank[3:1])) begin
           bank_write[k] = 1'b1;
           bank_addr[k]  = WORD_W'(land_beat[p][BEAT_W-1:3]);
-          bank_wdata[k] = wr_i[p].data[bank[0]*BANK_BITS+:BANK_BITS];
         end
         if (hold_valid_q[p] && (hold_beat_q[p][2:0] == bank[3:1])) begin
           bank_write[k] = 1'b1;
           bank_addr[k]  = WORD_W'(hold_beat_q[p][BEAT_W-1:3]);
-          bank_wdata[k] = hold_data_q[p][bank[0]*BANK_BITS+:BANK_BITS];
+          held          = 1'b1;
         end
       end
+      bank_wdata[k] = held ? hold_data_q[bank[3]][bank[0]*BANK_BITS+:BANK_BITS]
+                           : land_data[bank[3]][bank[0]*BANK_BITS+:BANK_BITS];
     end
   end
 
@@ -533,15 +552,15 @@ module ew_kv_stage_side
   end
 
   if (CFG.fp8_en) begin : g_fp8
-    logic [63:0][7:0] fp8_bytes;
+    logic [2*EW_DATA_W-1:0]      chunk_bits;
+    logic                        fp8_upper;
+    logic [           63:0][7:0] fp8_bytes;
 
-    always_comb begin
-      if (s1_app_q) begin
-        fp8_bytes = {app_rdata[{s1_chunk_q[0], 1'b1}], app_rdata[{s1_chunk_q[0], 1'b0}]};
-      end else begin
-        fp8_bytes = {bank_rdata[{s1_select_q, 1'b1}], bank_rdata[{s1_select_q, 1'b0}]};
-      end
-    end
+    // An FP8 chunk is one half of the BF16 chunk's banks or store macros
+
+    assign chunk_bits = bf16_chunk;
+    assign fp8_upper  = s1_app_q ? s1_chunk_q[0] : s1_select_q[0];
+    assign fp8_bytes  = fp8_upper ? chunk_bits[EW_DATA_W+:EW_DATA_W] : chunk_bits[0+:EW_DATA_W];
 
     ew_kv_stage_e4m3 #(
         .LANES(EW_LANES)
