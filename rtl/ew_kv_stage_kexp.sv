@@ -54,12 +54,12 @@ module ew_kv_stage_kexp
     return (a > b) ? a : b;
   endfunction
 
-  function automatic logic [CODE_W-1:0] fp8_code(input logic [6:0] x);
-    logic [3:0] exponent;
-    logic [2:0] mantissa;
-    exponent = x[6:3];
-    mantissa = x[2:0];
-    if (exponent == 4'hF && mantissa == 3'h7) begin
+  // The code is monotonic in the E4M3 magnitude, so the largest code of a set
+  // follows from its largest exponent field, any NaN, and the OR of the
+  // mantissas, which decides only when every exponent field is 0
+  function automatic logic [CODE_W-1:0] fp8_code(input logic nan, input logic [3:0] exponent,
+                                                 input logic [2:0] mantissa);
+    if (nan) begin
       return CODE_NAN;
     end else if (exponent != 4'h0) begin
       return CODE_W'(exponent) + 5'd3;
@@ -71,6 +71,40 @@ module ew_kv_stage_kexp
       return 5'd1;
     end
     return 5'd0;
+  endfunction
+
+  // Largest BF16 exponent field of a 512-bit word
+  function automatic logic [7:0] bf16_max(input logic [EW_DATA_W-1:0] data);
+    logic [31:0][7:0] level;
+    for (int i = 0; i < 32; i++) begin
+      level[i] = data[16*i+7+:8];
+    end
+    for (int n = 16; n >= 1; n = n / 2) begin
+      for (int i = 0; i < n; i++) begin
+        level[i] = max8(level[2*i], level[2*i+1]);
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Largest FP8 code of a 512-bit word
+  function automatic logic [CODE_W-1:0] fp8_max(input logic [EW_DATA_W-1:0] data);
+    logic [63:0][3:0] level;
+    logic             nan;
+    logic [     2:0]  mantissa;
+    nan      = 1'b0;
+    mantissa = '0;
+    for (int i = 0; i < 64; i++) begin
+      level[i] = data[8*i+3+:4];
+      nan      = nan | (data[8*i+:7] == 7'h7F);
+      mantissa = mantissa | data[8*i+:3];
+    end
+    for (int n = 32; n >= 1; n = n / 2) begin
+      for (int i = 0; i < n; i++) begin
+        level[i] = (level[2*i] > level[2*i+1]) ? level[2*i] : level[2*i+1];
+      end
+    end
+    return fp8_code(nan, level[0], mantissa);
   endfunction
 
   function automatic logic [7:0] code_to_exp(input logic [CODE_W-1:0] code);
@@ -91,26 +125,8 @@ module ew_kv_stage_kexp
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      logic [31:0][       7:0] level_bf16;
-      logic [63:0][CODE_W-1:0] level_fp8;
-      for (int i = 0; i < 32; i++) begin
-        level_bf16[i] = wr_i[p].data[16*i+7+:8];
-      end
-      for (int i = 0; i < 64; i++) begin
-        level_fp8[i] = fp8_code(wr_i[p].data[8*i+:7]);
-      end
-      for (int n = 16; n >= 1; n = n / 2) begin
-        for (int i = 0; i < n; i++) begin
-          level_bf16[i] = max8(level_bf16[2*i], level_bf16[2*i+1]);
-        end
-      end
-      for (int n = 32; n >= 1; n = n / 2) begin
-        for (int i = 0; i < n; i++) begin
-          level_fp8[i] = (level_fp8[2*i] > level_fp8[2*i+1]) ? level_fp8[2*i] : level_fp8[2*i+1];
-        end
-      end
-      beat_bf16[p] = level_bf16[0];
-      beat_fp8[p]  = level_fp8[0];
+      beat_bf16[p] = bf16_max(wr_i[p].data);
+      beat_fp8[p]  = fp8_max(wr_i[p].data);
     end
   end
 
@@ -175,19 +191,19 @@ module ew_kv_stage_kexp
     end
   end
 
+  // A column holds the BF16 exponent, or for an FP8 token the code, which is
+  // converted once after the maximum
   logic [COLUMNS-1:0]      read_in_token;
-  logic [COLUMNS-1:0][7:0] read_bf16;
-  logic [COLUMNS-1:0][7:0] read_fp8;
+  logic [COLUMNS-1:0][7:0] read_entry;
 
   always_comb begin
     for (int j = 0; j < COLUMNS; j++) begin
       logic [2:0] distance;
       distance         = 3'(j) - column_q;
       read_in_token[j] = ({1'b0, distance} < (4'd1 << beats_q));
-      read_bf16[j]     = half_read[j/HALF_COLUMNS][j%HALF_COLUMNS][7:0];
-      read_fp8[j]      = 8'h00;
-      if (CFG.fp8_en) begin
-        read_fp8[j] = code_to_exp(CODE_W'(half_read[j/HALF_COLUMNS][j%HALF_COLUMNS] >> 8));
+      read_entry[j]    = half_read[j/HALF_COLUMNS][j%HALF_COLUMNS][7:0];
+      if (CFG.fp8_en && fp8_i) begin
+        read_entry[j] = 8'(CODE_W'(half_read[j/HALF_COLUMNS][j%HALF_COLUMNS] >> 8));
       end
     end
   end
@@ -207,7 +223,7 @@ module ew_kv_stage_kexp
   // than its last write and is registered before the first store read.
   localparam int unsigned APP_ROWS = 8;
 
-  logic [7:0] app_kexp;
+  logic [7:0] app_entry;
 
   if (CFG.append_en) begin : g_app
     logic [       7:0] write_bf16;
@@ -219,35 +235,20 @@ module ew_kv_stage_kexp
     logic [CODE_W-1:0] app_fp8_q;
     logic [       7:0] row_bf16_q   [2][APP_ROWS];
     logic [CODE_W-1:0] row_fp8_q    [2][APP_ROWS];
+    logic [       7:0] next_bf16;
+    logic [CODE_W-1:0] next_fp8;
 
     // The side and beat were used to place the write
     logic              unused_place;
     assign unused_place = ^{app_wr_i.side, app_wr_i.beat};
 
     always_comb begin
-      logic [1:0][15:0][       7:0] level_bf16;
-      logic [1:0][31:0][CODE_W-1:0] level_fp8;
+      logic [EW_DATA_W-1:0] data;
       for (int h = 0; h < 2; h++) begin
-        for (int i = 0; i < 16; i++) begin
-          level_bf16[h][i] = app_wr_i.half[h] ? app_wr_i.data[256*h+16*i+7+:8] : 8'h00;
-        end
-        for (int i = 0; i < 32; i++) begin
-          level_fp8[h][i] = app_wr_i.half[h] ? fp8_code(app_wr_i.data[256*h+8*i+:7]) : '0;
-        end
-        for (int n = 8; n >= 1; n = n / 2) begin
-          for (int i = 0; i < n; i++) begin
-            level_bf16[h][i] = max8(level_bf16[h][2*i], level_bf16[h][2*i+1]);
-          end
-        end
-        for (int n = 16; n >= 1; n = n / 2) begin
-          for (int i = 0; i < n; i++) begin
-            level_fp8[h][i] = (level_fp8[h][2*i] > level_fp8[h][2*i+1]) ? level_fp8[h][2*i]
-                                                                      : level_fp8[h][2*i+1];
-          end
-        end
+        data[256*h+:256] = app_wr_i.half[h] ? app_wr_i.data[256*h+:256] : '0;
       end
-      write_bf16 = max8(level_bf16[0][0], level_bf16[1][0]);
-      write_fp8  = (level_fp8[0][0] > level_fp8[1][0]) ? level_fp8[0][0] : level_fp8[1][0];
+      write_bf16 = bf16_max(data);
+      write_fp8  = fp8_max(data);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,6 +257,18 @@ module ew_kv_stage_kexp
       end else begin
         app_land_q <= app_land_i;
       end
+    end
+
+    // One maximum for the row being written
+    always_comb begin
+      logic              cleared;
+      logic [       7:0] old_bf16;
+      logic [CODE_W-1:0] old_fp8;
+      cleared   = app_claim_valid_i && (app_claim_high_i == app_high_q);
+      old_bf16  = cleared ? 8'h00 : row_bf16_q[app_high_q][app_row_q];
+      old_fp8   = cleared ? '0 : row_fp8_q[app_high_q][app_row_q];
+      next_bf16 = max8(old_bf16, app_bf16_q);
+      next_fp8  = (app_fp8_q > old_fp8) ? app_fp8_q : old_fp8;
     end
 
     always_ff @(posedge clk_i) begin
@@ -278,15 +291,11 @@ module ew_kv_stage_kexp
       end else begin
         for (int c = 0; c < 2; c++) begin
           for (int r = 0; r < APP_ROWS; r++) begin
-            logic              cleared;
-            logic [       7:0] old_bf16;
-            logic [CODE_W-1:0] old_fp8;
-            cleared  = app_claim_valid_i && (app_claim_high_i == 1'(c));
-            old_bf16 = cleared ? 8'h00 : row_bf16_q[c][r];
-            old_fp8  = cleared ? '0 : row_fp8_q[c][r];
+            logic cleared;
+            cleared = app_claim_valid_i && (app_claim_high_i == 1'(c));
             if (app_land_q && (app_high_q == 1'(c)) && (app_row_q == 3'(r))) begin
-              row_bf16_q[c][r] <= max8(old_bf16, app_bf16_q);
-              row_fp8_q[c][r]  <= (app_fp8_q > old_fp8) ? app_fp8_q : old_fp8;
+              row_bf16_q[c][r] <= next_bf16;
+              row_fp8_q[c][r]  <= next_fp8;
             end else if (cleared) begin
               row_bf16_q[c][r] <= 8'h00;
               row_fp8_q[c][r]  <= '0;
@@ -296,14 +305,13 @@ module ew_kv_stage_kexp
       end
     end
 
-    assign app_kexp = (CFG.fp8_en && fp8_i) ? code_to_exp(
-        row_fp8_q[app_high_i][app_row_i]
-    ) : row_bf16_q[app_high_i][app_row_i];
+    assign app_entry = (CFG.fp8_en && fp8_i) ? 8'(row_fp8_q[app_high_i][app_row_i])
+                                             : row_bf16_q[app_high_i][app_row_i];
   end else begin : g_no_app
     logic unused_app;
     assign unused_app = ^{app_land_i, app_wr_i, app_claim_valid_i, app_claim_high_i, app_high_i,
                           app_row_i};
-    assign app_kexp = 8'h00;
+    assign app_entry = 8'h00;
   end
 
   // ===========================================================================
@@ -312,15 +320,17 @@ module ew_kv_stage_kexp
 
   always_comb begin
     logic [COLUMNS-1:0][7:0] level;
+    logic [          7:0] best;
     for (int j = 0; j < COLUMNS; j++) begin
-      level[j] = !read_in_token[j] ? 8'h00 : (CFG.fp8_en && fp8_i) ? read_fp8[j] : read_bf16[j];
+      level[j] = read_in_token[j] ? read_entry[j] : 8'h00;
     end
     for (int n = COLUMNS / 2; n >= 1; n = n / 2) begin
       for (int i = 0; i < n; i++) begin
         level[i] = max8(level[2*i], level[2*i+1]);
       end
     end
-    kexp_o = (CFG.append_en && app_i) ? app_kexp : level[0];
+    best   = (CFG.append_en && app_i) ? app_entry : level[0];
+    kexp_o = (CFG.fp8_en && fp8_i) ? code_to_exp(CODE_W'(best)) : best;
   end
 
   // ===========================================================================
