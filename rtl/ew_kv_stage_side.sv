@@ -134,14 +134,29 @@ module ew_kv_stage_side
         resp_lo_q <= resp_lo_q & ~page_units;
       end
       // A burst that was out when the cut came can finish as its stale page
-      // is released, so its done is masked off the freed units.
-      for (int d = 0; d < 4; d++) begin
-        if (done_apply[d] && !(release_page && page_units[done_apply_rec[d].unit[UNIT_W-1:0]])) begin
-          done_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= 1'b1;
-          bad_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].stale ||
-                                                       (done_apply_rec[d].resp != EW_RESP_OKAY);
-          resp_hi_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].resp[1];
-          resp_lo_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].resp[0];
+      // is released, so its done is masked off the freed units. Each unit
+      // takes the last of the dones that name it, through one decoder per done.
+      for (int u = 0; u < UNITS; u++) begin
+        logic                  hit;
+        logic                  bad;
+        logic [1:0]            resp;
+        logic [3:0][UNITS-1:0] select;
+        hit  = 1'b0;
+        bad  = 1'b0;
+        resp = '0;
+        for (int d = 0; d < 4; d++) begin
+          select[d] = UNITS'(done_apply[d]) << done_apply_rec[d].unit[UNIT_W-1:0];
+          if (select[d][u]) begin
+            hit  = 1'b1;
+            bad  = done_apply_rec[d].stale || (done_apply_rec[d].resp != EW_RESP_OKAY);
+            resp = done_apply_rec[d].resp;
+          end
+        end
+        if (hit && !(release_page && page_units[u])) begin
+          done_q[u]    <= 1'b1;
+          bad_q[u]     <= bad;
+          resp_hi_q[u] <= resp[1];
+          resp_lo_q[u] <= resp[0];
         end
       end
     end
@@ -233,13 +248,20 @@ module ew_kv_stage_side
   assign last_chunk  = (chunk_q == 2'((3'd1 << rec_dcode_i) - 3'd1));
   assign last_tok    = (tok_q == LAST_TOK);
 
-  // Units of the current block
+  // Units of the current block, a run of rec_units_i ones rotated to base
   always_comb begin
+    logic [UNITS-1:0] run;
+    logic [UNITS-1:0] rotated;
     for (int i = 0; i < UNITS; i++) begin
-      logic [UNIT_W-1:0] distance;
-      distance      = UNIT_W'(i) - base;
-      page_units[i] = (7'(distance) < 7'(rec_units_i));
+      run[i] = (7'(i) < 7'(rec_units_i));
     end
+    for (int b = 0; b < UNIT_W; b++) begin
+      for (int i = 0; i < UNITS; i++) begin
+        rotated[i] = base[b] ? run[(i + UNITS - (1 << b)) % UNITS] : run[i];
+      end
+      run = rotated;
+    end
+    page_units = run;
   end
 
   // A unit that finished with an error or stale marks the rest of the page
