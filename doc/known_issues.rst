@@ -220,12 +220,14 @@ failing the suite.
   clock uncertainty, and register paths with little logic have down to
   -19.2 ps of hold slack at BC. Hold buffers are inserted only by
   ``make pnr``, so ``make synth`` lists hold slack without a limit.
-* The staging buffer (``ew_kv_stage``) has 138,482 cells and 77,584.2 um2
-  with +993.5 ps of register setup slack at WC, down from 289,086 cells,
-  since its page jobs and key exponents moved into register file macros
-  (section 6.5.1). Each side's bank steering and output stage still takes
-  about 40,400 cells. The top (section 6.5.2) was not synthesized again with
-  the new staging buffer, so its row still holds the earlier one.
+* The staging buffer (``ew_kv_stage``) has 128,570 cells and 77,320.1 um2
+  with +891.1 ps of register setup slack at WC (section 6.5.1). Each side
+  takes about 38,000 cells, whose generic gates are about a fifth above the
+  estimate of its groups, mostly in the FP8 conversion and readiness, and the
+  key exponents take 12,919. The scale store (``ew_fp8_scale``, 20,180 cells) and
+  the page records (14,802 cells) were not examined for area. The top
+  (section 6.5.2) was not synthesized again with the new staging buffer, so
+  its row still holds an earlier one.
 * The run time and peak memory of ``ew_softmax_exp2``, ``ew_fp8_vscale`` and
   ``ew_merge_lane`` were not recorded, because their
   netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The

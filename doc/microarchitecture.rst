@@ -371,9 +371,13 @@ Each side holds 32 KB in 16 banks of 2 KB (``ew_sram_1p``, one
 8 of the memory address) selects the half of the banks written by one port, and
 two beats landing in one cycle never meet in a bank. A landed beat is written at
 once unless it meets the chunk read issued in the same cycle. Such a beat is
-held in a one-beat landing register of its port and written in the next
-cycle, when it wins its banks, and a done record that came with it is held
-with it, so its token never becomes ready before its data is written. A chunk
+held for one cycle and written in the next, when it wins its banks, and a done
+record that came with it is held with it, so its token never becomes ready
+before its data is written. The held beat's place is kept per port and its
+data in one landing register per half of the banks, which loads the beat
+landing in its half in every cycle. Two beats landing together are in
+different halves, so a bank selects its write data only between its half's
+landing beat and held beat. A chunk
 read that meets a held beat retries the next cycle. A held beat and a new beat
 of the same port are written together when they use different banks,
 otherwise the new beat is held in turn. Without the register the chunk read
@@ -409,7 +413,9 @@ out, and its entry is written again only after both sides have retired it.
 The largest exponent of each key beat (the BF16 exponent and the FP8 code) is
 written as the beat lands into one register file per half of the key banks
 (``fakeregfile_64x64``), at the word of its 256-byte unit and the column of its
-beat. A token lies within one row of eight beats, so its words are read at
+beat. The FP8 code is formed once per beat from the largest exponent field,
+any NaN and the OR of the mantissas, which decides only when every exponent
+field is 0. A token lies within one row of eight beats, so its words are read at
 once when its first chunk read issues, and the token's maximum is formed in
 the read stage. A unit is read only after its done record, which comes with
 or after its last beat, and is written again only after it is freed, so no

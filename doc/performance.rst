@@ -211,9 +211,9 @@ The leaf results are listed below. The four setup columns give the worst slack
 of each path group at WC, followed by the worst setup slack at BC and the
 worst hold slack at each corner, all in picoseconds ("none" marks a group
 without paths). The landing register of each side of ``ew_kv_stage`` holds
-two landed beats (section 5.5). Its worst input path runs from the append
-writer's store write (``stage_wr_i``) into a register file macro of the key
-exponents (+279.8 ps).
+two landed beats (section 5.5). Its worst input path runs from a landing beat's
+data (``stage_wr_i``) through the largest BF16 exponent into a register file
+macro of the key exponents (+262.9 ps).
 
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
@@ -231,7 +231,7 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_sched``              14,872   2,207.0   1,660.7     888.9      1,696.3     1,037.7    1,099.4   -129.7   -171.5   2.4      401
 ``ew_bt_walker``          39,298   5,064.5   1,910.5     1,228.4    1,462.8     805.4      985.3     -129.7   -171.5   11.5     558
 ``ew_kv_fetch``           101,433  12,878.1  1,317.2     598.7      1,349.2     518.4      850.1     -129.7   -171.5   16.0     932
-``ew_kv_stage``           175,718  81,862.8  744.4       279.8      1,425.9     none       1,182.7   -129.7   -171.5   25.6     1,480
+``ew_kv_stage``           128,570  77,320.1  891.1       262.9      1,445.5     none       1,184.5   -129.7   -171.5   8.2      1,159
 ``ew_susp_store``         36,542   41,048.0  2,357.9     1,597.8    1,771.0     none       1,810.8   -129.7   -171.5   6.9      622
 ``ew_write_path``         20,605   2,862.1   1,991.7     1,260.4    1,599.1     977.0      1,064.7   -129.7   -171.5   2.2      437
 ``ew_append``             54,313   8,425.4   721.2       1,166.8    867.1       none       1,473.6   -129.7   -171.5   4.4      619
@@ -240,6 +240,13 @@ unit                      cells    area um2  reg to reg  in to reg  reg to out  
 ``ew_csr``                4,354    578.0     2,164.1     1,307.6    1,274.2     none       1,688.4   -129.7   -171.5   0.9      320
 ``ew_score_convert_syn``  3,010    330.9     2,003.5     2,020.0    1,950.8     none       2,004.7   -121.6   -166.5   0.5      314
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
+
+The ``ew_kv_stage`` row comes from ``make synth UNIT=ew_kv_stage SYN_JOBS=1``
+on ``7723e44``, after the changes to its area described below, with its run
+time and peak memory measured beside a testbench build. The same target on
+``907edc3``, before the changes, gave 175,718 cells and 81,862.8 um2, and its
+setup slack was +744.4 ps on register paths and +279.8 ps on input paths at
+WC and +1,182.7 ps at BC.
 
 The ``ew_susp_store`` row comes from ``make synth UNIT=ew_susp_store
 SYN_JOBS=1`` on ``15a0e09``, after the store stopped copying save beats and
@@ -267,23 +274,83 @@ and its worst input path runs from ``part_shift_i`` through the partition
 sum's rescale into ``part_scaled_q`` (+1,565.0 ps).
 
 The staging buffer's 64 KB of key and value slots and its append store are 40
-macros (60,696 um2 of its 77,584.2 um2), and its page jobs and key exponents
-are 22 register file macros (2,107 um2). The breakdown below was taken on the
-RTL before the landing register, when the unit had 138,482 cells and
-77,584.2 um2, and was not taken again. The two FP8 converters took 3,894
-cells, and the rest was divided as listed below.
+macros (60,696 um2 of its 77,320.1 um2), and its page jobs and key exponents
+are 22 register file macros (2,107 um2). Its cells are divided among its
+modules as listed below, from the synthesis reports of ``make synth
+UNIT=ew_kv_stage`` on ``907edc3`` (before) and ``7723e44`` (after).
 
-* The page records (32 records of 56 bits in flops, read at the issue pointer
-  of each side and at the tags of the two scale responses) and the job
-  stores' addressing take 14,802 cells in ``ew_kv_stage`` itself, of which
-  1,811 are flops. The job of each page, which goes out with its chunks, is
-  kept in one store of ten ``fakeregfile_32x46`` macros per side.
-* The key exponent logic takes 18,790 cells, of which 231 are flops. It forms
-  the largest BF16 exponent and FP8 code of each landing beat and of each
-  append store write, holds the append rows' maxima in flops, and keeps the
-  beats' exponents in two ``fakeregfile_64x64`` macros.
-* The bank steering and output stage of each side take about 40,400 cells,
-  and the scale store (``ew_fp8_scale``) 20,180.
+==============================================  ========  ========
+module                                          before    after
+==============================================  ========  ========
+``ew_kv_stage_side``, keys                      59,579    38,097
+``ew_kv_stage_side``, values                    58,770    38,590
+``ew_kv_stage_kexp``, key exponents             18,440    12,919
+``ew_kv_stage_e4m3``, two FP8 converters        3,905     3,916
+``ew_fp8_scale``, scale store                   20,180    20,180
+``ew_kv_stage``, page records and job stores    14,778    14,802
+macros and their wrappers                       66        66
+total                                           175,718   128,570
+==============================================  ========  ========
+
+Within a side the logic was divided by group with Yosys alone, outside the
+make targets (``synth -flatten -noabc`` on ``ew_kv_stage_side`` of the default
+build, counting the generic gates and flops of each source line). ABC maps
+these 24,546 generic cells of the values side to 38,590 cells, mostly because
+a two-input mux becomes two cells. The groups of the values side are listed
+below with an estimate of what each needs, and the key exponents of the keys
+side are listed in the last row.
+
+===========================================  ========  ========  ========
+group (generic cells)                        before    after     estimate
+===========================================  ========  ========  ========
+bank write data, address and enables         12,639    4,455     4,400
+landing registers and their select           1,396     2,420     2,350
+chunk select (banks, append store, format)   9,472     5,377     5,400
+FP8 conversion                               3,136     3,136     1,300
+unit readiness and the page's units          8,588     6,860     5,500
+output stage                                 1,088     1,089     1,090
+issue sequencer, store and stage registers   614       616       600
+no source line (inverters, reductions)       1,097     583       none
+key exponents (keys side only)               23,532    14,256    13,000
+===========================================  ========  ========  ========
+
+The estimate takes a 256-bit two-way select per bank between the landing and
+held beat of its half, one 512-bit select of the beat landing in each half,
+1,024 landing flops, a five-way select of 1,024 bits from four banks or the
+append store, a select of the FP8 half, the format select and 1,024 output
+flops. Readiness needs 512 flops written from four done records through a
+decoder each, and the page's units. The key exponents need, for each of the
+two landing beats and the store write, 31 maxima of 8-bit BF16 exponents and
+63 maxima of 4-bit FP8 exponent fields.
+
+The excess was found in four places and removed without a change at the ports
+or in cycle timing.
+
+* Every bank took its write data from a four-way select of both ports'
+  landing and held beats. Two beats landing together are in different halves
+  of the banks and a held beat is written in the next cycle, so each half now
+  selects its landing beat once and keeps it in one landing register that loads
+  in every cycle, and a bank selects between two beats. The select now depends
+  on the landing registers only, not on the chunk read, which raised the
+  register setup slack from +744.4 ps to +891.1 ps.
+* An FP8 chunk was taken from the banks by an eight-way select beside the
+  four-way select of the BF16 chunk. It is now one half of the BF16 chunk.
+* The key exponent logic formed the FP8 code of every byte, with an adder
+  each, before the maximum. The code is now formed once from the largest
+  exponent field, any NaN and the OR of the mantissas. The append rows' maxima
+  share one comparator, and a token's FP8 code is converted once after its
+  maximum.
+* Readiness read the page's units at each done record's unit. Each unit now
+  takes its done through one decoder per record, and the page's units are a
+  rotated run of ones. This saved about 2,200 generic cells of a side but only
+  about 450 cells of the unit after ABC.
+
+The flow maps the FP8 conversion to about 1,960 cells per side. A form with the
+exponent sum written out gave the same count in a Yosys and ABC run of the
+converter alone, so it was left. The worst input path (+262.9 ps) runs through
+BF16 exponent maxima that were not changed, and it read +309.4 ps on
+``2f40f6b``, whose key exponent logic is the same. The scale store and the
+page records were not examined.
 
 The append writer had 171,456 cells and 21,695.7 um2 in the pass on
 ``6dd30bb``, before four changes to its area. The landing FIFO keeps its beat data in two register files of eight words (24
