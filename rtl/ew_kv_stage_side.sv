@@ -405,8 +405,8 @@ module ew_kv_stage_side
     end
   end
 
-  // A held beat takes its banks from the landing beat of its half, so the
-  // data select depends on the hold registers only
+  // A bank is written with its half's landing beat or held beat, so its data
+  // select depends on the hold registers only
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
       logic [3:0] bank;
@@ -579,7 +579,6 @@ module ew_kv_stage_side
     logic [           63:0][7:0] fp8_bytes;
 
     // An FP8 chunk is one half of the BF16 chunk's banks or store macros
-
     assign chunk_bits = bf16_chunk;
     assign fp8_upper  = s1_app_q ? s1_chunk_q[0] : s1_select_q[0];
     assign fp8_bytes  = fp8_upper ? chunk_bits[EW_DATA_W+:EW_DATA_W] : chunk_bits[0+:EW_DATA_W];
