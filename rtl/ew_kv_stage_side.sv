@@ -134,14 +134,29 @@ module ew_kv_stage_side
         resp_lo_q <= resp_lo_q & ~page_units;
       end
       // A burst that was out when the cut came can finish as its stale page
-      // is released, so its done is masked off the freed units.
-      for (int d = 0; d < 4; d++) begin
-        if (done_apply[d] && !(release_page && page_units[done_apply_rec[d].unit[UNIT_W-1:0]])) begin
-          done_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= 1'b1;
-          bad_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].stale ||
-                                                       (done_apply_rec[d].resp != EW_RESP_OKAY);
-          resp_hi_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].resp[1];
-          resp_lo_q[done_apply_rec[d].unit[UNIT_W-1:0]] <= done_apply_rec[d].resp[0];
+      // is released, so its done is masked off the freed units. Each unit
+      // takes the last of the dones that name it, through one decoder per done.
+      for (int u = 0; u < UNITS; u++) begin
+        logic                  hit;
+        logic                  bad;
+        logic [1:0]            resp;
+        logic [3:0][UNITS-1:0] select;
+        hit  = 1'b0;
+        bad  = 1'b0;
+        resp = '0;
+        for (int d = 0; d < 4; d++) begin
+          select[d] = UNITS'(done_apply[d]) << done_apply_rec[d].unit[UNIT_W-1:0];
+          if (select[d][u]) begin
+            hit  = 1'b1;
+            bad  = done_apply_rec[d].stale || (done_apply_rec[d].resp != EW_RESP_OKAY);
+            resp = done_apply_rec[d].resp;
+          end
+        end
+        if (hit && !(release_page && page_units[u])) begin
+          done_q[u]    <= 1'b1;
+          bad_q[u]     <= bad;
+          resp_hi_q[u] <= resp[1];
+          resp_lo_q[u] <= resp[0];
         end
       end
     end
@@ -233,13 +248,20 @@ module ew_kv_stage_side
   assign last_chunk  = (chunk_q == 2'((3'd1 << rec_dcode_i) - 3'd1));
   assign last_tok    = (tok_q == LAST_TOK);
 
-  // Units of the current block
+  // Units of the current block, a run of rec_units_i ones rotated to base
   always_comb begin
+    logic [UNITS-1:0] run;
+    logic [UNITS-1:0] rotated;
     for (int i = 0; i < UNITS; i++) begin
-      logic [UNIT_W-1:0] distance;
-      distance      = UNIT_W'(i) - base;
-      page_units[i] = (7'(distance) < 7'(rec_units_i));
+      run[i] = (7'(i) < 7'(rec_units_i));
     end
+    for (int b = 0; b < UNIT_W; b++) begin
+      for (int i = 0; i < UNITS; i++) begin
+        rotated[i] = base[b] ? run[(i + UNITS - (1 << b)) % UNITS] : run[i];
+      end
+      run = rotated;
+    end
+    page_units = run;
   end
 
   // A unit that finished with an error or stale marks the rest of the page
@@ -350,10 +372,25 @@ module ew_kv_stage_side
     for (int p = 0; p < 2; p++) begin
       if (defer[p]) begin
         hold_beat_q[p]     <= land_beat[p];
-        hold_data_q[p]     <= wr_i[p].data;
         hold_done_rec_q[p] <= done_i[p];
       end
     end
+  end
+
+  // Beat data by half of the banks (beat bit 2). Two beats landing on this
+  // side together are in different halves, and a held beat is written the
+  // next cycle, so one data register per half serves both ports. It loads
+  // every cycle to avoid an enable on 1,024 flops.
+  logic [1:0][EW_DATA_W-1:0] land_data;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      land_data[h] = (land[1] && (land_beat[1][2] == 1'(h))) ? wr_i[1].data : wr_i[0].data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hold_data_q <= land_data;
   end
 
   // A done travels with its burst's last beat, so a held beat holds it too
@@ -368,27 +405,31 @@ module ew_kv_stage_side
     end
   end
 
+  // A bank is written with its half's landing beat or held beat, so its data
+  // select depends on the hold registers only
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
       logic [3:0] bank;
+      logic       held;
       bank = 4'(k);
+      held = 1'b0;
       bank_write[k] = 1'b0;
       bank_addr[k] = WORD_W'(read_beat[BEAT_W-1:3]);
-      bank_wdata[k] = wr_i[0].data[bank[0]*BANK_BITS+:BANK_BITS];
       bank_read[k]  = bank_read_go && (bank[3:2] == read_beat[2:1]) &&
                       (!fp8 || (bank[1] == read_beat[0]));
       for (int p = 0; p < 2; p++) begin
         if (land_write[p] && (land_beat[p][2:0] == bank[3:1])) begin
           bank_write[k] = 1'b1;
           bank_addr[k]  = WORD_W'(land_beat[p][BEAT_W-1:3]);
-          bank_wdata[k] = wr_i[p].data[bank[0]*BANK_BITS+:BANK_BITS];
         end
         if (hold_valid_q[p] && (hold_beat_q[p][2:0] == bank[3:1])) begin
           bank_write[k] = 1'b1;
           bank_addr[k]  = WORD_W'(hold_beat_q[p][BEAT_W-1:3]);
-          bank_wdata[k] = hold_data_q[p][bank[0]*BANK_BITS+:BANK_BITS];
+          held          = 1'b1;
         end
       end
+      bank_wdata[k] = held ? hold_data_q[bank[3]][bank[0]*BANK_BITS+:BANK_BITS]
+                           : land_data[bank[3]][bank[0]*BANK_BITS+:BANK_BITS];
     end
   end
 
@@ -533,15 +574,14 @@ module ew_kv_stage_side
   end
 
   if (CFG.fp8_en) begin : g_fp8
-    logic [63:0][7:0] fp8_bytes;
+    logic [2*EW_DATA_W-1:0]      chunk_bits;
+    logic                        fp8_upper;
+    logic [           63:0][7:0] fp8_bytes;
 
-    always_comb begin
-      if (s1_app_q) begin
-        fp8_bytes = {app_rdata[{s1_chunk_q[0], 1'b1}], app_rdata[{s1_chunk_q[0], 1'b0}]};
-      end else begin
-        fp8_bytes = {bank_rdata[{s1_select_q, 1'b1}], bank_rdata[{s1_select_q, 1'b0}]};
-      end
-    end
+    // An FP8 chunk is one half of the BF16 chunk's banks or store macros
+    assign chunk_bits = bf16_chunk;
+    assign fp8_upper  = s1_app_q ? s1_chunk_q[0] : s1_select_q[0];
+    assign fp8_bytes  = fp8_upper ? chunk_bits[EW_DATA_W+:EW_DATA_W] : chunk_bits[0+:EW_DATA_W];
 
     ew_kv_stage_e4m3 #(
         .LANES(EW_LANES)
