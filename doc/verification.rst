@@ -517,10 +517,9 @@ The ``top_*_jit*`` lines of the suite run seeds of the random tests with the
 preset, and some of them with a read latency of up to 600 extra cycles, R gaps
 in 40% of cycles or B delays of up to 1,500 cycles. They are listed below with
 the CPU time of one run of each line, three at a time on the build of
-``make build/tb/Vtb_top`` beside other jobs. Each passed except
-``top_random_jit12``, which stops in reset before any traffic (section 10.3).
-With ``+verilator+seed+1`` in place of its simulator seed, the same stimulus
-and memory timing passed in 47 CPU seconds. Seeds 3 of
+``make build/tb/Vtb_top`` beside other jobs, except ``top_random_jit12``,
+whose time is from a later run of that line alone on ``2127ca6``. Each
+passed. Seeds 3 of
 ``preempt_random`` and 10 of ``random`` gave the same log and the same dump in
 a second run. Without the plusargs, ``top_meas_256``, ``top_random10`` and
 ``top_preempt_random3`` gave the same log, apart from the lines of the property
@@ -532,7 +531,7 @@ line                             knobs beyond the preset               CPU
 ``top_random_jit2``                                                    58 s
 ``top_random_jit10``                                                   21 s
 ``top_random_jit11``             read up to 600, gaps 40%              15 s
-``top_random_jit12``             B up to 1,500                         fails at reset
+``top_random_jit12``             B up to 1,500                         44 s
 ``top_preempt_random_jit1``                                            100 s
 ``top_preempt_random_jit3``                                            32 s
 ``top_preempt_random_jit5``      read up to 600                        35 s
