@@ -518,7 +518,7 @@ preset, and some of them with a read latency of up to 600 extra cycles, R gaps
 in 40% of cycles or B delays of up to 1,500 cycles. They are listed below with
 the CPU time of one run of each line, three at a time on the build of
 ``make build/tb/Vtb_top`` beside other jobs, except ``top_random_jit12``,
-whose time is from a later run of that line alone on ``2127ca6``. Each
+whose time is from a later run on the RTL of ``2127ca6``. Each
 passed. Seeds 3 of
 ``preempt_random`` and 10 of ``random`` gave the same log and the same dump in
 a second run. Without the plusargs, ``top_meas_256``, ``top_random10`` and
