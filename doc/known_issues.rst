@@ -299,10 +299,23 @@ failing the suite.
 * ``top_state_random_11014`` fails. It runs seed 11014 of state_random with
   no memory knob beyond the test's own short timing (read latency 1 to 12,
   B after 1 to 2 cycles, bursts out of order with their beats interleaved).
-  The assertion ``a_pair_match`` of the output array fires at cycle 27,679,
-  with no mismatch against the model reported before it. With ``+MEM_JITTER``
-  it fires at cycle 34,567, and with R gaps of 15% alone or ready-low runs of
-  3% alone the seed passes. The cause was not found.
+  The assertion ``a_pair_match`` of the output array fires at time 27,679
+  (34,567 with ``+MEM_JITTER``), and the fault lies in ``ew_softmax_read``.
+  The normal command in slot 2 resumed, reached its starvation limit and
+  emitted its last page, so the high command in slot 0 (two passes of four
+  pages) was emitted behind it and ahead of the marker of the next suspend
+  (design review row 98). That suspend cut the task at page 1, which the
+  output array was accumulating, and made pages 2 to 5 stale. The read side
+  discarded stale page 2 from its other half and then started the high
+  command's first page in the half of page 1 while tokens 14 and 15 of page 1
+  were still in the exponential stages. Each token reads its job, rescale
+  and merge terms from its half's page record (``issued_q``) at the last
+  stage, so both tokens left with the high page's job, and the value chunks
+  of page 1, token 14 met a probability of slot 0, pass 0, page 0. The
+  running sum reads the same record for its page ends. A copy of the RTL
+  outside the tree, in which a page does not start in a half while a token of
+  that half is in the stages before the record is read, passes this line and
+  its ``+MEM_JITTER`` run.
 
 10.4 Targets
 ------------
@@ -378,6 +391,15 @@ failing the suite.
 * That a cut with ``none`` set never makes a summed last page stale rests on
   reasoning: the sum runs at most a few tokens ahead of the output array, so
   the page is open there and the cut falls on it.
+* The output array starts a save once the cut page has closed, and an open
+  page of a high command does not hold it. A saving cut that arrived while a
+  high page emitted ahead of the marker (design review row 98) was being
+  accumulated would save that page's partial sums as the task's image. That
+  this never happens rests on reasoning from ``ew_sched`` and
+  ``ew_out_array``. A high command's pages go ahead of a marker only when the
+  task has already emitted its last page under its starvation guard, so by
+  the time such a page reaches the array the task's last page has finished
+  and cleared the record, and the cut is ``none``. No assertion checks it.
 
 * A probe fault that dropped the exponent raise of the first operand in
   ``ew_wacc_add`` survived unit_out_array. It moves one floor bit of a
