@@ -323,13 +323,9 @@ failing the suite.
 ------------
 
 * A whole CI run must stay under about 7,200 CPU seconds, so that it finishes
-  in 120 minutes on two cores. The run of ``5125b60`` took 9,130 CPU seconds
-  beside a layout run, with the testbench builds at 2,554 against 1,257 in
-  the run before, because of the new small-build testbench and the softmax
-  unit testbench (section 8.1). The softmax testbench's suspend task now has
-  one call site, which took its build from 1,100 to 176 CPU seconds on a
-  loaded machine. No whole run has been made since, on two cores or on
-  eight.
+  in 120 minutes on two cores. The run of ``7ddd4ce`` took 6,530 CPU seconds
+  on eight cores shared with a layout run (section 8.1). It was not repeated
+  on two cores.
 
 * First high-priority key read within 96 cycles: met (7 cycles in every
   ``top_preempt_lat_*`` case run) for a high command with no other high

@@ -593,10 +593,11 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  h
 ``ew_csr``            7,798    810.0     +926.5    +48.2    +1,531.8  +11.9    253    64       2.5   pass   95fa440   ``make pnr UNIT=ew_csr PNR_CORES=2``
 ``ew_fp8_scale``      21,660   2,659.6   +291.9    +72.4     +720.4    +6.3     231    68       6.9   pass   907edc3   ``make pnr UNIT=ew_fp8_scale PNR_CORES=2``
 ``ew_bt_walker``      51,533   6,059.2   +620.4    +75.7     +908.8    +28.2    1,717  108      13.2  pass   907edc3   ``make pnr UNIT=ew_bt_walker PNR_CORES=2 OUT_HOLD_MARGIN=40``
+``ew_write_path``     27,757   3,406.7   +812.4    +76.4     +1,039.8  -3.9     433    69       7.5   fail   285fd94   ``make pnr UNIT=ew_write_path PNR_CORES=2``
 ====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
 
 Every run in the table routed every net with no router DRC violation, and every
-port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132, 460, 1,285 and 2,082)
+port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132, 460, 1,285, 2,082 and 2,468)
 has a minimum and a maximum delay, the reset port included. The worst setup
 path of ``ew_softmax_sum`` leaves 77.8 ps at WC. The composed hold budget costs area
 where a unit drives its outputs straight from flops with a short clock tree.
@@ -613,6 +614,10 @@ the routed layout keeps +28.2 ps at BC against the SDC itself. The flow's own
 report times the outputs 40 ps earlier and gives -6.7 ps, so
 ``tools/pnr_check.py`` takes hold from the corner report alone when a margin
 is given.
+
+The layout of ``ew_write_path`` without a margin fails the check on hold at
+BC by 3.9 ps. Its worst path was not read before these results were
+recorded, and the unit has not been run with a margin.
 
 Of the command processor only its register block ``ew_csr`` has been laid
 out. The other control units (``ew_cmd_proc``, ``ew_kv_fetch``,

@@ -90,6 +90,11 @@ formal 915, testbench builds 2,554, suite 4,335 with 298 lines, coverage
 check 2, mutants 1,061), over the budget of 7,200. The formal step grew with
 the merge and finalize and softmax row proofs and the suite with the
 small-build lines. The run was not repeated on two cores.
+A whole run of ``7ddd4ce`` in the same way on the eight cores shared with a
+layout run passed in 19 minutes and 6,530 CPU seconds (lint 95, elaboration
+124, formal 917, testbench builds 1,310, suite 3,507 with 312 lines of which
+three are listed failures, coverage check 1, mutants 574), under the budget.
+It was not repeated on two cores.
 
 Its testbench builds took twice the CPU time of the run of ``43e4f69``,
 because of two builds. The small build's testbench is new, and the softmax

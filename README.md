@@ -73,28 +73,22 @@ Python 3.11.
 A CI run must finish in 120 minutes on a machine that may have two cores, so
 the whole run must stay under about 7,200 CPU seconds. The CPU times below
 (user plus system, as `make ci` prints them) come from one whole run of
-`.ci/run` on `5125b60` with `CI=true` in a clean clone with an empty `HOME`
+`.ci/run` on `7ddd4ce` with `CI=true` in a clean clone with an empty `HOME`
 and compiler cache, on the eight cores of the machine shared with a layout
-run, where it passed in 31 minutes. Its suite has 298 lines, of which three
-are listed failures. At 9,130 CPU seconds the run is over that budget. Its
-testbench builds took twice the CPU time of the run before (1,257 s), because
-of the new small-build testbench and the softmax unit testbench, whose inlined
-tasks made one 16 MB C++ function that took g++ 725 CPU seconds at `-O1`. Its
-suspend task now has one call site, which brought its build from 1,100 to 176
-CPU seconds on a loaded machine (`doc/verification.rst`, section 8.1). The
-last whole run held to two cores (`taskset -c 0,1`, on `277b162`, 4,455 CPU
-seconds) passed in 38 minutes.
+run, where it passed in 19 minutes with 6,530 CPU seconds in all, under the
+budget. Its suite has 312 lines, of which three are listed failures. It was
+not repeated on two cores.
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
-| lint                                  | `make lint`            | 123 s      |
-| elaboration of the three builds       | `make elab`            | 137 s      |
-| formal proofs                         | `make formal`          | 915 s      |
-| testbench builds, empty cache         | `make ci`              | 2,554 s    |
-| suite, with coverage                  | `make test`            | 4,335 s    |
-| coverage check                        | `make coverage-check`  | 2 s        |
-| mutants                               | `make mutants`         | 1,061 s    |
-| whole run                             | `.ci/run`              | 9,130 s    |
+| lint                                  | `make lint`            | 95 s       |
+| elaboration of the three builds       | `make elab`            | 124 s      |
+| formal proofs                         | `make formal`          | 917 s      |
+| testbench builds, empty cache         | `make ci`              | 1,310 s    |
+| suite, with coverage                  | `make test`            | 3,507 s    |
+| coverage check                        | `make coverage-check`  | 1 s        |
+| mutants                               | `make mutants`         | 574 s      |
+| whole run                             | `.ci/run`              | 6,530 s    |
 
 The mutant copies hit the main builds' entries in the compiler cache because
 the Makefile fixes the locale, which ccache hashes. The open items are listed
@@ -177,6 +171,7 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | layout of `ew_csr` (small build, 95fa440): the same figures | clean, no negative slack, every port | all nets, 0, +926.5 and +48.2 ps at WC, +1,531.8 and +11.9 ps at BC, 460 of 460 port bits; check passes | `make pnr UNIT=ew_csr PNR_CORES=2` |
 | layout of `ew_fp8_scale` (small build, 907edc3): the same figures | clean, no negative slack, every port | all nets, 0, +291.9 and +72.4 ps at WC, +720.4 and +6.3 ps at BC, 1,285 of 1,285 port bits; check passes | `make pnr UNIT=ew_fp8_scale PNR_CORES=2` |
 | layout of `ew_bt_walker` (small build, 907edc3, outputs repaired for hold 40 ps early): the same figures | clean, no negative slack, every port | all nets, 0, +620.4 and +75.7 ps at WC, +908.8 and +28.2 ps at BC, 2,082 of 2,082 port bits; check passes | `make pnr UNIT=ew_bt_walker PNR_CORES=2 OUT_HOLD_MARGIN=40` |
+| layout of `ew_write_path` (small build, 285fd94): the same figures | clean, no negative slack, every port | all nets, 0, +812.4 and +76.4 ps at WC, +1,039.8 and -3.9 ps at BC, 2,468 of 2,468 port bits; check fails | `make pnr UNIT=ew_write_path PNR_CORES=2` |
 | gate level: top-level test `bf16_d64` with the `make synth` netlists (fb7a6d7) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass, 1,088 of 1,088 outputs within 1 ULP; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
 | gate level: the same test with the netlists of the five parents as well, their leaf cells in RTL | pass | pass, 1,088 of 1,088 within 1 ULP (section 6.5.4 of the datasheet) | `make gate-test` |
 | gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists (fb7a6d7) of the nine control leaves, `ew_merge_prep` and the five parents, in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | pass in every group (section 6.5.4 of the datasheet) | `make gate-reset` |
@@ -192,8 +187,9 @@ SDC, whose port hold budgets compose between neighbouring units and which
 times the reset port below the top, `ew_out_mac`, `ew_out_bank`, `ew_sched`,
 `ew_score_scale`, `ew_stats`, `ew_fp8_vscale`, `ew_merge_lane`,
 `ew_softmax_exp2`, `ew_softmax_sum`, `ew_csr`, `ew_fp8_scale` and
-`ew_bt_walker` have been laid out with a passing check, and no other unit has been laid out (section
-6.5.3 of the datasheet).
+`ew_bt_walker` have been laid out with a passing check. The layout of
+`ew_write_path` misses hold at BC by 3.9 ps, and no other unit has been laid
+out (section 6.5.3 of the datasheet).
 `syn/port_latency.tcl` is outside the flow. It raised the minimum input delay
 by the unit's earliest sink arrival in the layouts from `b9657b7` to
 `90453f5`, and runs with that flow at those commits. No build synthesizes whole, so the gate-level checks
