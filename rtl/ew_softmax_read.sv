@@ -112,6 +112,7 @@ module ew_softmax_read
   logic           [       1:0]            fill_ahead_q;
   logic                                   fill_go;
   logic                                   stale_out_end;
+  logic                                   half_busy;
 
   // The marker and the sum fills go between pages, and a stale page never
   // starts, which covers the cycle in which the cut arrives
@@ -119,12 +120,25 @@ module ew_softmax_read
   assign fill_go = fill_req_i && (fill_ahead_q == '0);
   assign page_hold = (rtok_q == '0) && (marker_go || flush_pend_i || fill_go || fill_active_i);
 
+  // A page's first token writes its half's page record, which every token of
+  // the half reads at stage OUT-1, so it waits while a token of the half's
+  // previous page is in the stages before. Pages of one half are normally
+  // apart by the other half's tokens, and a discarded page takes those away.
+  always_comb begin
+    half_busy = 1'b0;
+    for (int s = 0; s < OUT; s++) begin
+      if (stage_valid_q[s] && !stage_marker_q[s] && (stage_half_q[s] == rsel_q)) begin
+        half_busy = 1'b1;
+      end
+    end
+  end
+
   // A BF16 token waits while FP8 tokens are in the longer output pipeline
   assign can_issue   = full_q[rsel_q] && meta_ok_q[rsel_q] && !page_hold
                        && ((rtok_q != '0) || !job_stale(
       cut_i, rd_meta_i.job
   )) && ((rtok_q != '0) || !rd_meta_i.job.pass_last || rs_room_i) &&
-      (rd_meta_i.job.fp8 || !fp8_busy);
+      ((rtok_q != '0) || !half_busy) && (rd_meta_i.job.fp8 || !fp8_busy);
   assign advance = !out_valid || prob_ready_i;
   assign issue = can_issue && advance;
   assign issue_marker = marker_go && (rtok_q == '0) && !fp8_busy && advance;
@@ -392,6 +406,10 @@ module ew_softmax_read
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issue && cut_i.valid) |-> !job_stale(
       cut_i, rd_meta_i.job
   ) || (rtok_q != '0));
+  // The marker's job is read at stage OUT-1 from one register
+  a_marker_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    marker_in_i |-> ((stage_valid_q[OUT-1:0] & stage_marker_q[OUT-1:0]) == '0));
   a_marker_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(issue && issue_marker));
   for (genvar r = 0; r < ROWS; r++) begin : g_row_asserts
