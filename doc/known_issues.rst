@@ -52,8 +52,9 @@ failing the suite.
   ``ew_out_bank``, ``ew_sched``, ``ew_score_scale``, ``ew_stats``,
   ``ew_fp8_vscale``, ``ew_merge_lane``, ``ew_softmax_exp2``,
   ``ew_softmax_sum``, ``ew_csr``, ``ew_fp8_scale`` and ``ew_bt_walker`` (the
-  last with an output hold repair margin of 40 ps). ``ew_cmd_proc``,
-  ``ew_kv_fetch``, ``ew_write_path``, ``ew_kv_stage``, ``ew_append`` and
+  last with an output hold repair margin of 40 ps). The layout of
+  ``ew_write_path`` misses hold at BC by 3.9 ps, so its check fails.
+  ``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_append`` and
   ``ew_susp_store`` have no layout, nor have ``ew_score_row``,
   ``ew_merge_prep`` or the query loader. A run of ``ew_write_path`` was
   ended in detailed routing to keep the machine's memory for the walker's

@@ -621,7 +621,7 @@ recorded, and the unit has not been run with a margin.
 
 Of the command processor only its register block ``ew_csr`` has been laid
 out. The other control units (``ew_cmd_proc``, ``ew_kv_fetch``,
-``ew_kv_stage``, ``ew_write_path``, ``ew_append`` and ``ew_susp_store``) have
+``ew_kv_stage``, ``ew_append`` and ``ew_susp_store``) have
 not been laid out, and neither have ``ew_score_row``, ``ew_merge_prep``
 and the query loader, whose sizes need their sub-blocks (for example a lane
 group of a score row) to be laid out instead. Two runs of ``ew_write_path``
