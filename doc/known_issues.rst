@@ -299,27 +299,6 @@ failing the suite.
   pages, against the limit of 9,197 (section 10.4). Their outputs match the
   model and the float64 bound.
 
-* ``top_state_random_11014`` fails. It runs seed 11014 of state_random with
-  no memory knob beyond the test's own short timing (read latency 1 to 12,
-  B after 1 to 2 cycles, bursts out of order with their beats interleaved).
-  The assertion ``a_pair_match`` of the output array fires at time 27,679
-  (34,567 with ``+MEM_JITTER``), and the fault lies in ``ew_softmax_read``.
-  The normal command in slot 2 resumed, reached its starvation limit and
-  emitted its last page, so the high command in slot 0 (two passes of four
-  pages) was emitted behind it and ahead of the marker of the next suspend
-  (design review row 98). That suspend cut the task at page 1, which the
-  output array was accumulating, and made pages 2 to 5 stale. The read side
-  discarded stale page 2 from its other half and then started the high
-  command's first page in the half of page 1 while tokens 14 and 15 of page 1
-  were still in the exponential stages. Each token reads its job, rescale
-  and merge terms from its half's page record (``issued_q``) at the last
-  stage, so both tokens left with the high page's job, and the value chunks
-  of page 1, token 14 met a probability of slot 0, pass 0, page 0. The
-  running sum reads the same record for its page ends. A copy of the RTL
-  outside the tree, in which a page does not start in a half while a token of
-  that half is in the stages before the record is read, passes this line and
-  its ``+MEM_JITTER`` run.
-
 10.4 Targets
 ------------
 
