@@ -259,6 +259,10 @@ FV_MERGE_FIN := rtl/ew_pkg.sv rtl/ew_fifo.sv dv/formal/abstract/ew_merge_prep.sv
 # it is compiled apart from FV_RTL
 FV_SMX     := rtl/ew_pkg.sv rtl/ew_fifo.sv rtl/ew_softmax_pkg.sv dv/formal/abstract/ew_softmax_sum.sv \
               rtl/ew_softmax_row.sv dv/formal/ew_softmax_row_fv.sv
+
+# Softmax read side over formal stand-ins of its exp2 and V scale rows
+FV_SMX_READ := rtl/ew_pkg.sv rtl/ew_softmax_pkg.sv dv/formal/abstract/ew_softmax_exp2.sv \
+               dv/formal/abstract/ew_fp8_vscale.sv rtl/ew_softmax_read.sv dv/formal/ew_softmax_read_fv.sv
 FV_SBY     := $(SBY) -f --sequential
 
 # One run per sby task, so the tasks of one file can run side by side
@@ -277,6 +281,7 @@ FV_RUNS    += ew_out_cpl.array ew_out_cpl.array_bound ew_out_cpl.array_cover ew_
 FV_RUNS    += ew_merge_fin.prove ew_merge_fin.records ew_merge_fin.cover
 FV_RUNS    += ew_softmax_row.fill ew_softmax_row.first ew_softmax_row.save ew_softmax_row.kept \
               ew_softmax_row.room
+FV_RUNS    += ew_softmax_read.record ew_softmax_read.cover
 
 # Runs kept out of make formal for their CPU time (make formal-covers)
 FV_COVERS  := ew_append.cover
@@ -342,6 +347,8 @@ formal-lint:
 	done
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
 	  --assert $(FV_SMX) --top-module ew_softmax_row_fv
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	  --assert $(FV_SMX_READ) --top-module ew_softmax_read_fv
 
 # =============================================================================
 # Coverage
