@@ -361,7 +361,12 @@ test                     what it checks
                          a restored resume page comes in, ``_late_record`` cuts a command's first page
                          while the page record still holds the last page of the slot's previous command,
                          ``_marker_mid`` sends the marker between two pages of one partition of the
-                         high pass
+                         high pass, ``_discard_half`` cuts a page while its last tokens are in the
+                         exponential stages, so the stale page after it is discarded and a high page
+                         sent ahead of the marker is due in the same half before those tokens have
+                         read the half's page record. Half of its cases hold the output from the cut
+                         page's last token until the high page is in, and the others run with no
+                         output backpressure or input gaps
 ``unit_out_array``       every drain image and write request bit for bit against the model kernels,
                          extreme exponents, the big and zero rules, the exponent floor, rescales of 254
                          and 255, exact cancellation, BF16 rounding ties, NaN values, suspend cuts and

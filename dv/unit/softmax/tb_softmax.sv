@@ -71,6 +71,7 @@ module tb_softmax;
   localparam longint ONE = 64'sd1 <<< 32;
   localparam longint ANCHOR_MAX = 64'sd32767;
   localparam longint LEVEL_WRAP = 64'sd30000;
+  localparam int RECORD_STAGE = 4;  // read-side stage that reads the page record
 
   // Page kinds
   localparam int K_RANDOM = 0;
@@ -185,6 +186,7 @@ module tb_softmax;
   logic      [31:0] in_vs_q          [   $];
   logic      [31:0] page_vs_q        [   $];
   int               fp8_pct;
+  int               fp8_pages;
   int               hit_pv_nonfinite;
   int               hit_pv_scaled;
   ew_job_t          page_q           [   $];
@@ -393,7 +395,8 @@ module tb_softmax;
         page_max[r]  = 0;
         lone_tok[r]  = int'($urandom_range(TOKENS - 1));
       end
-      job.fp8 = (int'($urandom_range(99)) < fp8_pct);
+      // fp8_pages, when set, holds one format bit a page
+      job.fp8 = (fp8_pages >= 0) ? fp8_pages[page] : (int'($urandom_range(99)) < fp8_pct);
       page_vs = job.fp8 ? gen_vscale() : 32'h3F80_0000;
       page_vs_q.push_back(page_vs);
       job.lpage = EW_LPAGE_W'(lpage_count);
@@ -461,6 +464,7 @@ module tb_softmax;
 
   // Results of a high pass that overtook a suspended one, checked after it
   bit           defer_on;
+  logic [3:0]   defer_tok;
   ew_prob_t     defer_prob_q   [$];
   side_t        defer_side_q   [$];
   ew_rowstate_t defer_rowst_q  [$];
@@ -493,6 +497,34 @@ module tb_softmax;
   bit stall_on;
   int stall_lpage;
 
+  // With hold_armed set, the output is held from just after the issue of the
+  // last token of page stall_lpage until hold_after cycles after the next high
+  // page is in
+  bit hold_armed;
+  int hold_after;
+  int hold_step;
+  int hold_left;
+  bit hold_in;
+
+  always @(posedge clk) begin
+    if (!hold_armed) begin
+      hold_step <= 0;
+      hold_in   <= 1'b0;
+    end else if ((hold_step == 0) && dut.u_read.issue && (dut.rtok == 4'(TOKENS - 1))
+                 && !dut.u_read.rd_meta_i.job.high && (int'(dut.u_read.rd_meta_i.job.cmd) == susp_cmd)
+                 && (int'(dut.u_read.rd_meta_i.job.lpage) == stall_lpage)) begin
+      hold_step <= 1;
+      hold_left <= hold_after;
+    end else if ((hold_step == 1) && hold_in && (hold_left == 0)) begin
+      hold_step <= 2;
+    end else if (hold_step == 1) begin
+      if (hold_in) hold_left <= hold_left - 1;
+      if (score_valid && score_ready && score.job.high && (score.tok == 4'(TOKENS - 1))) begin
+        hold_in <= 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!stall_armed) begin
       stall_on = 1'b0;
@@ -500,7 +532,7 @@ module tb_softmax;
                  && (int'(prob.job.lpage) == stall_lpage) && (prob.tok == 4'(TOKENS - 2))) begin
       stall_on = 1'b1;
     end
-    prob_ready  <= !stall_on && (int'($urandom_range(99)) < prob_ready_pct);
+    prob_ready  <= !stall_on && (hold_step != 1) && (int'($urandom_range(99)) < prob_ready_pct);
     rowst_ready <= (int'($urandom_range(99)) < rowst_ready_pct);
     cycle       <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -620,6 +652,14 @@ module tb_softmax;
         stale_probs++;
         if (prob.job.susp) marker_probs++;
       end else if (defer_on && prob.job.high) begin
+        // High tokens arrive in order, so a token that carries a high page's
+        // job in place of its own breaks the order at once
+        if (prob.tok != defer_tok) begin
+          $display("ERROR: ", "cycle %0d: high prob cmd %0d lpage %0d tok %0d, expected tok %0d",
+                   cycle, prob.job.cmd, prob.job.lpage, prob.tok, defer_tok);
+          errors++;
+        end
+        defer_tok = prob.tok + 1'b1;
         defer_prob_q.push_back(prob);
         defer_side_q.push_back({part_seen, bank_seen, bank_shift, part_shift});
       end else begin
@@ -767,7 +807,9 @@ module tb_softmax;
   // pass; a high page was taken before the cut; a live page waits behind a
   // stale one; a stale page runs out; a restored resume page is coming in
   // when another command is cut; a running restore page ends; the marker
-  // follows a high page that leaves its partition open in the sum
+  // follows a high page that leaves its partition open in the sum; a high page
+  // is due in a half while a token of the half's cut page has yet to read the
+  // page record, once a case, with the output hold and without
   int reuse_hits;
   int late_hits;
   int ahead_hits;
@@ -777,6 +819,9 @@ module tb_softmax;
   int mid_hits;
   int run_fills;
   int high_page_ends;
+  int discard_hits   [2];
+  bit discard_seen;
+  bit discard_hold;
 
   always @(posedge clk) begin
     if (rst_n && dut.cut_rise) begin
@@ -803,6 +848,15 @@ module tb_softmax;
       mid_hits++;
     if (rst_n && score_valid && score_ready && score.job.high && (score.tok == 4'(TOKENS - 1)))
       high_page_ends++;
+    if (rst_n && !discard_seen && dut.full[dut.rsel] && dut.meta_ok[dut.rsel] && (dut.rtok == '0)
+        && dut.u_write.half_job_q[dut.rsel].high) begin
+      for (int s = 0; s <= RECORD_STAGE; s++) begin
+        if (dut.u_read.stage_valid_q[s] && !dut.u_read.stage_marker_q[s]
+            && (dut.u_read.stage_half_q[s] == dut.rsel))
+          discard_seen = 1'b1;
+      end
+      if (discard_seen) discard_hits[discard_hold]++;
+    end
   end
 
   // Trace of the suspend machinery, with +debug
@@ -816,11 +870,12 @@ module tb_softmax;
             dut.u_write.half_job_q[0].lpage,
             dut.u_write.half_job_q[1].cmd, dut.u_write.half_job_q[1].lpage, dut.u_write.wtok_q);
       if (score_valid && score_ready && (score.tok == 0))
-        $display("%0d score in cmd %0d lpage %0d high %0d stale %0d", cycle, score.job.cmd,
-                 score.job.lpage, score.job.high, dut.u_write.score_stale);
+        $display("%0d score in cmd %0d lpage %0d high %0d fp8 %0d stale %0d", cycle, score.job.cmd,
+                 score.job.lpage, score.job.high, score.job.fp8, dut.u_write.score_stale);
       if (dut.u_read.issue && (dut.rtok == 0))
         $display("%0d issue cmd %0d lpage %0d", cycle, dut.u_read.rd_meta_i.job.cmd,
                  dut.u_read.rd_meta_i.job.lpage);
+      if (dut.u_read.discard) $display("%0d discard", cycle);
       if (dut.issue_marker) $display("%0d marker issue", cycle);
       if (dut.u_row.flush_start)
         $display(
@@ -854,6 +909,7 @@ module tb_softmax;
   localparam int SUSP_OTHER = 3;  // another command is cut while the resume page comes in
   localparam int SUSP_LATE = 4;  // the slot is reused once an earlier two-page pass has left
   localparam int SUSP_MID = 5;  // the marker comes between two pages of one high partition
+  localparam int SUSP_DISCARD = 6;  // the page after the cut page is discarded ahead of a high page
 
   // A normal pass is cut for a high pass and resumed from the page after
   // the cut, with the row state the softmax unit saved
@@ -879,9 +935,23 @@ module tb_softmax;
     int        high_pages;
     int        high_part;
     int        mid_split;
+    int        discard_page;
 
     wait_idle();
     susp_cmd = int'($urandom_range(3));
+
+    // With SUSP_DISCARD the cut page's half takes a high page while the page
+    // after the cut page waits in the other half. Without the output hold, the
+    // two FP8 pages ahead of a BF16 cut page each delay the next issue by the
+    // FP8 stages, so the input runs a page ahead of the read side.
+    if (mode == SUSP_DISCARD) begin
+      discard_page = int'($urandom_range(3, pages - 2));
+      fp8_pages    = int'($urandom_range(255));
+      if (!discard_hold) begin
+        fp8_pages[discard_page-3+:4] = 4'b0101;
+      end
+      discard_seen = 1'b0;
+    end
 
     // A one-page pass on the same slot, whose pass and page the cut page reuses
     if (mode == SUSP_REUSE) begin
@@ -913,6 +983,12 @@ module tb_softmax;
     cvq = hold_vs_q;
     hold_q.delete();
     hold_vs_q.delete();
+
+    // A BF16 high page after an FP8 cut page would wait for the FP8 stages
+    if (mode == SUSP_DISCARD) begin
+      fp8_pages    = int'($urandom_range(255));
+      fp8_pages[0] = cq[discard_page*TOKENS].job.fp8;
+    end
     high_pages = int'($urandom_range(1, 3));
     high_part  = int'($urandom_range(0, 2));
     if (mode == SUSP_MID) begin
@@ -924,14 +1000,16 @@ module tb_softmax;
     hvq = hold_vs_q;
     hold_q.delete();
     hold_vs_q.delete();
-    hold_gen = 1'b0;
-    defer_on = 1'b1;
+    hold_gen  = 1'b0;
+    fp8_pages = -1;
+    defer_on  = 1'b1;
+    defer_tok = '0;
     rows_seen = susp_rows_seen;
     ends_seen = susp_ends_seen;
 
     // Ahead of the marker, the high pass either follows every page of the
     // task or, taken before the cut, the page after the cut page
-    ahead = (mode == SUSP_AHEAD) && ($urandom_range(2) != 0);
+    ahead = ((mode == SUSP_AHEAD) && ($urandom_range(2) != 0)) || (mode == SUSP_DISCARD);
     if (none_case) begin
       trig_now   = 1'b1;
       trig_armed = 1'b1;
@@ -948,11 +1026,17 @@ module tb_softmax;
       end
       // An FP8 cut page before a BF16 page holds the next page's issue until
       // the cut arrives, so the high page waits behind a stale page
-      if (ahead) begin
+      if (ahead && (mode == SUSP_AHEAD)) begin
         trig_tok = TOKENS - 1;
         for (int n = 0; n <= pages - 2; n++) begin
           if (cq[n*TOKENS].job.fp8 && !cq[(n+1)*TOKENS].job.fp8) page = n;
         end
+      end
+      // The cut token leaves the output by the issue of the cut page's last
+      // token, which for an FP8 page is three tokens earlier
+      if (mode == SUSP_DISCARD) begin
+        page     = discard_page;
+        trig_tok = int'($urandom_range(cq[page*TOKENS].job.fp8 ? 5 : 8));
       end
       trig_lpage = int'(cq[page*TOKENS].job.lpage);
       trig_armed = 1'b1;
@@ -967,23 +1051,30 @@ module tb_softmax;
     end
 
     // The output holds at the cut page's last probability until the high
-    // pass's first page is in
+    // pass's first page is in. With SUSP_DISCARD it may hold from the issue
+    // of the cut page's last token until the high page is ready.
     if (ahead) begin
       int ends;
       ends        = high_page_ends;
       stall_lpage = trig_lpage;
-      stall_armed = 1'b1;
+      stall_armed = (mode == SUSP_AHEAD);
+      if (mode == SUSP_DISCARD) begin
+        hold_after = int'($urandom_range(3, 6));
+        hold_armed = discard_hold;
+      end
       foreach (hq[i]) begin
         in_q.push_back(hq[i]);
         in_vs_q.push_back(hvq[i]);
       end
-      waited = 0;
-      while (high_page_ends == ends) begin
-        @(posedge clk);
-        if (++waited > 20000) $fatal(1, "high page ahead of command %0d never taken", susp_cmd);
+      if (mode == SUSP_AHEAD) begin
+        waited = 0;
+        while (high_page_ends == ends) begin
+          @(posedge clk);
+          if (++waited > 20000) $fatal(1, "high page ahead of command %0d never taken", susp_cmd);
+        end
+        repeat (8) @(posedge clk);
+        stall_armed = 1'b0;
       end
-      repeat (8) @(posedge clk);
-      stall_armed = 1'b0;
     end
     while (!cut.valid) @(posedge clk);
     if (split_next && (in_q.size() == 0) && !score_valid) split_hits++;
@@ -1028,7 +1119,7 @@ module tb_softmax;
     end
     in_q.push_back(marker);
     in_vs_q.push_back(32'h3F80_0000);
-    if (mode != SUSP_AHEAD) begin
+    if ((mode != SUSP_AHEAD) && !ahead) begin
       for (int i = mid_split; i < hq.size(); i++) begin
         in_q.push_back(hq[i]);
         in_vs_q.push_back(hvq[i]);
@@ -1143,6 +1234,7 @@ module tb_softmax;
       check_prob(defer_prob_q.pop_front(), defer_side_q.pop_front());
     end
     while (defer_rowst_q.size() != 0) check_rowst(defer_rowst_q.pop_front());
+    hold_armed = 1'b0;
     wait_idle();
   endtask
 
@@ -1160,11 +1252,21 @@ module tb_softmax;
     prob_ready_pct  = 80;
     rowst_ready_pct = 70;
     fp8_pct         = 50;
-    kind            = (mode inside {SUSP_REUSE, SUSP_LATE, SUSP_AHEAD, SUSP_MID}) ? mode : SUSP_OTHER;
+    kind            = (mode inside {SUSP_REUSE, SUSP_LATE, SUSP_AHEAD, SUSP_MID, SUSP_DISCARD}) ? mode
+                    : SUSP_OTHER;
     for (int n = 0; n < count; n++) begin
-      pages     = int'($urandom_range(3, (kind == SUSP_AHEAD) ? 8 : 6));
+      pages     = (kind == SUSP_DISCARD) ? int'($urandom_range(5, 7))
+                : int'($urandom_range(3, (kind == SUSP_AHEAD) ? 8 : 6));
       part_size = (kind == SUSP_AHEAD) ? int'($urandom_range(0, 3))
-                : (kind == SUSP_MID) ? int'($urandom_range(0, 2)) : 0;
+                : (kind inside {SUSP_MID, SUSP_DISCARD}) ? int'($urandom_range(0, 2)) : 0;
+
+      // Every other discard case runs with no output backpressure and no gaps
+      if (kind == SUSP_DISCARD) begin
+        discard_hold    = n[0];
+        gap_pct         = discard_hold ? 10 : 0;
+        prob_ready_pct  = discard_hold ? 80 : 100;
+        rowst_ready_pct = discard_hold ? 70 : 100;
+      end
       gen_susp(pages, part_size, 1'b0, 1'b0, kind);
     end
   endtask
@@ -1289,12 +1391,16 @@ module tb_softmax;
     $display(
         "windows: %0d pass-end records on a reused slot, %0d cuts behind a later pass end of the slot, %0d high pages ahead of a cut, %0d live pages behind a stale one, %0d run-outs, %0d other cuts in a restored page, %0d markers in an open high partition",
         reuse_hits, late_hits, ahead_hits, behind_hits, runout_hits, other_hits, mid_hits);
+    $display(
+        "windows: %0d high pages due behind their half's cut page after a discard, %0d with the output held",
+        discard_hits[0] + discard_hits[1], discard_hits[1]);
     if ((((name == "") || (name == "reuse")) && (reuse_hits == 0))
         || ((name == "late") && (late_hits == 0))
         || (((name == "") || (name == "ahead"))
             && ((ahead_hits == 0) || (behind_hits == 0) || (runout_hits == 0)))
         || (((name == "") || (name == "other")) && (other_hits == 0))
-        || (((name == "") || (name == "mid")) && (mid_hits == 0))) begin
+        || (((name == "") || (name == "mid")) && (mid_hits == 0))
+        || ((name == "discard") && ((discard_hits[0] == 0) || (discard_hits[1] == 0)))) begin
       $display("ERROR: a directed suspend window was not reached");
       errors++;
     end
@@ -1302,6 +1408,7 @@ module tb_softmax;
 
   initial begin
     int    seed;
+    int    mode;
     string directed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1325,6 +1432,11 @@ module tb_softmax;
     mid_hits         = 0;
     run_fills        = 0;
     high_page_ends   = 0;
+    discard_hits     = '{0, 0};
+    discard_seen     = 1'b1;
+    discard_hold     = 1'b0;
+    fp8_pages        = -1;
+    hold_armed       = 1'b0;
     cut_clear        = 1'b0;
     held_valid       = 1'b0;
     stale_probs      = 0;
@@ -1357,16 +1469,18 @@ module tb_softmax;
     #1 rst_n = 1'b1;
 
     // One directed suspend variant alone, with +directed=reuse, late, ahead,
-    // other or mid
+    // other, mid or discard
     if ($value$plusargs("directed=%s", directed)) begin
       case (directed)
-        "reuse": directed_susp(SUSP_REUSE, 24);
-        "late": directed_susp(SUSP_LATE, 24);
-        "ahead": directed_susp(SUSP_AHEAD, 24);
-        "other": directed_susp(SUSP_OTHER, 24);
-        "mid": directed_susp(SUSP_MID, 24);
+        "reuse": mode = SUSP_REUSE;
+        "late": mode = SUSP_LATE;
+        "ahead": mode = SUSP_AHEAD;
+        "other": mode = SUSP_OTHER;
+        "mid": mode = SUSP_MID;
+        "discard": mode = SUSP_DISCARD;
         default: $fatal(1, "unknown directed test %s", directed);
       endcase
+      directed_susp(mode, 24);
       check_windows(directed);
       if (errors != 0) $fatal(1, "%0d mismatches", errors);
       $display("TEST PASSED");
