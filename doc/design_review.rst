@@ -36,8 +36,10 @@ the small build with write backpressure, row 94 a shortfall of the normal
 share of tracker entries found by measuring at a longer read latency, and row
 95 a fault that the restore assertion of row 89 found in an existing top-level
 test. Row 98 is a fault of the softmax unit's running sum found by a seeded
-top-level run with random memory timing, and row 99 a fault of the
-first-key buffer found in a top-level run with drawn write holds.
+top-level run with random memory timing, row 99 a fault of the
+first-key buffer found in a top-level run with drawn write holds, and row 100
+a fault of the softmax read side found by a seeded top-level run with short
+memory timing.
 Each finding is listed below with its failing
 case, severity, resolution and the test or run that covers it. A test named
 here that is listed in section 10 does not yet pass.
@@ -1002,3 +1004,23 @@ here that is listed in section 10 does not yet pass.
        and ``f_stale_cause`` for an abort of any timing),
        ``top_append_random_hold2138``, ``top_append_random_hold9031`` (holds
        of up to 150 cycles), ``top_append_random_stall9017`` (no write hold)
+   * - 100
+     - A resumed normal command was cut at page 1 (seed 11014 of
+       state_random, read latency 1 to 12), which made pages 2 and 3 stale.
+       The softmax read side discarded page 2 from its other half and started
+       the high command's first page in page 1's half while page 1's last
+       tokens were still in the exponential stages. Each token reads its job,
+       rescale and merge terms from its half's page record at stage 4, so
+       those tokens left with the high page's job, a value chunk of page 1
+       met a probability of the high page (``a_pair_match``), and the normal
+       class hung.
+     - high
+     - A page's first token, which writes the half's page record, waits while
+       a token of the same half is in stages 0 to 4 (section 5.7). Two pages
+       of one half are otherwise apart by the other half's 16 tokens. The
+       merge terms are written at the last token and are then at least 16
+       tokens from the next write.
+     - ``unit_softmax_discard_half`` (failed on the RTL before the fix, with
+       and without an output hold), proof ``ew_softmax_read.record``
+       (unbounded, failed at step 31 on the RTL before the fix),
+       ``top_state_random_11014`` (also passes with ``+MEM_JITTER``)

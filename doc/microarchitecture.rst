@@ -882,10 +882,10 @@ fresh and needs no restore.
 stays in its buffer half and is discarded when it reaches the read position, so
 a high command's page emitted ahead of the cut's marker keeps its place behind
 it. Each token reads its job, rescale and merge terms from its half's page
-record at the last exponential stage, and a page writes the record with its
-first token. That token therefore waits while a token of the half's previous
-page is in the stages before, because a discarded page leaves no tokens of the
-other half between two pages of one half. A stale page that is partly issued runs out and its probabilities are
+record at stage 4 of the six exponential stages, and a page writes the
+record with its first token. That token therefore waits while a token of the
+same half is in stages 0 to 4, because a discarded page leaves no tokens of
+the other half between two pages of one half. A stale page that is partly issued runs out and its probabilities are
 dropped by the output array. Every other page is kept, including a high
 command's page whose last score is taken in the cycle the cut arrives. Running
 state that belongs to the cut command returns to its fresh value at the cut.

@@ -714,6 +714,11 @@ slots)                         class, within the slots, one
 ``ew_softmax_row``             the record kept while the save    smtbmc yices        BMC to depth 40 only,     192 s
 (``room``)                     waits, without the hold, and the                      unbounded proof not met
                                save never waiting for room
+``ew_softmax_read``            every token reads its own page's  abc pdr             proved unbounded           2 s
+(``record``, ``cover``)        page record and its last token    (cover yices)
+                               its own merge terms, across
+                               discards, markers, fills and
+                               output holds
 =============================  ================================  ==================  ========================  ======
 
 The rows of ``ew_sched`` and ``ew_high_cmd`` come from a

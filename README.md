@@ -107,7 +107,7 @@ the mutants then run two at a time.
 | `make coverage` | `make test`, then `make coverage-check`                          | yes, as the two steps |
 | `make elab`     | Yosys elaboration of the default, minimal and small builds: no latch, loop, undriven or multiply driven net | yes |
 | `make mutants`  | the deliberate test bugs of `dv/mutants/table.csv`               | yes   |
-| `make formal`   | SymbiYosys proofs of the fetch engine, read managers, block-table walker, scheduler, staging side, output array, merge and finalize, softmax row, completion queue, write path, FIFO and skid buffer, and the known failure `ew_softmax_row.room` (`doc/known_issues.rst`) | yes |
+| `make formal`   | SymbiYosys proofs of the fetch engine, read managers, block-table walker, scheduler, staging side, output array, merge and finalize, softmax row and read side, completion queue, write path, FIFO and skid buffer, and the known failure `ew_softmax_row.room` (`doc/known_issues.rst`) | yes |
 | `make formal-open` | the proofs of the output array with merge and finalize that end undecided at their time-out (`doc/known_issues.rst`) | no |
 | `make accuracy` | full float64 accuracy sweep of the model, up to 131,072 tokens   | no    |
 | `make model`    | Murphi models of the fetch protocol (needs `rumur`)              | no    |
