@@ -221,13 +221,7 @@ failing the suite.
   takes about 38,000 cells, whose generic gates are about a fifth above the
   estimate of its groups, mostly in the FP8 conversion and readiness, and the
   key exponents take 12,919. The scale store (``ew_fp8_scale``, 20,180 cells) and
-  the page records (14,802 cells) were not examined for area. The top
-  (section 6.5.2) was not synthesized again with the new staging buffer, so
-  its row still holds an earlier one.
-* The run time and peak memory of ``ew_softmax_exp2``, ``ew_fp8_vscale`` and
-  ``ew_merge_lane`` were not recorded, because their
-  netlists come from a pass that ran Yosys twice per unit (section 6.5.1). The
-  pass on ``e6d59eb`` had not timed them when these results were recorded.
+  the page records (14,802 cells) were not examined for area.
 * The whole CI run on two cores was measured on ``277b162`` (4,455 CPU
   seconds and 38 minutes, section 8.1). ``0746d83`` was run whole on eight
   cores only (5,100 CPU seconds), so no run of the final tree on two cores
@@ -366,6 +360,19 @@ failing the suite.
   more than three cycles in the path from the key burst to the push, or in
   the path from the descriptor to the cut, moves that round out of the sweep,
   and the test then fails.
+* A sweep of state_random over seeds 11000 to 11299, outside the suite,
+  passed every seed but 11091 on the present RTL. Seed 11091 fails the
+  testbench's latency check with "high tag 275 issued no first key burst",
+  with every output, LSE and status equal to the model's, and fails the same
+  way on the RTL before the softmax read side's wait (design review row 100).
+  Tag 275 (FP8, D = 256, L = 4, with append) was accepted while the previous
+  high command was running, and its first page reads only the bursts at
+  offsets 4 to 15 of its blocks, since offsets 0 to 3 lie wholly within its
+  appended rows. Section 3.7 of the interface lets such a page read every
+  burst itself, skipping appended ones, when its first key burst was not read
+  into the buffer, so the check, which requires that burst of every high
+  command with status 0, is likely stricter than the datasheet. The cause
+  inside the design was not traced.
 * That a cut with ``none`` set never makes a summed last page stale rests on
   reasoning: the sum runs at most a few tokens ahead of the output array, so
   the page is open there and the cut falls on it.

@@ -195,14 +195,14 @@ model expanded is larger than the sum of the synthesis areas (the 512
 Run time is the elapsed time of a unit's synthesis and timing steps, and peak
 memory the largest resident size of any of those steps. They were measured
 with three units run at once (``make synth SYN_JOBS=3``) on a shared machine
-with eight cores, beside a layout run and testbench builds at a load of 10 to
-17, so they are upper bounds.
+with eight cores, beside three layout runs and testbench builds at a load of
+10 to 15, so they are upper bounds.
 
 The figures below come from one pass of ``make synth SYN_JOBS=3`` over every
-leaf, parent and the top on ``4f6fe49``. No register path or path group of any
+leaf, parent and the top on ``73f7797``. No register path or path group of any
 level has negative setup slack at either corner, and no port path of a leaf
-misses its budget one level up. The whole design has 8,117,695 cells and
-1,134,274.9 um2 with every model expanded.
+misses its budget one level up. The whole design has 8,038,260 cells and
+1,123,348.1 um2 with every model expanded.
 
 6.5.1 Leaves
 ~~~~~~~~~~~~
@@ -218,61 +218,56 @@ macro of the key exponents (+262.9 ps).
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 unit                      cells    area um2  reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-``ew_out_mac``            7,057    828.7     1,755.0     862.8      932.6       874.2      1,020.3   -119.5   -165.1   1.0      328
-``ew_out_bank``           2,356    298.2     2,274.7     1,399.0    1,820.4     913.4      1,038.5   -122.2   -166.8   0.4      311
-``ew_score_row``          70,043   8,391.4   1,511.8     703.9      1,950.6     none       1,411.7   -121.8   -166.6   10.4     772
-``ew_score_scale``        10,804   1,308.6   1,530.5     531.6      1,950.7     none       1,324.9   -121.8   -166.6   1.3      343
-``ew_softmax_exp2``       27,914   3,112.2   1,430.0     1,103.0    1,950.7     none       1,606.2   -121.7   -166.5   2.4      437
+``ew_out_mac``            7,057    828.7     1,755.0     862.8      932.6       874.2      1,020.3   -119.5   -165.1   0.5      328
+``ew_out_bank``           2,356    298.2     2,274.7     1,399.0    1,820.4     913.4      1,038.5   -122.2   -166.8   0.3      311
+``ew_score_row``          70,043   8,391.4   1,511.8     703.9      1,950.6     none       1,411.7   -121.8   -166.6   11.4     772
+``ew_score_scale``        10,804   1,308.6   1,530.5     531.6      1,950.7     none       1,324.9   -121.8   -166.6   1.4      343
+``ew_softmax_exp2``       27,914   3,112.2   1,430.0     1,103.0    1,950.7     none       1,606.2   -121.7   -166.5   2.5      437
 ``ew_softmax_sum``        18,629   2,111.9   205.6       1,565.0    1,947.4     none       1,644.3   -129.7   -171.5   1.5      390
-``ew_fp8_vscale``         6,181    743.3     1,717.6     783.7      1,950.6     none       1,448.3   -121.7   -166.5   0.9      322
+``ew_fp8_vscale``         6,181    743.3     1,717.6     783.7      1,950.6     none       1,448.3   -121.7   -166.5   0.8      322
 ``ew_merge_lane``         15,749   1,869.5   1,078.9     43.7       638.3       none       1,094.3   -95.9    -154.8   3.0      386
-``ew_merge_prep``         23,662   2,594.4   1,303.7     1,201.1    1,926.0     none       1,640.4   -129.7   -171.5   7.5      465
-``ew_cmd_proc``           62,461   8,837.2   1,680.8     946.8      1,267.5     1,126.6    1,138.8   -129.7   -171.5   4.7      666
-``ew_sched``              14,872   2,207.0   1,660.7     888.9      1,696.3     1,037.7    1,099.4   -129.7   -171.5   2.4      401
-``ew_bt_walker``          39,298   5,064.5   1,910.5     1,228.4    1,462.8     805.4      985.3     -129.7   -171.5   11.5     558
-``ew_kv_fetch``           85,838   11,100.1  1,295.0     639.6      1,319.5     616.9      899.6     -129.7   -171.5   12.0     844
-``ew_kv_stage``           128,570  77,320.1  891.1       262.9      1,445.5     none       1,184.5   -129.7   -171.5   8.2      1,159
-``ew_susp_store``         36,542   41,048.0  2,357.9     1,597.8    1,771.0     none       1,810.8   -129.7   -171.5   6.9      622
-``ew_write_path``         20,605   2,862.1   1,991.7     1,260.4    1,599.1     977.0      1,064.7   -129.7   -171.5   2.2      437
-``ew_append``             54,313   8,425.4   721.2       1,166.8    867.1       none       1,473.6   -129.7   -171.5   4.4      619
-``ew_stats``              14,718   2,108.6   1,626.3     1,325.9    1,705.9     635.2      909.3     -61.9    -138.1   1.7      382
-``ew_fp8_scale``          20,236   2,512.8   2,165.0     1,126.1    1,610.1     685.4      931.2     -96.4    -154.5   1.8      414
-``ew_csr``                4,354    578.0     2,164.1     1,307.6    1,274.2     none       1,688.4   -129.7   -171.5   0.9      320
-``ew_score_convert_syn``  3,010    330.9     2,003.5     2,020.0    1,950.8     none       2,004.7   -121.6   -166.5   0.5      314
+``ew_merge_prep``         23,662   2,594.4   1,303.7     1,201.1    1,926.0     none       1,640.4   -129.7   -171.5   7.6      465
+``ew_cmd_proc``           62,461   8,837.2   1,680.8     946.8      1,267.5     1,126.6    1,138.8   -129.7   -171.5   3.2      665
+``ew_sched``              14,872   2,207.0   1,660.7     888.9      1,696.3     1,037.7    1,099.4   -129.7   -171.5   2.1      400
+``ew_bt_walker``          39,298   5,064.5   1,910.5     1,228.4    1,462.8     805.4      985.3     -129.7   -171.5   7.1      556
+``ew_kv_fetch``           86,130   11,125.4  1,221.7     607.2      1,281.8     596.4      878.9     -129.7   -171.5   8.3      846
+``ew_kv_stage``           128,570  77,320.1  891.1       262.9      1,445.5     none       1,184.5   -129.7   -171.5   11.4     1,159
+``ew_susp_store``         36,542   41,048.0  2,357.9     1,597.8    1,771.0     none       1,810.8   -129.7   -171.5   3.6      623
+``ew_write_path``         20,605   2,862.1   1,991.7     1,260.4    1,599.1     977.0      1,064.7   -129.7   -171.5   1.1      438
+``ew_append``             54,313   8,425.4   721.2       1,166.8    867.1       none       1,473.6   -129.7   -171.5   2.9      620
+``ew_stats``              14,718   2,108.6   1,626.3     1,325.9    1,705.9     635.2      909.3     -61.9    -138.1   0.8      382
+``ew_fp8_scale``          20,236   2,512.8   2,165.0     1,126.1    1,610.1     685.4      931.2     -96.4    -154.5   0.9      414
+``ew_csr``                4,354    578.0     2,164.1     1,307.6    1,274.2     none       1,688.4   -129.7   -171.5   0.5      320
+``ew_score_convert_syn``  3,010    330.9     2,003.5     2,020.0    1,950.8     none       2,004.7   -121.6   -166.5   0.3      313
 ========================  =======  ========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 
-The ``ew_kv_stage`` row comes from ``make synth UNIT=ew_kv_stage SYN_JOBS=1``
-on ``7723e44``, after the changes to its area described below, with its run
-time and peak memory measured beside a testbench build. The same target on
-``907edc3``, before the changes, gave 175,718 cells and 81,862.8 um2, and its
+Before the changes to the area of ``ew_kv_stage`` described below, ``make
+synth UNIT=ew_kv_stage`` on ``907edc3`` gave 175,718 cells and 81,862.8 um2, and its
 setup slack was +744.4 ps on register paths and +279.8 ps on input paths at
 WC and +1,182.7 ps at BC.
 
-The ``ew_susp_store`` row comes from ``make synth UNIT=ew_susp_store
-SYN_JOBS=1`` on ``15a0e09``, after the store stopped copying save beats and
-gathering restore words (section 5.9). The pass on ``4f6fe49`` gave it 55,469
-cells and 44,937.8 um2, and the whole-design total above was taken before the
-change. Its 24 macros take 36,417.6 um2, so the logic outside them went from
+Before the suspend store stopped copying save beats and gathering restore
+words (section 5.9), the pass on ``4f6fe49`` gave it 55,469 cells and
+44,937.8 um2. Its 24 macros take 36,417.6 um2, so the logic outside them went from
 8,520.2 um2 with 12,108 flops to 4,630.4 um2 with 5,270 flops, of which the
 restore beat's output register holds 3,904 and the row state 1,264.
 
-The ``ew_kv_fetch`` row comes from ``make synth UNIT=ew_kv_fetch SYN_JOBS=1``
-on ``11671b5``, after the read trackers were narrowed. The same target on
-``907edc3``, before the change, gave 101,433 cells and 12,878.1 um2 and the
+Before the read trackers of ``ew_kv_fetch`` were narrowed, ``make synth
+UNIT=ew_kv_fetch`` on ``907edc3`` gave 101,433 cells and 12,878.1 um2 and the
 same setup slacks as the pass on ``4f6fe49`` (reg to reg +1,317.2 ps, in to reg
-+598.7 ps, reg to out +1,349.2 ps, in to out +518.4 ps, BC +850.1 ps), and the
-whole-design total above was taken before the change. The flow keeps the
-unit's hierarchy, and its cells and area per part are listed below.
++598.7 ps, reg to out +1,349.2 ps, in to out +518.4 ps, BC +850.1 ps). The
+flow keeps the unit's hierarchy, and its cells and area per part before the
+change and in the pass on ``73f7797`` are listed below.
 
 ====================================  ============  ==========  ===========  =========
 part                                  cells before  um2 before  cells after  um2 after
 ====================================  ============  ==========  ===========  =========
-read trackers (two)                   61,206        7,413.1     46,235       5,686.2
-read managers without trackers (two)  15,148        1,890.9     14,548       1,843.0
-planner and its intake register       13,397        1,936.7     13,397       1,936.7
-first-key buffer and top level        10,923        1,556.9     10,899       1,553.6
+read trackers (two)                   61,206        7,413.1     46,344       5,699.0
+read managers without trackers (two)  15,148        1,890.9     14,597       1,842.6
+planner and its intake register       13,397        1,936.7     13,464       1,944.4
+first-key buffer and top level        10,923        1,556.9     10,966       1,558.8
 client arbiter                        759           80.6        759          80.6
-``ew_kv_fetch``                       101,433       12,878.1    85,838       11,100.1
+``ew_kv_fetch``                       101,433       12,878.1    86,130       11,125.4
 ====================================  ============  ==========  ===========  =========
 
 A tracker entry held 48 bits, although a page burst needs 35 (class, side,
@@ -316,7 +311,7 @@ register file macros (twenty ``fakeregfile_32x46`` of 82.4 um2 and two
 
 The worst register path of the row sum runs from the scaled sum
 (``scaled_q``) into the bank sum register (+205.6 ps), and that of merge and
-finalize from a stage's job fields into the lanes' ``dcode_i`` (+735.0 ps).
+finalize from a stage's job fields into the lanes' ``dcode_i`` (+731.9 ps).
 The row sum takes its token into a register at its input and hands its sums
 out from registers (section 5.7), so its ports meet a register or a rescale,
 and its worst input path runs from ``part_shift_i`` through the partition
@@ -442,12 +437,12 @@ its models.
 ==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 unit                cells    area um2     reg to reg  in to reg  reg to out  in to out  BC setup  WC hold  BC hold  minutes  peak MB
 ==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
-``ew_score_array``  98,962   91,402.3     1,197.5     1,159.2    1,376.1     614.2      890.5     -121.5   -166.4   11.2     984
-``ew_out_array``    137,410  612,982.7    1,597.6     1,139.4    1,146.1     359.2      780.2     -129.7   -171.5   16.1     1,526
-``ew_softmax``      145,358  71,173.5     1,111.6     1,146.0    1,595.6     643.9      909.1     -98.2    -155.8   15.9     1,224
-``ew_merge_fin``    58,734   131,476.6    735.0       1,370.9    1,544.0     794.4      978.6     -121.8   -166.6   7.2      1,215
-``ew_query_load``   219,744  41,973.0     1,405.4     959.2      1,058.0     577.0      876.4     -129.7   -171.5   10.3     1,897
-``ew_top``          121      1,134,274.9  203.3       687.8      1,670.6     none       1,023.0   -127.5   -127.5   0.8      1,052
+``ew_score_array``  98,962   91,402.3     1,197.5     1,159.2    1,376.1     614.2      890.5     -121.5   -166.4   8.0      983
+``ew_out_array``    137,410  612,982.7    1,597.6     1,139.4    1,146.1     359.2      780.2     -129.7   -171.5   13.4     1,526
+``ew_softmax``      147,270  71,265.1     932.2       1,165.6    1,344.5     733.6      956.4     -98.2    -155.8   14.6     1,247
+``ew_merge_fin``    58,765   131,509.6    731.9       1,362.3    1,528.0     690.4      931.0     -121.8   -166.6   4.6      1,213
+``ew_query_load``   219,744  41,973.0     1,405.4     959.2      1,058.0     577.0      876.4     -129.7   -171.5   8.7      1,897
+``ew_top``          121      1,123,348.1  187.9       660.8      1,670.6     none       1,016.9   -127.5   -127.5   1.2      1,052
 ==================  =======  ===========  ==========  =========  ==========  =========  ========  =======  =======  =======  =======
 
 The query loader's worst register path runs from a landed beat
@@ -460,18 +455,19 @@ from port to port).
 The worst register path of the output array runs from a cell's staged
 accumulator (``stage_acc_q``) into the multiply-add cells' ``read_acc_i``
 inputs (+1,597.6 ps after buffering), that of the softmax unit from the read
-side's buffer half (``rsel_o``) into an exp2 row's score input (+1,111.6 ps),
+side's buffer half (``rsel_o``) into an exp2 row's score input (+932.2 ps),
 and that of the score array from the stage 1 key register (``s1_key_q``) into
 the rows' significand inputs (+1,197.5 ps). The softmax unit's worst port path
-runs from ``cut_i`` to ``score_ready_o`` (+643.9 ps), because a score that a
+runs from ``cut_i`` to ``score_ready_o`` (+733.6 ps), because a score that a
 cut makes stale is taken and dropped at the unit's input in the same cycle.
 
 The top holds 121 cells, its 14 unit models, the buffers that the timing step
 inserts and the wires between them, so its paths are the paths between
 units. Every path group passes at both corners. Its worst register path runs
 from the append writer's store ready (``app_ready_o``) through the abort of a
-failed append into the fetch engine's ``drop_pass_i`` (+203.3 ps), and its
-worst input path from ``m_axi_rd1_rid_i`` into the fetch engine (+687.8 ps).
+failed append into the fetch engine's ``drop_pass_i`` (+187.9 ps), and its
+worst input path from ``m_axi_rd0_arready_i`` into the query loader's
+``rd_req_ready_i`` (+660.8 ps).
 The restore path from the suspend store into the output array meets a
 register at the output array's input (section 5.7), so it does not carry the
 load of the 1,024 lane cells.

@@ -157,7 +157,7 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | first key read of a second high command accepted after the first one's replay, 15 normal commands queued | 96 | 7 | `make test` (`top_preempt_after_replay`) |
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
-| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, one pass over every level on 4f6fe49 with reset recovery and removal timed: every register path and path group of every leaf, parent and the top passes setup at both corners (worst +203.3 ps, the top's path from the append writer into the fetch engine); the whole design has 8,117,695 cells and 1,134,274.9 um2 | `make synth SYN_JOBS=3` |
+| cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, one pass over every level on 73f7797 with reset recovery and removal timed: every register path and path group of every leaf, parent and the top passes setup at both corners (worst +187.9 ps, the top's path from the append writer into the fetch engine); the whole design has 8,038,260 cells and 1,123,348.1 um2 | `make synth SYN_JOBS=3` |
 | line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.6% (2,917 of 2,959, 5125b60); 175 of 185 points hit, the other 10 excluded or listed with reasons | `make coverage-check` |
 | layout of `ew_out_mac` (small build, bdea50b): routed, router DRC, worst setup and hold slack at WC and at BC, port delays, under the composed port hold budgets | clean, no negative slack, every port | all nets, 0, +531.1 and +84.0 ps at WC, +863.1 and +6.5 ps at BC, 329 of 329 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
 | layout of `ew_out_bank` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +487.3 and +94.7 ps at WC, +832.5 and +15.3 ps at BC, 268 of 268 port bits; check passes | `make pnr UNIT=ew_out_bank PNR_CORES=2` |
