@@ -47,22 +47,20 @@ failing the suite.
   ``ew_merge_fin``, ``ew_write_path`` and ``ew_susp_store`` through the bind in
   ``dv/tb/ew_tb_cover.sv``, so renaming one of them breaks the top-level
   testbench build until the bind follows.
-* ``make pnr`` has laid out twelve units of the small build under the present
-  SDC with a passing report check (section 6.5.3): ``ew_out_mac``,
+* ``make pnr`` has laid out fourteen units of the small build under the
+  present SDC with a passing report check (section 6.5.3): ``ew_out_mac``,
   ``ew_out_bank``, ``ew_sched``, ``ew_score_scale``, ``ew_stats``,
   ``ew_fp8_vscale``, ``ew_merge_lane``, ``ew_softmax_exp2``,
-  ``ew_softmax_sum``, ``ew_csr``, ``ew_fp8_scale`` and ``ew_bt_walker`` (the
-  last with an output hold repair margin of 40 ps). The layout of
-  ``ew_write_path`` misses hold at BC by 3.9 ps, so its check fails.
-  ``ew_cmd_proc``, ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_append`` and
-  ``ew_susp_store`` have no layout, nor have ``ew_score_row``,
-  ``ew_merge_prep`` or the query loader. A run of ``ew_write_path`` was
-  ended in detailed routing to keep the machine's memory for the walker's
-  run, and earlier runs of ``ew_write_path`` and ``ew_merge_prep`` by the
-  out-of-memory killer. Three runs of up to 9 GB
-  each do not fit beside the other work on the project's machine. The
-  datapath units and the top have not been laid out through their
-  sub-blocks.
+  ``ew_softmax_sum``, ``ew_csr``, ``ew_fp8_scale``, ``ew_bt_walker``,
+  ``ew_write_path`` and ``ew_merge_prep``, the walker and the write path with
+  an output hold repair margin of 40 ps. The layout of ``ew_write_path``
+  without the margin missed hold at BC by 3.9 ps. ``ew_cmd_proc``,
+  ``ew_kv_fetch``, ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store`` have
+  no layout, nor have ``ew_score_row`` or the query loader. The run of
+  ``ew_susp_store`` stopped in global placement (GPL-0305) with its 24 RAM
+  macros at the flow's default settings. Three runs of up to 9 GB each do
+  not fit beside the other work on the project's machine. The datapath units
+  and the top have not been laid out through their sub-blocks.
 * The port hold budget (section 6.5.3) assumes that the top's clock tree
   delivers the edge to every unit's clock pin at the same time, within the
   10 ps of hold uncertainty. The top is not laid out, so that skew is not

@@ -587,13 +587,14 @@ unit                  cells    area um2  WC setup  WC hold  BC setup  BC hold  h
 ``ew_softmax_exp2``   28,034   3,112.8   +1,196.9  +90.8    +1,681.5  +0.5     268    106      8.9   pass   bdea50b   ``make pnr UNIT=ew_softmax_exp2 PNR_CORES=2``
 ``ew_softmax_sum``    19,178   2,131.0   +77.8     +72.0    +1,618.5  +10.1    169    40       6.0   pass   4f6fe49   ``make pnr UNIT=ew_softmax_sum PNR_CORES=2``
 ``ew_csr``            7,798    810.0     +926.5    +48.2    +1,531.8  +11.9    253    64       2.5   pass   95fa440   ``make pnr UNIT=ew_csr PNR_CORES=2``
-``ew_fp8_scale``      21,660   2,659.6   +291.9    +72.4     +720.4    +6.3     231    68       6.9   pass   907edc3   ``make pnr UNIT=ew_fp8_scale PNR_CORES=2``
-``ew_bt_walker``      51,533   6,059.2   +620.4    +75.7     +908.8    +28.2    1,717  108      13.2  pass   907edc3   ``make pnr UNIT=ew_bt_walker PNR_CORES=2 OUT_HOLD_MARGIN=40``
-``ew_write_path``     27,757   3,406.7   +812.4    +76.4     +1,039.8  -3.9     433    69       7.5   fail   285fd94   ``make pnr UNIT=ew_write_path PNR_CORES=2``
+``ew_fp8_scale``      21,660   2,659.6   +291.9    +72.4    +720.4    +6.3     231    68       6.9   pass   907edc3   ``make pnr UNIT=ew_fp8_scale PNR_CORES=2``
+``ew_bt_walker``      51,533   6,059.2   +620.4    +75.7    +908.8    +28.2    1,717  108      13.2  pass   907edc3   ``make pnr UNIT=ew_bt_walker PNR_CORES=2 OUT_HOLD_MARGIN=40``
+``ew_write_path``     30,500   3,606.6   +768.1    +76.4    +1,005.3  +28.6    2,965  72       7.9   pass   436e72b   ``make pnr UNIT=ew_write_path PNR_CORES=2 OUT_HOLD_MARGIN=40``
+``ew_merge_prep``     23,163   2,527.5   +692.7    +63.3    +1,385.0  +4.2     280    112      8.6   pass   436e72b   ``make pnr UNIT=ew_merge_prep PNR_CORES=2``
 ====================  =======  ========  ========  =======  ========  =======  =====  =======  ====  =====  ========  ============================================
 
 Every run in the table routed every net with no router DRC violation, and every
-port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132, 460, 1,285, 2,082 and 2,468)
+port bit of each unit (329, 268, 2,173, 161, 110, 114, 120, 142, 132, 460, 1,285, 2,082, 2,468 and 467)
 has a minimum and a maximum delay, the reset port included. The worst setup
 path of ``ew_softmax_sum`` leaves 77.8 ps at WC. The composed hold budget costs area
 where a unit drives its outputs straight from flops with a short clock tree.
@@ -611,19 +612,21 @@ report times the outputs 40 ps earlier and gives -6.7 ps, so
 ``tools/pnr_check.py`` takes hold from the corner report alone when a margin
 is given.
 
-The layout of ``ew_write_path`` without a margin fails the check on hold at
-BC by 3.9 ps. Its worst path was not read before these results were
-recorded, and the unit has not been run with a margin.
+``ew_write_path`` is laid out with ``OUT_HOLD_MARGIN=40`` as well. A run
+without the margin on ``285fd94`` missed hold at BC by 3.9 ps (27,757 cells,
+433 hold buffers), and its worst path was not read. With the margin, hold
+repair inserted 2,965 buffers and the routed layout keeps +28.6 ps at BC.
 
 Of the command processor only its register block ``ew_csr`` has been laid
 out. The other control units (``ew_cmd_proc``, ``ew_kv_fetch``,
 ``ew_kv_stage``, ``ew_append`` and ``ew_susp_store``) have
-not been laid out, and neither have ``ew_score_row``, ``ew_merge_prep``
-and the query loader, whose sizes need their sub-blocks (for example a lane
-group of a score row) to be laid out instead. Two runs of ``ew_write_path``
-(``1ee77e4`` and ``6dd30bb``) and one of ``ew_merge_prep`` (``6dd30bb``) were
-ended in detailed routing by the kernel's out-of-memory killer at 6.9 to
-7.5 GB while other work held most of the machine's memory.
+not been laid out, and neither have ``ew_score_row`` and the query loader,
+whose sizes need their sub-blocks (for example a lane group of a score row)
+to be laid out instead. A run of ``ew_susp_store`` on ``436e72b`` stopped in
+global placement (GPL-0305, the placer diverged), which the flow relates to
+numerical instability or a high placement density. Its 24 RAM macros are
+placed by the flow's default macro placement at the core utilization of 40%,
+and no other setting was tried.
 
 6.5.4 Gate level
 ~~~~~~~~~~~~~~~~
