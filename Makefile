@@ -483,7 +483,7 @@ $(GATE)/lib/%/done: $(GATE)/func/%.v $$(addprefix $(GATE)/func/,$$(addsuffix .v,
 
 $(GATE_TB)/Vtb_top: $(patsubst %,$(GATE)/func/%.v,$(GATE_UNITS)) $(patsubst %,$(GATE)/lib/%/done,$(GATE_UNITS)) $(wildcard dv/tb/*) $(MODEL_SRC)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS -Wno-PINNOTFOUND -Mdir $(@D) -o Vtb_top --top-module tb_top \
+	$(VERILATOR) $(VFLAGS) +define+SYNTHESIS +define+EW_TB_NO_COVER -Wno-PINNOTFOUND -Mdir $(@D) -o Vtb_top --top-module tb_top \
 	  $(GATE_RTL) $(SIM_MODELS) $(foreach unit,$(GATE_UNITS),$(GATE)/lib/$(unit)/$(unit).sv) -Idv/tb $(GATE_TB_SRC) \
 	  $(addprefix $(CURDIR)/,$(wildcard dv/tb/*.cpp) $(MODEL_SRC)) \
 	  $(foreach unit,$(GATE_UNITS),$(abspath $(call GATE_LIB,$(unit)))) \

@@ -67,12 +67,10 @@ failing the suite.
   checked.
 * No build synthesizes whole, so the gate-level checks stitch the netlists of
   the units that hold control state into ``ew_top`` (section 6.5.4). On the
-  ``make synth`` netlists of ``fb7a6d7``, the nine control leaves,
+  ``make synth`` netlists of ``73f7797``, the nine control leaves,
   ``ew_merge_prep`` and the five parents pass the reset check in its six
-  groups, and ``make gate-test`` passes with those fifteen netlists and with
-  the ten netlists other than the parents'. The suspend store changed after
-  ``fb7a6d7``. Its netlist of ``15a0e09`` passes the reset check alone, and
-  group 2 and ``make gate-test`` have not run with it.
+  groups, and ``make gate-test`` passes with those fifteen netlists. One test
+  (``bf16_d64``) runs at gate level.
   The replicated datapath cells of the parents are empty modules with
   floating outputs in the reset check, and the row sum with its reset valid
   flags stays RTL in both checks.

@@ -716,16 +716,13 @@ is a netlist. The shell keeps its module hierarchy because Icarus looks up a
 signal by a linear search of its scope, and a shell written as one flat
 module held it in code generation for many CPU minutes.
 
-The netlists of both checks were synthesized on ``fb7a6d7`` by the netlist
-rule of ``syn/Makefile``, the rule that ``make gate`` calls for a missing
-netlist, run at two jobs for the fifteen units with ``EW_BUILD=default``. It
-also synthesized and timed the leaf cells whose Liberty models the parents
-read. The checks then ran with ``GATE_SYNTH=no``, and every Icarus and
-Verilator step ran under a 6 GB limit of virtual memory. Groups 1 to 4 below
-ran as one ``make gate-reset`` with those groups in ``GATE_GROUPS``, and
-groups 5 and 6 as a second. The machine was shared with other builds and a
-layout run at a load average of 9 to 18 on its eight cores, so the CPU
-seconds below are those of a loaded machine.
+The netlists of both checks come from the ``make synth`` pass of section
+6.5 on ``73f7797``, in a folder outside the tree, and the checks ran with
+``GATE_SYNTH=no`` and ``BUILD`` naming that folder. Every Icarus and
+Verilator step ran under a 6 GB limit of virtual memory. Each group below
+ran as ``make gate-reset-group`` with its units in ``GATE_UNITS``, three
+groups at a time on six cores of the machine, beside a CI run on the other
+two.
 
 The reset check results are listed below, with the standard cells of each
 group's netlists and the CPU seconds (user and system) and peak resident
@@ -734,43 +731,36 @@ memory of the Icarus build and of the run. Each run makes 3,403 checks.
 =====  ======================================  =======  ======  =======  ========  =====  ======
 group  netlists                                cells    result  build s  build MB  run s  run MB
 =====  ======================================  =======  ======  =======  ========  =====  ======
-1      ``ew_cmd_proc``, ``ew_sched``,          175,616  pass    252.3    2,912     31.7   947
+1      ``ew_cmd_proc``, ``ew_sched``,          175,616  pass    160.1    2,854     20.1   939
        ``ew_bt_walker``, ``ew_write_path``,
        ``ew_stats``, ``ew_merge_prep``
-2      ``ew_kv_fetch``, ``ew_susp_store``      156,878  pass    270.5    2,472     28.9   838
-3      ``ew_kv_stage``, ``ew_append``          229,945  pass    246.2    3,305     36.6   1,094
-4      ``ew_query_load``                       219,744  pass    418.3    3,168     40.2   1,110
-5      ``ew_score_array``, ``ew_softmax``,     303,185  pass    336.8    4,024     45.9   1,339
+2      ``ew_kv_fetch``, ``ew_susp_store``      122,648  pass    82.7     2,103     18.7   702
+3      ``ew_kv_stage``, ``ew_append``          182,797  pass    81.5     2,808     18.6   930
+4      ``ew_query_load``                       219,744  pass    250.0    3,110     28.4   1,102
+5      ``ew_score_array``, ``ew_softmax``,     304,892  pass    118.3    3,993     30.5   1,342
        ``ew_merge_fin``
-6      ``ew_out_array``                        136,386  pass    374.1    2,705     29.9   837
+6      ``ew_out_array``                        136,386  pass    83.0     2,647     16.9   830
 =====  ======================================  =======  ======  =======  ========  =====  ======
 
-The top-level test ran twice, each time as ``bf16_d64`` with seed 1. Run 1
-took the netlists of the nine control leaves and ``ew_merge_prep`` in place of
-their RTL, as ``make gate-test GATE_UNITS="<the ten>"``, and the five parents
-stayed RTL. Run 2 took all fifteen netlists, with the leaf cells of the
-parents in RTL. Its libraries of ``ew_query_load``, ``ew_score_array``,
-``ew_softmax`` and ``ew_merge_fin`` were built by a make of their library
-targets, and ``make gate-test`` with the default ``GATE_UNITS`` then built
-the library of ``ew_out_array`` and ``tb_top`` and ran the test. The makes
-are listed below with the CPU seconds and peak resident memory of each.
+The top-level test ran as ``bf16_d64`` with seed 1 and all fifteen
+netlists, with the leaf cells of the parents in RTL (``make gate-test`` with
+the default ``GATE_UNITS``). The first make built the fifteen libraries, one
+at a time, and stopped in the build of ``tb_top``, because the cover test
+reads the cover bind, which the gate build leaves out. The build now
+compiles that test out as the small build's testbench does
+(``EW_TB_NO_COVER``), and a second make built ``tb_top`` and ran the test.
+The makes are listed below with the CPU seconds and peak resident memory of
+each.
 
 ===  ==============================================  ======  =====  =======
 run  make                                            result  CPU s  peak MB
 ===  ==============================================  ======  =====  =======
-1    ten libraries, ``tb_top`` and the test          pass    1,744  2,384
-     (16.7 CPU s)
-2    four parent libraries                           built   1,254  4,868
-2    library of ``ew_out_array``, ``tb_top`` and     pass    1,396  3,858
-     the test (40.8 CPU s)
+1    fifteen libraries                               built   2,466  4,868
+2    ``tb_top`` and the test (35.5 CPU s)            pass    225    406
 ===  ==============================================  ======  =====  =======
 
-In both runs every output was within 1 ULP of float64.
-
-The suspend store changed after ``fb7a6d7`` (section 5.9). Its netlist of
-``15a0e09`` passes the reset check alone (``make gate-reset-group
-GATE_UNITS=ew_susp_store``, 3,403 checks). Group 2 and the top-level test
-have not been run with it.
+Every one of the 1,088 outputs was within 1 ULP of float64 (largest 0.499
+ULP).
 
 The top-level test compares every output and log-sum-exp with the C++ model
 and passes the float64 accuracy check, as in the suite. The testbench's own

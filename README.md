@@ -173,9 +173,8 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | layout of `ew_bt_walker` (small build, 907edc3, outputs repaired for hold 40 ps early): the same figures | clean, no negative slack, every port | all nets, 0, +620.4 and +75.7 ps at WC, +908.8 and +28.2 ps at BC, 2,082 of 2,082 port bits; check passes | `make pnr UNIT=ew_bt_walker PNR_CORES=2 OUT_HOLD_MARGIN=40` |
 | layout of `ew_write_path` (small build, 436e72b, outputs repaired for hold 40 ps early): the same figures | clean, no negative slack, every port | all nets, 0, +768.1 and +76.4 ps at WC, +1,005.3 and +28.6 ps at BC, 2,468 of 2,468 port bits; check passes | `make pnr UNIT=ew_write_path PNR_CORES=2 OUT_HOLD_MARGIN=40` |
 | layout of `ew_merge_prep` (small build, 436e72b): the same figures | clean, no negative slack, every port | all nets, 0, +692.7 and +63.3 ps at WC, +1,385.0 and +4.2 ps at BC, 467 of 467 port bits; check passes | `make pnr UNIT=ew_merge_prep PNR_CORES=2` |
-| gate level: top-level test `bf16_d64` with the `make synth` netlists (fb7a6d7) of the nine control leaves and `ew_merge_prep` in place of their RTL | pass | pass, 1,088 of 1,088 outputs within 1 ULP; the parents stay RTL (section 6.5.4 of the datasheet) | `make gate-test GATE_UNITS="ew_cmd_proc ew_sched ew_bt_walker ew_kv_fetch ew_kv_stage ew_susp_store ew_write_path ew_append ew_stats ew_merge_prep"` |
-| gate level: the same test with the netlists of the five parents as well, their leaf cells in RTL | pass | pass, 1,088 of 1,088 within 1 ULP (section 6.5.4 of the datasheet) | `make gate-test` |
-| gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists (fb7a6d7) of the nine control leaves, `ew_merge_prep` and the five parents, in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | pass in every group (section 6.5.4 of the datasheet) | `make gate-reset` |
+| gate level: top-level test `bf16_d64` with the `make synth` netlists (73f7797) of the nine control leaves, `ew_merge_prep` and the five parents in place of their RTL, the parents' leaf cells in RTL | pass | pass, 1,088 of 1,088 outputs within 1 ULP (section 6.5.4 of the datasheet) | `make gate-test` |
+| gate level: `ew_top` from unknown state through reset in Icarus, with the `make synth` netlists (73f7797) of the nine control leaves, `ew_merge_prep` and the five parents, in groups | every AXI valid and the interrupt low, AXI readies low in reset and known after, every valid and ready between units low or known | pass in every group (section 6.5.4 of the datasheet) | `make gate-reset` |
 
 The 256-token target with a write-response latency of 200 cannot be met by any
 design and is reported for information.
@@ -196,6 +195,4 @@ by the unit's earliest sink arrival in the layouts from `b9657b7` to
 `90453f5`, and runs with that flow at those commits. No build synthesizes whole, so the gate-level checks
 stitch the netlists of the units that hold control state into `ew_top`. The
 reset check, run in groups of netlists, and the top-level test pass with the
-netlists of `fb7a6d7`. The suspend store changed after that commit, and its
-new netlist has passed the reset check alone (section 6.5.4 of the
-datasheet).
+netlists of `73f7797` (section 6.5.4 of the datasheet).
