@@ -24,8 +24,8 @@ failing the suite.
 -----------------------------------
 
 * ``make coverage-check`` runs in CI over the whole suite. In the ``.ci/run``
-  of ``27f312a`` the suite covered 2,889 of 2,931 line and branch points of
-  the RTL (98.6%, no exclusion) and hit 173 of the 181 cover points of
+  of ``5594ed9`` the suite covered 2,952 of 2,991 line and branch points of
+  the RTL (98.7%, no exclusion) and hit 177 of the 185 cover points of
   section 8.6.1. The other eight are excluded as unreachable or listed, among
   them cp_full_tracker_port1, because the first-key burst, the only read that
   may take a port's last entry, always goes to port 0, and the row state FIFO
@@ -218,10 +218,6 @@ failing the suite.
   estimate of its groups, mostly in the FP8 conversion and readiness, and the
   key exponents take 12,919. The scale store (``ew_fp8_scale``, 20,180 cells) and
   the page records (14,802 cells) were not examined for area.
-* The whole CI run on two cores was measured on ``277b162`` (4,455 CPU
-  seconds and 38 minutes, section 8.1). ``0746d83`` was run whole on eight
-  cores only (5,100 CPU seconds), so no run of the final tree on two cores
-  has been measured.
 * The tests top_preempt_random1, top_preempt_random2 and top_preempt_random4
   reached their former 900 s time-out in a run of the preemption lines on a
   heavily loaded machine, after 236, 218 and 323 CPU seconds, and
@@ -293,9 +289,10 @@ failing the suite.
 ------------
 
 * A whole CI run must stay under about 7,200 CPU seconds, so that it finishes
-  in 120 minutes on two cores. The run of ``7ddd4ce`` took 6,530 CPU seconds
-  on eight cores shared with a layout run (section 8.1). It was not repeated
-  on two cores.
+  in 120 minutes on two cores. The run of ``5594ed9`` on two cores took
+  7,825 CPU seconds and 66 minutes (section 8.1), so the budget is missed by
+  about 600 seconds while the time limit is met. The suite took 4,312 CPU
+  seconds of it, against 3,507 in a run of ``7ddd4ce`` on eight cores.
 
 * First high-priority key read within 96 cycles: met (7 cycles in every
   ``top_preempt_lat_*`` case run) for a high command with no other high

@@ -94,7 +94,11 @@ A whole run of ``7ddd4ce`` in the same way on the eight cores shared with a
 layout run passed in 19 minutes and 6,530 CPU seconds (lint 95, elaboration
 124, formal 917, testbench builds 1,310, suite 3,507 with 312 lines of which
 three are listed failures, coverage check 1, mutants 574), under the budget.
-It was not repeated on two cores.
+A whole run of ``5594ed9`` on two cores (``taskset -c 0,1``, the other six
+cores busy with other work) passed in 66 minutes and 7,825 CPU seconds (lint
+118, elaboration 147, formal 1,075, testbench builds 1,479, suite 4,312 with
+313 lines of which two are listed failures, coverage check 3, mutants 689),
+over the budget of 7,200 by about 600 seconds.
 
 Its testbench builds took twice the CPU time of the run of ``43e4f69``,
 because of two builds. The small build's testbench is new, and the softmax
@@ -1127,8 +1131,8 @@ that matches no point is reported. A cover point that no test reaches and
 that section 10 names is reported as known instead of failing the check, as a
 listed test is.
 
-The whole suite covered 2,889 of 2,931 line and branch points of the RTL
-(98.6%, no exclusion) in the ``.ci/run`` of ``27f312a``, and 173 of the 181
+The whole suite covered 2,952 of 2,991 line and branch points of the RTL
+(98.7%, no exclusion) in the ``.ci/run`` of ``5594ed9``, and 177 of the 185
 cover points. The other eight are excluded as unreachable or listed, as
 section 8.6.1 describes.
 

@@ -73,22 +73,22 @@ Python 3.11.
 A CI run must finish in 120 minutes on a machine that may have two cores, so
 the whole run must stay under about 7,200 CPU seconds. The CPU times below
 (user plus system, as `make ci` prints them) come from one whole run of
-`.ci/run` on `7ddd4ce` with `CI=true` in a clean clone with an empty `HOME`
-and compiler cache, on the eight cores of the machine shared with a layout
-run, where it passed in 19 minutes with 6,530 CPU seconds in all, under the
-budget. Its suite has 312 lines, of which three are listed failures. It was
-not repeated on two cores.
+`.ci/run` on `5594ed9` with `CI=true` in a clean clone with an empty `HOME`
+and compiler cache, held to two cores of the machine with `taskset -c 0,1`
+while other work ran on the other six. It passed in 66 minutes with 7,825 CPU
+seconds in all, over the budget by about 600 seconds (`doc/known_issues.rst`).
+Its suite has 313 lines, of which two are listed failures.
 
 | step                                  | make target            | CPU time   |
 |---------------------------------------|------------------------|------------|
-| lint                                  | `make lint`            | 95 s       |
-| elaboration of the three builds       | `make elab`            | 124 s      |
-| formal proofs                         | `make formal`          | 917 s      |
-| testbench builds, empty cache         | `make ci`              | 1,310 s    |
-| suite, with coverage                  | `make test`            | 3,507 s    |
-| coverage check                        | `make coverage-check`  | 1 s        |
-| mutants                               | `make mutants`         | 574 s      |
-| whole run                             | `.ci/run`              | 6,530 s    |
+| lint                                  | `make lint`            | 118 s      |
+| elaboration of the three builds       | `make elab`            | 147 s      |
+| formal proofs                         | `make formal`          | 1,075 s    |
+| testbench builds, empty cache         | `make ci`              | 1,479 s    |
+| suite, with coverage                  | `make test`            | 4,312 s    |
+| coverage check                        | `make coverage-check`  | 3 s        |
+| mutants                               | `make mutants`         | 689 s      |
+| whole run                             | `.ci/run`              | 7,825 s    |
 
 The mutant copies hit the main builds' entries in the compiler cache because
 the Makefile fixes the locale, which ccache hashes. The open items are listed
@@ -158,7 +158,7 @@ Memory read latency 200 cycles unless another is named, write-response latency
 | bits reached by the widest statistics counter, of 64 | none | 21 | `make test` (`top_stats_range`) |
 | outputs within 1 BF16 ULP of float64 (model, 18 runs up to 131,072 tokens and 10.06 million short-context outputs) | 99.9%, none beyond 4 | 100%, largest 0.523 ULP | `make accuracy` |
 | cells and slack at 333 MHz, ASAP7 WC and BC, before placement | no negative slack | section 6.5 of the datasheet, one pass over every level on 73f7797 with reset recovery and removal timed: every register path and path group of every leaf, parent and the top passes setup at both corners (worst +187.9 ps, the top's path from the append writer into the fetch engine); the whole design has 8,038,260 cells and 1,123,348.1 um2 | `make synth SYN_JOBS=3` |
-| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.6% (2,917 of 2,959, 5125b60); 175 of 185 points hit, the other 10 excluded or listed with reasons | `make coverage-check` |
+| line and branch coverage of the RTL under the suite, and cover points | 90%, every point | 98.7% (2,952 of 2,991, 5594ed9); 177 of 185 points hit, the other 8 listed with reasons | `make coverage-check` |
 | layout of `ew_out_mac` (small build, bdea50b): routed, router DRC, worst setup and hold slack at WC and at BC, port delays, under the composed port hold budgets | clean, no negative slack, every port | all nets, 0, +531.1 and +84.0 ps at WC, +863.1 and +6.5 ps at BC, 329 of 329 port bits; check passes | `make pnr UNIT=ew_out_mac PNR_CORES=2` |
 | layout of `ew_out_bank` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +487.3 and +94.7 ps at WC, +832.5 and +15.3 ps at BC, 268 of 268 port bits; check passes | `make pnr UNIT=ew_out_bank PNR_CORES=2` |
 | layout of `ew_sched` (small build, bdea50b): the same figures | clean, no negative slack, every port | all nets, 0, +762.6 and +68.3 ps at WC, +1,044.4 and +2.1 ps at BC, 2,173 of 2,173 port bits; check passes | `make pnr UNIT=ew_sched PNR_CORES=2` |
