@@ -744,13 +744,11 @@ group  netlists                                cells    result  build s  build M
 
 The top-level test ran as ``bf16_d64`` with seed 1 and all fifteen
 netlists, with the leaf cells of the parents in RTL (``make gate-test`` with
-the default ``GATE_UNITS``). The first make built the fifteen libraries, one
-at a time, and stopped in the build of ``tb_top``, because the cover test
-reads the cover bind, which the gate build leaves out. The build now
-compiles that test out as the small build's testbench does
-(``EW_TB_NO_COVER``), and a second make built ``tb_top`` and ran the test.
-The makes are listed below with the CPU seconds and peak resident memory of
-each.
+the default ``GATE_UNITS``). The cover test reads the cover bind, so the
+gate build compiles it out as the small build's testbench does
+(``EW_TB_NO_COVER``). The libraries were built, one at a time, by a first
+make and ``tb_top`` and the test by a second, listed below with the CPU
+seconds and peak resident memory of each.
 
 ===  ==============================================  ======  =====  =======
 run  make                                            result  CPU s  peak MB
